@@ -1,0 +1,4 @@
+rtl/check/sea_fifo_checker.sv
+rtl/check/sea_handshake_checker.sv
+rtl/check/sea_credit_checker.sv
+rtl/check/sea_common_binds.sv

@@ -1,0 +1,86 @@
+module sea_ram_1p #(
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              enable,
+    input  logic              write,
+    input  logic [ADDR_W-1:0] address,
+    input  logic [ WIDTH-1:0] write_data,
+    output logic [ WIDTH-1:0] read_data
+);
+
+`ifdef SEA_ASAP7_MACROS
+  localparam bit USE_MACRO = (DEPTH * WIDTH > sea_ram_macro_pkg::FLOP_BITS_MAX);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : g_macro
+`ifdef SEA_ASAP7_MACROS
+    localparam int unsigned MACRO = sea_ram_macro_pkg::ram_1p_select(DEPTH, WIDTH);
+    localparam int unsigned MACRO_DEPTH = sea_ram_macro_pkg::RAM_1P_DEPTH[MACRO];
+    localparam int unsigned MACRO_WIDTH = sea_ram_macro_pkg::RAM_1P_WIDTH[MACRO];
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROWS = sea_ram_macro_pkg::ceil_div(DEPTH, MACRO_DEPTH);
+    localparam int unsigned COLUMNS = sea_ram_macro_pkg::ceil_div(WIDTH, MACRO_WIDTH);
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
+
+    logic [MACRO_ADDR_W-1:0]               macro_address;
+    logic [       ROW_W-1:0]               row;
+    logic [       ROW_W-1:0]               read_row;
+    logic [    PADDED_W-1:0]               padded_write_data;
+    logic [        ROWS-1:0][PADDED_W-1:0] row_read_data;
+
+    // address split
+    if (ADDR_W > MACRO_ADDR_W) begin : g_rows
+      assign macro_address = address[MACRO_ADDR_W-1:0];
+      assign row = ROW_W'(address[ADDR_W-1:MACRO_ADDR_W]);
+    end else begin : g_one_row
+      assign macro_address = MACRO_ADDR_W'(address);
+      assign row = '0;
+    end
+
+    assign padded_write_data = PADDED_W'(write_data);
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        sea_ram_1p_macro #(
+            .MACRO(MACRO)
+        ) u_tile (
+            .clk       (clk),
+            .enable    (enable && row == ROW_W'(r)),
+            .write     (write),
+            .address   (macro_address),
+            .write_data(padded_write_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .read_data (row_read_data[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+
+    // bank select follows the read data by one cycle
+    always_ff @(posedge clk) begin
+      if (enable && !write) begin
+        read_row <= row;
+      end
+    end
+
+    assign read_data = row_read_data[read_row][WIDTH-1:0];
+`endif
+  end else begin : g_flops
+    logic [WIDTH-1:0] storage[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (enable) begin
+        if (write) begin
+          storage[address] <= write_data;
+        end else begin
+          read_data <= storage[address];
+        end
+      end
+    end
+  end
+
+endmodule
