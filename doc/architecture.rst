@@ -1,0 +1,329 @@
+Seaside-ACC architecture
+========================
+
+The cache is split into banks that each own their lines completely. Every tag,
+MSHR, fill, wait and victim entry of a line lives in the line's bank, so per-line
+order and every hazard check stay inside one bank. Ports split AXI bursts into
+line requests and send them through a crossbar to the banks. One host agent
+carries all link traffic, and in the D build one device memory unit carries all
+traffic to device memory and keeps the page bias. Units talk through
+SystemVerilog interfaces with modports; ``sea_top`` has flat ports. The port and
+register behaviour is specified in the interface specification; this document
+describes how the design meets it.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+      AXI4 slaves (PORTS x 256 bit)                            APB4   irq
+        |      |      |      |                                   |     ^
+   +----+-+ +--+---+ ...  +--+---+                        +------+-----+-+
+   |sea_port| sea_port|   |sea_port|  burst split, merge,   |sea_regs       |
+   +----+---+ +--+----+   +--+-----+  atomics, hints,       |sea_maint      |
+        |  per-bank queues  |          reorder buffers      |log, counters, |
+   +----+-------------------+-------+                       |inject, flips  |
+   |            sea_xbar             | request and response  +--+------------+
+   +--+-----------+-----------+------+ crossbars                 | bank control
+      |           |           |                                  | maintenance
+   +--+-----+ +---+----+  +---+----+  <--------------------------+
+   |sea_bank| |sea_bank|..|sea_bank|  S0..S6, tags x2, data,
+   +--+--+--+ +--+--+--+  +--+--+--+  MSHR, fill, wait, victim
+      |  ^  ^    |  ^        |  ^
+      |  |  +----+--+--------+--+---- training events --> sea_pf_stride
+      |  |                                                 sea_pf_walker
+      v  | lreq, lrsp, snp                                   | prefetches,
+   +--+--+---------------------+      +--------------------+ | probes
+   |     sea_host_agent        |<---->| sea_devmem, sea_bias|<+ (to banks)
+   | credits, egress, ingress, |      | 512-bit AXI4 master,|
+   | link reset                |      | host requests, flips|
+   +---+--------------------+--+      +----------+---------+
+       | d2h REQ SNPRSP DATA  ^ h2d RSP SNP DATA   |  m_axi (D build)
+       v RSP                  | REQ                v
+             home agent                     device memory
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Unit
+     - Instances
+     - Job
+   * - ``sea_port``
+     - PORTS
+     - AXI4 slave. Splits bursts into line requests, merges W beats and writes,
+       tags stream IDs, decodes atomics and hints, checks windows, keeps per-bank
+       request queues and read and write reorder buffers that release R and B in
+       per-ID order.
+   * - ``sea_xbar``
+     - 1
+     - Per bank, round-robin among the ports' queues. Per port, round-robin among
+       the banks' responses.
+   * - ``sea_bank``
+     - BANKS
+     - Arbiter, tag pipeline, tag and data arrays, MSHR slice, fill buffer, wait
+       buffer, victim buffer, scrub, poison, reset sweep, held snoops, error
+       reports and training events.
+   * - ``sea_host_agent``
+     - 1
+     - Link layer: credit counters, egress arbitration, ingress routing by tag or
+       line, the snoop buffer and the link reset sequence.
+   * - ``sea_pf_stride``
+     - 1
+     - Stride engines, their confidence machines and density selection.
+   * - ``sea_pf_walker``
+     - 1
+     - Hint queue and pointer walkers.
+   * - ``sea_devmem``, ``sea_bias``
+     - 1 each, D build
+     - AXI4 master, host requests to device memory, bias cache and table fetch,
+       the two flip sequencers.
+   * - ``sea_maint``, ``sea_regs``
+     - 1 each
+     - APB4 registers, maintenance sequencer, flip commands, error log,
+       injection and counters.
+
+Port front end
+--------------
+
+A port accepts one AR and one AW a cycle. Each burst is checked (window, burst
+type, size, 4 KiB boundary, atomic and hint form) and split into line requests.
+W beats of one line gather into one store with a 64-byte mask. A store still in
+the port's write buffer absorbs a later store to the same line unless a read or
+atomic to that line was accepted in between. Line requests enter one queue per
+bank, so a full bank holds up only its own queue. A port keeps same-line
+requests in one bank queue in order, and the bank keeps per-line order from
+there.
+
+The port allocates a reorder slot before a line request leaves, so it can accept
+a response every cycle. Read and write reorder buffers collect line responses
+and release R beats and B responses in per-ID order. An atomic takes a slot in
+both buffers and returns its R and B independently.
+
+Bank
+----
+
+Pipeline
+~~~~~~~~
+
+One request enters each bank a cycle. Tag compare, way select and the data ECC
+check each have a stage of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - Arbitration. Priority: snoops, replays, flip operations, maintenance
+       operations, port requests, walker probes, prefetches. Snoops and replays
+       together take at most three of every four slots while anything else
+       waits.
+   * - S1
+     - Tag array read, both copies of all ways, and PLRU read.
+   * - S2
+     - Tag compare, tag syndromes, and the match against MSHR, fill and victim
+       entries, including the entry the request in S3 allocates in this cycle.
+   * - S3
+     - Way select, hit or miss, state update, victim choice, MSHR, wait and
+       victim allocation, data array command.
+   * - S4
+     - Data array access through its one port.
+   * - S5
+     - Data syndrome and correction.
+   * - S6
+     - Response, store merge and the atomic ALU.
+
+Tag writes bypass to younger lookups of the same set. When S3 cannot complete a
+request (tag ECC replay, no MSHR, no wait entry, no victim entry), that request
+and every younger request in the pipeline are killed and replayed in their
+original order, ahead of new requests.
+
+A store that covers whole words writes them directly, since every word column has
+its own write enable. A partial-word store or an atomic on a hit reads the line
+and writes it back, using the data array twice; meanwhile younger requests to
+that line are held out of S1 to S6. A scrub holds its line the same way from its
+read to its write. A way with a read-modify-write or a scrub in flight is barred
+from victim choice.
+
+Each tag entry is stored twice, each copy with its own SECDED bits. A correctable
+error in the first copy rewrites both and replays. An uncorrectable first copy is
+repaired from the second, keeping the line and its state. Only when both copies
+are uncorrectable is the way invalidated.
+
+Misses, fills, waits and victims
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Structure
+     - Rules
+   * - MSHR
+     - ``MSHRS/BANKS`` per bank, one per line. A miss allocates an MSHR and its
+       fill buffer entry, chooses a victim way (tree pseudo-LRU over the ways not
+       barred or reserved) and moves a valid victim to the victim buffer in the
+       same pass; the way is reserved for the fill. Demand misses take any free
+       MSHR; prefetches and probes only while more than the reserve is free. The
+       MSHR is freed when its last data beat is in the fill buffer. A held
+       GrantPending snoop is parked in the MSHR it names.
+   * - fill buffer
+     - One 64-byte entry per MSHR, reserved at allocation, so ingress data never
+       waits on a bank. The fill path needs no arbitration slot: it performs the
+       waiters the grant satisfies, in arrival order, with its own ALU, then
+       writes the tag and the line. A fill that has waited two cycles for the
+       data array blocks data array use by the next S0 winner. The entry keeps
+       the line's order until its wait list is empty.
+   * - wait buffer
+     - 16 entries per bank with store data and mask. A request to a line with an
+       MSHR, fill or victim entry joins that entry's wait list in arrival order,
+       even if it would hit. Waiters the grant does not satisfy replay with
+       everything behind them.
+   * - victim buffer
+     - Eight entries per bank. Dirty host-memory victims leave as DirtyEvict,
+       dirty device-memory victims (either bias) as master writes, maintenance
+       cleans of host lines as WbClean. An entry stays until WbAck or the write
+       response, answers snoops with data and holds later requests to its line.
+       Clean victims are dropped silently.
+
+Host agent
+----------
+
+The host agent owns one credit counter per link channel. Egress arbiters pick,
+each cycle, one request (round-robin over the banks' link requests, the bias
+unit's BiasAcquire and the link reset sequence), one snoop answer, one data beat
+and, in the D build, one host response. On d2h DATA, snoop data goes first, then
+writebacks and host read data in turn; each line is sent as beat 0 then beat 1.
+
+Ingress responses and grant data are routed by tag: bank and index to an MSHR,
+the victim bit to a victim entry, the all-ones tag to the bias unit. Snoops are
+routed by line to their bank through a snoop buffer of 15 entries whose credit
+returns when the bank reports the answer's last message sent. Host requests and
+host write data go to the device memory unit. A message that names no live
+transaction is dropped and reported as a protocol error. The link reset sequence
+waits for the sweep, sends LinkReset, drops ingress until LinkResetAck and then
+raises ``link_up``.
+
+Device memory and bias (D build)
+--------------------------------
+
+``sea_devmem`` owns the 512-bit master. Its write queue takes victim and
+maintenance writes from the banks, host writes and bias table writes; its read
+queue takes fills, host reads and table reads. A per-line hazard table holds a
+read or write to a line behind an earlier write to that line until its write
+response. A victim write whose data a SnpInv answer has taken is removed from the
+write queue if it has not been issued. Host requests sit in an eight-entry queue;
+one that must wait for a flip is parked, and later requests to other pages pass
+it while requests to its line stay behind it.
+
+``sea_bias`` holds the bias cache (1,024 entries of 64 pages, four ways, written
+through) and two flip sequencers, one for software commands and one for flips
+that host requests trigger. A sequencer marks its page, which holds new misses to
+it in their MSHRs, issues the 64 line flushes through the banks' flip slot, waits
+for the write responses and writes the table. A flip to device bias also sends
+BiasAcquire and waits for BiasGrant before the table write.
+
+Prefetch
+--------
+
+Banks queue training events (four per bank) and the stride unit takes one a
+cycle. Each engine keeps its stream ID, state, stride, last address, birth, death,
+length and an 8-bit log-domain density (leading-one position and fraction bits
+of ``log l - log a``), recomputed only for the engine an event touches. A
+registered two-stage minimum tree names the lowest-density engine, which
+receives PEM events. The prefetch-ahead distance comes from shift-averaged
+access interval and miss latency without a divider: the distance is the smallest
+``d`` whose multiple of the interval reaches the latency, found by comparing
+against a few shifted sums.
+
+The walker unit holds a four-entry hint queue and ``WALKERS`` walkers. A walker
+keeps a 16-node frontier and issues probes to the owning bank. A probe that hits
+returns the pointer words from S6; one that misses allocates a prefetch MSHR, and
+the fill path returns the words.
+
+RAM mapping
+-----------
+
+Arrays above 4,096 bits go through the RAM wrappers, which map them onto ASAP7
+macros under ``SEA_ASAP7_MACROS``. The fakeram macros are one-port without a
+write mask, so each group of bits that needs its own write enable gets its own
+macro column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Array
+     - Wrapper per bank
+     - Macros
+   * - data
+     - 16 ``sea_ram_1p``, one per 32-bit word, ``sets x WAYS`` deep, 39 bits
+       wide, addressed by ``{set, way}``
+     - ``fakeram7_2048x39``, stacked in depth: one per column in the default
+       build (2,048 lines a bank, 64 macros in all), one partly used per column
+       in the layout build (512 lines a bank)
+   * - tags
+     - one ``sea_ram_1r1w`` per way and copy, ``sets`` deep, code width (at most
+       49 bits) wide
+     - ``fakeregfile_64x64`` or ``fakeregfile_128x64``, stacked in depth; the
+       layout build uses 16 ``fakeregfile_64x64`` a bank
+   * - PLRU
+     - one ``sea_ram_1r1w``, ``sets`` deep, ``WAYS - 1`` wide
+     - flops up to 4,096 bits, ``fakeregfile_128x64`` above
+   * - fill and wait data
+     - ``sea_ram_1p`` per half-line
+     - ``fakeram7_64x256``
+   * - bias cache data
+     - one ``sea_ram_1p``, 256 x 256 (four ways of 64 bits)
+     - ``fakeram7_256x256``
+   * - bias cache tags
+     - one ``sea_ram_1p``, 256 deep
+     - ``fakeram_256x64``
+
+Victim entries (eight of 512 bits, 4,096 bits) and MSHR state stay in flops.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Item
+     - Budget
+     - Basis
+   * - clock
+     - 533 MHz, 1,876 ps a stage at the slow corner
+     - a 32-bit add takes about 1.1 ns; tag compare, way select and ECC check
+       have a stage each; density uses no multiplier
+   * - random hits
+     - at least 2.6 accesses a cycle, four ports, default build
+     - four banks take one request each a cycle; per-bank queues in every port
+       keep a busy bank from blocking the others; whole-word stores need one
+       data array pass
+   * - streaming misses
+     - host read data at least 90% busy at 160-cycle latency; with M MSHRs at
+       least 90% of ``min(32, M * 64 / 160)`` bytes a cycle
+     - a line every two cycles needs about 80 lines in flight; an MSHR is held
+       for the host latency plus at most 12 cycles, so M MSHRs give
+       ``M * 64 / 172`` bytes a cycle, above the 90% line at ``M * 64 / 177.8``
+   * - snoop answer
+     - 40 cycles
+     - ingress and routing 3, arbitration at top priority behind at most 14
+       other snoops in the bank, pipeline 7, egress 2; at most 15 answers with
+       data share d2h DATA at one beat a cycle, so the last one's beats leave
+       within 30 beats of the first
+   * - flip
+     - ``T_flip`` of the interface specification, 416 cycles in the default
+       build at 40-cycle device memory latency
+     - the arbitration share, eight victim entries per bank and the master's one
+       line a cycle
+   * - prefetch
+     - coverage at least 50%, accuracy at least 70%, default build
+     - hints queued three structures ahead; walkers stay ``depth`` levels ahead
+       of use

@@ -1,0 +1,186 @@
+Seaside-ACC design review
+=========================
+
+The architecture was reviewed twice, before its design work, by reviewers who had
+no part in it. They worked concrete cases through the plan: operations that meet
+on the same state, full queues, errors and resets in mid-operation, and the
+budgets. Every fault they could show is listed below with its fix, which the
+architecture and the interface specification now contain. Rows DR come from the
+first review and rows SR from the second. The table names the test that covers
+each case; a test named here that does not exist yet is in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 35 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-01
+     - high
+     - Two loads to one line miss in consecutive cycles. The younger one checks
+       the MSHRs in S2 before the older one's MSHR exists, so the line gets two
+       MSHRs, two link requests and two ways.
+     - The S2 match includes the entry that the request in S3 allocates in the
+       same cycle.
+     - dir_same_line_misses, pipeline model
+   * - DR-02
+     - high
+     - An atomic is granted M but must replay, and a snoop from a contending
+       agent reaches S0 first each time, so the atomic never completes.
+     - The fill path performs every waiter the grant satisfies, atomics and
+       partial stores included. A snoop to a just-granted line waits for the
+       oldest satisfied waiter.
+     - dir_atomic_progress, message model
+   * - DR-03
+     - high
+     - A host-bias line is granted E without data and a SnpInv follows. The
+       device must read device memory before it can answer, which has no bound.
+     - A grant that must supply data always carries it; the home reads the line
+       with HostRd first.
+     - dir_host_bias_grant
+   * - DR-04
+     - high
+     - During a flip to device bias, BiasGrant overtakes a recall HostWr. The
+       engine reads stale data and writes, and the late HostWr overwrites it.
+     - BiasGrant only after the HostWrAck of every recall write; HostWrAck only
+       after the master's write response.
+     - dir_flip_device_recall, message model
+   * - DR-05
+     - high
+     - Hits to one bank every cycle keep its data array busy, so its fills never
+       write, its fill buffer fills, and the shared host DATA channel stops for
+       all banks.
+     - A fill buffer entry is reserved at MSHR allocation. A fill that has waited
+       two cycles takes the data array from the next S0 winner.
+     - dir_hot_bank_fill
+   * - DR-06
+     - high
+     - A software flip to device bias waits for BiasGrant while a host request to
+       another device-bias page takes the only flip sequencer and blocks the
+       recall HostWr behind it. Deadlock.
+     - Separate software and host-triggered flip contexts; waiting host requests
+       are parked, other pages proceed, per-line order is kept.
+     - dir_flip_parking, rnd_bias
+   * - DR-07
+     - high
+     - A dirty line with a double error is written back poisoned, fetched again
+       and installed clean, and later hits return bad data with OKAY.
+     - Poison bit in tags and in fill, wait and victim entries, carried on every
+       data path; hits on poisoned lines get SLVERR; a clean line with a double
+       error is refetched once.
+     - dir_poison_victim, dir_ecc_data
+   * - DR-08
+     - high
+     - A set/way clean-invalidate lands between the two passes of an atomic on
+       that way, and the atomic's write goes into an invalid way.
+     - Set/way operations read the tag first and re-enter as line operations
+       under the per-line rules.
+     - dir_maint_setway, rnd_maint
+   * - DR-09
+     - high
+     - A range clean sends WbClean, a miss evicts the line silently before
+       WbAck, and an earlier SnpInv is answered RspI, so the home serves stale
+       memory.
+     - A clean copies the line to a victim entry that stays until WbAck, answers
+       snoops with data and holds later requests.
+     - dir_snoop_victim, rnd_maint
+   * - DR-10
+     - medium
+     - The device alone is reset with a request outstanding. A new miss reuses
+       the MSHR and the old grant fills it with another line's data; credit
+       counts disagree.
+     - LinkReset after the sweep; ingress dropped until LinkResetAck; the home
+       abandons its transactions, poisons device-owned lines and re-issues
+       credits; ports not ready until then.
+     - dir_reset_mid_traffic, dir_reset_first_access, rnd_reset
+   * - DR-11
+     - high
+     - Held snoops were not limited by credits, so a burst of them answers late.
+       A prefetched S line with a merged store held a snoop through a whole
+       Upgrade round trip.
+     - At most 15 snoop credits device-wide, kept by a held snoop until its last
+       data beat. A snoop waits only for a waiter the grant satisfies.
+     - perf_snoop_burst, dir_prefetch_store_snoop
+   * - DR-12
+     - medium
+     - A flood of snoops to absent lines takes every S0 slot of a bank, so flips
+       and port requests starve and no flip bound exists.
+     - Snoops and replays take at most three of every four slots while anything
+       else waits; the flip bound is derived from that share.
+     - perf_flip_bound
+   * - DR-13
+     - high
+     - On a single hinted list the walker learns each next node when the engine
+       does, so every prefetch is late; tree searches waste half their
+       prefetches.
+     - A hint queue lets engines hint later structures while walking the
+       current one. The acceptance workload is fixed before any measurement.
+     - perf_prefetch
+   * - DR-14
+     - medium
+     - With few MSHRs each is held for the round trip plus 16 cycles and then
+       reallocated, giving 88.9% of the streaming target.
+     - The MSHR is freed when its last data beat is in the fill buffer, and
+       reused within 12 cycles beyond the host latency.
+     - perf_stream_mshr8, perf_stream_bank8
+   * - DR-15
+     - medium
+     - Choosing the lowest-density engine by cross-multiplication over 32
+       engines needs about 14 ns and 62 multipliers.
+     - An 8-bit log-domain density per engine, updated only for the engine an
+       event touches, and a registered two-stage minimum tree.
+     - dir_stride_engine, synthesis timing of the stride unit at 32 engines
+   * - SR-1
+     - high
+     - A miss to the same set picks the way of a dirty line whose atomic is
+       between its read and its write, and evicts the old data. The
+       acknowledged atomic is lost. A pending scrub write has the same gap.
+     - A way with a read-modify-write or a scrub in flight is barred from victim
+       choice; a scrub holds its line from its read to its write.
+     - dir_rmw_victim_bar
+   * - SR-2
+     - high
+     - A flip to device bias waits to flush a line whose host-bias miss needs a
+       HostRd, and the HostRd waits for the flip. Serving the HostRd after
+       BiasGrant instead lets the host cache a device-bias line.
+     - HostRd and HostWr are served as host bias until BiasGrant. The home ends
+       its host requests to the page before BiasGrant and sends none until
+       BiasGrantAck.
+     - dir_flip_device_recall
+   * - SR-3
+     - high
+     - After a silent eviction and a new miss, a GrantPending snoop that refers
+       to an old grant is held for a link round trip, past the 40-cycle bound,
+       and its answer depends on request channel progress.
+     - GrantPending snoops carry the tag and gen of the granted request. The
+       device holds one only if that MSHR still waits for its response; the
+       home sets the flag only while that grant can still be in flight.
+     - dir_snoop_stale_grant, dir_snoop_before_grant
+   * - SR-4
+     - high
+     - A dirty host-bias victim's device memory write is still queued when a
+       SnpInv takes its data and a newer HostWr to the line follows. The old
+       write can land last.
+     - An unsent victim write whose data a SnpInv took is cancelled; a sent one
+       holds HostWr to the line until its write response.
+     - dir_victim_hostwr
+   * - SR-5
+     - high
+     - The older of two same-line stores replays for a tag ECC error or a missing
+       MSHR, the younger one performs first, and the line ends with the older
+       value.
+     - When S3 cannot complete a request, it and every younger request in the
+       pipeline are killed and replayed in order ahead of new requests.
+     - dir_same_line_replay, pipeline model
+   * - SR-6
+     - high
+     - A double error in the tag of a dirty line invalidates it without
+       writeback, and later reads return stale memory data with OKAY.
+     - Each tag entry is stored twice with its own check bits, and an
+       uncorrectable first copy is repaired from the second. Only when both
+       copies fail is the way invalidated, logged as ERR_TAG_UE and the interrupt
+       raised.
+     - dir_ecc_tag

@@ -1,0 +1,2008 @@
+Seaside-ACC interface specification
+===================================
+
+Seaside-ACC is a write-back, write-allocate cache between accelerator engines and
+two kinds of memory. Host memory is reached over a credited coherent link to a
+home agent on the host, and the cache keeps MESI coherence with it. Device-attached
+memory (D build only) is reached over a 512-bit AXI4 master, and every 4 KiB page
+of it is in host bias or device bias. Engines reach the cache through AXI4 slave
+ports, and software controls it through APB4 registers. The block has one clock
+and one synchronous, active-low reset.
+
+This document specifies what is seen at the ports and registers. A reference
+model and tests can be written from it alone. Lines are 64 bytes, addresses are
+48 bits and pages are 4 KiB throughout.
+
+Parameters and builds
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 12 40
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``CAPACITY``
+     - 64 KiB to 2 MiB, a power of two
+     - 512 KiB
+     - data capacity in bytes
+   * - ``WAYS``
+     - 4, 8, 16
+     - 8
+     - associativity
+   * - ``BANKS``
+     - 1, 2, 4, 8
+     - 4
+     - banks, interleaved on the low line-address bits
+   * - ``PORTS``
+     - 1 to 8
+     - 4
+     - AXI4 slave ports
+   * - ``MSHRS``
+     - 8 to 128, a multiple of ``BANKS``
+     - 96
+     - miss slots, ``MSHRS/BANKS`` in each bank
+   * - ``STRIDE_ENGINES``
+     - 4 to 32
+     - 16
+     - stride prefetch engines
+   * - ``WALKERS``
+     - 1 to 8
+     - 4
+     - pointer walkers
+   * - ``DEVICE_MEM``
+     - 0 or 1
+     - 1
+     - 0 selects the H build, 1 the D build
+
+Sets per bank are ``CAPACITY / (64 * WAYS * BANKS)``. The H build caches host
+memory only. In it the device window, the bias registers and the flip registers
+read as zero and ignore writes, the home sends no host requests, and the
+``d2h_rsp`` channel and the device memory master stay idle (outputs zero). The D
+build adds device memory, host requests to it over the link, and page bias.
+
+.. list-table:: Size corners used by the tests
+   :header-rows: 1
+   :widths: 16 14 10 10 10 12 12 12
+
+   * - Corner
+     - CAPACITY
+     - WAYS
+     - BANKS
+     - PORTS
+     - MSHRS
+     - ENGINES
+     - WALKERS
+   * - smallest
+     - 64 KiB
+     - 4
+     - 1
+     - 1
+     - 8
+     - 4
+     - 1
+   * - default
+     - 512 KiB
+     - 8
+     - 4
+     - 4
+     - 96
+     - 16
+     - 4
+   * - largest
+     - 2 MiB
+     - 16
+     - 8
+     - 8
+     - 128
+     - 32
+     - 8
+   * - layout
+     - 64 KiB
+     - 8
+     - 2
+     - 4
+     - 96
+     - 16
+     - 4
+
+Ports
+-----
+
+Every signal is sampled on the rising edge of ``clk``. Valid/ready pairs follow the
+AXI handshake rules: a transfer happens in a cycle in which both are high, and a
+source never waits for ready before asserting valid. Link channels have no ready;
+they are flow-controlled by credits.
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Name
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 533 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, resynchronized inside by two flops
+
+AXI4 slave ports
+~~~~~~~~~~~~~~~~
+
+Each signal is a packed array with one element per port, so port ``p`` uses
+element ``[p]`` (for example ``s_axi_awaddr[p]``, 48 bits). Widths below are per
+port. The ports carry no AxCACHE, AxPROT, AxLOCK or AxQOS; exclusive accesses
+are not supported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Name
+     - Direction
+     - Width
+     - Meaning
+   * - ``s_axi_awvalid``, ``s_axi_awready``
+     - in, out
+     - 1, 1
+     - write address handshake
+   * - ``s_axi_awid``
+     - in
+     - 6
+     - write ID
+   * - ``s_axi_awaddr``
+     - in
+     - 48
+     - byte address
+   * - ``s_axi_awlen``, ``s_axi_awsize``, ``s_axi_awburst``
+     - in
+     - 8, 3, 2
+     - burst length minus one, bytes per beat as a power of two, burst type
+   * - ``s_axi_awuser``
+     - in
+     - 9
+     - [5:0] stream ID, [8:6] write opcode
+   * - ``s_axi_wvalid``, ``s_axi_wready``
+     - in, out
+     - 1, 1
+     - write data handshake
+   * - ``s_axi_wdata``, ``s_axi_wstrb``, ``s_axi_wlast``
+     - in
+     - 256, 32, 1
+     - write data, byte strobes, last beat
+   * - ``s_axi_bvalid``, ``s_axi_bready``
+     - out, in
+     - 1, 1
+     - write response handshake
+   * - ``s_axi_bid``, ``s_axi_bresp``
+     - out
+     - 6, 2
+     - write response ID and code
+   * - ``s_axi_arvalid``, ``s_axi_arready``
+     - in, out
+     - 1, 1
+     - read address handshake
+   * - ``s_axi_arid``, ``s_axi_araddr``
+     - in
+     - 6, 48
+     - read ID and byte address
+   * - ``s_axi_arlen``, ``s_axi_arsize``, ``s_axi_arburst``
+     - in
+     - 8, 3, 2
+     - as for writes
+   * - ``s_axi_aruser``
+     - in
+     - 6
+     - stream ID
+   * - ``s_axi_rvalid``, ``s_axi_rready``
+     - out, in
+     - 1, 1
+     - read data handshake
+   * - ``s_axi_rid``, ``s_axi_rdata``, ``s_axi_rresp``, ``s_axi_rlast``
+     - out
+     - 6, 256, 2, 1
+     - read ID, data, response code, last beat
+
+APB4 and interrupt
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Name
+     - Direction
+     - Width
+     - Meaning
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 select, enable and direction
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte offset of the register
+   * - ``apb_pwdata``, ``apb_pstrb``
+     - in
+     - 32, 4
+     - write data and byte strobes
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``apb_pready``
+     - out
+     - 1
+     - high except during reset; accesses have no wait states
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - error on an unmapped offset or a write to a read-only register
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, the OR of ``IRQ_STATUS & IRQ_ENABLE``, registered
+
+Link, device to host
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Name
+     - Direction
+     - Width
+     - Meaning
+   * - ``d2h_req_valid``
+     - out
+     - 1
+     - one request message this cycle
+   * - ``d2h_req_opcode``
+     - out
+     - 4
+     - request opcode (table of request messages)
+   * - ``d2h_req_tag``
+     - out
+     - 13
+     - link tag of the request
+   * - ``d2h_req_line``
+     - out
+     - 42
+     - line address, byte address bits [47:6]
+   * - ``d2h_req_credit``
+     - in
+     - 1
+     - one request credit returned this cycle
+   * - ``d2h_snprsp_valid``
+     - out
+     - 1
+     - one snoop answer this cycle
+   * - ``d2h_snprsp_opcode``
+     - out
+     - 2
+     - snoop answer opcode
+   * - ``d2h_snprsp_id``
+     - out
+     - 4
+     - ID of the snoop answered
+   * - ``d2h_snprsp_credit``
+     - in
+     - 1
+     - one snoop-answer credit returned
+   * - ``d2h_data_valid``
+     - out
+     - 1
+     - one data beat this cycle
+   * - ``d2h_data_kind``
+     - out
+     - 2
+     - 0 writeback, 1 snoop data, 2 host read data
+   * - ``d2h_data_tag``
+     - out
+     - 13
+     - link tag, snoop ID or host tag, by kind
+   * - ``d2h_data_beat``
+     - out
+     - 1
+     - 0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
+   * - ``d2h_data_poison``
+     - out
+     - 1
+     - the beat's data is poisoned
+   * - ``d2h_data_data``
+     - out
+     - 256
+     - data, byte ``i`` of the beat in bits ``[8i+7:8i]``
+   * - ``d2h_data_credit``
+     - in
+     - 1
+     - one data credit returned
+   * - ``d2h_rsp_valid``
+     - out
+     - 1
+     - one response to a host request (D build)
+   * - ``d2h_rsp_opcode``
+     - out
+     - 2
+     - response opcode
+   * - ``d2h_rsp_tag``
+     - out
+     - 6
+     - host tag of the request answered
+   * - ``d2h_rsp_credit``
+     - in
+     - 1
+     - one response credit returned
+
+Link, host to device
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Name
+     - Direction
+     - Width
+     - Meaning
+   * - ``h2d_rsp_valid``
+     - in
+     - 1
+     - one response message
+   * - ``h2d_rsp_opcode``
+     - in
+     - 4
+     - response opcode
+   * - ``h2d_rsp_with_data``
+     - in
+     - 1
+     - a grant that comes with two data beats
+   * - ``h2d_rsp_tag``
+     - in
+     - 13
+     - link tag of the device request answered
+   * - ``h2d_rsp_credit``
+     - out
+     - 1
+     - one response credit returned
+   * - ``h2d_snp_valid``
+     - in
+     - 1
+     - one snoop
+   * - ``h2d_snp_opcode``
+     - in
+     - 2
+     - snoop opcode
+   * - ``h2d_snp_id``
+     - in
+     - 4
+     - snoop ID, unique among the snoops outstanding at the device
+   * - ``h2d_snp_grant_pending``
+     - in
+     - 1
+     - GrantPending flag
+   * - ``h2d_snp_grant_tag``
+     - in
+     - 13
+     - tag of the request whose grant the flag refers to
+   * - ``h2d_snp_line``
+     - in
+     - 42
+     - line address
+   * - ``h2d_snp_credit``
+     - out
+     - 1
+     - one snoop credit returned
+   * - ``h2d_data_valid``
+     - in
+     - 1
+     - one data beat
+   * - ``h2d_data_kind``
+     - in
+     - 1
+     - 0 grant data, 1 host write data
+   * - ``h2d_data_tag``
+     - in
+     - 13
+     - link tag (grant data) or host tag in bits [5:0] (host write data)
+   * - ``h2d_data_beat``, ``h2d_data_poison``
+     - in
+     - 1, 1
+     - beat index and poison
+   * - ``h2d_data_mask``
+     - in
+     - 32
+     - byte mask of host write data, ignored for grant data
+   * - ``h2d_data_data``
+     - in
+     - 256
+     - data
+   * - ``h2d_data_credit``
+     - out
+     - 1
+     - one data credit returned
+   * - ``h2d_req_valid``
+     - in
+     - 1
+     - one host request to device memory (D build)
+   * - ``h2d_req_opcode``
+     - in
+     - 1
+     - 0 HostRd, 1 HostWr
+   * - ``h2d_req_tag``
+     - in
+     - 6
+     - host tag, unique among the home's outstanding host requests
+   * - ``h2d_req_line``
+     - in
+     - 42
+     - line address
+   * - ``h2d_req_credit``
+     - out
+     - 1
+     - one host request credit returned
+
+Device memory master (D build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Name
+     - Direction
+     - Width
+     - Meaning
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1, 1
+     - write address handshake
+   * - ``m_axi_awid``, ``m_axi_awaddr``
+     - out
+     - 6, 48
+     - write ID and device memory offset
+   * - ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``
+     - out
+     - 8, 3, 2
+     - always 0, 6 and INCR
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1, 1
+     - write data handshake
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - out
+     - 512, 64, 1
+     - one line of data, byte strobes, always 1
+   * - ``m_axi_wuser``
+     - out
+     - 1
+     - bit 0 marks the written line as poisoned
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1, 1
+     - write response handshake
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - in
+     - 6, 2
+     - write response ID and code
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1, 1
+     - read address handshake
+   * - ``m_axi_arid``, ``m_axi_araddr``
+     - out
+     - 6, 48
+     - read ID and device memory offset
+   * - ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out
+     - 8, 3, 2
+     - always 0, 6 and INCR
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1, 1
+     - read data handshake
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - 6, 512, 2, 1
+     - read ID, one line of data, response code, last beat
+   * - ``m_axi_ruser``
+     - in
+     - 1
+     - bit 0 marks the returned data as poisoned
+
+Every master transfer is one 64-byte beat with a line-aligned address. The address is the byte offset into device memory, so
+device memory starts at 0. Line writes have every strobe set. Host writes and bias
+table writes set only the strobes of the bytes written. IDs are chosen by the
+device; the slave may reorder transactions with different IDs. The device never
+relies on that order: a read or write to a line waits for the write response of
+every earlier write to that line that it must follow. The slave is reset together
+with the block.
+
+Address map
+-----------
+
+Software sets a host window and, in the D build, a device window, each a range of
+page numbers with the base inclusive and the limit exclusive. Both reset to empty.
+An access whose page is in neither window is outside the map. When the windows
+overlap, the device window takes the page. A device window page at or beyond
+``DEV_BASE + 2^24`` (64 GiB) is outside the map.
+
+A line of the device window has the device memory offset
+``address - DEV_BASE * 4096``. On the link, every line is named by its 48-bit byte
+address bits [47:6], device window lines included.
+
+Lines are placed by their line address ``L`` (byte address bits [47:6]):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Bits of ``L``
+   * - bank
+     - ``L[log2(BANKS)-1:0]``
+   * - set within the bank
+     - the next ``log2(sets per bank)`` bits
+   * - tag
+     - the remaining upper bits
+
+Accelerator ports
+-----------------
+
+Each port accepts at most one AR, one AW and one W beat a cycle and returns at
+most one R beat and one B a cycle. No port is ready while the block is in reset,
+sweeping or waiting for the link reset to finish.
+
+Bursts and sizes
+~~~~~~~~~~~~~~~~
+
+INCR and WRAP bursts are supported with every AxSIZE from 0 (1 byte) to 5 (32
+bytes) and AxLEN from 0 to 255. Narrow and unaligned transfers follow the AXI4
+rules for byte lanes. A FIXED burst, an INCR burst that crosses a 4 KiB boundary,
+and a WRAP burst with an unaligned address or a length other than 2, 4, 8 or 16
+beats are malformed and get SLVERR.
+
+Reads return beats in burst order. Each R beat carries the whole aligned 32-byte
+half-line that holds the beat's bytes. Lanes outside the transfer carry the
+line's contents too, except in error beats, whose data is zero.
+
+Line requests
+~~~~~~~~~~~~~
+
+A port splits each burst into line requests, one per 64-byte line the burst
+touches, in burst order. A line request reads or writes its line at one instant,
+so all beats of a burst that fall in one line see one snapshot of that line, and
+all its written bytes become visible together. A burst that spans several lines
+is not atomic across them.
+
+The W beats of a write burst that fall in one line are merged into one line
+request with a byte mask. A line request whose mask is empty is completed in the
+port and writes nothing. A write line request also merges into an earlier write
+line request to the same line that has not yet left the port, unless a read or
+atomic to that line was accepted between the two. Merged requests are performed
+at one instant, with the later write's bytes on top. Merging may join writes with
+different IDs; each keeps its own B.
+
+A write is performed when its line has been written with write permission. B is
+sent only after every line request of the burst is performed. BRESP is DECERR if
+the burst was outside the map, else SLVERR if any line request failed, else OKAY.
+RRESP is given per beat from the line request that supplied the beat.
+
+Ordering
+~~~~~~~~
+
+The order of a port's requests is the order of their address handshakes. When an
+AR and an AW are accepted in the same cycle, the write counts as the earlier. Within a
+port a line request never passes an earlier line request to the same line, so a
+read sees every earlier write from its port to the same bytes (or a later value
+in the global write order), and a write is never seen by an earlier read.
+
+R bursts with one ID are returned in AR order and B responses with one ID in AW
+order. Transfers with different IDs, reads against writes, and requests from
+different ports complete in any order. An atomic's R uses its AWID; a master must
+not issue any read or write with an atomic's ID while the atomic is outstanding.
+
+AxUSER and write opcodes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+ARUSER[5:0] and AWUSER[5:0] carry the stream ID. It keys the stride engines and
+the walkers and never changes a data result. AWUSER[8:6] selects the write
+opcode:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Value
+     - Opcode
+     - Effect
+   * - 0
+     - write
+     - ordinary write
+   * - 1
+     - fetch-add
+     - adds the operand to memory, wrapping at the operand width
+   * - 2
+     - swap
+     - writes the operand
+   * - 3
+     - compare-swap
+     - writes the operand if memory equals the compare value
+   * - 4
+     - walker hint
+     - passes a traversal hint to the walkers, writes nothing
+   * - 5 to 7
+     - reserved
+     - SLVERR, nothing written
+
+Atomics
+~~~~~~~
+
+An atomic must have AWLEN 0, AWSIZE 2 (32 bits) or 3 (64 bits), AWBURST INCR and
+an address aligned to its size. Its single W beat holds the operand (the addend,
+the swap value or the compare-swap's new value) in the byte lanes of its address,
+``addr mod 32`` up to ``addr mod 32 + size - 1``. A compare-swap's compare value is
+in the lanes that start at ``(addr mod 32) XOR 16`` in the same beat. WSTRB must be
+set over the operand lanes; other strobes are ignored. Operands are little
+endian.
+
+An atomic reads and writes its location at one instant, with write permission on
+the line. It always obtains write permission, even for a compare-swap whose
+comparison fails (which writes nothing). It returns exactly one R beat (RID =
+AWID, RLAST = 1) with the old value in the operand lanes and zero in all other
+lanes, and one B. R and B carry the same code and may come in either order.
+
+A malformed atomic gets SLVERR on both R (data zero) and B and writes nothing.
+An atomic outside the map gets DECERR on both.
+
+Walker hints
+~~~~~~~~~~~~
+
+A hint must have AWLEN 0, AWSIZE 5 and AWBURST INCR; otherwise it gets SLVERR.
+AWADDR and WSTRB are not used. The single W beat carries the descriptor as four
+little-endian 64-bit words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Word (bytes)
+     - Bits
+     - Field
+   * - 0 (0-7)
+     - [47:0]
+     - node base, byte address of the first node; [63:48] zero
+   * - 1 (8-15)
+     - [16i+15:16i]
+     - pointer offset ``i`` for ``i`` = 0 to 3, a byte offset from the node start,
+       a multiple of 8
+   * - 2 (16-23)
+     - [2:0]
+     - number of pointer offsets used, 1 to 4 (offsets 0 upward)
+   * - 2 (16-23)
+     - [11:8]
+     - depth, 1 to 15 levels
+   * - 3 (24-31)
+     - all
+     - zero
+
+A well-formed hint gets OKAY as soon as it is queued or dropped. The hint queue
+holds four hints. A hint is dropped while the walker enable bit
+(``PF_CTRL.WALK_EN``) is clear, when the hint queue is full, or when its descriptor
+is out of range. Drops with the walkers enabled are counted in
+``CNT_PF_DROPPED``. A hint has no R beat and changes no data.
+
+Responses and errors
+~~~~~~~~~~~~~~~~~~~~
+
+A failed transfer still completes in full: a read returns AxLEN+1 beats, and a
+write consumes all its W beats and returns one B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Response
+     - Cause
+   * - DECERR
+     - a load, store or atomic whose page is outside the map. The whole burst
+       gets DECERR (a legal burst stays in one page) and nothing is touched.
+   * - SLVERR
+     - a malformed burst, atomic or hint, a reserved opcode, a line request that
+       meets poisoned data, or a line request that meets an uncorrectable data
+       error on a dirty line. Nothing is written by a malformed request.
+   * - OKAY
+     - every other case, including a clean line whose uncorrectable error was
+       repaired by refetching it
+
+A malformed request gets SLVERR whatever its address.
+
+Link protocol
+-------------
+
+The link has four channels in each direction. Header channels carry one message
+a cycle. Data channels carry one 32-byte beat a cycle, two beats a line, and each
+beat names its line by tag, beat index and kind. Beat 0 holds bytes 0 to 31. The
+device sends beat 0 before beat 1 of one line; the home may send the two beats in
+either order. Beats of different lines may interleave in both directions. On d2h
+DATA, snoop data goes ahead of writeback and host read data.
+
+Credits
+~~~~~~~
+
+Every message costs the sender one credit of its channel; a data beat is one
+message. The receiver returns a credit as a one-cycle pulse on the channel's
+``credit`` signal when it frees the buffer entry, at most one per channel a
+cycle. Initial credits equal the receiver's buffer depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Channel
+     - Credits
+     - Given to the sender by
+   * - d2h REQ
+     - 16
+     - the home, after LinkResetAck
+   * - d2h SNPRSP
+     - 16
+     - the home, after LinkResetAck
+   * - d2h DATA
+     - 32
+     - the home, after LinkResetAck
+   * - d2h RSP (D)
+     - 16
+     - the home, after LinkResetAck
+   * - h2d RSP
+     - 8
+     - set by the home when it sends LinkResetAck
+   * - h2d SNP
+     - 15
+     - set by the home when it sends LinkResetAck
+   * - h2d DATA
+     - 16
+     - set by the home when it sends LinkResetAck
+   * - h2d REQ (D)
+     - 8
+     - set by the home when it sends LinkResetAck
+
+The device's transmit counters are zero after reset, and it counts returned
+credits from the cycle after it receives LinkResetAck; earlier pulses are
+ignored. The home returns the device's initial credits as pulses starting the
+cycle after it sends LinkResetAck. The snoop credits are the device-wide snoop
+limit: a held snoop keeps its credit, and the credit returns when the answer's
+last message (the SNPRSP or its last data beat) has been sent.
+
+Link reset
+~~~~~~~~~~
+
+After the reset sweep the device sends LinkReset on d2h REQ (opcode 15, tag and
+line zero). LinkReset spends no credit and the home always accepts it. Until
+LinkResetAck arrives the device sends nothing else, drops every other ingress
+message and returns no credit for what it drops.
+
+On LinkReset the home abandons every transaction with the device (outstanding
+grants, snoops, writebacks, host requests and bias acquisitions), records every
+line it held as owned by the device (E or M) as poisoned in its memory, records
+the device as holding no line, and sends LinkResetAck on h2d RSP (opcode 15, tag
+zero, spending no credit). After LinkResetAck it sends nothing that it generated
+before LinkReset. ``STATUS.LINK_UP`` rises and the accelerator ports become ready
+the cycle after LinkResetAck arrives. A LinkResetAck while the link is up is a
+protocol error; it is logged and ignored.
+
+Tags
+~~~~
+
+A link tag is 13 bits, ``{victim, bank[2:0], index[6:0], gen[1:0]}``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - User
+     - Tag
+   * - MSHR request (RdShared, RdOwn, Upgrade)
+     - ``{0, bank, MSHR index in the bank, gen}``. Gen is a 2-bit counter per MSHR,
+       reset to 0 and incremented at every allocation. A re-issue after Retry
+       keeps the gen.
+   * - writeback (DirtyEvict, WbClean)
+     - ``{1, bank, victim index (0 to 7), 0}``
+   * - BiasAcquire
+     - all ones (``0x1FFF``)
+   * - snoop data
+     - snoop ID in bits [3:0], other bits zero
+   * - host read data and host write data
+     - host tag in bits [5:0], other bits zero
+
+Messages
+~~~~~~~~
+
+.. list-table:: Device to host requests (d2h REQ)
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Opcode
+     - Message
+     - Use
+   * - 0
+     - RdShared
+     - read miss or prefetch, asks for a readable copy
+   * - 1
+     - RdOwn
+     - store or atomic miss with no copy, asks for a writable copy
+   * - 2
+     - Upgrade
+     - store or atomic on a line held S
+   * - 3
+     - DirtyEvict
+     - eviction of an M line of host memory, with two data beats (kind 0)
+   * - 4
+     - WbClean
+     - maintenance clean of an M line of host memory, with two data beats; the
+       device keeps the line E
+   * - 5
+     - BiasAcquire
+     - flip of a page to device bias (D build); the line field holds the page's
+       first line
+   * - 15
+     - LinkReset
+     - start of the link session
+
+.. list-table:: Host to device responses (h2d RSP)
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Opcode
+     - Message
+     - Use
+   * - 0, 1, 2
+     - GrantS, GrantE, GrantM
+     - grant of a request, in the state named; ``with_data`` = 1 when two data
+       beats (kind 0, the request's tag) belong to it, sent before or after the
+       response
+   * - 3
+     - Retry
+     - the request is refused and must be sent again
+   * - 4
+     - WbAck
+     - a writeback has been accepted
+   * - 5
+     - BiasGrant
+     - the home has recalled the page (D build)
+   * - 15
+     - LinkResetAck
+     - end of the link reset
+
+.. list-table:: Snoops and answers
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Channel
+     - Opcode
+     - Message
+   * - h2d SNP
+     - 0
+     - SnpInv, the device must give up the line
+   * - h2d SNP
+     - 1
+     - SnpShared, the device may keep a read-only copy
+   * - d2h SNPRSP
+     - 0
+     - RspI, the device holds no copy, no data
+   * - d2h SNPRSP
+     - 1
+     - RspS, the device keeps a clean S copy, no data
+   * - d2h SNPRSP
+     - 2
+     - RspIFwdM, the device holds no copy and forwards dirty data (two beats,
+       kind 1)
+   * - d2h SNPRSP
+     - 3
+     - RspSFwdM, the device keeps S and forwards dirty data
+
+.. list-table:: Host requests to device memory (D build)
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Channel
+     - Opcode
+     - Message
+   * - h2d REQ
+     - 0
+     - HostRd, read one line
+   * - h2d REQ
+     - 1
+     - HostWr, write one line under the byte mask of its two data beats (kind 1)
+   * - d2h RSP
+     - 0
+     - HostRdData, answer to HostRd, with two data beats (kind 2) sent before or
+       after it
+   * - d2h RSP
+     - 1
+     - HostWrAck, the write is in device memory
+   * - d2h RSP
+     - 2
+     - BiasGrantAck, the device has taken the page into device bias (tag zero)
+
+Requests and grants
+~~~~~~~~~~~~~~~~~~~
+
+The device has at most one request per line on the link, counting writebacks: a
+miss to a line with a writeback outstanding waits for the WbAck. Every grant that
+answers RdShared or RdOwn carries data. The device installs the line in the state
+that the following table gives.
+
+.. list-table:: Device state changes for its own requests
+   :header-rows: 1
+   :widths: 26 14 30 30
+
+   * - Event
+     - State before
+     - Device sends
+     - State after
+   * - load hit
+     - S, E, M
+     - nothing
+     - unchanged
+   * - load miss
+     - I
+     - RdShared
+     - S on GrantS, E on GrantE
+   * - prefetch or walker probe miss
+     - I
+     - RdShared
+     - S on any grant (an E grant is taken as S)
+   * - store or atomic
+     - M
+     - nothing
+     - M
+   * - store or atomic
+     - E
+     - nothing
+     - M
+   * - store or atomic
+     - S
+     - Upgrade
+     - M on GrantM
+   * - store or atomic miss
+     - I
+     - RdOwn
+     - M on GrantE or GrantM, after the store
+   * - eviction
+     - S, E
+     - nothing (silent)
+     - I
+   * - eviction, host memory
+     - M
+     - DirtyEvict with data
+     - I
+   * - maintenance clean, host memory
+     - M
+     - WbClean with data
+     - E
+   * - eviction, device memory (either bias)
+     - M
+     - a master write, no link message
+     - I
+   * - maintenance clean, device memory
+     - M
+     - a master write, no link message
+     - E
+
+A store that waited on a read miss and is not satisfied by its grant (a store
+behind GrantS) is replayed with every later request to that line and sends an
+Upgrade. The home may answer RdShared, RdOwn or Upgrade with Retry, and the device
+then sends the same request again with the same tag. A grant whose data beats
+carry poison installs the line poisoned. Upgrade is answered GrantM without data
+when the device still holds S in the home's records, and GrantM with data when
+the S copy was invalidated meanwhile; the device then installs the granted data.
+
+Snoops
+~~~~~~
+
+Snoops are answered against the line's current state in the cache, in a fill
+buffer entry (a grant whose data has arrived but is not yet written) or in a
+victim entry (a writeback or device memory write not yet acknowledged).
+
+.. list-table:: Snoop answers
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Device holds the line as
+     - SnpInv: answer, then state
+     - SnpShared: answer, then state
+   * - nothing (I)
+     - RspI, I
+     - RspI, I
+   * - S
+     - RspI, I
+     - RspS, S
+   * - E
+     - RspI, I
+     - RspS, S
+   * - M
+     - RspIFwdM, I
+     - RspSFwdM, S
+   * - a victim entry only (dirty eviction)
+     - RspIFwdM, I
+     - RspIFwdM, I
+   * - E in the cache and a WbClean victim entry
+     - RspIFwdM, I
+     - RspSFwdM, S
+
+A victim entry that answers a snoop still waits for its WbAck or write response.
+
+Forwarded data is the line's current value, with poison on both beats if the line
+is poisoned or an uncorrectable error is found while reading it. A snoop to a
+device-bias line is a protocol error: it is logged and answered RspI, and nothing
+changes.
+
+A snoop with ``grant_pending`` = 1 is held only if MSHR ``grant_tag.index`` of bank
+``grant_tag.bank`` is valid for the snoop's line, has the same gen, has sent its
+request and has not received its response (grant or Retry). Every other snoop is
+answered at once. A held snoop is answered after the grant arrives. A snoop to a
+line whose grant has just arrived waits until the oldest waiting request that the
+grant satisfies has been performed; if the oldest waiter is not satisfied, the
+snoop is answered right after the fill. A Retry releases a held snoop, which is
+then answered against the current state.
+
+Home obligations
+~~~~~~~~~~~~~~~~
+
+The device relies on the home to keep these rules. A testbench home model keeps
+them and checks the device's side.
+
+1. The home has at most one snoop per line outstanding at the device, and answers
+   every device request with exactly one response: a grant or Retry for
+   RdShared, RdOwn and Upgrade, WbAck for DirtyEvict and WbClean, BiasGrant for
+   BiasAcquire.
+2. RdShared is granted S or E with data, RdOwn E or M with data, Upgrade M as
+   stated above. A grant that must supply data always carries it.
+3. The home sinks SNPRSP, DATA and (D build) RSP messages without waiting on any
+   device request, and returns SNPRSP and DATA credits within 4 cycles of
+   receiving the message.
+4. The home sets ``grant_pending`` = 1 on a snoop only if it has sent the device a
+   grant for that line and has since received from the device neither a message
+   about that line nor a request whose tag has the same bank and index as that
+   grant's tag. ``grant_tag`` is then the tag of that grant's request. Because the
+   device frees an MSHR only after its grant arrives, this rule makes a held
+   snoop always wait for a grant in flight.
+5. A writeback's data is written by the home only if the home still records the
+   device as the line's owner in E or M when the writeback request arrives.
+   Otherwise the device lost ownership through a snoop whose answer carried the
+   same data, and the home answers WbAck and discards the writeback data. A
+   WbClean that is written leaves the device recorded as E.
+6. On a host-bias line of device memory the home reads the line with HostRd before
+   it grants with data, and writes dirty data it receives back with HostWr. An
+   answer RspI from a device recorded as owner of such a line means that device
+   memory is current: the device writes dirty host-bias victims to device memory
+   directly and sends no DirtyEvict.
+7. On BiasAcquire for page P the home recalls every copy of P held by other
+   agents, writes dirty ones to the device with HostWr, completes all its HostRd
+   and HostWr to P, and sends BiasGrant only after the HostWrAck of every one of
+   them. It sends no HostRd or HostWr to P after BiasGrant until it has received
+   BiasGrantAck.
+
+Device memory and bias (D build)
+--------------------------------
+
+Bias table
+~~~~~~~~~~
+
+The bias of a page is one bit of a table in device memory, 0 for host bias and 1
+for device bias. Page ``p`` of the device window is bit ``(p - DEV_BASE) mod 64`` of
+the 64-bit little-endian word at device memory offset
+``BIAS_BASE + 8 * floor((p - DEV_BASE) / 64)``. Software initializes the table
+before it opens the device window and places it where engines do not write. The
+block writes the table only when a flip ends.
+
+The table is cached in 1,024 entries of 64 pages, four ways, written through. A
+miss reads the line holding the word over the master. Bias is looked up when a
+miss to a device window line is about to be sent and when a host request arrives;
+cached lines carry their owner, so hits need no lookup. A write to
+``BIAS_BASE_*`` or ``DEV_*`` empties the bias cache; software changes them only
+while no traffic uses the device window. A table read with an error response is
+logged as ERR_BIAS_TABLE, and the requests that needed it are answered as if the
+page were host bias (device misses) or served from device memory (host requests).
+
+Bias rules
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Bias
+     - Behaviour
+   * - device
+     - Misses read device memory directly and install E (loads and prefetches)
+       or M (stores and atomics), owner device. The host holds no copy. A snoop
+       to such a line is a protocol error.
+   * - host
+     - Misses go to the home as for host memory. Dirty victims and maintenance
+       cleans are written to device memory directly, never sent to the home.
+       The victim entry stays until the write response.
+
+Flips
+~~~~~
+
+A flip to host bias starts on a host request to a device-bias page or on an APB
+command. The page is marked, which holds new misses to it in their MSHRs, and
+its 64 lines are clean-invalidated through the banks, dirty ones written to
+device memory. A flush that meets an MSHR sent to device memory waits for its
+fill; one that meets an MSHR held by the flip passes it. When every write
+response has returned the table is written, the mark is cleared and the held
+misses and parked host requests proceed under host bias.
+
+A flip to device bias starts only on an APB command. The page is marked, the
+device's own copies are clean-invalidated, and BiasAcquire is sent. Until
+BiasGrant arrives, HostRd and HostWr to the page are served as host bias. On
+BiasGrant the table is written; after its write response the mark is cleared and
+BiasGrantAck is sent.
+
+Software flips and host-triggered flips have separate contexts, so one of each
+can run at once, on different pages. A flip to the bias the page already has
+completes at once. A host request that waits for a flip is parked; requests to
+other pages proceed, and requests to one line are served in arrival order.
+
+Host requests
+~~~~~~~~~~~~~
+
+A HostRd to a host-bias line reads device memory and answers HostRdData with two
+beats; read data with ``m_axi_ruser[0]`` set or an error response is sent poisoned.
+A HostWr writes its two beats into one line write with the beats' byte masks as
+strobes, and HostWrAck is sent after the master's write response. A HostWr
+whose masks are empty is acknowledged without a write. Host requests never wait
+on the device's own link requests.
+
+The device memory path keeps read-after-write and write-after-write order per
+line across victim writes, maintenance writes, host writes and fills. A victim
+write that a SnpInv answer has taken the data of is cancelled if it has not been
+issued on the master; if it has been issued, a later HostWr to the line waits
+for its write response. A host request outside the device window is a protocol
+error: a HostRd is answered with poisoned data and a HostWr is acknowledged
+without a write.
+
+Ordering and outcomes
+---------------------
+
+The reference model keeps one global write order per byte address. Stores and
+atomics of the device join it when they are performed in a bank with write
+permission; writes of other agents join it at the home. The rules below give
+the outcome, or state that the order is free, wherever requests meet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests that meet
+     - Outcome
+   * - loads, any source
+     - A line request returns, for every byte, the value current in the global
+       write order at one instant between its address handshake and its
+       response. All bytes of one line request come from the same instant.
+   * - same port, same line
+     - Performed in the port's request order.
+   * - same port, different lines, or different ports
+     - Order free; each request is performed at one instant between its
+       address handshake and its response.
+   * - atomics against any access to the location
+     - The read and the write of an atomic are one instant; no write to the
+       location comes between them, from any port or agent.
+   * - atomic or store against a snoop
+     - A snoop waits for a read-modify-write in progress on its line, so the
+       snooping agent sees the line before or after the write, never half of
+       it.
+   * - merged writes
+     - Performed together; a read between them in the port's order prevents
+       the merge.
+   * - maintenance against traffic
+     - A line operation takes its place in the line's order when it reaches the
+       bank. Clean: memory then holds at least the value current at that
+       place. Invalidate: the device copy is dropped there without writeback,
+       so writes the device performed on it and had not written back are lost
+       and the line reads the memory value afterwards. Clean-invalidate: as
+       clean, then dropped. Set/way operations read the tag and then act on
+       the line found, under the same rules.
+   * - flip against engine traffic (D)
+     - Each engine access to the page is performed under the old bias before its
+       line is flushed, or under the new bias after the flip. No write is lost.
+   * - flip against host requests (D)
+     - During a flip to host bias, host requests to the page are parked and
+       served after it. During a flip to device bias they are served as host
+       bias until BiasGrant.
+   * - host requests against device misses (D)
+     - A host request never waits on a device request. Device memory sees the
+       line's writes in the order the rules above make them.
+   * - snoop against a victim entry
+     - The entry answers with its data; see the snoop answer table.
+   * - poison
+     - Poison stays with the data it marks: in the cache, in fill, wait and
+       victim entries, on link data, on snoop data, on host read data and on
+       the master's user bits. A demand access that meets it gets SLVERR.
+   * - register writes against traffic
+     - A window or control write applies to requests accepted after the APB
+       write completes.
+
+Errors
+------
+
+Codes
+~~~~~
+
+Data is protected by a (39,32) SECDED code per 32-bit word, tags by a SECDED code
+per entry copy. Both are extended Hamming codes with ``K`` data bits and ``h``
+Hamming bits, the smallest ``h`` with ``2^h >= K + h + 1``. Data bit 0 takes
+position 3 and each further data bit the next position that is not a power of two
+(3, 5, 6, 7, 9 and so on). Hamming bit ``i`` sits at position ``2^i`` and is the
+XOR of the data bits whose position has bit ``i`` set. The parity bit is the XOR
+of all data and Hamming bits. The code word is stored as
+``{parity, Hamming bits h-1 to 0, data bits K-1 to 0}``, so code bit ``K + i`` is
+Hamming bit ``i`` and code bit ``K + h`` the parity bit.
+
+The syndrome is ``{parity of the whole received word, Hamming bits recomputed XOR
+received}``, ``h + 1`` bits. An odd parity is a single error at the position the
+low bits name (the parity bit itself when they are zero) and is corrected. An even
+parity with non-zero low bits, or an odd parity naming a position beyond the code
+word, is uncorrectable.
+
+A tag entry holds, from bit 0 upward: the tag, the MESI state (2 bits, I=0, S=1,
+E=2, M=3), the owner (0 host, 1 device), poison, the prefetched flag and the
+prefetch source (0 stride, 1 walker). Each entry is stored twice, each copy with
+its own check bits.
+
+Handling
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Error
+     - Handling
+   * - tag, correctable in the first copy
+     - The lookup is discarded, both copies are rewritten corrected, and the
+       request replays with every later request in the bank pipeline, in order.
+       Logged ERR_TAG_CE.
+   * - tag, uncorrectable in the first copy, second copy good or correctable
+     - The entry is repaired from the second copy and the line keeps its state.
+       Logged ERR_TAG_CE.
+   * - tag, both copies uncorrectable
+     - The way is invalidated and the uncorrectable-error interrupt raised.
+       Logged ERR_TAG_UE. The line address is lost, so a dirty line cannot be
+       written back.
+   * - data, correctable
+     - Corrected data is returned and a scrub rewrites the word. Logged
+       ERR_DATA_CE.
+   * - data, uncorrectable, clean line
+     - The line is invalidated and the request misses and refetches once. A
+       second uncorrectable error on the refetched line gets SLVERR. Logged
+       ERR_DATA_UE.
+   * - data, uncorrectable, dirty line
+     - The request gets SLVERR, the line is written back poisoned and
+       invalidated. Logged ERR_DATA_UE.
+   * - poison consumed
+     - A demand access to a poisoned line, or one satisfied by a poisoned fill,
+       gets SLVERR and changes nothing. Logged ERR_POISON.
+   * - link protocol error
+     - An unexpected message (a snoop to a device-bias line, a response with no
+       matching request, a host request outside the device window). Logged
+       ERR_PROTOCOL.
+   * - master error response
+     - Read data is treated as poisoned; a write is complete. Logged
+       ERR_DECODE.
+   * - bias table read error
+     - Logged ERR_BIAS_TABLE.
+
+A scrub reads the line and writes it back corrected, holding the line against
+other requests from its read to its write like a read-modify-write. A scrub
+reports no error of its own unless it finds an uncorrectable one. A way with a
+read-modify-write or a scrub in flight is never chosen as a victim. An evicted or
+forwarded poisoned line keeps its poison: DirtyEvict and snoop data beats carry
+it, and a device memory write sets ``m_axi_wuser[0]``. A clean poisoned line is
+dropped silently on eviction.
+
+Error log
+~~~~~~~~~
+
+ERR_TYPE values are ``sea_pkg::err_type_e``: 1 TAG_CE, 2 TAG_UE, 3 DATA_CE,
+4 DATA_UE, 5 POISON, 6 PROTOCOL, 7 DECODE, 8 BIAS_TABLE. Types 1 and 3 are
+correctable; all others are uncorrectable.
+
+Each error event (one access, snoop, scrub or link message that finds one or
+more errors) is reported once, for the lowest-numbered word with the most severe
+error. When ``ERR_STATUS.VALID`` is clear, an event fills the record (type, line
+address, bank, set, way, syndrome and word where they apply, zero otherwise) and
+sets VALID, and UE if it is uncorrectable. While VALID is set, a further event
+sets OVERFLOW and leaves the record. Every event adds one to ERR_CE_COUNT or
+ERR_UE_COUNT, which saturate at ``0xFFFFFFFF``. Every uncorrectable event sets
+``IRQ_STATUS.UE``. An event in the same cycle as a clear is captured.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Writing ERR_INJECT with ARM set arms one injection. The next write to the chosen
+array of the chosen bank is stored with code bit BIT0 inverted, and bit BIT1 too
+when DOUBLE is set; ARM then clears. For data, the write must write the chosen
+word, or the injection waits for one that does. For tags, the flip applies to the
+first copy of the way written, or to both copies when BOTH is set. Bit numbers
+index ``{check, data}`` from bit 0; a number at or beyond the code width flips
+nothing. Any tag write counts, including sweep writes.
+
+Prefetch and walkers
+--------------------
+
+Prefetches and walker probes take lines only readable: they send RdShared for
+host memory and host-bias lines, and read device memory for device-bias lines.
+They allocate an MSHR only while the bank has more free MSHRs than
+``PF_CTRL.RESERVE``, and are dropped otherwise. A prefetch or pointer whose page
+is outside the map is dropped. A prefetch to a line that is present or has an
+MSHR is discarded without counting. A demand request that meets a prefetch MSHR
+joins it. Prefetches never change data and never produce AXI responses.
+
+Training events
+~~~~~~~~~~~~~~~
+
+Banks report training events with the stream ID and line address: a demand miss,
+a demand merge into a prefetch MSHR, the first demand use of a prefetched line,
+and the eviction or invalidation of a prefetched line never used. Each bank
+queues four events and the engines take one a cycle, round robin over the banks;
+an event that finds its queue full is dropped and counted in
+``CNT_PF_DROPPED``. The metric timestamp counts training events taken.
+
+Stride engines
+~~~~~~~~~~~~~~
+
+An engine is keyed by stream ID and runs the confidence state machine of the
+reference dissertation on prefetching linked data structures, chapter 2,
+section 2.3, with states OFF, SD, TC, AFD, LC1, HC1, HC2, HC4 and HC6. The
+events map as follows: a demand miss of the engine's stream at its predicted next
+address is MP, any other miss of its stream is MU (LM in an active state), a
+first use or a demand merge of one of its prefetches is PU, an unused eviction
+of one is PV, and a miss of a stream without an engine is PEM, delivered only to
+the engine with the lowest density.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Transitions
+   * - OFF
+     - a miss of a stream without an engine allocates the engine: SD, stride
+       guess 64 bytes
+   * - SD
+     - MP: LC1. MU: SD with the stride measured. PEM: TC.
+   * - TC
+     - MP: LC1. MU: SD. PEM: OFF.
+   * - AFD
+     - a miss within ``PF_DISTANCE.AFFINITY`` events of the stream's death
+       rebases the engine at the miss with the old stride: HC1. A later miss:
+       SD. PU: LC1. PEM: TC.
+   * - LC1, HC1, HC2, HC4, HC6
+     - PU: next higher state (HC6 stays). PV, LM or PEM: next lower state, LC1
+       falls to AFD.
+
+An active engine keeps prefetches issued for the next ``n`` addresses of its
+stream, where ``n`` is the smallest distance with ``n`` times the stream's access
+interval at least the measured miss latency (both shift-averaged), capped by the
+state's number (1, 1, 2, 4 or 6) and by ``PF_DISTANCE.MAX``. Each engine keeps
+the stream's birth ``b``, death ``d`` and length ``l``; its density
+``δ = l / (d - b + 1)`` is held as an 8-bit logarithm.
+
+Walkers
+~~~~~~~
+
+A queued hint is taken by a free walker, or by the walker already serving its
+stream ID, which drops its old walk. From the node base, the walker visits nodes
+breadth first. For each node it probes the line of every listed pointer word
+(a 64-bit little-endian word at node start plus offset); a hit returns the word
+and a miss allocates a prefetch MSHR whose fill returns it. A non-zero pointer
+inside the map is a node of the next level, and its line is prefetched. The
+walker stays at most ``depth`` levels ahead of the level of the last node its
+stream has used, and stops on a new hint for its stream or when none of its nodes
+has been used for ``PF_CTRL.WALK_TIMEOUT`` times 16 cycles. A null pointer ends its
+branch; a pointer outside the map ends its branch and is counted as dropped. A
+pointer into a host-bias page goes through the home. Each walker holds up to 16
+nodes of its frontier; further nodes are dropped and counted.
+
+Metrics
+~~~~~~~
+
+The metrics follow the definitions in the reference dissertation on prefetching
+linked data structures, chapter 1: coverage is the share of would-be misses that
+prefetching hides, accuracy the share of prefetches that are used, and timeliness
+the share of the memory latency that a used prefetch hides. From the counters:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Metric
+     - Formula
+   * - coverage
+     - ``PF_USED / (DEMAND_MISS + PF_USED + PF_LATE)``
+   * - accuracy
+     - ``(PF_USED + PF_LATE) / PF_ISSUED``
+   * - timeliness
+     - ``LAT_HIDDEN / ((PF_USED + PF_LATE) * PF_DISTANCE.LATENCY)``
+
+Maintenance
+-----------
+
+One maintenance command runs at a time. A range command applies its operation to
+``MAINT_LINES`` consecutive lines from ``MAINT_ADDR``, issuing one line a cycle
+over the banks; a set/way command applies it to the line held in one way.
+Windows are not checked and absent lines are skipped. Each line operation obeys
+the per-line order. Clean on an M line sends WbClean (host memory) or writes
+device memory, and leaves the line E; invalidate drops the line without
+writeback; clean-invalidate cleans and then drops. The command is done when every
+line operation is performed and every writeback it caused is acknowledged; then
+``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT`` are set.
+
+A command written while one runs, with operation 0, with a range of 0 or more
+than 2^24 lines, or with a set, way or bank beyond the build, sets
+``MAINT_STATUS.ERROR`` and is ignored.
+
+Registers
+---------
+
+Registers are 32 bits at the offsets below. Reserved bits read 0 and ignore
+writes. Bytes whose PSTRB bit is clear are not written. An unmapped or misaligned
+offset gets PSLVERR and read data 0; so does a write to a read-only register,
+which changes nothing. A read of a write-only register returns 0. D-build
+registers read 0 and ignore writes, without error, in the H build.
+
+.. list-table:: Access types
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Meaning
+   * - RO
+     - read only
+   * - RW
+     - read and write
+   * - WO
+     - write only, reads 0
+   * - W1C
+     - writing 1 clears the bit
+   * - WC
+     - any write clears the register
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x5EAC0001
+     - block identifier
+   * - 0x004
+     - CONFIG0
+     - RO
+     - build
+     - size parameters
+   * - 0x008
+     - CONFIG1
+     - RO
+     - build
+     - resource counts
+   * - 0x010
+     - STATUS
+     - RO
+     - 0
+     - sweep, link and busy flags
+   * - 0x014
+     - SWEEP
+     - RO
+     - 0
+     - reset sweep progress
+   * - 0x020, 0x024
+     - HOST_BASE_LO, HI
+     - RW
+     - 0
+     - host window base page
+   * - 0x028, 0x02C
+     - HOST_LIMIT_LO, HI
+     - RW
+     - 0
+     - host window limit page
+   * - 0x030, 0x034
+     - DEV_BASE_LO, HI
+     - RW (D)
+     - 0
+     - device window base page
+   * - 0x038, 0x03C
+     - DEV_LIMIT_LO, HI
+     - RW (D)
+     - 0
+     - device window limit page
+   * - 0x040, 0x044
+     - BIAS_BASE_LO, HI
+     - RW (D)
+     - 0
+     - bias table offset in device memory
+   * - 0x050
+     - PF_CTRL
+     - RW
+     - 0x00400040
+     - prefetch enables, reserve, walker timeout
+   * - 0x054
+     - PF_DISTANCE
+     - RW, RO
+     - 0x0000C810
+     - distance cap, affinity window, measured latency
+   * - 0x060
+     - MAINT_CMD
+     - RW
+     - 0
+     - maintenance command
+   * - 0x064, 0x068
+     - MAINT_ADDR_LO, HI
+     - RW
+     - 0
+     - range start
+   * - 0x06C
+     - MAINT_LINES
+     - RW
+     - 0
+     - range length in lines
+   * - 0x070
+     - MAINT_SETWAY
+     - RW
+     - 0
+     - set/way target
+   * - 0x074
+     - MAINT_STATUS
+     - RO, W1C
+     - 0
+     - maintenance status
+   * - 0x080
+     - FLIP_CMD
+     - WO (D)
+     - 0
+     - flip command
+   * - 0x084, 0x088
+     - FLIP_PAGE_LO, HI
+     - RW (D)
+     - 0
+     - page to flip
+   * - 0x08C
+     - FLIP_STATUS
+     - RO, W1C (D)
+     - 0
+     - software flip status
+   * - 0x100
+     - ERR_STATUS
+     - RO, W1C
+     - 0
+     - error log status
+   * - 0x104
+     - ERR_TYPE
+     - RO
+     - 0
+     - type of the first error
+   * - 0x108, 0x10C
+     - ERR_ADDR_LO, HI
+     - RO
+     - 0
+     - line byte address of the first error
+   * - 0x110
+     - ERR_LOC
+     - RO
+     - 0
+     - bank, set and way of the first error
+   * - 0x114
+     - ERR_SYNDROME
+     - RO
+     - 0
+     - syndrome and word of the first error
+   * - 0x118
+     - ERR_CE_COUNT
+     - WC
+     - 0
+     - correctable events, saturating
+   * - 0x11C
+     - ERR_UE_COUNT
+     - WC
+     - 0
+     - uncorrectable events, saturating
+   * - 0x120
+     - ERR_INJECT
+     - RW
+     - 0
+     - error injection
+   * - 0x130
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - interrupt causes
+   * - 0x134
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - interrupt enables
+   * - 0x1FC
+     - CNT_CTRL
+     - WO
+     - 0
+     - counter control
+   * - 0x200 to 0x238
+     - CNT_*
+     - RO
+     - 0
+     - event counters
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 16 52
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - CONFIG0
+     - [2:0]
+     - CAPACITY
+     - log2(CAPACITY / 64 KiB)
+   * - CONFIG0
+     - [5:4]
+     - WAYS
+     - log2(WAYS) - 2
+   * - CONFIG0
+     - [10:8]
+     - BANKS
+     - log2(BANKS)
+   * - CONFIG0
+     - [14:12]
+     - PORTS
+     - PORTS - 1
+   * - CONFIG0
+     - [16]
+     - DEVICE_MEM
+     - 1 in the D build
+   * - CONFIG1
+     - [7:0]
+     - MSHRS
+     - MSHRS (128 reads 0x80)
+   * - CONFIG1
+     - [13:8]
+     - ENGINES
+     - STRIDE_ENGINES
+   * - CONFIG1
+     - [19:16]
+     - WALKERS
+     - WALKERS
+   * - STATUS
+     - [0]
+     - SWEEP_DONE
+     - the tag sweep has finished
+   * - STATUS
+     - [1]
+     - LINK_UP
+     - LinkResetAck received, ports ready
+   * - STATUS
+     - [2]
+     - MAINT_BUSY
+     - a maintenance command runs
+   * - STATUS
+     - [3]
+     - FLIP_BUSY
+     - a software or host-triggered flip runs
+   * - SWEEP
+     - [15:0]
+     - SETS
+     - sets swept in each bank (banks sweep in lockstep)
+   * - HOST_BASE_LO, HOST_LIMIT_LO, DEV_BASE_LO, DEV_LIMIT_LO, FLIP_PAGE_LO
+     - [31:0]
+     - PAGE
+     - page number bits [31:0]
+   * - HOST_BASE_HI, HOST_LIMIT_HI, DEV_BASE_HI, DEV_LIMIT_HI, FLIP_PAGE_HI
+     - [3:0]
+     - PAGE
+     - page number bits [35:32]
+   * - BIAS_BASE_LO
+     - [31:3]
+     - OFFSET
+     - offset bits [31:3], 8-byte aligned
+   * - BIAS_BASE_HI
+     - [15:0]
+     - OFFSET
+     - offset bits [47:32]
+   * - PF_CTRL
+     - [0]
+     - STRIDE_EN
+     - stride engines enabled
+   * - PF_CTRL
+     - [1]
+     - WALK_EN
+     - walkers enabled
+   * - PF_CTRL
+     - [11:4]
+     - RESERVE
+     - MSHRs per bank kept free of prefetches, reset 4
+   * - PF_CTRL
+     - [23:16]
+     - WALK_TIMEOUT
+     - walker idle timeout in units of 16 cycles, reset 64
+   * - PF_DISTANCE
+     - [5:0]
+     - MAX
+     - largest prefetch-ahead distance, reset 16
+   * - PF_DISTANCE
+     - [15:8]
+     - AFFINITY
+     - affinity window ``w`` in training events, reset 200
+   * - PF_DISTANCE
+     - [31:16]
+     - LATENCY
+     - RO, measured miss latency in cycles, shift-averaged
+   * - MAINT_CMD
+     - [1:0]
+     - OP
+     - 1 clean, 2 invalidate, 3 clean-invalidate
+   * - MAINT_CMD
+     - [4]
+     - SETWAY
+     - 0 range, 1 set/way
+   * - MAINT_CMD
+     - [31]
+     - GO
+     - write 1 to start; reads 0, other fields read back
+   * - MAINT_ADDR_LO
+     - [31:6]
+     - ADDR
+     - start byte address bits [31:6]
+   * - MAINT_ADDR_HI
+     - [15:0]
+     - ADDR
+     - start byte address bits [47:32]
+   * - MAINT_LINES
+     - [24:0]
+     - LINES
+     - 1 to 2^24
+   * - MAINT_SETWAY
+     - [15:0], [19:16], [26:24]
+     - SET, WAY, BANK
+     - target entry
+   * - MAINT_STATUS, FLIP_STATUS
+     - [0]
+     - BUSY
+     - RO, a command runs
+   * - MAINT_STATUS, FLIP_STATUS
+     - [1]
+     - DONE
+     - W1C, the last command finished
+   * - MAINT_STATUS, FLIP_STATUS
+     - [2]
+     - ERROR
+     - W1C, a command was refused
+   * - FLIP_CMD
+     - [0]
+     - TARGET
+     - 0 host bias, 1 device bias
+   * - FLIP_CMD
+     - [31]
+     - GO
+     - write 1 to start; refused (ERROR) while busy or for a page outside the
+       device window
+   * - ERR_STATUS
+     - [0]
+     - VALID
+     - W1C; writing 1 clears the whole record, OVERFLOW and UE included
+   * - ERR_STATUS
+     - [1]
+     - OVERFLOW
+     - another event came after the first
+   * - ERR_STATUS
+     - [2]
+     - UE
+     - the first event was uncorrectable
+   * - ERR_TYPE
+     - [3:0]
+     - TYPE
+     - error type of the first event
+   * - ERR_ADDR_LO
+     - [31:6]
+     - ADDR
+     - line byte address bits [31:6]
+   * - ERR_ADDR_HI
+     - [15:0]
+     - ADDR
+     - line byte address bits [47:32]
+   * - ERR_LOC
+     - [3:0], [6:4], [31:16]
+     - WAY, BANK, SET
+     - location in the cache
+   * - ERR_SYNDROME
+     - [7:0], [11:8]
+     - SYNDROME, WORD
+     - syndrome (of the first copy for tags) and word index (data)
+   * - ERR_INJECT
+     - [0]
+     - ARM
+     - arm one injection; clears when applied
+   * - ERR_INJECT
+     - [1]
+     - TARGET
+     - 0 tag array, 1 data array
+   * - ERR_INJECT
+     - [2]
+     - DOUBLE
+     - flip BIT1 as well
+   * - ERR_INJECT
+     - [3]
+     - BOTH
+     - tag target: flip the same bits in both copies
+   * - ERR_INJECT
+     - [10:4], [18:12]
+     - BIT0, BIT1
+     - code bit numbers
+   * - ERR_INJECT
+     - [22:20], [27:24]
+     - BANK, WORD
+     - target bank, and word for data
+   * - IRQ_STATUS, IRQ_ENABLE
+     - [0]
+     - MAINT
+     - maintenance done
+   * - IRQ_STATUS, IRQ_ENABLE
+     - [1]
+     - UE
+     - an uncorrectable error event
+   * - IRQ_STATUS, IRQ_ENABLE
+     - [2]
+     - FLIP
+     - software flip done
+   * - CNT_CTRL
+     - [0]
+     - CLEAR
+     - write 1 to clear every counter
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and wrap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x200
+     - CNT_HIT
+     - port line requests that found the line present with the permission they
+       need when they reached the tag pipeline
+   * - 0x204
+     - CNT_MISS
+     - port line requests that did not hit (they allocated an MSHR or waited on
+       an MSHR, fill or victim entry)
+   * - 0x208
+     - CNT_SNOOP
+     - snoops received
+   * - 0x20C
+     - CNT_WRITEBACK
+     - DirtyEvict and WbClean sent, and dirty lines written to device memory
+   * - 0x210
+     - CNT_RETRY
+     - Retry responses received
+   * - 0x220
+     - CNT_PF_ISSUED
+     - prefetches and walker probes that allocated an MSHR
+   * - 0x224
+     - CNT_PF_USED
+     - first demand accesses to a prefetched line present in the cache
+   * - 0x228
+     - CNT_PF_LATE
+     - first demand accesses that joined a prefetch MSHR
+   * - 0x22C
+     - CNT_PF_UNUSED
+     - prefetched lines evicted or invalidated before any demand use
+   * - 0x230
+     - CNT_DEMAND_MISS
+     - port line requests that allocated an MSHR
+   * - 0x234
+     - CNT_LAT_HIDDEN
+     - cycles of miss latency hidden: for a used line its fill latency, for a
+       late one the cycles from the prefetch request to the demand's arrival
+   * - 0x238
+     - CNT_PF_DROPPED
+     - prefetches, walker pointers, hints and training events dropped
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``rst_n`` is low, and for the
+two cycles of its resynchronization, every control state is cleared: registers
+take their reset values, windows are empty, MSHRs, queues, buffers, the bias cache
+and the error log are empty, and counters are zero. No AXI port is ready, every
+link output (valid and credit) is low, ``apb_pready`` and ``irq`` are low, and
+the device memory master issues nothing. Data arrays are not cleared. A reset in
+mid-traffic abandons everything in flight, including AXI transfers partly
+handshaken.
+
+After reset each bank sweeps its tags, one set a cycle, all banks in lockstep,
+writing every way invalid with correct check bits (``SWEEP`` shows the progress
+and ``STATUS.SWEEP_DONE`` the end). The device then sends LinkReset and waits for
+LinkResetAck as the link protocol states. APB works from the end of reset,
+through the sweep and the link reset. The ports accept transfers from the cycle
+that ``STATUS.LINK_UP`` rises, so an access presented in that first cycle is
+accepted.
+
+The home sees every device output low during reset, then LinkReset. Its obligations
+on LinkReset (abandon, poison lines recorded as device-owned, re-issue credits)
+are given under Link reset. A device reset is the only way to restart the link.
+
+Bounds
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Bound
+     - Value
+   * - snoop answer
+     - A snoop's answer, with its data beats, is sent within 40 cycles of the
+       snoop's arrival, or of the arrival of the grant it is held for.
+   * - snoops in flight
+     - At most 15 snoops are outstanding at the device (its snoop credits).
+   * - MSHR reuse
+     - An MSHR is allocated again at most 12 cycles later than the host latency
+       (request sent to last data beat received) of its previous request: the
+       cycles from allocation to the request leaving, from the last data beat
+       to free, and from free to the next allocation sum to at most 12.
+   * - arbitration share
+     - In any four consecutive cycles in which a request other than a snoop or a
+       replay is waiting at a bank's arbiter, at least one cycle grants such a
+       request. Among those, flip operations come first, then maintenance.
+   * - flip to host bias
+     - ``T_flip`` below, for a page with no misses in flight.
+
+The flip bound assumes a device memory that is always ready and answers reads in
+``L_r`` cycles and writes in ``L_w`` cycles (last W beat to B). A flip needs one
+bias table read (``L_r + 8``). Its 64 flush operations take, in the bank with the
+most lines of the page, at most four cycles each because of the arbitration
+share, or one cycle each when the single sequencer is the limit, plus 16 cycles of
+pipeline and queueing. The dirty lines leave through eight victim entries per
+bank in rounds; each round issues at most ``8 * BANKS`` writes and waits one
+write latency, and one extra round covers victim entries held by other lines.
+The table write costs ``L_w + 8``.
+
+.. code-block:: text
+
+   T_flip = (L_r + 8)
+          + max(64, 4 * ceil(64 / BANKS)) + 16
+          + (ceil(64 / (8 * BANKS)) + 1) * (L_w + 8 * BANKS + 8)
+          + (L_w + 8)
+
+With ``L_r = L_w = 40`` the default build (``BANKS = 4``) gives
+``48 + 80 + 3 * 80 + 48 = 416`` cycles, the smallest corner 872 cycles and the
+largest corner 400 cycles. The time runs from the APB write of FLIP_CMD, or the
+arrival of the host request that triggered the flip, to the clearing of the
+page's mark. A flip to device bias has the same bound plus the time from
+BiasAcquire to BiasGrant, which the home determines.
