@@ -197,6 +197,7 @@ module sea_top
     $error("sea_top: the D build (DEVICE_MEM=1) is not available yet, build with DEVICE_MEM=0");
   end
 
+  logic     rst_n_sync;
   logic     link_up;
   logic     sweep_done;
   window_t  host_window;
@@ -208,11 +209,17 @@ module sea_top
   sea_rsp_if       bank_rsp [BANKS] ();
   sea_lreq_if      lreq [BANKS] ();
   sea_lrsp_if      lrsp [BANKS] ();
-  sea_snp_if       snp [BANKS] ();
+  sea_snp_if       snoop [BANKS] ();
   sea_bank_ctrl_if bank_ctrl [BANKS] ();
   sea_err_if       agent_err ();
 
   logic [BANKS-1:0] bank_sweep_done;
+
+  sea_rst_sync u_rst_sync (
+    .clk      (clk),
+    .rst_n_in (rst_n),
+    .rst_n_out(rst_n_sync)
+  );
 
   // accelerator ports
   for (genvar p = 0; p < PORTS; p++) begin : g_port
@@ -221,7 +228,7 @@ module sea_top
       .BANKS     (BANKS)
     ) u_port (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n_sync),
       .enable       (link_up),
       .host_window  (host_window),
       .dev_window   (dev_window),
@@ -266,7 +273,7 @@ module sea_top
     .BANKS(BANKS)
   ) u_xbar (
     .clk     (clk),
-    .rst_n   (rst_n),
+    .rst_n   (rst_n_sync),
     .port_req(port_req),
     .bank_req(bank_req),
     .bank_rsp(bank_rsp),
@@ -283,12 +290,12 @@ module sea_top
       .DEVICE_MEM(DEVICE_MEM)
     ) u_bank (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_sync),
       .req  (bank_req[b]),
       .rsp  (bank_rsp[b]),
       .lreq (lreq[b]),
       .lrsp (lrsp[b]),
-      .snp  (snp[b]),
+      .snp  (snoop[b]),
       .ctrl (bank_ctrl[b])
     );
 
@@ -302,12 +309,12 @@ module sea_top
     .DEVICE_MEM(DEVICE_MEM)
   ) u_host_agent (
     .clk                  (clk),
-    .rst_n                (rst_n),
+    .rst_n                (rst_n_sync),
     .sweep_done           (sweep_done),
     .link_up              (link_up),
     .lreq                 (lreq),
     .lrsp                 (lrsp),
-    .snp                  (snp),
+    .snp                  (snoop),
     .err                  (agent_err),
     .d2h_req_valid        (d2h_req_valid),
     .d2h_req_opcode       (d2h_req_opcode),
@@ -358,7 +365,7 @@ module sea_top
     .DEVICE_MEM    (DEVICE_MEM)
   ) u_regs (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n_sync),
     .apb_psel   (apb_psel),
     .apb_penable(apb_penable),
     .apb_pwrite (apb_pwrite),

@@ -1,0 +1,65 @@
+module sea_regs_checker
+  import sea_pkg::*;
+#(
+    parameter int unsigned BANKS = 4
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    apb_psel,
+    input logic                    apb_penable,
+    input logic                    apb_pwrite,
+    input logic [  APB_ADDR_W-1:0] apb_paddr,
+    input logic [  APB_DATA_W-1:0] apb_pwdata,
+    input logic [APB_DATA_W/8-1:0] apb_pstrb,
+    input logic [  APB_DATA_W-1:0] apb_prdata,
+    input logic                    apb_pready,
+    input logic                    apb_pslverr,
+    input logic                    irq,
+    input logic                    irq_ue_status,
+    input logic                    irq_ue_enable,
+    input logic                    inject_arm,
+    input logic [  BANK_IDX_W-1:0] inject_bank,
+    input logic [       BANKS-1:0] inject_done
+);
+
+  // master side of the protocol
+  a_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
+  a_setup_first :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !$past(
+      apb_psel
+  ) |-> !apb_penable);
+  a_access_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && !apb_penable |=> apb_psel && apb_penable);
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  ) && $stable(
+      apb_pwdata
+  ) && $stable(
+      apb_pstrb
+  ));
+
+  // slave side
+  a_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready);
+  a_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_psel && apb_penable);
+  a_data_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_prdata != '0 |-> apb_psel && apb_penable && !apb_pwrite);
+  a_read_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(apb_prdata));
+
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == (irq_ue_status && irq_ue_enable));
+  for (genvar b = 0; b < BANKS; b++) begin : g_inject
+    a_inject_done_armed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        inject_done[b] |-> inject_arm && (32'(inject_bank) == b));
+  end
+
+endmodule

@@ -1,0 +1,142 @@
+module sea_err_log
+  import sea_pkg::*;
+#(
+    parameter int unsigned REPORTERS = 5
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic        [REPORTERS-1:0] report_valid,
+    input  err_report_t                 report              [REPORTERS],
+    input  logic                        clear_record,
+    input  logic                        clear_ce_count,
+    input  logic                        clear_ue_count,
+    output logic                        record_valid,
+    output logic                        record_overflow,
+    output logic                        record_uncorrectable,
+    output err_report_t                 record,
+    output logic        [         31:0] ce_count,
+    output logic        [         31:0] ue_count,
+    output logic                        ue_seen
+);
+
+  localparam int unsigned INCR_W = $clog2(REPORTERS + 1);
+
+  logic        [REPORTERS-1:0] is_ce;
+  logic        [REPORTERS-1:0] is_ue;
+  logic        [REPORTERS-1:0] first_mask;
+  err_report_t                 first_report;
+  logic        [   INCR_W-1:0] ce_reports;
+  logic        [   INCR_W-1:0] ue_reports;
+
+  logic                        any_q;
+  logic                        several_q;
+  err_report_t                 first_q;
+  logic        [   INCR_W-1:0] ce_incr_q;
+  logic        [   INCR_W-1:0] ue_incr_q;
+  logic        [         32:0] ce_sum;
+  logic        [         32:0] ue_sum;
+  logic                        capture;
+
+  function automatic logic kind_correctable(err_type_e kind);
+    return (kind == ERR_TAG_CE) || (kind == ERR_DATA_CE);
+  endfunction
+
+  // every kind but the two correctable ones counts as uncorrectable
+  function automatic logic kind_uncorrectable(err_type_e kind);
+    return !kind_correctable(kind);
+  endfunction
+
+  // classify and pick the lowest reporter
+  always_comb begin
+    ce_reports   = '0;
+    ue_reports   = '0;
+    first_report = '0;
+    for (int i = 0; i < REPORTERS; i++) begin
+      is_ce[i]   = report_valid[i] && kind_correctable(report[i].kind);
+      is_ue[i]   = report_valid[i] && kind_uncorrectable(report[i].kind);
+      ce_reports = ce_reports + INCR_W'(is_ce[i]);
+      ue_reports = ue_reports + INCR_W'(is_ue[i]);
+    end
+    first_mask = report_valid & (~report_valid + 1'b1);
+    for (int i = 0; i < REPORTERS; i++) begin
+      if (first_mask[i]) begin
+        first_report = report[i];
+      end
+    end
+  end
+
+  // reports are registered before they touch the log
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_q     <= 1'b0;
+      several_q <= 1'b0;
+      ce_incr_q <= '0;
+      ue_incr_q <= '0;
+      ue_seen   <= 1'b0;
+    end else begin
+      any_q     <= (report_valid != '0);
+      several_q <= ((report_valid & ~first_mask) != '0);
+      ce_incr_q <= ce_reports;
+      ue_incr_q <= ue_reports;
+      ue_seen   <= (is_ue != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_valid != '0) begin
+      first_q <= first_report;
+    end
+  end
+
+  // first error record; a clear in the same cycle as a new error keeps the new one
+  assign capture = any_q && (!record_valid || clear_record);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid         <= 1'b0;
+      record_overflow      <= 1'b0;
+      record_uncorrectable <= 1'b0;
+    end else if (capture) begin
+      record_valid         <= 1'b1;
+      record_overflow      <= several_q;
+      record_uncorrectable <= kind_uncorrectable(first_q.kind);
+    end else if (clear_record) begin
+      record_valid         <= 1'b0;
+      record_overflow      <= 1'b0;
+      record_uncorrectable <= 1'b0;
+    end else if (any_q) begin
+      record_overflow <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record <= '0;
+    end else if (capture) begin
+      record <= first_q;
+    end else if (clear_record) begin
+      record <= '0;
+    end
+  end
+
+  // saturating counts
+  assign ce_sum = {1'b0, ce_count} + 33'(ce_incr_q);
+  assign ue_sum = {1'b0, ue_count} + 33'(ue_incr_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_ce_count) begin
+      ce_count <= '0;
+    end else begin
+      ce_count <= ce_sum[32] ? '1 : ce_sum[31:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_ue_count) begin
+      ue_count <= '0;
+    end else begin
+      ue_count <= ue_sum[32] ? '1 : ue_sum[31:0];
+    end
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+-f rtl/check/common.f
+rtl/check/sea_host_agent_checker.sv
+rtl/check/sea_regs_checker.sv
+rtl/check/sea_host_binds.sv
