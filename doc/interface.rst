@@ -1051,11 +1051,14 @@ changes.
 
 A snoop with ``grant_pending`` = 1 is held only if MSHR ``grant_tag.index`` of bank
 ``grant_tag.bank`` is valid for the snoop's line, has the same gen, has sent its
-request and has not received its response (grant or Retry). Every other snoop is
-answered at once. A held snoop is answered after the grant arrives. A snoop to a
-line whose grant has just arrived waits until the oldest waiting request that the
-grant satisfies has been performed; if the oldest waiter is not satisfied, the
-snoop is answered right after the fill. A Retry releases a held snoop, which is
+request and has not yet received all of its grant (the response and, for a grant
+with data, both data beats) or a Retry. Every other snoop is answered at once. A
+held snoop is answered after the whole grant has arrived. A snoop to a line whose
+grant has arrived only in part is held in the same way, because the line's state
+is not known until the last beat. A snoop to a line whose grant has just
+completed waits until the oldest waiting request that the grant satisfies has
+been performed; if the oldest waiter is not satisfied, the snoop is answered
+right after the fill. A Retry releases a held snoop, which is
 then answered against the current state.
 
 Home obligations
