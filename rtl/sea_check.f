@@ -2,3 +2,5 @@
 rtl/check/sea_host_agent_checker.sv
 rtl/check/sea_regs_checker.sv
 rtl/check/sea_host_binds.sv
+rtl/check/sea_bank_checker.sv
+rtl/check/sea_bank_binds.sv

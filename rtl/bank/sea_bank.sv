@@ -1,0 +1,1006 @@
+module sea_bank
+  import sea_pkg::*;
+  import sea_bank_pkg::*;
+#(
+    parameter int unsigned BANK_INDEX = 0,
+    parameter int unsigned CAPACITY   = 512 * 1024,
+    parameter int unsigned WAYS       = 8,
+    parameter int unsigned BANKS      = 4,
+    parameter int unsigned MSHRS      = 96,
+    parameter bit          DEVICE_MEM = 1'b1
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+          sea_req_if.dst        req,
+          sea_rsp_if.src        rsp,
+          sea_lreq_if.bank      lreq,
+          sea_lrsp_if.bank      lrsp,
+          sea_snp_if.bank       snp,
+          sea_bank_ctrl_if.bank ctrl
+);
+
+  localparam int unsigned SETS = CAPACITY / LINE_BYTES / WAYS / BANKS;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned WAY_W = $clog2(WAYS);
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned MSHRS_PER_BANK = MSHRS / BANKS;
+  localparam int unsigned FILLS = MSHRS_PER_BANK + FILL_EXTRA;
+  localparam int unsigned WAITS = MSHRS_PER_BANK + WAIT_EXTRA;
+  localparam int unsigned OWNERS = FILLS + VICTIMS_PER_BANK;
+  localparam int unsigned WQ_COUNT_W = $clog2(WRITE_QUEUE_DEPTH + 1);
+  localparam int unsigned RSP_COUNT_W = $clog2(RSP_FIFO_DEPTH + 1);
+  localparam int unsigned SNP_COUNT_W = $clog2(SNPRSP_FIFO_DEPTH + 1);
+
+  // sweep
+  logic                                                         sweep_write;
+  logic         [                   SET_W-1:0]                  sweep_set;
+  logic                                                         sweep_done;
+  logic         [               SET_IDX_W-1:0]                  sweep_count;
+
+  // s0
+  logic                                                         s0_valid;
+  bank_op_t                                                     s0_op;
+  logic                                                         s1_free;
+  logic                                                         port_room;
+  logic                                                         snoop_room;
+  logic                                                         retry_take;
+  logic                                                         release_take;
+  logic                                                         snoop_take;
+  logic                                                         ring_take;
+  logic                                                         reentry_take;
+  logic                                                         scrub_take;
+  logic                                                         port_take;
+
+  // lookup
+  logic                                                         s1_valid;
+  bank_op_t                                                     s1_op;
+  logic                                                         s2_valid;
+  bank_op_t                                                     s2_op;
+  logic                                                         s3_valid;
+  bank_op_t                                                     s3_op;
+  tag_entry_t   [                    WAYS-1:0]                  s3_entries;
+  logic         [                    WAYS-1:0]                  s3_hits;
+  logic         [                    WAYS-2:0]                  s3_plru;
+  logic         [                   FILLS-1:0]                  s3_fill_match;
+  logic         [        VICTIMS_PER_BANK-1:0]                  s3_victim_match;
+  logic         [                    WAYS-1:0]                  s3_reserved;
+  logic                                                         s3_error;
+  logic                                                         s3_error_uncorrectable;
+  logic         [                   WAY_W-1:0]                  s3_error_way;
+  tag_entry_t                                                   s3_error_entry;
+  logic         [                         7:0]                  s3_error_syndrome;
+
+  // decide
+  logic                                                         s3_stall;
+  logic                                                         s3_kill;
+  logic                                                         kill_for_resource;
+  logic                                                         cmd_valid;
+  data_cmd_t                                                    cmd;
+  logic                                                         s3_tag_write;
+  logic         [                   WAY_W-1:0]                  s3_tag_way;
+  tag_entry_t                                                   s3_tag_entry;
+  logic                                                         plru_write;
+  logic         [                    WAYS-2:0]                  plru_bits;
+  logic                                                         fill_alloc;
+  logic         [                   WAY_W-1:0]                  fill_alloc_way;
+  logic                                                         fill_alloc_upgrade;
+  logic                                                         mshr_alloc;
+  d2h_req_op_e                                                  mshr_alloc_op;
+  logic                                                         victim_alloc_s3;
+  logic         [             LINE_ADDR_W-1:0]                  victim_alloc_s3_line;
+  logic                                                         append_valid;
+  logic         [                FILL_IDX_W:0]                  append_owner;
+  logic         [              WAIT_IDX_W-1:0]                  append_index;
+  logic         [                         1:0]                  kill_front_count;
+  logic         [                         2:0][ WAIT_IDX_W-1:0] kill_front_items;
+  logic         [                         1:0]                  kill_tail_count;
+  logic         [                         2:0][ WAIT_IDX_W-1:0] kill_tail_items;
+  logic                                                         owner_front_valid;
+  logic         [                FILL_IDX_W:0]                  owner_front_owner;
+  logic         [              WAIT_IDX_W-1:0]                  owner_front_index;
+  logic                                                         reentry_done;
+  logic                                                         park_valid;
+  logic         [              FILL_IDX_W-1:0]                  park_index;
+  logic                                                         lost_valid;
+  logic         [              FILL_IDX_W-1:0]                  lost_index;
+  logic                                                         victim_snooped_valid;
+  logic         [            VICTIM_IDX_W-1:0]                  victim_snooped_index;
+  logic                                                         snoop_retry_push;
+  logic                                                         event_hit;
+  logic                                                         event_miss;
+  logic                                                         s3_err_valid;
+  err_report_t                                                  s3_err;
+
+  // data stages
+  logic         [                         2:0]                  stage_valid;
+  data_cmd_t    [                         2:0]                  stage_cmd;
+  logic         [       WRITE_QUEUE_DEPTH-1:0]                  queue_valid;
+  array_write_t [       WRITE_QUEUE_DEPTH-1:0]                  queue_entry;
+  logic         [              WQ_COUNT_W-1:0]                  queue_count;
+  logic                                                         force_slot;
+  logic                                                         install_fire;
+  logic                                                         s6_rsp_valid;
+  bank_rsp_t                                                    s6_rsp;
+  logic                                                         s6_snoop_valid;
+  bank_snprsp_t                                                 s6_snoop;
+  logic                                                         s6_err_valid;
+  err_report_t                                                  s6_err;
+  logic                                                         s6_tag_write;
+  logic         [                   SET_W-1:0]                  s6_tag_set;
+  logic         [                   WAY_W-1:0]                  s6_tag_way;
+  logic                                                         s6_free;
+  logic         [              WAIT_IDX_W-1:0]                  s6_free_index;
+  logic                                                         s6_replay;
+  logic         [              WAIT_IDX_W-1:0]                  s6_replay_index;
+  logic                                                         s6_scrub;
+  scrub_t                                                       s6_scrub_entry;
+  logic                                                         fill_copy;
+  logic         [              FILL_IDX_W-1:0]                  fill_copy_index;
+  logic         [                  LINE_W-1:0]                  copy_data;
+  logic                                                         copy_poison;
+  logic                                                         victim_data;
+  logic         [            VICTIM_IDX_W-1:0]                  victim_data_index;
+  logic                                                         victim_alloc_s6;
+  logic         [             LINE_ADDR_W-1:0]                  victim_alloc_s6_line;
+
+  // tag write port
+  logic                                                         tag_write;
+  logic         [                   SET_W-1:0]                  tag_write_set;
+  logic         [                    WAYS-1:0]                  tag_write_ways;
+  tag_entry_t                                                   tag_write_entry;
+  logic                                                         plru_port_write;
+  logic         [                   SET_W-1:0]                  plru_port_set;
+  logic         [                    WAYS-2:0]                  plru_port_bits;
+
+  // wait buffer
+  logic                                                         wait_available;
+  logic         [              WAIT_IDX_W-1:0]                  wait_index;
+  logic         [                FILL_IDX_W:0]                  peek_a_owner;
+  logic                                                         peek_a_valid;
+  logic         [              WAIT_IDX_W-1:0]                  peek_a_index;
+  bank_req_t                                                    peek_a_req;
+  logic                                                         pop_a;
+  logic         [                FILL_IDX_W:0]                  peek_b_owner;
+  logic                                                         peek_b_valid;
+  logic         [              WAIT_IDX_W-1:0]                  peek_b_index;
+  bank_req_t                                                    peek_b_req;
+  logic                                                         peek_b_retried;
+  logic         [                  OWNERS-1:0]                  owner_nonempty;
+  logic         [                  OWNERS-1:0]                  owner_busy;
+  logic         [                         2:0]                  ring_front_count;
+  logic         [                         3:0][ WAIT_IDX_W-1:0] ring_front_items;
+  logic                                                         ring_valid;
+  logic         [              WAIT_IDX_W-1:0]                  ring_index;
+  bank_req_t                                                    ring_req;
+  logic                                                         ring_retried;
+  logic                                                         ring_match;
+  logic                                                         fill_free;
+  logic         [              WAIT_IDX_W-1:0]                  fill_free_index;
+
+  // fill buffer
+  logic                                                         fill_available;
+  logic         [              FILL_IDX_W-1:0]                  fill_index;
+  logic                                                         release_valid;
+  h2d_snp_t                                                     release_snoop;
+  logic                                                         fill_rsp_valid;
+  bank_rsp_t                                                    fill_rsp;
+  logic                                                         fill_rsp_ready;
+  logic                                                         fill_snoop_valid;
+  bank_snprsp_t                                                 fill_snoop;
+  logic                                                         fill_snoop_ready;
+  logic                                                         fill_err_valid;
+  err_report_t                                                  fill_err;
+  logic                                                         install_valid;
+  logic         [                   SET_W-1:0]                  install_set;
+  logic         [                   WAY_W-1:0]                  install_way;
+  tag_entry_t                                                   install_entry;
+  logic         [                  LINE_W-1:0]                  install_data;
+  logic                                                         fill_drain_start;
+  logic         [                   FILLS-1:0]                  fill_valid;
+  logic         [                   FILLS-1:0][LINE_ADDR_W-1:0] fill_line;
+  logic         [                   FILLS-1:0][      WAY_W-1:0] fill_way;
+  logic         [                   FILLS-1:0]                  fill_granted;
+  logic         [                   FILLS-1:0]                  fill_draining;
+  logic         [                   FILLS-1:0]                  fill_upgrade;
+  logic         [                   FILLS-1:0]                  fill_local_ready;
+  logic         [                   FILLS-1:0]                  fill_copy_lost;
+  logic         [                   FILLS-1:0]                  fill_settled;
+  logic                                                         fill_released;
+
+  // victim buffer
+  logic                                                         victim_s6_available;
+  logic         [            VICTIM_IDX_W-1:0]                  victim_s6_index;
+  logic                                                         victim_s3_available;
+  logic         [            VICTIM_IDX_W-1:0]                  victim_s3_index;
+  logic                                                         victim_send_valid;
+  logic         [            VICTIM_IDX_W-1:0]                  victim_send_index;
+  logic         [             LINE_ADDR_W-1:0]                  victim_send_line;
+  logic         [                  LINE_W-1:0]                  victim_send_data;
+  logic                                                         victim_send_poison;
+  logic                                                         victim_send_taken;
+  logic                                                         victim_ack;
+  logic         [            VICTIM_IDX_W-1:0]                  victim_ack_index;
+  logic         [        VICTIMS_PER_BANK-1:0]                  victim_valid;
+  logic         [        VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_line;
+  logic         [        VICTIMS_PER_BANK-1:0]                  victim_draining;
+  logic         [        VICTIMS_PER_BANK-1:0]                  victim_snooped;
+  logic         [        VICTIMS_PER_BANK-1:0]                  victim_acked;
+  logic         [        VICTIMS_PER_BANK-1:0][     LINE_W-1:0] victim_entry_data;
+  logic         [        VICTIMS_PER_BANK-1:0]                  victim_entry_poison;
+  logic                                                         victim_released;
+
+  // mshr slice
+  logic                                                         mshr_available;
+  logic         [          MSHRS_PER_BANK-1:0]                  mshr_valid;
+  logic         [          MSHRS_PER_BANK-1:0][LINE_ADDR_W-1:0] mshr_line;
+  logic         [          MSHRS_PER_BANK-1:0][ MSHR_GEN_W-1:0] mshr_gen;
+  logic         [          MSHRS_PER_BANK-1:0]                  mshr_sent;
+  logic         [          MSHRS_PER_BANK-1:0]                  mshr_granted;
+  logic         [          MSHRS_PER_BANK-1:0][ FILL_IDX_W-1:0] mshr_fill;
+  logic                                                         grant_valid;
+  logic         [              FILL_IDX_W-1:0]                  grant_fill;
+  mesi_e                                                        grant_state;
+  logic                                                         done_valid;
+  logic         [                   FILLS-1:0]                  done_fills;
+  logic                                                         beat_valid;
+  logic         [              FILL_IDX_W-1:0]                  beat_fill;
+  logic                                                         beat_index;
+  logic         [                  BEAT_W-1:0]                  beat_data;
+  logic                                                         beat_poison;
+  logic                                                         retry_valid;
+  logic         [              FILL_IDX_W-1:0]                  retry_fill;
+  logic                                                         event_writeback;
+  logic                                                         event_retry;
+
+  // re-entry, replay gate, snoop retries, scrubs
+  logic                                                         reentry_busy_q;
+  owner_t                                                       reentry_origin_q;
+  logic                                                         reentry_valid;
+  owner_t                                                       reentry_origin;
+  logic                                                         replay_wait_q;
+  logic                                                         snoop_retry_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
+  logic                                                         snoop_retry_room;
+  // verilator lint_on UNUSEDSIGNAL
+  h2d_snp_t                                                     snoop_retry_head;
+  logic                                                         scrub_valid;
+  scrub_t                                                       scrub_head;
+  logic                                                         scrub_ready;
+
+  // output queues
+  logic         [             RSP_COUNT_W-1:0]                  rsp_count;
+  logic         [             SNP_COUNT_W-1:0]                  snp_count;
+  logic         [$clog2(ERR_FIFO_DEPTH+1)-1:0]                  err_count;
+  logic         [                         3:0]                  port_in_flight;
+  logic         [                         3:0]                  snoops_in_flight;
+
+  // injection
+  logic                                                         inject_tag;
+  logic                                                         inject_data;
+  logic                                                         tag_inject_applied;
+  logic                                                         data_inject_applied;
+
+  sea_bank_sweep #(
+      .SETS(SETS)
+  ) u_sweep (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_valid(sweep_write),
+      .write_set  (sweep_set),
+      .done       (sweep_done),
+      .swept      (sweep_count)
+  );
+
+  // room in the output queues for everything already admitted
+  always_comb begin
+    port_in_flight   = '0;
+    snoops_in_flight = '0;
+    if (s1_valid && s1_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
+    if (s2_valid && s2_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
+    if (s3_valid && s3_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
+    if (s1_valid && s1_op.kind == OP_SNOOP) snoops_in_flight = snoops_in_flight + 1'b1;
+    if (s2_valid && s2_op.kind == OP_SNOOP) snoops_in_flight = snoops_in_flight + 1'b1;
+    if (s3_valid && s3_op.kind == OP_SNOOP) snoops_in_flight = snoops_in_flight + 1'b1;
+    for (int unsigned s = 0; s < 3; s++) begin
+      if (stage_valid[s] && stage_cmd[s].dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_RESPOND}) begin
+        port_in_flight = port_in_flight + 1'b1;
+      end
+      if (stage_valid[s] && stage_cmd[s].dop == DOP_SNOOP)
+        snoops_in_flight = snoops_in_flight + 1'b1;
+    end
+  end
+
+  assign port_room = 32'(rsp_count) + 32'(port_in_flight) + 2 <= RSP_FIFO_DEPTH;
+  assign snoop_room = 32'(snp_count) + 32'(snoops_in_flight) + 2 <= SNPRSP_FIFO_DEPTH;
+  assign fill_rsp_ready = 32'(rsp_count) + 32'(port_in_flight) + 1 <= RSP_FIFO_DEPTH;
+  assign fill_snoop_ready = 32'(snp_count) + 32'(snoops_in_flight) + 1 <= SNPRSP_FIFO_DEPTH;
+
+  // the draining owner whose head re-enters next, one at a time
+  logic reentry_found;
+
+  always_comb begin
+    reentry_found  = 1'b0;
+    reentry_origin = '0;
+    for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
+      if (victim_draining[v] && owner_nonempty[FILLS+v]) begin
+        reentry_found         = 1'b1;
+        reentry_origin.victim = 1'b1;
+        reentry_origin.index  = FILL_IDX_W'(v);
+      end
+    end
+    for (int f = int'(FILLS) - 1; f >= 0; f--) begin
+      if (fill_draining[f] && owner_nonempty[f]) begin
+        reentry_found         = 1'b1;
+        reentry_origin.victim = 1'b0;
+        reentry_origin.index  = FILL_IDX_W'(f);
+      end
+    end
+  end
+
+  assign reentry_valid = reentry_found && !reentry_busy_q && peek_b_valid;
+
+  assign peek_b_owner = reentry_origin.victim
+                        ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(reentry_origin.index)
+                        : (FILL_IDX_W + 1)'(reentry_origin.index);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reentry_busy_q   <= 1'b0;
+      reentry_origin_q <= '0;
+    end else if (reentry_take) begin
+      reentry_busy_q   <= 1'b1;
+      reentry_origin_q <= reentry_origin;
+    end else if (reentry_done) begin
+      reentry_busy_q <= 1'b0;
+    end
+  end
+
+  // replays killed for want of an mshr, fill entry, way or victim entry wait for one to free
+  always_ff @(posedge clk) begin
+    if (!rst_n) replay_wait_q <= 1'b0;
+    else if (kill_for_resource) replay_wait_q <= 1'b1;
+    else if (done_valid || fill_released || victim_released) replay_wait_q <= 1'b0;
+  end
+
+  sea_bank_arb u_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (sweep_done),
+      .s1_free        (s1_free),
+      .kill           (s3_kill),
+      .port_room      (port_room),
+      .snoop_room     (snoop_room),
+      .retry_valid    (snoop_retry_valid),
+      .retry_snoop    (snoop_retry_head),
+      .retry_take     (retry_take),
+      .release_valid  (release_valid),
+      .release_snoop  (release_snoop),
+      .release_take   (release_take),
+      .snoop_valid    (snp.snp_valid),
+      .snoop          (snp.snp),
+      .snoop_take     (snoop_take),
+      .ring_valid     (ring_valid),
+      .ring_blocked   (replay_wait_q),
+      .ring_index     (ring_index),
+      .ring_req       (ring_req),
+      .ring_retried   (ring_retried),
+      .ring_take      (ring_take),
+      .reentry_valid  (reentry_valid),
+      .reentry_origin (reentry_origin),
+      .reentry_index  (peek_b_index),
+      .reentry_req    (peek_b_req),
+      .reentry_retried(peek_b_retried),
+      .reentry_take   (reentry_take),
+      .scrub_valid    (scrub_valid),
+      .scrub          (scrub_head),
+      .scrub_take     (scrub_take),
+      .port_valid     (req.valid),
+      .port_req       (req.req),
+      .wait_available (wait_available),
+      .wait_index     (wait_index),
+      .port_take      (port_take),
+      .s0_valid       (s0_valid),
+      .s0_op          (s0_op)
+  );
+
+  assign req.ready     = port_take;
+  assign snp.snp_ready = snoop_take;
+
+  // tag write port: sweep, then s6, then a fill install, then s3 (the others hold s3)
+  always_comb begin
+    tag_write       = 1'b0;
+    tag_write_set   = s3_op.req.line[BANK_W+:SET_W];
+    tag_write_ways  = '0;
+    tag_write_entry = s3_tag_entry;
+    plru_port_write = plru_write;
+    plru_port_set   = s3_op.req.line[BANK_W+:SET_W];
+    plru_port_bits  = plru_bits;
+    if (sweep_write) begin
+      tag_write       = 1'b1;
+      tag_write_set   = sweep_set;
+      tag_write_ways  = '1;
+      tag_write_entry = '0;
+      plru_port_write = 1'b1;
+      plru_port_set   = sweep_set;
+      plru_port_bits  = '0;
+    end else if (s6_tag_write) begin
+      tag_write       = 1'b1;
+      tag_write_set   = s6_tag_set;
+      tag_write_ways  = WAYS'(1) << s6_tag_way;
+      tag_write_entry = '0;
+    end else if (install_fire) begin
+      tag_write       = 1'b1;
+      tag_write_set   = install_set;
+      tag_write_ways  = WAYS'(1) << install_way;
+      tag_write_entry = install_entry;
+    end else if (s3_tag_write) begin
+      tag_write      = 1'b1;
+      tag_write_ways = WAYS'(1) << s3_tag_way;
+    end
+  end
+
+  assign inject_tag  = ctrl.inj.arm && ctrl.inj.bank == BANK_IDX_W'(BANK_INDEX)
+                       && ctrl.inj.target == INJ_TAG;
+  assign inject_data = ctrl.inj.arm && ctrl.inj.bank == BANK_IDX_W'(BANK_INDEX)
+                       && ctrl.inj.target == INJ_DATA;
+
+  sea_bank_lookup #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .BANKS(BANKS),
+      .FILLS(FILLS)
+  ) u_lookup (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s0_valid              (s0_valid),
+      .s0_op                 (s0_op),
+      .s1_free               (s1_free),
+      .s3_stall              (s3_stall),
+      .s3_kill               (s3_kill),
+      .tag_write_valid       (tag_write),
+      .tag_write_set         (tag_write_set),
+      .tag_write_ways        (tag_write_ways),
+      .tag_write_entry       (tag_write_entry),
+      .inject_arm            (inject_tag),
+      .inject_double         (ctrl.inj.double_bit),
+      .inject_bit0           (ctrl.inj.bit0),
+      .inject_bit1           (ctrl.inj.bit1),
+      .inject_applied        (tag_inject_applied),
+      .plru_write_valid      (plru_port_write),
+      .plru_write_set        (plru_port_set),
+      .plru_write_bits       (plru_port_bits),
+      .fill_valid            (fill_valid),
+      .fill_line             (fill_line),
+      .fill_way              (fill_way),
+      .victim_valid          (victim_valid),
+      .victim_line           (victim_line),
+      .fill_alloc_valid      (fill_alloc),
+      .fill_alloc_index      (fill_index),
+      .fill_alloc_line       (s3_op.req.line),
+      .fill_alloc_way        (fill_alloc_way),
+      .victim_alloc_s3_valid (victim_alloc_s3),
+      .victim_alloc_s3_index (victim_s3_index),
+      .victim_alloc_s3_line  (victim_alloc_s3_line),
+      .victim_alloc_s6_valid (victim_alloc_s6),
+      .victim_alloc_s6_index (victim_s6_index),
+      .victim_alloc_s6_line  (victim_alloc_s6_line),
+      .s1_valid              (s1_valid),
+      .s1_op                 (s1_op),
+      .s2_valid              (s2_valid),
+      .s2_op                 (s2_op),
+      .s3_valid              (s3_valid),
+      .s3_op                 (s3_op),
+      .s3_entries            (s3_entries),
+      .s3_hits               (s3_hits),
+      .s3_plru               (s3_plru),
+      .s3_fill_match         (s3_fill_match),
+      .s3_victim_match       (s3_victim_match),
+      .s3_reserved           (s3_reserved),
+      .s3_error              (s3_error),
+      .s3_error_uncorrectable(s3_error_uncorrectable),
+      .s3_error_way          (s3_error_way),
+      .s3_error_entry        (s3_error_entry),
+      .s3_error_syndrome     (s3_error_syndrome)
+  );
+
+  sea_bank_decide #(
+      .BANK_INDEX(BANK_INDEX),
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .BANKS     (BANKS),
+      .FILLS     (FILLS),
+      .MSHRS     (MSHRS_PER_BANK),
+      .DEVICE_MEM(DEVICE_MEM)
+  ) u_decide (
+      .s3_valid              (s3_valid),
+      .s3_op                 (s3_op),
+      .s3_entries            (s3_entries),
+      .s3_hits               (s3_hits),
+      .s3_plru               (s3_plru),
+      .s3_fill_match         (s3_fill_match),
+      .s3_victim_match       (s3_victim_match),
+      .s3_reserved           (s3_reserved),
+      .s3_error              (s3_error),
+      .s3_error_uncorrectable(s3_error_uncorrectable),
+      .s3_error_way          (s3_error_way),
+      .s3_error_entry        (s3_error_entry),
+      .s3_error_syndrome     (s3_error_syndrome),
+      .s2_valid              (s2_valid),
+      .s2_op                 (s2_op),
+      .s1_valid              (s1_valid),
+      .s1_op                 (s1_op),
+      .fill_valid            (fill_valid),
+      .fill_granted          (fill_granted),
+      .fill_draining         (fill_draining),
+      .fill_settled          (fill_settled),
+      .fill_upgrade          (fill_upgrade),
+      .fill_copy_lost        (fill_copy_lost),
+      .fill_available        (fill_available),
+      .fill_index            (fill_index),
+      .victim_valid          (victim_valid),
+      .victim_line           (victim_line),
+      .victim_draining       (victim_draining),
+      .victim_snooped        (victim_snooped),
+      .victim_acked          (victim_acked),
+      .victim_available      (victim_s3_available),
+      .victim_index          (victim_s3_index),
+      .mshr_valid            (mshr_valid),
+      .mshr_line             (mshr_line),
+      .mshr_gen              (mshr_gen),
+      .mshr_sent             (mshr_sent),
+      .mshr_granted          (mshr_granted),
+      .mshr_fill             (mshr_fill),
+      .mshr_available        (mshr_available),
+      .ring_match            (ring_match),
+      .stage_valid           (stage_valid),
+      .stage_cmd             (stage_cmd),
+      .queue_valid           (queue_valid),
+      .queue_entry           (queue_entry),
+      .queue_count           (queue_count),
+      .force_slot            (force_slot),
+      .install_fire          (install_fire),
+      .s6_tag_write          (s6_tag_write),
+      .stall                 (s3_stall),
+      .kill                  (s3_kill),
+      .kill_for_resource     (kill_for_resource),
+      .cmd_valid             (cmd_valid),
+      .cmd                   (cmd),
+      .tag_write_valid       (s3_tag_write),
+      .tag_write_way         (s3_tag_way),
+      .tag_write_entry       (s3_tag_entry),
+      .plru_write_valid      (plru_write),
+      .plru_write_bits       (plru_bits),
+      .fill_alloc_valid      (fill_alloc),
+      .fill_alloc_way        (fill_alloc_way),
+      .fill_alloc_upgrade    (fill_alloc_upgrade),
+      .mshr_alloc_valid      (mshr_alloc),
+      .mshr_alloc_op         (mshr_alloc_op),
+      .victim_alloc_valid    (victim_alloc_s3),
+      .victim_alloc_line     (victim_alloc_s3_line),
+      .append_valid          (append_valid),
+      .append_owner          (append_owner),
+      .append_index          (append_index),
+      .front_count           (kill_front_count),
+      .front_items           (kill_front_items),
+      .tail_count            (kill_tail_count),
+      .tail_items            (kill_tail_items),
+      .owner_front_valid     (owner_front_valid),
+      .owner_front_owner     (owner_front_owner),
+      .owner_front_index     (owner_front_index),
+      .reentry_done          (reentry_done),
+      .park_valid            (park_valid),
+      .park_index            (park_index),
+      .lost_valid            (lost_valid),
+      .lost_index            (lost_index),
+      .victim_snooped_valid  (victim_snooped_valid),
+      .victim_snooped_index  (victim_snooped_index),
+      .snoop_retry_valid     (snoop_retry_push),
+      .event_hit             (event_hit),
+      .event_miss            (event_miss),
+      .err_valid             (s3_err_valid),
+      .err                   (s3_err)
+  );
+
+  sea_bank_data #(
+      .BANK_INDEX(BANK_INDEX),
+      .SETS      (SETS),
+      .WAYS      (WAYS)
+  ) u_data (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cmd_valid             (cmd_valid),
+      .cmd                   (cmd),
+      .stage_valid           (stage_valid),
+      .stage_cmd             (stage_cmd),
+      .queue_valid           (queue_valid),
+      .queue_entry           (queue_entry),
+      .queue_count           (queue_count),
+      .force_slot            (force_slot),
+      .install_valid         (install_valid),
+      .install_set           (install_set),
+      .install_way           (install_way),
+      .install_data          (install_data),
+      .install_fire          (install_fire),
+      .inject_arm            (inject_data),
+      .inject_double         (ctrl.inj.double_bit),
+      .inject_bit0           (ctrl.inj.bit0),
+      .inject_bit1           (ctrl.inj.bit1),
+      .inject_applied        (data_inject_applied),
+      .rsp_valid             (s6_rsp_valid),
+      .rsp                   (s6_rsp),
+      .snoop_valid           (s6_snoop_valid),
+      .snoop_rsp             (s6_snoop),
+      .err_valid             (s6_err_valid),
+      .err                   (s6_err),
+      .tag_write_valid       (s6_tag_write),
+      .tag_write_set         (s6_tag_set),
+      .tag_write_way         (s6_tag_way),
+      .free_valid            (s6_free),
+      .free_index            (s6_free_index),
+      .replay_valid          (s6_replay),
+      .replay_index          (s6_replay_index),
+      .scrub_valid           (s6_scrub),
+      .scrub                 (s6_scrub_entry),
+      .fill_copy_valid       (fill_copy),
+      .fill_copy_index       (fill_copy_index),
+      .copy_data             (copy_data),
+      .copy_poison           (copy_poison),
+      .victim_data_valid     (victim_data),
+      .victim_data_index     (victim_data_index),
+      .victim_alloc_valid    (victim_alloc_s6),
+      .victim_alloc_line     (victim_alloc_s6_line),
+      .victim_alloc_available(victim_s6_available),
+      .victim_alloc_index    (victim_s6_index),
+      .victim_entry_data     (victim_entry_data),
+      .victim_entry_poison   (victim_entry_poison)
+  );
+
+  // the s6 replay is older than the replays killed in s3
+  always_comb begin
+    ring_front_count = 3'(kill_front_count) + 3'(s6_replay);
+    ring_front_items = '0;
+    if (s6_replay) begin
+      ring_front_items[0] = s6_replay_index;
+      for (int unsigned i = 0; i < 3; i++) ring_front_items[i+1] = kill_front_items[i];
+    end else begin
+      for (int unsigned i = 0; i < 3; i++) ring_front_items[i] = kill_front_items[i];
+    end
+  end
+
+  // an owner with a waiter joining this cycle is not released
+  always_comb begin
+    owner_busy = owner_nonempty;
+    if (append_valid) owner_busy[append_owner[$clog2(OWNERS)-1:0]] = 1'b1;
+    if (owner_front_valid) owner_busy[owner_front_owner[$clog2(OWNERS)-1:0]] = 1'b1;
+  end
+
+  sea_wait_buf #(
+      .WAITS (WAITS),
+      .OWNERS(OWNERS)
+  ) u_wait (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (port_take),
+      .alloc_req        (req.req),
+      .alloc_available  (wait_available),
+      .alloc_index      (wait_index),
+      .free_a_valid     (s6_free),
+      .free_a_index     (s6_free_index),
+      .free_b_valid     (fill_free),
+      .free_b_index     (fill_free_index),
+      .retried_valid    (s6_replay),
+      .retried_index    (s6_replay_index),
+      .append_valid     (append_valid),
+      .append_owner     (append_owner),
+      .append_index     (append_index),
+      .front_valid      (owner_front_valid),
+      .front_owner      (owner_front_owner),
+      .front_index      (owner_front_index),
+      .peek_a_owner     (peek_a_owner),
+      .peek_a_valid     (peek_a_valid),
+      .peek_a_index     (peek_a_index),
+      .peek_a_req       (peek_a_req),
+      .pop_a            (pop_a),
+      .peek_b_owner     (peek_b_owner),
+      .peek_b_valid     (peek_b_valid),
+      .peek_b_index     (peek_b_index),
+      .peek_b_req       (peek_b_req),
+      .peek_b_retried   (peek_b_retried),
+      .pop_b            (reentry_take),
+      .owner_nonempty   (owner_nonempty),
+      .ring_front_count (ring_front_count),
+      .ring_front_items (ring_front_items),
+      .ring_tail_count  (kill_tail_count),
+      .ring_tail_items  (kill_tail_items),
+      .ring_valid       (ring_valid),
+      .ring_head_index  (ring_index),
+      .ring_head_req    (ring_req),
+      .ring_head_retried(ring_retried),
+      .ring_pop         (ring_take),
+      .check_line       (s3_op.req.line),
+      .check_ring_match (ring_match),
+      // verilator lint_off PINCONNECTEMPTY
+      // free entries are seen through alloc_available
+      .free_count       ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  sea_fill_buf #(
+      .BANK_INDEX(BANK_INDEX),
+      .FILLS     (FILLS),
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .BANKS     (BANKS)
+  ) u_fill (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (fill_alloc),
+      .alloc_line       (s3_op.req.line),
+      .alloc_way        (fill_alloc_way),
+      .alloc_upgrade    (fill_alloc_upgrade),
+      .alloc_available  (fill_available),
+      .alloc_index      (fill_index),
+      .grant_valid      (grant_valid),
+      .grant_fill       (grant_fill),
+      .grant_state      (grant_state),
+      .done_fills       (done_fills),
+      .beat_valid       (beat_valid),
+      .beat_fill        (beat_fill),
+      .beat_index       (beat_index),
+      .beat_data        (beat_data),
+      .beat_poison      (beat_poison),
+      .retry_valid      (retry_valid),
+      .retry_fill       (retry_fill),
+      .copy_valid       (fill_copy),
+      .copy_index       (fill_copy_index),
+      .copy_data        (copy_data),
+      .copy_poison      (copy_poison),
+      .park_valid       (park_valid),
+      .park_index       (park_index),
+      .park_snoop       (s3_op.snp),
+      .lost_valid       (lost_valid),
+      .lost_index       (lost_index),
+      .release_valid    (release_valid),
+      .release_snoop    (release_snoop),
+      .release_take     (release_take),
+      .peek_owner       (peek_a_owner),
+      .peek_valid       (peek_a_valid),
+      .peek_index       (peek_a_index),
+      .peek_req         (peek_a_req),
+      .pop              (pop_a),
+      .free_valid       (fill_free),
+      .free_index       (fill_free_index),
+      .rsp_valid        (fill_rsp_valid),
+      .rsp              (fill_rsp),
+      .rsp_ready        (fill_rsp_ready),
+      .snoop_valid      (fill_snoop_valid),
+      .snoop_rsp        (fill_snoop),
+      .snoop_ready      (fill_snoop_ready),
+      .err_valid        (fill_err_valid),
+      .err              (fill_err),
+      .install_valid    (install_valid),
+      .install_set      (install_set),
+      .install_way      (install_way),
+      .install_entry    (install_entry),
+      .install_data     (install_data),
+      .install_grant    (install_fire),
+      .list_nonempty    (owner_busy[FILLS-1:0]),
+      .reentry_busy     (reentry_busy_q),
+      .reentry_origin   (reentry_origin_q),
+      .victim_draining  (victim_draining),
+      .victim_lines     (victim_line),
+      .drain_start      (fill_drain_start),
+      .entry_valid      (fill_valid),
+      .entry_line       (fill_line),
+      .entry_way        (fill_way),
+      .entry_granted    (fill_granted),
+      .entry_draining   (fill_draining),
+      .entry_upgrade    (fill_upgrade),
+      .entry_local_ready(fill_local_ready),
+      .entry_copy_lost  (fill_copy_lost),
+      .entry_settled    (fill_settled),
+      .entry_released   (fill_released)
+  );
+
+  sea_victim_buf #(
+      .FILLS(FILLS)
+  ) u_victim (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_s6_valid    (victim_alloc_s6),
+      .alloc_s6_line     (victim_alloc_s6_line),
+      .alloc_s6_available(victim_s6_available),
+      .alloc_s6_index    (victim_s6_index),
+      .alloc_s3_valid    (victim_alloc_s3),
+      .alloc_s3_line     (victim_alloc_s3_line),
+      .alloc_s3_available(victim_s3_available),
+      .alloc_s3_index    (victim_s3_index),
+      .data_valid        (victim_data),
+      .data_index        (victim_data_index),
+      .data_line         (copy_data),
+      .data_poison       (copy_poison),
+      .snoop_inv_valid   (victim_snooped_valid),
+      .snoop_inv_index   (victim_snooped_index),
+      .send_valid        (victim_send_valid),
+      .send_index        (victim_send_index),
+      .send_line         (victim_send_line),
+      .send_data         (victim_send_data),
+      .send_poison       (victim_send_poison),
+      .send_taken        (victim_send_taken),
+      .ack_valid         (victim_ack),
+      .ack_index         (victim_ack_index),
+      .list_nonempty     (owner_busy[OWNERS-1:FILLS]),
+      .reentry_busy      (reentry_busy_q),
+      .reentry_origin    (reentry_origin_q),
+      .fill_draining     (fill_draining),
+      .fill_lines        (fill_line),
+      .fill_drain_start  (fill_drain_start),
+      .entry_valid       (victim_valid),
+      .entry_line        (victim_line),
+      .entry_draining    (victim_draining),
+      .entry_snooped     (victim_snooped),
+      .entry_data        (victim_entry_data),
+      .entry_poison      (victim_entry_poison),
+      .entry_released    (victim_released),
+      .entry_acked       (victim_acked)
+  );
+
+  sea_mshr_slice #(
+      .BANK_INDEX(BANK_INDEX),
+      .ENTRIES   (MSHRS_PER_BANK),
+      .FILLS     (FILLS)
+  ) u_mshr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_valid       (mshr_alloc),
+      .alloc_line        (s3_op.req.line),
+      .alloc_op          (mshr_alloc_op),
+      .alloc_fill        (fill_index),
+      .alloc_available   (mshr_available),
+      .fill_local_ready  (fill_local_ready),
+      .entry_valid       (mshr_valid),
+      .entry_line        (mshr_line),
+      .entry_gen         (mshr_gen),
+      .entry_sent        (mshr_sent),
+      .entry_granted     (mshr_granted),
+      .entry_fill        (mshr_fill),
+      .victim_send_valid (victim_send_valid),
+      .victim_send_index (victim_send_index),
+      .victim_send_line  (victim_send_line),
+      .victim_send_data  (victim_send_data),
+      .victim_send_poison(victim_send_poison),
+      .victim_send_taken (victim_send_taken),
+      .victim_ack_valid  (victim_ack),
+      .victim_ack_index  (victim_ack_index),
+      .grant_valid       (grant_valid),
+      .grant_fill        (grant_fill),
+      .grant_state       (grant_state),
+      .done_valid        (done_valid),
+      .done_fills        (done_fills),
+      .beat_valid        (beat_valid),
+      .beat_fill         (beat_fill),
+      .beat_index        (beat_index),
+      .beat_data         (beat_data),
+      .beat_poison       (beat_poison),
+      .retry_valid       (retry_valid),
+      .retry_fill        (retry_fill),
+      .event_writeback   (event_writeback),
+      .event_retry       (event_retry),
+      .lreq              (lreq),
+      .lrsp              (lrsp)
+  );
+
+  // snoops to retry after a tag repair
+  sea_fifo #(
+      .T    (h2d_snp_t),
+      .DEPTH(SNOOP_RETRY_DEPTH)
+  ) u_snoop_retry (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (snoop_retry_push),
+      .in_ready (snoop_retry_room),
+      .in_data  (s3_op.snp),
+      .out_valid(snoop_retry_valid),
+      .out_ready(retry_take),
+      .out_data (snoop_retry_head),
+      // verilator lint_off PINCONNECTEMPTY
+      // at most six snoops are in the pipeline, so the queue never fills
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // scrubs are dropped while the queue is full; the next read finds the error again
+  sea_fifo #(
+      .T    (scrub_t),
+      .DEPTH(SCRUB_QUEUE_DEPTH)
+  ) u_scrub (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (s6_scrub && scrub_ready),
+      .in_ready (scrub_ready),
+      .in_data  (s6_scrub_entry),
+      .out_valid(scrub_valid),
+      .out_ready(scrub_take),
+      .out_data (scrub_head),
+      // verilator lint_off PINCONNECTEMPTY
+      // occupancy is not needed, pushes look at in_ready
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  sea_bank_merge_fifo #(
+      .T     (bank_rsp_t),
+      .DEPTH (RSP_FIFO_DEPTH),
+      .INPUTS(2)
+  ) u_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid ({fill_rsp_valid, s6_rsp_valid}),
+      .in_data  ({fill_rsp, s6_rsp}),
+      .out_valid(rsp.valid),
+      .out_ready(rsp.ready),
+      .out_data (rsp.rsp),
+      .count    (rsp_count)
+  );
+
+  sea_bank_merge_fifo #(
+      .T     (bank_snprsp_t),
+      .DEPTH (SNPRSP_FIFO_DEPTH),
+      .INPUTS(2)
+  ) u_snoop_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid ({fill_snoop_valid, s6_snoop_valid}),
+      .in_data  ({fill_snoop, s6_snoop}),
+      .out_valid(snp.rsp_valid),
+      .out_ready(snp.rsp_ready),
+      .out_data (snp.rsp),
+      .count    (snp_count)
+  );
+
+  // error reports beyond the queue's room are dropped
+  logic        [2:0] err_in_valid;
+  logic        [2:0] err_room;
+  err_report_t [2:0] err_in;
+
+  always_comb begin
+    err_room = '0;
+    for (int unsigned i = 0; i < 3; i++) err_room[i] = 32'(err_count) + i + 1 <= ERR_FIFO_DEPTH;
+    err_in_valid = {fill_err_valid, s3_err_valid, s6_err_valid};
+    err_in       = {fill_err, s3_err, s6_err};
+    for (int unsigned i = 0; i < 3; i++) begin
+      int unsigned earlier;
+      earlier = 0;
+      for (int unsigned j = 0; j < i; j++) earlier += int'(err_in_valid[j]);
+      if (err_in_valid[i] && !err_room[earlier]) err_in_valid[i] = 1'b0;
+    end
+  end
+
+  sea_bank_merge_fifo #(
+      .T     (err_report_t),
+      .DEPTH (ERR_FIFO_DEPTH),
+      .INPUTS(3)
+  ) u_err_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (err_in_valid),
+      .in_data  (err_in),
+      .out_valid(ctrl.err_valid),
+      .out_ready(1'b1),
+      .out_data (ctrl.err),
+      .count    (err_count)
+  );
+
+  assign ctrl.inj_done         = tag_inject_applied || data_inject_applied;
+  assign ctrl.sweep_done       = sweep_done;
+  assign ctrl.sweep_set        = sweep_count;
+  assign ctrl.events.hit       = event_hit;
+  assign ctrl.events.miss      = event_miss;
+  assign ctrl.events.snoop     = snoop_take;
+  assign ctrl.events.writeback = event_writeback;
+  assign ctrl.events.retry     = event_retry;
+
+endmodule

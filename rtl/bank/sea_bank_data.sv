@@ -1,0 +1,370 @@
+module sea_bank_data
+  import sea_pkg::*;
+  import sea_bank_pkg::*;
+#(
+    parameter  int unsigned BANK_INDEX = 0,
+    parameter  int unsigned SETS       = 256,
+    parameter  int unsigned WAYS       = 8,
+    localparam int unsigned SET_W      = $clog2(SETS),
+    localparam int unsigned WAY_W      = $clog2(WAYS),
+    localparam int unsigned WQ_COUNT_W = $clog2(WRITE_QUEUE_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic      cmd_valid,
+    input data_cmd_t cmd,
+
+    // stage contents for the s3 hazard checks
+    output logic         [                  2:0] stage_valid,
+    output data_cmd_t    [                  2:0] stage_cmd,
+    output logic         [WRITE_QUEUE_DEPTH-1:0] queue_valid,
+    output array_write_t [WRITE_QUEUE_DEPTH-1:0] queue_entry,
+    output logic         [       WQ_COUNT_W-1:0] queue_count,
+    output logic                                 force_slot,
+
+    // fill install
+    input  logic              install_valid,
+    input  logic [ SET_W-1:0] install_set,
+    input  logic [ WAY_W-1:0] install_way,
+    input  logic [LINE_W-1:0] install_data,
+    output logic              install_fire,
+
+    input  logic       inject_arm,
+    input  logic       inject_double,
+    input  logic [6:0] inject_bit0,
+    input  logic [6:0] inject_bit1,
+    output logic       inject_applied,
+
+    // s6 results
+    output logic                                            rsp_valid,
+    output bank_rsp_t                                       rsp,
+    output logic                                            snoop_valid,
+    output bank_snprsp_t                                    snoop_rsp,
+    output logic                                            err_valid,
+    output err_report_t                                     err,
+    output logic                                            tag_write_valid,
+    output logic         [           SET_W-1:0]             tag_write_set,
+    output logic         [           WAY_W-1:0]             tag_write_way,
+    output logic                                            free_valid,
+    output logic         [      WAIT_IDX_W-1:0]             free_index,
+    output logic                                            replay_valid,
+    output logic         [      WAIT_IDX_W-1:0]             replay_index,
+    output logic                                            scrub_valid,
+    output scrub_t                                          scrub,
+    output logic                                            fill_copy_valid,
+    output logic         [      FILL_IDX_W-1:0]             fill_copy_index,
+    output logic         [          LINE_W-1:0]             copy_data,
+    output logic                                            copy_poison,
+    output logic                                            victim_data_valid,
+    output logic         [    VICTIM_IDX_W-1:0]             victim_data_index,
+    output logic                                            victim_alloc_valid,
+    output logic         [     LINE_ADDR_W-1:0]             victim_alloc_line,
+    input  logic                                            victim_alloc_available,
+    input  logic         [    VICTIM_IDX_W-1:0]             victim_alloc_index,
+    input  logic         [VICTIMS_PER_BANK-1:0][LINE_W-1:0] victim_entry_data,
+    input  logic         [VICTIMS_PER_BANK-1:0]             victim_entry_poison
+);
+
+  logic                                                s4_valid_q;
+  logic                                                s5_valid_q;
+  logic                                                s6_valid_q;
+  data_cmd_t                                           s4_q;
+  data_cmd_t                                           s5_q;
+  data_cmd_t                                           s6_q;
+
+  logic                                                s4_uses_array;
+  logic                                                array_enable;
+  logic                                                array_write;
+  logic         [         SET_W-1:0]                   array_set;
+  logic         [         WAY_W-1:0]                   array_way;
+  logic         [WORDS_PER_LINE-1:0]                   array_words;
+  logic         [        LINE_W-1:0]                   array_data;
+  logic         [WORDS_PER_LINE-1:0][ DATA_CODE_W-1:0] read_codes;
+
+  logic                                                queue_push;
+  array_write_t                                        queue_in;
+  logic                                                queue_pop;
+  logic                                                queue_head_valid;
+  logic         [               1:0]                   queue_wait_q;
+  logic         [               1:0]                   install_wait_q;
+
+  logic         [WORDS_PER_LINE-1:0][      WORD_W-1:0] s5_words;
+  logic         [WORDS_PER_LINE-1:0][DATA_CHECK_W-1:0] s5_syndrome;
+  logic         [WORDS_PER_LINE-1:0]                   s5_single;
+  logic         [WORDS_PER_LINE-1:0]                   s5_double;
+  logic         [        LINE_W-1:0]                   s6_data_q;
+  logic         [WORDS_PER_LINE-1:0]                   s6_single_q;
+  logic         [WORDS_PER_LINE-1:0]                   s6_double_q;
+  logic         [WORDS_PER_LINE-1:0][DATA_CHECK_W-1:0] s6_syndrome_q;
+
+  logic                                                s6_read;
+  logic                                                s6_ue;
+  logic                                                s6_ce;
+  logic         [    WORD_IDX_W-1:0]                   s6_error_word;
+  logic         [        LINE_W-1:0]                   alu_line;
+  logic         [        LINE_W-1:0]                   alu_old;
+  rsp_kind_e                                           s6_kind;
+  logic                                                s6_response_op;
+  logic                                                ue_dirty;
+  logic                                                ue_replay;
+
+  // s4, s5, s6 registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+      s6_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= cmd_valid;
+      s5_valid_q <= s4_valid_q;
+      s6_valid_q <= s5_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid) s4_q <= cmd;
+    if (s4_valid_q) s5_q <= s4_q;
+    if (s5_valid_q) s6_q <= s5_q;
+  end
+
+  assign stage_valid   = {s6_valid_q, s5_valid_q, s4_valid_q};
+  assign stage_cmd     = {s6_q, s5_q, s4_q};
+
+  // one array port: the s4 op first, then the write queue, then a fill install
+  assign s4_uses_array = s4_valid_q && (s4_q.array_read || s4_q.array_write);
+  assign queue_pop     = !s4_uses_array && queue_head_valid;
+  assign install_fire  = !s4_uses_array && !queue_head_valid && install_valid && !tag_write_valid;
+
+  always_comb begin
+    array_enable = 1'b0;
+    array_write  = 1'b0;
+    array_set    = s4_q.set[SET_W-1:0];
+    array_way    = s4_q.way[WAY_W-1:0];
+    array_words  = '1;
+    array_data   = s4_q.op.req.data;
+    if (s4_uses_array) begin
+      array_enable = 1'b1;
+      array_write  = s4_q.array_write;
+      if (s4_q.array_write) array_words = s4_q.word_enable;
+    end else if (queue_head_valid) begin
+      array_enable = 1'b1;
+      array_write  = 1'b1;
+      array_set    = queue_entry[0].set[SET_W-1:0];
+      array_way    = queue_entry[0].way[WAY_W-1:0];
+      array_data   = queue_entry[0].data;
+    end else if (install_fire) begin
+      array_enable = 1'b1;
+      array_write  = 1'b1;
+      array_set    = install_set;
+      array_way    = install_way;
+      array_data   = install_data;
+    end
+  end
+
+  sea_data_array #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_array (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (array_enable),
+      .write         (array_write),
+      .set           (array_set),
+      .way           (array_way),
+      .word_enable   (array_words),
+      .write_data    (array_data),
+      .read_codes    (read_codes),
+      .inject_arm    (inject_arm),
+      .inject_double (inject_double),
+      .inject_bit0   (inject_bit0),
+      .inject_bit1   (inject_bit1),
+      .inject_applied(inject_applied)
+  );
+
+  // a write that has waited two cycles takes the next slot: s3 holds its op one cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_wait_q   <= '0;
+      install_wait_q <= '0;
+    end else begin
+      if (!queue_head_valid || queue_pop) queue_wait_q <= '0;
+      else if (queue_wait_q != 2'd3) queue_wait_q <= queue_wait_q + 1'b1;
+      if (!install_valid || install_fire) install_wait_q <= '0;
+      else if (install_wait_q != 2'd3) install_wait_q <= install_wait_q + 1'b1;
+    end
+  end
+
+  assign force_slot = (queue_head_valid && queue_wait_q >= 2'd2)
+                      || (install_valid && install_wait_q >= 2'd2);
+
+  // pending read-modify-write and scrub writes, oldest at slot zero
+  always_ff @(posedge clk) begin
+    if (!rst_n) queue_count <= '0;
+    else queue_count <= queue_count + WQ_COUNT_W'(queue_push) - WQ_COUNT_W'(queue_pop);
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < WRITE_QUEUE_DEPTH; i++)
+    queue_valid[i] = queue_count > WQ_COUNT_W'(i);
+  end
+
+  always_ff @(posedge clk) begin
+    logic [$clog2(WRITE_QUEUE_DEPTH)-1:0] slot;
+    if (queue_pop) begin
+      for (int unsigned i = 0; i + 1 < WRITE_QUEUE_DEPTH; i++) queue_entry[i] <= queue_entry[i+1];
+    end
+    slot = $clog2(WRITE_QUEUE_DEPTH)'(queue_count - WQ_COUNT_W'(queue_pop));
+    if (queue_push) queue_entry[slot] <= queue_in;
+  end
+
+  assign queue_head_valid = queue_valid[0];
+
+  // s5: check and correct
+  for (genvar w = 0; w < WORDS_PER_LINE; w++) begin : g_check
+    sea_secded_dec #(
+        .DATA_W(WORD_W)
+    ) u_decode (
+        .code_in     (read_codes[w]),
+        .data_out    (s5_words[w]),
+        .syndrome    (s5_syndrome[w]),
+        .single_error(s5_single[w]),
+        .double_error(s5_double[w])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (s5_valid_q) begin
+      s6_data_q     <= s5_words;
+      s6_single_q   <= s5_single & {WORDS_PER_LINE{s5_q.array_read}};
+      s6_double_q   <= s5_double & {WORDS_PER_LINE{s5_q.array_read}};
+      s6_syndrome_q <= s5_syndrome;
+    end
+  end
+
+  // s6: respond, merge, hand lines on
+  assign s6_read = s6_valid_q && s6_q.array_read;
+  assign s6_ue   = s6_read && (s6_double_q != '0);
+  assign s6_ce   = s6_read && (s6_single_q != '0);
+
+  always_comb begin
+    s6_error_word = '0;
+    for (int w = WORDS_PER_LINE - 1; w >= 0; w--) begin
+      if (s6_double_q[w] || (s6_single_q[w] && s6_double_q == '0)) s6_error_word = WORD_IDX_W'(w);
+    end
+  end
+
+  sea_amo_alu u_alu (
+      .req      (s6_q.op.req),
+      .line_in  (s6_data_q),
+      .line_out (alu_line),
+      .old_value(alu_old)
+  );
+
+  always_comb begin
+    unique case (s6_q.op.req.op)
+      REQ_LOAD: s6_kind = RSP_KIND_READ;
+      REQ_AMO:  s6_kind = RSP_KIND_AMO;
+      default:  s6_kind = RSP_KIND_WRITE;
+    endcase
+  end
+
+  assign s6_response_op = s6_valid_q && (s6_q.dop == DOP_LOAD || s6_q.dop == DOP_STORE
+                                         || s6_q.dop == DOP_RMW || s6_q.dop == DOP_RESPOND);
+
+  // uncorrectable data under a request: a dirty line is written back poisoned, a clean
+  // line is dropped and the request misses again once
+  assign ue_dirty = s6_ue && (s6_q.dop == DOP_LOAD || s6_q.dop == DOP_RMW) && s6_q.dirty;
+  assign ue_replay = s6_ue && (s6_q.dop == DOP_LOAD || s6_q.dop == DOP_RMW) && !s6_q.dirty
+                     && !s6_q.op.ue_retried;
+
+  assign victim_alloc_valid = ue_dirty && victim_alloc_available;
+  assign victim_alloc_line = s6_q.op.req.line;
+
+  assign tag_write_valid = ue_replay || victim_alloc_valid;
+  assign tag_write_set = s6_q.set[SET_W-1:0];
+  assign tag_write_way = s6_q.way[WAY_W-1:0];
+
+  assign replay_valid = ue_replay;
+  assign replay_index = s6_q.op.wait_index;
+
+  assign rsp_valid = s6_response_op && !ue_replay;
+  assign free_valid = rsp_valid;
+  assign free_index = s6_q.op.wait_index;
+
+  always_comb begin
+    rsp      = '0;
+    rsp.port = s6_q.op.req.port;
+    rsp.txn  = s6_q.op.req.txn;
+    rsp.kind = s6_kind;
+    rsp.resp = RESP_OKAY;
+    if (s6_q.dop == DOP_RESPOND) rsp.resp = s6_q.resp;
+    else if (s6_ue) rsp.resp = RESP_SLVERR;
+    else if (s6_q.dop == DOP_LOAD) rsp.data = s6_data_q;
+    else if (s6_q.dop == DOP_RMW && s6_q.op.req.op == REQ_AMO) rsp.data = alu_old;
+  end
+
+  assign queue_push = s6_valid_q && !s6_ue && (s6_q.dop == DOP_RMW || s6_q.dop == DOP_SCRUB);
+  always_comb begin
+    queue_in      = '0;
+    queue_in.line = s6_q.op.req.line;
+    queue_in.set  = s6_q.set;
+    queue_in.way  = s6_q.way;
+    queue_in.data = s6_q.dop == DOP_RMW ? alu_line : s6_data_q;
+  end
+
+  assign scrub_valid = s6_ce && !s6_ue
+                       && (s6_q.dop == DOP_LOAD || s6_q.dop == DOP_SNOOP
+                           || s6_q.dop == DOP_VICTIM || s6_q.dop == DOP_UPGRADE);
+  assign scrub.line = s6_q.op.req.line;
+  assign scrub.way = s6_q.way;
+
+  // snoop answer, from the array or a victim entry
+  assign snoop_valid = s6_valid_q && s6_q.dop == DOP_SNOOP;
+  always_comb begin
+    snoop_rsp    = '0;
+    snoop_rsp.op = s6_q.snoop_answer;
+    snoop_rsp.id = s6_q.op.snp.id;
+    if (s6_q.snoop_data) begin
+      if (s6_q.snoop_from_victim) begin
+        snoop_rsp.data   = victim_entry_data[s6_q.victim_index];
+        snoop_rsp.poison = victim_entry_poison[s6_q.victim_index];
+      end else begin
+        snoop_rsp.data   = s6_data_q;
+        snoop_rsp.poison = s6_q.poison || s6_ue;
+      end
+    end
+  end
+
+  assign fill_copy_valid   = s6_valid_q && s6_q.dop == DOP_UPGRADE;
+  assign fill_copy_index   = s6_q.fill_index;
+  assign victim_data_valid = (s6_valid_q && s6_q.dop == DOP_VICTIM) || victim_alloc_valid;
+  assign victim_data_index = victim_alloc_valid ? victim_alloc_index : s6_q.victim_index;
+  assign copy_data         = s6_data_q;
+  assign copy_poison       = s6_q.poison || s6_ue;
+
+  // one error report a cycle: uncorrectable, then corrected, then poison
+  always_comb begin
+    err_valid    = 1'b0;
+    err          = '0;
+    err.line     = s6_q.op.req.line;
+    err.bank     = BANK_IDX_W'(BANK_INDEX);
+    err.set      = s6_q.set;
+    err.way      = s6_q.way;
+    err.word     = s6_error_word;
+    err.syndrome = 8'(s6_syndrome_q[s6_error_word]);
+    if (s6_ue) begin
+      err_valid = 1'b1;
+      err.kind  = ERR_DATA_UE;
+    end else if (s6_ce) begin
+      err_valid = 1'b1;
+      err.kind  = ERR_DATA_CE;
+    end else if (s6_valid_q && s6_q.dop == DOP_RESPOND && s6_q.poison) begin
+      err_valid    = 1'b1;
+      err.kind     = ERR_POISON;
+      err.syndrome = '0;
+      err.word     = '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,676 @@
+module sea_bank_decide
+  import sea_pkg::*;
+  import sea_bank_pkg::*;
+#(
+    parameter  int unsigned BANK_INDEX = 0,
+    parameter  int unsigned SETS       = 256,
+    parameter  int unsigned WAYS       = 8,
+    parameter  int unsigned BANKS      = 4,
+    parameter  int unsigned FILLS      = 10,
+    parameter  int unsigned MSHRS      = 8,
+    parameter  bit          DEVICE_MEM = 1'b0,
+    localparam int unsigned SET_W      = $clog2(SETS),
+    localparam int unsigned WAY_W      = $clog2(WAYS),
+    localparam int unsigned BANK_W     = $clog2(BANKS),
+    localparam int unsigned TAG_W      = LINE_ADDR_W - SET_W - BANK_W,
+    localparam int unsigned WQ_COUNT_W = $clog2(WRITE_QUEUE_DEPTH + 1)
+) (
+    // s3 and the ops behind it
+    input logic                              s3_valid,
+    input bank_op_t                          s3_op,
+    input tag_entry_t [            WAYS-1:0] s3_entries,
+    input logic       [            WAYS-1:0] s3_hits,
+    input logic       [            WAYS-2:0] s3_plru,
+    input logic       [           FILLS-1:0] s3_fill_match,
+    input logic       [VICTIMS_PER_BANK-1:0] s3_victim_match,
+    input logic       [            WAYS-1:0] s3_reserved,
+    input logic                              s3_error,
+    input logic                              s3_error_uncorrectable,
+    input logic       [           WAY_W-1:0] s3_error_way,
+    input tag_entry_t                        s3_error_entry,
+    input logic       [                 7:0] s3_error_syndrome,
+    input logic                              s2_valid,
+    input bank_op_t                          s2_op,
+    input logic                              s1_valid,
+    input bank_op_t                          s1_op,
+
+    // owners and resources
+    input logic [           FILLS-1:0]                  fill_valid,
+    input logic [           FILLS-1:0]                  fill_granted,
+    input logic [           FILLS-1:0]                  fill_draining,
+    input logic [           FILLS-1:0]                  fill_settled,
+    input logic [           FILLS-1:0]                  fill_upgrade,
+    input logic [           FILLS-1:0]                  fill_copy_lost,
+    input logic                                         fill_available,
+    input logic [      FILL_IDX_W-1:0]                  fill_index,
+    input logic [VICTIMS_PER_BANK-1:0]                  victim_valid,
+    input logic [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_line,
+    input logic [VICTIMS_PER_BANK-1:0]                  victim_draining,
+    input logic [VICTIMS_PER_BANK-1:0]                  victim_snooped,
+    input logic [VICTIMS_PER_BANK-1:0]                  victim_acked,
+    input logic                                         victim_available,
+    input logic [    VICTIM_IDX_W-1:0]                  victim_index,
+    input logic [           MSHRS-1:0]                  mshr_valid,
+    input logic [           MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line,
+    input logic [           MSHRS-1:0][ MSHR_GEN_W-1:0] mshr_gen,
+    input logic [           MSHRS-1:0]                  mshr_sent,
+    input logic [           MSHRS-1:0]                  mshr_granted,
+    input logic [           MSHRS-1:0][ FILL_IDX_W-1:0] mshr_fill,
+    input logic                                         mshr_available,
+    input logic                                         ring_match,
+
+    // data stages and array writes
+    input logic         [                  2:0] stage_valid,
+    input data_cmd_t    [                  2:0] stage_cmd,
+    input logic         [WRITE_QUEUE_DEPTH-1:0] queue_valid,
+    input array_write_t [WRITE_QUEUE_DEPTH-1:0] queue_entry,
+    input logic         [       WQ_COUNT_W-1:0] queue_count,
+    input logic                                 force_slot,
+    input logic                                 install_fire,
+    input logic                                 s6_tag_write,
+
+    output logic stall,
+    output logic kill,
+    output logic kill_for_resource,
+
+    output logic      cmd_valid,
+    output data_cmd_t cmd,
+
+    output logic                   tag_write_valid,
+    output logic       [WAY_W-1:0] tag_write_way,
+    output tag_entry_t             tag_write_entry,
+    output logic                   plru_write_valid,
+    output logic       [ WAYS-2:0] plru_write_bits,
+
+    output logic                          fill_alloc_valid,
+    output logic        [      WAY_W-1:0] fill_alloc_way,
+    output logic                          fill_alloc_upgrade,
+    output logic                          mshr_alloc_valid,
+    output d2h_req_op_e                   mshr_alloc_op,
+    output logic                          victim_alloc_valid,
+    output logic        [LINE_ADDR_W-1:0] victim_alloc_line,
+
+    output logic                  append_valid,
+    output logic [  FILL_IDX_W:0] append_owner,
+    output logic [WAIT_IDX_W-1:0] append_index,
+
+    // killed ops: replays to the ring front, fresh ops to its tail, re-entries to their owner
+    output logic [           1:0]                 front_count,
+    output logic [           2:0][WAIT_IDX_W-1:0] front_items,
+    output logic [           1:0]                 tail_count,
+    output logic [           2:0][WAIT_IDX_W-1:0] tail_items,
+    output logic                                  owner_front_valid,
+    output logic [  FILL_IDX_W:0]                 owner_front_owner,
+    output logic [WAIT_IDX_W-1:0]                 owner_front_index,
+    output logic                                  reentry_done,
+
+    output logic                    park_valid,
+    output logic [  FILL_IDX_W-1:0] park_index,
+    output logic                    lost_valid,
+    output logic [  FILL_IDX_W-1:0] lost_index,
+    output logic                    victim_snooped_valid,
+    output logic [VICTIM_IDX_W-1:0] victim_snooped_index,
+    output logic                    snoop_retry_valid,
+
+    output logic        event_hit,
+    output logic        event_miss,
+    output logic        err_valid,
+    output err_report_t err
+);
+
+  localparam int unsigned MSHR_INDEX_W = $clog2(MSHRS);
+  localparam int unsigned FILL_W = $clog2(FILLS);
+
+  logic        [     LINE_ADDR_W-1:0] line;
+  logic        [           SET_W-1:0] set;
+  logic        [           FILLS-1:0] fill_hit;
+  logic        [VICTIMS_PER_BANK-1:0] victim_hit;
+  logic        [           FILLS-1:0] fill_candidates;
+  logic        [VICTIMS_PER_BANK-1:0] victim_candidates;
+  logic                               owner_found;
+  owner_t                             owner;
+  logic                               fill_snoop_found;
+  logic        [          FILL_W-1:0] fill_snoop_index;
+  logic                               victim_found;
+  logic        [    VICTIM_IDX_W-1:0] victim_found_index;
+
+  logic                               hit;
+  logic        [           WAY_W-1:0] hit_way;
+  tag_entry_t                         hit_entry;
+  logic        [            WAYS-1:0] barred;
+  logic        [            WAYS-1:0] invalid_ways;
+  logic                               way_available;
+  logic        [           WAY_W-1:0] victim_way;
+  // verilator lint_off UNUSEDSIGNAL
+  // victim choice reads only the state, tag and poison of the way
+  tag_entry_t                         victim_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [     LINE_ADDR_W-1:0] evicted_line;
+  logic        [           WAY_W-1:0] touch_way;
+  logic        [            WAYS-2:0] touched_bits;
+
+  logic                               same_line_busy;
+  logic        [                 2:0] rmw_in_flight;
+  logic                               rmw_room;
+  logic                               order_blocked;
+  logic                               held;
+  logic        [    MSHR_INDEX_W-1:0] held_mshr;
+
+  // decision before the stall gate
+  logic                               want_kill;
+  logic                               want_resource;
+  logic                               want_rmw_slot;
+  logic                               want_cmd;
+  data_cmd_t                          want_cmd_fields;
+  logic                               want_tag;
+  logic        [           WAY_W-1:0] want_tag_way;
+  tag_entry_t                         want_tag_entry;
+  logic                               want_plru;
+  logic                               want_fill;
+  logic                               want_fill_upgrade;
+  logic        [           WAY_W-1:0] want_fill_way;
+  logic                               want_mshr;
+  d2h_req_op_e                        want_mshr_op;
+  logic                               want_victim;
+  logic                               want_join;
+  owner_t                             want_join_owner;
+  logic                               want_park;
+  logic        [      FILL_IDX_W-1:0] want_park_index;
+  logic                               want_lost;
+  logic                               want_victim_snooped;
+  logic                               want_snoop_retry;
+  logic                               want_hit_event;
+  logic                               want_miss_event;
+  logic                               want_protocol_error;
+
+  function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [TAG_W-1:0] tag,
+                                                     input logic [SET_W-1:0] set_index);
+    logic [LINE_ADDR_W-1:0] result;
+    result = (LINE_ADDR_W'(tag) << (SET_W + BANK_W))
+             | (LINE_ADDR_W'(set_index) << BANK_W) | LINE_ADDR_W'(BANK_INDEX);
+    return result;
+  endfunction
+
+  assign line = s3_op.req.line;
+  assign set  = line[BANK_W+:SET_W];
+
+  // live owner matches; fill entries are only allocated here, victim entries also in s6
+  always_comb begin
+    fill_hit = s3_fill_match & fill_valid;
+    for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
+      victim_hit[v] = s3_victim_match[v] && victim_valid[v] && victim_line[v] == line;
+    end
+  end
+
+  // a re-entered op skips draining owners; others join a draining owner first
+  always_comb begin
+    if (s3_op.source == SRC_REENTRY) begin
+      fill_candidates   = fill_hit & ~fill_draining;
+      victim_candidates = victim_hit & ~victim_draining;
+    end else if ((fill_hit & fill_draining) != '0 || (victim_hit & victim_draining) != '0) begin
+      fill_candidates   = fill_hit & fill_draining;
+      victim_candidates = victim_hit & victim_draining;
+    end else begin
+      fill_candidates   = fill_hit;
+      victim_candidates = victim_hit;
+    end
+    owner_found = 1'b0;
+    owner       = '0;
+    for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
+      if (victim_candidates[v]) begin
+        owner_found  = 1'b1;
+        owner.victim = 1'b1;
+        owner.index  = FILL_IDX_W'(v);
+      end
+    end
+    for (int f = int'(FILLS) - 1; f >= 0; f--) begin
+      if (fill_candidates[f]) begin
+        owner_found  = 1'b1;
+        owner.victim = 1'b0;
+        owner.index  = FILL_IDX_W'(f);
+      end
+    end
+  end
+
+  // snoops see a fill entry until it has installed, and a victim entry until its writeback is
+  // acknowledged; after that the home has the line
+  always_comb begin
+    fill_snoop_found = 1'b0;
+    fill_snoop_index = '0;
+    for (int f = int'(FILLS) - 1; f >= 0; f--) begin
+      if (fill_hit[f] && !fill_settled[f]) begin
+        fill_snoop_found = 1'b1;
+        fill_snoop_index = FILL_W'(f);
+      end
+    end
+    victim_found       = 1'b0;
+    victim_found_index = '0;
+    for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
+      if (victim_hit[v] && !victim_acked[v]) begin
+        victim_found       = 1'b1;
+        victim_found_index = VICTIM_IDX_W'(v);
+      end
+    end
+  end
+
+  always_comb begin
+    hit     = 1'b0;
+    hit_way = '0;
+    for (int w = int'(WAYS) - 1; w >= 0; w--) begin
+      if (s3_hits[w]) begin
+        hit     = 1'b1;
+        hit_way = WAY_W'(w);
+      end
+    end
+    hit_entry = s3_entries[hit_way];
+  end
+
+  // a way under a read, read-modify-write or scrub is no victim
+  always_comb begin
+    barred = '0;
+    for (int unsigned s = 0; s < 3; s++) begin
+      if (stage_valid[s] && (stage_cmd[s].array_read || stage_cmd[s].array_write)
+          && stage_cmd[s].set[SET_W-1:0] == set) begin
+        barred[stage_cmd[s].way[WAY_W-1:0]] = 1'b1;
+      end
+    end
+    for (int unsigned q = 0; q < WRITE_QUEUE_DEPTH; q++) begin
+      if (queue_valid[q] && queue_entry[q].set[SET_W-1:0] == set) begin
+        barred[queue_entry[q].way[WAY_W-1:0]] = 1'b1;
+      end
+    end
+    for (int unsigned w = 0; w < WAYS; w++) invalid_ways[w] = s3_entries[w].state == MESI_I;
+  end
+
+  assign touch_way = hit ? hit_way : victim_way;
+
+  sea_plru #(
+      .WAYS(WAYS)
+  ) u_plru (
+      .bits        (s3_plru),
+      .eligible    (~s3_reserved & ~barred),
+      .invalid     (invalid_ways),
+      .victim_valid(way_available),
+      .victim_way  (victim_way),
+      .touch_way   (touch_way),
+      .touched_bits(touched_bits)
+  );
+
+  assign victim_entry = s3_entries[victim_way];
+  assign evicted_line = line_of(victim_entry.tag[TAG_W-1:0], set);
+
+  // same-line work in s4 to s6 or a pending array write holds s3
+  always_comb begin
+    same_line_busy = 1'b0;
+    rmw_in_flight  = '0;
+    for (int unsigned s = 0; s < 3; s++) begin
+      if (stage_valid[s] && stage_cmd[s].op.req.line == line
+          && stage_cmd[s].dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_SNOOP, DOP_SCRUB}) begin
+        same_line_busy = 1'b1;
+      end
+      if (stage_valid[s] && stage_cmd[s].dop inside {DOP_RMW, DOP_SCRUB}) begin
+        rmw_in_flight = rmw_in_flight + 1'b1;
+      end
+    end
+    for (int unsigned q = 0; q < WRITE_QUEUE_DEPTH; q++) begin
+      if (queue_valid[q] && queue_entry[q].line == line) same_line_busy = 1'b1;
+    end
+  end
+
+  assign rmw_room = (WQ_COUNT_W + 1)'(queue_count) + (WQ_COUNT_W + 1)'(rmw_in_flight)
+                    < (WQ_COUNT_W + 1)'(WRITE_QUEUE_DEPTH);
+
+  // a fresh op never passes a replay of its line
+  assign order_blocked = s3_op.source == SRC_FRESH
+                         && (ring_match
+                             || (s2_valid && s2_op.kind == OP_PORT && s2_op.source == SRC_REPLAY
+                                 && s2_op.req.line == line)
+                             || (s1_valid && s1_op.kind == OP_PORT && s1_op.source == SRC_REPLAY
+                                 && s1_op.req.line == line));
+
+  // grant pending snoop waits in the named mshr only while that request is unanswered
+  always_comb begin
+    held_mshr = s3_op.snp.grant_tag.index[MSHR_INDEX_W-1:0];
+    held = s3_op.snp.grant_pending && !s3_op.snp.grant_tag.victim
+           && s3_op.snp.grant_tag.bank == BANK_IDX_W'(BANK_INDEX)
+           && 32'(s3_op.snp.grant_tag.index) < MSHRS
+           && mshr_valid[held_mshr] && mshr_line[held_mshr] == line
+           && mshr_gen[held_mshr] == s3_op.snp.grant_tag.gen
+           && mshr_sent[held_mshr] && !mshr_granted[held_mshr];
+  end
+
+  always_comb begin
+    want_kill              = 1'b0;
+    want_resource          = 1'b0;
+    want_rmw_slot          = 1'b0;
+    want_cmd               = 1'b0;
+    want_cmd_fields        = '0;
+    want_tag               = 1'b0;
+    want_tag_way           = '0;
+    want_tag_entry         = '0;
+    want_plru              = 1'b0;
+    want_fill              = 1'b0;
+    want_fill_upgrade      = 1'b0;
+    want_fill_way          = victim_way;
+    want_mshr              = 1'b0;
+    want_mshr_op           = DREQ_RD_SHARED;
+    want_victim            = 1'b0;
+    want_join              = 1'b0;
+    want_join_owner        = owner;
+    want_park              = 1'b0;
+    want_park_index        = '0;
+    want_lost              = 1'b0;
+    want_victim_snooped    = 1'b0;
+    want_snoop_retry       = 1'b0;
+    want_hit_event         = 1'b0;
+    want_miss_event        = 1'b0;
+    want_protocol_error    = 1'b0;
+
+    want_cmd_fields.op     = s3_op;
+    want_cmd_fields.set    = SET_IDX_W'(set);
+    want_cmd_fields.way    = WAY_IDX_W'(hit_way);
+    want_cmd_fields.resp   = RESP_OKAY;
+    want_cmd_fields.poison = hit_entry.poison;
+    want_cmd_fields.dirty  = hit_entry.state == MESI_M;
+
+    // a tag error discards the lookup and rewrites the entry
+    if (s3_error) begin
+      want_tag       = 1'b1;
+      want_tag_way   = s3_error_way;
+      want_tag_entry = s3_error_entry;
+    end
+
+    unique case (s3_op.kind)
+      OP_PORT: begin
+        if (order_blocked) begin
+          want_kill = 1'b1;
+        end else if (owner_found) begin
+          want_join       = 1'b1;
+          want_miss_event = s3_op.source != SRC_REENTRY;
+        end else if (s3_error) begin
+          want_kill = 1'b1;
+        end else if (hit) begin
+          want_hit_event = 1'b1;
+          if (hit_entry.poison) begin
+            want_cmd             = 1'b1;
+            want_cmd_fields.dop  = DOP_RESPOND;
+            want_cmd_fields.resp = RESP_SLVERR;
+          end else if (s3_op.req.op == REQ_LOAD) begin
+            want_cmd                   = 1'b1;
+            want_cmd_fields.dop        = DOP_LOAD;
+            want_cmd_fields.array_read = 1'b1;
+            want_plru                  = 1'b1;
+          end else if (s3_op.req.op == REQ_STORE || s3_op.req.op == REQ_AMO) begin
+            if (hit_entry.state == MESI_E || hit_entry.state == MESI_M) begin
+              want_plru = 1'b1;
+              want_cmd  = 1'b1;
+              if (hit_entry.state == MESI_E) begin
+                want_tag             = 1'b1;
+                want_tag_way         = hit_way;
+                want_tag_entry       = hit_entry;
+                want_tag_entry.state = MESI_M;
+              end
+              if (s3_op.req.op == REQ_STORE && mask_whole_words(s3_op.req.mask)) begin
+                want_cmd_fields.dop         = DOP_STORE;
+                want_cmd_fields.array_write = 1'b1;
+                want_cmd_fields.word_enable = mask_words(s3_op.req.mask);
+              end else begin
+                want_cmd_fields.dop        = DOP_RMW;
+                want_cmd_fields.array_read = 1'b1;
+                want_rmw_slot              = 1'b1;
+              end
+            end else if (mshr_available && fill_available) begin
+              // upgrade: the shared copy moves to the fill buffer and the way waits for the grant
+              want_hit_event             = 1'b0;
+              want_miss_event            = 1'b1;
+              want_fill                  = 1'b1;
+              want_fill_upgrade          = 1'b1;
+              want_fill_way              = hit_way;
+              want_mshr                  = 1'b1;
+              want_mshr_op               = DREQ_UPGRADE;
+              want_join                  = 1'b1;
+              want_join_owner.victim     = 1'b0;
+              want_join_owner.index      = fill_index;
+              want_tag                   = 1'b1;
+              want_tag_way               = hit_way;
+              want_tag_entry             = '0;
+              want_cmd                   = 1'b1;
+              want_cmd_fields.dop        = DOP_UPGRADE;
+              want_cmd_fields.array_read = 1'b1;
+              want_cmd_fields.fill_index = fill_index;
+            end else begin
+              want_kill      = 1'b1;
+              want_resource  = 1'b1;
+              want_hit_event = 1'b0;
+            end
+          end else begin
+            want_cmd             = 1'b1;
+            want_cmd_fields.dop  = DOP_RESPOND;
+            want_cmd_fields.resp = RESP_SLVERR;
+          end
+        end else if (s3_op.req.op inside {REQ_LOAD, REQ_STORE, REQ_AMO}) begin
+          if (!mshr_available || !fill_available || !way_available
+              || (victim_entry.state == MESI_M && !victim_available)) begin
+            want_kill     = 1'b1;
+            want_resource = 1'b1;
+          end else begin
+            want_miss_event        = 1'b1;
+            want_fill              = 1'b1;
+            want_fill_way          = victim_way;
+            want_mshr              = 1'b1;
+            want_mshr_op           = s3_op.req.op == REQ_LOAD ? DREQ_RD_SHARED : DREQ_RD_OWN;
+            want_join              = 1'b1;
+            want_join_owner.victim = 1'b0;
+            want_join_owner.index  = fill_index;
+            want_plru              = 1'b1;
+            if (victim_entry.state != MESI_I) begin
+              want_tag       = 1'b1;
+              want_tag_way   = victim_way;
+              want_tag_entry = '0;
+            end
+            if (victim_entry.state == MESI_M) begin
+              want_victim                  = 1'b1;
+              want_cmd                     = 1'b1;
+              want_cmd_fields.dop          = DOP_VICTIM;
+              want_cmd_fields.array_read   = 1'b1;
+              want_cmd_fields.way          = WAY_IDX_W'(victim_way);
+              want_cmd_fields.poison       = victim_entry.poison;
+              want_cmd_fields.victim_index = victim_index;
+            end
+          end
+        end else begin
+          want_cmd             = 1'b1;
+          want_cmd_fields.dop  = DOP_RESPOND;
+          want_cmd_fields.resp = RESP_SLVERR;
+        end
+      end
+
+      OP_SNOOP: begin
+        want_cmd                     = 1'b1;
+        want_cmd_fields.dop          = DOP_SNOOP;
+        want_cmd_fields.snoop_answer = SRSP_I;
+        if (held) begin
+          want_cmd        = 1'b0;
+          want_park       = 1'b1;
+          want_park_index = mshr_fill[held_mshr];
+        end else if (fill_snoop_found) begin
+          if (fill_granted[fill_snoop_index]) begin
+            want_cmd        = 1'b0;
+            want_park       = 1'b1;
+            want_park_index = FILL_IDX_W'(fill_snoop_index);
+          end else if (fill_upgrade[fill_snoop_index] && !fill_copy_lost[fill_snoop_index]) begin
+            if (s3_op.snp.op == SNP_INV) want_lost = 1'b1;
+            else want_cmd_fields.snoop_answer = SRSP_S;
+          end
+        end else if (victim_found) begin
+          if (!victim_snooped[victim_found_index]) begin
+            want_cmd_fields.snoop_data        = 1'b1;
+            want_cmd_fields.snoop_from_victim = 1'b1;
+            want_cmd_fields.victim_index      = victim_found_index;
+            if (s3_op.snp.op == SNP_INV) begin
+              want_cmd_fields.snoop_answer = SRSP_I_FWD_M;
+              want_victim_snooped          = 1'b1;
+            end else begin
+              want_cmd_fields.snoop_answer = SRSP_S_FWD_M;
+            end
+          end
+        end else if (s3_error) begin
+          want_cmd         = 1'b0;
+          want_snoop_retry = 1'b1;
+        end else if (hit) begin
+          if (DEVICE_MEM && hit_entry.owner == OWNER_DEVICE) begin
+            want_protocol_error = 1'b1;
+          end else if (hit_entry.state == MESI_M) begin
+            want_cmd_fields.snoop_data = 1'b1;
+            want_cmd_fields.array_read = 1'b1;
+            want_tag                   = 1'b1;
+            want_tag_way               = hit_way;
+            want_tag_entry             = hit_entry;
+            if (s3_op.snp.op == SNP_INV) begin
+              want_cmd_fields.snoop_answer = SRSP_I_FWD_M;
+              want_tag_entry               = '0;
+            end else begin
+              want_cmd_fields.snoop_answer = SRSP_S_FWD_M;
+              want_tag_entry.state         = MESI_S;
+            end
+          end else begin
+            if (s3_op.snp.op == SNP_INV) begin
+              want_tag       = 1'b1;
+              want_tag_way   = hit_way;
+              want_tag_entry = '0;
+            end else begin
+              want_cmd_fields.snoop_answer = SRSP_S;
+              if (hit_entry.state == MESI_E) begin
+                want_tag             = 1'b1;
+                want_tag_way         = hit_way;
+                want_tag_entry       = hit_entry;
+                want_tag_entry.state = MESI_S;
+              end
+            end
+          end
+        end
+      end
+
+      OP_SCRUB: begin
+        if (!s3_error && !owner_found && hit && hit_way == s3_op.scrub_way[WAY_W-1:0]) begin
+          want_cmd                   = 1'b1;
+          want_cmd_fields.dop        = DOP_SCRUB;
+          want_cmd_fields.array_read = 1'b1;
+          want_rmw_slot              = 1'b1;
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  // hold s3 for same-line work ahead, a forced array write or another tag writer
+  assign stall = s3_valid && (same_line_busy || force_slot || install_fire || s6_tag_write
+                              || (want_rmw_slot && !rmw_room));
+
+  logic act;
+  assign act = s3_valid && !stall;
+
+  assign kill = act && want_kill && s3_op.kind == OP_PORT;
+  assign kill_for_resource = kill && want_resource;
+  assign snoop_retry_valid = act && want_snoop_retry;
+
+  assign cmd_valid = act && want_cmd;
+  assign cmd = want_cmd_fields;
+
+  assign tag_write_valid = act && want_tag;
+  assign tag_write_way = want_tag_way;
+  assign tag_write_entry = want_tag_entry;
+
+  assign plru_write_valid = act && want_plru;
+  assign plru_write_bits = touched_bits;
+
+  assign fill_alloc_valid = act && want_fill;
+  assign fill_alloc_way = want_fill_way;
+  assign fill_alloc_upgrade = want_fill_upgrade;
+  assign mshr_alloc_valid = act && want_mshr;
+  assign mshr_alloc_op = want_mshr_op;
+  assign victim_alloc_valid = act && want_victim;
+  assign victim_alloc_line = evicted_line;
+
+  assign append_valid = act && want_join;
+  assign append_owner = want_join_owner.victim
+                        ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(want_join_owner.index)
+                        : (FILL_IDX_W + 1)'(want_join_owner.index);
+  assign append_index = s3_op.wait_index;
+
+  assign park_valid = act && want_park;
+  assign park_index = want_park_index;
+  assign lost_valid = act && want_lost;
+  assign lost_index = FILL_IDX_W'(fill_snoop_index);
+  assign victim_snooped_valid = act && want_victim_snooped;
+  assign victim_snooped_index = victim_found_index;
+
+  assign event_hit = act && want_hit_event;
+  assign event_miss = act && want_miss_event;
+
+  // killed group placement in original order
+  always_comb begin
+    logic     [2:0] killed;
+    bank_op_t [2:0] ops;
+    front_count       = '0;
+    front_items       = '0;
+    tail_count        = '0;
+    tail_items        = '0;
+    owner_front_valid = 1'b0;
+    owner_front_owner = '0;
+    owner_front_index = '0;
+    ops               = {s3_op, s2_op, s1_op};
+    killed[2]         = kill;
+    killed[1]         = kill && s2_valid && s2_op.kind == OP_PORT;
+    killed[0]         = kill && s1_valid && s1_op.kind == OP_PORT;
+    for (int k = 2; k >= 0; k--) begin
+      if (killed[k]) begin
+        unique case (ops[k].source)
+          SRC_REPLAY: begin
+            front_items[front_count] = ops[k].wait_index;
+            front_count              = front_count + 1'b1;
+          end
+          SRC_REENTRY: begin
+            owner_front_valid = 1'b1;
+            owner_front_owner = ops[k].origin.victim
+                                ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(ops[k].origin.index)
+                                : (FILL_IDX_W + 1)'(ops[k].origin.index);
+            owner_front_index = ops[k].wait_index;
+          end
+          default: begin
+            tail_items[tail_count] = ops[k].wait_index;
+            tail_count             = tail_count + 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  assign reentry_done = (act && s3_op.kind == OP_PORT && s3_op.source == SRC_REENTRY)
+                        || (kill && s2_valid && s2_op.kind == OP_PORT
+                            && s2_op.source == SRC_REENTRY)
+                        || (kill && s1_valid && s1_op.kind == OP_PORT
+                            && s1_op.source == SRC_REENTRY);
+
+  // tag error and protocol error reports
+  always_comb begin
+    err_valid = 1'b0;
+    err       = '0;
+    err.bank  = BANK_IDX_W'(BANK_INDEX);
+    err.set   = SET_IDX_W'(set);
+    err.line  = line;
+    if (act && s3_error) begin
+      err_valid    = 1'b1;
+      err.kind     = s3_error_uncorrectable ? ERR_TAG_UE : ERR_TAG_CE;
+      err.way      = WAY_IDX_W'(s3_error_way);
+      err.syndrome = s3_error_syndrome;
+      if (!s3_error_uncorrectable) err.line = line_of(s3_error_entry.tag[TAG_W-1:0], set);
+    end else if (act && want_protocol_error) begin
+      err_valid = 1'b1;
+      err.kind  = ERR_PROTOCOL;
+      err.way   = WAY_IDX_W'(hit_way);
+    end
+  end
+
+endmodule

@@ -1,0 +1,373 @@
+module sea_bank_lookup
+  import sea_pkg::*;
+  import sea_bank_pkg::*;
+#(
+    parameter int unsigned SETS = 256,
+    parameter int unsigned WAYS = 8,
+    parameter int unsigned BANKS = 4,
+    parameter int unsigned FILLS = 10,
+    localparam int unsigned SET_W = $clog2(SETS),
+    localparam int unsigned WAY_W = $clog2(WAYS),
+    localparam int unsigned BANK_W = $clog2(BANKS),
+    localparam int unsigned TAG_W = LINE_ADDR_W - SET_W - BANK_W,
+    localparam int unsigned ENTRY_W = TAG_W + TAG_FLAGS_W,
+    localparam int unsigned CHECK_W = secded_check_bits(ENTRY_W),
+    localparam int unsigned CODE_W = ENTRY_W + CHECK_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic     s0_valid,
+    input  bank_op_t s0_op,
+    output logic     s1_free,
+
+    input logic s3_stall,
+    input logic s3_kill,
+
+    // final tag write of this cycle
+    input  logic                   tag_write_valid,
+    input  logic       [SET_W-1:0] tag_write_set,
+    input  logic       [ WAYS-1:0] tag_write_ways,
+    input  tag_entry_t             tag_write_entry,
+    input  logic                   inject_arm,
+    input  logic                   inject_double,
+    input  logic       [      6:0] inject_bit0,
+    input  logic       [      6:0] inject_bit1,
+    output logic                   inject_applied,
+
+    input logic             plru_write_valid,
+    input logic [SET_W-1:0] plru_write_set,
+    input logic [ WAYS-2:0] plru_write_bits,
+
+    // owner tables for the s2 match, plus this cycle's allocations
+    input logic [           FILLS-1:0]                  fill_valid,
+    input logic [           FILLS-1:0][LINE_ADDR_W-1:0] fill_line,
+    input logic [           FILLS-1:0][      WAY_W-1:0] fill_way,
+    input logic [VICTIMS_PER_BANK-1:0]                  victim_valid,
+    input logic [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_line,
+    input logic                                         fill_alloc_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // sized for the largest configuration
+    input logic [      FILL_IDX_W-1:0]                  fill_alloc_index,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [     LINE_ADDR_W-1:0]                  fill_alloc_line,
+    input logic [           WAY_W-1:0]                  fill_alloc_way,
+    input logic                                         victim_alloc_s3_valid,
+    input logic [    VICTIM_IDX_W-1:0]                  victim_alloc_s3_index,
+    input logic [     LINE_ADDR_W-1:0]                  victim_alloc_s3_line,
+    input logic                                         victim_alloc_s6_valid,
+    input logic [    VICTIM_IDX_W-1:0]                  victim_alloc_s6_index,
+    input logic [     LINE_ADDR_W-1:0]                  victim_alloc_s6_line,
+
+    output logic     s1_valid,
+    output bank_op_t s1_op,
+    output logic     s2_valid,
+    output bank_op_t s2_op,
+
+    output logic                              s3_valid,
+    output bank_op_t                          s3_op,
+    output tag_entry_t [            WAYS-1:0] s3_entries,
+    output logic       [            WAYS-1:0] s3_hits,
+    output logic       [            WAYS-2:0] s3_plru,
+    output logic       [           FILLS-1:0] s3_fill_match,
+    output logic       [VICTIMS_PER_BANK-1:0] s3_victim_match,
+    output logic       [            WAYS-1:0] s3_reserved,
+    output logic                              s3_error,
+    output logic                              s3_error_uncorrectable,
+    output logic       [           WAY_W-1:0] s3_error_way,
+    output tag_entry_t                        s3_error_entry,
+    output logic       [                 7:0] s3_error_syndrome
+);
+
+  logic                                                     s2_fresh_q;
+  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] ram_codes;
+  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] s2_codes;
+  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] s2_hold_q;
+  logic       [            WAYS-2:0]                        ram_plru;
+  logic       [            WAYS-2:0]                        s2_plru;
+  logic       [            WAYS-2:0]                        s2_plru_hold_q;
+  logic       [          CODE_W-1:0]                        write_code;
+
+  logic                                                     write_q;
+  logic       [           SET_W-1:0]                        write_set_q;
+  logic       [            WAYS-1:0]                        write_ways_q;
+  logic       [          CODE_W-1:0]                        write_code_q;
+  logic                                                     plru_write_q;
+  logic       [           SET_W-1:0]                        plru_set_q;
+  logic       [            WAYS-2:0]                        plru_bits_q;
+
+  logic                                                     s3_leaves;
+  logic                                                     s2_moves;
+  logic                                                     s2_flushed;
+  logic                                                     s1_moves;
+  logic                                                     s1_flushed;
+
+  logic       [           SET_W-1:0]                        s1_set;
+  logic       [           SET_W-1:0]                        s2_set;
+  logic       [           SET_W-1:0]                        s3_set;
+  logic       [           TAG_W-1:0]                        s2_tag;
+  logic       [           TAG_W-1:0]                        s3_tag;
+
+  tag_entry_t [            WAYS-1:0]                        s2_entries;
+  logic       [            WAYS-1:0]                        s2_hits;
+  logic       [                 1:0][WAYS-1:0][ENTRY_W-1:0] s2_corrected;
+  logic       [                 1:0][WAYS-1:0][CHECK_W-1:0] s2_syndrome;
+  logic       [                 1:0][WAYS-1:0]              s2_single;
+  logic       [                 1:0][WAYS-1:0]              s2_double;
+
+  logic                                                     s2_error;
+  logic                                                     s2_error_uncorrectable;
+  logic       [           WAY_W-1:0]                        s2_error_way;
+  tag_entry_t                                               s2_error_entry;
+  logic       [                 7:0]                        s2_error_syndrome;
+  logic       [           FILLS-1:0]                        s2_fill_match;
+  logic       [VICTIMS_PER_BANK-1:0]                        s2_victim_match;
+  logic       [            WAYS-1:0]                        s2_reserved;
+
+  function automatic tag_entry_t unpack_entry(input logic [ENTRY_W-1:0] bits);
+    tag_entry_t entry;
+    entry            = '0;
+    entry.state      = mesi_e'(bits[1:0]);
+    entry.owner      = owner_e'(bits[2]);
+    entry.poison     = bits[3];
+    entry.prefetched = bits[4];
+    entry.pf_src     = pf_src_e'(bits[5]);
+    entry.tag        = TAG_MAX_W'(bits[ENTRY_W-1:TAG_FLAGS_W]);
+    return entry;
+  endfunction
+
+  // pipeline movement; a kill flushes the port ops behind s3, snoops and scrubs go on
+  assign s3_leaves  = s3_valid && !s3_stall;
+  assign s2_flushed = s3_kill && s2_valid && s2_op.kind == OP_PORT;
+  assign s2_moves   = s2_valid && !s2_flushed && (!s3_valid || s3_leaves);
+  assign s1_flushed = s3_kill && s1_valid && s1_op.kind == OP_PORT;
+  assign s1_moves   = s1_valid && !s1_flushed && (!s2_valid || s2_moves || s2_flushed);
+  assign s1_free    = !s1_valid || s1_moves || s1_flushed;
+
+  assign s1_set = s1_op.req.line[BANK_W+:SET_W];
+  assign s2_set = s2_op.req.line[BANK_W+:SET_W];
+  assign s3_set = s3_op.req.line[BANK_W+:SET_W];
+  assign s2_tag = s2_op.req.line[LINE_ADDR_W-1:BANK_W+SET_W];
+  assign s3_tag = s3_op.req.line[LINE_ADDR_W-1:BANK_W+SET_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid   <= 1'b0;
+      s2_valid   <= 1'b0;
+      s3_valid   <= 1'b0;
+      s2_fresh_q <= 1'b0;
+    end else begin
+      if (s3_leaves) s3_valid <= 1'b0;
+      if (s2_moves) s3_valid <= 1'b1;
+      if (s2_moves || s2_flushed) s2_valid <= 1'b0;
+      if (s1_moves) s2_valid <= 1'b1;
+      if (s1_moves || s1_flushed) s1_valid <= 1'b0;
+      if (s0_valid) s1_valid <= 1'b1;
+      s2_fresh_q <= s1_moves;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_valid) s1_op <= s0_op;
+    if (s1_moves) s2_op <= s1_op;
+    if (s2_moves) s3_op <= s2_op;
+  end
+
+  // arrays, read in s1
+  sea_tag_array #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .TAG_W(TAG_W)
+  ) u_tags (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read_enable   (s1_valid),
+      .read_set      (s1_set),
+      .read_codes    (ram_codes),
+      .write_enable  (tag_write_valid),
+      .write_set     (tag_write_set),
+      .write_ways    (tag_write_ways),
+      .write_entry   (tag_write_entry),
+      .write_code    (write_code),
+      .inject_arm    (inject_arm),
+      .inject_double (inject_double),
+      .inject_bit0   (inject_bit0),
+      .inject_bit1   (inject_bit1),
+      .inject_applied(inject_applied)
+  );
+
+  sea_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH(WAYS - 1)
+  ) u_plru_ram (
+      .clk          (clk),
+      .read_enable  (s1_valid),
+      .read_address (s1_set),
+      .read_data    (ram_plru),
+      .write_enable (plru_write_valid),
+      .write_address(plru_write_set),
+      .write_data   (plru_write_bits)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_q      <= 1'b0;
+      plru_write_q <= 1'b0;
+    end else begin
+      write_q      <= tag_write_valid;
+      plru_write_q <= plru_write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_set_q  <= tag_write_set;
+    write_ways_q <= tag_write_ways;
+    write_code_q <= write_code;
+    plru_set_q   <= plru_write_set;
+    plru_bits_q  <= plru_write_bits;
+  end
+
+  // s2 view: a write in the cycle of the read is missing from the ram output, and writes
+  // while the op waits in s2 patch the held copy
+  always_comb begin
+    s2_codes = s2_fresh_q ? ram_codes : s2_hold_q;
+    s2_plru  = s2_fresh_q ? ram_plru : s2_plru_hold_q;
+    if (s2_fresh_q && write_q && write_set_q == s2_set) begin
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        if (write_ways_q[w]) begin
+          s2_codes[0][w] = write_code_q;
+          s2_codes[1][w] = write_code_q;
+        end
+      end
+    end
+    if (s2_fresh_q && plru_write_q && plru_set_q == s2_set) s2_plru = plru_bits_q;
+  end
+
+  always_ff @(posedge clk) begin
+    s2_hold_q      <= s2_codes;
+    s2_plru_hold_q <= s2_plru;
+    if (tag_write_valid && tag_write_set == s2_set) begin
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        if (tag_write_ways[w]) begin
+          s2_hold_q[0][w] <= write_code;
+          s2_hold_q[1][w] <= write_code;
+        end
+      end
+    end
+    if (plru_write_valid && plru_write_set == s2_set) s2_plru_hold_q <= plru_write_bits;
+  end
+
+  // s2: syndrome of both copies, compare on the raw first copy
+  for (genvar copy = 0; copy < 2; copy++) begin : g_check_copy
+    for (genvar w = 0; w < WAYS; w++) begin : g_check_way
+      sea_secded_dec #(
+          .DATA_W(ENTRY_W)
+      ) u_decode (
+          .code_in     (s2_codes[copy][w]),
+          .data_out    (s2_corrected[copy][w]),
+          .syndrome    (s2_syndrome[copy][w]),
+          .single_error(s2_single[copy][w]),
+          .double_error(s2_double[copy][w])
+      );
+    end
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      s2_entries[w] = unpack_entry(s2_codes[0][w][ENTRY_W-1:0]);
+      s2_hits[w]    = s2_entries[w].state != MESI_I && s2_entries[w].tag[TAG_W-1:0] == s2_tag;
+    end
+  end
+
+  // first way with a tag error and its repair
+  always_comb begin
+    s2_error               = 1'b0;
+    s2_error_uncorrectable = 1'b0;
+    s2_error_way           = '0;
+    s2_error_entry         = '0;
+    s2_error_syndrome      = '0;
+    for (int w = int'(WAYS) - 1; w >= 0; w--) begin
+      if (s2_single[0][w] || s2_double[0][w] || s2_single[1][w] || s2_double[1][w]) begin
+        s2_error               = 1'b1;
+        s2_error_way           = WAY_W'(w);
+        s2_error_uncorrectable = s2_double[0][w] && s2_double[1][w];
+        if (s2_double[0][w] && s2_double[1][w]) s2_error_entry = '0;
+        else if (s2_double[0][w]) s2_error_entry = unpack_entry(s2_corrected[1][w]);
+        else s2_error_entry = unpack_entry(s2_corrected[0][w]);
+        s2_error_syndrome = (s2_single[0][w] || s2_double[0][w])
+                            ? 8'(s2_syndrome[0][w]) : 8'(s2_syndrome[1][w]);
+      end
+    end
+  end
+
+  // s2 match against fill and victim entries, including the ones allocated this cycle
+  always_comb begin
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      s2_fill_match[f] = fill_valid[f] && fill_line[f] == s2_op.req.line;
+    end
+    for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
+      s2_victim_match[v] = victim_valid[v] && victim_line[v] == s2_op.req.line;
+    end
+    s2_reserved = '0;
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      if (fill_valid[f] && fill_line[f][BANK_W+:SET_W] == s2_set) s2_reserved[fill_way[f]] = 1'b1;
+    end
+    if (fill_alloc_valid) begin
+      if (fill_alloc_line == s2_op.req.line)
+        s2_fill_match[fill_alloc_index[$clog2(FILLS)-1:0]] = 1'b1;
+      if (fill_alloc_line[BANK_W+:SET_W] == s2_set) s2_reserved[fill_alloc_way] = 1'b1;
+    end
+    if (victim_alloc_s3_valid && victim_alloc_s3_line == s2_op.req.line) begin
+      s2_victim_match[victim_alloc_s3_index] = 1'b1;
+    end
+    if (victim_alloc_s6_valid && victim_alloc_s6_line == s2_op.req.line) begin
+      s2_victim_match[victim_alloc_s6_index] = 1'b1;
+    end
+  end
+
+  // s3 registers, patched by tag writes and allocations while the op waits
+  always_ff @(posedge clk) begin
+    if (s2_moves) begin
+      s3_entries             <= s2_entries;
+      s3_hits                <= s2_hits;
+      s3_plru                <= s2_plru;
+      s3_fill_match          <= s2_fill_match;
+      s3_victim_match        <= s2_victim_match;
+      s3_reserved            <= s2_reserved;
+      s3_error               <= s2_error;
+      s3_error_uncorrectable <= s2_error_uncorrectable;
+      s3_error_way           <= s2_error_way;
+      s3_error_entry         <= s2_error_entry;
+      s3_error_syndrome      <= s2_error_syndrome;
+      if (tag_write_valid && tag_write_set == s2_set) begin
+        for (int unsigned w = 0; w < WAYS; w++) begin
+          if (tag_write_ways[w]) begin
+            s3_entries[w] <= tag_write_entry;
+            s3_hits[w]    <= tag_write_entry.state != MESI_I
+                             && tag_write_entry.tag[TAG_W-1:0] == s2_tag;
+            if (s2_error_way == WAY_W'(w)) s3_error <= 1'b0;
+          end
+        end
+      end
+      if (plru_write_valid && plru_write_set == s2_set) s3_plru <= plru_write_bits;
+    end else begin
+      if (tag_write_valid && tag_write_set == s3_set) begin
+        for (int unsigned w = 0; w < WAYS; w++) begin
+          if (tag_write_ways[w]) begin
+            s3_entries[w] <= tag_write_entry;
+            s3_hits[w]    <= tag_write_entry.state != MESI_I
+                             && tag_write_entry.tag[TAG_W-1:0] == s3_tag;
+            if (s3_error_way == WAY_W'(w)) s3_error <= 1'b0;
+          end
+        end
+      end
+      if (fill_alloc_valid && fill_alloc_line[BANK_W+:SET_W] == s3_set) begin
+        s3_reserved[fill_alloc_way] <= 1'b1;
+      end
+      if (victim_alloc_s6_valid && victim_alloc_s6_line == s3_op.req.line) begin
+        s3_victim_match[victim_alloc_s6_index] <= 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,117 @@
+package sea_bank_pkg;
+  import sea_pkg::*;
+
+  // widest tag: 64 KiB over 16 ways leaves 64 sets
+  localparam int unsigned TAG_MAX_W = 36;
+  localparam int unsigned FILL_IDX_W = 8;
+  localparam int unsigned WAIT_IDX_W = 8;
+  localparam int unsigned FILL_EXTRA = 2;
+  localparam int unsigned WAIT_EXTRA = 8;
+  localparam int unsigned RSP_FIFO_DEPTH = 10;
+  localparam int unsigned SNPRSP_FIFO_DEPTH = 8;
+  localparam int unsigned SNOOP_RETRY_DEPTH = 8;
+  localparam int unsigned WRITE_QUEUE_DEPTH = 4;
+  localparam int unsigned SCRUB_QUEUE_DEPTH = 2;
+  localparam int unsigned ERR_FIFO_DEPTH = 4;
+
+  typedef enum logic [1:0] {
+    OP_PORT  = 2'd0,
+    OP_SNOOP = 2'd1,
+    OP_SCRUB = 2'd2
+  } op_kind_e;
+
+  // fresh ops come from the port, replays from the replay queue,
+  // re-entries from the head of a draining wait list
+  typedef enum logic [1:0] {
+    SRC_FRESH   = 2'd0,
+    SRC_REPLAY  = 2'd1,
+    SRC_REENTRY = 2'd2
+  } op_source_e;
+
+  typedef struct packed {
+    logic                  victim;
+    logic [FILL_IDX_W-1:0] index;
+  } owner_t;
+
+  typedef struct packed {
+    logic [TAG_MAX_W-1:0] tag;
+    pf_src_e              pf_src;
+    logic                 prefetched;
+    logic                 poison;
+    owner_e               owner;
+    mesi_e                state;
+  } tag_entry_t;
+
+  localparam int unsigned TAG_FLAGS_W = 6;
+
+  typedef struct packed {
+    op_kind_e              kind;
+    op_source_e            source;
+    logic [WAIT_IDX_W-1:0] wait_index;
+    owner_t                origin;
+    logic                  ue_retried;
+    logic [WAY_IDX_W-1:0]  scrub_way;
+    h2d_snp_t              snp;
+    bank_req_t             req;
+  } bank_op_t;
+
+  // work the data stages do for an op leaving s3
+  typedef enum logic [3:0] {
+    DOP_NONE    = 4'd0,
+    DOP_LOAD    = 4'd1,
+    DOP_STORE   = 4'd2,
+    DOP_RMW     = 4'd3,
+    DOP_SNOOP   = 4'd4,
+    DOP_VICTIM  = 4'd5,
+    DOP_UPGRADE = 4'd6,
+    DOP_SCRUB   = 4'd7,
+    DOP_RESPOND = 4'd8
+  } data_op_e;
+
+  typedef struct packed {
+    data_op_e                  dop;
+    logic                      array_read;
+    logic                      array_write;
+    logic [SET_IDX_W-1:0]      set;
+    logic [WAY_IDX_W-1:0]      way;
+    logic [WORDS_PER_LINE-1:0] word_enable;
+    logic                      dirty;
+    logic                      poison;
+    axi_resp_e                 resp;
+    d2h_snprsp_op_e            snoop_answer;
+    logic                      snoop_data;
+    logic                      snoop_from_victim;
+    logic [VICTIM_IDX_W-1:0]   victim_index;
+    logic [FILL_IDX_W-1:0]     fill_index;
+    bank_op_t                  op;
+  } data_cmd_t;
+
+  // one pending data array write: rmw second pass or scrub
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [SET_IDX_W-1:0]   set;
+    logic [WAY_IDX_W-1:0]   way;
+    logic [LINE_W-1:0]      data;
+  } array_write_t;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [WAY_IDX_W-1:0]   way;
+  } scrub_t;
+
+  function automatic logic mask_whole_words(logic [LINE_BYTES-1:0] mask);
+    logic whole;
+    whole = 1'b1;
+    for (int unsigned w = 0; w < WORDS_PER_LINE; w++) begin
+      if (mask[w*4+:4] != 4'h0 && mask[w*4+:4] != 4'hf) whole = 1'b0;
+    end
+    return whole;
+  endfunction
+
+  function automatic logic [WORDS_PER_LINE-1:0] mask_words(logic [LINE_BYTES-1:0] mask);
+    logic [WORDS_PER_LINE-1:0] words;
+    for (int unsigned w = 0; w < WORDS_PER_LINE; w++) words[w] = |mask[w*4+:4];
+    return words;
+  endfunction
+
+endpackage

@@ -1,0 +1,462 @@
+module sea_fill_buf
+  import sea_pkg::*;
+  import sea_bank_pkg::*;
+#(
+    parameter  int unsigned BANK_INDEX = 0,
+    parameter  int unsigned FILLS      = 10,
+    parameter  int unsigned SETS       = 256,
+    parameter  int unsigned WAYS       = 8,
+    parameter  int unsigned BANKS      = 4,
+    localparam int unsigned WAY_W      = $clog2(WAYS),
+    localparam int unsigned SET_W      = $clog2(SETS),
+    localparam int unsigned BANK_W     = $clog2(BANKS)
+) (
+    // verilator lint_off UNUSEDSIGNAL
+    // index ports are as wide as the largest configuration needs
+    input logic clk,
+    input logic rst_n,
+
+    // allocation by s3
+    input  logic                   alloc_valid,
+    input  logic [LINE_ADDR_W-1:0] alloc_line,
+    input  logic [      WAY_W-1:0] alloc_way,
+    input  logic                   alloc_upgrade,
+    output logic                   alloc_available,
+    output logic [ FILL_IDX_W-1:0] alloc_index,
+
+    // from the mshr slice
+    input logic                   grant_valid,
+    input logic  [FILL_IDX_W-1:0] grant_fill,
+    input mesi_e                  grant_state,
+    input logic  [     FILLS-1:0] done_fills,
+    input logic                   beat_valid,
+    input logic  [FILL_IDX_W-1:0] beat_fill,
+    input logic                   beat_index,
+    input logic  [    BEAT_W-1:0] beat_data,
+    input logic                   beat_poison,
+    input logic                   retry_valid,
+    input logic  [FILL_IDX_W-1:0] retry_fill,
+
+    // shared copy of an upgrading line, from s6
+    input logic                  copy_valid,
+    input logic [FILL_IDX_W-1:0] copy_index,
+    input logic [    LINE_W-1:0] copy_data,
+    input logic                  copy_poison,
+
+    // snoop actions decided in s3
+    input logic                      park_valid,
+    input logic     [FILL_IDX_W-1:0] park_index,
+    input h2d_snp_t                  park_snoop,
+    input logic                      lost_valid,
+    input logic     [FILL_IDX_W-1:0] lost_index,
+
+    // a snoop released by retry goes back through the pipeline
+    output logic     release_valid,
+    output h2d_snp_t release_snoop,
+    input  logic     release_take,
+
+    // wait list of the entry being filled
+    output logic      [  FILL_IDX_W:0] peek_owner,
+    input  logic                       peek_valid,
+    input  logic      [WAIT_IDX_W-1:0] peek_index,
+    input  bank_req_t                  peek_req,
+    output logic                       pop,
+    output logic                       free_valid,
+    output logic      [WAIT_IDX_W-1:0] free_index,
+
+    output logic         rsp_valid,
+    output bank_rsp_t    rsp,
+    input  logic         rsp_ready,
+    output logic         snoop_valid,
+    output bank_snprsp_t snoop_rsp,
+    input  logic         snoop_ready,
+    output logic         err_valid,
+    output err_report_t  err,
+
+    // install through the tag write port and the data array
+    output logic                    install_valid,
+    output logic       [ SET_W-1:0] install_set,
+    output logic       [ WAY_W-1:0] install_way,
+    output tag_entry_t              install_entry,
+    output logic       [LINE_W-1:0] install_data,
+    input  logic                    install_grant,
+
+    // draining and release
+    input  logic   [           FILLS-1:0]                  list_nonempty,
+    input  logic                                           reentry_busy,
+    input  owner_t                                         reentry_origin,
+    input  logic   [VICTIMS_PER_BANK-1:0]                  victim_draining,
+    input  logic   [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_lines,
+    output logic                                           drain_start,
+
+    output logic [FILLS-1:0]                  entry_valid,
+    output logic [FILLS-1:0][LINE_ADDR_W-1:0] entry_line,
+    output logic [FILLS-1:0][      WAY_W-1:0] entry_way,
+    output logic [FILLS-1:0]                  entry_granted,
+    output logic [FILLS-1:0]                  entry_draining,
+    output logic [FILLS-1:0]                  entry_upgrade,
+    output logic [FILLS-1:0]                  entry_local_ready,
+    output logic [FILLS-1:0]                  entry_copy_lost,
+    output logic [FILLS-1:0]                  entry_settled,
+    output logic                              entry_released
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  typedef enum logic [1:0] {
+    FILL_WAIT  = 2'd0,
+    FILL_READY = 2'd1,
+    FILL_HOLD  = 2'd2,
+    FILL_DRAIN = 2'd3
+  } fill_phase_e;
+
+  localparam int unsigned F = FILLS;
+  localparam int unsigned INDEX_W = $clog2(F);
+
+  logic        [      F-1:0]                  valid_q;
+  fill_phase_e                                phase_q          [F];
+  logic        [      F-1:0][LINE_ADDR_W-1:0] line_q;
+  logic        [      F-1:0][      WAY_W-1:0] way_q;
+  logic        [      F-1:0]                  upgrade_q;
+  logic        [      F-1:0]                  local_ready_q;
+  logic        [      F-1:0]                  copy_lost_q;
+  logic        [      F-1:0]                  granted_q;
+  mesi_e                                      state_q          [F];
+  logic        [      F-1:0][            1:0] poison_q;
+  logic        [      F-1:0][     LINE_W-1:0] data_q;
+  logic        [      F-1:0]                  performed_q;
+  logic        [      F-1:0]                  unsatisfied_q;
+  logic        [      F-1:0]                  parked_q;
+  logic        [      F-1:0]                  release_q;
+  h2d_snp_t                                   snoop_q          [F];
+
+  logic                                       active_q;
+  logic        [INDEX_W-1:0]                  active_index_q;
+  logic                                       pick_valid;
+  logic        [INDEX_W-1:0]                  release_index;
+  logic        [INDEX_W-1:0]                  pick_index;
+
+  mesi_e                                      active_state;
+  logic                                       active_poison;
+  logic        [ LINE_W-1:0]                  active_data;
+  logic                                       head_satisfied;
+  logic                                       do_snoop;
+  logic                                       do_perform;
+  logic                                       do_unsatisfied;
+  logic                                       do_finish;
+  logic                                       finish_drain;
+  logic        [ LINE_W-1:0]                  alu_line;
+  logic        [ LINE_W-1:0]                  alu_old;
+  mesi_e                                      snoop_next_state;
+
+  logic                                       hold_valid;
+  logic        [INDEX_W-1:0]                  hold_index;
+  logic                                       hold_blocked;
+  logic                                       hold_release;
+  logic        [      F-1:0]                  release_now;
+
+  function automatic logic line_draining(
+      input logic [LINE_ADDR_W-1:0] line, input logic [F-1:0] fill_valid,
+      input fill_phase_e fill_phase[F], input logic [F-1:0][LINE_ADDR_W-1:0] fill_line,
+      input logic [VICTIMS_PER_BANK-1:0] victim_drain,
+      input logic [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_line);
+    logic found;
+    found = 1'b0;
+    for (int unsigned f = 0; f < F; f++) begin
+      if (fill_valid[f] && fill_phase[f] == FILL_DRAIN && fill_line[f] == line) found = 1'b1;
+    end
+    for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
+      if (victim_drain[v] && victim_line[v] == line) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    alloc_available = 1'b0;
+    alloc_index     = '0;
+    for (int f = int'(F) - 1; f >= 0; f--) begin
+      if (!valid_q[f]) begin
+        alloc_available = 1'b1;
+        alloc_index     = FILL_IDX_W'(f);
+      end
+    end
+  end
+
+  // engine: one entry at a time, one waiter a cycle
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_index = '0;
+    for (int f = int'(F) - 1; f >= 0; f--) begin
+      if (valid_q[f] && phase_q[f] == FILL_READY) begin
+        pick_valid = 1'b1;
+        pick_index = INDEX_W'(f);
+      end
+    end
+  end
+
+  assign active_state  = state_q[active_index_q];
+  assign active_poison = |poison_q[active_index_q];
+  assign active_data   = data_q[active_index_q];
+  assign peek_owner    = (FILL_IDX_W + 1)'(active_index_q);
+
+  always_comb begin
+    if (peek_req.op == REQ_LOAD) head_satisfied = active_state != MESI_I;
+    else head_satisfied = active_state == MESI_E || active_state == MESI_M;
+  end
+
+  sea_amo_alu u_alu (
+      .req      (peek_req),
+      .line_in  (active_data),
+      .line_out (alu_line),
+      .old_value(alu_old)
+  );
+
+  always_comb begin
+    do_snoop       = 1'b0;
+    do_perform     = 1'b0;
+    do_unsatisfied = 1'b0;
+    do_finish      = 1'b0;
+    if (active_q) begin
+      if (parked_q[active_index_q]
+          && (performed_q[active_index_q] || !peek_valid || unsatisfied_q[active_index_q]
+              || !head_satisfied)) begin
+        do_snoop = snoop_ready;
+      end else if (peek_valid && !unsatisfied_q[active_index_q]) begin
+        if (head_satisfied) do_perform = rsp_ready;
+        else do_unsatisfied = 1'b1;
+      end else if (active_state == MESI_I || install_grant) begin
+        do_finish = 1'b1;
+      end
+    end
+  end
+
+  // a line finishes into drain only while no other owner of it drains
+  assign finish_drain = !line_draining(
+      line_q[active_index_q], valid_q, phase_q, line_q, victim_draining, victim_lines
+  );
+
+  always_comb begin
+    hold_valid = 1'b0;
+    hold_index = '0;
+    for (int f = int'(F) - 1; f >= 0; f--) begin
+      if (valid_q[f] && phase_q[f] == FILL_HOLD) begin
+        hold_valid = 1'b1;
+        hold_index = INDEX_W'(f);
+      end
+    end
+    hold_blocked =
+        line_draining(line_q[hold_index], valid_q, phase_q, line_q, victim_draining, victim_lines);
+  end
+
+  assign hold_release = hold_valid && !hold_blocked && !do_finish;
+  assign drain_start = (do_finish && finish_drain) || hold_release;
+
+  // install request
+  assign install_valid = active_q && !parked_q[active_index_q]
+                         && !(peek_valid && !unsatisfied_q[active_index_q])
+                         && active_state != MESI_I;
+  assign install_set = line_q[active_index_q][BANK_W+:SET_W];
+  assign install_way = way_q[active_index_q];
+  assign install_data = active_data;
+  always_comb begin
+    install_entry        = '0;
+    install_entry.tag    = TAG_MAX_W'(line_q[active_index_q] >> (SET_W + BANK_W));
+    install_entry.state  = active_state;
+    install_entry.owner  = OWNER_HOST;
+    install_entry.poison = active_poison;
+  end
+
+  // waiter completion
+  assign pop        = do_perform;
+  assign free_valid = do_perform;
+  assign free_index = peek_index;
+  assign rsp_valid  = do_perform;
+  always_comb begin
+    rsp      = '0;
+    rsp.port = peek_req.port;
+    rsp.txn  = peek_req.txn;
+    rsp.resp = active_poison ? RESP_SLVERR : RESP_OKAY;
+    unique case (peek_req.op)
+      REQ_LOAD: begin
+        rsp.kind = RSP_KIND_READ;
+        rsp.data = active_data;
+      end
+      REQ_AMO: begin
+        rsp.kind = RSP_KIND_AMO;
+        rsp.data = active_poison ? '0 : alu_old;
+      end
+      default: rsp.kind = RSP_KIND_WRITE;
+    endcase
+  end
+
+  assign err_valid = do_perform && active_poison;
+  always_comb begin
+    err      = '0;
+    err.kind = ERR_POISON;
+    err.line = line_q[active_index_q];
+    err.bank = BANK_IDX_W'(BANK_INDEX);
+    err.set  = SET_IDX_W'(line_q[active_index_q][BANK_W+:SET_W]);
+    err.way  = WAY_IDX_W'(way_q[active_index_q]);
+  end
+
+  // parked snoop answered from the fill buffer
+  assign snoop_valid = do_snoop;
+  always_comb begin
+    snoop_rsp        = '0;
+    snoop_rsp.id     = snoop_q[active_index_q].id;
+    snoop_rsp.poison = active_poison;
+    snoop_rsp.data   = active_data;
+    snoop_next_state = active_state;
+    if (snoop_q[active_index_q].op == SNP_INV) begin
+      snoop_rsp.op     = active_state == MESI_M ? SRSP_I_FWD_M : SRSP_I;
+      snoop_next_state = MESI_I;
+    end else begin
+      unique case (active_state)
+        MESI_M:  snoop_rsp.op = SRSP_S_FWD_M;
+        MESI_I:  snoop_rsp.op = SRSP_I;
+        default: snoop_rsp.op = SRSP_S;
+      endcase
+      if (active_state != MESI_I) snoop_next_state = MESI_S;
+    end
+  end
+
+  // snoop released by retry, lowest entry first
+  always_comb begin
+    release_valid = 1'b0;
+    release_index = '0;
+    for (int f = int'(F) - 1; f >= 0; f--) begin
+      if (valid_q[f] && release_q[f]) begin
+        release_valid = 1'b1;
+        release_index = INDEX_W'(f);
+      end
+    end
+    release_snoop               = snoop_q[release_index];
+    release_snoop.grant_pending = 1'b0;
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < F; f++) begin
+      release_now[f] = valid_q[f] && phase_q[f] == FILL_DRAIN && !list_nonempty[f]
+                       && !(reentry_busy && !reentry_origin.victim
+                            && reentry_origin.index == FILL_IDX_W'(f));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q        <= '0;
+      local_ready_q  <= '0;
+      copy_lost_q    <= '0;
+      granted_q      <= '0;
+      performed_q    <= '0;
+      unsatisfied_q  <= '0;
+      parked_q       <= '0;
+      release_q      <= '0;
+      active_q       <= 1'b0;
+      active_index_q <= '0;
+      for (int unsigned f = 0; f < F; f++) begin
+        phase_q[f] <= FILL_WAIT;
+        state_q[f] <= MESI_I;
+      end
+    end else begin
+      for (int unsigned f = 0; f < F; f++) begin
+        if (release_now[f]) valid_q[f] <= 1'b0;
+      end
+
+      if (alloc_valid) begin
+        valid_q[alloc_index[INDEX_W-1:0]]       <= 1'b1;
+        phase_q[alloc_index[INDEX_W-1:0]]       <= FILL_WAIT;
+        local_ready_q[alloc_index[INDEX_W-1:0]] <= !alloc_upgrade;
+        copy_lost_q[alloc_index[INDEX_W-1:0]]   <= 1'b0;
+        granted_q[alloc_index[INDEX_W-1:0]]     <= 1'b0;
+        performed_q[alloc_index[INDEX_W-1:0]]   <= 1'b0;
+        unsatisfied_q[alloc_index[INDEX_W-1:0]] <= 1'b0;
+        parked_q[alloc_index[INDEX_W-1:0]]      <= 1'b0;
+        release_q[alloc_index[INDEX_W-1:0]]     <= 1'b0;
+        state_q[alloc_index[INDEX_W-1:0]]       <= alloc_upgrade ? MESI_S : MESI_I;
+      end
+
+      if (copy_valid) local_ready_q[copy_index[INDEX_W-1:0]] <= 1'b1;
+      if (lost_valid) begin
+        copy_lost_q[lost_index[INDEX_W-1:0]] <= 1'b1;
+        state_q[lost_index[INDEX_W-1:0]]     <= MESI_I;
+      end
+      if (grant_valid) begin
+        granted_q[grant_fill[INDEX_W-1:0]] <= 1'b1;
+        state_q[grant_fill[INDEX_W-1:0]]   <= grant_state;
+      end
+      for (int unsigned f = 0; f < F; f++) begin
+        if (done_fills[f]) phase_q[f] <= FILL_READY;
+      end
+
+      if (park_valid) parked_q[park_index[INDEX_W-1:0]] <= 1'b1;
+      if (retry_valid && parked_q[retry_fill[INDEX_W-1:0]]) begin
+        release_q[retry_fill[INDEX_W-1:0]] <= 1'b1;
+      end
+      if (release_take) begin
+        release_q[release_index] <= 1'b0;
+        parked_q[release_index]  <= 1'b0;
+      end
+
+      // engine
+      if (!active_q) begin
+        if (pick_valid) begin
+          active_q       <= 1'b1;
+          active_index_q <= pick_index;
+        end
+      end else begin
+        if (do_snoop) begin
+          parked_q[active_index_q] <= 1'b0;
+          state_q[active_index_q]  <= snoop_next_state;
+        end
+        if (do_perform) begin
+          performed_q[active_index_q] <= 1'b1;
+          if (peek_req.op != REQ_LOAD && !active_poison) state_q[active_index_q] <= MESI_M;
+        end
+        if (do_unsatisfied) unsatisfied_q[active_index_q] <= 1'b1;
+        if (do_finish) begin
+          active_q                <= 1'b0;
+          phase_q[active_index_q] <= finish_drain ? FILL_DRAIN : FILL_HOLD;
+        end
+      end
+      if (hold_release) phase_q[hold_index] <= FILL_DRAIN;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      line_q[alloc_index[INDEX_W-1:0]]    <= alloc_line;
+      way_q[alloc_index[INDEX_W-1:0]]     <= alloc_way;
+      upgrade_q[alloc_index[INDEX_W-1:0]] <= alloc_upgrade;
+      poison_q[alloc_index[INDEX_W-1:0]]  <= '0;
+    end
+    if (copy_valid) begin
+      data_q[copy_index[INDEX_W-1:0]]   <= copy_data;
+      poison_q[copy_index[INDEX_W-1:0]] <= {2{copy_poison}};
+    end
+    if (beat_valid) begin
+      data_q[beat_fill[INDEX_W-1:0]][beat_index*BEAT_W+:BEAT_W] <= beat_data;
+      poison_q[beat_fill[INDEX_W-1:0]][beat_index]              <= beat_poison;
+    end
+    if (park_valid) snoop_q[park_index[INDEX_W-1:0]] <= park_snoop;
+    if (do_perform && peek_req.op != REQ_LOAD && !active_poison) begin
+      data_q[active_index_q] <= alu_line;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < F; f++) begin
+      entry_draining[f] = valid_q[f] && phase_q[f] == FILL_DRAIN;
+      entry_settled[f]  = valid_q[f] && (phase_q[f] == FILL_DRAIN || phase_q[f] == FILL_HOLD);
+    end
+  end
+
+  assign entry_valid       = valid_q;
+  assign entry_line        = line_q;
+  assign entry_way         = way_q;
+  assign entry_granted     = granted_q;
+  assign entry_upgrade     = upgrade_q;
+  assign entry_local_ready = local_ready_q;
+  assign entry_copy_lost   = copy_lost_q;
+  assign entry_released    = release_now != '0;
+
+endmodule

@@ -1,0 +1,191 @@
+module sea_victim_buf
+  import sea_pkg::*;
+  import sea_bank_pkg::*;
+#(
+    parameter int unsigned FILLS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // s6 allocates first, s3 takes the next free entry
+    input  logic                    alloc_s6_valid,
+    input  logic [ LINE_ADDR_W-1:0] alloc_s6_line,
+    output logic                    alloc_s6_available,
+    output logic [VICTIM_IDX_W-1:0] alloc_s6_index,
+    input  logic                    alloc_s3_valid,
+    input  logic [ LINE_ADDR_W-1:0] alloc_s3_line,
+    output logic                    alloc_s3_available,
+    output logic [VICTIM_IDX_W-1:0] alloc_s3_index,
+
+    input logic                    data_valid,
+    input logic [VICTIM_IDX_W-1:0] data_index,
+    input logic [      LINE_W-1:0] data_line,
+    input logic                    data_poison,
+
+    input logic                    snoop_inv_valid,
+    input logic [VICTIM_IDX_W-1:0] snoop_inv_index,
+
+    // dirty evict out
+    output logic                    send_valid,
+    output logic [VICTIM_IDX_W-1:0] send_index,
+    output logic [ LINE_ADDR_W-1:0] send_line,
+    output logic [      LINE_W-1:0] send_data,
+    output logic                    send_poison,
+    input  logic                    send_taken,
+
+    input logic                    ack_valid,
+    input logic [VICTIM_IDX_W-1:0] ack_index,
+
+    // draining and release
+    input logic   [VICTIMS_PER_BANK-1:0]                  list_nonempty,
+    input logic                                           reentry_busy,
+    input owner_t                                         reentry_origin,
+    input logic   [           FILLS-1:0]                  fill_draining,
+    input logic   [           FILLS-1:0][LINE_ADDR_W-1:0] fill_lines,
+    input logic                                           fill_drain_start,
+
+    output logic [VICTIMS_PER_BANK-1:0]                  entry_valid,
+    output logic [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] entry_line,
+    output logic [VICTIMS_PER_BANK-1:0]                  entry_draining,
+    output logic [VICTIMS_PER_BANK-1:0]                  entry_snooped,
+    output logic [VICTIMS_PER_BANK-1:0][     LINE_W-1:0] entry_data,
+    output logic [VICTIMS_PER_BANK-1:0]                  entry_poison,
+    output logic                                         entry_released,
+    output logic [VICTIMS_PER_BANK-1:0]                  entry_acked
+);
+
+  localparam int unsigned V = VICTIMS_PER_BANK;
+
+  logic [           V-1:0]                  valid_q;
+  logic [           V-1:0]                  ready_q;
+  logic [           V-1:0]                  sent_q;
+  logic [           V-1:0]                  acked_q;
+  logic [           V-1:0]                  drain_q;
+  logic [           V-1:0]                  snooped_q;
+  logic [           V-1:0]                  poison_q;
+  logic [           V-1:0][LINE_ADDR_W-1:0] line_q;
+  logic [           V-1:0][     LINE_W-1:0] data_q;
+
+  logic [           V-1:0]                  release_now;
+  logic                                     drain_candidate_valid;
+  logic [VICTIM_IDX_W-1:0]                  drain_candidate;
+  logic                                     drain_blocked;
+
+  always_comb begin
+    alloc_s6_available = 1'b0;
+    alloc_s6_index     = '0;
+    for (int v = int'(V) - 1; v >= 0; v--) begin
+      if (!valid_q[v]) begin
+        alloc_s6_available = 1'b1;
+        alloc_s6_index     = VICTIM_IDX_W'(v);
+      end
+    end
+    alloc_s3_available = 1'b0;
+    alloc_s3_index     = '0;
+    for (int v = int'(V) - 1; v >= 0; v--) begin
+      if (!valid_q[v] && !(alloc_s6_valid && alloc_s6_index == VICTIM_IDX_W'(v))) begin
+        alloc_s3_available = 1'b1;
+        alloc_s3_index     = VICTIM_IDX_W'(v);
+      end
+    end
+  end
+
+  // oldest-index entry ready to send
+  always_comb begin
+    send_valid = 1'b0;
+    send_index = '0;
+    for (int v = int'(V) - 1; v >= 0; v--) begin
+      if (valid_q[v] && ready_q[v] && !sent_q[v]) begin
+        send_valid = 1'b1;
+        send_index = VICTIM_IDX_W'(v);
+      end
+    end
+  end
+
+  assign send_line   = line_q[send_index];
+  assign send_data   = data_q[send_index];
+  assign send_poison = poison_q[send_index];
+
+  // an acknowledged entry drains its waiters only while no other owner of the line drains
+  always_comb begin
+    drain_candidate_valid = 1'b0;
+    drain_candidate       = '0;
+    for (int v = int'(V) - 1; v >= 0; v--) begin
+      if (valid_q[v] && acked_q[v] && !drain_q[v]) begin
+        drain_candidate_valid = 1'b1;
+        drain_candidate       = VICTIM_IDX_W'(v);
+      end
+    end
+    drain_blocked = fill_drain_start;
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      if (fill_draining[f] && fill_lines[f] == line_q[drain_candidate]) drain_blocked = 1'b1;
+    end
+    for (int unsigned v = 0; v < V; v++) begin
+      if (valid_q[v] && drain_q[v] && line_q[v] == line_q[drain_candidate]) drain_blocked = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned v = 0; v < V; v++) begin
+      release_now[v] = valid_q[v] && drain_q[v] && !list_nonempty[v]
+                       && !(reentry_busy && reentry_origin.victim
+                            && reentry_origin.index == FILL_IDX_W'(v));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q   <= '0;
+      ready_q   <= '0;
+      sent_q    <= '0;
+      acked_q   <= '0;
+      drain_q   <= '0;
+      snooped_q <= '0;
+      poison_q  <= '0;
+    end else begin
+      for (int unsigned v = 0; v < V; v++) begin
+        if (release_now[v]) valid_q[v] <= 1'b0;
+      end
+      if (alloc_s6_valid) begin
+        valid_q[alloc_s6_index]   <= 1'b1;
+        ready_q[alloc_s6_index]   <= 1'b0;
+        sent_q[alloc_s6_index]    <= 1'b0;
+        acked_q[alloc_s6_index]   <= 1'b0;
+        drain_q[alloc_s6_index]   <= 1'b0;
+        snooped_q[alloc_s6_index] <= 1'b0;
+      end
+      if (alloc_s3_valid) begin
+        valid_q[alloc_s3_index]   <= 1'b1;
+        ready_q[alloc_s3_index]   <= 1'b0;
+        sent_q[alloc_s3_index]    <= 1'b0;
+        acked_q[alloc_s3_index]   <= 1'b0;
+        drain_q[alloc_s3_index]   <= 1'b0;
+        snooped_q[alloc_s3_index] <= 1'b0;
+      end
+      if (data_valid) begin
+        ready_q[data_index]  <= 1'b1;
+        poison_q[data_index] <= data_poison;
+      end
+      if (send_taken) sent_q[send_index] <= 1'b1;
+      if (ack_valid) acked_q[ack_index] <= 1'b1;
+      if (snoop_inv_valid) snooped_q[snoop_inv_index] <= 1'b1;
+      if (drain_candidate_valid && !drain_blocked) drain_q[drain_candidate] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_s6_valid) line_q[alloc_s6_index] <= alloc_s6_line;
+    if (alloc_s3_valid) line_q[alloc_s3_index] <= alloc_s3_line;
+    if (data_valid) data_q[data_index] <= data_line;
+  end
+
+  assign entry_valid    = valid_q;
+  assign entry_line     = line_q;
+  assign entry_draining = valid_q & drain_q;
+  assign entry_snooped  = snooped_q;
+  assign entry_data     = data_q;
+  assign entry_poison   = poison_q;
+  assign entry_released = release_now != '0;
+  assign entry_acked    = valid_q & acked_q;
+
+endmodule

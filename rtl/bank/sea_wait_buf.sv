@@ -1,0 +1,262 @@
+module sea_wait_buf
+  import sea_pkg::*;
+  import sea_bank_pkg::*;
+#(
+    parameter  int unsigned WAITS  = 16,
+    parameter  int unsigned OWNERS = 16,
+    localparam int unsigned RING   = 2 ** $clog2(WAITS),
+    localparam int unsigned RING_W = $clog2(RING),
+    localparam int unsigned IDX_W  = $clog2(WAITS),
+    localparam int unsigned OWN_W  = $clog2(OWNERS)
+) (
+    // verilator lint_off UNUSEDSIGNAL
+    // index ports are as wide as the largest configuration needs
+    input logic clk,
+    input logic rst_n,
+
+    // allocation at s0 for a fresh op
+    input  logic                       alloc_valid,
+    input  bank_req_t                  alloc_req,
+    output logic                       alloc_available,
+    output logic      [WAIT_IDX_W-1:0] alloc_index,
+
+    input logic                  free_a_valid,
+    input logic [WAIT_IDX_W-1:0] free_a_index,
+    input logic                  free_b_valid,
+    input logic [WAIT_IDX_W-1:0] free_b_index,
+
+    input logic                  retried_valid,
+    input logic [WAIT_IDX_W-1:0] retried_index,
+
+    // owner lists
+    input logic                  append_valid,
+    input logic [  FILL_IDX_W:0] append_owner,
+    input logic [WAIT_IDX_W-1:0] append_index,
+    input logic                  front_valid,
+    input logic [  FILL_IDX_W:0] front_owner,
+    input logic [WAIT_IDX_W-1:0] front_index,
+
+    input  logic      [  FILL_IDX_W:0] peek_a_owner,
+    output logic                       peek_a_valid,
+    output logic      [WAIT_IDX_W-1:0] peek_a_index,
+    output bank_req_t                  peek_a_req,
+    input  logic                       pop_a,
+    input  logic      [  FILL_IDX_W:0] peek_b_owner,
+    output logic                       peek_b_valid,
+    output logic      [WAIT_IDX_W-1:0] peek_b_index,
+    output bank_req_t                  peek_b_req,
+    output logic                       peek_b_retried,
+    input  logic                       pop_b,
+
+    output logic [OWNERS-1:0] owner_nonempty,
+
+    // replay ring: up to four pushes at the front, three at the tail
+    input  logic      [           2:0]                 ring_front_count,
+    input  logic      [           3:0][WAIT_IDX_W-1:0] ring_front_items,
+    input  logic      [           1:0]                 ring_tail_count,
+    input  logic      [           2:0][WAIT_IDX_W-1:0] ring_tail_items,
+    output logic                                       ring_valid,
+    output logic      [WAIT_IDX_W-1:0]                 ring_head_index,
+    output bank_req_t                                  ring_head_req,
+    output logic                                       ring_head_retried,
+    input  logic                                       ring_pop,
+
+    input  logic [LINE_ADDR_W-1:0] check_line,
+    output logic                   check_ring_match,
+
+    output logic [$clog2(WAITS+1)-1:0] free_count
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  logic      [ IDX_W-1:0]            free_a;
+  logic      [ IDX_W-1:0]            free_b;
+  logic      [ IDX_W-1:0]            retried;
+  logic      [ IDX_W-1:0]            append_entry;
+  logic      [ IDX_W-1:0]            front_entry;
+  logic      [ OWN_W-1:0]            append_to;
+  logic      [ OWN_W-1:0]            front_to;
+  logic      [ OWN_W-1:0]            peek_a_from;
+  logic      [ OWN_W-1:0]            peek_b_from;
+  logic      [ IDX_W-1:0]            alloc_entry;
+  logic      [       3:0][IDX_W-1:0] front_items;
+  logic      [       2:0][IDX_W-1:0] tail_items;
+  logic      [ WAITS-1:0]            valid_q;
+  logic      [ WAITS-1:0]            in_ring_q;
+  logic      [ WAITS-1:0]            retried_q;
+  bank_req_t                         req_q        [ WAITS];
+  logic      [ IDX_W-1:0]            next_q       [ WAITS];
+  logic      [ IDX_W-1:0]            next_d       [ WAITS];
+  logic      [ IDX_W-1:0]            head_q       [OWNERS];
+  logic      [ IDX_W-1:0]            head_d       [OWNERS];
+  logic      [ IDX_W-1:0]            tail_q       [OWNERS];
+  logic      [ IDX_W-1:0]            tail_d       [OWNERS];
+  logic      [OWNERS-1:0]            nonempty_q;
+  logic      [OWNERS-1:0]            nonempty_d;
+  logic      [ IDX_W-1:0]            ring_q       [  RING];
+  logic      [RING_W-1:0]            ring_head_q;
+  logic      [  RING_W:0]            ring_count_q;
+
+  assign free_a       = free_a_index[IDX_W-1:0];
+  assign free_b       = free_b_index[IDX_W-1:0];
+  assign retried      = retried_index[IDX_W-1:0];
+  assign append_entry = append_index[IDX_W-1:0];
+  assign front_entry  = front_index[IDX_W-1:0];
+  assign append_to    = append_owner[OWN_W-1:0];
+  assign front_to     = front_owner[OWN_W-1:0];
+  assign peek_a_from  = peek_a_owner[OWN_W-1:0];
+  assign peek_b_from  = peek_b_owner[OWN_W-1:0];
+  assign alloc_index  = WAIT_IDX_W'(alloc_entry);
+  always_comb begin
+    for (int unsigned i = 0; i < 4; i++) front_items[i] = ring_front_items[i][IDX_W-1:0];
+    for (int unsigned i = 0; i < 3; i++) tail_items[i] = ring_tail_items[i][IDX_W-1:0];
+  end
+
+  // first free entry
+  always_comb begin
+    alloc_available = 1'b0;
+    alloc_entry     = '0;
+    for (int w = int'(WAITS) - 1; w >= 0; w--) begin
+      if (!valid_q[w]) begin
+        alloc_available = 1'b1;
+        alloc_entry     = IDX_W'(w);
+      end
+    end
+  end
+
+  always_comb begin
+    free_count = '0;
+    for (int unsigned w = 0; w < WAITS; w++)
+    free_count += {{($clog2(WAITS + 1) - 1) {1'b0}}, !valid_q[w]};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q   <= '0;
+      retried_q <= '0;
+    end else begin
+      if (alloc_valid) begin
+        valid_q[alloc_entry]   <= 1'b1;
+        retried_q[alloc_entry] <= 1'b0;
+      end
+      if (retried_valid) retried_q[retried] <= 1'b1;
+      if (free_a_valid) valid_q[free_a] <= 1'b0;
+      if (free_b_valid) valid_q[free_b] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) req_q[alloc_entry] <= alloc_req;
+  end
+
+  // owner lists, pops first, then a push at the front, then an append
+  always_comb begin
+    for (int unsigned w = 0; w < WAITS; w++) next_d[w] = next_q[w];
+    for (int unsigned o = 0; o < OWNERS; o++) begin
+      head_d[o] = head_q[o];
+      tail_d[o] = tail_q[o];
+    end
+    nonempty_d = nonempty_q;
+
+    if (pop_a && nonempty_q[peek_a_from]) begin
+      if (head_q[peek_a_from] == tail_q[peek_a_from]) nonempty_d[peek_a_from] = 1'b0;
+      else head_d[peek_a_from] = next_q[head_q[peek_a_from]];
+    end
+    if (pop_b && nonempty_q[peek_b_from]) begin
+      if (head_q[peek_b_from] == tail_q[peek_b_from]) nonempty_d[peek_b_from] = 1'b0;
+      else head_d[peek_b_from] = next_q[head_q[peek_b_from]];
+    end
+
+    if (front_valid) begin
+      if (nonempty_d[front_to]) next_d[front_entry] = head_d[front_to];
+      else tail_d[front_to] = front_entry;
+      head_d[front_to]     = front_entry;
+      nonempty_d[front_to] = 1'b1;
+    end
+
+    if (append_valid) begin
+      if (nonempty_d[append_to]) next_d[tail_d[append_to]] = append_entry;
+      else head_d[append_to] = append_entry;
+      tail_d[append_to]     = append_entry;
+      nonempty_d[append_to] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) nonempty_q <= '0;
+    else nonempty_q <= nonempty_d;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned w = 0; w < WAITS; w++) next_q[w] <= next_d[w];
+    for (int unsigned o = 0; o < OWNERS; o++) begin
+      head_q[o] <= head_d[o];
+      tail_q[o] <= tail_d[o];
+    end
+  end
+
+  assign owner_nonempty    = nonempty_q;
+
+  assign peek_a_valid      = nonempty_q[peek_a_from];
+  assign peek_a_index      = WAIT_IDX_W'(head_q[peek_a_from]);
+  assign peek_a_req        = req_q[head_q[peek_a_from]];
+  assign peek_b_valid      = nonempty_q[peek_b_from];
+  assign peek_b_index      = WAIT_IDX_W'(head_q[peek_b_from]);
+  assign peek_b_req        = req_q[head_q[peek_b_from]];
+  assign peek_b_retried    = retried_q[head_q[peek_b_from]];
+
+  // replay ring
+  assign ring_valid        = ring_count_q != '0;
+  assign ring_head_index   = WAIT_IDX_W'(ring_q[ring_head_q]);
+  assign ring_head_req     = req_q[ring_q[ring_head_q]];
+  assign ring_head_retried = retried_q[ring_q[ring_head_q]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_head_q  <= '0;
+      ring_count_q <= '0;
+      in_ring_q    <= '0;
+    end else begin
+      logic [RING_W-1:0] head;
+      logic [  RING_W:0] count;
+      head  = ring_head_q;
+      count = ring_count_q;
+      if (ring_pop && ring_valid) begin
+        in_ring_q[ring_q[ring_head_q]] <= 1'b0;
+        head  = head + 1'b1;
+        count = count - 1'b1;
+      end
+      for (int unsigned i = 0; i < 4; i++) begin
+        if (i < ring_front_count) in_ring_q[front_items[i]] <= 1'b1;
+      end
+      for (int unsigned i = 0; i < 3; i++) begin
+        if (i < ring_tail_count) in_ring_q[tail_items[i]] <= 1'b1;
+      end
+      head = head - RING_W'(ring_front_count);
+      ring_head_q  <= head;
+      ring_count_q <= count + (RING_W + 1)'(ring_front_count) + (RING_W + 1)'(ring_tail_count);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [RING_W-1:0] front;
+    logic [RING_W-1:0] tail;
+    front = ring_head_q + ((ring_pop && ring_valid) ? RING_W'(1) : RING_W'(0))
+            - RING_W'(ring_front_count);
+    tail = ring_head_q + RING_W'(ring_count_q);
+    for (int unsigned i = 0; i < 4; i++) begin
+      if (i < ring_front_count) ring_q[front+RING_W'(i)] <= front_items[i];
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (i < ring_tail_count) ring_q[tail+RING_W'(i)] <= tail_items[i];
+    end
+  end
+
+  // any replay of the line still queued
+  always_comb begin
+    check_ring_match = 1'b0;
+    for (int unsigned w = 0; w < WAITS; w++) begin
+      if (in_ring_q[w] && req_q[w].line == check_line) check_ring_match = 1'b1;
+    end
+  end
+
+endmodule

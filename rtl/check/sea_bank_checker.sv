@@ -1,0 +1,225 @@
+module sea_bank_checker
+  import sea_pkg::*;
+  import sea_bank_pkg::*;
+#(
+    parameter int unsigned WAYS   = 8,
+    parameter int unsigned MSHRS  = 24,
+    parameter int unsigned FILLS  = 26,
+    parameter int unsigned WAITS  = 32,
+    parameter int unsigned OWNERS = 34
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         req_valid,
+    input logic         req_ready,
+    input bank_req_t    req,
+    input logic         rsp_valid,
+    input logic         rsp_ready,
+    input bank_rsp_t    rsp,
+    input logic         lreq_valid,
+    input logic         lreq_ready,
+    input bank_lreq_t   lreq,
+    input logic         snp_valid,
+    input logic         snp_ready,
+    input h2d_snp_t     snp,
+    input logic         snprsp_valid,
+    input logic         snprsp_ready,
+    input bank_snprsp_t snprsp,
+    input logic         lrsp_valid,
+    input h2d_rsp_t     lrsp,
+    input logic         sweep_done,
+
+    input logic                              s3_valid,
+    input logic                              s3_stall,
+    input logic                              s3_error,
+    input logic [ WAYS-1:0]                  s3_hits,
+    input logic [MSHRS-1:0]                  mshr_valid,
+    input logic [MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line,
+    input logic [MSHRS-1:0][ MSHR_GEN_W-1:0] mshr_gen,
+    input logic [FILLS-1:0]                  fill_valid,
+    input logic [FILLS-1:0]                  fill_settled,
+    input logic [FILLS-1:0][LINE_ADDR_W-1:0] fill_line,
+
+    input logic                                   mshr_alloc,
+    input logic                                   mshr_available,
+    input logic                                   fill_alloc,
+    input logic                                   fill_available,
+    input logic                                   victim_alloc_s3,
+    input logic                                   victim_s3_available,
+    input logic                                   victim_alloc_s6,
+    input logic                                   victim_s6_available,
+    input logic                                   port_take,
+    input logic                                   wait_available,
+    input logic [                 WAIT_IDX_W-1:0] wait_index,
+    input logic                                   append_valid,
+    input logic [                   FILL_IDX_W:0] append_owner,
+    input logic [                 WAIT_IDX_W-1:0] append_index,
+    input logic                                   owner_front_valid,
+    input logic [                   FILL_IDX_W:0] owner_front_owner,
+    input logic [                 WAIT_IDX_W-1:0] owner_front_index,
+    input logic                                   pop_a,
+    input logic [                 WAIT_IDX_W-1:0] peek_a_index,
+    input logic                                   pop_b,
+    input logic [                 WAIT_IDX_W-1:0] peek_b_index,
+    input logic                                   snoop_retry_push,
+    input logic                                   snoop_retry_room,
+    input logic [   $clog2(RSP_FIFO_DEPTH+1)-1:0] rsp_count,
+    input logic [$clog2(SNPRSP_FIFO_DEPTH+1)-1:0] snp_count,
+    input logic [$clog2(WRITE_QUEUE_DEPTH+1)-1:0] queue_count
+);
+
+  localparam int unsigned IDX_W = $clog2(WAITS);
+  localparam int unsigned OWN_W = $clog2(OWNERS);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // handshakes: a valid stays up with its payload until taken
+  assert_req_stable :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(req));
+  assert_rsp_stable :
+  assert property (rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp));
+  assert_lreq_stable :
+  assert property (lreq_valid && !lreq_ready |=> lreq_valid && $stable(lreq));
+  assert_snp_stable :
+  assert property (snp_valid && !snp_ready |=> snp_valid && $stable(snp));
+  assert_snprsp_stable :
+  assert property (snprsp_valid && !snprsp_ready |=> snprsp_valid && $stable(snprsp));
+  assert_ready_needs_valid :
+  assert property (req_ready |-> req_valid);
+
+  // nothing is accepted before the tag sweep ends
+  assert_sweep_first :
+  assert property (!sweep_done |-> !req_ready && !snp_ready);
+
+  // a grant or retry names a live mshr of the right generation
+  assert_grant_live :
+  assert property (
+      lrsp_valid && !lrsp.tag.victim && lrsp.op inside {HRSP_GRANT_S, HRSP_GRANT_E, HRSP_GRANT_M,
+                                                         HRSP_RETRY}
+      |-> 32'(lrsp.tag.index) < MSHRS && mshr_valid[lrsp.tag.index[$clog2(
+      MSHRS
+  )-1:0]] && mshr_gen[lrsp.tag.index[$clog2(
+      MSHRS
+  )-1:0]] == lrsp.tag.gen);
+
+  // at most one mshr, and one fill entry still to install, per line
+  function automatic logic mshr_duplicate(input logic [MSHRS-1:0] valid,
+                                          input logic [MSHRS-1:0][LINE_ADDR_W-1:0] line);
+    logic found;
+    found = 1'b0;
+    for (int unsigned i = 0; i < MSHRS; i++) begin
+      for (int unsigned j = i + 1; j < MSHRS; j++) begin
+        if (valid[i] && valid[j] && line[i] == line[j]) found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic fill_duplicate(input logic [FILLS-1:0] live,
+                                          input logic [FILLS-1:0][LINE_ADDR_W-1:0] line);
+    logic found;
+    found = 1'b0;
+    for (int unsigned i = 0; i < FILLS; i++) begin
+      for (int unsigned j = i + 1; j < FILLS; j++) begin
+        if (live[i] && live[j] && line[i] == line[j]) found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  assert_one_mshr_per_line :
+  assert property (!mshr_duplicate(mshr_valid, mshr_line));
+  assert_one_fill_per_line :
+  assert property (!fill_duplicate(fill_valid & ~fill_settled, fill_line));
+
+  // no line in two ways of a set
+  assert_one_way_per_line :
+  assert property (s3_valid && !s3_error |-> $onehot0(s3_hits));
+
+  // allocations only from free entries
+  assert_mshr_alloc :
+  assert property (mshr_alloc |-> mshr_available && fill_alloc);
+  assert_fill_alloc :
+  assert property (fill_alloc |-> fill_available);
+  assert_victim_alloc_s3 :
+  assert property (victim_alloc_s3 |-> victim_s3_available);
+  assert_victim_alloc_s6 :
+  assert property (victim_alloc_s6 |-> victim_s6_available);
+  assert_wait_alloc :
+  assert property (port_take |-> wait_available);
+  assert_snoop_retry_room :
+  assert property (snoop_retry_push |-> snoop_retry_room);
+
+  // queue bounds
+  assert_rsp_bound :
+  assert property (32'(rsp_count) <= RSP_FIFO_DEPTH);
+  assert_snp_bound :
+  assert property (32'(snp_count) <= SNPRSP_FIFO_DEPTH);
+  assert_write_queue_bound :
+  assert property (32'(queue_count) <= WRITE_QUEUE_DEPTH);
+
+  // wait lists stay in arrival order: each request is stamped when the port hands it over;
+  // an entry joining a list must be younger than every entry in it, and an entry put back at
+  // the front older than every entry in it
+  logic [     31:0] arrival_q;
+  logic [     31:0] stamp_q        [WAITS];
+  logic [WAITS-1:0] listed_q;
+  logic [OWN_W-1:0] member_q       [WAITS];
+  logic [OWN_W-1:0] append_to;
+  logic [OWN_W-1:0] front_to;
+  logic [IDX_W-1:0] append_entry;
+  logic [IDX_W-1:0] front_entry;
+  logic             append_ordered;
+  logic             front_ordered;
+
+  assign append_to    = append_owner[OWN_W-1:0];
+  assign front_to     = owner_front_owner[OWN_W-1:0];
+  assign append_entry = append_index[IDX_W-1:0];
+  assign front_entry  = owner_front_index[IDX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_q <= '0;
+      listed_q  <= '0;
+    end else begin
+      if (port_take) begin
+        arrival_q                      <= arrival_q + 1'b1;
+        stamp_q[wait_index[IDX_W-1:0]] <= arrival_q;
+      end
+      if (pop_a) listed_q[peek_a_index[IDX_W-1:0]] <= 1'b0;
+      if (pop_b) listed_q[peek_b_index[IDX_W-1:0]] <= 1'b0;
+      if (append_valid) begin
+        listed_q[append_entry] <= 1'b1;
+        member_q[append_entry] <= append_to;
+      end
+      if (owner_front_valid) begin
+        listed_q[front_entry] <= 1'b1;
+        member_q[front_entry] <= front_to;
+      end
+    end
+  end
+
+  always_comb begin
+    append_ordered = 1'b1;
+    front_ordered  = 1'b1;
+    for (int unsigned w = 0; w < WAITS; w++) begin
+      if (listed_q[w] && member_q[w] == append_to && stamp_q[w] >= stamp_q[append_entry]) begin
+        append_ordered = 1'b0;
+      end
+      if (listed_q[w] && member_q[w] == front_to && stamp_q[w] <= stamp_q[front_entry]) begin
+        front_ordered = 1'b0;
+      end
+    end
+  end
+
+  assert_append_order :
+  assert property (append_valid |-> append_ordered);
+  assert_front_order :
+  assert property (owner_front_valid |-> front_ordered);
+  assert_list_matches :
+  assert property (pop_a |-> listed_q[peek_a_index[IDX_W-1:0]]);
+
+endmodule

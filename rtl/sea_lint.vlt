@@ -1,0 +1,12 @@
+`verilator_config
+
+// the package holds the whole message set and register map; each build uses part of it
+lint_off -rule UNUSEDPARAM -file "*sea_pkg.sv"
+
+// device memory master and host requests are d build ports; the h build leaves their inputs open
+lint_off -rule UNUSEDSIGNAL -file "*sea_top.sv" -match "*Signal is not used: 'm_axi_*"
+lint_off -rule UNUSEDSIGNAL -file "*sea_top.sv" -match "*Signal is not used: 'h2d_req_*"
+lint_off -rule UNUSEDSIGNAL -file "*sea_top.sv" -match "*Signal is not used: 'd2h_rsp_credit'"
+
+// checkers take whole interfaces and internal buses and watch part of them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/check/*"
