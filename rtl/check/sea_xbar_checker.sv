@@ -1,0 +1,134 @@
+module sea_xbar_checker
+  import sea_pkg::*;
+#(
+    parameter int unsigned PORTS = 4,
+    parameter int unsigned BANKS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic      [BANKS-1:0][PORTS-1:0] req_valid,
+    input logic      [BANKS-1:0][PORTS-1:0] req_ready,
+    input bank_req_t [BANKS-1:0][PORTS-1:0] req_payload,
+    input logic      [BANKS-1:0]            bank_valid,
+    input logic      [BANKS-1:0]            bank_ready,
+    input bank_req_t [BANKS-1:0]            bank_payload,
+    input logic      [BANKS-1:0]            answer_valid,
+    input logic      [BANKS-1:0]            answer_ready,
+    input bank_rsp_t [BANKS-1:0]            answer,
+    input logic      [PORTS-1:0]            port_answer_valid,
+    input logic      [PORTS-1:0]            port_answer_ready,
+    input bank_rsp_t [PORTS-1:0]            port_answer
+);
+
+  localparam int unsigned COUNT_W = 16;
+
+  logic [COUNT_W-1:0] requests_in;
+  logic [COUNT_W-1:0] requests_out;
+  logic [COUNT_W-1:0] answers_in;
+  logic [COUNT_W-1:0] answers_out;
+  logic [COUNT_W-1:0] requests_taken;
+  logic [COUNT_W-1:0] answers_taken;
+  logic [COUNT_W-1:0] requests_sent;
+  logic [COUNT_W-1:0] answers_sent;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    for (genvar p = 0; p < PORTS; p++) begin : g_port
+      sea_handshake_checker #(
+          .T(bank_req_t)
+      ) u_port_req (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .valid  (req_valid[b][p]),
+          .ready  (req_ready[b][p]),
+          .payload(req_payload[b][p])
+      );
+
+      request_names_its_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[b][p] |-> req_payload[b][p].port == PORT_IDX_W'(p));
+    end
+
+    sea_handshake_checker #(
+        .T(bank_req_t)
+    ) u_bank_req (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (bank_valid[b]),
+        .ready  (bank_ready[b]),
+        .payload(bank_payload[b])
+    );
+
+    sea_handshake_checker #(
+        .T(bank_rsp_t)
+    ) u_bank_rsp (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (answer_valid[b]),
+        .ready  (answer_ready[b]),
+        .payload(answer[b])
+    );
+
+    one_port_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_valid[b] & req_ready[b]));
+
+    answer_names_a_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answer_valid[b] |-> 32'(answer[b].port) < PORTS);
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    sea_handshake_checker #(
+        .T(bank_rsp_t)
+    ) u_port_rsp (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (port_answer_valid[p]),
+        .ready  (port_answer_ready[p]),
+        .payload(port_answer[p])
+    );
+
+    answer_to_right_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_answer_valid[p] |-> port_answer[p].port == PORT_IDX_W'(p));
+  end
+
+  // nothing lost or duplicated: what is inside stays within the buffering
+  always_comb begin
+    requests_taken = '0;
+    requests_sent  = '0;
+    answers_taken  = '0;
+    answers_sent   = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      requests_taken += COUNT_W'($countones(req_valid[b] & req_ready[b]));
+      requests_sent += COUNT_W'(bank_valid[b] && bank_ready[b]);
+      answers_taken += COUNT_W'(answer_valid[b] && answer_ready[b]);
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      answers_sent += COUNT_W'(port_answer_valid[p] && port_answer_ready[p]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      requests_in  <= '0;
+      requests_out <= '0;
+      answers_in   <= '0;
+      answers_out  <= '0;
+    end else begin
+      requests_in  <= requests_in + requests_taken;
+      requests_out <= requests_out + requests_sent;
+      answers_in   <= answers_in + answers_taken;
+      answers_out  <= answers_out + answers_sent;
+    end
+  end
+
+  requests_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    COUNT_W'(requests_in - requests_out) <= COUNT_W'(2 * BANKS));
+
+  answers_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    COUNT_W'(answers_in - answers_out) <= COUNT_W'(BANKS * 4 + 2 * PORTS));
+
+endmodule

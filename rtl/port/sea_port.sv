@@ -1,0 +1,333 @@
+module sea_port
+  import sea_pkg::*;
+  import sea_port_pkg::*;
+#(
+    parameter int unsigned PORT_INDEX   = 0,
+    parameter int unsigned BANKS        = 4,
+    parameter int unsigned READ_SLOTS   = 32,
+    parameter int unsigned WRITE_BURSTS = 16,
+    parameter int unsigned STORE_SLOTS  = 32,
+    parameter int unsigned QUEUE_DEPTH  = 4,
+    parameter int unsigned BUFFERS      = 8,
+    parameter int unsigned AMO_SLOTS    = 4
+) (
+    input logic    clk,
+    input logic    rst_n,
+    input logic    enable,
+    input window_t host_window,
+    input window_t dev_window,
+
+    input  logic                  s_axi_awvalid,
+    output logic                  s_axi_awready,
+    input  logic [  AXI_ID_W-1:0] s_axi_awid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [           7:0] s_axi_awlen,
+    input  logic [           2:0] s_axi_awsize,
+    input  logic [           1:0] s_axi_awburst,
+    input  logic [  AWUSER_W-1:0] s_axi_awuser,
+
+    input  logic                  s_axi_wvalid,
+    output logic                  s_axi_wready,
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    input  logic                  s_axi_wlast,
+
+    output logic                s_axi_bvalid,
+    input  logic                s_axi_bready,
+    output logic [AXI_ID_W-1:0] s_axi_bid,
+    output logic [         1:0] s_axi_bresp,
+
+    input  logic                  s_axi_arvalid,
+    output logic                  s_axi_arready,
+    input  logic [  AXI_ID_W-1:0] s_axi_arid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_araddr,
+    input  logic [           7:0] s_axi_arlen,
+    input  logic [           2:0] s_axi_arsize,
+    input  logic [           1:0] s_axi_arburst,
+    input  logic [  ARUSER_W-1:0] s_axi_aruser,
+
+    output logic                  s_axi_rvalid,
+    input  logic                  s_axi_rready,
+    output logic [  AXI_ID_W-1:0] s_axi_rid,
+    output logic [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [           1:0] s_axi_rresp,
+    output logic                  s_axi_rlast,
+
+    sea_req_if.src bank_req[BANKS],
+    sea_rsp_if.dst rsp
+);
+
+  localparam int unsigned SLOT_W = (READ_SLOTS > 1) ? $clog2(READ_SLOTS) : 1;
+  localparam int unsigned BURST_W = (WRITE_BURSTS > 1) ? $clog2(WRITE_BURSTS) : 1;
+  localparam int unsigned STORE_W = (STORE_SLOTS > 1) ? $clog2(STORE_SLOTS) : 1;
+
+  if (READ_SLOTS > (1 << TXN_W) || STORE_SLOTS > (1 << TXN_W) || WRITE_BURSTS > (1 << TXN_W))
+  begin : g_bad_slots
+    $error("sea_port: READ_SLOTS, STORE_SLOTS and WRITE_BURSTS must fit the request txn field");
+  end
+  if (AMO_SLOTS < 1 || BUFFERS < 1 || QUEUE_DEPTH < 1) begin : g_bad_depths
+    $error("sea_port: AMO_SLOTS, BUFFERS and QUEUE_DEPTH must be at least 1");
+  end
+
+  // read side
+  logic                           read_alloc_ready;
+  logic        [      SLOT_W-1:0] read_alloc_slot;
+  logic                           read_alloc_valid;
+  logic        [    AXI_ID_W-1:0] read_alloc_id;
+  logic        [  LINE_OFF_W-1:0] read_alloc_offset;
+  logic        [             2:0] read_alloc_size;
+  logic        [BEAT_COUNT_W-1:0] read_alloc_beats;
+  logic        [  LINE_OFF_W-1:0] read_alloc_wrap;
+  logic                           read_alloc_last;
+  logic                           read_alloc_local;
+  axi_resp_e                      read_alloc_resp;
+  logic                           read_line_valid;
+  logic                           read_line_ready;
+  read_line_t                     read_line;
+
+  // write side
+  logic                           write_alloc_ready;
+  logic        [     BURST_W-1:0] write_alloc_burst;
+  logic                           write_alloc_valid;
+  logic        [    AXI_ID_W-1:0] write_alloc_id;
+  logic                           write_line_valid;
+  logic                           write_line_ready;
+  write_line_t                    write_line;
+
+  // watched by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic                           read_release_valid;
+  logic        [      SLOT_W-1:0] read_release_slot;
+  logic                           beat_taken;
+  logic                           beat_last;
+  logic                           beat_wlast;
+  logic                           write_release_valid;
+  logic        [     BURST_W-1:0] write_release_burst;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic                           store_ready;
+  logic        [     STORE_W-1:0] store_slot;
+  logic                           line_valid;
+  logic        [     BURST_W-1:0] line_burst;
+  axi_resp_e                      line_resp;
+  logic                           line_close;
+  logic                           line_new;
+  logic                           line_merge;
+  logic        [     STORE_W-1:0] line_merge_slot;
+  logic                           line_amo;
+  logic        [    AXI_ID_W-1:0] line_amo_id;
+  logic        [  LINE_OFF_W-1:0] line_amo_offset;
+  logic                           line_amo_wide;
+
+  // atomic r beats
+  logic                           amo_valid;
+  read_beat_t                     amo_beat;
+  logic                           local_valid;
+  logic                           local_ready;
+  read_beat_t                     local_beat;
+  logic                           amo_sent;
+
+  // bank side
+  logic        [       BANKS-1:0] issue_valid;
+  logic        [       BANKS-1:0] issue_ready;
+  bank_req_t   [       BANKS-1:0] issue_req;
+  logic                           fill_valid;
+  logic                           done_valid;
+  logic                           rsp_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // the port field was consumed by the crossbar
+  bank_rsp_t                      rsp_payload;
+  // verilator lint_on UNUSEDSIGNAL
+
+  sea_port_ar #(
+      .SLOT_W(SLOT_W)
+  ) u_ar (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (enable),
+      .host_window  (host_window),
+      .dev_window   (dev_window),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_aruser (s_axi_aruser),
+      .alloc_ready  (read_alloc_ready),
+      .alloc_slot   (read_alloc_slot),
+      .alloc_valid  (read_alloc_valid),
+      .alloc_id     (read_alloc_id),
+      .alloc_offset (read_alloc_offset),
+      .alloc_size   (read_alloc_size),
+      .alloc_beats  (read_alloc_beats),
+      .alloc_wrap   (read_alloc_wrap),
+      .alloc_last   (read_alloc_last),
+      .alloc_local  (read_alloc_local),
+      .alloc_resp   (read_alloc_resp),
+      .line_valid   (read_line_valid),
+      .line_ready   (read_line_ready),
+      .line_out     (read_line)
+  );
+
+  sea_port_aw #(
+      .BURST_W  (BURST_W),
+      .AMO_SLOTS(AMO_SLOTS)
+  ) u_aw (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (enable),
+      .host_window  (host_window),
+      .dev_window   (dev_window),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awuser (s_axi_awuser),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .alloc_ready  (write_alloc_ready),
+      .alloc_burst  (write_alloc_burst),
+      .alloc_valid  (write_alloc_valid),
+      .alloc_id     (write_alloc_id),
+      .amo_sent     (amo_sent),
+      .beat_taken   (beat_taken),
+      .beat_last    (beat_last),
+      .beat_wlast   (beat_wlast),
+      .line_valid   (write_line_valid),
+      .line_ready   (write_line_ready),
+      .line_out     (write_line)
+  );
+
+  sea_port_enq #(
+      .PORT_INDEX (PORT_INDEX),
+      .BANKS      (BANKS),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .BUFFERS    (BUFFERS),
+      .BURST_W    (BURST_W),
+      .STORE_W    (STORE_W)
+  ) u_enq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .read_valid     (read_line_valid),
+      .read_ready     (read_line_ready),
+      .read_line      (read_line),
+      .write_valid    (write_line_valid),
+      .write_ready    (write_line_ready),
+      .write_line     (write_line),
+      .store_ready    (store_ready),
+      .store_slot     (store_slot),
+      .line_valid     (line_valid),
+      .line_burst     (line_burst),
+      .line_resp      (line_resp),
+      .line_close     (line_close),
+      .line_new       (line_new),
+      .line_merge     (line_merge),
+      .line_merge_slot(line_merge_slot),
+      .line_amo       (line_amo),
+      .line_amo_id    (line_amo_id),
+      .line_amo_offset(line_amo_offset),
+      .line_amo_wide  (line_amo_wide),
+      .local_valid    (local_valid),
+      .local_ready    (local_ready),
+      .local_beat     (local_beat),
+      .issue_valid    (issue_valid),
+      .issue_ready    (issue_ready),
+      .issue_req      (issue_req)
+  );
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    assign bank_req[b].valid = issue_valid[b];
+    assign bank_req[b].req = issue_req[b];
+    assign issue_ready[b] = bank_req[b].ready;
+  end
+
+  // completions; reorder space was taken before issue, so every one is taken at once
+  assign rsp.ready = 1'b1;
+  assign rsp_valid = rsp.valid;
+  assign rsp_payload = rsp.rsp;
+  assign fill_valid = rsp_valid && rsp_payload.kind == RSP_KIND_READ;
+  assign done_valid = rsp_valid && (rsp_payload.kind == RSP_KIND_WRITE || rsp_payload.kind == RSP_KIND_AMO);
+
+  sea_port_rrob #(
+      .SLOTS    (READ_SLOTS),
+      .AMO_SLOTS(AMO_SLOTS)
+  ) u_rrob (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_ready  (read_alloc_ready),
+      .alloc_slot   (read_alloc_slot),
+      .alloc_valid  (read_alloc_valid),
+      .alloc_id     (read_alloc_id),
+      .alloc_offset (read_alloc_offset),
+      .alloc_size   (read_alloc_size),
+      .alloc_beats  (read_alloc_beats),
+      .alloc_wrap   (read_alloc_wrap),
+      .alloc_last   (read_alloc_last),
+      .alloc_local  (read_alloc_local),
+      .alloc_resp   (read_alloc_resp),
+      .fill_valid   (fill_valid),
+      .fill_slot    (SLOT_W'(rsp_payload.txn)),
+      .fill_resp    (rsp_payload.resp),
+      .fill_data    (rsp_payload.data),
+      .amo_valid    (amo_valid),
+      .amo_beat     (amo_beat),
+      .local_valid  (local_valid),
+      .local_ready  (local_ready),
+      .local_beat   (local_beat),
+      .amo_sent     (amo_sent),
+      .release_valid(read_release_valid),
+      .release_slot (read_release_slot),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast)
+  );
+
+  sea_port_wrob #(
+      .BURSTS(WRITE_BURSTS),
+      .STORES(STORE_SLOTS)
+  ) u_wrob (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_ready    (write_alloc_ready),
+      .alloc_burst    (write_alloc_burst),
+      .alloc_valid    (write_alloc_valid),
+      .alloc_id       (write_alloc_id),
+      .store_ready    (store_ready),
+      .store_slot     (store_slot),
+      .line_valid     (line_valid),
+      .line_burst     (line_burst),
+      .line_resp      (line_resp),
+      .line_close     (line_close),
+      .line_new       (line_new),
+      .line_merge     (line_merge),
+      .line_merge_slot(line_merge_slot),
+      .line_amo       (line_amo),
+      .line_amo_id    (line_amo_id),
+      .line_amo_offset(line_amo_offset),
+      .line_amo_wide  (line_amo_wide),
+      .done_valid     (done_valid),
+      .done_slot      (STORE_W'(rsp_payload.txn)),
+      .done_resp      (rsp_payload.resp),
+      .done_data      (rsp_payload.data),
+      .amo_valid      (amo_valid),
+      .amo_beat       (amo_beat),
+      .release_valid  (write_release_valid),
+      .release_burst  (write_release_burst),
+      .s_axi_bvalid   (s_axi_bvalid),
+      .s_axi_bready   (s_axi_bready),
+      .s_axi_bid      (s_axi_bid),
+      .s_axi_bresp    (s_axi_bresp)
+  );
+
+endmodule

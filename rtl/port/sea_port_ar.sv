@@ -1,0 +1,176 @@
+module sea_port_ar
+  import sea_pkg::*;
+  import sea_port_pkg::*;
+#(
+    parameter int unsigned SLOT_W = 5
+) (
+    input logic    clk,
+    input logic    rst_n,
+    input logic    enable,
+    input window_t host_window,
+    input window_t dev_window,
+
+    input  logic                  s_axi_arvalid,
+    output logic                  s_axi_arready,
+    input  logic [  AXI_ID_W-1:0] s_axi_arid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_araddr,
+    input  logic [           7:0] s_axi_arlen,
+    input  logic [           2:0] s_axi_arsize,
+    input  logic [           1:0] s_axi_arburst,
+    input  logic [  ARUSER_W-1:0] s_axi_aruser,
+
+    // read reorder slot
+    input  logic                         alloc_ready,
+    input  logic      [      SLOT_W-1:0] alloc_slot,
+    output logic                         alloc_valid,
+    output logic      [    AXI_ID_W-1:0] alloc_id,
+    output logic      [  LINE_OFF_W-1:0] alloc_offset,
+    output logic      [             2:0] alloc_size,
+    output logic      [BEAT_COUNT_W-1:0] alloc_beats,
+    output logic      [  LINE_OFF_W-1:0] alloc_wrap,
+    output logic                         alloc_last,
+    output logic                         alloc_local,
+    output axi_resp_e                    alloc_resp,
+
+    // line requests towards the bank queues
+    output logic       line_valid,
+    input  logic       line_ready,
+    output read_line_t line_out
+);
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic [ARUSER_W-1:0]   user;
+  } address_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]    id;
+    logic [STREAM_ID_W-1:0] stream;
+    logic                   bad;
+  } info_t;
+
+  address_t          in_address;
+  address_t          address;
+  logic              address_valid;
+  logic              address_ready;
+  logic              fifo_ready;
+  logic              bad;
+  logic              wrap_len_ok;
+  logic              aligned;
+  logic        [2:0] size;
+
+  logic              split_valid;
+  logic              split_ready;
+  split_line_t       split_line;
+  info_t             split_info;
+  info_t             address_info;
+
+  logic              fire;
+  logic              is_local;
+  logic              line_fifo_ready;
+  read_line_t        line_in;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // fifo occupancy not needed
+  logic        [1:0] address_count;
+  logic        [1:0] line_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // acceptance
+  assign in_address.id = s_axi_arid;
+  assign in_address.addr = s_axi_araddr;
+  assign in_address.len = s_axi_arlen;
+  assign in_address.size = s_axi_arsize;
+  assign in_address.burst = s_axi_arburst;
+  assign in_address.user = s_axi_aruser;
+  assign s_axi_arready = enable && fifo_ready;
+
+  sea_fifo #(
+      .T    (address_t),
+      .DEPTH(2)
+  ) u_address_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (s_axi_arvalid && enable),
+      .in_ready (fifo_ready),
+      .in_data  (in_address),
+      .out_valid(address_valid),
+      .out_ready(address_ready),
+      .out_data (address),
+      .count    (address_count)
+  );
+
+  // burst checks
+  assign wrap_len_ok = (address.len == 8'd1) || (address.len == 8'd3)
+                    || (address.len == 8'd7) || (address.len == 8'd15);
+  assign aligned = (address.addr[4:0] & 5'((6'd1 << address.size) - 6'd1)) == '0;
+  assign bad = (address.burst == AXI_BURST_FIXED) || (address.burst == 2'b11)
+            || (address.size > 3'd5)
+            || ((address.burst == AXI_BURST_WRAP) && !(wrap_len_ok && aligned));
+  assign size = (address.size > 3'd5) ? 3'd5 : address.size;
+
+  assign address_info.id = address.id;
+  assign address_info.stream = address.user[STREAM_ID_W-1:0];
+  assign address_info.bad = bad;
+
+  sea_port_split #(
+      .INFO(info_t)
+  ) u_split (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .host_window(host_window),
+      .dev_window (dev_window),
+      .in_valid   (address_valid),
+      .in_ready   (address_ready),
+      .in_addr    (address.addr),
+      .in_len     (address.len),
+      .in_size    (size),
+      .in_wrap    ((address.burst == AXI_BURST_WRAP) && !bad),
+      .in_info    (address_info),
+      .out_valid  (split_valid),
+      .out_ready  (split_ready),
+      .out_line   (split_line),
+      .out_info   (split_info)
+  );
+
+  // slot allocation, lines outside the windows or of a bad burst stay local
+  assign is_local = split_info.bad || !split_line.in_window;
+  assign fire = split_valid && alloc_ready && (is_local || line_fifo_ready);
+  assign split_ready = fire;
+
+  assign alloc_valid = fire;
+  assign alloc_id = split_info.id;
+  assign alloc_offset = split_line.offset;
+  assign alloc_size = split_line.size;
+  assign alloc_beats = split_line.beats;
+  assign alloc_wrap = split_line.wrap_mask;
+  assign alloc_last = split_line.last;
+  assign alloc_local = is_local;
+  assign alloc_resp = split_info.bad ? RESP_SLVERR : split_line.in_window ? RESP_OKAY : RESP_DECERR;
+
+  assign line_in.line = split_line.line;
+  assign line_in.slot = TXN_W'(alloc_slot);
+  assign line_in.stream = split_info.stream;
+
+  sea_fifo #(
+      .T    (read_line_t),
+      .DEPTH(2)
+  ) u_line_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (fire && !is_local),
+      .in_ready (line_fifo_ready),
+      .in_data  (line_in),
+      .out_valid(line_valid),
+      .out_ready(line_ready),
+      .out_data (line_out),
+      .count    (line_count)
+  );
+
+endmodule

@@ -1,0 +1,339 @@
+module sea_port_aw
+  import sea_pkg::*;
+  import sea_port_pkg::*;
+#(
+    parameter int unsigned BURST_W   = 4,
+    parameter int unsigned AMO_SLOTS = 4
+) (
+    input logic    clk,
+    input logic    rst_n,
+    input logic    enable,
+    input window_t host_window,
+    input window_t dev_window,
+
+    input  logic                  s_axi_awvalid,
+    output logic                  s_axi_awready,
+    input  logic [  AXI_ID_W-1:0] s_axi_awid,
+    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [           7:0] s_axi_awlen,
+    input  logic [           2:0] s_axi_awsize,
+    input  logic [           1:0] s_axi_awburst,
+    input  logic [  AWUSER_W-1:0] s_axi_awuser,
+
+    input  logic                  s_axi_wvalid,
+    output logic                  s_axi_wready,
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    input  logic                  s_axi_wlast,
+
+    // write reorder slot
+    input  logic                alloc_ready,
+    input  logic [ BURST_W-1:0] alloc_burst,
+    output logic                alloc_valid,
+    output logic [AXI_ID_W-1:0] alloc_id,
+
+    // atomic r beat sent, its room is free again
+    input logic amo_sent,
+
+    // expected wlast, for the checker
+    output logic beat_taken,
+    output logic beat_last,
+    output logic beat_wlast,
+
+    // assembled lines towards the bank queues
+    output logic        line_valid,
+    input  logic        line_ready,
+    output write_line_t line_out
+);
+
+  localparam int unsigned AMO_COUNT_W = $clog2(AMO_SLOTS + 1);
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic [AWUSER_W-1:0]   user;
+  } address_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } beat_t;
+
+  typedef struct packed {
+    logic [TXN_W-1:0]       burst;
+    logic [AXI_ID_W-1:0]    id;
+    logic [STREAM_ID_W-1:0] stream;
+    logic                   atomic;
+    amo_op_e                amo_op;
+    logic                   amo_wide;
+    logic                   drop;
+    axi_resp_e              drop_resp;
+    logic                   need_read_beat;
+  } info_t;
+
+  address_t                       in_address;
+  address_t                       address;
+  logic                           address_valid;
+  logic                           address_fifo_ready;
+  logic        [   AMO_OPC_W-1:0] opcode;
+  logic                           wrap_len_ok;
+  logic                           aligned;
+  logic                           bad_burst;
+  logic                           is_atomic;
+  logic                           well_formed;
+  amo_op_e                        amo_op;
+  logic                           amo_wide;
+  logic                           drop;
+  logic        [             2:0] size;
+  logic                           decode;
+  logic                           split_in_ready;
+  info_t                          address_info;
+
+  logic        [ AMO_COUNT_W-1:0] amo_count;
+  logic                           amo_room;
+
+  logic                           split_valid;
+  logic                           split_ready;
+  split_line_t                    split_line;
+  info_t                          split_info;
+
+  beat_t                          in_beat;
+  beat_t                          beat;
+  logic                           beat_valid;
+  logic                           beat_fifo_ready;
+  logic                           step;
+  logic                           record_end;
+  logic        [BEAT_COUNT_W-1:0] beat_count;
+  logic        [  LINE_OFF_W-1:0] saved_offset;
+  logic        [  LINE_OFF_W-1:0] offset;
+  logic        [  AXI_STRB_W-1:0] strobe;
+  logic        [  LINE_BYTES-1:0] line_strobe;
+  logic        [      LINE_W-1:0] line_beat;
+  logic        [  LINE_BYTES-1:0] build_mask;
+  logic        [      LINE_W-1:0] build_data;
+  logic        [  LINE_BYTES-1:0] next_mask;
+  logic        [      LINE_W-1:0] next_data;
+  logic                           strobes_ok;
+  logic        [            63:0] compare;
+  logic                           emit_ready;
+  write_line_t                    emit;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // fifo occupancy not needed
+  logic        [             1:0] address_count;
+  logic        [             1:0] beat_fifo_count;
+  logic        [             1:0] line_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // acceptance
+  assign in_address.id = s_axi_awid;
+  assign in_address.addr = s_axi_awaddr;
+  assign in_address.len = s_axi_awlen;
+  assign in_address.size = s_axi_awsize;
+  assign in_address.burst = s_axi_awburst;
+  assign in_address.user = s_axi_awuser;
+  assign s_axi_awready = enable && address_fifo_ready;
+
+  sea_fifo #(
+      .T    (address_t),
+      .DEPTH(2)
+  ) u_address_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (s_axi_awvalid && enable),
+      .in_ready (address_fifo_ready),
+      .in_data  (in_address),
+      .out_valid(address_valid),
+      .out_ready(decode),
+      .out_data (address),
+      .count    (address_count)
+  );
+
+  assign in_beat.data = s_axi_wdata;
+  assign in_beat.strb = s_axi_wstrb;
+  assign in_beat.last = s_axi_wlast;
+  assign s_axi_wready = enable && beat_fifo_ready;
+
+  sea_fifo #(
+      .T    (beat_t),
+      .DEPTH(2)
+  ) u_beat_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (s_axi_wvalid && enable),
+      .in_ready (beat_fifo_ready),
+      .in_data  (in_beat),
+      .out_valid(beat_valid),
+      .out_ready(step),
+      .out_data (beat),
+      .count    (beat_fifo_count)
+  );
+
+  // opcode and burst checks
+  assign opcode = address.user[AWUSER_W-1:STREAM_ID_W];
+  assign wrap_len_ok = (address.len == 8'd1) || (address.len == 8'd3)
+                    || (address.len == 8'd7) || (address.len == 8'd15);
+  assign aligned = (address.addr[4:0] & 5'((6'd1 << address.size) - 6'd1)) == '0;
+  assign bad_burst = (address.burst == AXI_BURST_FIXED) || (address.burst == 2'b11)
+                  || (address.size > 3'd5)
+                  || ((address.burst == AXI_BURST_WRAP) && !(wrap_len_ok && aligned));
+  assign size = (address.size > 3'd5) ? 3'd5 : address.size;
+
+  sea_port_amo u_amo (
+      .addr       (address.addr[2:0]),
+      .len        (address.len),
+      .size       (address.size),
+      .burst      (address.burst),
+      .opcode     (opcode),
+      .is_atomic  (is_atomic),
+      .well_formed(well_formed),
+      .amo_op     (amo_op),
+      .amo_wide   (amo_wide),
+      .beat_offset(offset[4:0]),
+      .beat_wide  (split_info.amo_wide),
+      .wdata      (beat.data),
+      .wstrb      (beat.strb),
+      .strobes_ok (strobes_ok),
+      .compare    (compare)
+  );
+
+  // hints are dropped while no walker takes them
+  assign drop = (opcode == WOP_HINT) || (opcode > WOP_HINT) || (is_atomic && !well_formed)
+             || (opcode == WOP_WRITE && bad_burst);
+
+  assign address_info.burst = TXN_W'(alloc_burst);
+  assign address_info.id = address.id;
+  assign address_info.stream = address.user[STREAM_ID_W-1:0];
+  assign address_info.atomic = is_atomic && well_formed;
+  assign address_info.amo_op = amo_op;
+  assign address_info.amo_wide = amo_wide;
+  assign address_info.drop = drop;
+  assign address_info.drop_resp = (opcode == WOP_HINT) ? RESP_OKAY : RESP_SLVERR;
+  assign address_info.need_read_beat = is_atomic;
+
+  assign decode = address_valid && alloc_ready && split_in_ready && (amo_room || !is_atomic);
+  assign alloc_valid = decode;
+  assign alloc_id = address.id;
+
+  // atomic r beats in flight
+  assign amo_room = (amo_count != AMO_COUNT_W'(AMO_SLOTS));
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      amo_count <= '0;
+    end else if ((decode && is_atomic) && !amo_sent) begin
+      amo_count <= amo_count + 1'b1;
+    end else if (amo_sent && !(decode && is_atomic)) begin
+      amo_count <= amo_count - 1'b1;
+    end
+  end
+
+  sea_port_split #(
+      .INFO(info_t)
+  ) u_split (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .host_window(host_window),
+      .dev_window (dev_window),
+      .in_valid   (decode),
+      .in_ready   (split_in_ready),
+      .in_addr    (address.addr),
+      .in_len     (address.len),
+      .in_size    (size),
+      .in_wrap    ((address.burst == AXI_BURST_WRAP) && !bad_burst && !drop),
+      .in_info    (address_info),
+      .out_valid  (split_valid),
+      .out_ready  (split_ready),
+      .out_line   (split_line),
+      .out_info   (split_info)
+  );
+
+  // beat into the line being built
+  assign offset = (beat_count == '0) ? split_line.offset : saved_offset;
+  assign strobe = beat.strb & beat_lanes(split_line.size, offset[4:0]);
+  assign line_strobe = offset[LINE_OFF_W-1] ? {strobe, AXI_STRB_W'(0)} : {AXI_STRB_W'(0), strobe};
+  assign line_beat = {beat.data, beat.data};
+  assign next_mask = build_mask | line_strobe;
+  always_comb begin
+    for (int i = 0; i < LINE_BYTES; i++) begin
+      next_data[i*8+:8] = line_strobe[i] ? line_beat[i*8+:8] : build_data[i*8+:8];
+    end
+  end
+
+  assign record_end = (beat_count + 1'b1) == split_line.beats;
+  assign step = split_valid && beat_valid && (!record_end || emit_ready);
+  assign split_ready = step && record_end;
+  assign beat_taken = step;
+  assign beat_last = record_end && split_line.last;
+  assign beat_wlast = beat.last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_count <= '0;
+      build_mask <= '0;
+    end else if (step) begin
+      beat_count <= record_end ? '0 : beat_count + 1'b1;
+      build_mask <= record_end ? '0 : next_mask;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      build_data   <= next_data;
+      saved_offset <= next_offset(offset, split_line.size, split_line.wrap_mask);
+    end
+  end
+
+  // finished line
+  always_comb begin
+    emit.line = split_line.line;
+    emit.mask = next_mask;
+    emit.data = next_data;
+    emit.amo_op = split_info.amo_op;
+    emit.amo_wide = split_info.amo_wide;
+    emit.amo_offset = offset;
+    emit.amo_compare = compare;
+    emit.burst = split_info.burst;
+    emit.last = split_line.last;
+    emit.id = split_info.id;
+    emit.stream = split_info.stream;
+    emit.need_read_beat = split_info.need_read_beat;
+    emit.kind = WLINE_LOCAL;
+    emit.resp = RESP_OKAY;
+    if (split_info.drop) begin
+      emit.resp = split_info.drop_resp;
+    end else if (!split_line.in_window) begin
+      emit.resp = RESP_DECERR;
+    end else if (split_info.atomic) begin
+      if (strobes_ok) begin
+        emit.kind = WLINE_AMO;
+      end else begin
+        emit.resp = RESP_SLVERR;
+      end
+    end else if (next_mask != '0) begin
+      emit.kind = WLINE_STORE;
+    end
+  end
+
+  sea_fifo #(
+      .T    (write_line_t),
+      .DEPTH(2)
+  ) u_line_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (step && record_end),
+      .in_ready (emit_ready),
+      .in_data  (emit),
+      .out_valid(line_valid),
+      .out_ready(line_ready),
+      .out_data (line_out),
+      .count    (line_count)
+  );
+
+endmodule

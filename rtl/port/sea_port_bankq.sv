@@ -1,0 +1,112 @@
+module sea_port_bankq
+  import sea_pkg::*;
+#(
+    parameter int unsigned DEPTH    = 4,
+    parameter int unsigned BUFFER_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                      push_valid,
+    output logic                      push_ready,
+    input  req_op_e                   push_op,
+    input  logic    [LINE_ADDR_W-1:0] push_line,
+    input  logic    [      TXN_W-1:0] push_txn,
+    input  logic    [STREAM_ID_W-1:0] push_stream,
+    input  logic    [   BUFFER_W-1:0] push_buffer,
+
+    // youngest store to the line that may still take more bytes
+    input  logic [LINE_ADDR_W-1:0] query_line,
+    output logic                   merge_hit,
+    output logic [      TXN_W-1:0] merge_txn,
+    output logic [   BUFFER_W-1:0] merge_buffer,
+
+    output logic                      out_valid,
+    input  logic                      pop,
+    output req_op_e                   out_op,
+    output logic    [LINE_ADDR_W-1:0] out_line,
+    output logic    [      TXN_W-1:0] out_txn,
+    output logic    [STREAM_ID_W-1:0] out_stream,
+    output logic    [   BUFFER_W-1:0] out_buffer
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
+
+  logic    [DEPTH-1:0]                  valid;
+  logic    [DEPTH-1:0]                  mergeable;
+  req_op_e [DEPTH-1:0]                  entry_op;
+  logic    [DEPTH-1:0][LINE_ADDR_W-1:0] entry_line;
+  logic    [DEPTH-1:0][      TXN_W-1:0] entry_txn;
+  logic    [DEPTH-1:0][STREAM_ID_W-1:0] entry_stream;
+  logic    [DEPTH-1:0][   BUFFER_W-1:0] entry_buffer;
+  logic    [PTR_W-1:0]                  head;
+  logic    [PTR_W-1:0]                  tail;
+  logic                                 push;
+  logic                                 take;
+  logic    [DEPTH-1:0]                  match;
+
+  assign push_ready = !valid[tail];
+  assign push = push_valid && push_ready;
+  assign out_valid = valid[head];
+  assign take = pop && out_valid;
+
+  assign out_op = entry_op[head];
+  assign out_line = entry_line[head];
+  assign out_txn = entry_txn[head];
+  assign out_stream = entry_stream[head];
+  assign out_buffer = entry_buffer[head];
+
+  // the head leaving this cycle takes no more bytes
+  always_comb begin
+    merge_hit = 1'b0;
+    merge_txn = '0;
+    merge_buffer = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      match[i] = valid[i] && mergeable[i] && entry_line[i] == query_line
+              && !(take && head == PTR_W'(i));
+      merge_hit |= match[i];
+      merge_txn |= match[i] ? entry_txn[i] : '0;
+      merge_buffer |= match[i] ? entry_buffer[i] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid     <= '0;
+      mergeable <= '0;
+      head      <= '0;
+      tail      <= '0;
+    end else begin
+      if (take) begin
+        valid[head]     <= 1'b0;
+        mergeable[head] <= 1'b0;
+        head            <= (head == LAST) ? '0 : head + 1'b1;
+      end
+      if (push) begin
+        // a load or atomic closes earlier stores to its line to merging
+        if (push_op != REQ_STORE) begin
+          for (int i = 0; i < DEPTH; i++) begin
+            if (entry_line[i] == push_line) begin
+              mergeable[i] <= 1'b0;
+            end
+          end
+        end
+        valid[tail]     <= 1'b1;
+        mergeable[tail] <= (push_op == REQ_STORE);
+        tail            <= (tail == LAST) ? '0 : tail + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      entry_op[tail]     <= push_op;
+      entry_line[tail]   <= push_line;
+      entry_txn[tail]    <= push_txn;
+      entry_stream[tail] <= push_stream;
+      entry_buffer[tail] <= push_buffer;
+    end
+  end
+
+endmodule

@@ -1,0 +1,372 @@
+module sea_port_rrob
+  import sea_pkg::*;
+  import sea_port_pkg::*;
+#(
+    parameter  int unsigned SLOTS      = 32,
+    parameter  int unsigned BEAT_DEPTH = 4,
+    parameter  int unsigned AMO_SLOTS  = 4,
+    localparam int unsigned SLOT_W     = (SLOTS > 1) ? $clog2(SLOTS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // allocation in acceptance order
+    output logic                         alloc_ready,
+    output logic      [      SLOT_W-1:0] alloc_slot,
+    input  logic                         alloc_valid,
+    input  logic      [    AXI_ID_W-1:0] alloc_id,
+    input  logic      [  LINE_OFF_W-1:0] alloc_offset,
+    input  logic      [             2:0] alloc_size,
+    input  logic      [BEAT_COUNT_W-1:0] alloc_beats,
+    input  logic      [  LINE_OFF_W-1:0] alloc_wrap,
+    input  logic                         alloc_last,
+    input  logic                         alloc_local,
+    input  axi_resp_e                    alloc_resp,
+
+    // line data from a bank
+    input logic                   fill_valid,
+    input logic      [SLOT_W-1:0] fill_slot,
+    input axi_resp_e              fill_resp,
+    input logic      [LINE_W-1:0] fill_data,
+
+    // atomic beats: bank answers are always taken, local errors wait
+    input  logic       amo_valid,
+    input  read_beat_t amo_beat,
+    input  logic       local_valid,
+    output logic       local_ready,
+    input  read_beat_t local_beat,
+    output logic       amo_sent,
+
+    // slot retired after its last beat was read out
+    output logic              release_valid,
+    output logic [SLOT_W-1:0] release_slot,
+
+    output logic                  s_axi_rvalid,
+    input  logic                  s_axi_rready,
+    output logic [  AXI_ID_W-1:0] s_axi_rid,
+    output logic [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [           1:0] s_axi_rresp,
+    output logic                  s_axi_rlast
+);
+
+  localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
+  localparam int unsigned HALF_W = LINE_W / 2;
+  localparam int unsigned BEAT_COUNT_OUT_W = $clog2(BEAT_DEPTH + 1);
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    axi_resp_e           resp;
+    logic                last;
+    logic                half;
+    logic                zero;
+  } meta_t;
+
+  // slot table
+  logic       [              SLOTS-1:0]                   valid;
+  logic       [              SLOTS-1:0]                   done;
+  logic       [              SLOTS-1:0]                   has_prev;
+  logic       [              SLOTS-1:0][      SLOT_W-1:0] prev;
+  logic       [              SLOTS-1:0][    AXI_ID_W-1:0] slot_id;
+  logic       [              SLOTS-1:0][  LINE_OFF_W-1:0] slot_offset;
+  logic       [              SLOTS-1:0][  LINE_OFF_W-1:0] slot_wrap;
+  logic       [              SLOTS-1:0][             2:0] slot_size;
+  logic       [              SLOTS-1:0][BEAT_COUNT_W-1:0] slot_beats;
+  logic       [              SLOTS-1:0]                   slot_last;
+  logic       [              SLOTS-1:0]                   slot_zero;
+  axi_resp_e  [              SLOTS-1:0]                   slot_resp;
+
+  // youngest slot of every id
+  logic       [           ID_COUNT-1:0]                   tail_valid;
+  logic       [           ID_COUNT-1:0][      SLOT_W-1:0] tail;
+
+  // sequencer
+  logic                                                   seq_valid;
+  logic       [             SLOT_W-1:0]                   seq_slot;
+  logic       [         LINE_OFF_W-1:0]                   seq_offset;
+  logic       [       BEAT_COUNT_W-1:0]                   seq_left;
+  logic       [                    2:0]                   seq_size;
+  logic       [         LINE_OFF_W-1:0]                   seq_wrap;
+  logic                                                   seq_last_line;
+  logic       [           AXI_ID_W-1:0]                   seq_id;
+  axi_resp_e                                              seq_resp;
+  logic                                                   seq_zero;
+  logic                                                   in_burst;
+  logic       [           AXI_ID_W-1:0]                   burst_id;
+
+  logic                                                   credit_ok;
+  logic                                                   issue;
+  logic                                                   line_end;
+  logic                                                   select_now;
+  logic       [              SLOTS-1:0]                   candidate;
+  // verilator lint_off UNUSEDSIGNAL
+  // one-hot grant not needed, the index is
+  logic       [              SLOTS-1:0]                   grant;
+  // room was reserved by credit_ok before the ram read
+  logic                                                   beat_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [             SLOT_W-1:0]                   grant_index;
+  logic                                                   grant_valid;
+  logic                                                   load;
+
+  meta_t                                                  meta;
+  logic                                                   meta_valid;
+  logic       [             HALF_W-1:0]                   low_data;
+  logic       [             HALF_W-1:0]                   high_data;
+  read_beat_t                                             beat_in;
+  logic       [   BEAT_COUNT_OUT_W-1:0]                   beat_count;
+  logic                                                   beat_valid;
+  logic                                                   beat_pop;
+  read_beat_t                                             beat_out;
+
+  logic                                                   amo_in_valid;
+  logic                                                   amo_in_ready;
+  read_beat_t                                             amo_in;
+  logic                                                   amo_out_valid;
+  logic                                                   amo_pop;
+  read_beat_t                                             amo_out;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // occupancy bounded by the decode credit
+  logic       [$clog2(AMO_SLOTS+1)-1:0]                   amo_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                   locked;
+  logic                                                   hold;
+  logic                                                   held_amo;
+  logic                                                   pick_amo;
+
+  // free slot
+  always_comb begin
+    alloc_ready = 1'b0;
+    alloc_slot  = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (!valid[s]) begin
+        alloc_ready = 1'b1;
+        alloc_slot  = SLOT_W'(s);
+      end
+    end
+  end
+
+  // beat issue, bounded by the space left in the beat queue
+  assign credit_ok = (32'(beat_count) + 32'(meta_valid)) < BEAT_DEPTH;
+  assign issue = seq_valid && credit_ok;
+  assign line_end = issue && (seq_left == BEAT_COUNT_W'(1));
+  assign select_now = !seq_valid || line_end;
+  assign release_valid = line_end;
+  assign release_slot = seq_slot;
+
+  // id heads, with the successor of the line retiring now; inside a burst only its id
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      candidate[s] = valid[s] && done[s]
+                  && (!has_prev[s] || (line_end && prev[s] == seq_slot))
+                  && !(line_end && seq_slot == SLOT_W'(s))
+                  && (!in_burst || slot_id[s] == burst_id);
+    end
+  end
+
+  sea_rr_arb #(
+      .N(SLOTS)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (candidate),
+      .advance    (load),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
+  );
+
+  assign load = select_now && grant_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_valid <= 1'b0;
+      in_burst  <= 1'b0;
+    end else if (load) begin
+      seq_valid <= 1'b1;
+      in_burst  <= !slot_last[grant_index];
+    end else if (line_end) begin
+      seq_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      seq_slot      <= grant_index;
+      seq_offset    <= slot_offset[grant_index];
+      seq_left      <= slot_beats[grant_index];
+      seq_size      <= slot_size[grant_index];
+      seq_wrap      <= slot_wrap[grant_index];
+      seq_last_line <= slot_last[grant_index];
+      seq_id        <= slot_id[grant_index];
+      seq_resp      <= slot_resp[grant_index];
+      seq_zero      <= slot_zero[grant_index];
+      burst_id      <= slot_id[grant_index];
+    end else if (issue) begin
+      seq_offset <= next_offset(seq_offset, seq_size, seq_wrap);
+      seq_left   <= seq_left - 1'b1;
+    end
+  end
+
+  // slot table updates
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid      <= '0;
+      done       <= '0;
+      has_prev   <= '0;
+      tail_valid <= '0;
+    end else begin
+      if (line_end) begin
+        valid[seq_slot] <= 1'b0;
+        for (int s = 0; s < SLOTS; s++) begin
+          if (prev[s] == seq_slot) begin
+            has_prev[s] <= 1'b0;
+          end
+        end
+        if (tail[seq_id] == seq_slot) begin
+          tail_valid[seq_id] <= 1'b0;
+        end
+      end
+      if (fill_valid) begin
+        done[fill_slot] <= 1'b1;
+      end
+      if (alloc_valid) begin
+        valid[alloc_slot]    <= 1'b1;
+        done[alloc_slot]     <= alloc_local;
+        has_prev[alloc_slot] <= tail_valid[alloc_id] && !(line_end && tail[alloc_id] == seq_slot);
+        tail_valid[alloc_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      prev[alloc_slot]        <= tail[alloc_id];
+      tail[alloc_id]          <= alloc_slot;
+      slot_id[alloc_slot]     <= alloc_id;
+      slot_offset[alloc_slot] <= alloc_offset;
+      slot_wrap[alloc_slot]   <= alloc_wrap;
+      slot_size[alloc_slot]   <= alloc_size;
+      slot_beats[alloc_slot]  <= alloc_beats;
+      slot_last[alloc_slot]   <= alloc_last;
+      slot_zero[alloc_slot]   <= alloc_local;
+      slot_resp[alloc_slot]   <= alloc_resp;
+    end
+    if (fill_valid) begin
+      slot_resp[fill_slot] <= fill_resp;
+    end
+  end
+
+  // line data, one half per ram
+  sea_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(HALF_W)
+  ) u_low_ram (
+      .clk          (clk),
+      .read_enable  (issue),
+      .read_address (seq_slot),
+      .read_data    (low_data),
+      .write_enable (fill_valid),
+      .write_address(fill_slot),
+      .write_data   (fill_data[HALF_W-1:0])
+  );
+
+  sea_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(HALF_W)
+  ) u_high_ram (
+      .clk          (clk),
+      .read_enable  (issue),
+      .read_address (seq_slot),
+      .read_data    (high_data),
+      .write_enable (fill_valid),
+      .write_address(fill_slot),
+      .write_data   (fill_data[LINE_W-1:HALF_W])
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      meta_valid <= 1'b0;
+    end else begin
+      meta_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      meta.id   <= seq_id;
+      meta.resp <= seq_resp;
+      meta.last <= seq_last_line && (seq_left == BEAT_COUNT_W'(1));
+      meta.half <= seq_offset[LINE_OFF_W-1];
+      meta.zero <= seq_zero;
+    end
+  end
+
+  assign beat_in.id   = meta.id;
+  assign beat_in.resp = meta.resp;
+  assign beat_in.last = meta.last;
+  assign beat_in.data = meta.zero ? '0 : meta.half ? high_data : low_data;
+
+  sea_fifo #(
+      .T    (read_beat_t),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beat_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (meta_valid),
+      .in_ready (beat_in_ready),
+      .in_data  (beat_in),
+      .out_valid(beat_valid),
+      .out_ready(beat_pop),
+      .out_data (beat_out),
+      .count    (beat_count)
+  );
+
+  // atomic beats, room reserved at address decode
+  assign amo_in_valid = amo_valid || local_valid;
+  assign amo_in = amo_valid ? amo_beat : local_beat;
+  assign local_ready = !amo_valid && amo_in_ready;
+
+  sea_fifo #(
+      .T    (read_beat_t),
+      .DEPTH(AMO_SLOTS)
+  ) u_amo_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (amo_in_valid),
+      .in_ready (amo_in_ready),
+      .in_data  (amo_in),
+      .out_valid(amo_out_valid),
+      .out_ready(amo_pop),
+      .out_data (amo_out),
+      .count    (amo_count)
+  );
+
+  // r channel: atomics only between bursts, choice held until taken
+  assign pick_amo = hold ? held_amo : (!locked && amo_out_valid);
+  assign s_axi_rvalid = pick_amo ? amo_out_valid : beat_valid;
+  assign s_axi_rid = pick_amo ? amo_out.id : beat_out.id;
+  assign s_axi_rdata = pick_amo ? amo_out.data : beat_out.data;
+  assign s_axi_rresp = pick_amo ? amo_out.resp : beat_out.resp;
+  assign s_axi_rlast = pick_amo ? amo_out.last : beat_out.last;
+  assign amo_pop = pick_amo && s_axi_rready;
+  assign beat_pop = !pick_amo && s_axi_rready;
+  assign amo_sent = amo_pop && amo_out_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      locked   <= 1'b0;
+      hold     <= 1'b0;
+      held_amo <= 1'b0;
+    end else begin
+      hold     <= s_axi_rvalid && !s_axi_rready;
+      held_amo <= pick_amo;
+      if (beat_pop && beat_valid) begin
+        locked <= !beat_out.last;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,112 @@
+module sea_port_split
+  import sea_pkg::*;
+  import sea_port_pkg::*;
+#(
+    parameter type INFO = logic
+) (
+    input logic    clk,
+    input logic    rst_n,
+    input window_t host_window,
+    input window_t dev_window,
+
+    // burst in, already checked: size at most 5, wrap bursts legal
+    input  logic              in_valid,
+    output logic              in_ready,
+    input  logic [ADDR_W-1:0] in_addr,
+    input  logic [       7:0] in_len,
+    input  logic [       2:0] in_size,
+    input  logic              in_wrap,
+    input  INFO               in_info,
+
+    // one record per line
+    output logic        out_valid,
+    input  logic        out_ready,
+    output split_line_t out_line,
+    output INFO         out_info
+);
+
+  localparam int unsigned REGION_W = 10;
+  localparam int unsigned LINE_WRAP_W = 3;
+
+  logic                     active;
+  logic [  LINE_ADDR_W-1:0] line;
+  logic [   LINE_OFF_W-1:0] offset;
+  logic [              2:0] size;
+  logic [BURST_BEATS_W-1:0] remaining;
+  logic                     single_line;
+  logic [   LINE_OFF_W-1:0] wrap_mask;
+  logic                     wrap_lines;
+  logic [  LINE_WRAP_W-1:0] line_wrap_mask;
+  INFO                      info;
+
+  logic [ BEAT_COUNT_W-1:0] room;
+  logic [BURST_BEATS_W-1:0] room_wide;
+  logic [BURST_BEATS_W-1:0] beats;
+  logic                     last;
+  logic                     load;
+  logic                     advance;
+  logic [  LINE_ADDR_W-1:0] line_step;
+  logic [  LINE_ADDR_W-1:0] line_mask_wide;
+  logic [   LINE_OFF_W-1:0] aligned_offset;
+  logic [     REGION_W-1:0] region;
+  logic [       PAGE_W-1:0] page;
+
+  // beats of the burst that fall in this line
+  assign room = BEAT_COUNT_W'((7'd64 - {1'b0, offset}) >> size);
+  assign room_wide = BURST_BEATS_W'(room);
+  assign beats = (single_line || remaining < room_wide) ? remaining : room_wide;
+  assign last = (beats == remaining);
+
+  assign page = line[LINE_ADDR_W-1:PAGE_OFF_W-LINE_OFF_W];
+
+  assign out_valid = active;
+  assign out_line.line = line;
+  assign out_line.offset = offset;
+  assign out_line.size = size;
+  assign out_line.beats = BEAT_COUNT_W'(beats);
+  assign out_line.wrap_mask = single_line ? wrap_mask : '1;
+  assign out_line.last = last;
+  assign out_line.in_window = page_in_window(page, host_window) || page_in_window(page, dev_window);
+  assign out_info = info;
+
+  assign advance = active && out_ready;
+  assign in_ready = !active || (out_ready && last);
+  assign load = in_valid && in_ready;
+
+  // next line, wrapping inside the region
+  assign line_mask_wide = LINE_ADDR_W'(line_wrap_mask);
+  assign line_step = wrap_lines ? ((line & ~line_mask_wide) | ((line + 1'b1) & line_mask_wide))
+                              : line + 1'b1;
+
+  assign aligned_offset = in_addr[LINE_OFF_W-1:0] & ~LINE_OFF_W'((7'd1 << in_size) - 7'd1);
+  assign region = (REGION_W'(in_len[3:0]) + REGION_W'(1)) << in_size;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else if (load) begin
+      active <= 1'b1;
+    end else if (advance && last) begin
+      active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      line           <= in_addr[ADDR_W-1:LINE_OFF_W];
+      offset         <= aligned_offset;
+      size           <= in_size;
+      remaining      <= BURST_BEATS_W'(in_len) + 1'b1;
+      info           <= in_info;
+      single_line    <= in_wrap && (region <= REGION_W'(LINE_BYTES));
+      wrap_mask      <= LINE_OFF_W'(region - 1'b1);
+      wrap_lines     <= in_wrap && (region > REGION_W'(LINE_BYTES));
+      line_wrap_mask <= LINE_WRAP_W'(region[REGION_W-1:LINE_OFF_W] - 1'b1);
+    end else if (advance) begin
+      line      <= line_step;
+      offset    <= '0;
+      remaining <= remaining - beats;
+    end
+  end
+
+endmodule

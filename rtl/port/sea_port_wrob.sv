@@ -1,0 +1,283 @@
+module sea_port_wrob
+  import sea_pkg::*;
+  import sea_port_pkg::*;
+#(
+    parameter  int unsigned BURSTS  = 16,
+    parameter  int unsigned STORES  = 32,
+    localparam int unsigned BURST_W = (BURSTS > 1) ? $clog2(BURSTS) : 1,
+    localparam int unsigned STORE_W = (STORES > 1) ? $clog2(STORES) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // burst slot, taken at address decode in acceptance order
+    output logic                alloc_ready,
+    output logic [ BURST_W-1:0] alloc_burst,
+    input  logic                alloc_valid,
+    input  logic [AXI_ID_W-1:0] alloc_id,
+
+    // store slot for a new line request
+    output logic               store_ready,
+    output logic [STORE_W-1:0] store_slot,
+
+    // one write line handled by the bank queues
+    input logic                       line_valid,
+    input logic      [   BURST_W-1:0] line_burst,
+    input axi_resp_e                  line_resp,
+    input logic                       line_close,
+    input logic                       line_new,
+    input logic                       line_merge,
+    input logic      [   STORE_W-1:0] line_merge_slot,
+    input logic                       line_amo,
+    input logic      [  AXI_ID_W-1:0] line_amo_id,
+    input logic      [LINE_OFF_W-1:0] line_amo_offset,
+    input logic                       line_amo_wide,
+
+    // write and atomic completions from the banks
+    input logic                    done_valid,
+    input logic      [STORE_W-1:0] done_slot,
+    input axi_resp_e               done_resp,
+    input logic      [ LINE_W-1:0] done_data,
+
+    // atomic old value as an r beat
+    output logic       amo_valid,
+    output read_beat_t amo_beat,
+
+    // burst slot retired with its b
+    output logic               release_valid,
+    output logic [BURST_W-1:0] release_burst,
+
+    output logic                s_axi_bvalid,
+    input  logic                s_axi_bready,
+    output logic [AXI_ID_W-1:0] s_axi_bid,
+    output logic [         1:0] s_axi_bresp
+);
+
+  localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
+  localparam int unsigned PENDING_W = $clog2(STORES + 1);
+  localparam int unsigned HALF_W = LINE_W / 2;
+
+  // burst table
+  logic        [    BURSTS-1:0]                 valid;
+  logic        [    BURSTS-1:0]                 closed;
+  logic        [    BURSTS-1:0]                 has_prev;
+  logic        [    BURSTS-1:0][   BURST_W-1:0] prev;
+  logic        [    BURSTS-1:0][  AXI_ID_W-1:0] burst_id;
+  logic        [    BURSTS-1:0][ PENDING_W-1:0] pending;
+  axi_resp_e   [    BURSTS-1:0]                 burst_resp;
+
+  logic        [  ID_COUNT-1:0]                 tail_valid;
+  logic        [  ID_COUNT-1:0][   BURST_W-1:0] tail;
+
+  // store table: the bursts every issued line request completes
+  logic        [    STORES-1:0]                 store_valid;
+  logic        [    STORES-1:0][    BURSTS-1:0] store_bursts;
+  logic        [    STORES-1:0]                 store_amo;
+  logic        [    STORES-1:0][  AXI_ID_W-1:0] store_amo_id;
+  logic        [    STORES-1:0][LINE_OFF_W-1:0] store_amo_offset;
+  logic        [    STORES-1:0]                 store_amo_wide;
+
+  logic        [    BURSTS-1:0]                 increment;
+  logic        [    BURSTS-1:0]                 decrement;
+  logic        [    BURSTS-1:0]                 done_bursts;
+  axi_resp_e   [    BURSTS-1:0]                 line_resp_for;
+  axi_resp_e   [    BURSTS-1:0]                 done_resp_for;
+  logic        [    BURSTS-1:0]                 candidate;
+  // verilator lint_off UNUSEDSIGNAL
+  // one-hot grant not needed, the index is
+  logic        [    BURSTS-1:0]                 grant;
+  logic        [           1:0]                 b_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [   BURST_W-1:0]                 grant_index;
+  logic                                         grant_valid;
+  logic                                         b_ready;
+  logic                                         retire;
+  write_resp_t                                  b_in;
+  write_resp_t                                  b_out;
+
+  logic        [    HALF_W-1:0]                 amo_half;
+  logic        [AXI_STRB_W-1:0]                 amo_lanes;
+  logic        [LINE_OFF_W-1:0]                 amo_offset;
+
+  // free slots
+  always_comb begin
+    alloc_ready = 1'b0;
+    alloc_burst = '0;
+    for (int b = BURSTS - 1; b >= 0; b--) begin
+      if (!valid[b]) begin
+        alloc_ready = 1'b1;
+        alloc_burst = BURST_W'(b);
+      end
+    end
+  end
+
+  always_comb begin
+    store_ready = 1'b0;
+    store_slot  = '0;
+    for (int s = STORES - 1; s >= 0; s--) begin
+      if (!store_valid[s]) begin
+        store_ready = 1'b1;
+        store_slot  = STORE_W'(s);
+      end
+    end
+  end
+
+  // responses folded into each burst
+  always_comb begin
+    for (int b = 0; b < BURSTS; b++) begin
+      line_resp_for[b] = (line_valid && line_burst == BURST_W'(b)) ? line_resp : RESP_OKAY;
+      done_resp_for[b] = done_bursts[b] ? done_resp : RESP_OKAY;
+    end
+  end
+
+  // pending line requests per burst
+  assign done_bursts = done_valid ? store_bursts[done_slot] : '0;
+  always_comb begin
+    for (int b = 0; b < BURSTS; b++) begin
+      increment[b] = line_valid && line_burst == BURST_W'(b)
+                  && (line_new || (line_merge && !store_bursts[line_merge_slot][b]));
+      decrement[b] = done_bursts[b];
+    end
+  end
+
+  // b release: id heads whose lines are all performed
+  always_comb begin
+    for (int b = 0; b < BURSTS; b++) begin
+      candidate[b] = valid[b] && closed[b] && !has_prev[b] && pending[b] == '0;
+    end
+  end
+
+  sea_rr_arb #(
+      .N(BURSTS)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (candidate),
+      .advance    (retire),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
+  );
+
+  assign retire = grant_valid && b_ready;
+  assign release_valid = retire;
+  assign release_burst = grant_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid      <= '0;
+      closed     <= '0;
+      has_prev   <= '0;
+      tail_valid <= '0;
+      pending    <= '0;
+    end else begin
+      for (int b = 0; b < BURSTS; b++) begin
+        if (increment[b] && !decrement[b]) begin
+          pending[b] <= pending[b] + 1'b1;
+        end else if (decrement[b] && !increment[b]) begin
+          pending[b] <= pending[b] - 1'b1;
+        end
+      end
+      if (retire) begin
+        valid[grant_index] <= 1'b0;
+        for (int b = 0; b < BURSTS; b++) begin
+          if (prev[b] == grant_index) begin
+            has_prev[b] <= 1'b0;
+          end
+        end
+        if (tail[burst_id[grant_index]] == grant_index) begin
+          tail_valid[burst_id[grant_index]] <= 1'b0;
+        end
+      end
+      if (line_valid && line_close) begin
+        closed[line_burst] <= 1'b1;
+      end
+      if (alloc_valid) begin
+        valid[alloc_burst] <= 1'b1;
+        closed[alloc_burst] <= 1'b0;
+        has_prev[alloc_burst] <= tail_valid[alloc_id] && !(retire && tail[alloc_id] == grant_index);
+        tail_valid[alloc_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BURSTS; b++) begin
+      if (alloc_valid && alloc_burst == BURST_W'(b)) begin
+        burst_resp[b] <= RESP_OKAY;
+      end else begin
+        burst_resp[b] <= worst_resp(burst_resp[b], worst_resp(line_resp_for[b], done_resp_for[b]));
+      end
+    end
+    if (alloc_valid) begin
+      prev[alloc_burst]     <= tail[alloc_id];
+      tail[alloc_id]        <= alloc_burst;
+      burst_id[alloc_burst] <= alloc_id;
+    end
+  end
+
+  // store slots live from the new line request to its completion
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_valid <= '0;
+    end else begin
+      if (done_valid) begin
+        store_valid[done_slot] <= 1'b0;
+      end
+      if (line_valid && line_new) begin
+        store_valid[store_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_valid && line_new) begin
+      store_bursts[store_slot]     <= BURSTS'(1) << line_burst;
+      store_amo[store_slot]        <= line_amo;
+      store_amo_id[store_slot]     <= line_amo_id;
+      store_amo_offset[store_slot] <= line_amo_offset;
+      store_amo_wide[store_slot]   <= line_amo_wide;
+    end
+    if (line_valid && line_merge) begin
+      store_bursts[line_merge_slot][line_burst] <= 1'b1;
+    end
+  end
+
+  // old value in the operand lanes, other lanes zero
+  assign amo_offset = store_amo_offset[done_slot];
+  assign amo_half   = amo_offset[LINE_OFF_W-1] ? done_data[LINE_W-1:HALF_W] : done_data[HALF_W-1:0];
+  assign amo_lanes  = beat_lanes(store_amo_wide[done_slot] ? 3'd3 : 3'd2, amo_offset[4:0]);
+  always_comb begin
+    for (int i = 0; i < AXI_STRB_W; i++) begin
+      amo_beat.data[i*8+:8] = amo_lanes[i] ? amo_half[i*8+:8] : 8'h00;
+    end
+  end
+  assign amo_valid = done_valid && store_amo[done_slot];
+  assign amo_beat.id = store_amo_id[done_slot];
+  assign amo_beat.resp = done_resp;
+  assign amo_beat.last = 1'b1;
+
+  // b queue
+  assign b_in.id = burst_id[grant_index];
+  assign b_in.resp = burst_resp[grant_index];
+
+  sea_fifo #(
+      .T    (write_resp_t),
+      .DEPTH(2)
+  ) u_b_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (grant_valid),
+      .in_ready (b_ready),
+      .in_data  (b_in),
+      .out_valid(s_axi_bvalid),
+      .out_ready(s_axi_bready),
+      .out_data (b_out),
+      .count    (b_count)
+  );
+
+  assign s_axi_bid   = b_out.id;
+  assign s_axi_bresp = b_out.resp;
+
+endmodule

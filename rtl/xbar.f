@@ -1,0 +1,1 @@
+rtl/xbar/sea_xbar.sv
