@@ -10,3 +10,6 @@ lint_off -rule UNUSEDSIGNAL -file "*sea_top.sv" -match "*Signal is not used: 'd2
 
 // checkers take whole interfaces and internal buses and watch part of them
 lint_off -rule UNUSEDSIGNAL -file "*rtl/check/*"
+
+// the host agent routes grant data by the tag's bank field, so no bank reads it
+lint_off -rule UNUSEDSIGNAL -file "*sea_lrsp_if.sv" -match "*'data_tag'[11:9]*"
