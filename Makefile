@@ -1,0 +1,24 @@
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+
+.PHONY: all lint test elab model synth clean
+
+all: lint elab test
+
+lint:
+	scripts/lint.sh
+
+test:
+	scripts/test.sh
+
+elab:
+	scripts/elab.sh
+
+model:
+	$(MAKE) -C model
+
+synth:
+	scripts/synth.sh
+
+clean:
+	rm -rf build
