@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+# bank unit testbench at the smallest corner and at one bank of the default build
+set -u
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+cd "$root" || exit 1
+bench=dv/unit/bank
+build=build/vbank
+mkdir -p "$build"
+
+passed=0
+failed=0
+known=0
+
+# random entries: test:seed:sets of lines:plusargs joined by +
+tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
+  dir_store_after_grant_s dir_eviction dir_snoop_victim dir_snoop_before_grant
+  dir_snoop_stale_grant dir_retry dir_ecc_data dir_ecc_tag dir_same_line_replay
+  dir_miss_after_snoop dir_upgrade_victim dir_grant_s_store_snoop dir_victim_waiters
+  dir_victim_race dir_upgrade_race
+  rnd_bank:11 rnd_bank:12 rnd_bank:13:1 rnd_bank:14:1 rnd_bank:15:2 rnd_bank:53:3
+  rnd_bank:216:1:grant_delay=20+no_retry
+  rnd_bank:208:2:snoops=10+link_ready=75+grant_delay=100
+  rnd_bank:304:2:snoops=10+link_ready=90+grant_delay=100+latency=0
+  rnd_bank:306:1:snoops=30+link_ready=45+grant_delay=20+latency=20
+  rnd_bank:405:1:snoops=20+link_ready=30+grant_delay=20+latency=10
+  rnd_bank:421:2:snoops=20+link_ready=45+grant_delay=100+latency=10)
+
+declare -A corners=(
+  [small]="-GBANK_INDEX=0 -GCAPACITY=65536 -GWAYS=4 -GBANKS=1 -GMSHRS=8"
+  [default]="-GBANK_INDEX=2 -GCAPACITY=524288 -GWAYS=8 -GBANKS=4 -GMSHRS=96"
+)
+
+# checkers named by the bind files that exist
+sources=(rtl/pkg/sea_pkg.sv rtl/if/*.sv)
+mapfile -t common < rtl/common.f
+mapfile -t bank < rtl/bank.f
+sources+=("${common[@]}" "${bank[@]}")
+for binds in rtl/check/sea_common_binds.sv rtl/check/sea_bank_binds.sv; do
+  [ -f "$binds" ] || continue
+  for checker in $(awk '$1 == "bind" {print $3}' "$binds" | sort -u); do
+    sources+=("rtl/check/$checker.sv")
+  done
+  sources+=("$binds")
+done
+sources+=("$bench/sea_bank_tb_if.sv" "$bench/sea_bank_tb_pkg.sv" "$bench/sea_bank_tb.sv")
+
+# known failures: test entry as listed above, corner (or all), reason
+known_reason() {
+  awk -v test="$1" -v corner="$2" \
+    '$1 == test && ($2 == corner || $2 == "all") {$1 = ""; $2 = ""; sub(/^ +/, ""); print; exit}' \
+    "$bench/known_failures.txt" 2> /dev/null
+}
+
+record() {
+  local status=$1
+  local corner=$2
+  local test=$3
+  local reason
+  reason=$(known_reason "$test" "$corner")
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+    if [ -n "$reason" ]; then
+      echo "PASS $corner $test (listed as a known failure: $reason)"
+    else
+      echo "PASS $corner $test"
+    fi
+  elif [ -n "$reason" ]; then
+    known=$((known + 1))
+    echo "KNOWN $corner $test: $reason"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $corner $test"
+  fi
+}
+
+for corner in small default; do
+  dir=$build/$corner
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+    --top-module sea_bank_tb ${corners[$corner]} -I"$bench" --Mdir "$dir" -o sea_bank_tb \
+    "${sources[@]}" > "$build/build_$corner.log" 2>&1; then
+    failed=$((failed + 1))
+    echo "FAIL $corner build"
+    grep -E '%Error' "$build/build_$corner.log" | head -10
+    continue
+  fi
+  index=0
+  for entry in "${tests[@]}"; do
+    index=$((index + 1))
+    IFS=: read -r test seed sets options <<< "$entry"
+    [ -z "$seed" ] && seed=$index
+    extra=()
+    [ -n "$sets" ] && extra=(+sets="$sets")
+    for option in ${options//+/ }; do
+      extra+=("+$option")
+    done
+    log=$build/${corner}_${test}_$seed.log
+    timeout 1200 "$dir/sea_bank_tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 "${extra[@]}" > "$log" 2>&1
+    status=$?
+    if [ $status -eq 0 ] && grep -q "^RESULT $test PASS" "$log"; then
+      record PASS "$corner" "$entry"
+    else
+      record FAIL "$corner" "$entry"
+      grep -E '^ERROR|%Error|RESULT' "$log" | head -6 | sed 's/^/    /'
+    fi
+  done
+done
+
+[ $known -gt 0 ] && echo "$known known failures, listed in $bench/known_failures.txt"
+echo "bank: $passed passed, $failed failed"
+[ $failed -eq 0 ]

@@ -1,0 +1,130 @@
+typedef struct {
+  bank_req_t   req;
+  int unsigned gap;
+  int unsigned serial;
+  bit          expect_error;
+  int          port;
+} request_item_t;
+
+class sea_bank_req_driver;
+  virtual sea_req_if vif;
+  sea_bank_model model;
+  request_item_t queue[$];
+  request_item_t current;
+  bit presenting;
+  int unsigned idle;
+  int unsigned next_serial;
+  int unsigned accepted;
+  int unsigned ports;
+  int unsigned idle_percent;
+  longint accept_cycle_last;
+
+  function new(virtual sea_req_if vif, sea_bank_model model);
+    this.vif = vif;
+    this.model = model;
+    ports = 4;
+    idle_percent = 0;
+  endfunction
+
+  function int unsigned submit(bank_req_t req, int unsigned gap, bit expect_error, int port);
+    request_item_t item;
+    next_serial++;
+    item.req = req;
+    item.gap = gap;
+    item.serial = next_serial;
+    item.expect_error = expect_error;
+    item.port = port;
+    queue.push_back(item);
+    return next_serial;
+  endfunction
+
+  function bit pick_key(int port, output logic [PORT_IDX_W-1:0] chosen_port,
+                        output logic [TXN_W-1:0] chosen_txn);
+    int unsigned first_port;
+    int unsigned start;
+    first_port = (port >= 0) ? port : $urandom_range(ports - 1);
+    for (int p = 0; p < int'(ports); p++) begin
+      int unsigned candidate_port;
+      candidate_port = (first_port + p) % ports;
+      if (port >= 0 && candidate_port != port) begin
+        continue;
+      end
+      start = $urandom_range((1 << TXN_W) - 1);
+      for (int t = 0; t < (1 << TXN_W); t++) begin
+        int unsigned txn;
+        txn = (start + t) % (1 << TXN_W);
+        if (!model.expects.exists(model.key_of(candidate_port, txn))) begin
+          chosen_port = candidate_port;
+          chosen_txn  = txn;
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void drive();
+    logic [PORT_IDX_W-1:0] port;
+    logic [TXN_W-1:0] txn;
+    if (!presenting && queue.size() > 0 && idle >= queue[0].gap && $urandom_range(
+            99
+        ) >= idle_percent) begin
+      if (pick_key(queue[0].port, port, txn)) begin
+        current = queue.pop_front();
+        current.req.port = port;
+        current.req.txn = txn;
+        presenting = 1'b1;
+      end
+    end
+    if (!presenting && idle < 1000) begin
+      idle++;
+    end
+    vif.valid = presenting;
+    vif.req   = presenting ? current.req : '0;
+  endfunction
+
+  function void sample (longint cycle);
+    if (vif.valid && vif.ready) begin
+      model.accept(current.req, current.serial, current.expect_error, cycle);
+      presenting = 1'b0;
+      idle = 0;
+      accepted++;
+      accept_cycle_last = cycle;
+    end
+  endfunction
+
+  function bit idle_now();
+    return !presenting && queue.size() == 0;
+  endfunction
+endclass
+
+class sea_bank_rsp_monitor;
+  virtual sea_rsp_if vif;
+  sea_bank_model model;
+  int unsigned ready_percent;
+  bit last_stalled;
+  bank_rsp_t last_rsp;
+  longint last_cycle;
+
+  function new(virtual sea_rsp_if vif, sea_bank_model model);
+    this.vif = vif;
+    this.model = model;
+    ready_percent = 100;
+  endfunction
+
+  function void drive();
+    vif.ready = $urandom_range(99) < ready_percent;
+  endfunction
+
+  function void sample (longint cycle);
+    if (last_stalled && !(vif.valid && vif.rsp == last_rsp)) begin
+      sea_bank_log::error("response withdrawn or changed while stalled");
+    end
+    if (vif.valid && vif.ready) begin
+      model.respond(vif.rsp, cycle);
+      last_cycle = cycle;
+    end
+    last_stalled = vif.valid && !vif.ready;
+    last_rsp = vif.rsp;
+  endfunction
+endclass

@@ -1,0 +1,97 @@
+module sea_bank_tb;
+  import sea_pkg::*;
+  import sea_bank_tb_pkg::*;
+
+  parameter int unsigned BANK_INDEX = 0;
+  parameter int unsigned CAPACITY = 65536;
+  parameter int unsigned WAYS = 4;
+  parameter int unsigned BANKS = 1;
+  parameter int unsigned MSHRS = 8;
+
+  sea_bank_tb_if tb_if ();
+  sea_req_if req ();
+  sea_rsp_if rsp ();
+  sea_lreq_if lreq ();
+  sea_lrsp_if lrsp ();
+  sea_snp_if snp ();
+  sea_bank_ctrl_if ctrl ();
+
+  sea_bank #(
+      .BANK_INDEX(BANK_INDEX),
+      .CAPACITY  (CAPACITY),
+      .WAYS      (WAYS),
+      .BANKS     (BANKS),
+      .MSHRS     (MSHRS),
+      .DEVICE_MEM(0)
+  ) dut (
+      .clk  (tb_if.clk),
+      .rst_n(tb_if.rst_n),
+      .req  (req),
+      .rsp  (rsp),
+      .lreq (lreq),
+      .lrsp (lrsp),
+      .snp  (snp),
+      .ctrl (ctrl)
+  );
+
+  sea_bank_settings settings;
+  sea_bank_env env;
+  sea_bank_tests tests;
+  string name;
+
+  initial begin
+    tb_if.clk = 1'b0;
+    forever #5 tb_if.clk = ~tb_if.clk;
+  end
+
+  function automatic void finish_test();
+    env.final_checks();
+    $display(
+        "INFO %0d cycles, %0d responses, %0d link requests, %0d grants and acks, %0d snoop answers",
+        env.cycle, env.model.responses, env.home.sent.size(), env.home.delivered.size(),
+        env.snooper.answers.size());
+    if (sea_bank_log::errors == 0) begin
+      $display("RESULT %s PASS", name);
+      $finish;
+    end else begin
+      $display("RESULT %s FAIL (%0d errors)", name, sea_bank_log::errors);
+      $fatal(1, "test %s failed", name);
+    end
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("test=%s", name)) begin
+      name = "rnd_bank";
+    end
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    settings = new(BANK_INDEX, CAPACITY, WAYS, BANKS, MSHRS);
+    env = new(tb_if, req, rsp, lreq, lrsp, snp, ctrl, settings);
+    tests = new(env);
+    env.model.trace = $test$plusargs("trace");
+    if (!tests.known(name)) begin
+      $display("RESULT %s FAIL (no such test)", name);
+      $fatal(1, "no test named %s", name);
+    end
+    $display("INFO test %s seed %0d bank %0d of %0d, %0d bytes, %0d ways, %0d sets, %0d MSHRs",
+             name, seed, BANK_INDEX, BANKS, CAPACITY, WAYS, settings.sets, settings.mshrs_per_bank);
+    tb_if.rst_n = 1'b0;
+    fork
+      env.run_ticks();
+    join_none
+    repeat (8) @(negedge tb_if.clk);
+    #2 tb_if.rst_n = 1'b1;
+    fork
+      tests.run(name);
+      begin
+        while (!env.stopped) begin
+          @(posedge tb_if.clk);
+        end
+      end
+    join_any
+    finish_test();
+  end
+endmodule

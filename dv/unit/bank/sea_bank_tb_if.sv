@@ -1,0 +1,4 @@
+interface sea_bank_tb_if;
+  logic clk;
+  logic rst_n;
+endinterface
