@@ -1,15 +1,15 @@
 Seaside-ACC architecture
 ========================
 
-The cache is split into banks that each own their lines completely. Every tag,
-MSHR, fill, wait and victim entry of a line lives in the line's bank, so per-line
-order and every hazard check stay inside one bank. Ports split AXI bursts into
-line requests and send them through a crossbar to the banks. One host agent
-carries all link traffic, and in the D build one device memory unit carries all
-traffic to device memory and keeps the page bias. Units talk through
-SystemVerilog interfaces with modports; ``sea_top`` has flat ports. The port and
-register behaviour is specified in the interface specification; this document
-describes how the design meets it.
+The cache is split into banks, and each line belongs to one bank. The tag,
+MSHR, fill, wait and victim entries of a line are all held in that bank, which
+keeps per-line order and the hazard checks local to it. Ports split AXI bursts
+into line requests and send them through a crossbar to the banks. One host agent
+carries all link traffic. In the D build one device memory unit carries all
+traffic to device memory and keeps the page bias. Units are connected through
+SystemVerilog interfaces with modports, and ``sea_top`` has flat ports. The
+behaviour at the ports and registers is specified in the interface
+specification.
 
 Block diagram
 -------------
@@ -94,14 +94,14 @@ type, size, 4 KiB boundary, atomic and hint form) and split into line requests.
 W beats of one line gather into one store with a 64-byte mask. A store still in
 the port's write buffer absorbs a later store to the same line unless a read or
 atomic to that line was accepted in between. Line requests enter one queue per
-bank, so a full bank holds up only its own queue. A port keeps same-line
+bank to avoid head-of-line blocking behind a full bank. A port keeps same-line
 requests in one bank queue in order, and the bank keeps per-line order from
 there.
 
-The port allocates a reorder slot before a line request leaves, so it can accept
-a response every cycle. Read and write reorder buffers collect line responses
-and release R beats and B responses in per-ID order. An atomic takes a slot in
-both buffers and returns its R and B independently.
+The port allocates a reorder slot before a line request leaves and can
+therefore accept a response every cycle. Read and write reorder buffers collect
+line responses and release R beats and B responses in per-ID order. An atomic
+takes a slot in both buffers and returns its R and B independently.
 
 Bank
 ----
@@ -143,14 +143,14 @@ request (tag ECC replay, no MSHR, no wait entry, no victim entry), that request
 and every younger request in the pipeline are killed and replayed in their
 original order, ahead of new requests.
 
-A store that covers whole words writes them directly, since every word column has
-its own write enable. A partial-word store or an atomic on a hit reads the line
-and writes it back, using the data array twice; meanwhile younger requests to
-that line are held out of S1 to S6. A scrub holds its line the same way from its
-read to its write. A way with a read-modify-write or a scrub in flight is barred
-from victim choice.
+A store that covers whole words writes them directly, because each word column
+has a separate write enable. A partial-word store or an atomic on a hit reads the
+line and writes it back, using the data array twice. Younger requests to that
+line are held out of S1 to S6 until the write. A scrub holds its line the same
+way from its read to its write. A way with a read-modify-write or a scrub in
+flight is barred from victim choice.
 
-Each tag entry is stored twice, each copy with its own SECDED bits. A correctable
+Each tag entry is stored twice, and each copy has SECDED bits. A correctable
 error in the first copy rewrites both and replays. An uncorrectable first copy is
 repaired from the second, keeping the line and its state. Only when both copies
 are uncorrectable is the way invalidated.
@@ -168,17 +168,19 @@ Misses, fills, waits and victims
      - ``MSHRS/BANKS`` per bank, one per line. A miss allocates an MSHR and its
        fill buffer entry, chooses a victim way (tree pseudo-LRU over the ways not
        barred or reserved) and moves a valid victim to the victim buffer in the
-       same pass; the way is reserved for the fill. Demand misses take any free
-       MSHR; prefetches and probes only while more than the reserve is free. The
+       same pass. The way is reserved for the fill. Demand misses take any free
+       MSHR, and prefetches and probes take one only while more than the reserve
+       is free. The
        MSHR is freed when its last data beat is in the fill buffer. A held
        GrantPending snoop is parked in the MSHR it names.
    * - fill buffer
-     - One 64-byte entry per MSHR, reserved at allocation, so ingress data never
-       waits on a bank. The fill path needs no arbitration slot: it performs the
-       waiters the grant satisfies, in arrival order, with its own ALU, then
-       writes the tag and the line. A fill that has waited two cycles for the
-       data array blocks data array use by the next S0 winner. The entry keeps
-       the line's order until its wait list is empty.
+     - One 64-byte entry per MSHR, reserved at allocation, to keep ingress data
+       from waiting on a bank. The fill path needs no arbitration slot. It
+       performs the waiters the grant satisfies, in arrival order, with a
+       separate ALU, and then writes the tag and the line. A fill that has
+       waited two cycles for the data array blocks data array use by the next
+       S0 winner. The entry keeps the order of the line until its wait list is
+       empty.
    * - wait buffer
      - 16 entries per bank with store data and mask. A request to a line with an
        MSHR, fill or victim entry joins that entry's wait list in arrival order,
@@ -194,16 +196,16 @@ Misses, fills, waits and victims
 Host agent
 ----------
 
-The host agent owns one credit counter per link channel. Egress arbiters pick,
-each cycle, one request (round-robin over the banks' link requests, the bias
-unit's BiasAcquire and the link reset sequence), one snoop answer, one data beat
-and, in the D build, one host response. On d2h DATA, snoop data goes first, then
-writebacks and host read data in turn; each line is sent as beat 0 then beat 1.
+The host agent holds one credit counter per link channel. Egress arbiters pick,
+each cycle, one request (round-robin over the link requests of the banks,
+BiasAcquire from the bias unit and the link reset sequence), one snoop answer,
+one data beat and, in the D build, one host response. On d2h DATA, snoop data
+goes first, then writebacks and host read data in turn. Each line is sent as beat 0 then beat 1.
 
 Ingress responses and grant data are routed by tag: bank and index to an MSHR,
 the victim bit to a victim entry, the all-ones tag to the bias unit. Snoops are
 routed by line to their bank through a snoop buffer of 15 entries whose credit
-returns when the bank reports the answer's last message sent. Host requests and
+returns when the bank reports the last message of the answer sent. Host requests and
 host write data go to the device memory unit. A message that names no live
 transaction is dropped and reported as a protocol error. The link reset sequence
 waits for the sweep, sends LinkReset, drops ingress until LinkResetAck and then
@@ -212,14 +214,14 @@ raises ``link_up``.
 Device memory and bias (D build)
 --------------------------------
 
-``sea_devmem`` owns the 512-bit master. Its write queue takes victim and
-maintenance writes from the banks, host writes and bias table writes; its read
+``sea_devmem`` drives the 512-bit master. The write queue takes victim and
+maintenance writes from the banks, host writes and bias table writes. The read
 queue takes fills, host reads and table reads. A per-line hazard table holds a
 read or write to a line behind an earlier write to that line until its write
 response. A victim write whose data a SnpInv answer has taken is removed from the
-write queue if it has not been issued. Host requests sit in an eight-entry queue;
-one that must wait for a flip is parked, and later requests to other pages pass
-it while requests to its line stay behind it.
+write queue if it has not been issued. Host requests are placed in an
+eight-entry queue. A request that must wait for a flip is parked. Later requests
+to other pages pass it, and requests to its line stay behind it.
 
 ``sea_bias`` holds the bias cache (1,024 entries of 64 pages, four ways, written
 through) and two flip sequencers, one for software commands and one for flips
@@ -237,22 +239,22 @@ length and an 8-bit log-domain density (leading-one position and fraction bits
 of ``log l - log a``), recomputed only for the engine an event touches. A
 registered two-stage minimum tree names the lowest-density engine, which
 receives PEM events. The prefetch-ahead distance comes from shift-averaged
-access interval and miss latency without a divider: the distance is the smallest
-``d`` whose multiple of the interval reaches the latency, found by comparing
-against a few shifted sums.
+access interval and miss latency without a divider. The distance is the
+smallest ``d`` whose multiple of the interval reaches the latency, found by
+comparing against a few shifted sums.
 
 The walker unit holds a four-entry hint queue and ``WALKERS`` walkers. A walker
-keeps a 16-node frontier and issues probes to the owning bank. A probe that hits
-returns the pointer words from S6; one that misses allocates a prefetch MSHR, and
-the fill path returns the words.
+keeps a 16-node frontier and issues probes to the bank of each node. A probe
+that hits returns the pointer words from S6. A probe that misses allocates a
+prefetch MSHR, and the fill path returns the words.
 
 RAM mapping
 -----------
 
 Arrays above 4,096 bits go through the RAM wrappers, which map them onto ASAP7
-macros under ``SEA_ASAP7_MACROS``. The fakeram macros are one-port without a
-write mask, so each group of bits that needs its own write enable gets its own
-macro column.
+macros under ``SEA_ASAP7_MACROS``. The fakeram macros have one port and no
+write mask, and each group of bits with a separate write enable is therefore
+placed in a separate macro column.
 
 .. list-table::
    :header-rows: 1
@@ -270,8 +272,8 @@ macro column.
    * - tags
      - one ``sea_ram_1r1w`` per way and copy, ``sets`` deep, code width (at most
        49 bits) wide
-     - ``fakeregfile_64x64`` or ``fakeregfile_128x64``, stacked in depth; the
-       layout build uses 16 ``fakeregfile_64x64`` a bank
+     - ``fakeregfile_64x64`` or ``fakeregfile_128x64``, stacked in depth. The
+       layout build uses 16 ``fakeregfile_64x64`` a bank.
    * - PLRU
      - one ``sea_ram_1r1w``, ``sets`` deep, ``WAYS - 1`` wide
      - flops up to 4,096 bits, ``fakeregfile_128x64`` above
@@ -299,31 +301,32 @@ Budgets
      - Basis
    * - clock
      - 533 MHz, 1,876 ps a stage at the slow corner
-     - a 32-bit add takes about 1.1 ns; tag compare, way select and ECC check
-       have a stage each; density uses no multiplier
+     - A 32-bit add takes about 1.1 ns. Tag compare, way select and ECC check
+       have a stage each. Density uses no multiplier.
    * - random hits
      - at least 2.6 accesses a cycle, four ports, default build
-     - four banks take one request each a cycle; per-bank queues in every port
-       keep a busy bank from blocking the others; whole-word stores need one
-       data array pass
+     - Four banks take one request each a cycle. Per-bank queues in the ports
+       keep a busy bank from blocking the others. Whole-word stores need one
+       data array pass.
    * - streaming misses
-     - host read data at least 90% busy at 160-cycle latency; with M MSHRs at
-       least 90% of ``min(32, M * 64 / 160)`` bytes a cycle
-     - a line every two cycles needs about 80 lines in flight; an MSHR is held
-       for the host latency plus at most 12 cycles, so M MSHRs give
-       ``M * 64 / 172`` bytes a cycle, above the 90% line at ``M * 64 / 177.8``
+     - host read data at least 90% busy at 160-cycle latency, and with M MSHRs
+       at least 90% of ``min(32, M * 64 / 160)`` bytes a cycle
+     - A line every two cycles needs about 80 lines in flight. An MSHR is held
+       for the host latency plus at most 12 cycles. M MSHRs then give
+       ``M * 64 / 172`` bytes a cycle, above the 90% line at ``M * 64 / 177.8``.
    * - snoop answer
      - 40 cycles
-     - ingress and routing 3, arbitration at top priority behind at most 14
-       other snoops in the bank, pipeline 7, egress 2; at most 15 answers with
-       data share d2h DATA at one beat a cycle, so the last one's beats leave
-       within 30 beats of the first
+     - Ingress and routing take 3 cycles, arbitration at top priority waits
+       behind at most 14 other snoops in the bank, the pipeline takes 7 and
+       egress 2. At most 15 answers with data share d2h DATA at one beat a
+       cycle, and the beats of the last answer leave within 30 beats of the
+       first.
    * - flip
      - ``T_flip`` of the interface specification, 416 cycles in the default
        build at 40-cycle device memory latency
-     - the arbitration share, eight victim entries per bank and the master's one
-       line a cycle
+     - the arbitration share, eight victim entries per bank and one line a cycle
+       on the master
    * - prefetch
      - coverage at least 50%, accuracy at least 70%, default build
-     - hints queued three structures ahead; walkers stay ``depth`` levels ahead
-       of use
+     - Hints are queued three structures ahead. Walkers stay ``depth`` levels
+       ahead of use.

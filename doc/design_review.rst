@@ -4,10 +4,11 @@ Seaside-ACC design review
 The architecture was reviewed twice, before its design work, by reviewers who had
 no part in it. They worked concrete cases through the plan: operations that meet
 on the same state, full queues, errors and resets in mid-operation, and the
-budgets. Every fault they could show is listed below with its fix, which the
+budgets. Each fault they could show is listed below with its fix, which the
 architecture and the interface specification now contain. Rows DR come from the
-first review and rows SR from the second. The table names the test that covers
-each case; a test named here that does not exist yet is in the known-issues list.
+first review and rows SR from the second. The last column names the test that
+covers each case. A test named here that does not exist yet is in the
+known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -38,15 +39,15 @@ each case; a test named here that does not exist yet is in the known-issues list
      - high
      - A host-bias line is granted E without data and a SnpInv follows. The
        device must read device memory before it can answer, which has no bound.
-     - A grant that must supply data always carries it; the home reads the line
+     - A grant that must supply data always carries it. The home reads the line
        with HostRd first.
      - dir_host_bias_grant
    * - DR-04
      - high
      - During a flip to device bias, BiasGrant overtakes a recall HostWr. The
        engine reads stale data and writes, and the late HostWr overwrites it.
-     - BiasGrant only after the HostWrAck of every recall write; HostWrAck only
-       after the master's write response.
+     - BiasGrant is sent only after the HostWrAck of each recall write, and
+       HostWrAck only after the write response on the master.
      - dir_flip_device_recall, message model
    * - DR-05
      - high
@@ -61,15 +62,15 @@ each case; a test named here that does not exist yet is in the known-issues list
      - A software flip to device bias waits for BiasGrant while a host request to
        another device-bias page takes the only flip sequencer and blocks the
        recall HostWr behind it. Deadlock.
-     - Separate software and host-triggered flip contexts; waiting host requests
-       are parked, other pages proceed, per-line order is kept.
+     - Separate software and host-triggered flip contexts. Waiting host requests
+       are parked, other pages proceed, and per-line order is kept.
      - dir_flip_parking, rnd_bias
    * - DR-07
      - high
      - A dirty line with a double error is written back poisoned, fetched again
        and installed clean, and later hits return bad data with OKAY.
-     - Poison bit in tags and in fill, wait and victim entries, carried on every
-       data path; hits on poisoned lines get SLVERR; a clean line with a double
+     - A poison bit in tags and in fill, wait and victim entries, carried on all
+       data paths. Hits on poisoned lines get SLVERR. A clean line with a double
        error is refetched once.
      - dir_poison_victim, dir_ecc_data
    * - DR-08
@@ -90,11 +91,11 @@ each case; a test named here that does not exist yet is in the known-issues list
    * - DR-10
      - medium
      - The device alone is reset with a request outstanding. A new miss reuses
-       the MSHR and the old grant fills it with another line's data; credit
-       counts disagree.
-     - LinkReset after the sweep; ingress dropped until LinkResetAck; the home
-       abandons its transactions, poisons device-owned lines and re-issues
-       credits; ports not ready until then.
+       the MSHR and the old grant fills it with the data of another line. The
+       credit counts disagree.
+     - LinkReset is sent after the sweep and ingress is dropped until
+       LinkResetAck. The home abandons its transactions, poisons device-owned
+       lines and re-issues credits. The ports are not ready until then.
      - dir_reset_mid_traffic, dir_reset_first_access, rnd_reset
    * - DR-11
      - high
@@ -109,12 +110,12 @@ each case; a test named here that does not exist yet is in the known-issues list
      - A flood of snoops to absent lines takes every S0 slot of a bank, so flips
        and port requests starve and no flip bound exists.
      - Snoops and replays take at most three of every four slots while anything
-       else waits; the flip bound is derived from that share.
+       else waits. The flip bound is derived from that share.
      - perf_flip_bound
    * - DR-13
      - high
      - On a single hinted list the walker learns each next node when the engine
-       does, so every prefetch is late; tree searches waste half their
+       does, and all prefetches are late. Tree searches waste half their
        prefetches.
      - A hint queue lets engines hint later structures while walking the
        current one. The acceptance workload is fixed before any measurement.
@@ -139,7 +140,7 @@ each case; a test named here that does not exist yet is in the known-issues list
        between its read and its write, and evicts the old data. The
        acknowledged atomic is lost. A pending scrub write has the same gap.
      - A way with a read-modify-write or a scrub in flight is barred from victim
-       choice; a scrub holds its line from its read to its write.
+       choice. A scrub holds its line from its read to its write.
      - dir_rmw_victim_bar
    * - SR-2
      - high
@@ -156,7 +157,7 @@ each case; a test named here that does not exist yet is in the known-issues list
        to an old grant is held for a link round trip, past the 40-cycle bound,
        and its answer depends on request channel progress.
      - GrantPending snoops carry the tag and gen of the granted request. The
-       device holds one only if that MSHR still waits for its response; the
+       device holds one only if that MSHR still waits for its response. The
        home sets the flag only while that grant can still be in flight.
      - dir_snoop_stale_grant, dir_snoop_before_grant
    * - SR-4
@@ -164,7 +165,7 @@ each case; a test named here that does not exist yet is in the known-issues list
      - A dirty host-bias victim's device memory write is still queued when a
        SnpInv takes its data and a newer HostWr to the line follows. The old
        write can land last.
-     - An unsent victim write whose data a SnpInv took is cancelled; a sent one
+     - An unsent victim write whose data a SnpInv took is cancelled. A sent one
        holds HostWr to the line until its write response.
      - dir_victim_hostwr
    * - SR-5
@@ -179,7 +180,7 @@ each case; a test named here that does not exist yet is in the known-issues list
      - high
      - A double error in the tag of a dirty line invalidates it without
        writeback, and later reads return stale memory data with OKAY.
-     - Each tag entry is stored twice with its own check bits, and an
+     - Each tag entry is stored twice with separate check bits, and an
        uncorrectable first copy is repaired from the second. Only when both
        copies fail is the way invalidated, logged as ERR_TAG_UE and the interrupt
        raised.

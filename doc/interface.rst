@@ -4,7 +4,7 @@ Seaside-ACC interface specification
 Seaside-ACC is a write-back, write-allocate cache between accelerator engines and
 two kinds of memory. Host memory is reached over a credited coherent link to a
 home agent on the host, and the cache keeps MESI coherence with it. Device-attached
-memory (D build only) is reached over a 512-bit AXI4 master, and every 4 KiB page
+memory (D build only) is reached over a 512-bit AXI4 master, and each 4 KiB page
 of it is in host bias or device bias. Engines reach the cache through AXI4 slave
 ports, and software controls it through APB4 registers. The block has one clock
 and one synchronous, active-low reset.
@@ -111,10 +111,10 @@ build adds device memory, host requests to it over the link, and page bias.
 Ports
 -----
 
-Every signal is sampled on the rising edge of ``clk``. Valid/ready pairs follow the
+All signals are sampled on the rising edge of ``clk``. Valid/ready pairs follow the
 AXI handshake rules: a transfer happens in a cycle in which both are high, and a
-source never waits for ready before asserting valid. Link channels have no ready;
-they are flow-controlled by credits.
+source does not wait for ready before asserting valid. Link channels have no
+ready and are flow-controlled by credits.
 
 Clock and reset
 ~~~~~~~~~~~~~~~
@@ -139,10 +139,10 @@ Clock and reset
 AXI4 slave ports
 ~~~~~~~~~~~~~~~~
 
-Each signal is a packed array with one element per port, so port ``p`` uses
+Each signal is a packed array with one element per port, and port ``p`` uses
 element ``[p]`` (for example ``s_axi_awaddr[p]``, 48 bits). Widths below are per
-port. The ports carry no AxCACHE, AxPROT, AxLOCK or AxQOS; exclusive accesses
-are not supported.
+port. The ports carry no AxCACHE, AxPROT, AxLOCK or AxQOS, and exclusive
+accesses are not supported.
 
 .. list-table::
    :header-rows: 1
@@ -243,7 +243,7 @@ APB4 and interrupt
    * - ``apb_pready``
      - out
      - 1
-     - high except during reset; accesses have no wait states
+     - high except during reset, with no wait states
    * - ``apb_pslverr``
      - out
      - 1
@@ -521,12 +521,13 @@ Device memory master (D build)
      - 1
      - bit 0 marks the returned data as poisoned
 
-Every master transfer is one 64-byte beat with a line-aligned address. The address is the byte offset into device memory, so
-device memory starts at 0. Line writes have every strobe set. Host writes and bias
-table writes set only the strobes of the bytes written. IDs are chosen by the
-device; the slave may reorder transactions with different IDs. The device never
-relies on that order: a read or write to a line waits for the write response of
-every earlier write to that line that it must follow. The slave is reset together
+Each master transfer is one 64-byte beat with a line-aligned address. The
+address is the byte offset into device memory, which starts at 0. Line writes
+have all strobes set. Host writes and bias table writes set only the strobes of
+the bytes written. IDs are chosen by the device, and the slave may reorder
+transactions with different IDs. The device does not rely on that order. A read
+or write to a line waits for the write response of each earlier write to that
+line that it must follow. The slave is reset together
 with the block.
 
 Address map
@@ -539,7 +540,7 @@ overlap, the device window takes the page. A device window page at or beyond
 ``DEV_BASE + 2^24`` (64 GiB) is outside the map.
 
 A line of the device window has the device memory offset
-``address - DEV_BASE * 4096``. On the link, every line is named by its 48-bit byte
+``address - DEV_BASE * 4096``. On the link, each line is named by its 48-bit byte
 address bits [47:6], device window lines included.
 
 Lines are placed by their line address ``L`` (byte address bits [47:6]):
@@ -591,8 +592,8 @@ request with a byte mask. A line request whose mask is empty is completed in the
 port and writes nothing. A write line request also merges into an earlier write
 line request to the same line that has not yet left the port, unless a read or
 atomic to that line was accepted between the two. Merged requests are performed
-at one instant, with the later write's bytes on top. Merging may join writes with
-different IDs; each keeps its own B.
+at one instant, with the bytes of the later write on top. Merging may join
+writes with different IDs, and each keeps a separate B.
 
 A write is performed when its line has been written with write permission. B is
 sent only after every line request of the burst is performed. BRESP is DECERR if
@@ -602,22 +603,23 @@ RRESP is given per beat from the line request that supplied the beat.
 Ordering
 ~~~~~~~~
 
-The order of a port's requests is the order of their address handshakes. When an
-AR and an AW are accepted in the same cycle, the write counts as the earlier. Within a
-port a line request never passes an earlier line request to the same line, so a
-read sees every earlier write from its port to the same bytes (or a later value
-in the global write order), and a write is never seen by an earlier read.
+The requests of a port are ordered by their address handshakes. When an AR and
+an AW are accepted in the same cycle, the write counts as the earlier. Within a
+port a line request does not pass an earlier line request to the same line. A
+read therefore sees each earlier write from its port to the same bytes (or a
+later value in the global write order), and a write is not seen by an earlier
+read.
 
 R bursts with one ID are returned in AR order and B responses with one ID in AW
 order. Transfers with different IDs, reads against writes, and requests from
-different ports complete in any order. An atomic's R uses its AWID; a master must
-not issue any read or write with an atomic's ID while the atomic is outstanding.
+different ports complete in any order. The R of an atomic uses its AWID. A
+master must not issue any read or write with the ID of an outstanding atomic.
 
 AxUSER and write opcodes
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ARUSER[5:0] and AWUSER[5:0] carry the stream ID. It keys the stride engines and
-the walkers and never changes a data result. AWUSER[8:6] selects the write
+the walkers and does not change a data result. AWUSER[8:6] selects the write
 opcode:
 
 .. list-table::
@@ -654,12 +656,12 @@ an address aligned to its size. Its single W beat holds the operand (the addend,
 the swap value or the compare-swap's new value) in the byte lanes of its address,
 ``addr mod 32`` up to ``addr mod 32 + size - 1``. A compare-swap's compare value is
 in the lanes that start at ``(addr mod 32) XOR 16`` in the same beat. WSTRB must be
-set over the operand lanes; other strobes are ignored. Operands are little
+set over the operand lanes, and other strobes are ignored. Operands are little
 endian.
 
 An atomic reads and writes its location at one instant, with write permission on
 the line. It always obtains write permission, even for a compare-swap whose
-comparison fails (which writes nothing). It returns exactly one R beat (RID =
+comparison fails (which writes nothing). It returns one R beat (RID =
 AWID, RLAST = 1) with the old value in the operand lanes and zero in all other
 lanes, and one B. R and B carry the same code and may come in either order.
 
@@ -669,7 +671,7 @@ An atomic outside the map gets DECERR on both.
 Walker hints
 ~~~~~~~~~~~~
 
-A hint must have AWLEN 0, AWSIZE 5 and AWBURST INCR; otherwise it gets SLVERR.
+A hint must have AWLEN 0, AWSIZE 5 and AWBURST INCR, or it gets SLVERR.
 AWADDR and WSTRB are not used. The single W beat carries the descriptor as four
 little-endian 64-bit words:
 
@@ -682,7 +684,7 @@ little-endian 64-bit words:
      - Field
    * - 0 (0-7)
      - [47:0]
-     - node base, byte address of the first node; [63:48] zero
+     - node base, byte address of the first node, with [63:48] zero
    * - 1 (8-15)
      - [16i+15:16i]
      - pointer offset ``i`` for ``i`` = 0 to 3, a byte offset from the node start,
@@ -706,7 +708,7 @@ is out of range. Drops with the walkers enabled are counted in
 Responses and errors
 ~~~~~~~~~~~~~~~~~~~~
 
-A failed transfer still completes in full: a read returns AxLEN+1 beats, and a
+A failed transfer still completes in full. A read returns AxLEN+1 beats, and a
 write consumes all its W beats and returns one B.
 
 .. list-table::
@@ -734,14 +736,14 @@ Link protocol
 The link has four channels in each direction. Header channels carry one message
 a cycle. Data channels carry one 32-byte beat a cycle, two beats a line, and each
 beat names its line by tag, beat index and kind. Beat 0 holds bytes 0 to 31. The
-device sends beat 0 before beat 1 of one line; the home may send the two beats in
-either order. Beats of different lines may interleave in both directions. On d2h
+device sends beat 0 before beat 1 of one line. The home may send the two beats
+in either order. Beats of different lines may interleave in both directions. On d2h
 DATA, snoop data goes ahead of writeback and host read data.
 
 Credits
 ~~~~~~~
 
-Every message costs the sender one credit of its channel; a data beat is one
+Each message costs the sender one credit of its channel, and a data beat is one
 message. The receiver returns a credit as a one-cycle pulse on the channel's
 ``credit`` signal when it frees the buffer entry, at most one per channel a
 cycle. Initial credits equal the receiver's buffer depth.
@@ -779,11 +781,11 @@ cycle. Initial credits equal the receiver's buffer depth.
      - set by the home when it sends LinkResetAck
 
 The device's transmit counters are zero after reset, and it counts returned
-credits from the cycle after it receives LinkResetAck; earlier pulses are
-ignored. The home returns the device's initial credits as pulses starting the
+credits from the cycle after it receives LinkResetAck and ignores earlier
+pulses. The home returns the device's initial credits as pulses starting the
 cycle after it sends LinkResetAck. The snoop credits are the device-wide snoop
-limit: a held snoop keeps its credit, and the credit returns when the answer's
-last message (the SNPRSP or its last data beat) has been sent.
+limit. A held snoop keeps its credit, and the credit returns when the last
+message of the answer (the SNPRSP or its last data beat) has been sent.
 
 Link reset
 ~~~~~~~~~~
@@ -800,7 +802,7 @@ the device as holding no line, and sends LinkResetAck on h2d RSP (opcode 15, tag
 zero, spending no credit). After LinkResetAck it sends nothing that it generated
 before LinkReset. ``STATUS.LINK_UP`` rises and the accelerator ports become ready
 the cycle after LinkResetAck arrives. A LinkResetAck while the link is up is a
-protocol error; it is logged and ignored.
+protocol error, which is logged and ignored.
 
 Tags
 ~~~~
@@ -850,12 +852,12 @@ Messages
      - eviction of an M line of host memory, with two data beats (kind 0)
    * - 4
      - WbClean
-     - maintenance clean of an M line of host memory, with two data beats; the
-       device keeps the line E
+     - maintenance clean of an M line of host memory, with two data beats, after
+       which the device keeps the line E
    * - 5
      - BiasAcquire
-     - flip of a page to device bias (D build); the line field holds the page's
-       first line
+     - flip of a page to device bias (D build), with the first line of the page
+       in the line field
    * - 15
      - LinkReset
      - start of the link session
@@ -869,9 +871,9 @@ Messages
      - Use
    * - 0, 1, 2
      - GrantS, GrantE, GrantM
-     - grant of a request, in the state named; ``with_data`` = 1 when two data
-       beats (kind 0, the request's tag) belong to it, sent before or after the
-       response
+     - grant of a request in the state named, with ``with_data`` = 1 when two
+       data beats (kind 0, with the tag of the request) belong to it, sent before
+       or after the response
    * - 3
      - Retry
      - the request is refused and must be sent again
@@ -939,12 +941,12 @@ Messages
 Requests and grants
 ~~~~~~~~~~~~~~~~~~~
 
-The device has at most one request per line on the link, counting writebacks: a
+The device has at most one request per line on the link, counting writebacks. A
 miss to a line with a writeback outstanding waits for the WbAck. Every grant that
 answers RdShared or RdOwn carries data. The device installs the line in the state
 that the following table gives.
 
-.. list-table:: Device state changes for its own requests
+.. list-table:: Device state changes for device requests
    :header-rows: 1
    :widths: 26 14 30 30
 
@@ -1007,7 +1009,7 @@ Upgrade. The home may answer RdShared, RdOwn or Upgrade with Retry, and the devi
 then sends the same request again with the same tag. A grant whose data beats
 carry poison installs the line poisoned. Upgrade is answered GrantM without data
 when the device still holds S in the home's records, and GrantM with data when
-the S copy was invalidated meanwhile; the device then installs the granted data.
+the S copy was invalidated meanwhile. The device then installs the granted data.
 
 Snoops
 ~~~~~~
@@ -1046,8 +1048,8 @@ A victim entry that answers a snoop still waits for its WbAck or write response.
 
 Forwarded data is the line's current value, with poison on both beats if the line
 is poisoned or an uncorrectable error is found while reading it. A snoop to a
-device-bias line is a protocol error: it is logged and answered RspI, and nothing
-changes.
+device-bias line is a protocol error. It is logged and answered RspI, and
+nothing changes.
 
 A snoop with ``grant_pending`` = 1 is held only if MSHR ``grant_tag.index`` of bank
 ``grant_tag.bank`` is valid for the snoop's line, has the same gen, has sent its
@@ -1057,7 +1059,7 @@ held snoop is answered after the whole grant has arrived. A snoop to a line whos
 grant has arrived only in part is held in the same way, because the line's state
 is not known until the last beat. A snoop to a line whose grant has just
 completed waits until the oldest waiting request that the grant satisfies has
-been performed; if the oldest waiter is not satisfied, the snoop is answered
+been performed. If the oldest waiter is not satisfied, the snoop is answered
 right after the fill. A Retry releases a held snoop, which is
 then answered against the current state.
 
@@ -1068,7 +1070,7 @@ The device relies on the home to keep these rules. A testbench home model keeps
 them and checks the device's side.
 
 1. The home has at most one snoop per line outstanding at the device, and answers
-   every device request with exactly one response: a grant or Retry for
+   each device request with one response: a grant or Retry for
    RdShared, RdOwn and Upgrade, WbAck for DirtyEvict and WbClean, BiasGrant for
    BiasAcquire.
 2. RdShared is granted S or E with data, RdOwn E or M with data, Upgrade M as
@@ -1090,8 +1092,8 @@ them and checks the device's side.
 6. On a host-bias line of device memory the home reads the line with HostRd before
    it grants with data, and writes dirty data it receives back with HostWr. An
    answer RspI from a device recorded as owner of such a line means that device
-   memory is current: the device writes dirty host-bias victims to device memory
-   directly and sends no DirtyEvict.
+   memory is current, because the device writes dirty host-bias victims to
+   device memory directly and sends no DirtyEvict.
 7. On BiasAcquire for page P the home recalls every copy of P held by other
    agents, writes dirty ones to the device with HostWr, completes all its HostRd
    and HostWr to P, and sends BiasGrant only after the HostWrAck of every one of
@@ -1113,9 +1115,9 @@ block writes the table only when a flip ends.
 
 The table is cached in 1,024 entries of 64 pages, four ways, written through. A
 miss reads the line holding the word over the master. Bias is looked up when a
-miss to a device window line is about to be sent and when a host request arrives;
-cached lines carry their owner, so hits need no lookup. A write to
-``BIAS_BASE_*`` or ``DEV_*`` empties the bias cache; software changes them only
+miss to a device window line is about to be sent and when a host request
+arrives. Hits need no lookup because cached lines carry their owner. A write to
+``BIAS_BASE_*`` or ``DEV_*`` empties the bias cache. Software changes them only
 while no traffic uses the device window. A table read with an error response is
 logged as ERR_BIAS_TABLE, and the requests that needed it are answered as if the
 page were host bias (device misses) or served from device memory (host requests).
@@ -1135,7 +1137,7 @@ Bias rules
        to such a line is a protocol error.
    * - host
      - Misses go to the home as for host memory. Dirty victims and maintenance
-       cleans are written to device memory directly, never sent to the home.
+       cleans are written to device memory directly, not sent to the home.
        The victim entry stays until the write response.
 
 Flips
@@ -1145,45 +1147,46 @@ A flip to host bias starts on a host request to a device-bias page or on an APB
 command. The page is marked, which holds new misses to it in their MSHRs, and
 its 64 lines are clean-invalidated through the banks, dirty ones written to
 device memory. A flush that meets an MSHR sent to device memory waits for its
-fill; one that meets an MSHR held by the flip passes it. When every write
-response has returned the table is written, the mark is cleared and the held
+fill, and one that meets an MSHR held by the flip passes it. When all write
+responses have returned the table is written, the mark is cleared and the held
 misses and parked host requests proceed under host bias.
 
 A flip to device bias starts only on an APB command. The page is marked, the
-device's own copies are clean-invalidated, and BiasAcquire is sent. Until
+copies held by the device are clean-invalidated, and BiasAcquire is sent. Until
 BiasGrant arrives, HostRd and HostWr to the page are served as host bias. On
-BiasGrant the table is written; after its write response the mark is cleared and
+BiasGrant the table is written. After its write response the mark is cleared and
 BiasGrantAck is sent.
 
-Software flips and host-triggered flips have separate contexts, so one of each
+Software flips and host-triggered flips have separate contexts, and one of each
 can run at once, on different pages. A flip to the bias the page already has
-completes at once. A host request that waits for a flip is parked; requests to
+completes at once. A host request that waits for a flip is parked. Requests to
 other pages proceed, and requests to one line are served in arrival order.
 
 Host requests
 ~~~~~~~~~~~~~
 
 A HostRd to a host-bias line reads device memory and answers HostRdData with two
-beats; read data with ``m_axi_ruser[0]`` set or an error response is sent poisoned.
+beats. Read data with ``m_axi_ruser[0]`` set or an error response is sent
+poisoned.
 A HostWr writes its two beats into one line write with the beats' byte masks as
 strobes, and HostWrAck is sent after the master's write response. A HostWr
-whose masks are empty is acknowledged without a write. Host requests never wait
-on the device's own link requests.
+whose masks are empty is acknowledged without a write. Host requests do not wait
+on the link requests of the device.
 
 The device memory path keeps read-after-write and write-after-write order per
 line across victim writes, maintenance writes, host writes and fills. A victim
 write that a SnpInv answer has taken the data of is cancelled if it has not been
-issued on the master; if it has been issued, a later HostWr to the line waits
+issued on the master. If it has been issued, a later HostWr to the line waits
 for its write response. A host request outside the device window is a protocol
-error: a HostRd is answered with poisoned data and a HostWr is acknowledged
-without a write.
+error. A HostRd is then answered with poisoned data, and a HostWr is
+acknowledged without a write.
 
 Ordering and outcomes
 ---------------------
 
 The reference model keeps one global write order per byte address. Stores and
 atomics of the device join it when they are performed in a bank with write
-permission; writes of other agents join it at the home. The rules below give
+permission. Writes of other agents join it at the home. The rules below give
 the outcome, or state that the order is free, wherever requests meet.
 
 .. list-table::
@@ -1199,18 +1202,18 @@ the outcome, or state that the order is free, wherever requests meet.
    * - same port, same line
      - Performed in the port's request order.
    * - same port, different lines, or different ports
-     - Order free; each request is performed at one instant between its
+     - Order free. Each request is performed at one instant between its
        address handshake and its response.
    * - atomics against any access to the location
-     - The read and the write of an atomic are one instant; no write to the
+     - The read and the write of an atomic are one instant. No write to the
        location comes between them, from any port or agent.
    * - atomic or store against a snoop
-     - A snoop waits for a read-modify-write in progress on its line, so the
-       snooping agent sees the line before or after the write, never half of
+     - A snoop waits for a read-modify-write in progress on its line. The
+       snooping agent sees the line before or after the write, not half of
        it.
    * - merged writes
-     - Performed together; a read between them in the port's order prevents
-       the merge.
+     - Performed together. A read between them in the port order prevents the
+       merge.
    * - maintenance against traffic
      - A line operation takes its place in the line's order when it reaches the
        bank. Clean: memory then holds at least the value current at that
@@ -1230,7 +1233,7 @@ the outcome, or state that the order is free, wherever requests meet.
      - A host request never waits on a device request. Device memory sees the
        line's writes in the order the rules above make them.
    * - snoop against a victim entry
-     - The entry answers with its data; see the snoop answer table.
+     - The entry answers with its data, as the snoop answer table gives.
    * - poison
      - Poison stays with the data it marks: in the cache, in fill, wait and
        victim entries, on link data, on snoop data, on host read data and on
@@ -1263,8 +1266,8 @@ word, is uncorrectable.
 
 A tag entry holds, from bit 0 upward: the tag, the MESI state (2 bits, I=0, S=1,
 E=2, M=3), the owner (0 host, 1 device), poison, the prefetched flag and the
-prefetch source (0 stride, 1 walker). Each entry is stored twice, each copy with
-its own check bits.
+prefetch source (0 stride, 1 walker). Each entry is stored twice, and each copy
+has separate check bits.
 
 Handling
 ~~~~~~~~
@@ -1284,8 +1287,8 @@ Handling
        Logged ERR_TAG_CE.
    * - tag, both copies uncorrectable
      - The way is invalidated and the uncorrectable-error interrupt raised.
-       Logged ERR_TAG_UE. The line address is lost, so a dirty line cannot be
-       written back.
+       Logged ERR_TAG_UE. A dirty line cannot be written back because its
+       address is lost.
    * - data, correctable
      - Corrected data is returned and a scrub rewrites the word. Logged
        ERR_DATA_CE.
@@ -1304,7 +1307,7 @@ Handling
        matching request, a host request outside the device window). Logged
        ERR_PROTOCOL.
    * - master error response
-     - Read data is treated as poisoned; a write is complete. Logged
+     - Read data is treated as poisoned, and a write is complete. Logged
        ERR_DECODE.
    * - bias table read error
      - Logged ERR_BIAS_TABLE.
@@ -1312,8 +1315,8 @@ Handling
 A scrub reads the line and writes it back corrected, holding the line against
 other requests from its read to its write like a read-modify-write. A scrub
 reports no error of its own unless it finds an uncorrectable one. A way with a
-read-modify-write or a scrub in flight is never chosen as a victim. An evicted or
-forwarded poisoned line keeps its poison: DirtyEvict and snoop data beats carry
+read-modify-write or a scrub in flight is not chosen as a victim. An evicted or
+forwarded poisoned line keeps its poison. DirtyEvict and snoop data beats carry
 it, and a device memory write sets ``m_axi_wuser[0]``. A clean poisoned line is
 dropped silently on eviction.
 
@@ -1322,15 +1325,15 @@ Error log
 
 ERR_TYPE values are ``sea_pkg::err_type_e``: 1 TAG_CE, 2 TAG_UE, 3 DATA_CE,
 4 DATA_UE, 5 POISON, 6 PROTOCOL, 7 DECODE, 8 BIAS_TABLE. Types 1 and 3 are
-correctable; all others are uncorrectable.
+correctable, and all others are uncorrectable.
 
 Each error event (one access, snoop, scrub or link message that finds one or
 more errors) is reported once, for the lowest-numbered word with the most severe
 error. When ``ERR_STATUS.VALID`` is clear, an event fills the record (type, line
 address, bank, set, way, syndrome and word where they apply, zero otherwise) and
 sets VALID, and UE if it is uncorrectable. While VALID is set, a further event
-sets OVERFLOW and leaves the record. Every event adds one to ERR_CE_COUNT or
-ERR_UE_COUNT, which saturate at ``0xFFFFFFFF``. Every uncorrectable event sets
+sets OVERFLOW and leaves the record. Each event adds one to ERR_CE_COUNT or
+ERR_UE_COUNT, which saturate at ``0xFFFFFFFF``. An uncorrectable event also sets
 ``IRQ_STATUS.UE``. An event in the same cycle as a clear is captured.
 
 Error injection
@@ -1338,22 +1341,22 @@ Error injection
 
 Writing ERR_INJECT with ARM set arms one injection. The next write to the chosen
 array of the chosen bank is stored with code bit BIT0 inverted, and bit BIT1 too
-when DOUBLE is set; ARM then clears. For data, the write must write the chosen
+when DOUBLE is set. ARM then clears. For data, the write must write the chosen
 word, or the injection waits for one that does. For tags, the flip applies to the
 first copy of the way written, or to both copies when BOTH is set. Bit numbers
-index ``{check, data}`` from bit 0; a number at or beyond the code width flips
-nothing. Any tag write counts, including sweep writes.
+index ``{check, data}`` from bit 0, and a number at or beyond the code width
+flips nothing. Any tag write counts, including sweep writes.
 
 Prefetch and walkers
 --------------------
 
-Prefetches and walker probes take lines only readable: they send RdShared for
+Prefetches and walker probes take lines only readable. They send RdShared for
 host memory and host-bias lines, and read device memory for device-bias lines.
 They allocate an MSHR only while the bank has more free MSHRs than
 ``PF_CTRL.RESERVE``, and are dropped otherwise. A prefetch or pointer whose page
 is outside the map is dropped. A prefetch to a line that is present or has an
 MSHR is discarded without counting. A demand request that meets a prefetch MSHR
-joins it. Prefetches never change data and never produce AXI responses.
+joins it. Prefetches do not change data or produce AXI responses.
 
 Training events
 ~~~~~~~~~~~~~~~
@@ -1361,8 +1364,8 @@ Training events
 Banks report training events with the stream ID and line address: a demand miss,
 a demand merge into a prefetch MSHR, the first demand use of a prefetched line,
 and the eviction or invalidation of a prefetched line never used. Each bank
-queues four events and the engines take one a cycle, round robin over the banks;
-an event that finds its queue full is dropped and counted in
+queues four events, and the engines take one a cycle, round robin over the
+banks. An event that finds its queue full is dropped and counted in
 ``CNT_PF_DROPPED``. The metric timestamp counts training events taken.
 
 Stride engines
@@ -1402,7 +1405,7 @@ An active engine keeps prefetches issued for the next ``n`` addresses of its
 stream, where ``n`` is the smallest distance with ``n`` times the stream's access
 interval at least the measured miss latency (both shift-averaged), capped by the
 state's number (1, 1, 2, 4 or 6) and by ``PF_DISTANCE.MAX``. Each engine keeps
-the stream's birth ``b``, death ``d`` and length ``l``; its density
+the birth ``b``, death ``d`` and length ``l`` of its stream. The density
 ``δ = l / (d - b + 1)`` is held as an 8-bit logarithm.
 
 Walkers
@@ -1411,15 +1414,15 @@ Walkers
 A queued hint is taken by a free walker, or by the walker already serving its
 stream ID, which drops its old walk. From the node base, the walker visits nodes
 breadth first. For each node it probes the line of every listed pointer word
-(a 64-bit little-endian word at node start plus offset); a hit returns the word
+(a 64-bit little-endian word at node start plus offset). A hit returns the word,
 and a miss allocates a prefetch MSHR whose fill returns it. A non-zero pointer
 inside the map is a node of the next level, and its line is prefetched. The
 walker stays at most ``depth`` levels ahead of the level of the last node its
 stream has used, and stops on a new hint for its stream or when none of its nodes
 has been used for ``PF_CTRL.WALK_TIMEOUT`` times 16 cycles. A null pointer ends its
-branch; a pointer outside the map ends its branch and is counted as dropped. A
+branch, and a pointer outside the map ends its branch and is counted as dropped. A
 pointer into a host-bias page goes through the home. Each walker holds up to 16
-nodes of its frontier; further nodes are dropped and counted.
+nodes of its frontier, and further nodes are dropped and counted.
 
 Metrics
 ~~~~~~~
@@ -1447,13 +1450,13 @@ Maintenance
 
 One maintenance command runs at a time. A range command applies its operation to
 ``MAINT_LINES`` consecutive lines from ``MAINT_ADDR``, issuing one line a cycle
-over the banks; a set/way command applies it to the line held in one way.
+over the banks. A set/way command applies it to the line held in one way.
 Windows are not checked and absent lines are skipped. Each line operation obeys
 the per-line order. Clean on an M line sends WbClean (host memory) or writes
-device memory, and leaves the line E; invalidate drops the line without
-writeback; clean-invalidate cleans and then drops. The command is done when every
-line operation is performed and every writeback it caused is acknowledged; then
-``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT`` are set.
+device memory, and leaves the line E. Invalidate drops the line without
+writeback. Clean-invalidate cleans and then drops. The command is done when all
+line operations are performed and all writebacks they caused are acknowledged.
+Then ``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT`` are set.
 
 A command written while one runs, with operation 0, with a range of 0 or more
 than 2^24 lines, or with a set, way or bank beyond the build, sets
@@ -1464,7 +1467,7 @@ Registers
 
 Registers are 32 bits at the offsets below. Reserved bits read 0 and ignore
 writes. Bytes whose PSTRB bit is clear are not written. An unmapped or misaligned
-offset gets PSLVERR and read data 0; so does a write to a read-only register,
+offset gets PSLVERR and read data 0. So does a write to a read-only register,
 which changes nothing. A read of a write-only register returns 0. D-build
 registers read 0 and ignore writes, without error, in the H build.
 
@@ -1773,7 +1776,7 @@ Fields
    * - MAINT_CMD
      - [31]
      - GO
-     - write 1 to start; reads 0, other fields read back
+     - write 1 to start, reads 0, other fields read back
    * - MAINT_ADDR_LO
      - [31:6]
      - ADDR
@@ -1809,12 +1812,12 @@ Fields
    * - FLIP_CMD
      - [31]
      - GO
-     - write 1 to start; refused (ERROR) while busy or for a page outside the
+     - write 1 to start, refused (ERROR) while busy or for a page outside the
        device window
    * - ERR_STATUS
      - [0]
      - VALID
-     - W1C; writing 1 clears the whole record, OVERFLOW and UE included
+     - W1C, writing 1 clears the whole record, OVERFLOW and UE included
    * - ERR_STATUS
      - [1]
      - OVERFLOW
@@ -1846,7 +1849,7 @@ Fields
    * - ERR_INJECT
      - [0]
      - ARM
-     - arm one injection; clears when applied
+     - arm one injection, clears when applied
    * - ERR_INJECT
      - [1]
      - TARGET
@@ -1882,7 +1885,7 @@ Fields
    * - CNT_CTRL
      - [0]
      - CLEAR
-     - write 1 to clear every counter
+     - write 1 to clear all counters
 
 Counters
 ~~~~~~~~
@@ -1953,8 +1956,8 @@ writing every way invalid with correct check bits (``SWEEP`` shows the progress
 and ``STATUS.SWEEP_DONE`` the end). The device then sends LinkReset and waits for
 LinkResetAck as the link protocol states. APB works from the end of reset,
 through the sweep and the link reset. The ports accept transfers from the cycle
-that ``STATUS.LINK_UP`` rises, so an access presented in that first cycle is
-accepted.
+that ``STATUS.LINK_UP`` rises, including an access presented in that first
+cycle.
 
 The home sees every device output low during reset, then LinkReset. Its obligations
 on LinkReset (abandon, poison lines recorded as device-owned, re-issue credits)
@@ -1976,7 +1979,7 @@ Bounds
      - At most 15 snoops are outstanding at the device (its snoop credits).
    * - MSHR reuse
      - An MSHR is allocated again at most 12 cycles later than the host latency
-       (request sent to last data beat received) of its previous request: the
+       (request sent to last data beat received) of its previous request. The
        cycles from allocation to the request leaving, from the last data beat
        to free, and from free to the next allocation sum to at most 12.
    * - arbitration share
@@ -1992,7 +1995,7 @@ bias table read (``L_r + 8``). Its 64 flush operations take, in the bank with th
 most lines of the page, at most four cycles each because of the arbitration
 share, or one cycle each when the single sequencer is the limit, plus 16 cycles of
 pipeline and queueing. The dirty lines leave through eight victim entries per
-bank in rounds; each round issues at most ``8 * BANKS`` writes and waits one
+bank in rounds. Each round issues at most ``8 * BANKS`` writes and waits one
 write latency, and one extra round covers victim entries held by other lines.
 The table write costs ``L_w + 8``.
 

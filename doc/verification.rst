@@ -6,8 +6,8 @@ in Verilator, without the UVM library. Its reference model and tests are written
 from the interface specification. Where the design and the specification
 disagree, the specification decides which one is fixed. Expected values come from
 the reference model, the home and memory models, or an independent
-implementation, never from the design. The port, the bank and the host agent also
-have unit testbenches of their own.
+implementation, not from the design. The common cells, the port, the bank and
+the host agent also have unit testbenches.
 
 Testbench
 ---------
@@ -95,9 +95,9 @@ tests with ``perf_``. A test marked D runs in the D build only.
    * - Test
      - Checks
    * - unit_common
-     - FIFO, arbiter and credit counter against models; SECDED encoder and
-       decoder on every single and double error position of both code widths;
-       RAM wrapper read and write timing and the 1R1W old-data rule.
+     - FIFO, arbiter and credit counter against models, the SECDED encoder and
+       decoder on all single and double error positions of both code widths,
+       and RAM wrapper read and write timing with the 1R1W old-data rule.
    * - unit_port
      - Burst splitting, merging, per-ID release, atomic and hint decoding and
        every port-level error response, against a bank model.
@@ -108,13 +108,13 @@ tests with ``perf_``. A test marked D runs in the D build only.
      - Credits, egress priority, routing by tag and line, snoop buffer credit
        return, link reset and dropping.
    * - dir_reset_first_access
-     - Reset alone; sweep progress, LinkReset, credits from LinkResetAck; an
-       access held valid through reset is accepted in the first cycle of
-       ``LINK_UP``; APB during the sweep.
+     - Reset alone, with sweep progress, LinkReset and credits from
+       LinkResetAck. An access held valid through reset is accepted in the
+       first cycle of ``LINK_UP``. APB is used during the sweep.
    * - dir_reset_mid_traffic
-     - Reset with MSHRs outstanding, snoops held and writebacks in flight;
-       stale grants and credits from before the reset are ignored; the home's
-       poisoning and no lost data after the link reset.
+     - Reset with MSHRs outstanding, snoops held and writebacks in flight.
+       Stale grants and credits from before the reset are ignored. The home
+       poisons as specified and no data is lost after the link reset.
    * - dir_apb_regs
      - Reset values, access types, PSLVERR cases, PSTRB, H build read-as-zero.
    * - dir_axi_bursts
@@ -126,7 +126,7 @@ tests with ``perf_``. A test marked D runs in the D build only.
        malformed atomics and reserved opcodes, with all beats returned and
        nothing written.
    * - dir_write_merge
-     - Merging within and across bursts and IDs; no merge across a read.
+     - Merging within and across bursts and IDs, and no merge across a read.
    * - dir_atomics
      - Each operation at 32 and 64 bits, hit and miss, in each MESI state, failing
        compare-swap, operand and compare lanes, R and B in either order.
@@ -138,28 +138,28 @@ tests with ``perf_``. A test marked D runs in the D build only.
        one request.
    * - dir_same_line_replay
      - Two same-ID stores to one line with a tag ECC replay, and with no free
-       MSHR, on the older one: the younger never passes it.
+       MSHR, on the older one. The younger does not pass it.
    * - dir_snoop_before_grant
      - A GrantPending snoop naming the outstanding request is held and answered
-       within the bound of the grant's arrival; the oldest satisfied waiter is
+       within the bound of the grant arrival. The oldest satisfied waiter is
        performed first.
    * - dir_snoop_stale_grant
      - A GrantPending snoop whose tag names a freed or reused MSHR (other gen, or
        after a silent eviction and a new miss) is answered at once, within the
        bound of its own arrival.
    * - dir_snoop_victim
-     - SnpInv and SnpShared on a DirtyEvict and a WbClean victim entry; the home
+     - SnpInv and SnpShared on a DirtyEvict and a WbClean victim entry. The home
        discards the late writeback data.
    * - dir_upgrade_invalidated
-     - Upgrade whose S copy is snooped away; GrantM with data is installed.
+     - Upgrade whose S copy is snooped away. GrantM with data is installed.
    * - dir_retry
-     - Retry on RdShared, RdOwn and Upgrade; re-issue with the same tag and gen.
+     - Retry on RdShared, RdOwn and Upgrade, re-issued with the same tag and gen.
    * - dir_atomic_progress
-     - Atomics against a second agent that steals the line on every grant; every
-       atomic completes.
+     - Atomics against a second agent that steals the line on each grant. All
+       atomics complete.
    * - dir_rmw_victim_bar
      - An atomic and a scrub on the PLRU victim way while a same-set miss picks a
-       victim; the result of the atomic survives.
+       victim. The result of the atomic survives.
    * - dir_ecc_data
      - Injected single and double errors in data: correction and scrub, clean
        refetch once, dirty poisoned writeback, log and counters.
@@ -167,8 +167,8 @@ tests with ``perf_``. A test marked D runs in the D build only.
      - Single error in the first copy, double error in the first copy repaired
        from the second with the dirty data kept, both copies uncorrectable.
    * - dir_poison_victim
-     - Double error on a dirty victim; poison on DirtyEvict, snoop data and the
-       master's user bit; a poisoned fill gets SLVERR on hit.
+     - Double error on a dirty victim, with poison on DirtyEvict, snoop data and
+       the master user bit. A poisoned fill gets SLVERR on hit.
    * - dir_error_log
      - First error capture, overflow, saturation, clearing, interrupt.
    * - dir_maint_range
@@ -181,23 +181,23 @@ tests with ``perf_``. A test marked D runs in the D build only.
        snoops.
    * - dir_hot_bank_fill
      - One port hits one bank every cycle while misses to it fill and snoops
-       arrive; fills complete and the snoop bound holds.
+       arrive. Fills complete and the snoop bound holds.
    * - dir_prefetch_store_snoop
-     - A prefetched S line, a store and a snoop; the snoop is not held through
+     - A prefetched S line, a store and a snoop. The snoop is not held through
        the Upgrade.
    * - dir_host_bias_grant (D)
-     - A snoop right behind a grant of a host-bias line; the grant carried data.
+     - A snoop right behind a grant of a host-bias line. The grant carries data.
    * - dir_flip_device_recall (D)
      - Flip to device bias with delayed recall HostWr and an outstanding
-       host-bias miss whose grant needs HostRd; no hang, no stale data, then
-       BiasGrantAck.
+       host-bias miss whose grant needs HostRd. There is no hang and no stale
+       data, and BiasGrantAck follows.
    * - dir_flip_host_misses (D)
      - Flip to host bias while the page has misses outstanding.
    * - dir_flip_parking (D)
      - A software flip to device bias waits while host accesses to other
        device-bias pages trigger flips and proceed.
    * - dir_victim_hostwr (D)
-     - A SnpInv takes a victim's data; the unsent victim write is cancelled and
+     - A SnpInv takes the data of a victim. The unsent victim write is cancelled and
        a sent one holds HostWr until its response, with the memory model
        reordering writes.
    * - dir_devmem_errors (D)
@@ -205,14 +205,14 @@ tests with ``perf_``. A test marked D runs in the D build only.
        read error.
    * - dir_walker_bounds
      - Walker pointers that are null, unmapped, into a host-bias page (D), and a
-       new hint for the same stream; reserve drops.
+       new hint for the same stream, and reserve drops.
    * - dir_stride_engine
      - Confidence transitions, predicted addresses, distance cap, density
        selection with more streams than engines, affinity rebase.
    * - rnd_coherence
      - Loads, stores, atomics and snoops from all ports and the second agent on
-       a small pool; every load and atomic matches the scoreboard; single
-       writable copy; every snoop latency measured.
+       a small pool. Each load and atomic matches the scoreboard, a single
+       writable copy holds, and each snoop latency is measured.
    * - rnd_stress
      - As rnd_coherence with Retry, channel reordering, credit starvation,
        backpressure and error injection.
@@ -220,14 +220,14 @@ tests with ``perf_``. A test marked D runs in the D build only.
      - Range and set/way maintenance concurrent with traffic, snoops and
        evicting misses.
    * - rnd_flush_atomics
-     - Range clean-invalidate concurrent with atomics to the same range; after a
-       final clean-invalidate host memory equals the model's image.
+     - Range clean-invalidate concurrent with atomics to the same range. After a
+       final clean-invalidate host memory equals the model image.
    * - rnd_ecc
-     - Random single and double injections under traffic; every single error
-       corrected, every double error logged.
+     - Random single and double injections under traffic. Each single error is
+       corrected and each double error logged.
    * - rnd_bias (D)
      - Host and engine traffic to the same pages with a flip forced every 200 to
-       500 cycles; no lost write, no line writable on both sides.
+       500 cycles. No write is lost and no line is writable on both sides.
    * - rnd_reset
      - Resets at random points of random traffic, then traffic again.
    * - perf_random_hit
@@ -239,12 +239,13 @@ tests with ``perf_``. A test marked D runs in the D build only.
    * - perf_stream_bank8
      - Streaming at 8 MSHRs over 8 banks.
    * - perf_snoop_burst
-     - 15 snoops with data at once, repeated; every latency within the bound.
+     - 15 snoops with data at once, repeated, with each latency within the bound.
    * - perf_flip_bound (D)
-     - Flips with a snoop flood into every bank; flip time against ``T_flip``.
+     - Flips with a snoop flood into all banks, with the flip time checked
+       against ``T_flip``.
    * - perf_prefetch
      - Coverage and accuracy on the prefetch workload, counters against the
-       scoreboard's own count.
+       scoreboard count.
 
 Each counterexample of the protocol models becomes a directed test of its own.
 
@@ -287,8 +288,8 @@ target is missed.
      - perf_flip_bound
      - ``make test``
    * - prefetch, default build
-     - coverage at least 50%, accuracy at least 70%; counters within 2
-       percentage points of the scoreboard's count
+     - coverage at least 50% and accuracy at least 70%, with the counters within
+       2 percentage points of the scoreboard count
      - perf_prefetch
      - ``make test``
    * - injected errors
@@ -304,10 +305,11 @@ target is missed.
      - full size, and the stride unit at 32 engines
      - ``make synth``, ``make pnr``
 
-The prefetch workload is fixed before the first measurement: 64-byte nodes
-scattered over 64 MiB, 160-cycle host latency; engines walk independent lists of
-8 to 64 nodes and full depth-first traversals of binary trees of depth 5 to 8, do
-48 cycles of work per node, and hint each structure three structures ahead. The
+The prefetch workload is fixed before the first measurement. Its 64-byte nodes
+are scattered over 64 MiB, and the host latency is 160 cycles. Engines walk
+independent lists of 8 to 64 nodes and full depth-first traversals of binary
+trees of depth 5 to 8. They do 48 cycles of work per node and hint each
+structure three structures ahead. The
 scoreboard counts a line read (on the link or the master) that no outstanding
 demand access to its line explains as a prefetch, a later first demand access to
 its line as a use, and one that arrives before its grant as late.
@@ -322,43 +324,43 @@ Cover points
    * - Group
      - Points
    * - ports
-     - every burst type, size and length class; narrow, unaligned, line-crossing
-       bursts; merge taken and refused; every opcode; each atomic operation,
-       width and outcome; R before B and B before R; each error response; full
-       per-bank queue; full reorder buffer
+     - every burst type, size and length class, narrow, unaligned, line-crossing
+       bursts, merge taken and refused, every opcode, each atomic operation,
+       width and outcome, R before B and B before R, each error response, full
+       per-bank queue, full reorder buffer
    * - bank
-     - hit in each state; miss with clean, dirty and no victim; secondary miss;
-       tag ECC replay with a younger same-line request; S3 reject for no MSHR,
-       no wait entry and no victim entry; read-modify-write hold; victim bar by
-       a read-modify-write and by a scrub; fill blocking the data array; PLRU
-       with every way but one reserved; arbitration share in force
+     - hit in each state, miss with clean, dirty and no victim, secondary miss,
+       tag ECC replay with a younger same-line request, S3 reject for no MSHR,
+       no wait entry and no victim entry, read-modify-write hold, victim bar by
+       a read-modify-write and by a scrub, fill blocking the data array, PLRU
+       with every way but one reserved, arbitration share in force
    * - link
-     - each message type in each direction; zero credits on each channel; 15
-       snoops outstanding; held snoop released by grant and by Retry;
+     - each message type in each direction, zero credits on each channel, 15
+       snoops outstanding, held snoop released by grant and by Retry,
        GrantPending answered at once for a gen mismatch and for a sent-less
-       MSHR; snoop on each line state and on each victim entry kind; Upgrade
-       granted with data; poisoned beats each way; gen wrap
+       MSHR, snoop on each line state and on each victim entry kind, Upgrade
+       granted with data, poisoned beats each way, gen wrap
    * - errors
-     - every error type logged; overflow; counter saturation; injection into
+     - every error type logged, overflow, counter saturation, injection into
        each target with single, double and both-copy flips
    * - bias (D)
-     - flip each way from APB; host-triggered flip; flip with misses outstanding;
-       HostRd and HostWr during a flip to device bias; parked host request;
-       victim write cancelled and HostWr held; bias cache miss and eviction
+     - flip each way from APB, host-triggered flip, flip with misses outstanding,
+       HostRd and HostWr during a flip to device bias, parked host request,
+       victim write cancelled and HostWr held, bias cache miss and eviction
    * - prefetch
-     - every stride engine state and transition; density replacement; affinity
-       rebase; prefetch dropped for reserve and window; walker stop on null,
-       unmapped pointer, new hint and timeout; hint queue full
+     - every stride engine state and transition, density replacement, affinity
+       rebase, prefetch dropped for reserve and window, walker stop on null,
+       unmapped pointer, new hint and timeout, hint queue full
    * - maintenance and reset
-     - each operation by range and by set/way; refused command; reset during
-       sweep, during link reset and under traffic; access in the first cycle
+     - each operation by range and by set/way, refused command, reset during
+       sweep, during link reset and under traffic, access in the first cycle
 
 Protocol models
 ---------------
 
 ``make model`` runs two rumur models outside CI. The message model holds two
 lines, three agents (the device, a second caching agent and the home) and page
-bias with flips; a message that a state does not expect is an error. The
+bias with flips. A message that a state does not expect is an error. The
 pipeline model follows one bank cycle by cycle, with its tables and only the
 stated stalls and bypasses. Both check single ownership, data values, per-line
 order and deadlock. What each leaves out is written beside it.
@@ -419,9 +421,9 @@ fault from a fixed operator list: invert a condition, swap ``&&`` and ``||``,
 replace a comparison, change a constant by one, drop a term of an expression,
 tie a signal to 0 or 1. The table (old text, new text, catching test) is
 committed before any run. A row leaves it only if it does not build or its line
-is gone; later draws only add rows. A surviving mutant gets a new test or is
-shown equivalent with eqy or mcy; at most two are waived, each with a reason. A
-unit's share joins CI when its own tests first pass.
+is gone, and later draws only add rows. A surviving mutant gets a new test or is
+shown equivalent with eqy or mcy. At most two are waived, each with a reason. A
+unit's share joins CI when the tests of the unit first pass.
 
 The same target also applies deliberate testbench faults, each of which must
 make its test fail, so that no checker is unable to fail.

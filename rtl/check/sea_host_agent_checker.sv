@@ -1,35 +1,38 @@
 module sea_host_agent_checker
   import sea_pkg::*;
 #(
-    parameter  int unsigned BANKS      = 4,
-    localparam int unsigned REQ_CNT_W  = $clog2(D2H_REQ_CREDITS + 1),
-    localparam int unsigned SRSP_CNT_W = $clog2(D2H_SNPRSP_CREDITS + 1),
-    localparam int unsigned DATA_CNT_W = $clog2(D2H_DATA_CREDITS + 1),
-    localparam int unsigned HELD_W     = $clog2(H2D_SNP_CREDITS + 1),
-    localparam int unsigned LINE_CNT_W = 2
+    parameter  int unsigned BANKS        = 4,
+    localparam int unsigned REQ_CNT_W    = $clog2(D2H_REQ_CREDITS + 1),
+    localparam int unsigned SRSP_CNT_W   = $clog2(D2H_SNPRSP_CREDITS + 1),
+    localparam int unsigned DATA_CNT_W   = $clog2(D2H_DATA_CREDITS + 1),
+    localparam int unsigned HELD_W       = $clog2(H2D_SNP_CREDITS + 1),
+    localparam int unsigned LINE_CNT_W   = 2,
+    localparam int unsigned REQ_OPCODE_W = $bits(d2h_req_op_e),
+    localparam int unsigned DATA_KIND_W  = $bits(d2h_data_kind_e),
+    localparam int unsigned RSP_OPCODE_W = $bits(h2d_rsp_op_e)
 ) (
     input logic clk,
     input logic rst_n,
     input logic link_up,
 
-    input logic                  d2h_req_valid,
-    input logic [           3:0] d2h_req_opcode,
-    input logic                  d2h_req_credit,
-    input logic                  d2h_snprsp_valid,
-    input logic [  SNP_ID_W-1:0] d2h_snprsp_id,
-    input logic                  d2h_snprsp_credit,
-    input logic                  d2h_data_valid,
-    input logic [           1:0] d2h_data_kind,
-    input logic [LINK_TAG_W-1:0] d2h_data_tag,
-    input logic                  d2h_data_beat,
-    input logic                  d2h_data_credit,
-    input logic                  h2d_rsp_valid,
-    input logic [           3:0] h2d_rsp_opcode,
-    input logic                  h2d_rsp_credit,
-    input logic                  h2d_snp_valid,
-    input logic                  h2d_snp_credit,
-    input logic                  h2d_data_valid,
-    input logic                  h2d_data_credit,
+    input logic                    d2h_req_valid,
+    input logic [REQ_OPCODE_W-1:0] d2h_req_opcode,
+    input logic                    d2h_req_credit,
+    input logic                    d2h_snprsp_valid,
+    input logic [    SNP_ID_W-1:0] d2h_snprsp_id,
+    input logic                    d2h_snprsp_credit,
+    input logic                    d2h_data_valid,
+    input logic [ DATA_KIND_W-1:0] d2h_data_kind,
+    input logic [  LINK_TAG_W-1:0] d2h_data_tag,
+    input logic                    d2h_data_beat,
+    input logic                    d2h_data_credit,
+    input logic                    h2d_rsp_valid,
+    input logic [RSP_OPCODE_W-1:0] h2d_rsp_opcode,
+    input logic                    h2d_rsp_credit,
+    input logic                    h2d_snp_valid,
+    input logic                    h2d_snp_credit,
+    input logic                    h2d_data_valid,
+    input logic                    h2d_data_credit,
 
     input logic         [BANKS-1:0] lreq_valid,
     input logic         [BANKS-1:0] lreq_ready,
@@ -57,13 +60,13 @@ module sea_host_agent_checker
 
   localparam int unsigned MIRROR_W = 8;
 
-  // the home's view of the device's transmit credits, counted from the cycle after the ack
+  // home view of the device transmit credits, counted from the cycle after the ack
   logic [   MIRROR_W-1:0] req_mirror;
   logic [   MIRROR_W-1:0] snprsp_mirror;
   logic [   MIRROR_W-1:0] data_mirror;
   logic                   req_send;
 
-  // the device's receive buffers as the home counts them
+  // device receive buffers as the home counts them
   logic [   MIRROR_W-1:0] rsp_outstanding;
   logic [   MIRROR_W-1:0] snp_outstanding;
   logic [   MIRROR_W-1:0] data_outstanding;
@@ -95,8 +98,10 @@ module sea_host_agent_checker
     end else begin
       snp_arrived <= h2d_snp_valid && home_counting;
       req_mirror <= req_mirror + MIRROR_W'(d2h_req_credit && ack_seen) - MIRROR_W'(req_send);
-      snprsp_mirror <= snprsp_mirror + MIRROR_W'(d2h_snprsp_credit && ack_seen) - MIRROR_W'(d2h_snprsp_valid);
-      data_mirror <= data_mirror + MIRROR_W'(d2h_data_credit && ack_seen) - MIRROR_W'(d2h_data_valid);
+      snprsp_mirror <= snprsp_mirror + MIRROR_W'(d2h_snprsp_credit && ack_seen) -
+          MIRROR_W'(d2h_snprsp_valid);
+      data_mirror <= data_mirror + MIRROR_W'(d2h_data_credit && ack_seen) -
+          MIRROR_W'(d2h_data_valid);
       rsp_outstanding <= rsp_outstanding + MIRROR_W'(h2d_rsp_valid && ack_seen &&
           (h2d_rsp_opcode != HRSP_LINK_RESET_ACK)) - MIRROR_W'(h2d_rsp_credit);
       snp_outstanding <= snp_outstanding + MIRROR_W'(h2d_snp_valid && home_counting) -
@@ -112,7 +117,7 @@ module sea_host_agent_checker
     end
   end
 
-  // no egress without a credit, and no credit beyond the receiver's depth
+  // no egress without a credit, and no credit beyond the receiver depth
   a_req_credit :
   assert property (@(posedge clk) disable iff (!rst_n) req_send |-> req_mirror != '0);
   a_snprsp_credit :
@@ -122,7 +127,8 @@ module sea_host_agent_checker
   a_req_mirror_max :
   assert property (@(posedge clk) disable iff (!rst_n) req_mirror <= MIRROR_W'(D2H_REQ_CREDITS));
   a_snprsp_mirror_max :
-  assert property (@(posedge clk) disable iff (!rst_n) snprsp_mirror <= MIRROR_W'(D2H_SNPRSP_CREDITS));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snprsp_mirror <= MIRROR_W'(D2H_SNPRSP_CREDITS));
   a_data_mirror_max :
   assert property (@(posedge clk) disable iff (!rst_n) data_mirror <= MIRROR_W'(D2H_DATA_CREDITS));
 
@@ -177,7 +183,7 @@ module sea_host_agent_checker
     end
   end
 
-  // held snoops match the home's count, one cycle of input register apart
+  // held snoops match the home count, one input register apart
   a_snoops_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_outstanding ==
@@ -190,7 +196,7 @@ module sea_host_agent_checker
         !snoop_queue_ready[b] |-> snoops_held == HELD_W'(H2D_SNP_CREDITS));
   end
 
-  // every snoop handed to a bank is answered exactly once
+  // one answer per snoop handed to a bank
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       answer_owed <= '0;
@@ -224,7 +230,7 @@ module sea_host_agent_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         answer_valid[b] && answer_ready[b] |-> answer_owed[answer[b].id]);
 
-    // handshakes: a pending offer stays put
+    // pending offers stay put
     h2d_snp_t     snoop_last;
     bank_lreq_t   lreq_last;
     bank_snprsp_t answer_last;
@@ -275,21 +281,23 @@ module sea_host_agent_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_data_valid));
 
   // the two beats of a line leave back to back
+  logic                              first_beat;
+  logic                              second_beat;
+  logic [LINK_TAG_W+DATA_KIND_W-1:0] beat_header;
+  logic                              answer_id_known;
+
+  assign first_beat      = d2h_data_valid && !d2h_data_beat;
+  assign second_beat     = d2h_data_valid && d2h_data_beat;
+  assign beat_header     = {d2h_data_tag, d2h_data_kind};
+  assign answer_id_known = !$isunknown(d2h_snprsp_id);
+
   a_beat_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      d2h_data_valid && !d2h_data_beat |=> d2h_data_valid && d2h_data_beat &&
-      $stable(
-      d2h_data_tag
-  ) && $stable(
-      d2h_data_kind
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) first_beat |=> second_beat);
+  a_beat_header_held :
+  assert property (@(posedge clk) disable iff (!rst_n) first_beat |=> $stable(beat_header));
   a_beat_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) d2h_data_valid && d2h_data_beat |-> $past(
-      d2h_data_valid && !d2h_data_beat
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) second_beat |-> $past(first_beat));
   a_answer_id_known :
-  assert property (@(posedge clk) disable iff (!rst_n) d2h_snprsp_valid |-> !$isunknown(
-      d2h_snprsp_id
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) d2h_snprsp_valid |-> answer_id_known);
 
 endmodule

@@ -22,26 +22,22 @@ module sea_regs_checker
     input logic [       BANKS-1:0] inject_done
 );
 
+  logic                                        access;
+  logic [APB_ADDR_W+APB_DATA_W+APB_DATA_W/8:0] request;
+
+  assign access  = apb_psel && apb_penable;
+  assign request = {apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb};
+
   // master side of the protocol
   a_enable_needs_select :
   assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
   a_setup_first :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !$past(
-      apb_psel
-  ) |-> !apb_penable);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(apb_psel) |-> !apb_penable);
   a_access_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_psel && !apb_penable |=> apb_psel && apb_penable);
   a_access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> $stable(
-      apb_paddr
-  ) && $stable(
-      apb_pwrite
-  ) && $stable(
-      apb_pwdata
-  ) && $stable(
-      apb_pstrb
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $stable(request));
 
   // slave side
   a_ready :

@@ -60,7 +60,7 @@ module sea_ram_1p #(
       end
     end
 
-    // bank select follows the read data by one cycle
+    // row select lags one cycle, like the read data
     always_ff @(posedge clk) begin
       if (enable && !write) begin
         read_row <= row;

@@ -68,7 +68,7 @@ module sea_ram_1r1w #(
       end
     end
 
-    // bank select follows the read data by one cycle
+    // row select lags one cycle, like the read data
     always_ff @(posedge clk) begin
       if (read_enable) begin
         read_row <= row_read;

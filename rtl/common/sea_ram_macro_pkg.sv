@@ -58,8 +58,8 @@ package sea_ram_macro_pkg;
       22
   };
 
-  // square microns: the LEF outline grown by the 2 um placement halo, plus 500 for
-  // routing and pin access, so that a few large macros beat many small ones
+  // square microns, the LEF outline with its 2 um halo plus 500 for routing and
+  // pin access, to favour a few large macros over many small ones
   localparam int unsigned RAM_1P_COST[RAM_1P_COUNT] = '{
       4651,
       3778,
@@ -97,7 +97,8 @@ package sea_ram_macro_pkg;
     return ceil_div(depth, macro_depth) * ceil_div(width, macro_width);
   endfunction
 
-  // cheapest tiling, fewer macros on a tie; 39-bit words always take the 2048x39 macro
+  // cheapest tiling, fewer macros on a tie
+  // 39-bit words always take the 2048x39 macro
   function automatic int unsigned ram_1p_select(int unsigned depth, int unsigned width);
     int unsigned best;
     int unsigned best_cost;

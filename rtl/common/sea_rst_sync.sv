@@ -6,7 +6,7 @@ module sea_rst_sync (
 
   logic [1:0] stages;
 
-  // the reset itself, so these flops have no reset
+  // these flops make the reset and carry none
   always_ff @(posedge clk) begin
     stages <= {stages[0], rst_n_in};
   end

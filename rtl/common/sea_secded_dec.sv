@@ -39,7 +39,8 @@ module sea_secded_dec #(
   end
 
   assign single_error = parity_error & position_valid;
-  assign double_error = (!parity_error && hamming_syndrome != '0) || (parity_error && !position_valid);
+  assign double_error = (!parity_error && hamming_syndrome != '0) ||
+      (parity_error && !position_valid);
 
   // correction
   for (genvar i = 0; i < DATA_W; i++) begin : g_correct

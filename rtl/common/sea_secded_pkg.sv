@@ -10,15 +10,16 @@ package sea_secded_pkg;
   function automatic int unsigned data_position(int unsigned index);
     int unsigned position;
     int unsigned seen;
-    position = 3;
-    seen = 0;
-    while (seen < index || is_power_of_two(
-        position
-    )) begin
-      if (!is_power_of_two(position)) begin
+    bit          check_bit;
+    position  = 3;
+    seen      = 0;
+    check_bit = 1'b0;
+    while (seen < index || check_bit) begin
+      if (!check_bit) begin
         seen++;
       end
       position++;
+      check_bit = is_power_of_two(position);
     end
     return position;
   endfunction

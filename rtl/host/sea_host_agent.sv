@@ -1,8 +1,13 @@
 module sea_host_agent
   import sea_pkg::*;
 #(
-    parameter int unsigned BANKS      = 4,
-    parameter bit          DEVICE_MEM = 1'b0
+    parameter  int unsigned BANKS           = 4,
+    parameter  bit          DEVICE_MEM      = 1'b0,
+    localparam int unsigned REQ_OPCODE_W    = $bits(d2h_req_op_e),
+    localparam int unsigned SNPRSP_OPCODE_W = $bits(d2h_snprsp_op_e),
+    localparam int unsigned DATA_KIND_W     = $bits(d2h_data_kind_e),
+    localparam int unsigned RSP_OPCODE_W    = $bits(h2d_rsp_op_e),
+    localparam int unsigned SNP_OPCODE_W    = $bits(h2d_snp_op_e)
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -16,42 +21,42 @@ module sea_host_agent
     sea_err_if.src    err,
 
     // link, device to host requests
-    output logic                   d2h_req_valid,
-    output logic [            3:0] d2h_req_opcode,
-    output logic [ LINK_TAG_W-1:0] d2h_req_tag,
-    output logic [LINE_ADDR_W-1:0] d2h_req_line,
-    input  logic                   d2h_req_credit,
+    output logic                    d2h_req_valid,
+    output logic [REQ_OPCODE_W-1:0] d2h_req_opcode,
+    output logic [  LINK_TAG_W-1:0] d2h_req_tag,
+    output logic [ LINE_ADDR_W-1:0] d2h_req_line,
+    input  logic                    d2h_req_credit,
 
     // link, device to host snoop responses
-    output logic                d2h_snprsp_valid,
-    output logic [         1:0] d2h_snprsp_opcode,
-    output logic [SNP_ID_W-1:0] d2h_snprsp_id,
-    input  logic                d2h_snprsp_credit,
+    output logic                       d2h_snprsp_valid,
+    output logic [SNPRSP_OPCODE_W-1:0] d2h_snprsp_opcode,
+    output logic [       SNP_ID_W-1:0] d2h_snprsp_id,
+    input  logic                       d2h_snprsp_credit,
 
     // link, device to host data
-    output logic                  d2h_data_valid,
-    output logic [           1:0] d2h_data_kind,
-    output logic [LINK_TAG_W-1:0] d2h_data_tag,
-    output logic                  d2h_data_beat,
-    output logic                  d2h_data_poison,
-    output logic [    BEAT_W-1:0] d2h_data_data,
-    input  logic                  d2h_data_credit,
+    output logic                   d2h_data_valid,
+    output logic [DATA_KIND_W-1:0] d2h_data_kind,
+    output logic [ LINK_TAG_W-1:0] d2h_data_tag,
+    output logic                   d2h_data_beat,
+    output logic                   d2h_data_poison,
+    output logic [     BEAT_W-1:0] d2h_data_data,
+    input  logic                   d2h_data_credit,
 
     // link, host to device responses
-    input  logic                  h2d_rsp_valid,
-    input  logic [           3:0] h2d_rsp_opcode,
-    input  logic                  h2d_rsp_with_data,
-    input  logic [LINK_TAG_W-1:0] h2d_rsp_tag,
-    output logic                  h2d_rsp_credit,
+    input  logic                    h2d_rsp_valid,
+    input  logic [RSP_OPCODE_W-1:0] h2d_rsp_opcode,
+    input  logic                    h2d_rsp_with_data,
+    input  logic [  LINK_TAG_W-1:0] h2d_rsp_tag,
+    output logic                    h2d_rsp_credit,
 
     // link, host to device snoops
-    input  logic                   h2d_snp_valid,
-    input  logic [            1:0] h2d_snp_opcode,
-    input  logic [   SNP_ID_W-1:0] h2d_snp_id,
-    input  logic                   h2d_snp_grant_pending,
-    input  logic [ LINK_TAG_W-1:0] h2d_snp_grant_tag,
-    input  logic [LINE_ADDR_W-1:0] h2d_snp_line,
-    output logic                   h2d_snp_credit,
+    input  logic                    h2d_snp_valid,
+    input  logic [SNP_OPCODE_W-1:0] h2d_snp_opcode,
+    input  logic [    SNP_ID_W-1:0] h2d_snp_id,
+    input  logic                    h2d_snp_grant_pending,
+    input  logic [  LINK_TAG_W-1:0] h2d_snp_grant_tag,
+    input  logic [ LINE_ADDR_W-1:0] h2d_snp_line,
+    output logic                    h2d_snp_credit,
 
     // link, host to device data
     input  logic                  h2d_data_valid,
@@ -59,8 +64,8 @@ module sea_host_agent
     input  logic [LINK_TAG_W-1:0] h2d_data_tag,
     input  logic                  h2d_data_beat,
     input  logic                  h2d_data_poison,
+    // the mask only qualifies host writes, a d build message
     // verilator lint_off UNUSEDSIGNAL
-    // the byte mask only qualifies host writes, which the device memory path takes
     input  logic [  BEAT_W/8-1:0] h2d_data_mask,
     // verilator lint_on UNUSEDSIGNAL
     input  logic [    BEAT_W-1:0] h2d_data_data,

@@ -7,7 +7,10 @@ module sea_host_egress
     localparam int unsigned DATA_CNT_W      = $clog2(D2H_DATA_CREDITS + 1),
     localparam int unsigned BANK_SEL_W      = (BANKS > 1) ? $clog2(BANKS) : 1,
     localparam int unsigned LINE_FIFO_DEPTH = 2,
-    localparam int unsigned LINE_CNT_W      = $clog2(LINE_FIFO_DEPTH + 1)
+    localparam int unsigned LINE_CNT_W      = $clog2(LINE_FIFO_DEPTH + 1),
+    localparam int unsigned REQ_OPCODE_W    = $bits(d2h_req_op_e),
+    localparam int unsigned SNPRSP_OPCODE_W = $bits(d2h_snprsp_op_e),
+    localparam int unsigned DATA_KIND_W     = $bits(d2h_data_kind_e)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,26 +28,26 @@ module sea_host_egress
     input  bank_snprsp_t             answer      [BANKS],
 
     // link, device to host requests
-    output logic                   d2h_req_valid,
-    output logic [            3:0] d2h_req_opcode,
-    output logic [ LINK_TAG_W-1:0] d2h_req_tag,
-    output logic [LINE_ADDR_W-1:0] d2h_req_line,
-    input  logic                   d2h_req_credit,
+    output logic                    d2h_req_valid,
+    output logic [REQ_OPCODE_W-1:0] d2h_req_opcode,
+    output logic [  LINK_TAG_W-1:0] d2h_req_tag,
+    output logic [ LINE_ADDR_W-1:0] d2h_req_line,
+    input  logic                    d2h_req_credit,
 
     // link, device to host snoop responses
-    output logic                d2h_snprsp_valid,
-    output logic [         1:0] d2h_snprsp_opcode,
-    output logic [SNP_ID_W-1:0] d2h_snprsp_id,
-    input  logic                d2h_snprsp_credit,
+    output logic                       d2h_snprsp_valid,
+    output logic [SNPRSP_OPCODE_W-1:0] d2h_snprsp_opcode,
+    output logic [       SNP_ID_W-1:0] d2h_snprsp_id,
+    input  logic                       d2h_snprsp_credit,
 
     // link, device to host data
-    output logic                  d2h_data_valid,
-    output logic [           1:0] d2h_data_kind,
-    output logic [LINK_TAG_W-1:0] d2h_data_tag,
-    output logic                  d2h_data_beat,
-    output logic                  d2h_data_poison,
-    output logic [    BEAT_W-1:0] d2h_data_data,
-    input  logic                  d2h_data_credit,
+    output logic                   d2h_data_valid,
+    output logic [DATA_KIND_W-1:0] d2h_data_kind,
+    output logic [ LINK_TAG_W-1:0] d2h_data_tag,
+    output logic                   d2h_data_beat,
+    output logic                   d2h_data_poison,
+    output logic [     BEAT_W-1:0] d2h_data_data,
+    input  logic                   d2h_data_credit,
 
     // snoop answers completed on the wire
     output logic answer_header_done,
@@ -69,7 +72,7 @@ module sea_host_egress
 
   logic                          req_available;
   logic                          snprsp_available;
-  // every queued beat already holds a reserved credit, so this is never consulted
+  // unused, queued beats hold reserved credits
   // verilator lint_off UNUSEDSIGNAL
   logic                          data_available;
   // verilator lint_on UNUSEDSIGNAL
@@ -113,7 +116,7 @@ module sea_host_egress
   data_line_t                    beat_line;
   logic         [DATA_CNT_W-1:0] reserve;
 
-  // transmit credits, zero until the home hands them out after the link reset ack
+  // transmit credits, zero until the home returns them
   sea_credit_counter #(
       .MAX(D2H_REQ_CREDITS)
   ) u_req_credits (
@@ -288,7 +291,7 @@ module sea_host_egress
       .count    (writeback_lines_queued)
   );
 
-  // the two beats of a line go out back to back; snoop lines win at a line boundary
+  // two beats back to back, snoop lines first
   assign beat_send = line_open || snoop_line_valid || writeback_line_valid;
   assign beat_index = line_open;
   assign beat_line = (line_open ? line_from_snoop : snoop_line_valid) ? snoop_line : writeback_line;

@@ -48,7 +48,8 @@ module sea_host_err_merge
     report[SOURCE_SNOOP].line = snoop_error_line;
   end
 
-  // one report a cycle, lowest source first; a source's second error while its first waits is dropped
+  // one report a cycle, lowest source first
+  // a second error from a source whose first still waits is dropped
   assign drain = slot_valid & (~slot_valid + 1'b1);
 
   always_ff @(posedge clk) begin

@@ -1,8 +1,9 @@
 module sea_host_ingress
   import sea_pkg::*;
 #(
-    parameter int unsigned BANKS      = 4,
-    parameter bit          DEVICE_MEM = 1'b0
+    parameter  int unsigned BANKS        = 4,
+    parameter  bit          DEVICE_MEM   = 1'b0,
+    localparam int unsigned RSP_OPCODE_W = $bits(h2d_rsp_op_e)
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -12,11 +13,11 @@ module sea_host_ingress
     output logic reset_ack,
 
     // link, host to device responses
-    input  logic                  h2d_rsp_valid,
-    input  logic [           3:0] h2d_rsp_opcode,
-    input  logic                  h2d_rsp_with_data,
-    input  logic [LINK_TAG_W-1:0] h2d_rsp_tag,
-    output logic                  h2d_rsp_credit,
+    input  logic                    h2d_rsp_valid,
+    input  logic [RSP_OPCODE_W-1:0] h2d_rsp_opcode,
+    input  logic                    h2d_rsp_with_data,
+    input  logic [  LINK_TAG_W-1:0] h2d_rsp_tag,
+    output logic                    h2d_rsp_credit,
 
     // link, host to device data
     input  logic                  h2d_data_valid,
@@ -98,9 +99,11 @@ module sea_host_ingress
   assign rsp_is_ack = (rsp_in.op == HRSP_LINK_RESET_ACK);
   assign reset_ack = rsp_in_valid && rsp_is_ack && awaiting_ack;
 
-  // a late link reset ack spent no credit, so none goes back for it
-  assign rsp_accept = rsp_in_valid && link_established && !rsp_is_ack && rsp_op_legal && rsp_bank_legal;
-  assign rsp_error = rsp_in_valid && link_established && (rsp_is_ack || !rsp_op_legal || !rsp_bank_legal);
+  // a late link reset ack spent no credit and gets none back
+  assign rsp_accept = rsp_in_valid && link_established && !rsp_is_ack && rsp_op_legal &&
+      rsp_bank_legal;
+  assign rsp_error = rsp_in_valid && link_established &&
+      (rsp_is_ack || !rsp_op_legal || !rsp_bank_legal);
   assign rsp_error_bank = rsp_in.tag.bank;
 
   // data decode, host writes are a d build message

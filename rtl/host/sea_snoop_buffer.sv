@@ -1,24 +1,25 @@
 module sea_snoop_buffer
   import sea_pkg::*;
 #(
-    parameter  int unsigned BANKS      = 4,
-    localparam int unsigned ENTRIES    = H2D_SNP_CREDITS,
-    localparam int unsigned INDEX_W    = $clog2(ENTRIES),
-    localparam int unsigned HELD_W     = $clog2(ENTRIES + 1),
-    localparam int unsigned BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1
+    parameter  int unsigned BANKS        = 4,
+    localparam int unsigned ENTRIES      = H2D_SNP_CREDITS,
+    localparam int unsigned INDEX_W      = $clog2(ENTRIES),
+    localparam int unsigned HELD_W       = $clog2(ENTRIES + 1),
+    localparam int unsigned BANK_SEL_W   = (BANKS > 1) ? $clog2(BANKS) : 1,
+    localparam int unsigned SNP_OPCODE_W = $bits(h2d_snp_op_e)
 ) (
     input logic clk,
     input logic rst_n,
     input logic ingress_open,
 
     // link, host to device snoops
-    input  logic                   h2d_snp_valid,
-    input  logic [            1:0] h2d_snp_opcode,
-    input  logic [   SNP_ID_W-1:0] h2d_snp_id,
-    input  logic                   h2d_snp_grant_pending,
-    input  logic [ LINK_TAG_W-1:0] h2d_snp_grant_tag,
-    input  logic [LINE_ADDR_W-1:0] h2d_snp_line,
-    output logic                   h2d_snp_credit,
+    input  logic                    h2d_snp_valid,
+    input  logic [SNP_OPCODE_W-1:0] h2d_snp_opcode,
+    input  logic [    SNP_ID_W-1:0] h2d_snp_id,
+    input  logic                    h2d_snp_grant_pending,
+    input  logic [  LINK_TAG_W-1:0] h2d_snp_grant_tag,
+    input  logic [ LINE_ADDR_W-1:0] h2d_snp_line,
+    output logic                    h2d_snp_credit,
 
     // banks
     output logic     [BANKS-1:0] bank_snp_valid,
@@ -33,6 +34,7 @@ module sea_snoop_buffer
     output logic                   overrun_error,
     output logic [LINE_ADDR_W-1:0] overrun_line,
 
+    // checker view
     output logic [HELD_W-1:0]             held,
     output logic [ BANKS-1:0]             queue_ready,
     output logic [ BANKS-1:0][HELD_W-1:0] queue_count
@@ -80,7 +82,7 @@ module sea_snoop_buffer
     assign in_bank = '0;
   end
 
-  // every held snoop owns a credit, so the storage has room whenever a credit is out
+  // one entry per snoop credit, overrun only past the credits
   assign accept        = in_valid && ingress_open && (held != HELD_W'(ENTRIES));
   assign overrun_error = in_valid && ingress_open && (held == HELD_W'(ENTRIES));
   assign overrun_line  = in_snp.line;
@@ -109,7 +111,7 @@ module sea_snoop_buffer
     end
   end
 
-  // one queue per bank, so a stalled bank holds back only its own snoops
+  // a queue per bank to avoid head-of-line blocking
   for (genvar b = 0; b < BANKS; b++) begin : g_queue
     sea_fifo #(
         .T    (logic [INDEX_W-1:0]),

@@ -105,17 +105,17 @@ package sea_pkg;
 
   // one line request from a port to a bank
   typedef struct packed {
-    req_op_e                  op;
-    logic [LINE_ADDR_W-1:0]   line;
-    logic [LINE_BYTES-1:0]    mask;
-    logic [LINE_W-1:0]        data;
-    amo_op_e                  amo_op;
-    logic                     amo_wide;
-    logic [LINE_OFF_W-1:0]    amo_offset;
-    logic [63:0]              amo_compare;
-    logic [STREAM_ID_W-1:0]   stream;
-    logic [PORT_IDX_W-1:0]    port;
-    logic [TXN_W-1:0]         txn;
+    req_op_e                op;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_BYTES-1:0]  mask;
+    logic [LINE_W-1:0]      data;
+    amo_op_e                amo_op;
+    logic                   amo_wide;
+    logic [LINE_OFF_W-1:0]  amo_offset;
+    logic [63:0]            amo_compare;
+    logic [STREAM_ID_W-1:0] stream;
+    logic [PORT_IDX_W-1:0]  port;
+    logic [TXN_W-1:0]       txn;
   } bank_req_t;
 
   // one completion from a bank to a port
@@ -147,10 +147,10 @@ package sea_pkg;
 
   // link tag: names an mshr request or a victim writeback
   typedef struct packed {
-    logic                   victim;
-    logic [BANK_IDX_W-1:0]  bank;
-    logic [MSHR_IDX_W-1:0]  index;
-    logic [MSHR_GEN_W-1:0]  gen;
+    logic                  victim;
+    logic [BANK_IDX_W-1:0] bank;
+    logic [MSHR_IDX_W-1:0] index;
+    logic [MSHR_GEN_W-1:0] gen;
   } link_tag_t;
 
   localparam int unsigned LINK_TAG_W = $bits(link_tag_t);
@@ -201,8 +201,8 @@ package sea_pkg;
 
   // device to host response channel, d build
   typedef enum logic [1:0] {
-    DRSP_HOST_RD_DATA  = 2'd0,
-    DRSP_HOST_WR_ACK   = 2'd1,
+    DRSP_HOST_RD_DATA = 2'd0,
+    DRSP_HOST_WR_ACK = 2'd1,
     DRSP_BIAS_GRANT_ACK = 2'd2
   } d2h_rsp_op_e;
 
@@ -360,57 +360,57 @@ package sea_pkg;
   } bank_events_t;
 
   // register map, byte offsets
-  localparam logic [APB_ADDR_W-1:0] REG_ID              = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_CONFIG0         = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_CONFIG1         = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS          = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_SWEEP           = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] REG_HOST_BASE_LO    = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] REG_HOST_BASE_HI    = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] REG_HOST_LIMIT_LO   = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] REG_HOST_LIMIT_HI   = 12'h02c;
-  localparam logic [APB_ADDR_W-1:0] REG_DEV_BASE_LO     = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] REG_DEV_BASE_HI     = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] REG_DEV_LIMIT_LO    = 12'h038;
-  localparam logic [APB_ADDR_W-1:0] REG_DEV_LIMIT_HI    = 12'h03c;
-  localparam logic [APB_ADDR_W-1:0] REG_BIAS_BASE_LO    = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] REG_BIAS_BASE_HI    = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] REG_PF_CTRL         = 12'h050;
-  localparam logic [APB_ADDR_W-1:0] REG_PF_DISTANCE     = 12'h054;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_CMD       = 12'h060;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_ADDR_LO   = 12'h064;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_ADDR_HI   = 12'h068;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_LINES     = 12'h06c;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_SETWAY    = 12'h070;
-  localparam logic [APB_ADDR_W-1:0] REG_MAINT_STATUS    = 12'h074;
-  localparam logic [APB_ADDR_W-1:0] REG_FLIP_CMD        = 12'h080;
-  localparam logic [APB_ADDR_W-1:0] REG_FLIP_PAGE_LO    = 12'h084;
-  localparam logic [APB_ADDR_W-1:0] REG_FLIP_PAGE_HI    = 12'h088;
-  localparam logic [APB_ADDR_W-1:0] REG_FLIP_STATUS     = 12'h08c;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_STATUS      = 12'h100;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_TYPE        = 12'h104;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_LO     = 12'h108;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_HI     = 12'h10c;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_LOC         = 12'h110;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_SYNDROME    = 12'h114;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_CE_COUNT    = 12'h118;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_UE_COUNT    = 12'h11c;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_INJECT      = 12'h120;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS      = 12'h130;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE      = 12'h134;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_CTRL        = 12'h1fc;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT         = 12'h200;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_MISS        = 12'h204;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_SNOOP       = 12'h208;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_WRITEBACK   = 12'h20c;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_RETRY       = 12'h210;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_PF_ISSUED   = 12'h220;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_PF_USED     = 12'h224;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_PF_LATE     = 12'h228;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_PF_UNUSED   = 12'h22c;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG0 = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG1 = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_SWEEP = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_HOST_BASE_LO = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_HOST_BASE_HI = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_HOST_LIMIT_LO = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_HOST_LIMIT_HI = 12'h02c;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_BASE_LO = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_BASE_HI = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_LIMIT_LO = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_LIMIT_HI = 12'h03c;
+  localparam logic [APB_ADDR_W-1:0] REG_BIAS_BASE_LO = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_BIAS_BASE_HI = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_PF_CTRL = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_PF_DISTANCE = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_CMD = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_ADDR_LO = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_ADDR_HI = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_LINES = 12'h06c;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_SETWAY = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_STATUS = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_FLIP_CMD = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_FLIP_PAGE_LO = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] REG_FLIP_PAGE_HI = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] REG_FLIP_STATUS = 12'h08c;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_STATUS = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_TYPE = 12'h104;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_LO = 12'h108;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_HI = 12'h10c;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_LOC = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_SYNDROME = 12'h114;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_CE_COUNT = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_UE_COUNT = 12'h11c;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_INJECT = 12'h120;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h130;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h134;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CTRL = 12'h1fc;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_MISS = 12'h204;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_SNOOP = 12'h208;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_WRITEBACK = 12'h20c;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RETRY = 12'h210;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_PF_ISSUED = 12'h220;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_PF_USED = 12'h224;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_PF_LATE = 12'h228;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_PF_UNUSED = 12'h22c;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_DEMAND_MISS = 12'h230;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_LAT_HIDDEN  = 12'h234;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_PF_DROPPED  = 12'h238;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_LAT_HIDDEN = 12'h234;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_PF_DROPPED = 12'h238;
 
   localparam logic [31:0] SEA_ID_VALUE = 32'h5EAC_0001;
 

@@ -1,7 +1,8 @@
 module sea_err_log
   import sea_pkg::*;
 #(
-    parameter int unsigned REPORTERS = 5
+    parameter  int unsigned REPORTERS = 5,
+    localparam int unsigned COUNT_W   = 32
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -14,8 +15,8 @@ module sea_err_log
     output logic                        record_overflow,
     output logic                        record_uncorrectable,
     output err_report_t                 record,
-    output logic        [         31:0] ce_count,
-    output logic        [         31:0] ue_count,
+    output logic        [  COUNT_W-1:0] ce_count,
+    output logic        [  COUNT_W-1:0] ue_count,
     output logic                        ue_seen
 );
 
@@ -33,15 +34,15 @@ module sea_err_log
   err_report_t                 first_q;
   logic        [   INCR_W-1:0] ce_incr_q;
   logic        [   INCR_W-1:0] ue_incr_q;
-  logic        [         32:0] ce_sum;
-  logic        [         32:0] ue_sum;
+  logic        [    COUNT_W:0] ce_sum;
+  logic        [    COUNT_W:0] ue_sum;
   logic                        capture;
 
   function automatic logic kind_correctable(err_type_e kind);
     return (kind == ERR_TAG_CE) || (kind == ERR_DATA_CE);
   endfunction
 
-  // every kind but the two correctable ones counts as uncorrectable
+  // all kinds but the two correctable ones count as uncorrectable
   function automatic logic kind_uncorrectable(err_type_e kind);
     return !kind_correctable(kind);
   endfunction
@@ -88,7 +89,7 @@ module sea_err_log
     end
   end
 
-  // first error record; a clear in the same cycle as a new error keeps the new one
+  // first error record, a new error beats a clear
   assign capture = any_q && (!record_valid || clear_record);
 
   always_ff @(posedge clk) begin
@@ -120,14 +121,14 @@ module sea_err_log
   end
 
   // saturating counts
-  assign ce_sum = {1'b0, ce_count} + 33'(ce_incr_q);
-  assign ue_sum = {1'b0, ue_count} + 33'(ue_incr_q);
+  assign ce_sum = {1'b0, ce_count} + (COUNT_W + 1)'(ce_incr_q);
+  assign ue_sum = {1'b0, ue_count} + (COUNT_W + 1)'(ue_incr_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear_ce_count) begin
       ce_count <= '0;
     end else begin
-      ce_count <= ce_sum[32] ? '1 : ce_sum[31:0];
+      ce_count <= ce_sum[COUNT_W] ? '1 : ce_sum[COUNT_W-1:0];
     end
   end
 
@@ -135,7 +136,7 @@ module sea_err_log
     if (!rst_n || clear_ue_count) begin
       ue_count <= '0;
     end else begin
-      ue_count <= ue_sum[32] ? '1 : ue_sum[31:0];
+      ue_count <= ue_sum[COUNT_W] ? '1 : ue_sum[COUNT_W-1:0];
     end
   end
 

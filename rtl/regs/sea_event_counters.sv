@@ -1,17 +1,18 @@
 module sea_event_counters
   import sea_pkg::*;
 #(
-    parameter int unsigned BANKS = 4
+    parameter  int unsigned BANKS   = 4,
+    localparam int unsigned COUNT_W = 32
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  bank_events_t        events    [BANKS],
-    input  logic                clear,
-    output logic         [31:0] hits,
-    output logic         [31:0] misses,
-    output logic         [31:0] snoops,
-    output logic         [31:0] writebacks,
-    output logic         [31:0] retries
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  bank_events_t               events    [BANKS],
+    input  logic                       clear,
+    output logic         [COUNT_W-1:0] hits,
+    output logic         [COUNT_W-1:0] misses,
+    output logic         [COUNT_W-1:0] snoops,
+    output logic         [COUNT_W-1:0] writebacks,
+    output logic         [COUNT_W-1:0] retries
 );
 
   localparam int unsigned INCR_W = $clog2(BANKS + 1);
@@ -60,7 +61,8 @@ module sea_event_counters
     end
   end
 
-  // wrapping counts; a clear drops the sums still in the pipeline register
+  // wrapping counts
+  // a clear also drops the sums still in the pipeline register
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       hits       <= '0;
@@ -69,11 +71,11 @@ module sea_event_counters
       writebacks <= '0;
       retries    <= '0;
     end else begin
-      hits       <= hits + 32'(hit_incr);
-      misses     <= misses + 32'(miss_incr);
-      snoops     <= snoops + 32'(snoop_incr);
-      writebacks <= writebacks + 32'(writeback_incr);
-      retries    <= retries + 32'(retry_incr);
+      hits       <= hits + COUNT_W'(hit_incr);
+      misses     <= misses + COUNT_W'(miss_incr);
+      snoops     <= snoops + COUNT_W'(snoop_incr);
+      writebacks <= writebacks + COUNT_W'(writeback_incr);
+      retries    <= retries + COUNT_W'(retry_incr);
     end
   end
 

@@ -35,18 +35,45 @@ module sea_regs
 );
 
   localparam int unsigned REPORTERS = BANKS + 1;
-  localparam int unsigned PAGE_HI_W = PAGE_W - 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned PAGE_HI_W = PAGE_W - APB_DATA_W;
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned ERR_LOC_SET_LSB = 16;
+  localparam int unsigned ERR_LOC_GAP_W = ERR_LOC_SET_LSB - BANK_IDX_W - WAY_IDX_W;
   localparam int unsigned IRQ_UE = 1;
 
-  localparam logic [APB_DATA_W-1:0] CONFIG0_VALUE = APB_DATA_W'(($clog2(
-      CAPACITY / CAPACITY_MIN
-  ) << 0) | (($clog2(
-      WAYS
-  ) - 2) << 4) | ($clog2(
-      BANKS
-  ) << 8) | ((PORTS - 1) << 12) | (int'(DEVICE_MEM) << 16));
-  localparam logic [APB_DATA_W-1:0] CONFIG1_VALUE = APB_DATA_W'(
-      (MSHRS % 256) | (STRIDE_ENGINES << 8) | (WALKERS << 16));
+  // configuration fields
+  localparam int unsigned CONFIG0_WAYS_LSB = 4;
+  localparam int unsigned CONFIG0_BANKS_LSB = 8;
+  localparam int unsigned CONFIG0_PORTS_LSB = 12;
+  localparam int unsigned CONFIG0_DEVICE_MEM_LSB = 16;
+  localparam int unsigned CONFIG1_MSHRS_W = 8;
+  localparam int unsigned CONFIG1_ENGINES_LSB = 8;
+  localparam int unsigned CONFIG1_WALKERS_LSB = 16;
+
+  // error injection fields
+  localparam int unsigned INJECT_ARM = 0;
+  localparam int unsigned INJECT_TARGET = 1;
+  localparam int unsigned INJECT_DOUBLE = 2;
+  localparam int unsigned INJECT_BOTH = 3;
+  localparam int unsigned INJECT_BIT0_LSB = 4;
+  localparam int unsigned INJECT_BIT1_LSB = 12;
+  localparam int unsigned INJECT_BANK_LSB = 20;
+  localparam int unsigned INJECT_WORD_LSB = 24;
+  localparam int unsigned INJECT_BIT_W = 7;
+
+  localparam int unsigned CAPACITY_CODE = $clog2(CAPACITY / CAPACITY_MIN);
+  localparam int unsigned WAYS_CODE = $clog2(WAYS) - 2;
+  localparam int unsigned BANKS_CODE = $clog2(BANKS);
+  localparam int unsigned PORTS_CODE = PORTS - 1;
+
+  localparam int unsigned MSHRS_CODE = MSHRS % (2 ** CONFIG1_MSHRS_W);
+
+  localparam logic [APB_DATA_W-1:0] CONFIG0_VALUE = APB_DATA_W'(CAPACITY_CODE |
+      (WAYS_CODE << CONFIG0_WAYS_LSB) | (BANKS_CODE << CONFIG0_BANKS_LSB) |
+      (PORTS_CODE << CONFIG0_PORTS_LSB) | (int'(DEVICE_MEM) << CONFIG0_DEVICE_MEM_LSB));
+  localparam logic [APB_DATA_W-1:0] CONFIG1_VALUE = APB_DATA_W'(MSHRS_CODE |
+      (STRIDE_ENGINES << CONFIG1_ENGINES_LSB) | (WALKERS << CONFIG1_WALKERS_LSB));
 
   logic                          setup;
   logic                          access;
@@ -78,31 +105,38 @@ module sea_regs
   logic                          record_overflow;
   logic                          record_uncorrectable;
   err_report_t                   record;
-  logic         [          31:0] ce_count;
-  logic         [          31:0] ue_count;
+  logic         [   COUNT_W-1:0] ce_count;
+  logic         [   COUNT_W-1:0] ue_count;
   logic                          ue_seen;
   logic         [    ADDR_W-1:0] record_address;
 
   bank_events_t                  events               [    BANKS];
-  logic         [          31:0] count_hit;
-  logic         [          31:0] count_miss;
-  logic         [          31:0] count_snoop;
-  logic         [          31:0] count_writeback;
-  logic         [          31:0] count_retry;
+  logic         [   COUNT_W-1:0] count_hit;
+  logic         [   COUNT_W-1:0] count_miss;
+  logic         [   COUNT_W-1:0] count_snoop;
+  logic         [   COUNT_W-1:0] count_writeback;
+  logic         [   COUNT_W-1:0] count_retry;
 
-  function automatic logic [31:0] merge_strobe(logic [31:0] old_value, logic [31:0] new_value,
-                                               logic [3:0] strobe);
-    logic [31:0] merged;
-    for (int i = 0; i < 4; i++) begin
+  function automatic logic [APB_DATA_W-1:0] merge_strobe(logic [APB_DATA_W-1:0] old_value,
+                                                         logic [APB_DATA_W-1:0] new_value,
+                                                         logic [APB_STRB_W-1:0] strobe);
+    logic [APB_DATA_W-1:0] merged;
+    for (int i = 0; i < APB_STRB_W; i++) begin
       merged[8*i+:8] = strobe[i] ? new_value[8*i+:8] : old_value[8*i+:8];
     end
     return merged;
   endfunction
 
-  // apb phases; data and error are looked up in setup and held for the access cycle
+  function automatic logic [PAGE_HI_W-1:0] merge_high(logic [PAGE_HI_W-1:0] old_value,
+                                                      logic [APB_DATA_W-1:0] new_value,
+                                                      logic [APB_STRB_W-1:0] strobe);
+    return PAGE_HI_W'(merge_strobe(APB_DATA_W'(old_value), new_value, strobe));
+  endfunction
+
+  // read data and error register in the setup phase for zero wait states
   assign setup          = apb_psel && !apb_penable;
   assign access         = apb_psel && apb_penable;
-  assign apb_pready     = 1'b1;
+  assign apb_pready     = rst_n;
 
   assign record_address = {record.line, LINE_OFF_W'(0)};
 
@@ -125,52 +159,52 @@ module sea_regs
       end
       REG_STATUS: begin
         read_only  = 1'b1;
-        read_value = {30'b0, link_up, sweep_done};
+        read_value = APB_DATA_W'({link_up, sweep_done});
       end
       REG_SWEEP: begin
         read_only  = 1'b1;
-        read_value = 32'(bank_ctrl[0].sweep_set);
+        read_value = APB_DATA_W'(bank_ctrl[0].sweep_set);
       end
-      REG_HOST_BASE_LO:  read_value = host_base[31:0];
-      REG_HOST_BASE_HI:  read_value = 32'(host_base[PAGE_W-1:32]);
-      REG_HOST_LIMIT_LO: read_value = host_limit[31:0];
-      REG_HOST_LIMIT_HI: read_value = 32'(host_limit[PAGE_W-1:32]);
-      REG_DEV_BASE_LO:   read_value = dev_window.base[31:0];
-      REG_DEV_BASE_HI:   read_value = 32'(dev_window.base[PAGE_W-1:32]);
-      REG_DEV_LIMIT_LO:  read_value = dev_window.limit[31:0];
-      REG_DEV_LIMIT_HI:  read_value = 32'(dev_window.limit[PAGE_W-1:32]);
+      REG_HOST_BASE_LO:  read_value = host_base[APB_DATA_W-1:0];
+      REG_HOST_BASE_HI:  read_value = APB_DATA_W'(host_base[PAGE_W-1:APB_DATA_W]);
+      REG_HOST_LIMIT_LO: read_value = host_limit[APB_DATA_W-1:0];
+      REG_HOST_LIMIT_HI: read_value = APB_DATA_W'(host_limit[PAGE_W-1:APB_DATA_W]);
+      REG_DEV_BASE_LO:   read_value = dev_window.base[APB_DATA_W-1:0];
+      REG_DEV_BASE_HI:   read_value = APB_DATA_W'(dev_window.base[PAGE_W-1:APB_DATA_W]);
+      REG_DEV_LIMIT_LO:  read_value = dev_window.limit[APB_DATA_W-1:0];
+      REG_DEV_LIMIT_HI:  read_value = APB_DATA_W'(dev_window.limit[PAGE_W-1:APB_DATA_W]);
       REG_BIAS_BASE_LO, REG_BIAS_BASE_HI, REG_FLIP_CMD, REG_FLIP_PAGE_LO, REG_FLIP_PAGE_HI,
           REG_FLIP_STATUS: begin
         read_value = '0;
       end
       REG_ERR_STATUS: begin
-        read_value = {29'b0, record_uncorrectable, record_overflow, record_valid};
+        read_value = APB_DATA_W'({record_uncorrectable, record_overflow, record_valid});
       end
       REG_ERR_TYPE: begin
         read_only  = 1'b1;
-        read_value = 32'(record.kind);
+        read_value = APB_DATA_W'(record.kind);
       end
       REG_ERR_ADDR_LO: begin
         read_only  = 1'b1;
-        read_value = record_address[31:0];
+        read_value = record_address[APB_DATA_W-1:0];
       end
       REG_ERR_ADDR_HI: begin
         read_only  = 1'b1;
-        read_value = 32'(record_address[ADDR_W-1:32]);
+        read_value = APB_DATA_W'(record_address[ADDR_W-1:APB_DATA_W]);
       end
       REG_ERR_LOC: begin
         read_only  = 1'b1;
-        read_value = {record.set, 9'b0, record.bank, record.way};
+        read_value = {record.set, ERR_LOC_GAP_W'(0), record.bank, record.way};
       end
       REG_ERR_SYNDROME: begin
         read_only  = 1'b1;
-        read_value = {20'b0, record.word, record.syndrome};
+        read_value = APB_DATA_W'({record.word, record.syndrome});
       end
       REG_ERR_CE_COUNT:  read_value = ce_count;
       REG_ERR_UE_COUNT:  read_value = ue_count;
       REG_ERR_INJECT:    read_value = inject_image;
-      REG_IRQ_STATUS:    read_value = 32'(irq_ue_status) << IRQ_UE;
-      REG_IRQ_ENABLE:    read_value = 32'(irq_ue_enable) << IRQ_UE;
+      REG_IRQ_STATUS:    read_value = APB_DATA_W'(irq_ue_status) << IRQ_UE;
+      REG_IRQ_ENABLE:    read_value = APB_DATA_W'(irq_ue_enable) << IRQ_UE;
       REG_CNT_CTRL:      read_value = '0;
       REG_CNT_HIT: begin
         read_only  = 1'b1;
@@ -219,18 +253,20 @@ module sea_regs
     end else if (write_enable) begin
       unique case (apb_paddr)
         REG_HOST_BASE_LO: begin
-          host_base[31:0] <= merge_strobe(host_base[31:0], apb_pwdata, apb_pstrb);
+          host_base[APB_DATA_W-1:0] <=
+              merge_strobe(host_base[APB_DATA_W-1:0], apb_pwdata, apb_pstrb);
         end
         REG_HOST_BASE_HI: begin
-          host_base[PAGE_W-1:32] <=
-              PAGE_HI_W'(merge_strobe(32'(host_base[PAGE_W-1:32]), apb_pwdata, apb_pstrb));
+          host_base[PAGE_W-1:APB_DATA_W] <=
+              merge_high(host_base[PAGE_W-1:APB_DATA_W], apb_pwdata, apb_pstrb);
         end
         REG_HOST_LIMIT_LO: begin
-          host_limit[31:0] <= merge_strobe(host_limit[31:0], apb_pwdata, apb_pstrb);
+          host_limit[APB_DATA_W-1:0] <=
+              merge_strobe(host_limit[APB_DATA_W-1:0], apb_pwdata, apb_pstrb);
         end
         REG_HOST_LIMIT_HI: begin
-          host_limit[PAGE_W-1:32] <=
-              PAGE_HI_W'(merge_strobe(32'(host_limit[PAGE_W-1:32]), apb_pwdata, apb_pstrb));
+          host_limit[PAGE_W-1:APB_DATA_W] <=
+              merge_high(host_limit[PAGE_W-1:APB_DATA_W], apb_pwdata, apb_pstrb);
         end
         default: ;
       endcase
@@ -251,18 +287,20 @@ module sea_regs
       end else if (write_enable) begin
         unique case (apb_paddr)
           REG_DEV_BASE_LO: begin
-            dev_base[31:0] <= merge_strobe(dev_base[31:0], apb_pwdata, apb_pstrb);
+            dev_base[APB_DATA_W-1:0] <=
+                merge_strobe(dev_base[APB_DATA_W-1:0], apb_pwdata, apb_pstrb);
           end
           REG_DEV_BASE_HI: begin
-            dev_base[PAGE_W-1:32] <=
-                PAGE_HI_W'(merge_strobe(32'(dev_base[PAGE_W-1:32]), apb_pwdata, apb_pstrb));
+            dev_base[PAGE_W-1:APB_DATA_W] <=
+                merge_high(dev_base[PAGE_W-1:APB_DATA_W], apb_pwdata, apb_pstrb);
           end
           REG_DEV_LIMIT_LO: begin
-            dev_limit[31:0] <= merge_strobe(dev_limit[31:0], apb_pwdata, apb_pstrb);
+            dev_limit[APB_DATA_W-1:0] <=
+                merge_strobe(dev_limit[APB_DATA_W-1:0], apb_pwdata, apb_pstrb);
           end
           REG_DEV_LIMIT_HI: begin
-            dev_limit[PAGE_W-1:32] <=
-                PAGE_HI_W'(merge_strobe(32'(dev_limit[PAGE_W-1:32]), apb_pwdata, apb_pstrb));
+            dev_limit[PAGE_W-1:APB_DATA_W] <=
+                merge_high(dev_limit[PAGE_W-1:APB_DATA_W], apb_pwdata, apb_pstrb);
           end
           default: ;
         endcase
@@ -306,20 +344,20 @@ module sea_regs
     if (!rst_n) begin
       inject <= '0;
     end else if (write_enable && (apb_paddr == REG_ERR_INJECT)) begin
-      inject.arm         <= inject_written[0] && !(inject_applied && !apb_pstrb[0]);
-      inject.target      <= inj_target_e'(inject_written[1]);
-      inject.double_bit  <= inject_written[2];
-      inject.both_copies <= inject_written[3];
-      inject.bit0        <= inject_written[10:4];
-      inject.bit1        <= inject_written[18:12];
-      inject.bank        <= inject_written[22:20];
-      inject.word        <= inject_written[27:24];
+      inject.arm         <= inject_written[INJECT_ARM] && !(inject_applied && !apb_pstrb[0]);
+      inject.target      <= inj_target_e'(inject_written[INJECT_TARGET]);
+      inject.double_bit  <= inject_written[INJECT_DOUBLE];
+      inject.both_copies <= inject_written[INJECT_BOTH];
+      inject.bit0        <= inject_written[INJECT_BIT0_LSB+:INJECT_BIT_W];
+      inject.bit1        <= inject_written[INJECT_BIT1_LSB+:INJECT_BIT_W];
+      inject.bank        <= inject_written[INJECT_BANK_LSB+:BANK_IDX_W];
+      inject.word        <= inject_written[INJECT_WORD_LSB+:WORD_IDX_W];
     end else if (inject_applied) begin
       inject.arm <= 1'b0;
     end
   end
 
-  // error log: banks first, then the host agent
+  // error log, banks first and the host agent last
   for (genvar b = 0; b < BANKS; b++) begin : g_report
     assign report_valid[b] = bank_ctrl[b].err_valid;
     assign report[b]       = bank_ctrl[b].err;
@@ -337,23 +375,23 @@ module sea_regs
   sea_err_log #(
       .REPORTERS(REPORTERS)
   ) u_err_log (
-      .clk(clk),
-      .rst_n(rst_n),
-      .report_valid(report_valid),
-      .report(report),
-      .clear_record(clear_record),
-      .clear_ce_count(clear_ce_count),
-      .clear_ue_count(clear_ue_count),
-      .record_valid(record_valid),
-      .record_overflow(record_overflow),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .report_valid        (report_valid),
+      .report              (report),
+      .clear_record        (clear_record),
+      .clear_ce_count      (clear_ce_count),
+      .clear_ue_count      (clear_ue_count),
+      .record_valid        (record_valid),
+      .record_overflow     (record_overflow),
       .record_uncorrectable(record_uncorrectable),
-      .record(record),
-      .ce_count(ce_count),
-      .ue_count(ue_count),
-      .ue_seen(ue_seen)
+      .record              (record),
+      .ce_count            (ce_count),
+      .ue_count            (ue_count),
+      .ue_seen             (ue_seen)
   );
 
-  // interrupt; a new error wins over a clear in the same cycle
+  // interrupt, a new error beats a clear
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_ue_status <= 1'b0;

@@ -1,173 +1,173 @@
 module sea_top
   import sea_pkg::*;
 #(
-  parameter int unsigned CAPACITY       = 512 * 1024,
-  parameter int unsigned WAYS           = 8,
-  parameter int unsigned BANKS          = 4,
-  parameter int unsigned PORTS          = 4,
-  parameter int unsigned MSHRS          = 96,
-  parameter int unsigned STRIDE_ENGINES = 16,
-  parameter int unsigned WALKERS        = 4,
-  parameter bit          DEVICE_MEM     = 1'b1
+    parameter int unsigned CAPACITY       = 512 * 1024,
+    parameter int unsigned WAYS           = 8,
+    parameter int unsigned BANKS          = 4,
+    parameter int unsigned PORTS          = 4,
+    parameter int unsigned MSHRS          = 96,
+    parameter int unsigned STRIDE_ENGINES = 16,
+    parameter int unsigned WALKERS        = 4,
+    parameter bit          DEVICE_MEM     = 1'b1
 ) (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // accelerator ports, write address
-  input  logic [PORTS-1:0]                      s_axi_awvalid,
-  output logic [PORTS-1:0]                      s_axi_awready,
-  input  logic [PORTS-1:0][AXI_ID_W-1:0]        s_axi_awid,
-  input  logic [PORTS-1:0][AXI_ADDR_W-1:0]      s_axi_awaddr,
-  input  logic [PORTS-1:0][7:0]                 s_axi_awlen,
-  input  logic [PORTS-1:0][2:0]                 s_axi_awsize,
-  input  logic [PORTS-1:0][1:0]                 s_axi_awburst,
-  input  logic [PORTS-1:0][AWUSER_W-1:0]        s_axi_awuser,
+    // accelerator ports, write address
+    input  logic [PORTS-1:0]                 s_axi_awvalid,
+    output logic [PORTS-1:0]                 s_axi_awready,
+    input  logic [PORTS-1:0][  AXI_ID_W-1:0] s_axi_awid,
+    input  logic [PORTS-1:0][AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [PORTS-1:0][           7:0] s_axi_awlen,
+    input  logic [PORTS-1:0][           2:0] s_axi_awsize,
+    input  logic [PORTS-1:0][           1:0] s_axi_awburst,
+    input  logic [PORTS-1:0][  AWUSER_W-1:0] s_axi_awuser,
 
-  // accelerator ports, write data
-  input  logic [PORTS-1:0]                      s_axi_wvalid,
-  output logic [PORTS-1:0]                      s_axi_wready,
-  input  logic [PORTS-1:0][AXI_DATA_W-1:0]      s_axi_wdata,
-  input  logic [PORTS-1:0][AXI_STRB_W-1:0]      s_axi_wstrb,
-  input  logic [PORTS-1:0]                      s_axi_wlast,
+    // accelerator ports, write data
+    input  logic [PORTS-1:0]                 s_axi_wvalid,
+    output logic [PORTS-1:0]                 s_axi_wready,
+    input  logic [PORTS-1:0][AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [PORTS-1:0][AXI_STRB_W-1:0] s_axi_wstrb,
+    input  logic [PORTS-1:0]                 s_axi_wlast,
 
-  // accelerator ports, write response
-  output logic [PORTS-1:0]                      s_axi_bvalid,
-  input  logic [PORTS-1:0]                      s_axi_bready,
-  output logic [PORTS-1:0][AXI_ID_W-1:0]        s_axi_bid,
-  output logic [PORTS-1:0][1:0]                 s_axi_bresp,
+    // accelerator ports, write response
+    output logic [PORTS-1:0]               s_axi_bvalid,
+    input  logic [PORTS-1:0]               s_axi_bready,
+    output logic [PORTS-1:0][AXI_ID_W-1:0] s_axi_bid,
+    output logic [PORTS-1:0][         1:0] s_axi_bresp,
 
-  // accelerator ports, read address
-  input  logic [PORTS-1:0]                      s_axi_arvalid,
-  output logic [PORTS-1:0]                      s_axi_arready,
-  input  logic [PORTS-1:0][AXI_ID_W-1:0]        s_axi_arid,
-  input  logic [PORTS-1:0][AXI_ADDR_W-1:0]      s_axi_araddr,
-  input  logic [PORTS-1:0][7:0]                 s_axi_arlen,
-  input  logic [PORTS-1:0][2:0]                 s_axi_arsize,
-  input  logic [PORTS-1:0][1:0]                 s_axi_arburst,
-  input  logic [PORTS-1:0][ARUSER_W-1:0]        s_axi_aruser,
+    // accelerator ports, read address
+    input  logic [PORTS-1:0]                 s_axi_arvalid,
+    output logic [PORTS-1:0]                 s_axi_arready,
+    input  logic [PORTS-1:0][  AXI_ID_W-1:0] s_axi_arid,
+    input  logic [PORTS-1:0][AXI_ADDR_W-1:0] s_axi_araddr,
+    input  logic [PORTS-1:0][           7:0] s_axi_arlen,
+    input  logic [PORTS-1:0][           2:0] s_axi_arsize,
+    input  logic [PORTS-1:0][           1:0] s_axi_arburst,
+    input  logic [PORTS-1:0][  ARUSER_W-1:0] s_axi_aruser,
 
-  // accelerator ports, read data
-  output logic [PORTS-1:0]                      s_axi_rvalid,
-  input  logic [PORTS-1:0]                      s_axi_rready,
-  output logic [PORTS-1:0][AXI_ID_W-1:0]        s_axi_rid,
-  output logic [PORTS-1:0][AXI_DATA_W-1:0]      s_axi_rdata,
-  output logic [PORTS-1:0][1:0]                 s_axi_rresp,
-  output logic [PORTS-1:0]                      s_axi_rlast,
+    // accelerator ports, read data
+    output logic [PORTS-1:0]                 s_axi_rvalid,
+    input  logic [PORTS-1:0]                 s_axi_rready,
+    output logic [PORTS-1:0][  AXI_ID_W-1:0] s_axi_rid,
+    output logic [PORTS-1:0][AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [PORTS-1:0][           1:0] s_axi_rresp,
+    output logic [PORTS-1:0]                 s_axi_rlast,
 
-  // apb4 registers
-  input  logic                                  apb_psel,
-  input  logic                                  apb_penable,
-  input  logic                                  apb_pwrite,
-  input  logic [APB_ADDR_W-1:0]                 apb_paddr,
-  input  logic [APB_DATA_W-1:0]                 apb_pwdata,
-  input  logic [APB_DATA_W/8-1:0]               apb_pstrb,
-  output logic [APB_DATA_W-1:0]                 apb_prdata,
-  output logic                                  apb_pready,
-  output logic                                  apb_pslverr,
+    // apb4 registers
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    input  logic [  APB_ADDR_W-1:0] apb_paddr,
+    input  logic [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] apb_pstrb,
+    output logic [  APB_DATA_W-1:0] apb_prdata,
+    output logic                    apb_pready,
+    output logic                    apb_pslverr,
 
-  output logic                                  irq,
+    output logic irq,
 
-  // link, device to host requests
-  output logic                                  d2h_req_valid,
-  output logic [3:0]                            d2h_req_opcode,
-  output logic [LINK_TAG_W-1:0]                 d2h_req_tag,
-  output logic [LINE_ADDR_W-1:0]                d2h_req_line,
-  input  logic                                  d2h_req_credit,
+    // link, device to host requests
+    output logic                   d2h_req_valid,
+    output logic [            3:0] d2h_req_opcode,
+    output logic [ LINK_TAG_W-1:0] d2h_req_tag,
+    output logic [LINE_ADDR_W-1:0] d2h_req_line,
+    input  logic                   d2h_req_credit,
 
-  // link, device to host snoop responses
-  output logic                                  d2h_snprsp_valid,
-  output logic [1:0]                            d2h_snprsp_opcode,
-  output logic [SNP_ID_W-1:0]                   d2h_snprsp_id,
-  input  logic                                  d2h_snprsp_credit,
+    // link, device to host snoop responses
+    output logic                d2h_snprsp_valid,
+    output logic [         1:0] d2h_snprsp_opcode,
+    output logic [SNP_ID_W-1:0] d2h_snprsp_id,
+    input  logic                d2h_snprsp_credit,
 
-  // link, device to host data
-  output logic                                  d2h_data_valid,
-  output logic [1:0]                            d2h_data_kind,
-  output logic [LINK_TAG_W-1:0]                 d2h_data_tag,
-  output logic                                  d2h_data_beat,
-  output logic                                  d2h_data_poison,
-  output logic [BEAT_W-1:0]                     d2h_data_data,
-  input  logic                                  d2h_data_credit,
+    // link, device to host data
+    output logic                  d2h_data_valid,
+    output logic [           1:0] d2h_data_kind,
+    output logic [LINK_TAG_W-1:0] d2h_data_tag,
+    output logic                  d2h_data_beat,
+    output logic                  d2h_data_poison,
+    output logic [    BEAT_W-1:0] d2h_data_data,
+    input  logic                  d2h_data_credit,
 
-  // link, device to host responses (d build)
-  output logic                                  d2h_rsp_valid,
-  output logic [1:0]                            d2h_rsp_opcode,
-  output logic [HOST_TAG_W-1:0]                 d2h_rsp_tag,
-  input  logic                                  d2h_rsp_credit,
+    // link, device to host responses (d build)
+    output logic                  d2h_rsp_valid,
+    output logic [           1:0] d2h_rsp_opcode,
+    output logic [HOST_TAG_W-1:0] d2h_rsp_tag,
+    input  logic                  d2h_rsp_credit,
 
-  // link, host to device responses
-  input  logic                                  h2d_rsp_valid,
-  input  logic [3:0]                            h2d_rsp_opcode,
-  input  logic                                  h2d_rsp_with_data,
-  input  logic [LINK_TAG_W-1:0]                 h2d_rsp_tag,
-  output logic                                  h2d_rsp_credit,
+    // link, host to device responses
+    input  logic                  h2d_rsp_valid,
+    input  logic [           3:0] h2d_rsp_opcode,
+    input  logic                  h2d_rsp_with_data,
+    input  logic [LINK_TAG_W-1:0] h2d_rsp_tag,
+    output logic                  h2d_rsp_credit,
 
-  // link, host to device snoops
-  input  logic                                  h2d_snp_valid,
-  input  logic [1:0]                            h2d_snp_opcode,
-  input  logic [SNP_ID_W-1:0]                   h2d_snp_id,
-  input  logic                                  h2d_snp_grant_pending,
-  input  logic [LINK_TAG_W-1:0]                 h2d_snp_grant_tag,
-  input  logic [LINE_ADDR_W-1:0]                h2d_snp_line,
-  output logic                                  h2d_snp_credit,
+    // link, host to device snoops
+    input  logic                   h2d_snp_valid,
+    input  logic [            1:0] h2d_snp_opcode,
+    input  logic [   SNP_ID_W-1:0] h2d_snp_id,
+    input  logic                   h2d_snp_grant_pending,
+    input  logic [ LINK_TAG_W-1:0] h2d_snp_grant_tag,
+    input  logic [LINE_ADDR_W-1:0] h2d_snp_line,
+    output logic                   h2d_snp_credit,
 
-  // link, host to device data
-  input  logic                                  h2d_data_valid,
-  input  logic                                  h2d_data_kind,
-  input  logic [LINK_TAG_W-1:0]                 h2d_data_tag,
-  input  logic                                  h2d_data_beat,
-  input  logic                                  h2d_data_poison,
-  input  logic [BEAT_W/8-1:0]                   h2d_data_mask,
-  input  logic [BEAT_W-1:0]                     h2d_data_data,
-  output logic                                  h2d_data_credit,
+    // link, host to device data
+    input  logic                  h2d_data_valid,
+    input  logic                  h2d_data_kind,
+    input  logic [LINK_TAG_W-1:0] h2d_data_tag,
+    input  logic                  h2d_data_beat,
+    input  logic                  h2d_data_poison,
+    input  logic [  BEAT_W/8-1:0] h2d_data_mask,
+    input  logic [    BEAT_W-1:0] h2d_data_data,
+    output logic                  h2d_data_credit,
 
-  // link, host to device requests (d build)
-  input  logic                                  h2d_req_valid,
-  input  logic                                  h2d_req_opcode,
-  input  logic [HOST_TAG_W-1:0]                 h2d_req_tag,
-  input  logic [LINE_ADDR_W-1:0]                h2d_req_line,
-  output logic                                  h2d_req_credit,
+    // link, host to device requests (d build)
+    input  logic                   h2d_req_valid,
+    input  logic                   h2d_req_opcode,
+    input  logic [ HOST_TAG_W-1:0] h2d_req_tag,
+    input  logic [LINE_ADDR_W-1:0] h2d_req_line,
+    output logic                   h2d_req_credit,
 
-  // device memory master (d build), write address
-  output logic                                  m_axi_awvalid,
-  input  logic                                  m_axi_awready,
-  output logic [DEV_AXI_ID_W-1:0]               m_axi_awid,
-  output logic [AXI_ADDR_W-1:0]                 m_axi_awaddr,
-  output logic [7:0]                            m_axi_awlen,
-  output logic [2:0]                            m_axi_awsize,
-  output logic [1:0]                            m_axi_awburst,
+    // device memory master (d build), write address
+    output logic                    m_axi_awvalid,
+    input  logic                    m_axi_awready,
+    output logic [DEV_AXI_ID_W-1:0] m_axi_awid,
+    output logic [  AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [             7:0] m_axi_awlen,
+    output logic [             2:0] m_axi_awsize,
+    output logic [             1:0] m_axi_awburst,
 
-  // device memory master, write data
-  output logic                                  m_axi_wvalid,
-  input  logic                                  m_axi_wready,
-  output logic [DEV_AXI_DATA_W-1:0]             m_axi_wdata,
-  output logic [DEV_AXI_STRB_W-1:0]             m_axi_wstrb,
-  output logic                                  m_axi_wlast,
-  output logic [DEV_AXI_USER_W-1:0]             m_axi_wuser,
+    // device memory master, write data
+    output logic                      m_axi_wvalid,
+    input  logic                      m_axi_wready,
+    output logic [DEV_AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [DEV_AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                      m_axi_wlast,
+    output logic [DEV_AXI_USER_W-1:0] m_axi_wuser,
 
-  // device memory master, write response
-  input  logic                                  m_axi_bvalid,
-  output logic                                  m_axi_bready,
-  input  logic [DEV_AXI_ID_W-1:0]               m_axi_bid,
-  input  logic [1:0]                            m_axi_bresp,
+    // device memory master, write response
+    input  logic                    m_axi_bvalid,
+    output logic                    m_axi_bready,
+    input  logic [DEV_AXI_ID_W-1:0] m_axi_bid,
+    input  logic [             1:0] m_axi_bresp,
 
-  // device memory master, read address
-  output logic                                  m_axi_arvalid,
-  input  logic                                  m_axi_arready,
-  output logic [DEV_AXI_ID_W-1:0]               m_axi_arid,
-  output logic [AXI_ADDR_W-1:0]                 m_axi_araddr,
-  output logic [7:0]                            m_axi_arlen,
-  output logic [2:0]                            m_axi_arsize,
-  output logic [1:0]                            m_axi_arburst,
+    // device memory master, read address
+    output logic                    m_axi_arvalid,
+    input  logic                    m_axi_arready,
+    output logic [DEV_AXI_ID_W-1:0] m_axi_arid,
+    output logic [  AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [             7:0] m_axi_arlen,
+    output logic [             2:0] m_axi_arsize,
+    output logic [             1:0] m_axi_arburst,
 
-  // device memory master, read data
-  input  logic                                  m_axi_rvalid,
-  output logic                                  m_axi_rready,
-  input  logic [DEV_AXI_ID_W-1:0]               m_axi_rid,
-  input  logic [DEV_AXI_DATA_W-1:0]             m_axi_rdata,
-  input  logic [1:0]                            m_axi_rresp,
-  input  logic                                  m_axi_rlast,
-  input  logic [DEV_AXI_USER_W-1:0]             m_axi_ruser
+    // device memory master, read data
+    input  logic                      m_axi_rvalid,
+    output logic                      m_axi_rready,
+    input  logic [  DEV_AXI_ID_W-1:0] m_axi_rid,
+    input  logic [DEV_AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [               1:0] m_axi_rresp,
+    input  logic                      m_axi_rlast,
+    input  logic [DEV_AXI_USER_W-1:0] m_axi_ruser
 );
 
   // parameter ranges
@@ -197,106 +197,110 @@ module sea_top
     $error("sea_top: the D build (DEVICE_MEM=1) is not available yet, build with DEVICE_MEM=0");
   end
 
-  logic     rst_n_sync;
-  logic     link_up;
-  logic     sweep_done;
-  window_t  host_window;
-  window_t  dev_window;
+  logic    rst_n_delayed;
+  logic    rst_n_sync;
+  logic    link_up;
+  logic    sweep_done;
+  window_t host_window;
+  window_t dev_window;
 
-  sea_req_if       port_req [PORTS*BANKS] ();
-  sea_rsp_if       port_rsp [PORTS] ();
-  sea_req_if       bank_req [BANKS] ();
-  sea_rsp_if       bank_rsp [BANKS] ();
-  sea_lreq_if      lreq [BANKS] ();
-  sea_lrsp_if      lrsp [BANKS] ();
-  sea_snp_if       snoop [BANKS] ();
-  sea_bank_ctrl_if bank_ctrl [BANKS] ();
-  sea_err_if       agent_err ();
+  sea_req_if port_req[PORTS*BANKS] ();
+  sea_rsp_if port_rsp[PORTS] ();
+  sea_req_if bank_req[BANKS] ();
+  sea_rsp_if bank_rsp[BANKS] ();
+  sea_lreq_if lreq[BANKS] ();
+  sea_lrsp_if lrsp[BANKS] ();
+  sea_snp_if snoop[BANKS] ();
+  sea_bank_ctrl_if bank_ctrl[BANKS] ();
+  sea_err_if agent_err ();
 
   logic [BANKS-1:0] bank_sweep_done;
 
   sea_rst_sync u_rst_sync (
-    .clk      (clk),
-    .rst_n_in (rst_n),
-    .rst_n_out(rst_n_sync)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_delayed)
   );
+
+  // reset takes effect at the next edge and ends two cycles after rst_n rises
+  assign rst_n_sync = rst_n & rst_n_delayed;
 
   // accelerator ports
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     sea_port #(
-      .PORT_INDEX(p),
-      .BANKS     (BANKS)
+        .PORT_INDEX(p),
+        .BANKS     (BANKS)
     ) u_port (
-      .clk          (clk),
-      .rst_n        (rst_n_sync),
-      .enable       (link_up),
-      .host_window  (host_window),
-      .dev_window   (dev_window),
-      .s_axi_awvalid(s_axi_awvalid[p]),
-      .s_axi_awready(s_axi_awready[p]),
-      .s_axi_awid   (s_axi_awid[p]),
-      .s_axi_awaddr (s_axi_awaddr[p]),
-      .s_axi_awlen  (s_axi_awlen[p]),
-      .s_axi_awsize (s_axi_awsize[p]),
-      .s_axi_awburst(s_axi_awburst[p]),
-      .s_axi_awuser (s_axi_awuser[p]),
-      .s_axi_wvalid (s_axi_wvalid[p]),
-      .s_axi_wready (s_axi_wready[p]),
-      .s_axi_wdata  (s_axi_wdata[p]),
-      .s_axi_wstrb  (s_axi_wstrb[p]),
-      .s_axi_wlast  (s_axi_wlast[p]),
-      .s_axi_bvalid (s_axi_bvalid[p]),
-      .s_axi_bready (s_axi_bready[p]),
-      .s_axi_bid    (s_axi_bid[p]),
-      .s_axi_bresp  (s_axi_bresp[p]),
-      .s_axi_arvalid(s_axi_arvalid[p]),
-      .s_axi_arready(s_axi_arready[p]),
-      .s_axi_arid   (s_axi_arid[p]),
-      .s_axi_araddr (s_axi_araddr[p]),
-      .s_axi_arlen  (s_axi_arlen[p]),
-      .s_axi_arsize (s_axi_arsize[p]),
-      .s_axi_arburst(s_axi_arburst[p]),
-      .s_axi_aruser (s_axi_aruser[p]),
-      .s_axi_rvalid (s_axi_rvalid[p]),
-      .s_axi_rready (s_axi_rready[p]),
-      .s_axi_rid    (s_axi_rid[p]),
-      .s_axi_rdata  (s_axi_rdata[p]),
-      .s_axi_rresp  (s_axi_rresp[p]),
-      .s_axi_rlast  (s_axi_rlast[p]),
-      .bank_req     (port_req[p*BANKS+:BANKS]),
-      .rsp          (port_rsp[p])
+        .clk          (clk),
+        .rst_n        (rst_n_sync),
+        .enable       (link_up),
+        .host_window  (host_window),
+        .dev_window   (dev_window),
+        .s_axi_awvalid(s_axi_awvalid[p]),
+        .s_axi_awready(s_axi_awready[p]),
+        .s_axi_awid   (s_axi_awid[p]),
+        .s_axi_awaddr (s_axi_awaddr[p]),
+        .s_axi_awlen  (s_axi_awlen[p]),
+        .s_axi_awsize (s_axi_awsize[p]),
+        .s_axi_awburst(s_axi_awburst[p]),
+        .s_axi_awuser (s_axi_awuser[p]),
+        .s_axi_wvalid (s_axi_wvalid[p]),
+        .s_axi_wready (s_axi_wready[p]),
+        .s_axi_wdata  (s_axi_wdata[p]),
+        .s_axi_wstrb  (s_axi_wstrb[p]),
+        .s_axi_wlast  (s_axi_wlast[p]),
+        .s_axi_bvalid (s_axi_bvalid[p]),
+        .s_axi_bready (s_axi_bready[p]),
+        .s_axi_bid    (s_axi_bid[p]),
+        .s_axi_bresp  (s_axi_bresp[p]),
+        .s_axi_arvalid(s_axi_arvalid[p]),
+        .s_axi_arready(s_axi_arready[p]),
+        .s_axi_arid   (s_axi_arid[p]),
+        .s_axi_araddr (s_axi_araddr[p]),
+        .s_axi_arlen  (s_axi_arlen[p]),
+        .s_axi_arsize (s_axi_arsize[p]),
+        .s_axi_arburst(s_axi_arburst[p]),
+        .s_axi_aruser (s_axi_aruser[p]),
+        .s_axi_rvalid (s_axi_rvalid[p]),
+        .s_axi_rready (s_axi_rready[p]),
+        .s_axi_rid    (s_axi_rid[p]),
+        .s_axi_rdata  (s_axi_rdata[p]),
+        .s_axi_rresp  (s_axi_rresp[p]),
+        .s_axi_rlast  (s_axi_rlast[p]),
+        .bank_req     (port_req[p*BANKS+:BANKS]),
+        .rsp          (port_rsp[p])
     );
   end
 
   sea_xbar #(
-    .PORTS(PORTS),
-    .BANKS(BANKS)
+      .PORTS(PORTS),
+      .BANKS(BANKS)
   ) u_xbar (
-    .clk     (clk),
-    .rst_n   (rst_n_sync),
-    .port_req(port_req),
-    .bank_req(bank_req),
-    .bank_rsp(bank_rsp),
-    .port_rsp(port_rsp)
+      .clk     (clk),
+      .rst_n   (rst_n_sync),
+      .port_req(port_req),
+      .bank_req(bank_req),
+      .bank_rsp(bank_rsp),
+      .port_rsp(port_rsp)
   );
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     sea_bank #(
-      .BANK_INDEX(b),
-      .CAPACITY  (CAPACITY),
-      .WAYS      (WAYS),
-      .BANKS     (BANKS),
-      .MSHRS     (MSHRS),
-      .DEVICE_MEM(DEVICE_MEM)
+        .BANK_INDEX(b),
+        .CAPACITY  (CAPACITY),
+        .WAYS      (WAYS),
+        .BANKS     (BANKS),
+        .MSHRS     (MSHRS),
+        .DEVICE_MEM(DEVICE_MEM)
     ) u_bank (
-      .clk  (clk),
-      .rst_n(rst_n_sync),
-      .req  (bank_req[b]),
-      .rsp  (bank_rsp[b]),
-      .lreq (lreq[b]),
-      .lrsp (lrsp[b]),
-      .snp  (snoop[b]),
-      .ctrl (bank_ctrl[b])
+        .clk  (clk),
+        .rst_n(rst_n_sync),
+        .req  (bank_req[b]),
+        .rsp  (bank_rsp[b]),
+        .lreq (lreq[b]),
+        .lrsp (lrsp[b]),
+        .snp  (snoop[b]),
+        .ctrl (bank_ctrl[b])
     );
 
     assign bank_sweep_done[b] = bank_ctrl[b].sweep_done;
@@ -305,83 +309,83 @@ module sea_top
   assign sweep_done = &bank_sweep_done;
 
   sea_host_agent #(
-    .BANKS     (BANKS),
-    .DEVICE_MEM(DEVICE_MEM)
+      .BANKS     (BANKS),
+      .DEVICE_MEM(DEVICE_MEM)
   ) u_host_agent (
-    .clk                  (clk),
-    .rst_n                (rst_n_sync),
-    .sweep_done           (sweep_done),
-    .link_up              (link_up),
-    .lreq                 (lreq),
-    .lrsp                 (lrsp),
-    .snp                  (snoop),
-    .err                  (agent_err),
-    .d2h_req_valid        (d2h_req_valid),
-    .d2h_req_opcode       (d2h_req_opcode),
-    .d2h_req_tag          (d2h_req_tag),
-    .d2h_req_line         (d2h_req_line),
-    .d2h_req_credit       (d2h_req_credit),
-    .d2h_snprsp_valid     (d2h_snprsp_valid),
-    .d2h_snprsp_opcode    (d2h_snprsp_opcode),
-    .d2h_snprsp_id        (d2h_snprsp_id),
-    .d2h_snprsp_credit    (d2h_snprsp_credit),
-    .d2h_data_valid       (d2h_data_valid),
-    .d2h_data_kind        (d2h_data_kind),
-    .d2h_data_tag         (d2h_data_tag),
-    .d2h_data_beat        (d2h_data_beat),
-    .d2h_data_poison      (d2h_data_poison),
-    .d2h_data_data        (d2h_data_data),
-    .d2h_data_credit      (d2h_data_credit),
-    .h2d_rsp_valid        (h2d_rsp_valid),
-    .h2d_rsp_opcode       (h2d_rsp_opcode),
-    .h2d_rsp_with_data    (h2d_rsp_with_data),
-    .h2d_rsp_tag          (h2d_rsp_tag),
-    .h2d_rsp_credit       (h2d_rsp_credit),
-    .h2d_snp_valid        (h2d_snp_valid),
-    .h2d_snp_opcode       (h2d_snp_opcode),
-    .h2d_snp_id           (h2d_snp_id),
-    .h2d_snp_grant_pending(h2d_snp_grant_pending),
-    .h2d_snp_grant_tag    (h2d_snp_grant_tag),
-    .h2d_snp_line         (h2d_snp_line),
-    .h2d_snp_credit       (h2d_snp_credit),
-    .h2d_data_valid       (h2d_data_valid),
-    .h2d_data_kind        (h2d_data_kind),
-    .h2d_data_tag         (h2d_data_tag),
-    .h2d_data_beat        (h2d_data_beat),
-    .h2d_data_poison      (h2d_data_poison),
-    .h2d_data_mask        (h2d_data_mask),
-    .h2d_data_data        (h2d_data_data),
-    .h2d_data_credit      (h2d_data_credit)
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .sweep_done           (sweep_done),
+      .link_up              (link_up),
+      .lreq                 (lreq),
+      .lrsp                 (lrsp),
+      .snp                  (snoop),
+      .err                  (agent_err),
+      .d2h_req_valid        (d2h_req_valid),
+      .d2h_req_opcode       (d2h_req_opcode),
+      .d2h_req_tag          (d2h_req_tag),
+      .d2h_req_line         (d2h_req_line),
+      .d2h_req_credit       (d2h_req_credit),
+      .d2h_snprsp_valid     (d2h_snprsp_valid),
+      .d2h_snprsp_opcode    (d2h_snprsp_opcode),
+      .d2h_snprsp_id        (d2h_snprsp_id),
+      .d2h_snprsp_credit    (d2h_snprsp_credit),
+      .d2h_data_valid       (d2h_data_valid),
+      .d2h_data_kind        (d2h_data_kind),
+      .d2h_data_tag         (d2h_data_tag),
+      .d2h_data_beat        (d2h_data_beat),
+      .d2h_data_poison      (d2h_data_poison),
+      .d2h_data_data        (d2h_data_data),
+      .d2h_data_credit      (d2h_data_credit),
+      .h2d_rsp_valid        (h2d_rsp_valid),
+      .h2d_rsp_opcode       (h2d_rsp_opcode),
+      .h2d_rsp_with_data    (h2d_rsp_with_data),
+      .h2d_rsp_tag          (h2d_rsp_tag),
+      .h2d_rsp_credit       (h2d_rsp_credit),
+      .h2d_snp_valid        (h2d_snp_valid),
+      .h2d_snp_opcode       (h2d_snp_opcode),
+      .h2d_snp_id           (h2d_snp_id),
+      .h2d_snp_grant_pending(h2d_snp_grant_pending),
+      .h2d_snp_grant_tag    (h2d_snp_grant_tag),
+      .h2d_snp_line         (h2d_snp_line),
+      .h2d_snp_credit       (h2d_snp_credit),
+      .h2d_data_valid       (h2d_data_valid),
+      .h2d_data_kind        (h2d_data_kind),
+      .h2d_data_tag         (h2d_data_tag),
+      .h2d_data_beat        (h2d_data_beat),
+      .h2d_data_poison      (h2d_data_poison),
+      .h2d_data_mask        (h2d_data_mask),
+      .h2d_data_data        (h2d_data_data),
+      .h2d_data_credit      (h2d_data_credit)
   );
 
   sea_regs #(
-    .CAPACITY      (CAPACITY),
-    .WAYS          (WAYS),
-    .BANKS         (BANKS),
-    .PORTS         (PORTS),
-    .MSHRS         (MSHRS),
-    .STRIDE_ENGINES(STRIDE_ENGINES),
-    .WALKERS       (WALKERS),
-    .DEVICE_MEM    (DEVICE_MEM)
+      .CAPACITY      (CAPACITY),
+      .WAYS          (WAYS),
+      .BANKS         (BANKS),
+      .PORTS         (PORTS),
+      .MSHRS         (MSHRS),
+      .STRIDE_ENGINES(STRIDE_ENGINES),
+      .WALKERS       (WALKERS),
+      .DEVICE_MEM    (DEVICE_MEM)
   ) u_regs (
-    .clk        (clk),
-    .rst_n      (rst_n_sync),
-    .apb_psel   (apb_psel),
-    .apb_penable(apb_penable),
-    .apb_pwrite (apb_pwrite),
-    .apb_paddr  (apb_paddr),
-    .apb_pwdata (apb_pwdata),
-    .apb_pstrb  (apb_pstrb),
-    .apb_prdata (apb_prdata),
-    .apb_pready (apb_pready),
-    .apb_pslverr(apb_pslverr),
-    .irq        (irq),
-    .sweep_done (sweep_done),
-    .link_up    (link_up),
-    .host_window(host_window),
-    .dev_window (dev_window),
-    .bank_ctrl  (bank_ctrl),
-    .agent_err  (agent_err)
+      .clk        (clk),
+      .rst_n      (rst_n_sync),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .irq        (irq),
+      .sweep_done (sweep_done),
+      .link_up    (link_up),
+      .host_window(host_window),
+      .dev_window (dev_window),
+      .bank_ctrl  (bank_ctrl),
+      .agent_err  (agent_err)
   );
 
   // device link requests and responses are d build only
