@@ -1,0 +1,170 @@
+#!/usr/bin/env bash
+# usage: dv/run_top.sh <corner> [test[:seed] ...]
+set -u
+
+corner=${1:-}
+if [ -z "$corner" ]; then
+  echo "usage: $0 <h_small|h_default|h_large|h_m8|h_b8m8> [test[:seed] ...]" >&2
+  exit 2
+fi
+shift
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+source scripts/corners.sh
+
+directed="dir_port_order dir_snoop_before_grant dir_snoop_victim dir_same_line_two_ports
+dir_atomic_contention dir_hot_bank dir_poison_reload dir_reset_midtraffic dir_snoop_burst
+dir_ecc_inject dir_dirty_victim_dbe dir_store_replay_order dir_rmw_evict dir_stale_grant_pending
+dir_tag_dbe_dirty"
+
+case "$corner" in
+  h_small)
+    tests="smoke:1 rnd_coherence:1 rnd_coherence:2 $(for t in $directed; do echo "$t:1"; done)"
+    ;;
+  h_default)
+    tests="smoke:1 rnd_coherence:1 rnd_coherence:2 rnd_coherence:3
+      $(for t in $directed; do echo "$t:1"; done) perf_hit_rate:1 perf_stream_miss:1"
+    ;;
+  h_large)
+    tests="smoke:1 rnd_coherence:1 rnd_coherence:2 $(for t in $directed; do echo "$t:1"; done)"
+    ;;
+  h_m8)
+    tests="perf_stream_m8:1"
+    ;;
+  h_b8m8)
+    tests="perf_stream_b8m8:1"
+    ;;
+  *)
+    echo "unknown corner $corner" >&2
+    exit 2
+    ;;
+esac
+if [ $# -gt 0 ]; then
+  tests="$*"
+fi
+read -r -a params <<< "$(sea_corner_params "$corner")"
+
+filelist=rtl/sea_h.f
+if [ ! -f "$filelist" ]; then
+  echo "top-$corner: $filelist missing, nothing can run"
+  echo "top-$corner: 0 passed, 1 failed"
+  exit 1
+fi
+
+# bound checkers stay on in every test
+checkers=()
+if [ -f rtl/sea_check.f ] && ! grep -q "sea_check.f" "$filelist"; then
+  checkers=(-f rtl/sea_check.f)
+fi
+
+build=build/dv_top/$corner
+mkdir -p "$build"
+jobs=${TOP_JOBS:-2}
+# 2 starts every variable of the design at a random value, as the verification plan asks
+rand_reset=${TOP_RAND_RESET:-2}
+limit=${TOP_TIMEOUT:-300}
+
+# known failures: "<test> <corner or *> <reason>"
+known_reason() {
+  awk -v t="$1" -v c="$corner" '$1 == t && ($2 == c || $2 == "*") {
+    $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' dv/tests/known_failures.txt 2>/dev/null
+}
+
+# build once
+build_failed=0
+echo "top-$corner: building"
+if [ -n "${TOP_NO_BUILD:-}" ] && [ -x "$build/obj/Vsea_tb_top" ]; then
+  :
+elif ! verilator --binary --timing --assert -Wno-fatal \
+    --x-assign unique --x-initial unique \
+    --timescale 1ns/1ps --top-module sea_tb_top --build-jobs 2 \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+    "${params[@]}" \
+    +incdir+dv/tb +incdir+dv/tb/host +incdir+dv/tests \
+    -f "$filelist" "${checkers[@]}" \
+    dv/tb/sea_tb_report_pkg.sv dv/tb/sea_link_tb_if.sv dv/tb/host/sea_host_tb_pkg.sv \
+    dv/tb/sea_axi_tb_if.sv dv/tb/sea_apb_tb_if.sv dv/tb/sea_ctrl_tb_if.sv \
+    dv/tb/sea_tb_pkg.sv dv/tests/sea_tests_pkg.sv dv/tb/sea_tb_top.sv \
+    -Mdir "$build/obj" > "$build/build.log" 2>&1; then
+  grep -E "%Error" "$build/build.log" | head -20
+  echo "top-$corner: build failed, see $build/build.log"
+  build_failed=1
+fi
+if [ "$build_failed" -ne 0 ]; then
+  failed=0
+  for entry in $tests; do
+    reason=$(known_reason "${entry%%:*}")
+    if [ -n "$reason" ]; then
+      echo "KNOWN FAIL $entry: $reason"
+    else
+      echo "FAIL $entry (no build)"
+      failed=$((failed + 1))
+    fi
+  done
+  echo "top-$corner: 0 passed, $failed failed"
+  [ "$failed" -eq 0 ]
+  exit
+fi
+warnings=$(grep -c "^%Warning" "$build/build.log" || true)
+echo "top-$corner: built with $warnings warnings (see $build/build.log)"
+
+run_one() {
+  local entry=$1
+  local test=${entry%%:*}
+  local seed=${entry#*:}
+  [ "$seed" = "$entry" ] && seed=1
+  local log=$build/$test.$seed.log
+  timeout "$limit" "$build/obj/Vsea_tb_top" +TEST="$test" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+"$rand_reset" > "$log" 2>&1
+  local code=$?
+  local verdict
+  if [ $code -eq 124 ]; then
+    verdict="FAIL (timeout after ${limit}s)"
+  elif grep -q "^TEST PASSED: $test\$" "$log" && [ $code -eq 0 ]; then
+    verdict=PASS
+  elif grep -q "^TEST FAILED" "$log"; then
+    verdict="FAIL ($(grep -m1 -E '^(ERROR|%Error)' "$log" | cut -c1-160))"
+  else
+    verdict="FAIL (crash, exit $code: $(tail -n 2 "$log" | tr '\n' ' ' | cut -c1-160))"
+  fi
+  echo "$test:$seed $verdict"
+  grep "^figure:" "$log" | sed "s/^/  /"
+}
+export -f run_one
+export build limit rand_reset
+
+results=$(for t in $tests; do echo "$t"; done | xargs -P "$jobs" -I{} bash -c 'run_one {}')
+
+passed=0
+failed=0
+while IFS= read -r line; do
+  [ -z "$line" ] && continue
+  case "$line" in
+    "  figure:"*)
+      echo "$line"
+      continue
+      ;;
+  esac
+  name=${line%% *}
+  test=${name%%:*}
+  verdict=${line#* }
+  reason=$(known_reason "$test")
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    if [ -n "$reason" ]; then
+      echo "PASS $name (listed as a known failure: $reason)"
+    else
+      echo "PASS $name"
+    fi
+  elif [ -n "$reason" ]; then
+    echo "KNOWN FAIL $name: $reason"
+    echo "  ${verdict#FAIL }"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $name ${verdict#FAIL }"
+  fi
+done <<< "$results"
+
+echo "top-$corner: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]

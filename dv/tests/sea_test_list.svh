@@ -1,0 +1,90 @@
+// test selection by name
+task automatic run_test(string name, longint unsigned seed);
+  sea_tb_env env;
+  sea_test_base test;
+  env = new(seed);
+  case (name)
+    "smoke": begin
+      sea_test_smoke t = new(env);
+      test = t;
+    end
+    "rnd_coherence": begin
+      sea_test_rnd_coherence t = new(env);
+      test = t;
+    end
+    "dir_snoop_before_grant": begin
+      sea_test_dir_snoop_before_grant t = new(env);
+      test = t;
+    end
+    "dir_snoop_victim": begin
+      sea_test_dir_snoop_victim t = new(env);
+      test = t;
+    end
+    "dir_same_line_two_ports": begin
+      sea_test_dir_same_line_two_ports t = new(env);
+      test = t;
+    end
+    "dir_port_order": begin
+      sea_test_dir_port_order t = new(env);
+      test = t;
+    end
+    "dir_atomic_contention": begin
+      sea_test_dir_atomic_contention t = new(env);
+      test = t;
+    end
+    "dir_hot_bank": begin
+      sea_test_dir_hot_bank t = new(env);
+      test = t;
+    end
+    "dir_poison_reload": begin
+      sea_test_dir_poison_reload t = new(env);
+      test = t;
+    end
+    "dir_reset_midtraffic": begin
+      sea_test_dir_reset_midtraffic t = new(env);
+      test = t;
+    end
+    "dir_snoop_burst": begin
+      sea_test_dir_snoop_burst t = new(env);
+      test = t;
+    end
+    "dir_ecc_inject": begin
+      sea_test_dir_ecc_inject t = new(env);
+      test = t;
+    end
+    "dir_dirty_victim_dbe": begin
+      sea_test_dir_dirty_victim_dbe t = new(env);
+      test = t;
+    end
+    "dir_store_replay_order": begin
+      sea_test_dir_store_replay_order t = new(env);
+      test = t;
+    end
+    "dir_rmw_evict": begin
+      sea_test_dir_rmw_evict t = new(env);
+      test = t;
+    end
+    "dir_stale_grant_pending": begin
+      sea_test_dir_stale_grant_pending t = new(env);
+      test = t;
+    end
+    "dir_tag_dbe_dirty": begin
+      sea_test_dir_tag_dbe_dirty t = new(env);
+      test = t;
+    end
+    "perf_hit_rate": begin
+      sea_test_perf_hit_rate t = new(env);
+      test = t;
+    end
+    "perf_stream_miss", "perf_stream_m8", "perf_stream_b8m8": begin
+      sea_test_perf_stream t = new(env);
+      t.figure_name = name.substr(5, name.len() - 1);
+      test = t;
+    end
+    default: begin
+      sea_tb_report::error("top", $sformatf("unknown test %s", name));
+      return;
+    end
+  endcase
+  test.run();
+endtask

@@ -1,0 +1,16 @@
+package sea_tests_pkg;
+  import sea_pkg::*;
+  import sea_tb_report_pkg::*;
+  import sea_host_tb_pkg::*;
+  import sea_tb_pkg::*;
+
+  `include "sea_test_base.svh"
+  `include "sea_test_smoke.svh"
+  `include "sea_test_random.svh"
+  `include "sea_test_snoop.svh"
+  `include "sea_test_order.svh"
+  `include "sea_test_error.svh"
+  `include "sea_test_perf.svh"
+  `include "sea_test_list.svh"
+
+endpackage
