@@ -50,6 +50,15 @@ module sea_bank
   logic                                                         reentry_take;
   logic                                                         scrub_take;
   logic                                                         port_take;
+  logic                                                         port_accept;
+  logic                                                         arrival_room;
+  logic                                                         arrival_valid;
+  logic         [              WAIT_IDX_W-1:0]                  arrival_index;
+  bank_req_t                                                    arrival_req;
+  logic                                                         snoop_in_valid;
+  h2d_snp_t                                                     snoop_in;
+  logic                                                         issue_read;
+  wait_data_t                                                   issue_data;
 
   // lookup
   logic                                                         s1_valid;
@@ -87,6 +96,10 @@ module sea_bank
   logic                                                         mshr_alloc;
   d2h_req_op_e                                                  mshr_alloc_op;
   logic                                                         victim_alloc_s3;
+  logic                                                         victim_reuse;
+  logic         [            VICTIM_IDX_W-1:0]                  victim_alloc_s3_index;
+  logic                                                         splice_valid;
+  logic         [                FILL_IDX_W:0]                  splice_owner;
   logic         [             LINE_ADDR_W-1:0]                  victim_alloc_s3_line;
   logic                                                         append_valid;
   logic         [                FILL_IDX_W:0]                  append_owner;
@@ -205,7 +218,13 @@ module sea_bank
   logic         [                   FILLS-1:0]                  fill_local_ready;
   logic         [                   FILLS-1:0]                  fill_copy_lost;
   logic         [                   FILLS-1:0]                  fill_settled;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
+  logic         [                   FILLS-1:0]                  fill_parked;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                                         fill_released;
+  logic                                                         fill_copy_busy;
+  logic         [                FILL_IDX_W:0]                  fill_next_owner;
 
   // victim buffer
   logic                                                         victim_s6_available;
@@ -377,8 +396,8 @@ module sea_bank
       .release_valid  (release_valid),
       .release_snoop  (release_snoop),
       .release_take   (release_take),
-      .snoop_valid    (snp.snp_valid),
-      .snoop          (snp.snp),
+      .snoop_valid    (snoop_in_valid),
+      .snoop          (snoop_in),
       .snoop_take     (snoop_take),
       .ring_valid     (ring_valid),
       .ring_blocked   (replay_wait_q),
@@ -395,17 +414,71 @@ module sea_bank
       .scrub_valid    (scrub_valid),
       .scrub          (scrub_head),
       .scrub_take     (scrub_take),
-      .port_valid     (req.valid),
-      .port_req       (req.req),
-      .wait_available (wait_available),
-      .wait_index     (wait_index),
+      .port_valid     (arrival_valid),
+      .port_req       (arrival_req),
+      .port_index     (arrival_index),
       .port_take      (port_take),
       .s0_valid       (s0_valid),
       .s0_op          (s0_op)
   );
 
-  assign req.ready     = port_take;
-  assign snp.snp_ready = snoop_take;
+  // requests and snoops are taken into queues whose room is known at the start of the
+  // cycle, so neither ready depends on the pipeline's stall or kill
+  assign req.ready   = sweep_done && wait_available && arrival_room;
+  assign port_accept = req.valid && req.ready;
+
+  sea_fifo #(
+      .T    (logic [WAIT_IDX_W-1:0]),
+      .DEPTH(ARRIVAL_DEPTH)
+  ) u_arrival (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (port_accept),
+      .in_ready (arrival_room),
+      .in_data  (wait_index),
+      .out_valid(arrival_valid),
+      .out_ready(port_take),
+      .out_data (arrival_index),
+      // verilator lint_off PINCONNECTEMPTY
+      // the ready is taken from in_ready
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  logic     snoop_in_room;
+  logic     snoop_queued;
+  h2d_snp_t snoop_queue_head;
+  logic     snoop_direct;
+
+  sea_fifo #(
+      .T    (h2d_snp_t),
+      .DEPTH(SNOOP_IN_DEPTH)
+  ) u_snoop_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (snp.snp_valid && snp.snp_ready && !snoop_direct),
+      .in_ready (snoop_in_room),
+      .in_data  (snp.snp),
+      .out_valid(snoop_queued),
+      .out_ready(snoop_take),
+      .out_data (snoop_queue_head),
+      // verilator lint_off PINCONNECTEMPTY
+      // the ready is taken from in_ready
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign snp.snp_ready  = sweep_done && snoop_in_room;
+
+  // a snoop meeting an empty queue goes straight to s0 to keep the queue out of its bound
+  assign snoop_in_valid = snoop_queued || (snp.snp_valid && snp.snp_ready);
+  assign snoop_in       = snoop_queued ? snoop_queue_head : snp.snp;
+  assign snoop_direct   = !snoop_queued && snoop_take;
+
+  // every port op reads its store data, mask and compare value as it leaves s0
+  assign issue_read     = port_take || ring_take || reentry_take;
 
   // tag write port: sweep, then s6, then a fill install, then s3 (the others hold s3)
   always_comb begin
@@ -456,6 +529,7 @@ module sea_bank
       .s0_valid              (s0_valid),
       .s0_op                 (s0_op),
       .s1_free               (s1_free),
+      .s1_payload            (issue_data),
       .s3_stall              (s3_stall),
       .s3_kill               (s3_kill),
       .tag_write_valid       (tag_write),
@@ -464,6 +538,7 @@ module sea_bank
       .tag_write_entry       (tag_write_entry),
       .inject_arm            (inject_tag),
       .inject_double         (ctrl.inj.double_bit),
+      .inject_both           (ctrl.inj.both_copies),
       .inject_bit0           (ctrl.inj.bit0),
       .inject_bit1           (ctrl.inj.bit1),
       .inject_applied        (tag_inject_applied),
@@ -471,6 +546,7 @@ module sea_bank
       .plru_write_set        (plru_port_set),
       .plru_write_bits       (plru_port_bits),
       .fill_valid            (fill_valid),
+      .fill_settled          (fill_settled),
       .fill_line             (fill_line),
       .fill_way              (fill_way),
       .victim_valid          (victim_valid),
@@ -480,7 +556,7 @@ module sea_bank
       .fill_alloc_line       (s3_op.req.line),
       .fill_alloc_way        (fill_alloc_way),
       .victim_alloc_s3_valid (victim_alloc_s3),
-      .victim_alloc_s3_index (victim_s3_index),
+      .victim_alloc_s3_index (victim_alloc_s3_index),
       .victim_alloc_s3_line  (victim_alloc_s3_line),
       .victim_alloc_s6_valid (victim_alloc_s6),
       .victim_alloc_s6_index (victim_s6_index),
@@ -561,6 +637,7 @@ module sea_bank
       .force_slot            (force_slot),
       .install_fire          (install_fire),
       .s6_tag_write          (s6_tag_write),
+      .copy_busy             (fill_copy_busy),
       .stall                 (s3_stall),
       .kill                  (s3_kill),
       .kill_for_resource     (kill_for_resource),
@@ -578,6 +655,10 @@ module sea_bank
       .mshr_alloc_op         (mshr_alloc_op),
       .victim_alloc_valid    (victim_alloc_s3),
       .victim_alloc_line     (victim_alloc_s3_line),
+      .victim_reuse_valid    (victim_reuse),
+      .victim_alloc_index    (victim_alloc_s3_index),
+      .splice_valid          (splice_valid),
+      .splice_owner          (splice_owner),
       .append_valid          (append_valid),
       .append_owner          (append_owner),
       .append_index          (append_index),
@@ -624,6 +705,7 @@ module sea_bank
       .install_fire          (install_fire),
       .inject_arm            (inject_data),
       .inject_double         (ctrl.inj.double_bit),
+      .inject_word           (ctrl.inj.word),
       .inject_bit0           (ctrl.inj.bit0),
       .inject_bit1           (ctrl.inj.bit1),
       .inject_applied        (data_inject_applied),
@@ -653,7 +735,8 @@ module sea_bank
       .victim_alloc_available(victim_s6_available),
       .victim_alloc_index    (victim_s6_index),
       .victim_entry_data     (victim_entry_data),
-      .victim_entry_poison   (victim_entry_poison)
+      .victim_entry_poison   (victim_entry_poison),
+      .victim_entry_line     (victim_line)
   );
 
   // the s6 replay is older than the replays killed in s3
@@ -681,10 +764,15 @@ module sea_bank
   ) u_wait (
       .clk              (clk),
       .rst_n            (rst_n),
-      .alloc_valid      (port_take),
+      .alloc_valid      (port_accept),
       .alloc_req        (req.req),
       .alloc_available  (wait_available),
       .alloc_index      (wait_index),
+      .fresh_index      (arrival_index),
+      .fresh_req        (arrival_req),
+      .read_valid       (issue_read),
+      .read_index       (s0_op.wait_index),
+      .read_data        (issue_data),
       .free_a_valid     (s6_free),
       .free_a_index     (s6_free_index),
       .free_b_valid     (fill_free),
@@ -694,10 +782,13 @@ module sea_bank
       .append_valid     (append_valid),
       .append_owner     (append_owner),
       .append_index     (append_index),
+      .splice_valid     (splice_valid),
+      .splice_owner     (splice_owner),
       .front_valid      (owner_front_valid),
       .front_owner      (owner_front_owner),
       .front_index      (owner_front_index),
       .peek_a_owner     (peek_a_owner),
+      .peek_a_next_owner(fill_next_owner),
       .peek_a_valid     (peek_a_valid),
       .peek_a_index     (peek_a_index),
       .peek_a_req       (peek_a_req),
@@ -756,6 +847,7 @@ module sea_bank
       .copy_index       (fill_copy_index),
       .copy_data        (copy_data),
       .copy_poison      (copy_poison),
+      .copy_busy        (fill_copy_busy),
       .park_valid       (park_valid),
       .park_index       (park_index),
       .park_snoop       (s3_op.snp),
@@ -765,6 +857,7 @@ module sea_bank
       .release_snoop    (release_snoop),
       .release_take     (release_take),
       .peek_owner       (peek_a_owner),
+      .peek_next_owner  (fill_next_owner),
       .peek_valid       (peek_a_valid),
       .peek_index       (peek_a_index),
       .peek_req         (peek_a_req),
@@ -800,50 +893,53 @@ module sea_bank
       .entry_local_ready(fill_local_ready),
       .entry_copy_lost  (fill_copy_lost),
       .entry_settled    (fill_settled),
+      .entry_parked     (fill_parked),
       .entry_released   (fill_released)
   );
 
   sea_victim_buf #(
       .FILLS(FILLS)
   ) u_victim (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .alloc_s6_valid    (victim_alloc_s6),
-      .alloc_s6_line     (victim_alloc_s6_line),
-      .alloc_s6_available(victim_s6_available),
-      .alloc_s6_index    (victim_s6_index),
-      .alloc_s3_valid    (victim_alloc_s3),
-      .alloc_s3_line     (victim_alloc_s3_line),
-      .alloc_s3_available(victim_s3_available),
-      .alloc_s3_index    (victim_s3_index),
-      .data_valid        (victim_data),
-      .data_index        (victim_data_index),
-      .data_line         (copy_data),
-      .data_poison       (copy_poison),
-      .snoop_inv_valid   (victim_snooped_valid),
-      .snoop_inv_index   (victim_snooped_index),
-      .send_valid        (victim_send_valid),
-      .send_index        (victim_send_index),
-      .send_line         (victim_send_line),
-      .send_data         (victim_send_data),
-      .send_poison       (victim_send_poison),
-      .send_taken        (victim_send_taken),
-      .ack_valid         (victim_ack),
-      .ack_index         (victim_ack_index),
-      .list_nonempty     (owner_busy[OWNERS-1:FILLS]),
-      .reentry_busy      (reentry_busy_q),
-      .reentry_origin    (reentry_origin_q),
-      .fill_draining     (fill_draining),
-      .fill_lines        (fill_line),
-      .fill_drain_start  (fill_drain_start),
-      .entry_valid       (victim_valid),
-      .entry_line        (victim_line),
-      .entry_draining    (victim_draining),
-      .entry_snooped     (victim_snooped),
-      .entry_data        (victim_entry_data),
-      .entry_poison      (victim_entry_poison),
-      .entry_released    (victim_released),
-      .entry_acked       (victim_acked)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .alloc_s6_valid      (victim_alloc_s6),
+      .alloc_s6_line       (victim_alloc_s6_line),
+      .alloc_s6_available  (victim_s6_available),
+      .alloc_s6_index      (victim_s6_index),
+      .alloc_s3_valid      (victim_alloc_s3),
+      .alloc_s3_reuse      (victim_reuse),
+      .alloc_s3_reuse_index(victim_alloc_s3_index),
+      .alloc_s3_line       (victim_alloc_s3_line),
+      .alloc_s3_available  (victim_s3_available),
+      .alloc_s3_index      (victim_s3_index),
+      .data_valid          (victim_data),
+      .data_index          (victim_data_index),
+      .data_line           (copy_data),
+      .data_poison         (copy_poison),
+      .snoop_inv_valid     (victim_snooped_valid),
+      .snoop_inv_index     (victim_snooped_index),
+      .send_valid          (victim_send_valid),
+      .send_index          (victim_send_index),
+      .send_line           (victim_send_line),
+      .send_data           (victim_send_data),
+      .send_poison         (victim_send_poison),
+      .send_taken          (victim_send_taken),
+      .ack_valid           (victim_ack),
+      .ack_index           (victim_ack_index),
+      .list_nonempty       (owner_busy[OWNERS-1:FILLS]),
+      .reentry_busy        (reentry_busy_q),
+      .reentry_origin      (reentry_origin_q),
+      .fill_draining       (fill_draining),
+      .fill_lines          (fill_line),
+      .fill_drain_start    (fill_drain_start),
+      .entry_valid         (victim_valid),
+      .entry_line          (victim_line),
+      .entry_draining      (victim_draining),
+      .entry_snooped       (victim_snooped),
+      .entry_data          (victim_entry_data),
+      .entry_poison        (victim_entry_poison),
+      .entry_released      (victim_released),
+      .entry_acked         (victim_acked)
   );
 
   sea_mshr_slice #(
@@ -999,7 +1095,7 @@ module sea_bank
   assign ctrl.sweep_set        = sweep_count;
   assign ctrl.events.hit       = event_hit;
   assign ctrl.events.miss      = event_miss;
-  assign ctrl.events.snoop     = snoop_take;
+  assign ctrl.events.snoop     = snp.snp_valid && snp.snp_ready;
   assign ctrl.events.writeback = event_writeback;
   assign ctrl.events.retry     = event_retry;
 

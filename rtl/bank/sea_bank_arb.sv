@@ -41,8 +41,7 @@ module sea_bank_arb
 
     input  logic                       port_valid,
     input  bank_req_t                  port_req,
-    input  logic                       wait_available,
-    input  logic      [WAIT_IDX_W-1:0] wait_index,
+    input  logic      [WAIT_IDX_W-1:0] port_index,
     output logic                       port_take,
 
     output logic     s0_valid,
@@ -55,8 +54,21 @@ module sea_bank_arb
   logic       port_turn;
   logic [1:0] run_q;
 
+  typedef enum logic [2:0] {
+    PICK_NONE    = 3'd0,
+    PICK_PORT    = 3'd1,
+    PICK_RETRY   = 3'd2,
+    PICK_RELEASE = 3'd3,
+    PICK_SNOOP   = 3'd4,
+    PICK_RING    = 3'd5,
+    PICK_REENTRY = 3'd6,
+    PICK_SCRUB   = 3'd7
+  } pick_e;
+
+  pick_e pick;
+
   assign issue = enable && s1_free && !kill;
-  assign port_ready = port_valid && port_room && wait_available;
+  assign port_ready = port_valid && port_room;
 
   assign priority_ready = (snoop_room && (retry_valid || release_valid || snoop_valid))
                           || (port_room && ((ring_valid && !ring_blocked) || reentry_valid))
@@ -65,24 +77,26 @@ module sea_bank_arb
   // snoops, replays and scrubs take at most three slots in four while a port request waits
   assign port_turn = port_ready && (!priority_ready || run_q == 2'd3);
 
+  // the choice does not wait for the pipeline; only the take does, so the op fields and the
+  // wait buffer read address are off the stall and kill path
   always_comb begin
-    retry_take   = 1'b0;
-    release_take = 1'b0;
-    snoop_take   = 1'b0;
-    ring_take    = 1'b0;
-    reentry_take = 1'b0;
-    scrub_take   = 1'b0;
-    port_take    = 1'b0;
-    if (issue) begin
-      if (port_turn) port_take = 1'b1;
-      else if (snoop_room && retry_valid) retry_take = 1'b1;
-      else if (snoop_room && release_valid) release_take = 1'b1;
-      else if (snoop_room && snoop_valid) snoop_take = 1'b1;
-      else if (port_room && ring_valid && !ring_blocked) ring_take = 1'b1;
-      else if (port_room && reentry_valid) reentry_take = 1'b1;
-      else if (scrub_valid) scrub_take = 1'b1;
-    end
+    pick = PICK_NONE;
+    if (port_turn) pick = PICK_PORT;
+    else if (snoop_room && retry_valid) pick = PICK_RETRY;
+    else if (snoop_room && release_valid) pick = PICK_RELEASE;
+    else if (snoop_room && snoop_valid) pick = PICK_SNOOP;
+    else if (port_room && ring_valid && !ring_blocked) pick = PICK_RING;
+    else if (port_room && reentry_valid) pick = PICK_REENTRY;
+    else if (scrub_valid) pick = PICK_SCRUB;
   end
+
+  assign port_take    = issue && pick == PICK_PORT;
+  assign retry_take   = issue && pick == PICK_RETRY;
+  assign release_take = issue && pick == PICK_RELEASE;
+  assign snoop_take   = issue && pick == PICK_SNOOP;
+  assign ring_take    = issue && pick == PICK_RING;
+  assign reentry_take = issue && pick == PICK_REENTRY;
+  assign scrub_take   = issue && pick == PICK_SCRUB;
 
   always_ff @(posedge clk) begin
     if (!rst_n) run_q <= '0;
@@ -92,38 +106,44 @@ module sea_bank_arb
     end
   end
 
-  assign s0_valid = retry_take || release_take || snoop_take || ring_take || reentry_take
-                    || scrub_take || port_take;
+  assign s0_valid = issue && pick != PICK_NONE;
 
   always_comb begin
     s0_op = '0;
-    if (retry_take || release_take || snoop_take) begin
-      s0_op.kind     = OP_SNOOP;
-      s0_op.snp      = retry_take ? retry_snoop : (release_take ? release_snoop : snoop);
-      s0_op.req.line = s0_op.snp.line;
-    end else if (ring_take) begin
-      s0_op.kind       = OP_PORT;
-      s0_op.source     = SRC_REPLAY;
-      s0_op.wait_index = ring_index;
-      s0_op.req        = ring_req;
-      s0_op.ue_retried = ring_retried;
-    end else if (reentry_take) begin
-      s0_op.kind       = OP_PORT;
-      s0_op.source     = SRC_REENTRY;
-      s0_op.wait_index = reentry_index;
-      s0_op.origin     = reentry_origin;
-      s0_op.req        = reentry_req;
-      s0_op.ue_retried = reentry_retried;
-    end else if (scrub_take) begin
-      s0_op.kind      = OP_SCRUB;
-      s0_op.req.line  = scrub.line;
-      s0_op.scrub_way = scrub.way;
-    end else begin
-      s0_op.kind       = OP_PORT;
-      s0_op.source     = SRC_FRESH;
-      s0_op.wait_index = wait_index;
-      s0_op.req        = port_req;
-    end
+    unique case (pick)
+      PICK_RETRY, PICK_RELEASE, PICK_SNOOP: begin
+        s0_op.kind = OP_SNOOP;
+        s0_op.snp = pick == PICK_RETRY ? retry_snoop
+                                       : (pick == PICK_RELEASE ? release_snoop : snoop);
+        s0_op.req.line = s0_op.snp.line;
+      end
+      PICK_RING: begin
+        s0_op.kind       = OP_PORT;
+        s0_op.source     = SRC_REPLAY;
+        s0_op.wait_index = ring_index;
+        s0_op.req        = ring_req;
+        s0_op.ue_retried = ring_retried;
+      end
+      PICK_REENTRY: begin
+        s0_op.kind       = OP_PORT;
+        s0_op.source     = SRC_REENTRY;
+        s0_op.wait_index = reentry_index;
+        s0_op.origin     = reentry_origin;
+        s0_op.req        = reentry_req;
+        s0_op.ue_retried = reentry_retried;
+      end
+      PICK_SCRUB: begin
+        s0_op.kind      = OP_SCRUB;
+        s0_op.req.line  = scrub.line;
+        s0_op.scrub_way = scrub.way;
+      end
+      default: begin
+        s0_op.kind       = OP_PORT;
+        s0_op.source     = SRC_FRESH;
+        s0_op.wait_index = port_index;
+        s0_op.req        = port_req;
+      end
+    endcase
   end
 
 endmodule

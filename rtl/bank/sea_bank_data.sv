@@ -30,40 +30,42 @@ module sea_bank_data
     input  logic [LINE_W-1:0] install_data,
     output logic              install_fire,
 
-    input  logic       inject_arm,
-    input  logic       inject_double,
-    input  logic [6:0] inject_bit0,
-    input  logic [6:0] inject_bit1,
-    output logic       inject_applied,
+    input  logic                  inject_arm,
+    input  logic                  inject_double,
+    input  logic [WORD_IDX_W-1:0] inject_word,
+    input  logic [           6:0] inject_bit0,
+    input  logic [           6:0] inject_bit1,
+    output logic                  inject_applied,
 
     // s6 results
-    output logic                                            rsp_valid,
-    output bank_rsp_t                                       rsp,
-    output logic                                            snoop_valid,
-    output bank_snprsp_t                                    snoop_rsp,
-    output logic                                            err_valid,
-    output err_report_t                                     err,
-    output logic                                            tag_write_valid,
-    output logic         [           SET_W-1:0]             tag_write_set,
-    output logic         [           WAY_W-1:0]             tag_write_way,
-    output logic                                            free_valid,
-    output logic         [      WAIT_IDX_W-1:0]             free_index,
-    output logic                                            replay_valid,
-    output logic         [      WAIT_IDX_W-1:0]             replay_index,
-    output logic                                            scrub_valid,
-    output scrub_t                                          scrub,
-    output logic                                            fill_copy_valid,
-    output logic         [      FILL_IDX_W-1:0]             fill_copy_index,
-    output logic         [          LINE_W-1:0]             copy_data,
-    output logic                                            copy_poison,
-    output logic                                            victim_data_valid,
-    output logic         [    VICTIM_IDX_W-1:0]             victim_data_index,
-    output logic                                            victim_alloc_valid,
-    output logic         [     LINE_ADDR_W-1:0]             victim_alloc_line,
-    input  logic                                            victim_alloc_available,
-    input  logic         [    VICTIM_IDX_W-1:0]             victim_alloc_index,
-    input  logic         [VICTIMS_PER_BANK-1:0][LINE_W-1:0] victim_entry_data,
-    input  logic         [VICTIMS_PER_BANK-1:0]             victim_entry_poison
+    output logic                                                 rsp_valid,
+    output bank_rsp_t                                            rsp,
+    output logic                                                 snoop_valid,
+    output bank_snprsp_t                                         snoop_rsp,
+    output logic                                                 err_valid,
+    output err_report_t                                          err,
+    output logic                                                 tag_write_valid,
+    output logic         [           SET_W-1:0]                  tag_write_set,
+    output logic         [           WAY_W-1:0]                  tag_write_way,
+    output logic                                                 free_valid,
+    output logic         [      WAIT_IDX_W-1:0]                  free_index,
+    output logic                                                 replay_valid,
+    output logic         [      WAIT_IDX_W-1:0]                  replay_index,
+    output logic                                                 scrub_valid,
+    output scrub_t                                               scrub,
+    output logic                                                 fill_copy_valid,
+    output logic         [      FILL_IDX_W-1:0]                  fill_copy_index,
+    output logic         [          LINE_W-1:0]                  copy_data,
+    output logic                                                 copy_poison,
+    output logic                                                 victim_data_valid,
+    output logic         [    VICTIM_IDX_W-1:0]                  victim_data_index,
+    output logic                                                 victim_alloc_valid,
+    output logic         [     LINE_ADDR_W-1:0]                  victim_alloc_line,
+    input  logic                                                 victim_alloc_available,
+    input  logic         [    VICTIM_IDX_W-1:0]                  victim_alloc_index,
+    input  logic         [VICTIMS_PER_BANK-1:0][     LINE_W-1:0] victim_entry_data,
+    input  logic         [VICTIMS_PER_BANK-1:0]                  victim_entry_poison,
+    input  logic         [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_entry_line
 );
 
   logic                                                s4_valid_q;
@@ -88,12 +90,15 @@ module sea_bank_data
   logic                                                queue_head_valid;
   logic         [               1:0]                   queue_wait_q;
   logic         [               1:0]                   install_wait_q;
+  logic                                                install_first;
 
   logic         [WORDS_PER_LINE-1:0][      WORD_W-1:0] s5_words;
   logic         [WORDS_PER_LINE-1:0][DATA_CHECK_W-1:0] s5_syndrome;
   logic         [WORDS_PER_LINE-1:0]                   s5_single;
   logic         [WORDS_PER_LINE-1:0]                   s5_double;
   logic         [        LINE_W-1:0]                   s6_data_q;
+  logic         [              63:0]                   s6_old_operand_q;
+  logic         [              63:0]                   s6_operand_q;
   logic         [WORDS_PER_LINE-1:0]                   s6_single_q;
   logic         [WORDS_PER_LINE-1:0]                   s6_double_q;
   logic         [WORDS_PER_LINE-1:0][DATA_CHECK_W-1:0] s6_syndrome_q;
@@ -128,13 +133,16 @@ module sea_bank_data
     if (s5_valid_q) s6_q <= s5_q;
   end
 
-  assign stage_valid   = {s6_valid_q, s5_valid_q, s4_valid_q};
-  assign stage_cmd     = {s6_q, s5_q, s4_q};
+  assign stage_valid = {s6_valid_q, s5_valid_q, s4_valid_q};
+  assign stage_cmd = {s6_q, s5_q, s4_q};
 
-  // one array port: the s4 op first, then the write queue, then a fill install
+  // one array port: the s4 op first, then a fill that has waited two cycles, then the write
+  // queue, then any fill
   assign s4_uses_array = s4_valid_q && (s4_q.array_read || s4_q.array_write);
-  assign queue_pop     = !s4_uses_array && queue_head_valid;
-  assign install_fire  = !s4_uses_array && !queue_head_valid && install_valid && !tag_write_valid;
+  assign install_first = install_valid && install_wait_q >= 2'd2 && !tag_write_valid;
+  assign queue_pop = !s4_uses_array && queue_head_valid && !install_first;
+  assign install_fire  = !s4_uses_array && (install_first || !queue_head_valid) && install_valid
+                         && !tag_write_valid;
 
   always_comb begin
     array_enable = 1'b0;
@@ -147,7 +155,7 @@ module sea_bank_data
       array_enable = 1'b1;
       array_write  = s4_q.array_write;
       if (s4_q.array_write) array_words = s4_q.word_enable;
-    end else if (queue_head_valid) begin
+    end else if (queue_pop) begin
       array_enable = 1'b1;
       array_write  = 1'b1;
       array_set    = queue_entry[0].set[SET_W-1:0];
@@ -177,12 +185,14 @@ module sea_bank_data
       .read_codes    (read_codes),
       .inject_arm    (inject_arm),
       .inject_double (inject_double),
+      .inject_word   (inject_word),
       .inject_bit0   (inject_bit0),
       .inject_bit1   (inject_bit1),
       .inject_applied(inject_applied)
   );
 
-  // a write that has waited two cycles takes the next slot: s3 holds its op one cycle
+  // a write that has waited a cycle holds s3, so the array is free for it two cycles after
+  // it asked; the hits already in s4 are the only ones ahead of it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_wait_q   <= '0;
@@ -195,8 +205,8 @@ module sea_bank_data
     end
   end
 
-  assign force_slot = (queue_head_valid && queue_wait_q >= 2'd2)
-                      || (install_valid && install_wait_q >= 2'd2);
+  assign force_slot = (queue_head_valid && queue_wait_q != 2'd0)
+                      || (install_valid && install_wait_q != 2'd0);
 
   // pending read-modify-write and scrub writes, oldest at slot zero
   always_ff @(posedge clk) begin
@@ -235,10 +245,14 @@ module sea_bank_data
 
   always_ff @(posedge clk) begin
     if (s5_valid_q) begin
-      s6_data_q     <= s5_words;
-      s6_single_q   <= s5_single & {WORDS_PER_LINE{s5_q.array_read}};
-      s6_double_q   <= s5_double & {WORDS_PER_LINE{s5_q.array_read}};
+      s6_data_q <= s5_words;
+      s6_single_q <= s5_single & {WORDS_PER_LINE{s5_q.array_read}};
+      s6_double_q <= s5_double & {WORDS_PER_LINE{s5_q.array_read}};
       s6_syndrome_q <= s5_syndrome;
+      s6_old_operand_q <= amo_operand(s5_words, s5_q.op.req.amo_wide, s5_q.op.req.amo_offset[5:2]);
+      s6_operand_q <= amo_operand(
+          s5_q.op.req.data, s5_q.op.req.amo_wide, s5_q.op.req.amo_offset[5:2]
+      );
     end
   end
 
@@ -255,10 +269,12 @@ module sea_bank_data
   end
 
   sea_amo_alu u_alu (
-      .req      (s6_q.op.req),
-      .line_in  (s6_data_q),
-      .line_out (alu_line),
-      .old_value(alu_old)
+      .req        (s6_q.op.req),
+      .line_in    (s6_data_q),
+      .old_operand(s6_old_operand_q),
+      .operand    (s6_operand_q),
+      .line_out   (alu_line),
+      .old_value  (alu_old)
   );
 
   always_comb begin
@@ -313,11 +329,10 @@ module sea_bank_data
     queue_in.data = s6_q.dop == DOP_RMW ? alu_line : s6_data_q;
   end
 
-  assign scrub_valid = s6_ce && !s6_ue
-                       && (s6_q.dop == DOP_LOAD || s6_q.dop == DOP_SNOOP
-                           || s6_q.dop == DOP_VICTIM || s6_q.dop == DOP_UPGRADE);
-  assign scrub.line = s6_q.op.req.line;
-  assign scrub.way = s6_q.way;
+  // an evicted or upgraded way no longer holds its line, so it is not scrubbed
+  assign scrub_valid = s6_ce && !s6_ue && (s6_q.dop == DOP_LOAD || s6_q.dop == DOP_SNOOP);
+  assign scrub.line  = s6_q.op.req.line;
+  assign scrub.way   = s6_q.way;
 
   // snoop answer, from the array or a victim entry
   assign snoop_valid = s6_valid_q && s6_q.dop == DOP_SNOOP;
@@ -347,7 +362,8 @@ module sea_bank_data
   always_comb begin
     err_valid    = 1'b0;
     err          = '0;
-    err.line     = s6_q.op.req.line;
+    // an eviction reads the victim's line, not the line of the miss that caused it
+    err.line     = s6_q.dop == DOP_VICTIM ? victim_entry_line[s6_q.victim_index] : s6_q.op.req.line;
     err.bank     = BANK_IDX_W'(BANK_INDEX);
     err.set      = s6_q.set;
     err.way      = s6_q.way;
@@ -356,7 +372,7 @@ module sea_bank_data
     if (s6_ue) begin
       err_valid = 1'b1;
       err.kind  = ERR_DATA_UE;
-    end else if (s6_ce) begin
+    end else if (s6_ce && s6_q.dop != DOP_SCRUB) begin
       err_valid = 1'b1;
       err.kind  = ERR_DATA_CE;
     end else if (s6_valid_q && s6_q.dop == DOP_RESPOND && s6_q.poison) begin

@@ -68,6 +68,7 @@ module sea_bank_decide
     input logic                                 force_slot,
     input logic                                 install_fire,
     input logic                                 s6_tag_write,
+    input logic                                 copy_busy,
 
     output logic stall,
     output logic kill,
@@ -82,13 +83,17 @@ module sea_bank_decide
     output logic                   plru_write_valid,
     output logic       [ WAYS-2:0] plru_write_bits,
 
-    output logic                          fill_alloc_valid,
-    output logic        [      WAY_W-1:0] fill_alloc_way,
-    output logic                          fill_alloc_upgrade,
-    output logic                          mshr_alloc_valid,
-    output d2h_req_op_e                   mshr_alloc_op,
-    output logic                          victim_alloc_valid,
-    output logic        [LINE_ADDR_W-1:0] victim_alloc_line,
+    output logic                           fill_alloc_valid,
+    output logic        [       WAY_W-1:0] fill_alloc_way,
+    output logic                           fill_alloc_upgrade,
+    output logic                           mshr_alloc_valid,
+    output d2h_req_op_e                    mshr_alloc_op,
+    output logic                           victim_alloc_valid,
+    output logic        [ LINE_ADDR_W-1:0] victim_alloc_line,
+    output logic                           victim_reuse_valid,
+    output logic        [VICTIM_IDX_W-1:0] victim_alloc_index,
+    output logic                           splice_valid,
+    output logic        [    FILL_IDX_W:0] splice_owner,
 
     output logic                  append_valid,
     output logic [  FILL_IDX_W:0] append_owner,
@@ -118,7 +123,7 @@ module sea_bank_decide
     output err_report_t err
 );
 
-  localparam int unsigned MSHR_INDEX_W = $clog2(MSHRS);
+  localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
   localparam int unsigned FILL_W = $clog2(FILLS);
 
   logic        [     LINE_ADDR_W-1:0] line;
@@ -154,6 +159,9 @@ module sea_bank_decide
   logic                               rmw_room;
   logic                               order_blocked;
   logic                               held;
+  logic                               upgrade_busy;
+  logic                               reuse_origin;
+  logic                               want_reuse;
   logic        [    MSHR_INDEX_W-1:0] held_mshr;
 
   // decision before the stall gate
@@ -355,6 +363,7 @@ module sea_bank_decide
     want_mshr              = 1'b0;
     want_mshr_op           = DREQ_RD_SHARED;
     want_victim            = 1'b0;
+    want_reuse             = 1'b0;
     want_join              = 1'b0;
     want_join_owner        = owner;
     want_park              = 1'b0;
@@ -450,7 +459,7 @@ module sea_bank_decide
           end
         end else if (s3_op.req.op inside {REQ_LOAD, REQ_STORE, REQ_AMO}) begin
           if (!mshr_available || !fill_available || !way_available
-              || (victim_entry.state == MESI_M && !victim_available)) begin
+              || (victim_entry.state == MESI_M && !victim_available && !reuse_origin)) begin
             want_kill     = 1'b1;
             want_resource = 1'b1;
           end else begin
@@ -475,7 +484,8 @@ module sea_bank_decide
               want_cmd_fields.array_read   = 1'b1;
               want_cmd_fields.way          = WAY_IDX_W'(victim_way);
               want_cmd_fields.poison       = victim_entry.poison;
-              want_cmd_fields.victim_index = victim_index;
+              want_cmd_fields.victim_index = victim_alloc_index;
+              want_reuse                   = !victim_available;
             end
           end
         end else begin
@@ -503,15 +513,26 @@ module sea_bank_decide
             else want_cmd_fields.snoop_answer = SRSP_S;
           end
         end else if (victim_found) begin
+          // a dirty victim gives its data up to either snoop; only a line the cache still
+          // holds (after a clean) stays shared
           if (!victim_snooped[victim_found_index]) begin
             want_cmd_fields.snoop_data        = 1'b1;
             want_cmd_fields.snoop_from_victim = 1'b1;
             want_cmd_fields.victim_index      = victim_found_index;
-            if (s3_op.snp.op == SNP_INV) begin
+            if (s3_op.snp.op == SNP_SHARED && hit && !s3_error) begin
+              want_cmd_fields.snoop_answer = SRSP_S_FWD_M;
+              want_tag                     = 1'b1;
+              want_tag_way                 = hit_way;
+              want_tag_entry               = hit_entry;
+              want_tag_entry.state         = MESI_S;
+            end else begin
               want_cmd_fields.snoop_answer = SRSP_I_FWD_M;
               want_victim_snooped          = 1'b1;
-            end else begin
-              want_cmd_fields.snoop_answer = SRSP_S_FWD_M;
+              if (hit && !s3_error) begin
+                want_tag       = 1'b1;
+                want_tag_way   = hit_way;
+                want_tag_entry = '0;
+              end
             end
           end
         end else if (s3_error) begin
@@ -564,9 +585,18 @@ module sea_bank_decide
     endcase
   end
 
+  // an upgrade's shared copy goes to the fill buffer; one copy at a time is in flight
+  always_comb begin
+    upgrade_busy = copy_busy;
+    for (int unsigned s = 0; s < 3; s++) begin
+      if (stage_valid[s] && stage_cmd[s].dop == DOP_UPGRADE) upgrade_busy = 1'b1;
+    end
+  end
+
   // hold s3 for same-line work ahead, a forced array write or another tag writer
   assign stall = s3_valid && (same_line_busy || force_slot || install_fire || s6_tag_write
-                              || (want_rmw_slot && !rmw_room));
+                              || (want_rmw_slot && !rmw_room)
+                              || (want_fill_upgrade && upgrade_busy));
 
   logic act;
   assign act = s3_valid && !stall;
@@ -592,6 +622,17 @@ module sea_bank_decide
   assign mshr_alloc_op = want_mshr_op;
   assign victim_alloc_valid = act && want_victim;
   assign victim_alloc_line = evicted_line;
+
+  // waiters released by an acknowledged victim entry need a victim entry of their own when
+  // their miss evicts a dirty line; with every entry held by such lists nothing would move,
+  // so the head of the list takes the entry it drains from, and the rest of that list moves
+  // behind it to the new fill entry of the same line
+  assign reuse_origin = s3_op.source == SRC_REENTRY && s3_op.origin.victim;
+  assign victim_reuse_valid = act && want_victim && want_reuse;
+  assign victim_alloc_index = (reuse_origin && !victim_available)
+                              ? VICTIM_IDX_W'(s3_op.origin.index) : victim_index;
+  assign splice_valid = victim_reuse_valid;
+  assign splice_owner = (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(s3_op.origin.index);
 
   assign append_valid = act && want_join;
   assign append_owner = want_join_owner.victim

@@ -17,9 +17,11 @@ module sea_bank_lookup
     input logic clk,
     input logic rst_n,
 
-    input  logic     s0_valid,
-    input  bank_op_t s0_op,
-    output logic     s1_free,
+    input  logic       s0_valid,
+    input  bank_op_t   s0_op,
+    output logic       s1_free,
+    // wide fields of the port op in s1, read from the wait buffer when it was issued
+    input  wait_data_t s1_payload,
 
     input logic s3_stall,
     input logic s3_kill,
@@ -31,6 +33,7 @@ module sea_bank_lookup
     input  tag_entry_t             tag_write_entry,
     input  logic                   inject_arm,
     input  logic                   inject_double,
+    input  logic                   inject_both,
     input  logic       [      6:0] inject_bit0,
     input  logic       [      6:0] inject_bit1,
     output logic                   inject_applied,
@@ -41,6 +44,7 @@ module sea_bank_lookup
 
     // owner tables for the s2 match, plus this cycle's allocations
     input logic [           FILLS-1:0]                  fill_valid,
+    input logic [           FILLS-1:0]                  fill_settled,
     input logic [           FILLS-1:0][LINE_ADDR_W-1:0] fill_line,
     input logic [           FILLS-1:0][      WAY_W-1:0] fill_way,
     input logic [VICTIMS_PER_BANK-1:0]                  victim_valid,
@@ -169,7 +173,10 @@ module sea_bank_lookup
 
   always_ff @(posedge clk) begin
     if (s0_valid) s1_op <= s0_op;
-    if (s1_moves) s2_op <= s1_op;
+    if (s1_moves) begin
+      s2_op <= s1_op;
+      if (s1_op.kind == OP_PORT) s2_op.req <= with_wait_data(s1_op.req, s1_payload);
+    end
     if (s2_moves) s3_op <= s2_op;
   end
 
@@ -191,6 +198,7 @@ module sea_bank_lookup
       .write_code    (write_code),
       .inject_arm    (inject_arm),
       .inject_double (inject_double),
+      .inject_both   (inject_both),
       .inject_bit0   (inject_bit0),
       .inject_bit1   (inject_bit1),
       .inject_applied(inject_applied)
@@ -308,9 +316,13 @@ module sea_bank_lookup
     for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
       s2_victim_match[v] = victim_valid[v] && victim_line[v] == s2_op.req.line;
     end
+    // a way is reserved until its fill installs or gives up; a settled entry only keeps its
+    // line's order, and its waiters may need that very way when they miss again
     s2_reserved = '0;
     for (int unsigned f = 0; f < FILLS; f++) begin
-      if (fill_valid[f] && fill_line[f][BANK_W+:SET_W] == s2_set) s2_reserved[fill_way[f]] = 1'b1;
+      if (fill_valid[f] && !fill_settled[f] && fill_line[f][BANK_W+:SET_W] == s2_set) begin
+        s2_reserved[fill_way[f]] = 1'b1;
+      end
     end
     if (fill_alloc_valid) begin
       if (fill_alloc_line == s2_op.req.line)

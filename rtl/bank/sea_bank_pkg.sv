@@ -13,6 +13,8 @@ package sea_bank_pkg;
   localparam int unsigned WRITE_QUEUE_DEPTH = 4;
   localparam int unsigned SCRUB_QUEUE_DEPTH = 2;
   localparam int unsigned ERR_FIFO_DEPTH = 4;
+  localparam int unsigned ARRIVAL_DEPTH = 2;
+  localparam int unsigned SNOOP_IN_DEPTH = 2;
 
   typedef enum logic [1:0] {
     OP_PORT  = 2'd0,
@@ -98,6 +100,89 @@ package sea_bank_pkg;
     logic [LINE_ADDR_W-1:0] line;
     logic [WAY_IDX_W-1:0]   way;
   } scrub_t;
+
+  // the wide part of a waiting request, kept in ram
+  typedef struct packed {
+    logic [LINE_BYTES-1:0] mask;
+    logic [LINE_W-1:0]     data;
+    logic [63:0]           amo_compare;
+  } wait_data_t;
+
+  localparam int unsigned WAIT_DATA_W = $bits(wait_data_t);
+
+  // verilator lint_off UNUSEDSIGNAL
+  // each half of the split reads only its own fields of the request
+  function automatic wait_data_t wait_data_of(bank_req_t req);
+    wait_data_t payload;
+    payload.mask        = req.mask;
+    payload.data        = req.data;
+    payload.amo_compare = req.amo_compare;
+    return payload;
+  endfunction
+
+  function automatic bank_req_t with_wait_data(bank_req_t req, wait_data_t payload);
+    bank_req_t full;
+    full             = req;
+    full.mask        = payload.mask;
+    full.data        = payload.data;
+    full.amo_compare = payload.amo_compare;
+    return full;
+  endfunction
+
+  // the narrow part, kept in flops
+  typedef struct packed {
+    req_op_e                op;
+    logic [LINE_ADDR_W-1:0] line;
+    amo_op_e                amo_op;
+    logic                   amo_wide;
+    logic [LINE_OFF_W-1:0]  amo_offset;
+    logic [STREAM_ID_W-1:0] stream;
+    logic [PORT_IDX_W-1:0]  port;
+    logic [TXN_W-1:0]       txn;
+  } wait_control_t;
+
+  function automatic wait_control_t wait_control_of(bank_req_t req);
+    wait_control_t control;
+    control.op         = req.op;
+    control.line       = req.line;
+    control.amo_op     = req.amo_op;
+    control.amo_wide   = req.amo_wide;
+    control.amo_offset = req.amo_offset;
+    control.stream     = req.stream;
+    control.port       = req.port;
+    control.txn        = req.txn;
+    return control;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // a request with its wide fields still to come from the ram
+  function automatic bank_req_t request_of(wait_control_t control);
+    bank_req_t req;
+    req            = '0;
+    req.op         = control.op;
+    req.line       = control.line;
+    req.amo_op     = control.amo_op;
+    req.amo_wide   = control.amo_wide;
+    req.amo_offset = control.amo_offset;
+    req.stream     = control.stream;
+    req.port       = control.port;
+    req.txn        = control.txn;
+    return req;
+  endfunction
+
+  // an atomic's 32- or 64-bit operand at its offset in a line; the alu takes both operands
+  // from registers, so this select is done a cycle ahead of the add
+  function automatic logic [63:0] amo_operand(logic [LINE_W-1:0] line, logic amo_wide,
+                                              logic [WORD_IDX_W-1:0] amo_word);
+    logic [WORDS_PER_LINE-1:0][WORD_W-1:0] words;
+    logic [WORD_IDX_W-1:0] low_word;
+    logic [63:0] operand;
+    words    = line;
+    low_word = amo_wide ? {amo_word[3:1], 1'b0} : amo_word;
+    operand  = {words[low_word|WORD_IDX_W'(1)], words[low_word]};
+    if (!amo_wide) operand[63:32] = '0;
+    return operand;
+  endfunction
 
   function automatic logic mask_whole_words(logic [LINE_BYTES-1:0] mask);
     logic whole;

@@ -17,16 +17,16 @@ module sea_data_array
     input  logic [        LINE_W-1:0]                  write_data,
     output logic [WORDS_PER_LINE-1:0][DATA_CODE_W-1:0] read_codes,
 
-    input  logic       inject_arm,
-    input  logic       inject_double,
-    input  logic [6:0] inject_bit0,
-    input  logic [6:0] inject_bit1,
-    output logic       inject_applied
+    input  logic                  inject_arm,
+    input  logic                  inject_double,
+    input  logic [WORD_IDX_W-1:0] inject_word,
+    input  logic [           6:0] inject_bit0,
+    input  logic [           6:0] inject_bit1,
+    output logic                  inject_applied
 );
 
   logic [WORDS_PER_LINE-1:0][WORD_W-1:0] words;
   logic [   DATA_CODE_W-1:0]             flip;
-  logic [WORDS_PER_LINE-1:0]             inject_word;
   logic                                  injected_q;
   logic                                  inject_now;
 
@@ -39,15 +39,8 @@ module sea_data_array
     end
   end
 
-  // the lowest word the write covers takes the injected error
-  always_comb begin
-    inject_word = '0;
-    for (int w = WORDS_PER_LINE - 1; w >= 0; w--) begin
-      if (word_enable[w]) inject_word = WORDS_PER_LINE'(1) << w;
-    end
-  end
-
-  assign inject_now = inject_arm && !injected_q && enable && write && (word_enable != '0);
+  // an armed injection waits for a write that covers its word
+  assign inject_now = inject_arm && !injected_q && enable && write && word_enable[inject_word];
 
   always_ff @(posedge clk) begin
     if (!rst_n) injected_q <= 1'b0;
@@ -68,7 +61,7 @@ module sea_data_array
         .code_out(code)
     );
 
-    assign stored = (inject_now && inject_word[w]) ? code ^ flip : code;
+    assign stored = (inject_now && inject_word == WORD_IDX_W'(w)) ? code ^ flip : code;
 
     sea_ram_1p #(
         .DEPTH(SETS * WAYS),

@@ -38,10 +38,11 @@ module sea_fill_buf
     input logic  [FILL_IDX_W-1:0] retry_fill,
 
     // shared copy of an upgrading line, from s6
-    input logic                  copy_valid,
-    input logic [FILL_IDX_W-1:0] copy_index,
-    input logic [    LINE_W-1:0] copy_data,
-    input logic                  copy_poison,
+    input  logic                  copy_valid,
+    input  logic [FILL_IDX_W-1:0] copy_index,
+    input  logic [    LINE_W-1:0] copy_data,
+    input  logic                  copy_poison,
+    output logic                  copy_busy,
 
     // snoop actions decided in s3
     input logic                      park_valid,
@@ -57,6 +58,7 @@ module sea_fill_buf
 
     // wait list of the entry being filled
     output logic      [  FILL_IDX_W:0] peek_owner,
+    output logic      [  FILL_IDX_W:0] peek_next_owner,
     input  logic                       peek_valid,
     input  logic      [WAIT_IDX_W-1:0] peek_index,
     input  bank_req_t                  peek_req,
@@ -98,6 +100,7 @@ module sea_fill_buf
     output logic [FILLS-1:0]                  entry_local_ready,
     output logic [FILLS-1:0]                  entry_copy_lost,
     output logic [FILLS-1:0]                  entry_settled,
+    output logic [FILLS-1:0]                  entry_parked,
     output logic                              entry_released
     // verilator lint_on UNUSEDSIGNAL
 );
@@ -122,7 +125,19 @@ module sea_fill_buf
   logic        [      F-1:0]                  granted_q;
   mesi_e                                      state_q          [F];
   logic        [      F-1:0][            1:0] poison_q;
-  logic        [      F-1:0][     LINE_W-1:0] data_q;
+  logic        [        1:0][     BEAT_W-1:0] ram_data;
+  logic        [        1:0]                  ram_write;
+  logic        [        1:0]                  copy_write;
+  logic        [        1:0][    INDEX_W-1:0] ram_write_index;
+  logic        [        1:0][     BEAT_W-1:0] ram_write_data;
+  logic                                       ram_read;
+  logic        [INDEX_W-1:0]                  ram_read_index;
+  logic        [ LINE_W-1:0]                  work_q;
+  logic                                       loaded_q;
+  logic                                       copy_q;
+  logic        [INDEX_W-1:0]                  copy_index_q;
+  logic        [ LINE_W-1:0]                  copy_data_q;
+  logic        [        1:0]                  copy_left_q;
   logic        [      F-1:0]                  performed_q;
   logic        [      F-1:0]                  unsatisfied_q;
   logic        [      F-1:0]                  parked_q;
@@ -143,6 +158,12 @@ module sea_fill_buf
   logic                                       do_perform;
   logic                                       do_unsatisfied;
   logic                                       do_finish;
+  logic                                       park_active;
+  logic                                       head_amo;
+  logic                                       amo_capture;
+  logic                                       amo_ready_q;
+  logic        [       63:0]                  amo_old_q;
+  logic        [       63:0]                  amo_operand_q;
   logic                                       finish_drain;
   logic        [ LINE_W-1:0]                  alu_line;
   logic        [ LINE_W-1:0]                  alu_old;
@@ -181,7 +202,8 @@ module sea_fill_buf
     end
   end
 
-  // engine: one entry at a time, one waiter a cycle
+  // engine: one entry at a time, one waiter a cycle; an entry with a parked snoop goes first,
+  // so a burst of grants does not push the snoop past its bound
   always_comb begin
     pick_valid = 1'b0;
     pick_index = '0;
@@ -191,12 +213,56 @@ module sea_fill_buf
         pick_index = INDEX_W'(f);
       end
     end
+    for (int f = int'(F) - 1; f >= 0; f--) begin
+      if (valid_q[f] && phase_q[f] == FILL_READY && parked_q[f]) pick_index = INDEX_W'(f);
+    end
   end
 
   assign active_state  = state_q[active_index_q];
   assign active_poison = |poison_q[active_index_q];
-  assign active_data   = data_q[active_index_q];
+  assign active_data   = loaded_q ? work_q : ram_data;
   assign peek_owner    = (FILL_IDX_W + 1)'(active_index_q);
+  assign peek_next_owner = (FILL_IDX_W + 1)'(active_q ? active_index_q : pick_index);
+
+  // line data in two half-line rams; grant beats take the write port of their half, and an
+  // upgrade's shared copy fills the ports the beats leave free
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      ram_write[h]       = 1'b0;
+      copy_write[h]      = 1'b0;
+      ram_write_index[h] = beat_fill[INDEX_W-1:0];
+      ram_write_data[h]  = beat_data;
+      if (beat_valid && beat_index == 1'(h)) begin
+        ram_write[h] = 1'b1;
+      end else if (copy_q && copy_left_q[h]) begin
+        ram_write[h]       = 1'b1;
+        copy_write[h]      = 1'b1;
+        ram_write_index[h] = copy_index_q;
+        ram_write_data[h]  = copy_data_q[h*BEAT_W+:BEAT_W];
+      end
+    end
+  end
+
+  // the entry taken up next is read once; its waiters then work on a register copy
+  assign ram_read       = !active_q && pick_valid;
+  assign ram_read_index = pick_index;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    sea_ram_1r1w #(
+        .DEPTH(F),
+        .WIDTH(BEAT_W)
+    ) u_ram (
+        .clk          (clk),
+        .read_enable  (ram_read),
+        .read_address (ram_read_index),
+        .read_data    (ram_data[h]),
+        .write_enable (ram_write[h]),
+        .write_address(ram_write_index[h]),
+        .write_data   (ram_write_data[h])
+    );
+  end
+
+  assign copy_busy = copy_q;
 
   always_comb begin
     if (peek_req.op == REQ_LOAD) head_satisfied = active_state != MESI_I;
@@ -204,26 +270,49 @@ module sea_fill_buf
   end
 
   sea_amo_alu u_alu (
-      .req      (peek_req),
-      .line_in  (active_data),
-      .line_out (alu_line),
-      .old_value(alu_old)
+      .req        (peek_req),
+      .line_in    (active_data),
+      .old_operand(amo_old_q),
+      .operand    (amo_operand_q),
+      .line_out   (alu_line),
+      .old_value  (alu_old)
   );
+
+  // an atomic waiter takes two cycles: its operands are selected into registers, then added
+  assign head_amo = peek_req.op == REQ_AMO;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) amo_ready_q <= 1'b0;
+    else amo_ready_q <= amo_capture;
+  end
+
+  always_ff @(posedge clk) begin
+    if (amo_capture) begin
+      amo_old_q     <= amo_operand(active_data, peek_req.amo_wide, peek_req.amo_offset[5:2]);
+      amo_operand_q <= amo_operand(peek_req.data, peek_req.amo_wide, peek_req.amo_offset[5:2]);
+    end
+  end
+
+  // a snoop parking in the entry this cycle keeps it from finishing; an install holds s3, so
+  // no snoop parks in the cycle of an install
+  assign park_active = park_valid && park_index[INDEX_W-1:0] == active_index_q;
 
   always_comb begin
     do_snoop       = 1'b0;
     do_perform     = 1'b0;
     do_unsatisfied = 1'b0;
     do_finish      = 1'b0;
+    amo_capture    = 1'b0;
     if (active_q) begin
       if (parked_q[active_index_q]
           && (performed_q[active_index_q] || !peek_valid || unsatisfied_q[active_index_q]
               || !head_satisfied)) begin
         do_snoop = snoop_ready;
       end else if (peek_valid && !unsatisfied_q[active_index_q]) begin
-        if (head_satisfied) do_perform = rsp_ready;
-        else do_unsatisfied = 1'b1;
-      end else if (active_state == MESI_I || install_grant) begin
+        if (!head_satisfied) do_unsatisfied = 1'b1;
+        else if (head_amo && !amo_ready_q) amo_capture = 1'b1;
+        else do_perform = rsp_ready;
+      end else if ((active_state == MESI_I && !park_active) || install_grant) begin
         do_finish = 1'b1;
       end
     end
@@ -353,6 +442,9 @@ module sea_fill_buf
       release_q      <= '0;
       active_q       <= 1'b0;
       active_index_q <= '0;
+      loaded_q       <= 1'b0;
+      copy_q         <= 1'b0;
+      copy_left_q    <= '0;
       for (int unsigned f = 0; f < F; f++) begin
         phase_q[f] <= FILL_WAIT;
         state_q[f] <= MESI_I;
@@ -375,7 +467,9 @@ module sea_fill_buf
         state_q[alloc_index[INDEX_W-1:0]]       <= alloc_upgrade ? MESI_S : MESI_I;
       end
 
-      if (copy_valid) local_ready_q[copy_index[INDEX_W-1:0]] <= 1'b1;
+      if (copy_q && (copy_left_q & ~copy_write) == '0) begin
+        local_ready_q[copy_index_q] <= 1'b1;
+      end
       if (lost_valid) begin
         copy_lost_q[lost_index[INDEX_W-1:0]] <= 1'b1;
         state_q[lost_index[INDEX_W-1:0]]     <= MESI_I;
@@ -384,6 +478,8 @@ module sea_fill_buf
         granted_q[grant_fill[INDEX_W-1:0]] <= 1'b1;
         state_q[grant_fill[INDEX_W-1:0]]   <= grant_state;
       end
+      // a snoop meeting any part of a grant waits for the rest of it
+      if (beat_valid) granted_q[beat_fill[INDEX_W-1:0]] <= 1'b1;
       for (int unsigned f = 0; f < F; f++) begin
         if (done_fills[f]) phase_q[f] <= FILL_READY;
       end
@@ -397,13 +493,24 @@ module sea_fill_buf
         parked_q[release_index]  <= 1'b0;
       end
 
+      // one shared copy at a time; s3 holds further upgrades until it is written
+      if (copy_valid) begin
+        copy_q      <= 1'b1;
+        copy_left_q <= '1;
+      end else if (copy_q) begin
+        copy_left_q <= copy_left_q & ~copy_write;
+        if ((copy_left_q & ~copy_write) == '0) copy_q <= 1'b0;
+      end
+
       // engine
       if (!active_q) begin
+        loaded_q <= 1'b0;
         if (pick_valid) begin
           active_q       <= 1'b1;
           active_index_q <= pick_index;
         end
       end else begin
+        loaded_q <= 1'b1;
         if (do_snoop) begin
           parked_q[active_index_q] <= 1'b0;
           state_q[active_index_q]  <= snoop_next_state;
@@ -430,16 +537,15 @@ module sea_fill_buf
       poison_q[alloc_index[INDEX_W-1:0]]  <= '0;
     end
     if (copy_valid) begin
-      data_q[copy_index[INDEX_W-1:0]]   <= copy_data;
+      copy_index_q                      <= copy_index[INDEX_W-1:0];
+      copy_data_q                       <= copy_data;
       poison_q[copy_index[INDEX_W-1:0]] <= {2{copy_poison}};
     end
-    if (beat_valid) begin
-      data_q[beat_fill[INDEX_W-1:0]][beat_index*BEAT_W+:BEAT_W] <= beat_data;
-      poison_q[beat_fill[INDEX_W-1:0]][beat_index]              <= beat_poison;
-    end
+    if (beat_valid) poison_q[beat_fill[INDEX_W-1:0]][beat_index] <= beat_poison;
     if (park_valid) snoop_q[park_index[INDEX_W-1:0]] <= park_snoop;
-    if (do_perform && peek_req.op != REQ_LOAD && !active_poison) begin
-      data_q[active_index_q] <= alu_line;
+    if (active_q) begin
+      work_q <= active_data;
+      if (do_perform && peek_req.op != REQ_LOAD && !active_poison) work_q <= alu_line;
     end
   end
 
@@ -451,6 +557,7 @@ module sea_fill_buf
   end
 
   assign entry_valid       = valid_q;
+  assign entry_parked      = parked_q;
   assign entry_line        = line_q;
   assign entry_way         = way_q;
   assign entry_granted     = granted_q;

@@ -56,7 +56,7 @@ module sea_mshr_slice
 );
 
   localparam int unsigned M = ENTRIES;
-  localparam int unsigned INDEX_W = $clog2(M);
+  localparam int unsigned INDEX_W = (M > 1) ? $clog2(M) : 1;
   localparam int unsigned FILL_W = $clog2(FILLS);
 
   logic        [      M-1:0]                  valid_q;
@@ -100,9 +100,11 @@ module sea_mshr_slice
   // incoming responses and grant data, matched on index and generation
   assign rsp_index = lrsp.rsp.tag.index[INDEX_W-1:0];
   assign data_index = lrsp.data_tag.index[INDEX_W-1:0];
-  assign rsp_hit    = lrsp.rsp_valid && !lrsp.rsp.tag.victim && valid_q[rsp_index]
+  assign rsp_hit    = lrsp.rsp_valid && !lrsp.rsp.tag.victim
+                      && lrsp.rsp.tag.bank == BANK_IDX_W'(BANK_INDEX) && valid_q[rsp_index]
                       && gen_q[rsp_index] == lrsp.rsp.tag.gen;
-  assign data_hit   = lrsp.data_valid && !lrsp.data_tag.victim && valid_q[data_index]
+  assign data_hit   = lrsp.data_valid && !lrsp.data_tag.victim
+                      && lrsp.data_tag.bank == BANK_IDX_W'(BANK_INDEX) && valid_q[data_index]
                       && gen_q[data_index] == lrsp.data_tag.gen;
   assign is_grant   = lrsp.rsp.op == HRSP_GRANT_S || lrsp.rsp.op == HRSP_GRANT_E
                       || lrsp.rsp.op == HRSP_GRANT_M;

@@ -24,6 +24,7 @@ module sea_tag_array
 
     input  logic       inject_arm,
     input  logic       inject_double,
+    input  logic       inject_both,
     input  logic [6:0] inject_bit0,
     input  logic [6:0] inject_bit1,
     output logic       inject_applied
@@ -51,7 +52,7 @@ module sea_tag_array
       .code_out(write_code)
   );
 
-  // injection hits the first copy of the lowest way written, once per arm
+  // injection hits the lowest way written, in the first copy or in both, once per arm
   assign inject_now = inject_arm && !injected_q && write_enable;
 
   always_comb begin
@@ -80,7 +81,8 @@ module sea_tag_array
     for (genvar w = 0; w < WAYS; w++) begin : g_way
       logic [CODE_W-1:0] code;
 
-      assign code = (copy == 0 && inject_now && inject_way[w]) ? write_code ^ flip : write_code;
+      assign code = ((copy == 0 || inject_both) && inject_now && inject_way[w]) ? write_code ^ flip
+                                                                          : write_code;
 
       sea_ram_1r1w #(
           .DEPTH(SETS),

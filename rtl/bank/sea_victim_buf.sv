@@ -13,6 +13,9 @@ module sea_victim_buf
     output logic                    alloc_s6_available,
     output logic [VICTIM_IDX_W-1:0] alloc_s6_index,
     input  logic                    alloc_s3_valid,
+    // an acknowledged, draining entry taken again by the head of its own list
+    input  logic                    alloc_s3_reuse,
+    input  logic [VICTIM_IDX_W-1:0] alloc_s3_reuse_index,
     input  logic [ LINE_ADDR_W-1:0] alloc_s3_line,
     output logic                    alloc_s3_available,
     output logic [VICTIM_IDX_W-1:0] alloc_s3_index,
@@ -70,6 +73,7 @@ module sea_victim_buf
   logic                                     drain_candidate_valid;
   logic [VICTIM_IDX_W-1:0]                  drain_candidate;
   logic                                     drain_blocked;
+  logic [VICTIM_IDX_W-1:0]                  alloc_s3_target;
 
   always_comb begin
     alloc_s6_available = 1'b0;
@@ -89,6 +93,8 @@ module sea_victim_buf
       end
     end
   end
+
+  assign alloc_s3_target = alloc_s3_reuse ? alloc_s3_reuse_index : alloc_s3_index;
 
   // oldest-index entry ready to send
   always_comb begin
@@ -155,12 +161,12 @@ module sea_victim_buf
         snooped_q[alloc_s6_index] <= 1'b0;
       end
       if (alloc_s3_valid) begin
-        valid_q[alloc_s3_index]   <= 1'b1;
-        ready_q[alloc_s3_index]   <= 1'b0;
-        sent_q[alloc_s3_index]    <= 1'b0;
-        acked_q[alloc_s3_index]   <= 1'b0;
-        drain_q[alloc_s3_index]   <= 1'b0;
-        snooped_q[alloc_s3_index] <= 1'b0;
+        valid_q[alloc_s3_target]   <= 1'b1;
+        ready_q[alloc_s3_target]   <= 1'b0;
+        sent_q[alloc_s3_target]    <= 1'b0;
+        acked_q[alloc_s3_target]   <= 1'b0;
+        drain_q[alloc_s3_target]   <= 1'b0;
+        snooped_q[alloc_s3_target] <= 1'b0;
       end
       if (data_valid) begin
         ready_q[data_index]  <= 1'b1;
@@ -175,7 +181,7 @@ module sea_victim_buf
 
   always_ff @(posedge clk) begin
     if (alloc_s6_valid) line_q[alloc_s6_index] <= alloc_s6_line;
-    if (alloc_s3_valid) line_q[alloc_s3_index] <= alloc_s3_line;
+    if (alloc_s3_valid) line_q[alloc_s3_target] <= alloc_s3_line;
     if (data_valid) data_q[data_index] <= data_line;
   end
 

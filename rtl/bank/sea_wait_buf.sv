@@ -20,6 +20,13 @@ module sea_wait_buf
     output logic                       alloc_available,
     output logic      [WAIT_IDX_W-1:0] alloc_index,
 
+    // arrivals waiting for s0, and the wide fields of the op s0 issues, a cycle later
+    input  logic       [WAIT_IDX_W-1:0] fresh_index,
+    output bank_req_t                   fresh_req,
+    input  logic                        read_valid,
+    input  logic       [WAIT_IDX_W-1:0] read_index,
+    output wait_data_t                  read_data,
+
     input logic                  free_a_valid,
     input logic [WAIT_IDX_W-1:0] free_a_index,
     input logic                  free_b_valid,
@@ -32,11 +39,15 @@ module sea_wait_buf
     input logic                  append_valid,
     input logic [  FILL_IDX_W:0] append_owner,
     input logic [WAIT_IDX_W-1:0] append_index,
+    // the rest of one owner's list moves behind the entry appended this cycle
+    input logic                  splice_valid,
+    input logic [  FILL_IDX_W:0] splice_owner,
     input logic                  front_valid,
     input logic [  FILL_IDX_W:0] front_owner,
     input logic [WAIT_IDX_W-1:0] front_index,
 
     input  logic      [  FILL_IDX_W:0] peek_a_owner,
+    input  logic      [  FILL_IDX_W:0] peek_a_next_owner,
     output logic                       peek_a_valid,
     output logic      [WAIT_IDX_W-1:0] peek_a_index,
     output bank_req_t                  peek_a_req,
@@ -68,44 +79,53 @@ module sea_wait_buf
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  logic      [ IDX_W-1:0]            free_a;
-  logic      [ IDX_W-1:0]            free_b;
-  logic      [ IDX_W-1:0]            retried;
-  logic      [ IDX_W-1:0]            append_entry;
-  logic      [ IDX_W-1:0]            front_entry;
-  logic      [ OWN_W-1:0]            append_to;
-  logic      [ OWN_W-1:0]            front_to;
-  logic      [ OWN_W-1:0]            peek_a_from;
-  logic      [ OWN_W-1:0]            peek_b_from;
-  logic      [ IDX_W-1:0]            alloc_entry;
-  logic      [       3:0][IDX_W-1:0] front_items;
-  logic      [       2:0][IDX_W-1:0] tail_items;
-  logic      [ WAITS-1:0]            valid_q;
-  logic      [ WAITS-1:0]            in_ring_q;
-  logic      [ WAITS-1:0]            retried_q;
-  bank_req_t                         req_q        [ WAITS];
-  logic      [ IDX_W-1:0]            next_q       [ WAITS];
-  logic      [ IDX_W-1:0]            next_d       [ WAITS];
-  logic      [ IDX_W-1:0]            head_q       [OWNERS];
-  logic      [ IDX_W-1:0]            head_d       [OWNERS];
-  logic      [ IDX_W-1:0]            tail_q       [OWNERS];
-  logic      [ IDX_W-1:0]            tail_d       [OWNERS];
-  logic      [OWNERS-1:0]            nonempty_q;
-  logic      [OWNERS-1:0]            nonempty_d;
-  logic      [ IDX_W-1:0]            ring_q       [  RING];
-  logic      [RING_W-1:0]            ring_head_q;
-  logic      [  RING_W:0]            ring_count_q;
+  logic          [ IDX_W-1:0]            free_a;
+  logic          [ IDX_W-1:0]            free_b;
+  logic          [ IDX_W-1:0]            retried;
+  logic          [ IDX_W-1:0]            append_entry;
+  logic          [ IDX_W-1:0]            front_entry;
+  logic          [ OWN_W-1:0]            append_to;
+  logic          [ OWN_W-1:0]            front_to;
+  logic          [ OWN_W-1:0]            peek_a_from;
+  logic          [ OWN_W-1:0]            peek_a_next_from;
+  logic          [ IDX_W-1:0]            fresh_entry;
+  logic          [ IDX_W-1:0]            read_entry;
+  wait_data_t                            peek_a_data;
+  logic          [ OWN_W-1:0]            peek_b_from;
+  logic          [ OWN_W-1:0]            splice_from;
+  logic          [ IDX_W-1:0]            alloc_entry;
+  logic          [       3:0][IDX_W-1:0] front_items;
+  logic          [       2:0][IDX_W-1:0] tail_items;
+  logic          [ WAITS-1:0]            valid_q;
+  logic          [ WAITS-1:0]            in_ring_q;
+  logic          [ WAITS-1:0]            retried_q;
+  wait_control_t                         control_q        [ WAITS];
+  logic          [ IDX_W-1:0]            next_q           [ WAITS];
+  logic          [ IDX_W-1:0]            next_d           [ WAITS];
+  logic          [ IDX_W-1:0]            head_q           [OWNERS];
+  logic          [ IDX_W-1:0]            head_d           [OWNERS];
+  logic          [ IDX_W-1:0]            tail_q           [OWNERS];
+  logic          [ IDX_W-1:0]            tail_d           [OWNERS];
+  logic          [OWNERS-1:0]            nonempty_q;
+  logic          [OWNERS-1:0]            nonempty_d;
+  logic          [ IDX_W-1:0]            ring_q           [  RING];
+  logic          [RING_W-1:0]            ring_head_q;
+  logic          [  RING_W:0]            ring_count_q;
 
-  assign free_a       = free_a_index[IDX_W-1:0];
-  assign free_b       = free_b_index[IDX_W-1:0];
-  assign retried      = retried_index[IDX_W-1:0];
-  assign append_entry = append_index[IDX_W-1:0];
-  assign front_entry  = front_index[IDX_W-1:0];
-  assign append_to    = append_owner[OWN_W-1:0];
-  assign front_to     = front_owner[OWN_W-1:0];
-  assign peek_a_from  = peek_a_owner[OWN_W-1:0];
-  assign peek_b_from  = peek_b_owner[OWN_W-1:0];
-  assign alloc_index  = WAIT_IDX_W'(alloc_entry);
+  assign free_a           = free_a_index[IDX_W-1:0];
+  assign free_b           = free_b_index[IDX_W-1:0];
+  assign retried          = retried_index[IDX_W-1:0];
+  assign append_entry     = append_index[IDX_W-1:0];
+  assign front_entry      = front_index[IDX_W-1:0];
+  assign append_to        = append_owner[OWN_W-1:0];
+  assign front_to         = front_owner[OWN_W-1:0];
+  assign peek_a_from      = peek_a_owner[OWN_W-1:0];
+  assign peek_a_next_from = peek_a_next_owner[OWN_W-1:0];
+  assign fresh_entry      = fresh_index[IDX_W-1:0];
+  assign read_entry       = read_index[IDX_W-1:0];
+  assign peek_b_from      = peek_b_owner[OWN_W-1:0];
+  assign splice_from      = splice_owner[OWN_W-1:0];
+  assign alloc_index      = WAIT_IDX_W'(alloc_entry);
   always_comb begin
     for (int unsigned i = 0; i < 4; i++) front_items[i] = ring_front_items[i][IDX_W-1:0];
     for (int unsigned i = 0; i < 3; i++) tail_items[i] = ring_tail_items[i][IDX_W-1:0];
@@ -145,8 +165,40 @@ module sea_wait_buf
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_valid) req_q[alloc_entry] <= alloc_req;
+    if (alloc_valid) control_q[alloc_entry] <= wait_control_of(alloc_req);
   end
+
+  // store data, mask and compare value in two rams written together: one read port serves
+  // the op that s0 issues, the other the head waiter of the fill being drained
+  sea_ram_1r1w #(
+      .DEPTH(WAITS),
+      .WIDTH(WAIT_DATA_W)
+  ) u_issue_ram (
+      .clk          (clk),
+      .read_enable  (read_valid),
+      .read_address (read_entry),
+      .read_data    (read_data),
+      .write_enable (alloc_valid),
+      .write_address(alloc_entry),
+      .write_data   (wait_data_of(alloc_req))
+  );
+
+  // the address is the list head after this cycle's updates, so the data is the head's
+  // in the next cycle
+  sea_ram_1r1w #(
+      .DEPTH(WAITS),
+      .WIDTH(WAIT_DATA_W)
+  ) u_fill_ram (
+      .clk          (clk),
+      .read_enable  (1'b1),
+      .read_address (head_d[peek_a_next_from]),
+      .read_data    (peek_a_data),
+      .write_enable (alloc_valid),
+      .write_address(alloc_entry),
+      .write_data   (wait_data_of(alloc_req))
+  );
+
+  assign fresh_req = request_of(control_q[fresh_entry]);
 
   // owner lists, pops first, then a push at the front, then an append
   always_comb begin
@@ -179,6 +231,12 @@ module sea_wait_buf
       tail_d[append_to]     = append_entry;
       nonempty_d[append_to] = 1'b1;
     end
+
+    if (splice_valid && append_valid && nonempty_d[splice_from]) begin
+      next_d[append_entry]    = head_d[splice_from];
+      tail_d[append_to]       = tail_d[splice_from];
+      nonempty_d[splice_from] = 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -194,20 +252,20 @@ module sea_wait_buf
     end
   end
 
-  assign owner_nonempty    = nonempty_q;
+  assign owner_nonempty = nonempty_q;
 
-  assign peek_a_valid      = nonempty_q[peek_a_from];
-  assign peek_a_index      = WAIT_IDX_W'(head_q[peek_a_from]);
-  assign peek_a_req        = req_q[head_q[peek_a_from]];
-  assign peek_b_valid      = nonempty_q[peek_b_from];
-  assign peek_b_index      = WAIT_IDX_W'(head_q[peek_b_from]);
-  assign peek_b_req        = req_q[head_q[peek_b_from]];
-  assign peek_b_retried    = retried_q[head_q[peek_b_from]];
+  assign peek_a_valid = nonempty_q[peek_a_from];
+  assign peek_a_index = WAIT_IDX_W'(head_q[peek_a_from]);
+  assign peek_a_req = with_wait_data(request_of(control_q[head_q[peek_a_from]]), peek_a_data);
+  assign peek_b_valid = nonempty_q[peek_b_from];
+  assign peek_b_index = WAIT_IDX_W'(head_q[peek_b_from]);
+  assign peek_b_req = request_of(control_q[head_q[peek_b_from]]);
+  assign peek_b_retried = retried_q[head_q[peek_b_from]];
 
   // replay ring
-  assign ring_valid        = ring_count_q != '0;
-  assign ring_head_index   = WAIT_IDX_W'(ring_q[ring_head_q]);
-  assign ring_head_req     = req_q[ring_q[ring_head_q]];
+  assign ring_valid = ring_count_q != '0;
+  assign ring_head_index = WAIT_IDX_W'(ring_q[ring_head_q]);
+  assign ring_head_req = request_of(control_q[ring_q[ring_head_q]]);
   assign ring_head_retried = retried_q[ring_q[ring_head_q]];
 
   always_ff @(posedge clk) begin
@@ -255,7 +313,7 @@ module sea_wait_buf
   always_comb begin
     check_ring_match = 1'b0;
     for (int unsigned w = 0; w < WAITS; w++) begin
-      if (in_ring_q[w] && req_q[w].line == check_line) check_ring_match = 1'b1;
+      if (in_ring_q[w] && control_q[w].line == check_line) check_ring_match = 1'b1;
     end
   end
 

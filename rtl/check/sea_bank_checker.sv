@@ -2,11 +2,13 @@ module sea_bank_checker
   import sea_pkg::*;
   import sea_bank_pkg::*;
 #(
-    parameter int unsigned WAYS   = 8,
-    parameter int unsigned MSHRS  = 24,
-    parameter int unsigned FILLS  = 26,
-    parameter int unsigned WAITS  = 32,
-    parameter int unsigned OWNERS = 34
+    parameter int unsigned WAYS = 8,
+    parameter int unsigned MSHRS = 24,
+    parameter int unsigned FILLS = 26,
+    parameter int unsigned WAITS = 32,
+    parameter int unsigned OWNERS = 34,
+    parameter int unsigned SET_LSB = 2,
+    parameter int unsigned SET_BITS = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,22 +32,28 @@ module sea_bank_checker
     input h2d_rsp_t     lrsp,
     input logic         sweep_done,
 
-    input logic                              s3_valid,
-    input logic                              s3_stall,
-    input logic                              s3_error,
-    input logic [ WAYS-1:0]                  s3_hits,
-    input logic [MSHRS-1:0]                  mshr_valid,
-    input logic [MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line,
-    input logic [MSHRS-1:0][ MSHR_GEN_W-1:0] mshr_gen,
-    input logic [FILLS-1:0]                  fill_valid,
-    input logic [FILLS-1:0]                  fill_settled,
-    input logic [FILLS-1:0][LINE_ADDR_W-1:0] fill_line,
+    input logic                                      s3_valid,
+    input logic                                      s3_stall,
+    input logic                                      s3_error,
+    input logic [        WAYS-1:0]                   s3_hits,
+    input logic [       MSHRS-1:0]                   mshr_valid,
+    input logic [       MSHRS-1:0][ LINE_ADDR_W-1:0] mshr_line,
+    input logic [       MSHRS-1:0][  MSHR_GEN_W-1:0] mshr_gen,
+    input logic [       FILLS-1:0]                   fill_valid,
+    input logic [       FILLS-1:0]                   fill_settled,
+    input logic [       FILLS-1:0]                   fill_parked,
+    input logic [       FILLS-1:0][ LINE_ADDR_W-1:0] fill_line,
+    input logic [       FILLS-1:0][$clog2(WAYS)-1:0] fill_way,
+    input logic [        WAYS-1:0]                   s3_reserved,
+    input logic                                      fill_alloc_upgrade,
+    input logic [$clog2(WAYS)-1:0]                   fill_alloc_way,
 
     input logic                                   mshr_alloc,
     input logic                                   mshr_available,
     input logic                                   fill_alloc,
     input logic                                   fill_available,
     input logic                                   victim_alloc_s3,
+    input logic                                   victim_reuse,
     input logic                                   victim_s3_available,
     input logic                                   victim_alloc_s6,
     input logic                                   victim_s6_available,
@@ -54,6 +62,8 @@ module sea_bank_checker
     input logic [                 WAIT_IDX_W-1:0] wait_index,
     input logic                                   append_valid,
     input logic [                   FILL_IDX_W:0] append_owner,
+    input logic                                   splice_valid,
+    input logic [                   FILL_IDX_W:0] splice_owner,
     input logic [                 WAIT_IDX_W-1:0] append_index,
     input logic                                   owner_front_valid,
     input logic [                   FILL_IDX_W:0] owner_front_owner,
@@ -66,10 +76,14 @@ module sea_bank_checker
     input logic                                   snoop_retry_room,
     input logic [   $clog2(RSP_FIFO_DEPTH+1)-1:0] rsp_count,
     input logic [$clog2(SNPRSP_FIFO_DEPTH+1)-1:0] snp_count,
-    input logic [$clog2(WRITE_QUEUE_DEPTH+1)-1:0] queue_count
+    input logic [$clog2(WRITE_QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic                                   install_valid,
+    input logic                                   install_fire,
+    input logic                                   s6_tag_write
 );
 
   localparam int unsigned IDX_W = $clog2(WAITS);
+  localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
   localparam int unsigned OWN_W = $clog2(OWNERS);
 
   default clocking @(posedge clk);
@@ -87,8 +101,6 @@ module sea_bank_checker
   assert property (snp_valid && !snp_ready |=> snp_valid && $stable(snp));
   assert_snprsp_stable :
   assert property (snprsp_valid && !snprsp_ready |=> snprsp_valid && $stable(snprsp));
-  assert_ready_needs_valid :
-  assert property (req_ready |-> req_valid);
 
   // nothing is accepted before the tag sweep ends
   assert_sweep_first :
@@ -99,11 +111,7 @@ module sea_bank_checker
   assert property (
       lrsp_valid && !lrsp.tag.victim && lrsp.op inside {HRSP_GRANT_S, HRSP_GRANT_E, HRSP_GRANT_M,
                                                          HRSP_RETRY}
-      |-> 32'(lrsp.tag.index) < MSHRS && mshr_valid[lrsp.tag.index[$clog2(
-      MSHRS
-  )-1:0]] && mshr_gen[lrsp.tag.index[$clog2(
-      MSHRS
-  )-1:0]] == lrsp.tag.gen);
+      |-> 32'(lrsp.tag.index) < MSHRS && mshr_valid[lrsp.tag.index[MSHR_W-1:0]] && mshr_gen[lrsp.tag.index[MSHR_W-1:0]] == lrsp.tag.gen);
 
   // at most one mshr, and one fill entry still to install, per line
   function automatic logic mshr_duplicate(input logic [MSHRS-1:0] valid,
@@ -130,10 +138,34 @@ module sea_bank_checker
     return found;
   endfunction
 
+  // a way waiting for a fill (an upgrade's too) belongs to that fill alone until it installs
+  function automatic logic way_shared(input logic [FILLS-1:0] live,
+                                      input logic [FILLS-1:0][LINE_ADDR_W-1:0] line,
+                                      input logic [FILLS-1:0][$clog2(WAYS)-1:0] way);
+    logic found;
+    found = 1'b0;
+    for (int unsigned i = 0; i < FILLS; i++) begin
+      for (int unsigned j = i + 1; j < FILLS; j++) begin
+        if (live[i] && live[j] && way[i] == way[j] && line[i][SET_LSB+:SET_BITS] == line[j][SET_LSB+:SET_BITS])
+          found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  assert_fill_way_owned :
+  assert property (!way_shared(fill_valid & ~fill_settled, fill_line, fill_way));
+  assert_victim_not_reserved :
+  assert property (fill_alloc && !fill_alloc_upgrade |-> !s3_reserved[fill_alloc_way]);
+
   assert_one_mshr_per_line :
   assert property (!mshr_duplicate(mshr_valid, mshr_line));
   assert_one_fill_per_line :
   assert property (!fill_duplicate(fill_valid & ~fill_settled, fill_line));
+
+  // a snoop parked in a fill entry is answered before the entry installs its line
+  assert_parked_answered :
+  assert property ((fill_parked & fill_settled) == '0);
 
   // no line in two ways of a set
   assert_one_way_per_line :
@@ -145,7 +177,10 @@ module sea_bank_checker
   assert_fill_alloc :
   assert property (fill_alloc |-> fill_available);
   assert_victim_alloc_s3 :
-  assert property (victim_alloc_s3 |-> victim_s3_available);
+  assert property (victim_alloc_s3 && !victim_reuse |-> victim_s3_available);
+  // an entry is taken again only by the head of its own list, and only with none free
+  assert_victim_reuse :
+  assert property (victim_reuse |-> victim_alloc_s3 && splice_valid && !victim_s3_available);
   assert_victim_alloc_s6 :
   assert property (victim_alloc_s6 |-> victim_s6_available);
   assert_wait_alloc :
@@ -160,6 +195,19 @@ module sea_bank_checker
   assert property (32'(snp_count) <= SNPRSP_FIFO_DEPTH);
   assert_write_queue_bound :
   assert property (32'(queue_count) <= WRITE_QUEUE_DEPTH);
+
+  // a fill waits at most two cycles for the data array; only an s6 tag repair, which takes
+  // the tag write port the install also needs, can delay it further
+  logic [1:0] install_waited_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) install_waited_q <= '0;
+    else if (!install_valid || install_fire) install_waited_q <= '0;
+    else if (install_waited_q != 2'd3) install_waited_q <= install_waited_q + 1'b1;
+  end
+
+  assert_fill_array_bound :
+  assert property (install_valid && install_waited_q >= 2'd2 && !s6_tag_write |-> install_fire);
 
   // wait lists stay in arrival order: each request is stamped when the port hands it over;
   // an entry joining a list must be younger than every entry in it, and an entry put back at
@@ -198,6 +246,12 @@ module sea_bank_checker
       if (owner_front_valid) begin
         listed_q[front_entry] <= 1'b1;
         member_q[front_entry] <= front_to;
+      end
+      // a spliced list joins the owner appended to, behind the appended entry
+      if (splice_valid) begin
+        for (int unsigned w = 0; w < WAITS; w++) begin
+          if (listed_q[w] && member_q[w] == splice_owner[OWN_W-1:0]) member_q[w] <= append_to;
+        end
       end
     end
   end
