@@ -110,7 +110,9 @@ Pipeline
 ~~~~~~~~
 
 One request enters each bank a cycle. Tag compare, way select and the data ECC
-check each have a stage of their own.
+check each have a stage of their own. Port requests and snoops enter through
+two-entry queues whose ready is registered, and a port request takes its wait
+buffer entry on entry, so no request is rejected for want of one.
 
 .. list-table::
    :header-rows: 1
@@ -150,6 +152,11 @@ line are held out of S1 to S6 until the write. A scrub holds its line the same
 way from its read to its write. A way with a read-modify-write or a scrub in
 flight is barred from victim choice.
 
+When every victim entry is draining and the request at the head of a victim
+entry's wait list needs a victim entry for its own dirty eviction, it takes the
+entry it drains from, and the rest of that wait list moves behind it. This
+avoids a livelock with all eight entries waiting for one another.
+
 Each tag entry is stored twice, and each copy has SECDED bits. A correctable
 error in the first copy rewrites both and replays. An uncorrectable first copy is
 repaired from the second, keeping the line and its state. Only when both copies
@@ -177,10 +184,13 @@ Misses, fills, waits and victims
      - One 64-byte entry per MSHR, reserved at allocation, to keep ingress data
        from waiting on a bank. The fill path needs no arbitration slot. It
        performs the waiters the grant satisfies, in arrival order, with a
-       separate ALU, and then writes the tag and the line. A fill that has
-       waited two cycles for the data array blocks data array use by the next
-       S0 winner. The entry keeps the order of the line until its wait list is
-       empty.
+       separate ALU (an atomic takes it two cycles), and then writes the tag and
+       the line. A fill that has waited one cycle for the data array holds S3
+       for a cycle, which frees the next S4 slot, and after two cycles it goes
+       ahead of queued scrub and read-modify-write writes, so no fill waits more
+       than two cycles. Entries with a parked snoop are served first. The entry
+       reserves its way only until it installs or gives the line up, and keeps
+       the order of the line until its wait list is empty.
    * - wait buffer
      - 16 entries per bank with store data and mask. A request to a line with an
        MSHR, fill or victim entry joins that entry's wait list in arrival order,
@@ -277,9 +287,13 @@ placed in a separate macro column.
    * - PLRU
      - one ``sea_ram_1r1w``, ``sets`` deep, ``WAYS - 1`` wide
      - flops up to 4,096 bits, ``fakeregfile_128x64`` above
-   * - fill and wait data
-     - ``sea_ram_1p`` per half-line
-     - ``fakeram7_64x256``
+   * - fill data
+     - two ``sea_ram_1r1w``, one per half line, one entry per MSHR plus two
+     - ``fakeregfile_64x64``, tiled in width
+   * - wait data
+     - two copies of the mask, store data and compare value (640 bits an entry),
+       because S0 and the fill path read them in the same cycle
+     - ``fakeregfile_64x64``, tiled in width
    * - bias cache data
      - one ``sea_ram_1p``, 256 x 256 (four ways of 64 bits)
      - ``fakeram7_256x256``

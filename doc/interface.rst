@@ -1098,7 +1098,18 @@ them and checks the device's side.
    agents, writes dirty ones to the device with HostWr, completes all its HostRd
    and HostWr to P, and sends BiasGrant only after the HostWrAck of every one of
    them. It sends no HostRd or HostWr to P after BiasGrant until it has received
-   BiasGrantAck.
+   BiasGrantAck, and it holds a BiasAcquire for P that arrives before that
+   BiasGrantAck until the acknowledgement is in.
+8. A device request for a line that arrives while the home's GrantPending snoop
+   to that line is unanswered is answered with Retry. The Retry releases the
+   held snoop, and the snoop's bound then counts from the Retry. With the 2-bit
+   gen this case needs four allocations of one MSHR while one snoop is in
+   flight, and the rule keeps it safe when it happens.
+9. Writes to one line of device memory take effect in the order the device
+   accepted them, HostWr and victim writes alike. The device keeps this order by
+   holding a HostWr behind an issued victim write to the same line until the
+   write response, and by cancelling an unissued victim write whose data a
+   SnpInv has taken.
 
 Device memory and bias (D build)
 --------------------------------
