@@ -1,5 +1,8 @@
 rtl/port/sea_port_pkg.sv
+rtl/port/sea_port_pipe.sv
 rtl/port/sea_port_split.sv
+rtl/port/sea_port_order_table.sv
+rtl/port/sea_port_order.sv
 rtl/port/sea_port_amo.sv
 rtl/port/sea_port_ar.sv
 rtl/port/sea_port_aw.sv

@@ -1,5 +1,6 @@
 module sea_port_checker
   import sea_pkg::*;
+  import sea_port_pkg::*;
 #(
     parameter  int unsigned BANKS        = 4,
     parameter  int unsigned READ_SLOTS   = 32,
@@ -67,7 +68,22 @@ module sea_port_checker
     input bank_req_t [BANKS-1:0] issue_req,
     input logic                  rsp_valid,
     input rsp_kind_e             rsp_kind,
-    input logic      [TXN_W-1:0] rsp_txn
+    input logic      [TXN_W-1:0] rsp_txn,
+
+    // handshake order: entries taken, lines reaching the bank queues
+    input logic [    ORDER_W-1:0] read_order_index,
+    input logic [    ORDER_W-1:0] write_order_index,
+    input logic                   read_pass_valid,
+    input logic [LINE_ADDR_W-1:0] read_pass_line,
+    input logic [    ORDER_W-1:0] read_pass_order,
+    input logic                   read_pass_last,
+    input logic                   read_local_done_valid,
+    input logic [    ORDER_W-1:0] read_local_done_order,
+    input logic                   write_pass_valid,
+    input logic [LINE_ADDR_W-1:0] write_pass_line,
+    input logic [    ORDER_W-1:0] write_pass_order,
+    input logic                   write_pass_last,
+    input logic                   write_pass_local
 );
 
   localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
@@ -110,12 +126,13 @@ module sea_port_checker
     logic [1:0]          resp;
   } b_t;
 
-  // handshakes on every channel
+  // handshakes on every channel; a master may drop valid in reset, so the address and write
+  // data checks rest while the port is closed
   sea_handshake_checker #(
       .T(aw_t)
   ) u_aw (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (rst_n && enable),
       .valid  (s_axi_awvalid),
       .ready  (s_axi_awready),
       .payload({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst, s_axi_awuser})
@@ -125,7 +142,7 @@ module sea_port_checker
       .T(w_t)
   ) u_w (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (rst_n && enable),
       .valid  (s_axi_wvalid),
       .ready  (s_axi_wready),
       .payload({s_axi_wdata, s_axi_wstrb, s_axi_wlast})
@@ -135,7 +152,7 @@ module sea_port_checker
       .T(ar_t)
   ) u_ar (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (rst_n && enable),
       .valid  (s_axi_arvalid),
       .ready  (s_axi_arready),
       .payload({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, s_axi_aruser})
@@ -325,7 +342,144 @@ module sea_port_checker
   atomic_beat_was_requested :
   assert property (@(posedge clk) disable iff (!rst_n) amo_sent |-> amo_beats_due != '0);
 
+  // r bursts are not interleaved
+  logic                r_open;
+  logic [AXI_ID_W-1:0] r_open_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_open <= 1'b0;
+    end else if (r_take) begin
+      r_open    <= !s_axi_rlast;
+      r_open_id <= s_axi_rid;
+    end
+  end
+
+  r_burst_not_interleaved :
+  assert property (@(posedge clk) disable iff (!rst_n) r_take && r_open |-> s_axi_rid == r_open_id);
+
   b_was_requested :
   assert property (@(posedge clk) disable iff (!rst_n) b_take |-> writes_due != '0);
+
+  // same-line order: a line entering a bank queue has no earlier handshake of the other
+  // direction to the same line still short of the queues
+  typedef struct packed {
+    logic                   touches;
+    logic [LINE_ADDR_W-1:0] low;
+    logic [LINE_ADDR_W-1:0] high;
+  } span_t;
+
+  function automatic span_t burst_span(logic [AXI_ADDR_W-1:0] addr, logic [7:0] len,
+                                       logic [2:0] size, logic [1:0] burst, logic touches);
+    span_t                  span;
+    logic  [AXI_ADDR_W-1:0] bytes;
+    logic  [AXI_ADDR_W-1:0] total;
+    logic  [AXI_ADDR_W-1:0] start;
+    // verilator lint_off UNUSEDSIGNAL
+    // byte bits inside the last line are not needed
+    logic  [AXI_ADDR_W-1:0] finish;
+    // verilator lint_on UNUSEDSIGNAL
+    bytes = AXI_ADDR_W'(1) << size;
+    total = bytes * (AXI_ADDR_W'(len) + 1'b1);
+    if (burst == 2'b10) begin
+      start = addr & ~(total - 1'b1);
+      finish = start + total - 1'b1;
+      span.touches = touches && size <= 3'd5 && (len == 8'd1 || len == 8'd3 || len == 8'd7
+                                                || len == 8'd15) && (addr & (bytes - 1'b1)) == '0;
+    end else begin
+      start = addr;
+      finish = (addr & ~(bytes - 1'b1)) + total - 1'b1;
+      span.touches = touches && burst == 2'b01 && size <= 3'd5
+                  && finish[AXI_ADDR_W-1:PAGE_OFF_W] == addr[AXI_ADDR_W-1:PAGE_OFF_W];
+    end
+    span.low  = start[AXI_ADDR_W-1:LINE_OFF_W];
+    span.high = finish[AXI_ADDR_W-1:LINE_OFF_W];
+    return span;
+  endfunction
+
+  logic  [             31:0]       handshake_count;
+  logic  [ORDER_ENTRIES-1:0]       read_pending;
+  logic  [ORDER_ENTRIES-1:0]       write_pending;
+  logic  [ORDER_ENTRIES-1:0][31:0] read_rank;
+  logic  [ORDER_ENTRIES-1:0][31:0] write_rank;
+  span_t [ORDER_ENTRIES-1:0]       read_span;
+  span_t [ORDER_ENTRIES-1:0]       write_span;
+  logic                            read_passes_write;
+  logic                            write_passes_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handshake_count <= '0;
+      read_pending    <= '0;
+      write_pending   <= '0;
+    end else begin
+      handshake_count <= handshake_count + 32'(aw_take) + 32'(ar_take);
+      if (read_pass_valid && read_pass_last) begin
+        read_pending[read_pass_order] <= 1'b0;
+      end
+      if (read_local_done_valid) begin
+        read_pending[read_local_done_order] <= 1'b0;
+      end
+      if (write_pass_valid && write_pass_last) begin
+        write_pending[write_pass_order] <= 1'b0;
+      end
+      if (aw_take) begin
+        write_pending[write_order_index] <= 1'b1;
+        write_rank[write_order_index] <= handshake_count;
+        write_span[write_order_index] <= burst_span(
+            s_axi_awaddr,
+            s_axi_awlen,
+            s_axi_awsize,
+            s_axi_awburst,
+            s_axi_awuser[AWUSER_W-1:STREAM_ID_W] < 3'(WOP_HINT)
+        );
+      end
+      if (ar_take) begin
+        read_pending[read_order_index] <= 1'b1;
+        read_rank[read_order_index] <= handshake_count + 32'(aw_take);
+        read_span[read_order_index] <= burst_span(
+            s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, 1'b1
+        );
+      end
+    end
+  end
+
+  always_comb begin
+    read_passes_write = 1'b0;
+    write_passes_read = 1'b0;
+    for (int i = 0; i < ORDER_ENTRIES; i++) begin
+      if (read_pass_valid && write_pending[i] && write_span[i].touches
+          && write_rank[i] < read_rank[read_pass_order]
+          && read_pass_line >= write_span[i].low && read_pass_line <= write_span[i].high) begin
+        read_passes_write = 1'b1;
+      end
+      if (write_pass_valid && !write_pass_local && read_pending[i] && read_span[i].touches
+          && read_rank[i] < write_rank[write_pass_order]
+          && write_pass_line >= read_span[i].low && write_pass_line <= read_span[i].high) begin
+        write_passes_read = 1'b1;
+      end
+    end
+  end
+
+  read_after_earlier_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_passes_write);
+
+  write_after_earlier_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_passes_read);
+
+  read_entry_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_pass_valid |-> read_pending[read_pass_order]);
+
+  write_entry_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_pass_valid |-> write_pending[write_pass_order]);
+
+  read_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> !read_pending[read_order_index]);
+
+  write_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_take |-> !write_pending[write_order_index]);
 
 endmodule

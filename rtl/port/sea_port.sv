@@ -69,141 +69,203 @@ module sea_port
     $error("sea_port: AMO_SLOTS, BUFFERS and QUEUE_DEPTH must be at least 1");
   end
 
+  // handshake order
+  logic                            read_take;
+  logic                            write_take;
+  logic                            read_order_room;
+  logic                            write_order_room;
+  logic        [      ORDER_W-1:0] read_order_index;
+  logic        [      ORDER_W-1:0] write_order_index;
+  logic        [ORDER_ENTRIES-1:0] read_in_window;
+  logic        [ORDER_ENTRIES-1:0] write_in_window;
+  logic                            read_blocked;
+  logic                            write_blocked;
+  logic                            read_done_valid;
+  logic                            read_local_done_valid;
+  logic        [      ORDER_W-1:0] read_local_done_order;
+  logic                            write_done_valid;
+
   // read side
-  logic                           read_alloc_ready;
-  logic        [      SLOT_W-1:0] read_alloc_slot;
-  logic                           read_alloc_valid;
-  logic        [    AXI_ID_W-1:0] read_alloc_id;
-  logic        [  LINE_OFF_W-1:0] read_alloc_offset;
-  logic        [             2:0] read_alloc_size;
-  logic        [BEAT_COUNT_W-1:0] read_alloc_beats;
-  logic        [  LINE_OFF_W-1:0] read_alloc_wrap;
-  logic                           read_alloc_last;
-  logic                           read_alloc_local;
-  axi_resp_e                      read_alloc_resp;
-  logic                           read_line_valid;
-  logic                           read_line_ready;
-  read_line_t                     read_line;
+  logic                            read_alloc_ready;
+  logic        [       SLOT_W-1:0] read_alloc_slot;
+  logic                            read_alloc_valid;
+  logic        [     AXI_ID_W-1:0] read_alloc_id;
+  logic        [   LINE_OFF_W-1:0] read_alloc_offset;
+  logic        [              2:0] read_alloc_size;
+  logic        [ BEAT_COUNT_W-1:0] read_alloc_beats;
+  logic        [   LINE_OFF_W-1:0] read_alloc_wrap;
+  logic                            read_alloc_last;
+  logic                            read_alloc_local;
+  axi_resp_e                       read_alloc_resp;
+  logic                            read_line_valid;
+  logic                            read_line_ready;
+  read_line_t                      read_line;
 
   // write side
-  logic                           write_alloc_ready;
-  logic        [     BURST_W-1:0] write_alloc_burst;
-  logic                           write_alloc_valid;
-  logic        [    AXI_ID_W-1:0] write_alloc_id;
-  logic                           write_line_valid;
-  logic                           write_line_ready;
-  write_line_t                    write_line;
+  logic                            write_alloc_ready;
+  logic        [      BURST_W-1:0] write_alloc_burst;
+  logic                            write_alloc_valid;
+  logic        [     AXI_ID_W-1:0] write_alloc_id;
+  logic                            write_line_valid;
+  logic                            write_line_ready;
+  write_line_t                     write_line;
 
   // watched by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  logic                           read_release_valid;
-  logic        [      SLOT_W-1:0] read_release_slot;
-  logic                           beat_taken;
-  logic                           beat_last;
-  logic                           beat_wlast;
-  logic                           write_release_valid;
-  logic        [     BURST_W-1:0] write_release_burst;
+  logic                            read_release_valid;
+  logic        [       SLOT_W-1:0] read_release_slot;
+  logic                            beat_taken;
+  logic                            beat_last;
+  logic                            beat_wlast;
+  logic                            write_release_valid;
+  logic        [      BURST_W-1:0] write_release_burst;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                           store_ready;
-  logic        [     STORE_W-1:0] store_slot;
-  logic                           line_valid;
-  logic        [     BURST_W-1:0] line_burst;
-  axi_resp_e                      line_resp;
-  logic                           line_close;
-  logic                           line_new;
-  logic                           line_merge;
-  logic        [     STORE_W-1:0] line_merge_slot;
-  logic                           line_amo;
-  logic        [    AXI_ID_W-1:0] line_amo_id;
-  logic        [  LINE_OFF_W-1:0] line_amo_offset;
-  logic                           line_amo_wide;
+  logic                            store_ready;
+  logic        [      STORE_W-1:0] store_slot;
+  logic                            line_valid;
+  logic        [      BURST_W-1:0] line_burst;
+  axi_resp_e                       line_resp;
+  logic                            line_close;
+  logic                            line_new;
+  logic                            line_merge;
+  logic                            line_merge_joined;
+  logic        [      STORE_W-1:0] line_merge_slot;
+  logic                            line_amo;
+  logic        [     AXI_ID_W-1:0] line_amo_id;
+  logic        [   LINE_OFF_W-1:0] line_amo_offset;
+  logic                            line_amo_wide;
 
   // atomic r beats
-  logic                           amo_valid;
-  read_beat_t                     amo_beat;
-  logic                           local_valid;
-  logic                           local_ready;
-  read_beat_t                     local_beat;
-  logic                           amo_sent;
+  logic                            amo_valid;
+  read_beat_t                      amo_beat;
+  logic                            local_valid;
+  logic                            local_ready;
+  read_beat_t                      local_beat;
+  logic                            amo_sent;
 
   // bank side
-  logic        [       BANKS-1:0] issue_valid;
-  logic        [       BANKS-1:0] issue_ready;
-  bank_req_t   [       BANKS-1:0] issue_req;
-  logic                           fill_valid;
-  logic                           done_valid;
-  logic                           rsp_valid;
+  logic        [        BANKS-1:0] issue_valid;
+  logic        [        BANKS-1:0] issue_ready;
+  bank_req_t   [        BANKS-1:0] issue_req;
+  logic                            fill_valid;
+  logic                            done_valid;
+  logic                            rsp_valid;
   // verilator lint_off UNUSEDSIGNAL
   // the port field was consumed by the crossbar
-  bank_rsp_t                      rsp_payload;
+  bank_rsp_t                       rsp_payload;
   // verilator lint_on UNUSEDSIGNAL
+
+  // the order of address handshakes is the order of the lines at the bank queues
+  assign read_take = s_axi_arvalid && s_axi_arready;
+  assign write_take = s_axi_awvalid && s_axi_awready;
+  assign read_done_valid = read_line_valid && read_line_ready && read_line.last;
+  assign write_done_valid = write_line_valid && write_line_ready && write_line.last;
+
+  sea_port_order u_order (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .host_window          (host_window),
+      .dev_window           (dev_window),
+      .read_take            (read_take),
+      .read_addr            (s_axi_araddr),
+      .read_len             (s_axi_arlen),
+      .read_size            (s_axi_arsize),
+      .read_burst           (s_axi_arburst),
+      .read_room            (read_order_room),
+      .read_index           (read_order_index),
+      .write_take           (write_take),
+      .write_addr           (s_axi_awaddr),
+      .write_len            (s_axi_awlen),
+      .write_size           (s_axi_awsize),
+      .write_burst          (s_axi_awburst),
+      .write_room           (write_order_room),
+      .write_index          (write_order_index),
+      .read_in_window       (read_in_window),
+      .write_in_window      (write_in_window),
+      .read_query_order     (read_line.order),
+      .read_query_line      (read_line.line),
+      .read_blocked         (read_blocked),
+      .write_query_order    (write_line.order),
+      .write_query_line     (write_line.line),
+      .write_blocked        (write_blocked),
+      .read_done_valid      (read_done_valid),
+      .read_done_order      (read_line.order),
+      .read_local_done_valid(read_local_done_valid),
+      .read_local_done_order(read_local_done_order),
+      .write_done_valid     (write_done_valid),
+      .write_done_order     (write_line.order)
+  );
 
   sea_port_ar #(
       .SLOT_W(SLOT_W)
   ) u_ar (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (enable),
-      .host_window  (host_window),
-      .dev_window   (dev_window),
-      .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
-      .s_axi_arid   (s_axi_arid),
-      .s_axi_araddr (s_axi_araddr),
-      .s_axi_arlen  (s_axi_arlen),
-      .s_axi_arsize (s_axi_arsize),
-      .s_axi_arburst(s_axi_arburst),
-      .s_axi_aruser (s_axi_aruser),
-      .alloc_ready  (read_alloc_ready),
-      .alloc_slot   (read_alloc_slot),
-      .alloc_valid  (read_alloc_valid),
-      .alloc_id     (read_alloc_id),
-      .alloc_offset (read_alloc_offset),
-      .alloc_size   (read_alloc_size),
-      .alloc_beats  (read_alloc_beats),
-      .alloc_wrap   (read_alloc_wrap),
-      .alloc_last   (read_alloc_last),
-      .alloc_local  (read_alloc_local),
-      .alloc_resp   (read_alloc_resp),
-      .line_valid   (read_line_valid),
-      .line_ready   (read_line_ready),
-      .line_out     (read_line)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (enable),
+      .order_room      (read_order_room),
+      .order_index     (read_order_index),
+      .order_in_window (read_in_window),
+      .local_done_valid(read_local_done_valid),
+      .local_done_order(read_local_done_order),
+      .s_axi_arvalid   (s_axi_arvalid),
+      .s_axi_arready   (s_axi_arready),
+      .s_axi_arid      (s_axi_arid),
+      .s_axi_araddr    (s_axi_araddr),
+      .s_axi_arlen     (s_axi_arlen),
+      .s_axi_arsize    (s_axi_arsize),
+      .s_axi_arburst   (s_axi_arburst),
+      .s_axi_aruser    (s_axi_aruser),
+      .alloc_ready     (read_alloc_ready),
+      .alloc_slot      (read_alloc_slot),
+      .alloc_valid     (read_alloc_valid),
+      .alloc_id        (read_alloc_id),
+      .alloc_offset    (read_alloc_offset),
+      .alloc_size      (read_alloc_size),
+      .alloc_beats     (read_alloc_beats),
+      .alloc_wrap      (read_alloc_wrap),
+      .alloc_last      (read_alloc_last),
+      .alloc_local     (read_alloc_local),
+      .alloc_resp      (read_alloc_resp),
+      .line_valid      (read_line_valid),
+      .line_ready      (read_line_ready),
+      .line_out        (read_line)
   );
 
   sea_port_aw #(
       .BURST_W  (BURST_W),
       .AMO_SLOTS(AMO_SLOTS)
   ) u_aw (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (enable),
-      .host_window  (host_window),
-      .dev_window   (dev_window),
-      .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
-      .s_axi_awid   (s_axi_awid),
-      .s_axi_awaddr (s_axi_awaddr),
-      .s_axi_awlen  (s_axi_awlen),
-      .s_axi_awsize (s_axi_awsize),
-      .s_axi_awburst(s_axi_awburst),
-      .s_axi_awuser (s_axi_awuser),
-      .s_axi_wvalid (s_axi_wvalid),
-      .s_axi_wready (s_axi_wready),
-      .s_axi_wdata  (s_axi_wdata),
-      .s_axi_wstrb  (s_axi_wstrb),
-      .s_axi_wlast  (s_axi_wlast),
-      .alloc_ready  (write_alloc_ready),
-      .alloc_burst  (write_alloc_burst),
-      .alloc_valid  (write_alloc_valid),
-      .alloc_id     (write_alloc_id),
-      .amo_sent     (amo_sent),
-      .beat_taken   (beat_taken),
-      .beat_last    (beat_last),
-      .beat_wlast   (beat_wlast),
-      .line_valid   (write_line_valid),
-      .line_ready   (write_line_ready),
-      .line_out     (write_line)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (enable),
+      .order_room     (write_order_room),
+      .order_index    (write_order_index),
+      .order_in_window(write_in_window),
+      .s_axi_awvalid  (s_axi_awvalid),
+      .s_axi_awready  (s_axi_awready),
+      .s_axi_awid     (s_axi_awid),
+      .s_axi_awaddr   (s_axi_awaddr),
+      .s_axi_awlen    (s_axi_awlen),
+      .s_axi_awsize   (s_axi_awsize),
+      .s_axi_awburst  (s_axi_awburst),
+      .s_axi_awuser   (s_axi_awuser),
+      .s_axi_wvalid   (s_axi_wvalid),
+      .s_axi_wready   (s_axi_wready),
+      .s_axi_wdata    (s_axi_wdata),
+      .s_axi_wstrb    (s_axi_wstrb),
+      .s_axi_wlast    (s_axi_wlast),
+      .alloc_ready    (write_alloc_ready),
+      .alloc_burst    (write_alloc_burst),
+      .alloc_valid    (write_alloc_valid),
+      .alloc_id       (write_alloc_id),
+      .amo_sent       (amo_sent),
+      .beat_taken     (beat_taken),
+      .beat_last      (beat_last),
+      .beat_wlast     (beat_wlast),
+      .line_valid     (write_line_valid),
+      .line_ready     (write_line_ready),
+      .line_out       (write_line)
   );
 
   sea_port_enq #(
@@ -214,33 +276,36 @@ module sea_port
       .BURST_W    (BURST_W),
       .STORE_W    (STORE_W)
   ) u_enq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .read_valid     (read_line_valid),
-      .read_ready     (read_line_ready),
-      .read_line      (read_line),
-      .write_valid    (write_line_valid),
-      .write_ready    (write_line_ready),
-      .write_line     (write_line),
-      .store_ready    (store_ready),
-      .store_slot     (store_slot),
-      .line_valid     (line_valid),
-      .line_burst     (line_burst),
-      .line_resp      (line_resp),
-      .line_close     (line_close),
-      .line_new       (line_new),
-      .line_merge     (line_merge),
-      .line_merge_slot(line_merge_slot),
-      .line_amo       (line_amo),
-      .line_amo_id    (line_amo_id),
-      .line_amo_offset(line_amo_offset),
-      .line_amo_wide  (line_amo_wide),
-      .local_valid    (local_valid),
-      .local_ready    (local_ready),
-      .local_beat     (local_beat),
-      .issue_valid    (issue_valid),
-      .issue_ready    (issue_ready),
-      .issue_req      (issue_req)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .read_valid       (read_line_valid),
+      .read_ready       (read_line_ready),
+      .read_line        (read_line),
+      .write_valid      (write_line_valid),
+      .write_ready      (write_line_ready),
+      .write_line       (write_line),
+      .read_blocked     (read_blocked),
+      .write_blocked    (write_blocked),
+      .store_ready      (store_ready),
+      .store_slot       (store_slot),
+      .line_valid       (line_valid),
+      .line_burst       (line_burst),
+      .line_resp        (line_resp),
+      .line_close       (line_close),
+      .line_new         (line_new),
+      .line_merge       (line_merge),
+      .line_merge_slot  (line_merge_slot),
+      .line_merge_joined(line_merge_joined),
+      .line_amo         (line_amo),
+      .line_amo_id      (line_amo_id),
+      .line_amo_offset  (line_amo_offset),
+      .line_amo_wide    (line_amo_wide),
+      .local_valid      (local_valid),
+      .local_ready      (local_ready),
+      .local_beat       (local_beat),
+      .issue_valid      (issue_valid),
+      .issue_ready      (issue_ready),
+      .issue_req        (issue_req)
   );
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -297,37 +362,38 @@ module sea_port
       .BURSTS(WRITE_BURSTS),
       .STORES(STORE_SLOTS)
   ) u_wrob (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .alloc_ready    (write_alloc_ready),
-      .alloc_burst    (write_alloc_burst),
-      .alloc_valid    (write_alloc_valid),
-      .alloc_id       (write_alloc_id),
-      .store_ready    (store_ready),
-      .store_slot     (store_slot),
-      .line_valid     (line_valid),
-      .line_burst     (line_burst),
-      .line_resp      (line_resp),
-      .line_close     (line_close),
-      .line_new       (line_new),
-      .line_merge     (line_merge),
-      .line_merge_slot(line_merge_slot),
-      .line_amo       (line_amo),
-      .line_amo_id    (line_amo_id),
-      .line_amo_offset(line_amo_offset),
-      .line_amo_wide  (line_amo_wide),
-      .done_valid     (done_valid),
-      .done_slot      (STORE_W'(rsp_payload.txn)),
-      .done_resp      (rsp_payload.resp),
-      .done_data      (rsp_payload.data),
-      .amo_valid      (amo_valid),
-      .amo_beat       (amo_beat),
-      .release_valid  (write_release_valid),
-      .release_burst  (write_release_burst),
-      .s_axi_bvalid   (s_axi_bvalid),
-      .s_axi_bready   (s_axi_bready),
-      .s_axi_bid      (s_axi_bid),
-      .s_axi_bresp    (s_axi_bresp)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_ready      (write_alloc_ready),
+      .alloc_burst      (write_alloc_burst),
+      .alloc_valid      (write_alloc_valid),
+      .alloc_id         (write_alloc_id),
+      .store_ready      (store_ready),
+      .store_slot       (store_slot),
+      .line_valid       (line_valid),
+      .line_burst       (line_burst),
+      .line_resp        (line_resp),
+      .line_close       (line_close),
+      .line_new         (line_new),
+      .line_merge       (line_merge),
+      .line_merge_slot  (line_merge_slot),
+      .line_merge_joined(line_merge_joined),
+      .line_amo         (line_amo),
+      .line_amo_id      (line_amo_id),
+      .line_amo_offset  (line_amo_offset),
+      .line_amo_wide    (line_amo_wide),
+      .done_valid       (done_valid),
+      .done_slot        (STORE_W'(rsp_payload.txn)),
+      .done_resp        (rsp_payload.resp),
+      .done_data        (rsp_payload.data),
+      .amo_valid        (amo_valid),
+      .amo_beat         (amo_beat),
+      .release_valid    (write_release_valid),
+      .release_burst    (write_release_burst),
+      .s_axi_bvalid     (s_axi_bvalid),
+      .s_axi_bready     (s_axi_bready),
+      .s_axi_bid        (s_axi_bid),
+      .s_axi_bresp      (s_axi_bresp)
   );
 
 endmodule

@@ -4,11 +4,9 @@ module sea_port_ar
 #(
     parameter int unsigned SLOT_W = 5
 ) (
-    input logic    clk,
-    input logic    rst_n,
-    input logic    enable,
-    input window_t host_window,
-    input window_t dev_window,
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
 
     input  logic                  s_axi_arvalid,
     output logic                  s_axi_arready,
@@ -18,6 +16,13 @@ module sea_port_ar
     input  logic [           2:0] s_axi_arsize,
     input  logic [           1:0] s_axi_arburst,
     input  logic [  ARUSER_W-1:0] s_axi_aruser,
+
+    // handshake order
+    input  logic                     order_room,
+    input  logic [      ORDER_W-1:0] order_index,
+    input  logic [ORDER_ENTRIES-1:0] order_in_window,
+    output logic                     local_done_valid,
+    output logic [      ORDER_W-1:0] local_done_order,
 
     // read reorder slot
     input  logic                         alloc_ready,
@@ -45,11 +50,13 @@ module sea_port_ar
     logic [2:0]            size;
     logic [1:0]            burst;
     logic [ARUSER_W-1:0]   user;
+    logic [ORDER_W-1:0]    order;
   } address_t;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]    id;
     logic [STREAM_ID_W-1:0] stream;
+    logic [ORDER_W-1:0]     order;
     logic                   bad;
   } info_t;
 
@@ -70,6 +77,7 @@ module sea_port_ar
   info_t             address_info;
 
   logic              fire;
+  logic              in_window;
   logic              is_local;
   logic              line_fifo_ready;
   read_line_t        line_in;
@@ -77,7 +85,6 @@ module sea_port_ar
   // verilator lint_off UNUSEDSIGNAL
   // fifo occupancy not needed
   logic        [1:0] address_count;
-  logic        [1:0] line_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // acceptance
@@ -87,7 +94,8 @@ module sea_port_ar
   assign in_address.size = s_axi_arsize;
   assign in_address.burst = s_axi_arburst;
   assign in_address.user = s_axi_aruser;
-  assign s_axi_arready = enable && fifo_ready;
+  assign in_address.order = order_index;
+  assign s_axi_arready = enable && order_room && fifo_ready;
 
   sea_fifo #(
       .T    (address_t),
@@ -96,7 +104,7 @@ module sea_port_ar
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (s_axi_arvalid && enable),
+      .in_valid (s_axi_arvalid && enable && order_room),
       .in_ready (fifo_ready),
       .in_data  (in_address),
       .out_valid(address_valid),
@@ -111,35 +119,39 @@ module sea_port_ar
   assign aligned = (address.addr[4:0] & 5'((6'd1 << address.size) - 6'd1)) == '0;
   assign bad = (address.burst == AXI_BURST_FIXED) || (address.burst == 2'b11)
             || (address.size > 3'd5)
-            || ((address.burst == AXI_BURST_WRAP) && !(wrap_len_ok && aligned));
+            || ((address.burst == AXI_BURST_WRAP) && !(wrap_len_ok && aligned))
+            || ((address.burst == AXI_BURST_INCR)
+                && crosses_page(
+      address.addr[PAGE_OFF_W-1:0], address.len, address.size
+  ));
   assign size = (address.size > 3'd5) ? 3'd5 : address.size;
 
   assign address_info.id = address.id;
   assign address_info.stream = address.user[STREAM_ID_W-1:0];
+  assign address_info.order = address.order;
   assign address_info.bad = bad;
 
   sea_port_split #(
       .INFO(info_t)
   ) u_split (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .host_window(host_window),
-      .dev_window (dev_window),
-      .in_valid   (address_valid),
-      .in_ready   (address_ready),
-      .in_addr    (address.addr),
-      .in_len     (address.len),
-      .in_size    (size),
-      .in_wrap    ((address.burst == AXI_BURST_WRAP) && !bad),
-      .in_info    (address_info),
-      .out_valid  (split_valid),
-      .out_ready  (split_ready),
-      .out_line   (split_line),
-      .out_info   (split_info)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (address_valid),
+      .in_ready (address_ready),
+      .in_addr  (address.addr),
+      .in_len   (address.len),
+      .in_size  (size),
+      .in_wrap  ((address.burst == AXI_BURST_WRAP) && !bad),
+      .in_info  (address_info),
+      .out_valid(split_valid),
+      .out_ready(split_ready),
+      .out_line (split_line),
+      .out_info (split_info)
   );
 
   // slot allocation, lines outside the windows or of a bad burst stay local
-  assign is_local = split_info.bad || !split_line.in_window;
+  assign in_window = order_in_window[split_info.order];
+  assign is_local = split_info.bad || !in_window;
   assign fire = split_valid && alloc_ready && (is_local || line_fifo_ready);
   assign split_ready = fire;
 
@@ -151,26 +163,28 @@ module sea_port_ar
   assign alloc_wrap = split_line.wrap_mask;
   assign alloc_last = split_line.last;
   assign alloc_local = is_local;
-  assign alloc_resp = split_info.bad ? RESP_SLVERR : split_line.in_window ? RESP_OKAY : RESP_DECERR;
+  assign alloc_resp = split_info.bad ? RESP_SLVERR : in_window ? RESP_OKAY : RESP_DECERR;
+  assign local_done_valid = fire && is_local && split_line.last;
+  assign local_done_order = split_info.order;
 
   assign line_in.line = split_line.line;
   assign line_in.slot = TXN_W'(alloc_slot);
   assign line_in.stream = split_info.stream;
+  assign line_in.order = split_info.order;
+  assign line_in.last = split_line.last;
 
-  sea_fifo #(
-      .T    (read_line_t),
-      .DEPTH(2)
-  ) u_line_fifo (
+  // the head feeds the bank queue decisions directly
+  sea_port_pipe #(
+      .T(read_line_t)
+  ) u_line_pipe (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (fire && !is_local),
       .in_ready (line_fifo_ready),
       .in_data  (line_in),
       .out_valid(line_valid),
       .out_ready(line_ready),
-      .out_data (line_out),
-      .count    (line_count)
+      .out_data (line_out)
   );
 
 endmodule

@@ -5,11 +5,9 @@ module sea_port_aw
     parameter int unsigned BURST_W   = 4,
     parameter int unsigned AMO_SLOTS = 4
 ) (
-    input logic    clk,
-    input logic    rst_n,
-    input logic    enable,
-    input window_t host_window,
-    input window_t dev_window,
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
 
     input  logic                  s_axi_awvalid,
     output logic                  s_axi_awready,
@@ -25,6 +23,11 @@ module sea_port_aw
     input  logic [AXI_DATA_W-1:0] s_axi_wdata,
     input  logic [AXI_STRB_W-1:0] s_axi_wstrb,
     input  logic                  s_axi_wlast,
+
+    // handshake order
+    input logic                     order_room,
+    input logic [      ORDER_W-1:0] order_index,
+    input logic [ORDER_ENTRIES-1:0] order_in_window,
 
     // write reorder slot
     input  logic                alloc_ready,
@@ -55,6 +58,7 @@ module sea_port_aw
     logic [2:0]            size;
     logic [1:0]            burst;
     logic [AWUSER_W-1:0]   user;
+    logic [ORDER_W-1:0]    order;
   } address_t;
 
   typedef struct packed {
@@ -67,6 +71,7 @@ module sea_port_aw
     logic [TXN_W-1:0]       burst;
     logic [AXI_ID_W-1:0]    id;
     logic [STREAM_ID_W-1:0] stream;
+    logic [ORDER_W-1:0]     order;
     logic                   atomic;
     amo_op_e                amo_op;
     logic                   amo_wide;
@@ -83,6 +88,8 @@ module sea_port_aw
   logic                           wrap_len_ok;
   logic                           aligned;
   logic                           bad_burst;
+  logic                           hint_ok;
+  logic                           in_window;
   logic                           is_atomic;
   logic                           well_formed;
   amo_op_e                        amo_op;
@@ -126,7 +133,6 @@ module sea_port_aw
   // fifo occupancy not needed
   logic        [             1:0] address_count;
   logic        [             1:0] beat_fifo_count;
-  logic        [             1:0] line_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // acceptance
@@ -136,7 +142,8 @@ module sea_port_aw
   assign in_address.size = s_axi_awsize;
   assign in_address.burst = s_axi_awburst;
   assign in_address.user = s_axi_awuser;
-  assign s_axi_awready = enable && address_fifo_ready;
+  assign in_address.order = order_index;
+  assign s_axi_awready = enable && order_room && address_fifo_ready;
 
   sea_fifo #(
       .T    (address_t),
@@ -145,7 +152,7 @@ module sea_port_aw
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (s_axi_awvalid && enable),
+      .in_valid (s_axi_awvalid && enable && order_room),
       .in_ready (address_fifo_ready),
       .in_data  (in_address),
       .out_valid(address_valid),
@@ -182,7 +189,13 @@ module sea_port_aw
   assign aligned = (address.addr[4:0] & 5'((6'd1 << address.size) - 6'd1)) == '0;
   assign bad_burst = (address.burst == AXI_BURST_FIXED) || (address.burst == 2'b11)
                   || (address.size > 3'd5)
-                  || ((address.burst == AXI_BURST_WRAP) && !(wrap_len_ok && aligned));
+                  || ((address.burst == AXI_BURST_WRAP) && !(wrap_len_ok && aligned))
+                  || ((address.burst == AXI_BURST_INCR)
+                      && crosses_page(
+      address.addr[PAGE_OFF_W-1:0], address.len, address.size
+  ));
+  assign hint_ok = (address.len == 8'd0) && (address.size == 3'd5)
+                && (address.burst == AXI_BURST_INCR);
   assign size = (address.size > 3'd5) ? 3'd5 : address.size;
 
   sea_port_amo u_amo (
@@ -210,11 +223,12 @@ module sea_port_aw
   assign address_info.burst = TXN_W'(alloc_burst);
   assign address_info.id = address.id;
   assign address_info.stream = address.user[STREAM_ID_W-1:0];
+  assign address_info.order = address.order;
   assign address_info.atomic = is_atomic && well_formed;
   assign address_info.amo_op = amo_op;
   assign address_info.amo_wide = amo_wide;
   assign address_info.drop = drop;
-  assign address_info.drop_resp = (opcode == WOP_HINT) ? RESP_OKAY : RESP_SLVERR;
+  assign address_info.drop_resp = (opcode == WOP_HINT && hint_ok) ? RESP_OKAY : RESP_SLVERR;
   assign address_info.need_read_beat = is_atomic;
 
   assign decode = address_valid && alloc_ready && split_in_ready && (amo_room || !is_atomic);
@@ -236,21 +250,19 @@ module sea_port_aw
   sea_port_split #(
       .INFO(info_t)
   ) u_split (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .host_window(host_window),
-      .dev_window (dev_window),
-      .in_valid   (decode),
-      .in_ready   (split_in_ready),
-      .in_addr    (address.addr),
-      .in_len     (address.len),
-      .in_size    (size),
-      .in_wrap    ((address.burst == AXI_BURST_WRAP) && !bad_burst && !drop),
-      .in_info    (address_info),
-      .out_valid  (split_valid),
-      .out_ready  (split_ready),
-      .out_line   (split_line),
-      .out_info   (split_info)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (decode),
+      .in_ready (split_in_ready),
+      .in_addr  (address.addr),
+      .in_len   (address.len),
+      .in_size  (size),
+      .in_wrap  ((address.burst == AXI_BURST_WRAP) && !bad_burst && !drop),
+      .in_info  (address_info),
+      .out_valid(split_valid),
+      .out_ready(split_ready),
+      .out_line (split_line),
+      .out_info (split_info)
   );
 
   // beat into the line being built
@@ -290,6 +302,8 @@ module sea_port_aw
   end
 
   // finished line
+  assign in_window = order_in_window[split_info.order];
+
   always_comb begin
     emit.line = split_line.line;
     emit.mask = next_mask;
@@ -302,38 +316,35 @@ module sea_port_aw
     emit.last = split_line.last;
     emit.id = split_info.id;
     emit.stream = split_info.stream;
-    emit.need_read_beat = split_info.need_read_beat;
+    emit.order = split_info.order;
+    emit.need_read_beat = split_info.need_read_beat && split_line.last;
     emit.kind = WLINE_LOCAL;
     emit.resp = RESP_OKAY;
     if (split_info.drop) begin
       emit.resp = split_info.drop_resp;
-    end else if (!split_line.in_window) begin
+    end else if (split_info.atomic && !strobes_ok) begin
+      emit.resp = RESP_SLVERR;
+    end else if (!in_window) begin
       emit.resp = RESP_DECERR;
     end else if (split_info.atomic) begin
-      if (strobes_ok) begin
-        emit.kind = WLINE_AMO;
-      end else begin
-        emit.resp = RESP_SLVERR;
-      end
+      emit.kind = WLINE_AMO;
     end else if (next_mask != '0) begin
       emit.kind = WLINE_STORE;
     end
   end
 
-  sea_fifo #(
-      .T    (write_line_t),
-      .DEPTH(2)
-  ) u_line_fifo (
+  // the head feeds the bank queue decisions directly
+  sea_port_pipe #(
+      .T(write_line_t)
+  ) u_line_pipe (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (step && record_end),
       .in_ready (emit_ready),
       .in_data  (emit),
       .out_valid(line_valid),
       .out_ready(line_ready),
-      .out_data (line_out),
-      .count    (line_count)
+      .out_data (line_out)
   );
 
 endmodule

@@ -14,12 +14,16 @@ module sea_port_bankq
     input  logic    [      TXN_W-1:0] push_txn,
     input  logic    [STREAM_ID_W-1:0] push_stream,
     input  logic    [   BUFFER_W-1:0] push_buffer,
+    input  logic    [      TXN_W-1:0] push_burst,
 
-    // youngest store to the line that may still take more bytes
+    // youngest store to the line that may still take more bytes, and the burst that last
+    // wrote into it
     input  logic [LINE_ADDR_W-1:0] query_line,
     output logic                   merge_hit,
     output logic [      TXN_W-1:0] merge_txn,
     output logic [   BUFFER_W-1:0] merge_buffer,
+    output logic [      TXN_W-1:0] merge_burst,
+    input  logic                   merge,
 
     output logic                      out_valid,
     input  logic                      pop,
@@ -40,6 +44,7 @@ module sea_port_bankq
   logic    [DEPTH-1:0][      TXN_W-1:0] entry_txn;
   logic    [DEPTH-1:0][STREAM_ID_W-1:0] entry_stream;
   logic    [DEPTH-1:0][   BUFFER_W-1:0] entry_buffer;
+  logic    [DEPTH-1:0][      TXN_W-1:0] entry_burst;
   logic    [PTR_W-1:0]                  head;
   logic    [PTR_W-1:0]                  tail;
   logic                                 push;
@@ -62,12 +67,14 @@ module sea_port_bankq
     merge_hit = 1'b0;
     merge_txn = '0;
     merge_buffer = '0;
+    merge_burst = '0;
     for (int i = 0; i < DEPTH; i++) begin
       match[i] = valid[i] && mergeable[i] && entry_line[i] == query_line
               && !(take && head == PTR_W'(i));
       merge_hit |= match[i];
       merge_txn |= match[i] ? entry_txn[i] : '0;
       merge_buffer |= match[i] ? entry_buffer[i] : '0;
+      merge_burst |= match[i] ? entry_burst[i] : '0;
     end
   end
 
@@ -106,6 +113,12 @@ module sea_port_bankq
       entry_txn[tail]    <= push_txn;
       entry_stream[tail] <= push_stream;
       entry_buffer[tail] <= push_buffer;
+      entry_burst[tail]  <= push_burst;
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      if (merge && match[i]) begin
+        entry_burst[i] <= push_burst;
+      end
     end
   end
 

@@ -14,6 +14,8 @@ module sea_port_enq
     input logic clk,
     input logic rst_n,
 
+    // verilator lint_off UNUSEDSIGNAL
+    // order fields are used by the handshake order tables
     input  logic       read_valid,
     output logic       read_ready,
     input  read_line_t read_line,
@@ -21,6 +23,11 @@ module sea_port_enq
     input  logic        write_valid,
     output logic        write_ready,
     input  write_line_t write_line,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // an earlier handshake of the other direction still holds the line
+    input logic read_blocked,
+    input logic write_blocked,
 
     // write reorder buffer
     input  logic                       store_ready,
@@ -32,6 +39,7 @@ module sea_port_enq
     output logic                       line_new,
     output logic                       line_merge,
     output logic      [   STORE_W-1:0] line_merge_slot,
+    output logic                       line_merge_joined,
     output logic                       line_amo,
     output logic      [  AXI_ID_W-1:0] line_amo_id,
     output logic      [LINE_OFF_W-1:0] line_amo_offset,
@@ -52,6 +60,8 @@ module sea_port_enq
   logic        [  BANK_W-1:0]                  write_bank;
   logic                                        write_local;
   logic                                        write_hit;
+  logic                                        read_open;
+  logic                                        write_open;
   logic                                        conflict;
   logic                                        prefer_read;
   logic                                        read_go;
@@ -68,6 +78,7 @@ module sea_port_enq
   logic        [   BANKS-1:0]                  merge_hit;
   logic        [   BANKS-1:0][      TXN_W-1:0] merge_txn;
   logic        [   BANKS-1:0][   BUFFER_W-1:0] merge_buffer;
+  logic        [   BANKS-1:0][      TXN_W-1:0] merge_burst;
   logic        [   BANKS-1:0]                  out_valid;
   logic        [   BANKS-1:0]                  pop;
   req_op_e     [   BANKS-1:0]                  out_op;
@@ -101,9 +112,11 @@ module sea_port_enq
   assign write_local = (write_line.kind == WLINE_LOCAL);
   assign write_hit = (write_line.kind == WLINE_STORE) && merge_hit[write_bank];
   assign write_op = (write_line.kind == WLINE_AMO) ? REQ_AMO : REQ_STORE;
-  assign conflict = read_valid && write_valid && !write_local && read_bank == write_bank;
-  assign read_go = read_valid && (!conflict || prefer_read);
-  assign write_go = write_valid && (!conflict || !prefer_read);
+  assign read_open = read_valid && !read_blocked;
+  assign write_open = write_valid && !write_blocked;
+  assign conflict = read_open && write_open && !write_local && read_bank == write_bank;
+  assign read_go = read_open && (!conflict || prefer_read);
+  assign write_go = write_open && (!conflict || !prefer_read);
   assign read_fire = read_go && push_ready[read_bank];
   assign write_fire = write_go && (write_local ? (!write_line.need_read_beat || local_ready)
                                  : write_hit ? 1'b1
@@ -129,6 +142,7 @@ module sea_port_enq
   assign line_new = write_new;
   assign line_merge = write_merge;
   assign line_merge_slot = STORE_W'(merge_txn[write_bank]);
+  assign line_merge_joined = (merge_burst[write_bank] == write_line.burst);
   assign line_amo = (write_line.kind == WLINE_AMO);
   assign line_amo_id = write_line.id;
   assign line_amo_offset = write_line.amo_offset;
@@ -168,10 +182,13 @@ module sea_port_enq
         .push_txn    (push_txn),
         .push_stream (push_stream),
         .push_buffer (buffer_index),
+        .push_burst  (write_line.burst),
         .query_line  (write_line.line),
         .merge_hit   (merge_hit[b]),
         .merge_txn   (merge_txn[b]),
         .merge_buffer(merge_buffer[b]),
+        .merge_burst (merge_burst[b]),
+        .merge       (write_merge && write_bank == BANK_W'(b)),
         .out_valid   (out_valid[b]),
         .pop         (pop[b]),
         .out_op      (out_op[b]),

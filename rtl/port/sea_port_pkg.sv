@@ -4,6 +4,12 @@ package sea_port_pkg;
   localparam int unsigned BEAT_COUNT_W = LINE_OFF_W + 1;
   localparam int unsigned BURST_BEATS_W = 9;
 
+  // address handshakes waiting for their lines to reach the bank queues, per direction
+  localparam int unsigned ORDER_ENTRIES = 8;
+  localparam int unsigned ORDER_W = 3;
+  localparam int unsigned LINE_IN_PAGE_W = PAGE_OFF_W - LINE_OFF_W;
+  localparam int unsigned DEV_PAGES_W = DEV_MEM_MAX_BYTES_LOG2 - PAGE_OFF_W;
+
   typedef enum logic [1:0] {
     AXI_BURST_FIXED = 2'b00,
     AXI_BURST_INCR  = 2'b01,
@@ -18,7 +24,6 @@ package sea_port_pkg;
     logic [BEAT_COUNT_W-1:0] beats;
     logic [LINE_OFF_W-1:0]   wrap_mask;
     logic                    last;
-    logic                    in_window;
   } split_line_t;
 
   // read line ready for a bank queue
@@ -26,6 +31,8 @@ package sea_port_pkg;
     logic [LINE_ADDR_W-1:0] line;
     logic [TXN_W-1:0]       slot;
     logic [STREAM_ID_W-1:0] stream;
+    logic [ORDER_W-1:0]     order;
+    logic                   last;
   } read_line_t;
 
   typedef enum logic [1:0] {
@@ -50,6 +57,7 @@ package sea_port_pkg;
     logic                   need_read_beat;
     logic [AXI_ID_W-1:0]    id;
     logic [STREAM_ID_W-1:0] stream;
+    logic [ORDER_W-1:0]     order;
   } write_line_t;
 
   // store payload parked until its line is issued
@@ -79,15 +87,52 @@ package sea_port_pkg;
     return (page >= window.base) && (page < window.limit);
   endfunction
 
+  // an incr burst must stay inside its 4 KiB page
+  function automatic logic crosses_page(logic [PAGE_OFF_W-1:0] offset, logic [7:0] len,
+                                        logic [2:0] size);
+    logic [PAGE_OFF_W-1:0] aligned;
+    logic [          15:0] last_beat;
+    aligned   = offset & ~((PAGE_OFF_W'(1) << size) - PAGE_OFF_W'(1));
+    last_beat = 16'(aligned) + (16'(len) << size);
+    return last_beat >= 16'(1 << PAGE_OFF_W);
+  endfunction
+
+  // lowest set bit, by a log-depth prefix or rather than a carry chain
+  localparam int unsigned PICK_W = 64;
+
+  function automatic logic [PICK_W-1:0] lowest_one(logic [PICK_W-1:0] bits);
+    logic [PICK_W-1:0] below;
+    below = bits << 1;
+    for (int step = 1; step < PICK_W; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return bits & ~below;
+  endfunction
+
+  // every bit above the set one
+  function automatic logic [PICK_W-1:0] above_one(logic [PICK_W-1:0] one_hot);
+    logic [PICK_W-1:0] above;
+    above = one_hot << 1;
+    for (int step = 1; step < PICK_W; step = step * 2) begin
+      above = above | (above << step);
+    end
+    return above;
+  endfunction
+
   function automatic axi_resp_e worst_resp(axi_resp_e a, axi_resp_e b);
     return (a > b) ? a : b;
   endfunction
 
-  // byte lanes of one narrow beat inside its 32-byte half
+  // byte lanes of one narrow beat inside its 32-byte half, for an offset aligned to the size:
+  // the lanes whose address bits above the size match the offset
   function automatic logic [AXI_STRB_W-1:0] beat_lanes(logic [2:0] size, logic [4:0] offset);
-    logic [AXI_STRB_W-1:0] ones;
-    ones = AXI_STRB_W'((64'd1 << (6'd1 << size)) - 64'd1);
-    return ones << offset;
+    logic [AXI_STRB_W-1:0] lanes;
+    logic [           4:0] keep;
+    keep = (size > 3'd4) ? 5'd0 : ~5'((6'd1 << size) - 6'd1);
+    for (int i = 0; i < AXI_STRB_W; i++) begin
+      lanes[i] = ((5'(i) ^ offset) & keep) == 5'd0;
+    end
+    return lanes;
   endfunction
 
   // next beat offset inside a line, wrapping inside the mask

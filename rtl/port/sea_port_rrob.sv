@@ -61,78 +61,108 @@ module sea_port_rrob
     logic                zero;
   } meta_t;
 
+  typedef struct packed {
+    logic [LINE_OFF_W-1:0]   offset;
+    logic [BEAT_COUNT_W-1:0] beats;
+    logic [2:0]              size;
+    logic [LINE_OFF_W-1:0]   wrap;
+    logic                    last;
+    logic [AXI_ID_W-1:0]     id;
+    axi_resp_e               resp;
+    logic                    zero;
+  } slot_fields_t;
+
   // slot table
-  logic       [              SLOTS-1:0]                   valid;
-  logic       [              SLOTS-1:0]                   done;
-  logic       [              SLOTS-1:0]                   has_prev;
-  logic       [              SLOTS-1:0][      SLOT_W-1:0] prev;
-  logic       [              SLOTS-1:0][    AXI_ID_W-1:0] slot_id;
-  logic       [              SLOTS-1:0][  LINE_OFF_W-1:0] slot_offset;
-  logic       [              SLOTS-1:0][  LINE_OFF_W-1:0] slot_wrap;
-  logic       [              SLOTS-1:0][             2:0] slot_size;
-  logic       [              SLOTS-1:0][BEAT_COUNT_W-1:0] slot_beats;
-  logic       [              SLOTS-1:0]                   slot_last;
-  logic       [              SLOTS-1:0]                   slot_zero;
-  axi_resp_e  [              SLOTS-1:0]                   slot_resp;
+  logic         [              SLOTS-1:0]                   valid;
+  logic         [              SLOTS-1:0]                   done;
+  logic         [              SLOTS-1:0]                   has_prev;
+  logic         [              SLOTS-1:0][      SLOT_W-1:0] prev;
+  logic         [              SLOTS-1:0][    AXI_ID_W-1:0] slot_id;
+  logic         [              SLOTS-1:0][  LINE_OFF_W-1:0] slot_offset;
+  logic         [              SLOTS-1:0][  LINE_OFF_W-1:0] slot_wrap;
+  logic         [              SLOTS-1:0][             2:0] slot_size;
+  logic         [              SLOTS-1:0][BEAT_COUNT_W-1:0] slot_beats;
+  logic         [              SLOTS-1:0]                   slot_last;
+  logic         [              SLOTS-1:0]                   slot_zero;
+  axi_resp_e    [              SLOTS-1:0]                   slot_resp;
 
   // youngest slot of every id
-  logic       [           ID_COUNT-1:0]                   tail_valid;
-  logic       [           ID_COUNT-1:0][      SLOT_W-1:0] tail;
+  logic         [           ID_COUNT-1:0]                   tail_valid;
+  logic         [           ID_COUNT-1:0][      SLOT_W-1:0] tail;
 
   // sequencer
-  logic                                                   seq_valid;
-  logic       [             SLOT_W-1:0]                   seq_slot;
-  logic       [         LINE_OFF_W-1:0]                   seq_offset;
-  logic       [       BEAT_COUNT_W-1:0]                   seq_left;
-  logic       [                    2:0]                   seq_size;
-  logic       [         LINE_OFF_W-1:0]                   seq_wrap;
-  logic                                                   seq_last_line;
-  logic       [           AXI_ID_W-1:0]                   seq_id;
-  axi_resp_e                                              seq_resp;
-  logic                                                   seq_zero;
-  logic                                                   in_burst;
-  logic       [           AXI_ID_W-1:0]                   burst_id;
+  logic                                                     seq_valid;
+  logic         [             SLOT_W-1:0]                   seq_slot;
+  logic         [         LINE_OFF_W-1:0]                   seq_offset;
+  logic         [       BEAT_COUNT_W-1:0]                   seq_left;
+  logic         [                    2:0]                   seq_size;
+  logic         [         LINE_OFF_W-1:0]                   seq_wrap;
+  logic                                                     seq_last_line;
+  logic         [           AXI_ID_W-1:0]                   seq_id;
+  axi_resp_e                                                seq_resp;
+  logic                                                     seq_zero;
 
-  logic                                                   credit_ok;
-  logic                                                   issue;
-  logic                                                   line_end;
-  logic                                                   select_now;
-  logic       [              SLOTS-1:0]                   candidate;
+  // next line, chosen a cycle ahead of the sequencer
+  logic                                                     pick_valid;
+  logic         [             SLOT_W-1:0]                   pick_slot;
+  logic         [         LINE_OFF_W-1:0]                   pick_offset;
+  logic         [       BEAT_COUNT_W-1:0]                   pick_beats;
+  logic         [                    2:0]                   pick_size;
+  logic         [         LINE_OFF_W-1:0]                   pick_wrap;
+  logic                                                     pick_last;
+  logic         [           AXI_ID_W-1:0]                   pick_id;
+  axi_resp_e                                                pick_resp;
+  logic                                                     pick_zero;
+  logic                                                     pick_load;
+  slot_fields_t                                             chosen;
+  logic                                                     tail_valid_line;
+  logic         [             SLOT_W-1:0]                   tail_slot;
+  logic                                                     burst_open;
+  logic         [           AXI_ID_W-1:0]                   burst_open_id;
+  logic         [              SLOTS-1:0]                   priority_mask;
+  logic         [              SLOTS-1:0]                   masked;
+  logic         [              SLOTS-1:0]                   first_masked;
+  logic         [              SLOTS-1:0]                   first_any;
+
+  logic                                                     credit_ok;
+  logic                                                     issue;
+  logic                                                     line_end;
+  logic                                                     select_now;
+  logic         [              SLOTS-1:0]                   candidate;
+  logic         [              SLOTS-1:0]                   grant;
   // verilator lint_off UNUSEDSIGNAL
-  // one-hot grant not needed, the index is
-  logic       [              SLOTS-1:0]                   grant;
   // room was reserved by credit_ok before the ram read
-  logic                                                   beat_in_ready;
+  logic                                                     beat_in_ready;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [             SLOT_W-1:0]                   grant_index;
-  logic                                                   grant_valid;
-  logic                                                   load;
+  logic         [             SLOT_W-1:0]                   grant_index;
+  logic                                                     grant_valid;
+  logic                                                     load;
 
-  meta_t                                                  meta;
-  logic                                                   meta_valid;
-  logic       [             HALF_W-1:0]                   low_data;
-  logic       [             HALF_W-1:0]                   high_data;
-  read_beat_t                                             beat_in;
-  logic       [   BEAT_COUNT_OUT_W-1:0]                   beat_count;
-  logic                                                   beat_valid;
-  logic                                                   beat_pop;
-  read_beat_t                                             beat_out;
+  meta_t                                                    meta;
+  logic                                                     meta_valid;
+  logic         [             HALF_W-1:0]                   low_data;
+  logic         [             HALF_W-1:0]                   high_data;
+  read_beat_t                                               beat_in;
+  logic         [   BEAT_COUNT_OUT_W-1:0]                   beat_count;
+  logic                                                     beat_valid;
+  logic                                                     beat_pop;
+  read_beat_t                                               beat_out;
 
-  logic                                                   amo_in_valid;
-  logic                                                   amo_in_ready;
-  read_beat_t                                             amo_in;
-  logic                                                   amo_out_valid;
-  logic                                                   amo_pop;
-  read_beat_t                                             amo_out;
+  logic                                                     amo_in_valid;
+  logic                                                     amo_in_ready;
+  read_beat_t                                               amo_in;
+  logic                                                     amo_out_valid;
+  logic                                                     amo_pop;
+  read_beat_t                                               amo_out;
 
   // verilator lint_off UNUSEDSIGNAL
   // occupancy bounded by the decode credit
-  logic       [$clog2(AMO_SLOTS+1)-1:0]                   amo_count;
+  logic         [$clog2(AMO_SLOTS+1)-1:0]                   amo_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                   locked;
-  logic                                                   hold;
-  logic                                                   held_amo;
-  logic                                                   pick_amo;
+  logic                                                     locked;
+  logic                                                     hold;
+  logic                                                     held_amo;
+  logic                                                     pick_amo;
 
   // free slot
   always_comb begin
@@ -154,37 +184,91 @@ module sea_port_rrob
   assign release_valid = line_end;
   assign release_slot = seq_slot;
 
-  // id heads, with the successor of the line retiring now; inside a burst only its id
+  // id heads and successors of lines already chosen, excluding the chosen ones; while the
+  // last chosen line leaves its burst open only that burst's id may follow
+  assign tail_valid_line = pick_valid || seq_valid;
+  assign tail_slot = pick_valid ? pick_slot : seq_slot;
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       candidate[s] = valid[s] && done[s]
-                  && (!has_prev[s] || (line_end && prev[s] == seq_slot))
-                  && !(line_end && seq_slot == SLOT_W'(s))
-                  && (!in_burst || slot_id[s] == burst_id);
+                  && (!has_prev[s] || (tail_valid_line && prev[s] == tail_slot))
+                  && !(pick_valid && pick_slot == SLOT_W'(s))
+                  && !(seq_valid && seq_slot == SLOT_W'(s))
+                  && (!burst_open || slot_id[s] == burst_open_id);
     end
   end
 
-  sea_rr_arb #(
-      .N(SLOTS)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (candidate),
-      .advance    (load),
-      .grant      (grant),
-      .grant_index(grant_index),
-      .grant_valid(grant_valid)
-  );
+  // round robin: the lowest candidate above the last grant, else the lowest
+  assign masked = candidate & priority_mask;
+  assign first_masked = SLOTS'(lowest_one(PICK_W'(masked)));
+  assign first_any = SLOTS'(lowest_one(PICK_W'(candidate)));
+  assign grant = (masked != '0) ? first_masked : first_any;
+  assign grant_valid = (candidate != '0);
 
-  assign load = select_now && grant_valid;
+  always_comb begin
+    grant_index = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      grant_index |= grant[s] ? SLOT_W'(s) : '0;
+    end
+  end
+
+  assign load = select_now && pick_valid;
+  assign pick_load = (!pick_valid || load) && grant_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      priority_mask <= '1;
+      pick_valid    <= 1'b0;
+      burst_open    <= 1'b0;
+    end else begin
+      if (pick_load) begin
+        priority_mask <= SLOTS'(above_one(PICK_W'(grant)));
+        burst_open    <= !chosen.last;
+      end
+      if (pick_load) begin
+        pick_valid <= 1'b1;
+      end else if (load) begin
+        pick_valid <= 1'b0;
+      end
+    end
+  end
+
+  // the grant is one-hot, so its slot is an and-or of all slots
+  always_comb begin
+    chosen = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      chosen.offset |= grant[s] ? slot_offset[s] : '0;
+      chosen.beats |= grant[s] ? slot_beats[s] : '0;
+      chosen.size |= grant[s] ? slot_size[s] : '0;
+      chosen.wrap |= grant[s] ? slot_wrap[s] : '0;
+      chosen.last |= grant[s] && slot_last[s];
+      chosen.id |= grant[s] ? slot_id[s] : '0;
+      chosen.resp = axi_resp_e'(chosen.resp | (grant[s] ? slot_resp[s] : RESP_OKAY));
+      chosen.zero |= grant[s] && slot_zero[s];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_load) begin
+      pick_slot     <= grant_index;
+      burst_open_id <= chosen.id;
+      pick_offset   <= chosen.offset;
+      pick_beats    <= chosen.beats;
+      pick_size     <= chosen.size;
+      pick_wrap     <= chosen.wrap;
+      pick_last     <= chosen.last;
+      pick_id       <= chosen.id;
+      pick_resp     <= chosen.resp;
+      pick_zero     <= chosen.zero;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seq_valid <= 1'b0;
-      in_burst  <= 1'b0;
     end else if (load) begin
       seq_valid <= 1'b1;
-      in_burst  <= !slot_last[grant_index];
     end else if (line_end) begin
       seq_valid <= 1'b0;
     end
@@ -192,16 +276,15 @@ module sea_port_rrob
 
   always_ff @(posedge clk) begin
     if (load) begin
-      seq_slot      <= grant_index;
-      seq_offset    <= slot_offset[grant_index];
-      seq_left      <= slot_beats[grant_index];
-      seq_size      <= slot_size[grant_index];
-      seq_wrap      <= slot_wrap[grant_index];
-      seq_last_line <= slot_last[grant_index];
-      seq_id        <= slot_id[grant_index];
-      seq_resp      <= slot_resp[grant_index];
-      seq_zero      <= slot_zero[grant_index];
-      burst_id      <= slot_id[grant_index];
+      seq_slot      <= pick_slot;
+      seq_offset    <= pick_offset;
+      seq_left      <= pick_beats;
+      seq_size      <= pick_size;
+      seq_wrap      <= pick_wrap;
+      seq_last_line <= pick_last;
+      seq_id        <= pick_id;
+      seq_resp      <= pick_resp;
+      seq_zero      <= pick_zero;
     end else if (issue) begin
       seq_offset <= next_offset(seq_offset, seq_size, seq_wrap);
       seq_left   <= seq_left - 1'b1;
@@ -298,7 +381,7 @@ module sea_port_rrob
       meta.resp <= seq_resp;
       meta.last <= seq_last_line && (seq_left == BEAT_COUNT_W'(1));
       meta.half <= seq_offset[LINE_OFF_W-1];
-      meta.zero <= seq_zero;
+      meta.zero <= seq_zero || (seq_resp != RESP_OKAY);
     end
   end
 

@@ -4,10 +4,8 @@ module sea_port_split
 #(
     parameter type INFO = logic
 ) (
-    input logic    clk,
-    input logic    rst_n,
-    input window_t host_window,
-    input window_t dev_window,
+    input logic clk,
+    input logic rst_n,
 
     // burst in, already checked: size at most 5, wrap bursts legal
     input  logic              in_valid,
@@ -49,15 +47,12 @@ module sea_port_split
   logic [  LINE_ADDR_W-1:0] line_mask_wide;
   logic [   LINE_OFF_W-1:0] aligned_offset;
   logic [     REGION_W-1:0] region;
-  logic [       PAGE_W-1:0] page;
 
   // beats of the burst that fall in this line
   assign room = BEAT_COUNT_W'((7'd64 - {1'b0, offset}) >> size);
   assign room_wide = BURST_BEATS_W'(room);
   assign beats = (single_line || remaining < room_wide) ? remaining : room_wide;
   assign last = (beats == remaining);
-
-  assign page = line[LINE_ADDR_W-1:PAGE_OFF_W-LINE_OFF_W];
 
   assign out_valid = active;
   assign out_line.line = line;
@@ -66,7 +61,6 @@ module sea_port_split
   assign out_line.beats = BEAT_COUNT_W'(beats);
   assign out_line.wrap_mask = single_line ? wrap_mask : '1;
   assign out_line.last = last;
-  assign out_line.in_window = page_in_window(page, host_window) || page_in_window(page, dev_window);
   assign out_info = info;
 
   assign advance = active && out_ready;

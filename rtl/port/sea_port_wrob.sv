@@ -28,6 +28,8 @@ module sea_port_wrob
     input logic                       line_new,
     input logic                       line_merge,
     input logic      [   STORE_W-1:0] line_merge_slot,
+    // the burst has already joined that line request
+    input logic                       line_merge_joined,
     input logic                       line_amo,
     input logic      [  AXI_ID_W-1:0] line_amo_id,
     input logic      [LINE_OFF_W-1:0] line_amo_offset,
@@ -135,7 +137,7 @@ module sea_port_wrob
   always_comb begin
     for (int b = 0; b < BURSTS; b++) begin
       increment[b] = line_valid && line_burst == BURST_W'(b)
-                  && (line_new || (line_merge && !store_bursts[line_merge_slot][b]));
+                  && (line_new || (line_merge && !line_merge_joined));
       decrement[b] = done_bursts[b];
     end
   end
@@ -243,13 +245,13 @@ module sea_port_wrob
     end
   end
 
-  // old value in the operand lanes, other lanes zero
+  // old value in the operand lanes, other lanes zero, all zero on an error
   assign amo_offset = store_amo_offset[done_slot];
   assign amo_half   = amo_offset[LINE_OFF_W-1] ? done_data[LINE_W-1:HALF_W] : done_data[HALF_W-1:0];
   assign amo_lanes  = beat_lanes(store_amo_wide[done_slot] ? 3'd3 : 3'd2, amo_offset[4:0]);
   always_comb begin
     for (int i = 0; i < AXI_STRB_W; i++) begin
-      amo_beat.data[i*8+:8] = amo_lanes[i] ? amo_half[i*8+:8] : 8'h00;
+      amo_beat.data[i*8+:8] = (amo_lanes[i] && done_resp == RESP_OKAY) ? amo_half[i*8+:8] : 8'h00;
     end
   end
   assign amo_valid = done_valid && store_amo[done_slot];

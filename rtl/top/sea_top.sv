@@ -225,7 +225,7 @@ module sea_top
   // reset takes effect at the next edge and ends two cycles after rst_n rises
   assign rst_n_sync = rst_n & rst_n_delayed;
 
-  // accelerator ports
+  // accelerator ports, closed from the first cycle rst_n is low
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     sea_port #(
         .PORT_INDEX(p),
@@ -233,7 +233,7 @@ module sea_top
     ) u_port (
         .clk          (clk),
         .rst_n        (rst_n_sync),
-        .enable       (link_up),
+        .enable       (link_up && rst_n),
         .host_window  (host_window),
         .dev_window   (dev_window),
         .s_axi_awvalid(s_axi_awvalid[p]),

@@ -34,7 +34,6 @@ module sea_xbar
 
   // responses parked per bank until their port takes them
   localparam int unsigned HELD = BANKS * RSP_DEPTH;
-  localparam int unsigned HELD_W = (HELD > 1) ? $clog2(HELD) : 1;
 
   logic      [ HELD-1:0]           held_valid;
   bank_rsp_t [ HELD-1:0]           held;
@@ -151,16 +150,23 @@ module sea_xbar
     end
   end
 
-  // one answer a cycle per port, round robin over every parked answer
+  // one answer a cycle per port, round robin over every parked answer; the choice is
+  // registered and the wide payload read from the slot a cycle later, before a new answer
+  // can take the slot
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    logic      [  HELD-1:0] request;
-    logic      [HELD_W-1:0] grant_index;
-    logic                   grant_valid;
-    logic                   fifo_ready;
-    bank_rsp_t              chosen;
+    logic      [                       HELD-1:0] request;
+    logic      [                       HELD-1:0] grant;
+    logic                                        grant_valid;
+    logic                                        room;
+    logic                                        picked_valid;
+    logic      [                       HELD-1:0] picked;
+    logic                                        pop;
+    bank_rsp_t                                   chosen;
+    logic      [                            1:0] fifo_count;
     // verilator lint_off UNUSEDSIGNAL
-    // skid occupancy not needed
-    logic      [       1:0] fifo_count;
+    // room was reserved when the answer was chosen, the arbiter index is not needed
+    logic                                        fifo_ready;
+    logic      [$clog2(HELD > 1 ? HELD : 2)-1:0] grant_index;
     // verilator lint_on UNUSEDSIGNAL
 
     for (genvar b = 0; b < BANKS; b++) begin : g_bank_request
@@ -175,17 +181,42 @@ module sea_xbar
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (request),
-        .advance    (fifo_ready),
-        .grant      (held_grant[p]),
+        .advance    (take[p]),
+        .grant      (grant),
         .grant_index(grant_index),
         .grant_valid(grant_valid)
     );
 
-    assign chosen = held[grant_index];
+    // the skid has room for the answer in flight and this one
+    assign pop = port_answer_valid[p] && port_answer_ready[p];
+    assign room = (32'(fifo_count) + 32'(picked_valid)) < (32'd2 + 32'(pop));
+    assign take[p] = grant_valid && room;
+    assign held_grant[p] = grant;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        picked_valid <= 1'b0;
+      end else begin
+        picked_valid <= take[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take[p]) begin
+        picked <= grant;
+      end
+    end
+
+    always_comb begin
+      chosen = '0;
+      for (int i = 0; i < HELD; i++) begin
+        chosen = chosen | (picked[i] ? held[i] : '0);
+      end
+    end
+
     assign port_rsp[p].valid = port_answer_valid[p];
     assign port_rsp[p].rsp = port_answer[p];
     assign port_answer_ready[p] = port_rsp[p].ready;
-    assign take[p] = grant_valid && fifo_ready;
 
     sea_fifo #(
         .T    (bank_rsp_t),
@@ -194,7 +225,7 @@ module sea_xbar
         .clk      (clk),
         .rst_n    (rst_n),
         .flush    (1'b0),
-        .in_valid (grant_valid),
+        .in_valid (picked_valid),
         .in_ready (fifo_ready),
         .in_data  (chosen),
         .out_valid(port_answer_valid[p]),
