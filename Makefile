@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth clean
+.PHONY: all lint test elab model synth pnr clean
 
 all: lint elab test
 
@@ -19,6 +19,9 @@ model:
 
 synth:
 	scripts/synth.sh
+
+pnr:
+	scripts/pnr.sh
 
 clean:
 	rm -rf build

@@ -6,6 +6,7 @@ declare -A SEA_CORNERS=(
   [h_large]="2097152 16 8 8 128 32 8 0"
   [h_m8]="524288 8 4 4 8 16 4 0"
   [h_b8m8]="524288 8 8 4 8 16 4 0"
+  [h_pnr]="65536 4 2 2 8 4 1 0"
 )
 
 sea_corner_params() {

@@ -79,7 +79,21 @@ module sea_bank_checker
     input logic [$clog2(WRITE_QUEUE_DEPTH+1)-1:0] queue_count,
     input logic                                   install_valid,
     input logic                                   install_fire,
-    input logic                                   s6_tag_write
+    input logic                                   s6_tag_write,
+
+    input bank_op_t                                         s3_op,
+    input logic                                             cmd_valid,
+    input data_op_e                                         cmd_dop,
+    input logic                                             fill_alloc_index_valid,
+    input logic     [      FILL_IDX_W-1:0]                  fill_alloc_index,
+    input logic     [VICTIMS_PER_BANK-1:0]                  victim_valid,
+    input logic     [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_line,
+    input logic                                             s6_free,
+    input logic     [      WAIT_IDX_W-1:0]                  s6_free_index,
+    input logic                                             s6_replay,
+    input logic     [      WAIT_IDX_W-1:0]                  s6_replay_index,
+    input logic                                             fill_free,
+    input logic     [      WAIT_IDX_W-1:0]                  fill_free_index
 );
 
   localparam int unsigned IDX_W = $clog2(WAITS);
@@ -275,5 +289,82 @@ module sea_bank_checker
   assert property (owner_front_valid |-> front_ordered);
   assert_list_matches :
   assert property (pop_a |-> listed_q[peek_a_index[IDX_W-1:0]]);
+
+  // a waiter joins a live owner of its own line or the fill entry it allocates in the same
+  // pass, never an entry that was freed after its s2 match
+  localparam int unsigned FILL_W = $clog2(FILLS);
+  logic                    join_live;
+  logic [      FILL_W-1:0] join_fill;
+  logic [VICTIM_IDX_W-1:0] join_victim;
+
+  assign join_fill   = append_owner[FILL_W-1:0];
+  assign join_victim = VICTIM_IDX_W'(append_owner - (FILL_IDX_W + 1)'(FILLS));
+
+  always_comb begin
+    if (32'(append_owner) >= FILLS) begin
+      join_live = victim_valid[join_victim] && victim_line[join_victim] == s3_op.req.line;
+    end else begin
+      join_live = (fill_valid[join_fill] && fill_line[join_fill] == s3_op.req.line)
+                  || (fill_alloc_index_valid && fill_alloc_index[FILL_W-1:0] == join_fill);
+    end
+  end
+
+  assert_join_live_owner :
+  assert property (append_valid |-> join_live);
+
+  // same-line requests are performed in acceptance order by s3 and by the fill path. when one
+  // is performed, every older request to its line is done or has passed s3 to be performed
+  logic [      WAITS-1:0] pending_q;
+  logic [      WAITS-1:0] decided_q;
+  logic [LINE_ADDR_W-1:0] line_q        [WAITS];
+  logic                   s3_performs;
+  logic                   s3_in_order;
+  logic                   fill_in_order;
+  logic [      IDX_W-1:0] s3_entry;
+  logic [      IDX_W-1:0] fill_entry;
+
+  assign s3_entry = s3_op.wait_index[IDX_W-1:0];
+  assign fill_entry = fill_free_index[IDX_W-1:0];
+  assign s3_performs = cmd_valid && s3_op.kind == OP_PORT
+                       && cmd_dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_RESPOND};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      decided_q <= '0;
+    end else begin
+      if (s3_performs) decided_q[s3_entry] <= 1'b1;
+      if (s6_replay) decided_q[s6_replay_index[IDX_W-1:0]] <= 1'b0;
+      if (s6_free) pending_q[s6_free_index[IDX_W-1:0]] <= 1'b0;
+      if (fill_free) pending_q[fill_entry] <= 1'b0;
+      if (port_take) begin
+        pending_q[wait_index[IDX_W-1:0]] <= 1'b1;
+        decided_q[wait_index[IDX_W-1:0]] <= 1'b0;
+        line_q[wait_index[IDX_W-1:0]]    <= req.line;
+      end
+    end
+  end
+
+  function automatic logic older_waiting(input logic [WAITS-1:0] pending,
+                                         input logic [WAITS-1:0] decided,
+                                         input logic [IDX_W-1:0] entry);
+    logic found;
+    found = 1'b0;
+    for (int unsigned w = 0; w < WAITS; w++) begin
+      if (pending[w] && !decided[w] && line_q[w] == line_q[entry]
+          && stamp_q[w] < stamp_q[entry]) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  assign s3_in_order   = !older_waiting(pending_q, decided_q, s3_entry);
+  assign fill_in_order = !older_waiting(pending_q, decided_q, fill_entry);
+
+  assert_s3_line_order :
+  assert property (s3_performs |-> s3_in_order);
+  assert_fill_line_order :
+  assert property (fill_free |-> fill_in_order);
 
 endmodule

@@ -377,7 +377,7 @@ module sea_top
       .apb_pwdata (apb_pwdata),
       .apb_pstrb  (apb_pstrb),
       .apb_prdata (apb_prdata),
-      .apb_pready (apb_pready),
+      .apb_pready (regs_pready),
       .apb_pslverr(apb_pslverr),
       .irq        (irq),
       .sweep_done (sweep_done),
@@ -387,6 +387,9 @@ module sea_top
       .bank_ctrl  (bank_ctrl),
       .agent_err  (agent_err)
   );
+
+  // the pin gates pready so the reset tree stays out of the port path
+  assign apb_pready = regs_pready && rst_n;
 
   // device link requests and responses are d build only
   assign d2h_rsp_valid  = 1'b0;

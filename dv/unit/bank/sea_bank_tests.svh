@@ -23,7 +23,7 @@ class sea_bank_tests;
       "dir_store_after_grant_s", "dir_eviction", "dir_snoop_victim", "dir_snoop_before_grant",
       "dir_snoop_stale_grant", "dir_retry", "dir_ecc_data", "dir_ecc_tag",
       "dir_same_line_replay", "dir_miss_after_snoop", "dir_upgrade_victim", "dir_grant_s_store_snoop", "dir_victim_waiters", "dir_victim_race",
-      "dir_upgrade_race",
+      "dir_upgrade_race", "dir_stale_match", "dir_replay_after_grant_s", "dir_replay_ring_order",
       "rnd_bank":
       return 1'b1;
       default: return 1'b0;
@@ -55,6 +55,9 @@ class sea_bank_tests;
       "dir_ecc_data": dir_ecc_data();
       "dir_ecc_tag": dir_ecc_tag();
       "dir_same_line_replay": dir_same_line_replay();
+      "dir_stale_match": dir_stale_match();
+      "dir_replay_after_grant_s": dir_replay_after_grant_s();
+      "dir_replay_ring_order": dir_replay_ring_order();
       "rnd_bank": rnd_bank();
       default: sea_bank_log::error($sformatf("no test named %s", name));
     endcase
@@ -1252,5 +1255,157 @@ class sea_bank_tests;
                        snooper.worst_latency,
                        snooper.mutations
                        ));
+  endtask
+
+  // same-line stores and loads from one port in program order
+  function void same_line_stream(line_addr_t line, int unsigned count, int unsigned gap,
+                                 ref int unsigned serials[$]);
+    for (int unsigned i = 0; i < count; i++) begin
+      case (i % 3)
+        0: serials.push_back(env.store(line, random_line(), word_mask(i % 16), gap, 0));
+        1: serials.push_back(env.load(line, gap, 0));
+        default: serials.push_back(env.store(line, random_line(), 64'h0000_00ff_0000_0f00, gap, 0));
+      endcase
+    end
+  endfunction
+
+  task wait_all(ref int unsigned serials[$]);
+    foreach (serials[i]) begin
+      env.wait_done(serials[i], 3000);
+    end
+  endtask
+
+  // a request matches a fill entry in s2, and the fill installs and frees the entry before the
+  // request decides in s3. the stream is moved across the grant so that one request sits in s2
+  // in the cycle the entry is freed
+  task dir_stale_match();
+    for (int offset = 0; offset < 10; offset++) begin
+      for (int unsigned gap = 1; gap <= 4; gap++) begin
+        line_addr_t line;
+        int unsigned serials[$];
+        link_request_t request;
+        line = fresh_line();
+        home.hold_line[line] = 1'b1;
+        home.forced_delay[line] = 0;
+        home.force_choice(line, (gap % 2 == 0) ? CHOICE_E : CHOICE_M);
+        serials.push_back(env.load(line, 0, 0));
+        env.wait_sent(line, DREQ_RD_SHARED, 0, request);
+        home.hold_line[line] = 1'b0;
+        env.wait_cycles(offset);
+        same_line_stream(line, 7, gap, serials);
+        wait_all(serials);
+        env.wait_idle();
+        expect_line_requests(line, 1, "stream across a fill that frees its entry");
+      end
+    end
+  endtask
+
+  // a store waits behind a load miss granted S and replays with Upgrade. younger requests to
+  // the line are in s1 to s3 when the fill replays it, or join after the replay, and none is
+  // performed before the store. the same holds for waiters released by a victim entry that
+  // drains or that a snoop takes
+  task dir_replay_after_grant_s();
+    for (int offset = 0; offset < 12; offset++) begin
+      line_addr_t line;
+      int unsigned serials[$];
+      int unsigned store_serial;
+      link_request_t request;
+      line = fresh_line();
+      home.hold_line[line] = 1'b1;
+      home.forced_delay[line] = 0;
+      home.force_choice(line, CHOICE_S);
+      serials.push_back(env.load(line, 0, 0));
+      store_serial = env.store(line, random_line(), word_mask(offset % 16), 0, 0);
+      serials.push_back(store_serial);
+      env.wait_sent(line, DREQ_RD_SHARED, 0, request);
+      env.wait_cycles(4);
+      home.hold_line[line] = 1'b0;
+      env.wait_cycles(offset);
+      same_line_stream(line, 6, offset % 3, serials);
+      wait_all(serials);
+      env.wait_idle();
+      expect_sent(line, DREQ_UPGRADE, 1, "store behind GrantS");
+    end
+
+    for (int round = 0; round < 8; round++) begin
+      int unsigned set;
+      line_addr_t lines[$];
+      line_addr_t victim;
+      int unsigned serials[$];
+      int unsigned extra;
+      snoop_answer_t answer;
+      set = $urandom_range(settings.sets - 1);
+      settings.lines_of_set(set, 3 * settings.ways + 1, lines);
+      victim = lines[0];
+      bring_in(victim, MESI_M);
+      home.hold_ack[victim] = 1'b1;
+      extra = 1;
+      while (home.count_sent(
+          victim, DREQ_DIRTY_EVICT
+      ) == 0 && extra < lines.size()) begin
+        home.force_choice(lines[extra], CHOICE_E);
+        env.wait_done(env.load(lines[extra]));
+        extra++;
+      end
+      check(home.count_sent(victim, DREQ_DIRTY_EVICT) == 1, "dirty line was not evicted");
+      home.force_choice(victim, CHOICE_S);
+      serials.push_back(env.load(victim, 0, 0));
+      serials.push_back(env.store(victim, random_line(), word_mask(round), 0, 0));
+      env.wait_cycles(20);
+      if (round % 2 == 0) begin
+        home.release_acks(victim);
+      end else begin
+        snooper.submit(SNP_INV, victim);
+      end
+      env.wait_cycles(round / 2);
+      same_line_stream(victim, 6, round % 3, serials);
+      if (round % 2 == 1) begin
+        expect_answer(victim, 0, SRSP_I_FWD_M, "SnpInv of a victim entry with waiters", answer);
+        home.release_acks(victim);
+      end
+      wait_all(serials);
+      env.wait_idle();
+    end
+  endtask
+
+  // a tag error rejects the older of two same-line stores. the older one replays from the ring
+  // while the younger one still waits there, and a second tag error on the rewritten entry
+  // flushes it again, so it must go back ahead of the younger one. snoops to absent lines and
+  // other-line loads take s0 slots between the replays
+  task dir_replay_ring_order();
+    for (int round = 0; round < 24; round++) begin
+      line_addr_t  line;
+      line_addr_t  other;
+      int unsigned serials[$];
+      line  = fresh_line();
+      other = fresh_line();
+      bring_in(line, MESI_E);
+      bring_in(other, MESI_M);
+      env.inject(INJ_TAG, 3, 0, 1'b0, 1'b0, 0);
+      env.wait_done(env.store(line, random_line(), word_mask(0)));
+      env.wait_injected();
+      // the rewrite of the corrected entry is hit by the next injection
+      env.inject(INJ_TAG, 5, 0, 1'b0, 1'b0, 0);
+      serials.push_back(env.store(line, random_line(), 64'h0000_0000_ffff_ffff, 0, 0));
+      serials.push_back(env.store(line, random_line(), 64'h0000_ffff_ffff_0000, 0, 0));
+      serials.push_back(env.load(line, 0, 0));
+      for (int i = 0; i < round % 3; i++) begin
+        void'(env.load(other, 0, 1 + i % 3));
+      end
+      serials.push_back(env.atomic(line, AMO_ADD, 1'b1, 24, 64'd1, 64'd0, 0, 0));
+      serials.push_back(env.store(line, random_line(), word_mask(round % 16), 0, 0));
+      serials.push_back(env.load(line, 0, 0));
+      env.wait_cycles(round % 8);
+      for (int i = 0; i < 6; i++) begin
+        snooper.submit(SNP_SHARED, fresh_line());
+      end
+      wait_all(serials);
+      env.wait_injected();
+      env.wait_idle();
+      env.expect_error_report(ERR_TAG_CE, line);
+      env.expect_error_report(ERR_TAG_CE, line, 1'b0);
+      env.wait_done(env.load(line));
+      expect_line_requests(line, 1, "tag replays");
+    end
   endtask
 endclass
