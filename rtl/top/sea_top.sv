@@ -198,6 +198,7 @@ module sea_top
   end
 
   logic    rst_n_delayed;
+  logic    regs_pready;
   logic    rst_n_sync;
   logic    link_up;
   logic    sweep_done;
