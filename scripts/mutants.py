@@ -1,179 +1,665 @@
 #!/usr/bin/env python3
-"""Draw and run the one-line RTL mutants listed in dv/mutants/mutants.tsv.
-
-draw: picks lines with shuf (fixed random source) across the units, half of them
-control lines, and appends one row per line with a fault from OPERATORS. Rows
-already in the table stay; a later draw only adds rows.
-
-run: applies each row to a copy of rtl/ in build/mutants/<id>/, runs its test
-there, and reports killed or survived.
-"""
 
 import argparse
+import concurrent.futures
 import csv
+import glob
 import hashlib
 import os
 import re
+import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import tempfile
+import time
 
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants/mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "corner"]
+CI_UNITS = "dv/mutants/units_in_ci.txt"
+WORK = "build/mutants"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waived"]
+BANNER = ("# deliberate test bugs: each row is one planted fault, applied only to a copy of the "
+          "tree by scripts/mutants.py run and never to the design itself")
 UNITS = ["common", "port", "xbar", "bank", "host", "regs"]
-SEED = b"seaside-acc mutants"
+SEED = "seaside-acc mutants"
+MAX_WAIVERS = 2
+COPIED = ["rtl", "dv", "scripts", "syn", "sw"]
 
-# fixed fault operators, tried in order; the first that applies is used
+UNIT_TESTS = {
+    "common": "dv/unit/common/run.sh",
+    "host": "dv/unit/host_agent/run.sh",
+    "bank": "dv/unit/bank/run.sh",
+    "port": "dv/run_top.sh h_small rnd_coherence:1",
+    "xbar": "dv/run_top.sh h_small rnd_coherence:1",
+    "regs": "dv/run_top.sh h_small rnd_coherence:1",
+}
+FILE_TESTS = {
+    "rtl/port/sea_port_amo.sv": "dv/run_top.sh h_small dir_atomic_contention:1",
+    "rtl/port/sea_port_order.sv": "dv/run_top.sh h_small dir_port_order:1",
+    "rtl/port/sea_port_order_table.sv": "dv/run_top.sh h_small dir_port_order:1",
+    "rtl/regs/sea_regs.sv": "dv/run_top.sh h_small smoke:1",
+    "rtl/regs/sea_err_log.sv": "dv/run_top.sh h_small dir_ecc_inject:1",
+}
+
+# fault operators: name, pattern, replacement
 OPERATORS = [
-    (r"==", "!="),
-    (r"!=", "=="),
-    (r"&&", "||"),
-    (r"\|\|", "&&"),
-    (r" < ", " <= "),
-    (r" > ", " >= "),
-    (r" >= ", " > "),
-    (r" \+ ", " - "),
-    (r" - ", " + "),
-    (r"1'b1", "1'b0"),
-    (r"1'b0", "1'b1"),
-    (r"!\s*(?=[a-z_(])", ""),
-    (r"~(?=[a-z_(])", ""),
-    (r" & ", " | "),
-    (r" \| ", " & "),
-    (r" \^ ", " & "),
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("lt_to_le", r"(?<=\s)<(?=\s)", "<="),
+    ("gt_to_ge", r"(?<=\s)>(?=\s)", ">="),
+    ("ge_to_gt", r"(?<=\s)>=(?=\s)", ">"),
+    ("add_to_sub", r"(?<=\s)\+(?=\s)", "-"),
+    ("sub_to_add", r"(?<=\s)-(?=\s)", "+"),
+    ("bitand_to_bitor", r"(?<=\s)&(?=\s)", "|"),
+    ("bitor_to_bitand", r"(?<=\s)\|(?=\s)", "&"),
+    ("xor_to_and", r"(?<=\s)\^(?=\s)", "&"),
+    ("shl_to_shr", r"(?<=\s)<<(?=\s)", ">>"),
+    ("shr_to_shl", r"(?<=\s)>>(?=\s)", "<<"),
+    ("one_to_zero", r"(?<![\w'])1'b1\b", "1'b0"),
+    ("zero_to_one", r"(?<![\w'])1'b0\b", "1'b1"),
+    ("fill_zero_to_ones", r"(?<![\w'])'0\b", "'1"),
+    ("fill_ones_to_zero", r"(?<![\w'])'1\b", "'0"),
+    ("drop_not", r"!(?=[\w(])", ""),
+    ("drop_invert", r"~(?=[\w(])", ""),
 ]
 
-CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|full|empty|grant|hold|stall|kill|"
-                     r"replay|credit|pending|count|ptr|head|tail)\b|==|!=|&&|\|\|")
-STATEMENT = re.compile(r"^\s*(assign\s+)?[a-z_][\w\[\].:+\-* ]*\s*(<=|=)\s*[^=].*;\s*$|"
-                       r"^\s*(else\s+)?if\s*\(.*\)")
+CONTROL_WORDS = {
+    "valid", "ready", "state", "count", "counter", "ptr", "pointer", "head", "tail", "credit",
+    "credits", "grant", "granted", "busy", "full", "empty", "pending", "stall", "hold", "held",
+    "kill", "killed", "replay", "push", "pop", "fire", "take", "taken", "advance", "accept",
+    "accepted", "enable", "ack", "req", "request", "done", "hit", "miss", "select", "sel",
+    "available", "room", "alloc", "free", "last", "first", "wait", "waiting", "retry", "sent",
+    "start", "stop", "flush", "age", "oldest", "index", "idx", "slot", "lock", "locked", "block",
+    "blocked", "match", "conflict", "hazard", "go", "active", "window", "sweep", "phase", "mode",
+    "turn", "winner", "priority", "bad", "live", "open", "owner", "up", "in_window", "park",
+    "parked", "left", "remaining", "flight", "front", "back", "gen", "acked", "candidate",
+    "candidates", "eligible", "walk", "reserved", "drain", "draining", "issue", "issued", "next", "win", "wins", "claim", "claimed",
+}
+STRONG_CONTROL_WORDS = {"valid", "ready", "state", "count", "ptr", "pointer", "credit", "credits",
+                        "priority", "head", "tail", "grant"}
+DATA_WORDS = {"data", "hamming", "syndrome", "mask", "parity", "check", "code", "flip", "bit",
+              "bits", "byte", "bytes", "word", "words", "lane", "lanes", "strobe", "strb", "addr",
+              "address", "tag", "line", "value", "operand", "offset", "payload", "ecc", "poison",
+              "resp", "size", "len", "beats", "image", "field"}
+SUFFIXES = {"q", "d", "r", "n", "reg", "comb", "now", "o", "i"}
+KEYWORDS = {
+    "logic", "wire", "reg", "bit", "byte", "int", "integer", "longint", "shortint", "genvar",
+    "localparam", "parameter", "typedef", "input", "output", "inout", "import", "automatic",
+    "static", "const", "var", "for", "foreach", "while", "repeat", "forever", "return",
+    "assign", "if", "else", "case", "begin", "end", "default",
+}
+
+NAME = r"[A-Za-z_]\w*(?:\s*\[[^\]]*\])*(?:\.[A-Za-z_]\w*(?:\s*\[[^\]]*\])*)*"
+ASSIGNMENT = re.compile(r"^(?P<prefix>(?:assign\s+)?)(?P<lhs>" + NAME + r"|\{[^}]*\})\s*"
+                        r"(?P<op>[-+|&^]?=|<=)(?!=)")
+CONDITION = re.compile(r"^(?P<prefix>(?:end\s+)?(?:else\s+)?(?:(?:unique0?|priority)\s+)?)"
+                       r"(?P<word>if|case|casez|casex)\s*\(")
+RETURN = re.compile(r"^return\b")
+CASE_LABEL = re.compile(r"^(?:default|[\w'.]+(?:\s*,\s*[\w'.]+)*)\s*:(?!:)\s*(?=\S)")
+GENERATE_LABEL = re.compile(r"\bbegin\s*:\s*\w+")
+DECLARATION = re.compile(r"^\s*(?:(?:input|output|inout)\s+)?(?:var\s+)?(?:logic|wire|reg|bit)\s+"
+                         r"(?P<packed>(?:\[[^\]]*\]\s*)*)(?P<names>[A-Za-z_]\w*.*?)\s*[,;)]?\s*$")
+FUNCTION = re.compile(r"^\s*function\s+(?:(?:automatic|static)\s+)?(?P<type>.*?)\s*\b\w+\s*\(")
+CONSTANT_VALUE = re.compile(r"^\s*(?:'[01]|\d*'[bdh][\da-fA-F_]+|\d+)\s*[,;]?\s*$")
+RESET_ONLY = re.compile(r"^(?:else\s+)?if\s*\(\s*[!~]\s*rst_n\s*\)\s*(?:begin)?$")
+RESET_PREFIX = re.compile(r"^(?:else\s+)?if\s*\(\s*[!~]\s*rst_n\s*\)\s*(?=[A-Za-z_{])(?!begin\b)")
 
 
-def candidate_lines(unit):
-    rows = []
-    folder = os.path.join("rtl", unit)
-    for name in sorted(os.listdir(folder)):
-        if not name.endswith(".sv"):
-            continue
-        path = os.path.join(folder, name)
+def code_of(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def paren_depth(text):
+    return text.count("(") - text.count(")")
+
+
+def declared_dimensions(paths):
+    # packed plus unpacked dimensions of every declared name
+    dimensions = {}
+    for path in paths:
         with open(path) as handle:
-            for number, text in enumerate(handle, 1):
-                code = text.split("//")[0].rstrip()
-                if not STATEMENT.match(code) or "for (" in code:
+            for text in handle:
+                declaration = DECLARATION.match(code_of(text))
+                if not declaration:
                     continue
-                if mutate(code) is None:
-                    continue
-                kind = "control" if CONTROL.search(code) else "data"
-                rows.append((path, number, kind, code))
-    return rows
+                packed = declaration.group("packed").count("[")
+                for name, unpacked in re.findall(r"([A-Za-z_]\w*)\s*((?:\[[^\]]*\]\s*)*)",
+                                                 declaration.group("names")):
+                    dimensions[name] = packed + unpacked.count("[")
+    return dimensions
 
 
-def mutate(code):
-    for pattern, replacement in OPERATORS:
-        match = re.search(pattern, code)
-        if match:
-            return code[:match.start()] + replacement + code[match.end():]
+def one_bit(target, dimensions):
+    parts = [part for part in re.split(r"[.\s{},]+", target) if part]
+    if len(parts) != 1 and "." not in target:
+        return False
+    last = target.split(".")[-1].strip()
+    name = re.match(r"[A-Za-z_]\w*", last)
+    if not name or name.group(0) not in dimensions:
+        return False
+    indices = [index for index in re.findall(r"\[([^\]]*)\]", last) if ":" not in index]
+    ranges = len(re.findall(r"\[[^\]]*:[^\]]*\]", last))
+    return ranges == 0 and len(indices) >= dimensions[name.group(0)]
+
+
+def kind_of_name(target, dimensions):
+    last = target.split(".")[-1]
+    name = re.sub(r"\s*\[[^\]]*\]", "", last).strip("{} ")
+    words = [word for word in re.split(r"[_\s,]+", name.lower()) if word]
+    while len(words) > 1 and words[-1] in SUFFIXES:
+        words.pop()
+    if not words:
+        return "data"
+    if words[-1] in CONTROL_WORDS or words[-1].endswith(("valid", "ready")):
+        return "control"
+    if STRONG_CONTROL_WORDS & set(words):
+        return "control"
+    if DATA_WORDS & set(words):
+        return "data"
+    return "control" if one_bit(target, dimensions) else "data"
+
+
+def constant_only(text):
+    text = re.sub(r"\w+::", "", text)
+    words = set(re.findall(r"(?<!['$\w])[A-Za-z_]\w*", text)) - {"if", "else", "begin", "end", "case"}
+    return not any(re.search(r"[a-z]", word) for word in words)
+
+
+def statement_start(code, dimensions, returns_bit=False):
+    # kind, where the mutable text starts, and whether it is a condition
+    stripped = code.lstrip()
+    indent = len(code) - len(stripped)
+    reset = RESET_PREFIX.match(stripped)
+    if reset:
+        indent += reset.end()
+        stripped = stripped[reset.end():]
+    label = CASE_LABEL.match(stripped)
+    if label and not stripped.startswith(("end", "begin")):
+        indent += label.end()
+        stripped = stripped[label.end():]
+    condition = CONDITION.match(stripped)
+    if condition:
+        if (GENERATE_LABEL.search(stripped) or RESET_ONLY.match(stripped)
+                or constant_only(stripped[condition.end():])):
+            return None
+        return "control", indent + condition.start("word"), True
+    if RETURN.match(stripped):
+        return "control" if returns_bit else "data", indent + len("return"), False
+    assignment = ASSIGNMENT.match(stripped)
+    if assignment:
+        first = re.match(r"\w+", assignment.group("lhs"))
+        if first and first.group(0) in KEYWORDS and not assignment.group("prefix"):
+            return None
+        return kind_of_name(assignment.group("lhs"), dimensions), indent + assignment.end(), False
     return None
 
 
-def shuffled(items):
-    # shuf reads its randomness from a fixed byte stream, so a draw repeats
-    source = os.path.join("build", "mutants", "random_source.bin")
-    os.makedirs(os.path.dirname(source), exist_ok=True)
-    with open(source, "wb") as handle:
-        for block in range(4096):
-            handle.write(hashlib.sha256(SEED + str(block).encode()).digest())
-    text = "\n".join("|".join(map(str, item)) for item in items) + "\n"
-    result = subprocess.run(["shuf", "--random-source=" + source],
-                            input=text, capture_output=True, text=True, check=True)
-    return [line.split("|", 3) for line in result.stdout.splitlines() if line]
+def logic_lines(path, dimensions):
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = 0
+    in_block_comment = False
+    returns_bit = False
+    while number < len(lines):
+        code = code_of(lines[number])
+        if in_block_comment or code.lstrip().startswith("/*"):
+            in_block_comment = "*/" not in code
+            number += 1
+            continue
+        if code.lstrip().startswith("`") or "$error" in code or "$display" in code:
+            number += 1
+            continue
+        function = FUNCTION.match(code)
+        if function:
+            returns_bit = function.group("type").strip() in ("logic", "bit")
+        start = statement_start(code, dimensions, returns_bit)
+        if start is None:
+            number += 1
+            continue
+        kind, offset, is_condition = start
+        depth = 0
+        first = True
+        while number < len(lines):
+            code = code_of(lines[number])
+            yield number + 1, kind, code, offset if first else 0
+            depth += paren_depth(code)
+            number += 1
+            if is_condition and depth <= 0:
+                break
+            if not is_condition and depth <= 0 and code.endswith(";"):
+                break
+            first = False
+
+
+def mutations(code, offset, operators=OPERATORS):
+    found = []
+    for name, pattern, replacement in operators:
+        for match in re.finditer(pattern, code):
+            if match.start() < offset:
+                continue
+            new = code[:match.start()] + replacement + code[match.end():]
+            found.append((name, new))
+    return found
+
+
+def unit_files(unit):
+    return sorted(glob.glob(os.path.join("rtl", unit, "*.sv")))
+
+
+def candidates():
+    pool = []
+    logic_count = {unit: 0 for unit in UNITS}
+    for unit in UNITS:
+        packages = glob.glob(os.path.join("rtl", unit, "*_pkg.sv")) + ["rtl/pkg/sea_pkg.sv"]
+        for path in unit_files(unit):
+            dimensions = declared_dimensions(sorted(set(packages) - {path}) + [path])
+            for number, kind, code, offset in logic_lines(path, dimensions):
+                logic_count[unit] += 1
+                # data reset values and defaults are mostly overwritten, so their faults are
+                # nearly always equivalent
+                if kind == "data" and CONSTANT_VALUE.match(code[offset:]):
+                    continue
+                if mutations(code, offset):
+                    pool.append((unit, path, number, kind, code, offset))
+    return pool, logic_count
+
+
+def apportion(total, weights):
+    # largest remainder
+    weight_sum = sum(weights.values())
+    exact = {key: total * value / weight_sum for key, value in weights.items()}
+    shares = {key: int(value) for key, value in exact.items()}
+    order = sorted(exact, key=lambda key: (-(exact[key] - shares[key]), UNITS.index(key)))
+    for key in order[:total - sum(shares.values())]:
+        shares[key] += 1
+    return shares
+
+
+def split_kinds(shares, count, available):
+    # an odd share gives its extra line to the kind that keeps the draw at half each
+    split = {unit: {"control": shares[unit] // 2, "data": shares[unit] // 2} for unit in UNITS}
+    odd = [unit for unit in UNITS if shares[unit] % 2]
+    control_extras = count // 2 - sum(split[unit]["control"] for unit in UNITS)
+    odd.sort(key=lambda unit: (min(available[unit].values()) > split[unit]["data"],
+                               UNITS.index(unit)))
+    for unit in odd:
+        room = {kind: available[unit][kind] - split[unit][kind] for kind in split[unit]}
+        to_control = room["data"] <= 0 or (control_extras > 0 and room["control"] > 0)
+        kind = "control" if to_control else "data"
+        split[unit][kind] += 1
+        control_extras -= 1 if to_control else 0
+    return split
+
+
+def random_source(seed):
+    handle = tempfile.NamedTemporaryFile(prefix="shuf_source_", dir=WORK, delete=False)
+    with handle:
+        for block in range(1 << 15):
+            handle.write(hashlib.sha256(("%s/%d" % (seed, block)).encode()).digest())
+    return handle.name
+
+
+def shuffled(items, seed):
+    os.makedirs(WORK, exist_ok=True)
+    source = random_source(seed)
+    try:
+        text = "".join("%d\n" % index for index in range(len(items)))
+        result = subprocess.run(["shuf", "--random-source=" + source], input=text,
+                                capture_output=True, text=True, check=True)
+    finally:
+        os.remove(source)
+    return [items[int(line)] for line in result.stdout.split()]
+
+
+def pick_operator(path, code, offset, seed):
+    found = mutations(code, offset)
+    digest = hashlib.sha256(("%s|%s|%s" % (seed, path, code.strip())).encode()).digest()
+    return found[int.from_bytes(digest[:4], "big") % len(found)]
+
+
+def test_for(unit, path):
+    return FILE_TESTS.get(path, UNIT_TESTS[unit])
 
 
 def read_table():
     if not os.path.exists(TABLE):
         return []
-    with open(TABLE) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+    with open(TABLE, newline="") as handle:
+        body = [line for line in handle if not line.startswith("#")]
+    rows = list(csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE, escapechar="\\"))
+    for row in rows:
+        row["waived"] = row.get("waived") or ""
+    return rows
 
 
-def write_table(rows):
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
-    with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+def write_table(rows, path=TABLE):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w", newline="") as handle:
+        handle.write(BANNER + "\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n",
+                                quoting=csv.QUOTE_NONE, escapechar="\\")
         writer.writeheader()
         writer.writerows(rows)
 
 
 def draw(args):
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
-    per_kind = {"control": args.count // 2, "data": args.count - args.count // 2}
-    pool = {"control": [], "data": []}
+    if rows and not args.add:
+        print("draw: %s already has %d rows; a later draw needs --add" % (TABLE, len(rows)))
+        return 1
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool, logic_count = candidates()
+    pool = [item for item in pool if (item[1], item[4].strip()) not in taken]
+    shares = apportion(args.count, logic_count)
+    available = {unit: {kind: sum(1 for item in pool if item[0] == unit and item[3] == kind)
+                        for kind in ("control", "data")} for unit in UNITS}
+    quota = split_kinds(shares, args.count, available)
+    print("logic lines: " + ", ".join("%s %d" % (unit, logic_count[unit]) for unit in UNITS))
+    print("shares: " + ", ".join("%s %d+%d" % (unit, quota[unit]["control"], quota[unit]["data"])
+                                 for unit in UNITS))
+    added = []
+    seen = set()
+    for unit, path, number, kind, code, offset in shuffled(pool, args.seed):
+        if quota[unit][kind] == 0 or (path, code.strip()) in seen:
+            continue
+        quota[unit][kind] -= 1
+        seen.add((path, code.strip()))
+        _, new = pick_operator(path, code, offset, args.seed)
+        added.append({
+            "unit": unit, "file": path, "line": number, "kind": kind, "old": code.strip(),
+            "new": new.strip(), "test": test_for(unit, path), "waived": "",
+        })
+    short = {unit: left for unit in UNITS for left in [sum(quota[unit].values())] if left}
+    if short:
+        print("draw: too few candidate lines for %s" % short)
+        return 1
+    added.sort(key=lambda row: (UNITS.index(row["unit"]), row["file"], row["line"]))
+    next_id = 1 + max([int(row["id"].lstrip("M")) for row in rows] or [0])
+    for offset, row in enumerate(added):
+        row["id"] = "M%02d" % (next_id + offset)
+    for row in added:
+        print("\t".join(str(row[field]) for field in FIELDS[:-1]))
+    if args.dry_run:
+        print("dry run: table not written")
+        return 0
+    write_table(rows + added)
+    print("draw: %d rows added, table has %d rows" % (len(added), len(rows) + len(added)))
+    return 0
+
+
+def survey(args):
+    pool, logic_count = candidates()
+    for unit, path, number, kind, code, offset in pool:
+        if args.unit and unit != args.unit:
+            continue
+        name, new = pick_operator(path, code, offset, SEED)
+        print("%s:%d\t%s\t%s\t%s" % (path, number, kind, name, code.strip()))
     for unit in UNITS:
-        for path, number, kind, code in candidate_lines(unit):
-            if (path, str(number)) not in taken:
-                pool[kind].append((path, number, kind, code))
-    next_id = len(rows) + 1
-    for kind, wanted in per_kind.items():
-        for path, number, _, code in shuffled(pool[kind])[:wanted]:
-            unit = path.split("/")[1]
-            rows.append({
-                "id": "M%02d" % next_id, "unit": unit, "file": path, "line": number,
-                "kind": kind, "old": code.strip(), "new": mutate(code).strip(),
-                "test": "", "corner": "h_small",
-            })
-            next_id += 1
-    write_table(rows)
-    print("table has %d rows" % len(rows))
+        control = sum(1 for item in pool if item[0] == unit and item[3] == "control")
+        data = sum(1 for item in pool if item[0] == unit and item[3] == "data")
+        print("%s: %d logic lines, %d mutable (%d control, %d data)" %
+              (unit, logic_count[unit], control + data, control, data))
+    return 0
+
+
+# kill evidence in a simulation log
+
+EVIDENCE = re.compile(r"Assertion failed|^ERROR\b|^TEST FAILED|^RESULT \S+ FAIL|"
+                      r"^FAIL \S+ at cycle|^TEST \S+ FAIL", re.MULTILINE)
+
+
+def evidence_in(path):
+    if not os.path.exists(path):
+        return None
+    with open(path, errors="replace") as handle:
+        match = EVIDENCE.search(handle.read())
+    if not match:
+        return None
+    return match.group(0)
+
+
+def verdict_common(work, output):
+    kills, builds = [], []
+    for name in re.findall(r"^FAIL (\S+)", output, re.MULTILINE):
+        if name.startswith(("lint_", "slang", "yosys_", "checker")):
+            continue
+        if name.startswith("build_"):
+            builds.append(name)
+        elif name.startswith("run_"):
+            log = os.path.join(work, "build/common", name + ".log")
+            if evidence_in(log):
+                kills.append(name)
+        else:
+            kills.append(name)
+    return kills, builds, []
+
+
+def verdict_host(work, output):
+    kills, builds = [], []
+    for banks, name in re.findall(r"^banks (\d+): FAIL (\S+)", output, re.MULTILINE):
+        kills.append("%s at BANKS=%s" % (name, banks))
+    for banks in re.findall(r"^FAIL run at BANKS=(\d+)", output, re.MULTILINE):
+        log = os.path.join(work, "build/agent/host_agent/banks%s.run.txt" % banks)
+        if evidence_in(log):
+            kills.append("run at BANKS=%s" % banks)
+    builds += re.findall(r"^FAIL build at BANKS=\d+", output, re.MULTILINE)
+    return kills, builds, []
+
+
+def verdict_bank(work, output):
+    kills, builds = [], []
+    for corner, entry in re.findall(r"^FAIL (\S+) (\S+)$", output, re.MULTILINE):
+        if entry == "build":
+            builds.append(corner)
+            continue
+        test, _, rest = entry.partition(":")
+        seed = rest.split(":")[0]
+        pattern = "%s_%s_%s.log" % (corner, test, seed or "*")
+        logs = glob.glob(os.path.join(work, "build/vbank", pattern))
+        if any(evidence_in(log) for log in logs):
+            kills.append("%s %s" % (corner, entry))
+    return kills, builds, []
+
+
+def verdict_top(work, output, corner):
+    kills, builds, timeouts = [], [], []
+    if re.search(r"^top-\S+: build failed", output, re.MULTILINE):
+        builds.append(corner)
+    for name, reason in re.findall(r"^FAIL (\S+) ?(.*)$", output, re.MULTILINE):
+        test, _, seed = name.partition(":")
+        log = os.path.join(work, "build/dv_top", corner, "%s.%s.log" % (test, seed or "1"))
+        if evidence_in(log):
+            kills.append(name)
+        elif reason.startswith("(timeout"):
+            timeouts.append(name)
+    return kills, builds, timeouts
+
+
+def verdict(row, work, output):
+    command = shlex.split(row["test"])
+    if command[0] == "dv/unit/common/run.sh":
+        return verdict_common(work, output)
+    if command[0] == "dv/unit/host_agent/run.sh":
+        return verdict_host(work, output)
+    if command[0] == "dv/unit/bank/run.sh":
+        return verdict_bank(work, output)
+    if command[0] == "dv/run_top.sh":
+        return verdict_top(work, output, command[1])
+    raise ValueError("no verdict rule for test command %s" % row["test"])
+
+
+def make_copy(work):
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in COPIED:
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(work, item), symlinks=True,
+                            ignore=shutil.ignore_patterns("__pycache__"))
+
+
+def apply_row(row, work):
+    target = os.path.join(work, row["file"])
+    if not os.path.exists(target):
+        return None
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if not (0 < number <= len(lines) and row["old"] in code_of(lines[number - 1])):
+        found = [index + 1 for index, text in enumerate(lines) if code_of(text).strip() == row["old"]]
+        if len(found) != 1:
+            return None
+        number = found[0]
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    return number
+
+
+def execute(command, work, log, timeout):
+    with open(log, "w") as handle:
+        process = subprocess.Popen(shlex.split(command), cwd=work, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                process.wait(timeout=30)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+            code = None
+            timed_out = True
+    with open(log, errors="replace") as handle:
+        return code, timed_out, handle.read()
+
+
+def run_mutant(row, timeout):
+    work = os.path.join(WORK, row["id"])
+    make_copy(work)
+    landed = apply_row(row, work)
+    if landed is None:
+        return row, "line gone", ""
+    start = time.time()
+    code, timed_out, output = execute(row["test"], work, work + ".log", timeout)
+    seconds = time.time() - start
+    if timed_out:
+        return row, "timeout", "after %d s" % seconds
+    kills, builds, timeouts = verdict(row, work, output)
+    moved = "" if landed == int(row["line"]) else ", line now %d" % landed
+    if kills:
+        kills = list(dict.fromkeys(kills))
+        more = ", ..." if len(kills) > 3 else ""
+        return row, "killed", "by %s%s%s" % (", ".join(kills[:3]), more, moved)
+    if code == 0:
+        return row, "survived", "test passed in %d s%s" % (seconds, moved)
+    if builds:
+        return row, "no build", ", ".join(builds[:3])
+    if timeouts:
+        return row, "timeout", ", ".join(timeouts[:3])
+    return row, "no check", "test failed with no check, assertion or watchdog failing (exit %s)" % code
+
+
+def run_baseline(command, index, timeout):
+    work = os.path.join(WORK, "baseline%d" % index)
+    make_copy(work)
+    code, timed_out, output = execute(command, work, work + ".log", timeout)
+    return command, (code == 0 and not timed_out), work + ".log"
+
+
+def selected_rows(args, rows):
+    if args.ids:
+        unknown = sorted(set(args.ids) - {row["id"] for row in rows})
+        if unknown:
+            raise SystemExit("run: no such rows: %s" % " ".join(unknown))
+        return [row for row in rows if row["id"] in args.ids]
+    units = set(args.units or [])
+    if args.ci:
+        if not os.path.exists(CI_UNITS):
+            raise SystemExit("run: %s is missing" % CI_UNITS)
+        with open(CI_UNITS) as handle:
+            listed = {line.split("#")[0].strip() for line in handle} - {""}
+        if listed - set(UNITS):
+            raise SystemExit("run: unknown units in %s: %s" % (CI_UNITS, " ".join(listed - set(UNITS))))
+        units |= listed
+    if not units:
+        return rows
+    return [row for row in rows if row["unit"] in units]
 
 
 def run(args):
     rows = read_table()
-    selected = [row for row in rows if not args.ids or row["id"] in args.ids]
-    killed = survived = 0
-    for row in selected:
-        if not row["test"]:
-            print("%s: no test named: counted as survived" % row["id"])
-            survived += 1
-            continue
-        work = os.path.join("build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        for item in ["rtl", "dv", "scripts"]:
-            shutil.copytree(item, os.path.join(work, item))
-        target = os.path.join(work, row["file"])
-        with open(target) as handle:
-            lines = handle.readlines()
-        number = int(row["line"])
-        if row["old"] not in lines[number - 1]:
-            print("%s: line changed since the draw" % row["id"])
-            survived += 1
-            continue
-        lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
-        with open(target, "w") as handle:
-            handle.writelines(lines)
-        result = subprocess.run(["dv/run_top.sh", row["corner"], row["test"]], cwd=work,
-                                capture_output=True, text=True)
-        built = "build failed" not in result.stdout
-        if result.returncode != 0 and built:
-            print("%s: killed by %s" % (row["id"], row["test"]))
+    waivers = [row["id"] for row in rows if row["waived"].strip()]
+    failed = 0
+    if len(waivers) > MAX_WAIVERS:
+        print("run: %d waived rows (%s), at most %d are allowed" %
+              (len(waivers), " ".join(waivers), MAX_WAIVERS))
+        failed += 1
+    selected = selected_rows(args, rows)
+    if not selected:
+        print("run: no rows selected from %s" % TABLE)
+        print("mutants: 0 passed, 1 failed")
+        return 1
+    os.makedirs(WORK, exist_ok=True)
+    jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
+    commands = sorted({row["test"] for row in selected}) if args.baseline else []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        baseline_jobs = [pool.submit(run_baseline, command, index, args.timeout)
+                         for index, command in enumerate(commands)]
+        mutant_jobs = [pool.submit(run_mutant, row, args.timeout) for row in selected]
+        baselines = [job.result() for job in baseline_jobs]
+        results = [job.result() for job in mutant_jobs]
+    broken = {command for command, passed, _ in baselines if not passed}
+    for command, passed, log in baselines:
+        if not passed:
+            print("baseline fails without any mutant: %s (see %s)" % (command, log))
+    killed = waived = 0
+    for row, status, detail in results:
+        if row["test"] in broken:
+            status, detail = "no verdict", "its test fails without the mutant"
+        line = "%s %s %s:%s %s" % (row["id"], row["unit"], row["file"], row["line"], status)
+        if detail:
+            line += " (%s)" % detail
+        if status == "killed":
             killed += 1
+        elif status == "survived" and row["waived"].strip():
+            waived += 1
+            line += " waived: %s" % row["waived"].strip()
         else:
-            print("%s: survived %s%s" % (row["id"], row["test"], "" if built else " (no build)"))
-            survived += 1
-    print("mutants: %d passed, %d failed" % (killed, survived))
-    return 0 if survived == 0 else 1
+            failed += 1
+        print(line)
+    if waived:
+        print("mutants: %d waived survivors" % waived)
+    print("mutants: %d passed, %d failed" % (killed, failed))
+    return 0 if failed == 0 else 1
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    os.chdir(ROOT)
+    parser = argparse.ArgumentParser(description="one-line RTL mutants of dv/mutants/mutants.tsv")
     sub = parser.add_subparsers(dest="command", required=True)
-    draw_parser = sub.add_parser("draw")
+    draw_parser = sub.add_parser("draw", help="add rows to the table")
     draw_parser.add_argument("--count", type=int, default=30)
-    run_parser = sub.add_parser("run")
+    draw_parser.add_argument("--seed", default=SEED)
+    draw_parser.add_argument("--dry-run", action="store_true", help="print the rows only")
+    draw_parser.add_argument("--add", action="store_true", help="add rows to a table that has some")
+    survey_parser = sub.add_parser("survey", help="list candidate lines and their kinds")
+    survey_parser.add_argument("--unit", choices=UNITS)
+    run_parser = sub.add_parser("run", help="plant rows in copies and run their tests")
     run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("--units", nargs="+", choices=UNITS)
+    run_parser.add_argument("--ci", action="store_true", help="rows of the units in " + CI_UNITS)
+    run_parser.add_argument("--jobs", type=int)
+    run_parser.add_argument("--timeout", type=int, default=3600, help="seconds per test run")
+    run_parser.add_argument("--no-baseline", dest="baseline", action="store_false",
+                            help="skip the runs without a mutant")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "survey": survey, "run": run}[args.command](args)
 
 
 if __name__ == "__main__":
