@@ -26,7 +26,8 @@ known-issues list.
        MSHRs, two link requests and two ways.
      - The S2 match includes the entry that the request in S3 allocates in the
        same cycle.
-     - dir_same_line_misses, pipeline model
+     - dir_same_line_two_ports, bank unit dir_same_line_misses, pipeline
+       model
    * - DR-02
      - high
      - An atomic is granted M but must replay, and a snoop from a contending
@@ -34,21 +35,21 @@ known-issues list.
      - The fill path performs every waiter the grant satisfies, atomics and
        partial stores included. A snoop to a just-granted line waits for the
        oldest satisfied waiter.
-     - dir_atomic_progress, message model
+     - dir_atomic_contention, message model
    * - DR-03
      - high
      - A host-bias line is granted E without data and a SnpInv follows. The
        device must read device memory before it can answer, which has no bound.
      - A grant that must supply data always carries it. The home reads the line
        with HostRd first.
-     - dir_host_bias_grant
+     - dir_host_bias_grant (not yet written)
    * - DR-04
      - high
      - During a flip to device bias, BiasGrant overtakes a recall HostWr. The
        engine reads stale data and writes, and the late HostWr overwrites it.
      - BiasGrant is sent only after the HostWrAck of each recall write, and
        HostWrAck only after the write response on the master.
-     - dir_flip_device_recall, message model
+     - dir_flip_device_recall (not yet written), message model
    * - DR-05
      - high
      - Hits to one bank every cycle keep its data array busy, so its fills never
@@ -56,7 +57,7 @@ known-issues list.
        all banks.
      - A fill buffer entry is reserved at MSHR allocation. A fill that has waited
        two cycles takes the data array from the next S0 winner.
-     - dir_hot_bank_fill
+     - dir_hot_bank
    * - DR-06
      - high
      - A software flip to device bias waits for BiasGrant while a host request to
@@ -64,7 +65,7 @@ known-issues list.
        recall HostWr behind it. Deadlock.
      - Separate software and host-triggered flip contexts. Waiting host requests
        are parked, other pages proceed, and per-line order is kept.
-     - dir_flip_parking, rnd_bias
+     - dir_flip_parking, rnd_bias (both not yet written)
    * - DR-07
      - high
      - A dirty line with a double error is written back poisoned, fetched again
@@ -72,14 +73,15 @@ known-issues list.
      - A poison bit in tags and in fill, wait and victim entries, carried on all
        data paths. Hits on poisoned lines get SLVERR. A clean line with a double
        error is refetched once.
-     - dir_poison_victim, dir_ecc_data
+     - dir_dirty_victim_dbe, dir_poison_reload, dir_ecc_inject, bank unit
+       dir_ecc_data
    * - DR-08
      - high
      - A set/way clean-invalidate lands between the two passes of an atomic on
        that way, and the atomic's write goes into an invalid way.
      - Set/way operations read the tag first and re-enter as line operations
        under the per-line rules.
-     - dir_maint_setway, rnd_maint
+     - dir_maint_setway, rnd_maint (both not yet written)
    * - DR-09
      - high
      - A range clean sends WbClean, a miss evicts the line silently before
@@ -87,7 +89,8 @@ known-issues list.
        memory.
      - A clean copies the line to a victim entry that stays until WbAck, answers
        snoops with data and holds later requests.
-     - dir_snoop_victim, rnd_maint
+     - dir_snoop_victim (DirtyEvict victim only), rnd_maint (not yet
+       written)
    * - DR-10
      - medium
      - The device alone is reset with a request outstanding. A new miss reuses
@@ -96,7 +99,8 @@ known-issues list.
      - LinkReset is sent after the sweep and ingress is dropped until
        LinkResetAck. The home abandons its transactions, poisons device-owned
        lines and re-issues credits. The ports are not ready until then.
-     - dir_reset_mid_traffic, dir_reset_first_access, rnd_reset
+     - dir_reset_midtraffic, host agent unit reset_in_traffic,
+       dir_reset_first_access and rnd_reset (both not yet written)
    * - DR-11
      - high
      - Held snoops were not limited by credits, so a burst of them answers late.
@@ -104,14 +108,15 @@ known-issues list.
        Upgrade round trip.
      - At most 15 snoop credits device-wide, kept by a held snoop until its last
        data beat. A snoop waits only for a waiter the grant satisfies.
-     - perf_snoop_burst, dir_prefetch_store_snoop
+     - dir_snoop_burst, dir_snoop_flood, bank unit dir_grant_s_store_snoop,
+       dir_prefetch_store_snoop (not yet written)
    * - DR-12
      - medium
      - A flood of snoops to absent lines takes every S0 slot of a bank, so flips
        and port requests starve and no flip bound exists.
      - Snoops and replays take at most three of every four slots while anything
        else waits. The flip bound is derived from that share.
-     - perf_flip_bound
+     - dir_snoop_flood (port share), perf_flip_bound (not yet written)
    * - DR-13
      - high
      - On a single hinted list the walker learns each next node when the engine
@@ -119,21 +124,22 @@ known-issues list.
        prefetches.
      - A hint queue lets engines hint later structures while walking the
        current one. The acceptance workload is fixed before any measurement.
-     - perf_prefetch
+     - perf_prefetch (not yet written)
    * - DR-14
      - medium
      - With few MSHRs each is held for the round trip plus 16 cycles and then
        reallocated, giving 88.9% of the streaming target.
      - The MSHR is freed when its last data beat is in the fill buffer, and
        reused within 12 cycles beyond the host latency.
-     - perf_stream_mshr8, perf_stream_bank8
+     - perf_stream_m8, perf_stream_b8m8
    * - DR-15
      - medium
      - Choosing the lowest-density engine by cross-multiplication over 32
        engines needs about 14 ns and 62 multipliers.
      - An 8-bit log-domain density per engine, updated only for the engine an
        event touches, and a registered two-stage minimum tree.
-     - dir_stride_engine, synthesis timing of the stride unit at 32 engines
+     - dir_stride_engine (not yet written), synthesis timing of the stride
+       unit at 32 engines
    * - SR-1
      - high
      - A miss to the same set picks the way of a dirty line whose atomic is
@@ -141,7 +147,7 @@ known-issues list.
        acknowledged atomic is lost. A pending scrub write has the same gap.
      - A way with a read-modify-write or a scrub in flight is barred from victim
        choice. A scrub holds its line from its read to its write.
-     - dir_rmw_victim_bar
+     - dir_rmw_evict, dir_scrub_evict
    * - SR-2
      - high
      - A flip to device bias waits to flush a line whose host-bias miss needs a
@@ -150,7 +156,7 @@ known-issues list.
      - HostRd and HostWr are served as host bias until BiasGrant. The home ends
        its host requests to the page before BiasGrant and sends none until
        BiasGrantAck.
-     - dir_flip_device_recall
+     - dir_flip_device_recall (not yet written)
    * - SR-3
      - high
      - After a silent eviction and a new miss, a GrantPending snoop that refers
@@ -159,7 +165,8 @@ known-issues list.
      - GrantPending snoops carry the tag and gen of the granted request. The
        device holds one only if that MSHR still waits for its response. The
        home sets the flag only while that grant can still be in flight.
-     - dir_snoop_stale_grant, dir_snoop_before_grant
+     - dir_stale_grant_pending, dir_snoop_before_grant, bank unit
+       dir_snoop_stale_grant
    * - SR-4
      - high
      - A dirty host-bias victim's device memory write is still queued when a
@@ -167,7 +174,7 @@ known-issues list.
        write can land last.
      - An unsent victim write whose data a SnpInv took is cancelled. A sent one
        holds HostWr to the line until its write response.
-     - dir_victim_hostwr
+     - dir_victim_hostwr (not yet written)
    * - SR-5
      - high
      - The older of two same-line stores replays for a tag ECC error or a missing
@@ -175,7 +182,8 @@ known-issues list.
        value.
      - When S3 cannot complete a request, it and every younger request in the
        pipeline are killed and replayed in order ahead of new requests.
-     - dir_same_line_replay, pipeline model
+     - dir_store_replay_order, dir_store_reject_order, bank unit
+       dir_same_line_replay, pipeline model
    * - SR-6
      - high
      - A double error in the tag of a dirty line invalidates it without
@@ -184,4 +192,4 @@ known-issues list.
        uncorrectable first copy is repaired from the second. Only when both
        copies fail is the way invalidated, logged as ERR_TAG_UE and the interrupt
        raised.
-     - dir_ecc_tag
+     - dir_tag_dbe_dirty, bank unit dir_ecc_tag

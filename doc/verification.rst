@@ -67,26 +67,89 @@ random test runs on fixed seeds, from a random initial state
 Builds and corners
 ------------------
 
+``dv/run_top.sh`` builds one corner of the H build once and runs its tests on
+that binary. The seed also sets the random initial state of the design. The D
+build is not built yet, so none of its tests runs.
+
 .. list-table::
    :header-rows: 1
-   :widths: 18 82
+   :widths: 18 30 52
 
-   * - Build
-     - Use
-   * - H and D, default
-     - every test
-   * - H and D, smallest
-     - random suites, reset, perf_stream_mshr8
-   * - H and D, largest
-     - random suites, reset, perf_stream_bank8
+   * - Corner
+     - Build
+     - Tests
+   * - ``h_default``
+     - default
+     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
+       8, perf_hit_rate and perf_stream_miss
+   * - ``h_small``
+     - smallest
+     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
+       6
+   * - ``h_large``
+     - largest
+     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
+       4
+   * - ``h_m8``
+     - default with 8 MSHRs
+     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
+       4, perf_stream_m8
+   * - ``h_b8m8``
+     - default with 8 banks and 8 MSHRs
+     - every directed test but dir_stale_grant_pending, smoke on seeds 1 to 3,
+       rnd_coherence on seeds 1 to 4, perf_stream_b8m8. With one MSHR a bank,
+       every new miss of the bank clears GrantPending at the home, so no stale
+       GrantPending snoop can be set up.
    * - layout (64 KiB, 2 banks)
+     - layout
      - one top-level test on the synthesized netlist
 
 Tests
 -----
 
 Directed tests start with ``dir_``, random suites with ``rnd_`` and measurement
-tests with ``perf_``. A test marked D runs in the D build only.
+tests with ``perf_``. A test marked D runs in the D build only. A test marked
+"not yet written" is planned and is on the known-issues list.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Testbench
+     - Checks
+   * - common cells (``dv/unit/common``)
+     - FIFO, arbiter and credit counter against models, the SECDED encoder and
+       decoder on all single and double error positions of both code widths,
+       RAM wrapper read and write timing with the 1R1W old-data rule, and each
+       rule of the common checkers firing on its violation.
+   * - port
+     - Burst splitting, merging, per-ID release, atomic and hint decoding and
+       every port-level error response, against a bank model. Not yet written.
+   * - bank (``dv/unit/bank``)
+     - At the smallest corner and at one bank of the default build: sweep,
+       dir_basic, dir_atomics, dir_same_line_misses, dir_secondary_miss,
+       dir_store_after_grant_s, dir_eviction, dir_snoop_victim,
+       dir_snoop_before_grant, dir_snoop_stale_grant, dir_retry, dir_ecc_data,
+       dir_ecc_tag, dir_same_line_replay, dir_miss_after_snoop,
+       dir_upgrade_victim, dir_grant_s_store_snoop, dir_victim_waiters,
+       dir_victim_race, dir_upgrade_race and rnd_bank on fixed seeds, against a
+       line-level model with a home stub. Below, these are named "bank unit"
+       followed by the test.
+   * - host agent (``dv/unit/host_agent``)
+     - At 1, 4 and 8 banks: link_reset, routing_by_tag, routing_by_address,
+       credit_starvation, writeback_order, snoop_data_priority,
+       snoop_credit_timing, protocol_errors, reset_in_traffic, request_rate and
+       random_mix.
+   * - host models (``dv/tb/host/selftest``)
+     - The home model, the second agent and the link checkers against a
+       behavioural device in fixed, race, random, stress and reset modes, and
+       each deliberate fault of the home model caught by its checker.
+
+Top-level tests
+~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -94,158 +157,213 @@ tests with ``perf_``. A test marked D runs in the D build only.
 
    * - Test
      - Checks
-   * - unit_common
-     - FIFO, arbiter and credit counter against models, the SECDED encoder and
-       decoder on all single and double error positions of both code widths,
-       and RAM wrapper read and write timing with the 1R1W old-data rule.
-   * - unit_port
-     - Burst splitting, merging, per-ID release, atomic and hint decoding and
-       every port-level error response, against a bank model.
-   * - unit_bank
-     - Pipeline hazards, replay order, wait lists, fill path, victim buffer and
-       ECC handling, against a line-level model with a link stub.
-   * - unit_host_agent
-     - Credits, egress priority, routing by tag and line, snoop buffer credit
-       return, link reset and dropping.
+   * - smoke
+     - ID, CONFIG0, CONFIG1 and STATUS, PSLVERR on an unmapped offset and on a
+       write to ID, and on every port full-line, narrow and partial accesses,
+       each atomic operation, a failing compare-swap, DECERR outside the
+       window, and SLVERR for a misaligned atomic, a reserved opcode, a FIXED
+       burst and an unaligned WRAP burst. Every output is quiet from the first
+       clock edge of reset to the first cycle after it.
    * - dir_reset_first_access
      - Reset alone, with sweep progress, LinkReset and credits from
        LinkResetAck. An access held valid through reset is accepted in the
-       first cycle of ``LINK_UP``. APB is used during the sweep.
-   * - dir_reset_mid_traffic
-     - Reset with MSHRs outstanding, snoops held and writebacks in flight.
-       Stale grants and credits from before the reset are ignored. The home
-       poisons as specified and no data is lost after the link reset.
+       first cycle of ``LINK_UP``. APB is used during the sweep. Not yet
+       written.
+   * - dir_reset_midtraffic
+     - Three resets in random traffic from all ports and the second agent,
+       each with misses outstanding. An access presented on every port before
+       link up is accepted within two cycles of LinkResetAck. Outputs are quiet
+       in reset, the home poisons the lines it recorded as device-owned, and
+       SLVERR is accepted only on lines poisoned during the access. Every load
+       after the resets matches the scoreboard.
    * - dir_apb_regs
      - Reset values, access types, PSLVERR cases, PSTRB, H build read-as-zero.
+       Not yet written.
    * - dir_axi_bursts
      - INCR and WRAP with every size, narrow and unaligned transfers, line
        splitting, one snapshot per line, RLAST, per-ID order, different IDs
-       out of order.
+       out of order. Not yet written.
    * - dir_axi_errors
      - DECERR outside the windows, SLVERR for FIXED, 4 KiB crossing, bad WRAP,
        malformed atomics and reserved opcodes, with all beats returned and
-       nothing written.
+       nothing written. Not yet written.
    * - dir_write_merge
      - Merging within and across bursts and IDs, and no merge across a read.
+       Not yet written.
    * - dir_atomics
-     - Each operation at 32 and 64 bits, hit and miss, in each MESI state, failing
-       compare-swap, operand and compare lanes, R and B in either order.
+     - Each operation at 32 and 64 bits, hit and miss, in each MESI state,
+       failing compare-swap, operand and compare lanes, R and B in either
+       order. Not yet written.
    * - dir_hints
-     - Descriptor decoding, OKAY with walkers off, queue full and bad descriptor
-       drops, SLVERR on a malformed hint.
-   * - dir_same_line_misses
-     - Back-to-back misses to one line from two ports allocate one MSHR and send
-       one request.
-   * - dir_same_line_replay
-     - Two same-ID stores to one line with a tag ECC replay, and with no free
-       MSHR, on the older one. The younger does not pass it.
+     - Descriptor decoding, OKAY with walkers off, queue full and bad
+       descriptor drops, SLVERR on a malformed hint. Not yet written.
+   * - dir_port_order
+     - A read accepted after a write to the same line of its port, while the
+       write data is still arriving, returns the written data.
+   * - dir_same_line_two_ports
+     - Loads to one line presented in one cycle on every port send one link
+       request. A load and a partial store send at most two.
+   * - dir_store_replay_order
+     - Two same-ID stores to one line with a load between them. The older store
+       meets a single-bit tag error and replays. The load returns the older
+       store and the line ends with the younger one. ERR_TAG_CE is logged.
+   * - dir_store_reject_order
+     - As dir_store_replay_order, with every MSHR of the bank held by slow
+       misses, so the older store finds no MSHR in S3. The line is absent or
+       held S.
    * - dir_snoop_before_grant
-     - A GrantPending snoop naming the outstanding request is held and answered
-       within the bound of the grant arrival. The oldest satisfied waiter is
-       performed first.
-   * - dir_snoop_stale_grant
-     - A GrantPending snoop whose tag names a freed or reused MSHR (other gen, or
-       after a silent eviction and a new miss) is answered at once, within the
-       bound of its own arrival.
+     - Loads, stores and atomics to fresh lines while the home times a snoop
+       to overtake each grant. At least eight GrantPending snoops arrive before
+       their grant. Each is answered within the bound of the grant's arrival.
+   * - dir_stale_grant_pending
+     - A line is granted, used and evicted silently, then missed again while
+       the home snoops it with GrantPending naming the old grant. Every snoop
+       that names a grant already received is answered within 40 cycles of
+       its arrival.
    * - dir_snoop_victim
-     - SnpInv and SnpShared on a DirtyEvict and a WbClean victim entry. The home
-       discards the late writeback data.
+     - A dirty line is evicted while request credits are withheld, so its
+       DirtyEvict waits, or, in alternate rounds and in banks with fewer MSHRs
+       than ways, its DirtyEvict leaves and the home holds back the WbAck. A
+       SnpInv or SnpShared of the second agent meets the victim entry and is
+       answered RspIFwdM. The home discards the late writeback data.
+   * - dir_snoop_burst
+     - Snoops to 40 dirty lines at once, then stores to 40 shared lines, each
+       Upgrade raced by a snoop. Every snoop meets its bound.
+   * - dir_snoop_flood
+     - The second agent takes 192 clean lines of one bank at once, so SnpInv
+       arrive as fast as the snoop credits turn over, while every port hits
+       modified lines of the same bank. The flood must reach 15 snoops per 40
+       cycles, and the ports get at least one access in four cycles of it.
+       The snoop and port rates are reported.
    * - dir_upgrade_invalidated
      - Upgrade whose S copy is snooped away. GrantM with data is installed.
+       Not yet written as a directed top-level test (bank unit
+       dir_upgrade_race, dir_snoop_burst).
    * - dir_retry
-     - Retry on RdShared, RdOwn and Upgrade, re-issued with the same tag and gen.
-   * - dir_atomic_progress
-     - Atomics against a second agent that steals the line on each grant. All
-       atomics complete.
-   * - dir_rmw_victim_bar
-     - An atomic and a scrub on the PLRU victim way while a same-set miss picks a
-       victim. The result of the atomic survives.
-   * - dir_ecc_data
-     - Injected single and double errors in data: correction and scrub, clean
-       refetch once, dirty poisoned writeback, log and counters.
-   * - dir_ecc_tag
-     - Single error in the first copy, double error in the first copy repaired
-       from the second with the dirty data kept, both copies uncorrectable.
-   * - dir_poison_victim
-     - Double error on a dirty victim, with poison on DirtyEvict, snoop data and
-       the master user bit. A poisoned fill gets SLVERR on hit.
+     - Retry on RdShared, RdOwn and Upgrade, re-issued with the same tag and
+       gen. Not yet written as a directed top-level test (bank unit dir_retry,
+       random Retry in rnd_coherence).
+   * - dir_atomic_contention
+     - Fetch-adds from every port to one line at 32 and 64 bits while the
+       second agent keeps taking the line. Every add completes, the old values
+       are distinct and the final sums are exact.
+   * - dir_rmw_evict
+     - An atomic or a partial store to the dirty next victim of a full set and
+       a miss to the same set, presented together. The result of the
+       read-modify-write survives.
+   * - dir_scrub_evict
+     - A single-bit error in the dirty next victim of a full set. A load finds
+       it, and a partial store to the bad word and a miss to the set follow.
+       The store survives the scrub, nothing uncorrectable is logged and the
+       evicted line reaches the home intact.
+   * - dir_ecc_inject
+     - Single-bit data errors corrected, logged with their word and scrubbed,
+       so a second read counts nothing. Double-bit errors on clean lines
+       logged ERR_DATA_UE with the interrupt and refetched. Single-bit tag
+       errors logged ERR_TAG_CE.
+   * - dir_tag_dbe_dirty
+     - A double-bit error in the first tag copy of a dirty line is repaired
+       from the second copy and the dirty data is kept (ERR_TAG_CE). Both
+       copies uncorrectable drops the clean line with ERR_TAG_UE and the
+       interrupt.
+   * - dir_poison_reload
+     - A double-bit error on a dirty line. The read gets SLVERR, the line is
+       written back poisoned, and a later load, store and load all get SLVERR.
+   * - dir_dirty_victim_dbe
+     - A double-bit error on a dirty line that a miss then evicts. Both
+       DirtyEvict beats carry poison, ERR_DATA_UE names the victim line, and a
+       reload gets SLVERR.
    * - dir_error_log
-     - First error capture, overflow, saturation, clearing, interrupt.
-   * - dir_maint_range
-     - Clean, invalidate and clean-invalidate by range, done status and
-       interrupt, refused commands.
-   * - dir_maint_setway
-     - Set/way operations, including one on a line under atomics.
+     - First error capture, overflow, saturation, clearing, interrupt. Not yet
+       written.
    * - dir_link_credits
      - Initial credits, one pulse a cycle, exhaustion on every channel, 15 held
-       snoops.
-   * - dir_hot_bank_fill
-     - One port hits one bank every cycle while misses to it fill and snoops
-       arrive. Fills complete and the snoop bound holds.
+       snoops. Not yet written.
+   * - dir_hot_bank
+     - One port hits one bank every cycle while misses to that bank and another
+       fill and the second agent snoops dirty lines. The misses complete, at
+       least 64 hits complete meanwhile, and every snoop meets its bound.
+   * - dir_maint_range
+     - Clean, invalidate and clean-invalidate by range, done status and
+       interrupt, refused commands. Not yet written.
+   * - dir_maint_setway
+     - Set/way operations, including one on a line under atomics. Not yet
+       written.
    * - dir_prefetch_store_snoop
      - A prefetched S line, a store and a snoop. The snoop is not held through
-       the Upgrade.
+       the Upgrade. Not yet written (bank unit dir_grant_s_store_snoop covers
+       a demand load in place of the prefetch).
    * - dir_host_bias_grant (D)
      - A snoop right behind a grant of a host-bias line. The grant carries data.
+       Not yet written.
    * - dir_flip_device_recall (D)
      - Flip to device bias with delayed recall HostWr and an outstanding
        host-bias miss whose grant needs HostRd. There is no hang and no stale
-       data, and BiasGrantAck follows.
+       data, and BiasGrantAck follows. Not yet written.
    * - dir_flip_host_misses (D)
-     - Flip to host bias while the page has misses outstanding.
+     - Flip to host bias while the page has misses outstanding. Not yet
+       written.
    * - dir_flip_parking (D)
      - A software flip to device bias waits while host accesses to other
-       device-bias pages trigger flips and proceed.
+       device-bias pages trigger flips and proceed. Not yet written.
    * - dir_victim_hostwr (D)
-     - A SnpInv takes the data of a victim. The unsent victim write is cancelled and
-       a sent one holds HostWr until its response, with the memory model
-       reordering writes.
+     - A SnpInv takes the data of a victim. The unsent victim write is cancelled
+       and a sent one holds HostWr until its response, with the memory model
+       reordering writes. Not yet written.
    * - dir_devmem_errors (D)
      - Master read and write error responses, poisoned read data, bias table
-       read error.
+       read error. Not yet written.
    * - dir_walker_bounds
      - Walker pointers that are null, unmapped, into a host-bias page (D), and a
-       new hint for the same stream, and reserve drops.
+       new hint for the same stream, and reserve drops. Not yet written.
    * - dir_stride_engine
      - Confidence transitions, predicted addresses, distance cap, density
-       selection with more streams than engines, affinity rebase.
+       selection with more streams than engines, affinity rebase. Not yet
+       written.
    * - rnd_coherence
-     - Loads, stores, atomics and snoops from all ports and the second agent on
-       a small pool. Each load and atomic matches the scoreboard, a single
-       writable copy holds, and each snoop latency is measured.
+     - Loads, stores, partial stores, bursts, atomics and snoops from all ports
+       and the second agent on a small pool, with random Retry, credit
+       starvation and backpressure. Each load and atomic matches the
+       scoreboard, a single writable copy holds, and each snoop latency is
+       measured.
    * - rnd_stress
-     - As rnd_coherence with Retry, channel reordering, credit starvation,
-       backpressure and error injection.
+     - As rnd_coherence with channel reordering and error injection. Not yet
+       written.
    * - rnd_maint
      - Range and set/way maintenance concurrent with traffic, snoops and
-       evicting misses.
+       evicting misses. Not yet written.
    * - rnd_flush_atomics
      - Range clean-invalidate concurrent with atomics to the same range. After a
-       final clean-invalidate host memory equals the model image.
+       final clean-invalidate host memory equals the model image. Not yet
+       written.
    * - rnd_ecc
      - Random single and double injections under traffic. Each single error is
-       corrected and each double error logged.
+       corrected and each double error logged. Not yet written.
    * - rnd_bias (D)
      - Host and engine traffic to the same pages with a flip forced every 200 to
-       500 cycles. No write is lost and no line is writable on both sides.
+       500 cycles. No write is lost and no line is writable on both sides. Not
+       yet written.
    * - rnd_reset
-     - Resets at random points of random traffic, then traffic again.
-   * - perf_random_hit
-     - Hit throughput.
+     - Resets at random points of random traffic, then traffic again. Not yet
+       written (dir_reset_midtraffic resets three times).
+   * - perf_hit_rate
+     - Single-beat loads to 1,024 written lines from every port, with no gaps,
+       over 4,000 cycles.
    * - perf_stream_miss
-     - Host read data occupancy with streaming misses, and MSHR reuse.
-   * - perf_stream_mshr8
-     - Streaming at 8 MSHRs in one bank.
-   * - perf_stream_bank8
-     - Streaming at 8 MSHRs over 8 banks.
-   * - perf_snoop_burst
-     - 15 snoops with data at once, repeated, with each latency within the bound.
+     - Host read data occupancy with streaming misses from every port and a
+       fixed 160-cycle host latency. The MSHR reuse time is reported.
+   * - perf_stream_m8
+     - As perf_stream_miss with 8 MSHRs over 4 banks. Each time a bank with
+       every MSHR busy frees one, its next request must leave within 12 cycles
+       of the grant's last beat.
+   * - perf_stream_b8m8
+     - As perf_stream_m8 with 8 banks of one MSHR each.
    * - perf_flip_bound (D)
      - Flips with a snoop flood into all banks, with the flip time checked
-       against ``T_flip``.
+       against ``T_flip``. Not yet written.
    * - perf_prefetch
      - Coverage and accuracy on the prefetch workload, counters against the
-       scoreboard count.
+       scoreboard count. Not yet written.
 
 Each counterexample of the protocol models becomes a directed test of its own.
 
@@ -265,7 +383,7 @@ target is missed.
      - Make target
    * - random hits, four ports, single-beat whole-word accesses, default build
      - at least 2.6 accesses a cycle
-     - perf_random_hit
+     - perf_hit_rate
      - ``make test``
    * - streaming misses, 160-cycle host latency, default build
      - host read data channel at least 90% busy
@@ -273,28 +391,30 @@ target is missed.
      - ``make test``
    * - streaming misses with M MSHRs
      - at least 90% of ``min(32, M * 64 / 160)`` bytes a cycle
-     - perf_stream_mshr8, perf_stream_bank8
+     - perf_stream_m8, perf_stream_b8m8
      - ``make test``
    * - MSHR reuse
      - within 12 cycles beyond the host latency
-     - perf_stream_miss
+     - perf_stream_m8, perf_stream_b8m8
      - ``make test``
    * - snoop answer
      - 40 cycles from arrival or from the grant's arrival, every snoop
-     - rnd_coherence, rnd_stress, perf_snoop_burst
+     - every top-level test, with rnd_coherence, dir_snoop_burst and
+       dir_snoop_flood as the loads
      - ``make test``
    * - flip of a page with no misses in flight
      - ``T_flip`` of the interface specification
-     - perf_flip_bound
+     - perf_flip_bound (not yet written)
      - ``make test``
    * - prefetch, default build
      - coverage at least 50% and accuracy at least 70%, with the counters within
        2 percentage points of the scoreboard count
-     - perf_prefetch
+     - perf_prefetch (not yet written)
      - ``make test``
    * - injected errors
      - every single-bit error corrected, every double-bit error logged
-     - rnd_ecc, dir_ecc_data, dir_ecc_tag
+     - dir_ecc_inject, dir_tag_dbe_dirty, dir_poison_reload,
+       dir_dirty_victim_dbe, rnd_ecc (not yet written)
      - ``make test``
    * - RTL coverage
      - 90% of lines and branches, every cover point hit
@@ -316,6 +436,9 @@ its line as a use, and one that arrives before its grant as late.
 
 Cover points
 ------------
+
+The coverage collector is not yet written, so these points are not collected
+yet.
 
 .. list-table::
    :header-rows: 1
@@ -437,18 +560,18 @@ make its test fail, so that no checker is unable to fail.
    * - reference model drops one store
      - rnd_coherence
    * - scoreboard inverts one bit of one expected beat
-     - dir_axi_bursts
+     - smoke
    * - reference model expects OKAY for a reserved opcode
-     - dir_axi_errors
+     - smoke
    * - home model grants M to the second agent while the device holds M
      - rnd_coherence (single writable copy)
    * - snoop latency bound lowered to 5 cycles
-     - perf_snoop_burst
+     - dir_snoop_burst
    * - home model withholds one DATA credit for good
-     - dir_link_credits (watchdog)
+     - dir_link_credits (watchdog, not yet written)
    * - flip bound lowered by half
-     - perf_flip_bound
+     - perf_flip_bound (not yet written)
    * - prefetch counters read from swapped offsets
-     - perf_prefetch
+     - perf_prefetch (not yet written)
    * - error log check expects no overflow
-     - dir_error_log
+     - dir_error_log (not yet written)

@@ -15,25 +15,39 @@ source scripts/corners.sh
 
 directed="dir_port_order dir_snoop_before_grant dir_snoop_victim dir_same_line_two_ports
 dir_atomic_contention dir_hot_bank dir_poison_reload dir_reset_midtraffic dir_snoop_burst
-dir_ecc_inject dir_dirty_victim_dbe dir_store_replay_order dir_rmw_evict dir_stale_grant_pending
-dir_tag_dbe_dirty"
+dir_snoop_flood dir_ecc_inject dir_dirty_victim_dbe dir_store_replay_order dir_store_reject_order
+dir_rmw_evict dir_scrub_evict dir_stale_grant_pending dir_tag_dbe_dirty"
+
+# every corner runs the directed tests on seed 1 and the random suite on several seeds; runs
+# take seconds against minutes of compile, so seeds are cheap
+seeds() {
+  local test=$1
+  local count=$2
+  local seed
+  for seed in $(seq 1 "$count"); do
+    echo "$test:$seed"
+  done
+}
+all_directed=$(for t in $directed; do echo "$t:1"; done)
 
 case "$corner" in
   h_small)
-    tests="smoke:1 rnd_coherence:1 rnd_coherence:2 $(for t in $directed; do echo "$t:1"; done)"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 6) $all_directed"
     ;;
   h_default)
-    tests="smoke:1 rnd_coherence:1 rnd_coherence:2 rnd_coherence:3
-      $(for t in $directed; do echo "$t:1"; done) perf_hit_rate:1 perf_stream_miss:1"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 8) $all_directed perf_hit_rate:1 perf_stream_miss:1"
     ;;
   h_large)
-    tests="smoke:1 rnd_coherence:1 rnd_coherence:2 $(for t in $directed; do echo "$t:1"; done)"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $all_directed"
     ;;
   h_m8)
-    tests="perf_stream_m8:1"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $all_directed perf_stream_m8:1"
     ;;
   h_b8m8)
-    tests="perf_stream_b8m8:1"
+    # with one mshr a bank, every new miss of the bank clears the home's GrantPending, so no
+    # stale GrantPending snoop can be set up
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $(echo "$all_directed" |
+      grep -v dir_stale_grant_pending) perf_stream_b8m8:1"
     ;;
   *)
     echo "unknown corner $corner" >&2
@@ -58,12 +72,16 @@ if [ -f rtl/sea_check.f ] && ! grep -q "sea_check.f" "$filelist"; then
   checkers=(-f rtl/sea_check.f)
 fi
 
-build=build/dv_top/$corner
+build=${TOP_BUILD_ROOT:-build/dv_top}/$corner
 mkdir -p "$build"
-jobs=${TOP_JOBS:-2}
+# the largest corner builds last in a parallel make test, when the other corners have freed cores
+default_jobs=2
+[ "$corner" = h_large ] && default_jobs=4
+jobs=${TOP_JOBS:-$default_jobs}
 # 2 starts every variable of the design at a random value, as the verification plan asks
 rand_reset=${TOP_RAND_RESET:-2}
 limit=${TOP_TIMEOUT:-300}
+opt=${TOP_OPT:--O1}
 
 # known failures: "<test> <corner or *> <reason>"
 known_reason() {
@@ -79,7 +97,7 @@ if [ -n "${TOP_NO_BUILD:-}" ] && [ -x "$build/obj/Vsea_tb_top" ]; then
 elif ! verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique \
     --timescale 1ns/1ps --top-module sea_tb_top --build-jobs 2 \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+    -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     "${params[@]}" \
     +incdir+dv/tb +incdir+dv/tb/host +incdir+dv/tests \
     -f "$filelist" "${checkers[@]}" \
@@ -115,6 +133,7 @@ run_one() {
   local seed=${entry#*:}
   [ "$seed" = "$entry" ] && seed=1
   local log=$build/$test.$seed.log
+  local started=$SECONDS
   timeout "$limit" "$build/obj/Vsea_tb_top" +TEST="$test" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+"$rand_reset" > "$log" 2>&1
   local code=$?
@@ -130,6 +149,7 @@ run_one() {
   fi
   echo "$test:$seed $verdict"
   grep "^figure:" "$log" | sed "s/^/  /"
+  echo "  time: $test:$seed $((SECONDS - started)) s"
 }
 export -f run_one
 export build limit rand_reset
@@ -141,7 +161,7 @@ failed=0
 while IFS= read -r line; do
   [ -z "$line" ] && continue
   case "$line" in
-    "  figure:"*)
+    "  figure:"* | "  time:"*)
       echo "$line"
       continue
       ;;

@@ -36,7 +36,9 @@ class sea_axi_item;
   bit done;
   bit aborted;
 
-  // cycle of the address handshake, of the last write beat, of completion
+  // first edge that saw the address valid, then the cycle of the address handshake, of the last
+  // write beat, of completion
+  longint present_cycle;
   longint issue_cycle;
   longint accept_cycle;
   longint complete_cycle;
@@ -51,6 +53,7 @@ class sea_axi_item;
     burst = 2'(AXI_BURST_INCR);
     size = 3'd5;
     opcode = WOP_WRITE;
+    present_cycle = -1;
     issue_cycle = -1;
     accept_cycle = -1;
     complete_cycle = -1;

@@ -43,6 +43,7 @@ class sea_axi_master;
   longint unsigned completed_reads;
   longint unsigned completed_writes;
   bit in_reset;
+  int unsigned resets;
 
   function new(virtual sea_axi_tb_if vif, int port);
     this.vif = vif;
@@ -60,13 +61,20 @@ class sea_axi_master;
 
   // queue a transaction; waits for a free id and an outstanding slot
   task post(sea_axi_item item);
-    item.port = port;
+    int unsigned generation;
+    generation = resets;
+    item.port  = port;
     if (item.kind != AXI_READ && item.wdata.size() != item.beats()) begin
       sea_tb_report::error(name, $sformatf(
                            "bad item, %0d data beats: %s", item.wdata.size(), item.describe()));
       return;
     end
     forever begin
+      // an item still waiting for room when a reset comes is abandoned with the rest
+      if (resets != generation) begin
+        item.aborted = 1'b1;
+        return;
+      end
       if (in_reset || ar_q.size() + aw_q.size() >= queue_limit) begin
         @(posedge vif.clk);
         continue;
@@ -229,6 +237,7 @@ class sea_axi_master;
   // reset drops every transaction in flight
   function void abort_all();
     sea_axi_item dropped[$];
+    resets++;
     dropped = ar_q;
     foreach (aw_q[i]) begin
       dropped.push_back(aw_q[i]);
@@ -412,17 +421,18 @@ class sea_axi_master;
         check_hang(cycle);
       end
 
-      drive_ar();
-      drive_aw();
+      drive_ar(cycle + 1);
+      drive_aw(cycle + 1);
       drive_w();
       vif.rready <= chance(rready_pct);
       vif.bready <= chance(bready_pct);
     end
   endtask
 
-  function void drive_ar();
+  function void drive_ar(longint next_edge);
     if (ar_cur == null && ar_q.size() != 0 && reads_out < max_reads && !chance(ar_gap_pct)) begin
       ar_cur = ar_q.pop_front();
+      ar_cur.present_cycle = next_edge;
       reads_out++;
       vif.arvalid <= 1'b1;
       vif.arid <= ar_cur.id;
@@ -436,9 +446,10 @@ class sea_axi_master;
     end
   endfunction
 
-  function void drive_aw();
+  function void drive_aw(longint next_edge);
     if (aw_cur == null && aw_q.size() != 0 && writes_out < max_writes && !chance(aw_gap_pct)) begin
       aw_cur = aw_q.pop_front();
+      aw_cur.present_cycle = next_edge;
       writes_out++;
       vif.awvalid <= 1'b1;
       vif.awid <= aw_cur.id;

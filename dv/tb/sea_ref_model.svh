@@ -77,6 +77,7 @@ class sea_ref_model extends sea_mem_observer;
   sea_byte_history history[longint unsigned];
   bit line_known[logic [LINE_ADDR_W-1:0]];
   bit line_poisoned[logic [LINE_ADDR_W-1:0]];
+  longint line_cleaned[logic [LINE_ADDR_W-1:0]];
   sea_mem_op in_flight[int unsigned];
   sea_mem_op op_of_item[int unsigned];
   sea_deferred_check deferred[$];
@@ -332,8 +333,27 @@ class sea_ref_model extends sea_mem_observer;
       return;
     end
     list.push_back(2'(RESP_OKAY));
-    if (item.kind != AXI_HINT && line_poisoned.exists(item.addr[AXI_ADDR_W-1:LINE_OFF_W])) begin
+    if (item.kind != AXI_HINT && poisoned_during(item)) begin
       list.push_back(2'(RESP_SLVERR));
+    end
+  endfunction
+
+  // the line was poisoned at some instant of the transaction, which then may meet the poison
+  function bit poisoned_during(sea_axi_item item);
+    logic [LINE_ADDR_W-1:0] line;
+    line = item.addr[AXI_ADDR_W-1:LINE_OFF_W];
+    if (line_poisoned.exists(line)) begin
+      return 1'b1;
+    end
+    return line_cleaned.exists(
+        line
+    ) && item.issue_cycle >= 0 && line_cleaned[line] >= item.issue_cycle;
+  endfunction
+
+  function void clear_poison(logic [LINE_ADDR_W-1:0] line);
+    if (line_poisoned.exists(line)) begin
+      line_poisoned.delete(line);
+      line_cleaned[line] = longint'(sea_tb_report::cycle);
     end
   endfunction
 
@@ -738,7 +758,7 @@ class sea_ref_model extends sea_mem_observer;
     op.complete_cycle = op.issue_cycle;
     op.pending = 1'b0;
     if (mask == '1) begin
-      line_poisoned.delete(line);
+      clear_poison(line);
     end
     for (int unsigned i = 0; i < LINE_BYTES; i++) begin
       if (mask[i]) begin
@@ -783,7 +803,7 @@ class sea_ref_model extends sea_mem_observer;
       line_poisoned[line] = 1'b1;
       return;
     end
-    line_poisoned.delete(line);
+    clear_poison(line);
     if (!line_known.exists(line)) begin
       return;
     end

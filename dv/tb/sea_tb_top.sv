@@ -281,7 +281,7 @@ module sea_tb_top
   end
 
   always @(negedge clk) begin
-    if (ctrl.check_reset_outputs && ((rst_n !== 1'b1 && reset_low_cycles >= 3) ||
+    if (ctrl.check_reset_outputs && ((rst_n !== 1'b1 && reset_low_cycles >= 1) ||
                                      (rst_n === 1'b1 && reset_high_cycles < 2 && reset_seen)))
     begin
       if (!reset_reported && (apb.pready !== 1'b0 || apb.irq !== 1'b0 || s_axi_arready !== '0 ||

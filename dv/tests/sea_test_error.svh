@@ -384,3 +384,241 @@ class sea_test_dir_tag_dbe_dirty extends sea_test_error_base;
     env.final_readback(touched);
   endtask
 endclass
+
+// two same-id stores to a line whose older one finds no free mshr in its bank
+class sea_test_dir_store_reject_order extends sea_test_error_base;
+  function new(sea_tb_env env);
+    super.new(env);
+    budget = 300000;
+  endfunction
+
+  virtual function void configure();
+    sea_home_model home;
+    super.configure();
+    home = env.host.home;
+    home.grant_e_percent = 0;
+    home.fixed_latency = 1'b0;
+    home.delay_min = '{150, 1, 150, 1};
+    home.delay_max = '{220, 4, 220, 4};
+    foreach (env.masters[p]) begin
+      env.masters[p].ar_gap_pct = 0;
+      env.masters[p].aw_gap_pct = 0;
+      env.masters[p].w_gap_pct  = 0;
+      env.masters[p].rready_pct = 100;
+      env.masters[p].bready_pct = 100;
+      env.masters[p].max_reads  = 32;
+      env.masters[p].id_count   = 32;
+    end
+  endfunction
+
+  function int unsigned bank_requests(int unsigned bank, longint since);
+    int unsigned count;
+    count = 0;
+    foreach (env.watch.requests[r]) begin
+      if (env.watch.requests[r].cycle >= since && env.watch.requests[r].tag.victim == 1'b0 &&
+          int'(env.watch.requests[r].tag.bank) == bank) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  virtual task body();
+    sea_axi_item item;
+    sea_axi_item fillers[$];
+    sea_axi_item first;
+    sea_axi_item middle;
+    sea_axi_item second;
+    logic [LINE_ADDR_W-1:0] line;
+    int unsigned bank;
+    int unsigned port;
+    int unsigned per_bank;
+    int unsigned busy_seen;
+    longint since;
+    string what;
+    per_bank = sea_tb_cfg::mshrs / sea_tb_cfg::banks;
+    for (int unsigned k = 0; k < 10; k++) begin
+      bank = k % sea_tb_cfg::banks;
+      port = port_of(k);
+      line = fresh_line(600 + k, bank);
+      what = $sformatf("store order without an mshr %0d", k);
+      env.model.init_line(line);
+      touch(line);
+
+      // odd rounds hold the line shared, so the stores need an upgrade
+      if (k % 2) begin
+        load_line(port, line, item);
+      end
+
+      // every mshr of the bank waits for a slow grant
+      since = longint'(sea_tb_report::cycle);
+      for (int unsigned i = 0; i < per_bank; i++) begin
+        logic [LINE_ADDR_W-1:0] filler;
+        filler = fresh_line(2000 + k * 128 + i, bank);
+        env.model.init_line(filler);
+        item = env.load_item({filler, 6'd0}, 2);
+        env.masters[port_of(k+1+i)].post(item);
+        fillers.push_back(item);
+      end
+      busy_seen = 0;
+      repeat (400) begin
+        busy_seen = bank_requests(bank, since);
+        if (busy_seen >= per_bank) begin
+          break;
+        end
+        @(posedge env.ctrl.clk);
+      end
+      void'(sea_tb_report::check(
+          busy_seen >= per_bank,
+          "test",
+          $sformatf(
+              "%s: only %0d of %0d mshrs of bank %0d busy", what, busy_seen, per_bank, bank)
+      ));
+      env.wait_cycles(k * 7 % 40);
+
+      // first store, a read, second store: one id, one line
+      first = env.store_item({line, 6'd0}, random_beat());
+      middle = env.load_item({line, 6'd0});
+      second = env.store_item({line, 6'd0}, random_beat());
+      first.id = 6'd40;
+      first.id_fixed = 1'b1;
+      middle.id = 6'd40;
+      middle.id_fixed = 1'b1;
+      second.id = 6'd40;
+      second.id_fixed = 1'b1;
+      env.masters[port].post(first);
+      env.masters[port].post(middle);
+      env.masters[port].post(second);
+      second.wait_done();
+      middle.wait_done();
+      void'(sea_tb_report::check(
+          middle.rdata[0] == first.wdata[0],
+          "test",
+          $sformatf(
+              "%s: the read between the stores saw other data", what)
+      ));
+      load_line(port_of(k + 1), line, item);
+      void'(sea_tb_report::check(
+          item.rdata[0] == second.wdata[0],
+          "test",
+          $sformatf(
+              "%s: the line holds other data than the second store", what)
+      ));
+      foreach (fillers[i]) begin
+        fillers[i].wait_done();
+      end
+      fillers.delete();
+    end
+    env.final_readback(touched);
+  endtask
+endclass
+
+// a scrub on the next victim way while a store to its line and a miss to its set arrive
+class sea_test_dir_scrub_evict extends sea_test_error_base;
+  function new(sea_tb_env env);
+    super.new(env);
+    budget = 300000;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    foreach (env.masters[p]) begin
+      env.masters[p].ar_gap_pct = 0;
+      env.masters[p].aw_gap_pct = 0;
+      env.masters[p].w_gap_pct  = 0;
+    end
+  endfunction
+
+  virtual task body();
+    sea_axi_item item;
+    sea_axi_item reader;
+    sea_axi_item writer;
+    sea_axi_item miss;
+    logic [31:0] ce;
+    logic [31:0] ue;
+    logic [31:0] ce_after;
+    logic [31:0] ue_after;
+    logic [LINE_ADDR_W-1:0] target;
+    logic [LINE_ADDR_W-1:0] incoming;
+    logic [AXI_STRB_W-1:0] lanes;
+    int unsigned bank;
+    int unsigned set;
+    int unsigned word;
+    string what;
+    for (int unsigned k = 0; k < 16; k++) begin
+      bank = k % sea_tb_cfg::banks;
+      set = 80 + k;
+      word = (k * 5) % WORDS_PER_LINE;
+      what = $sformatf("scrub on the victim way %0d", k);
+      target = env.conflict_line(0, bank, set);
+      incoming = env.conflict_line(sea_tb_cfg::ways + k, bank, set);
+
+      // a full set of dirty lines; the target takes a single-bit error in one word
+      for (int unsigned i = 1; i < sea_tb_cfg::ways; i++) begin
+        env.model.init_line(env.conflict_line(i, bank, set));
+        store_line(port_of(i), env.conflict_line(i, bank, set), random_line(), item);
+      end
+      env.model.init_line(target);
+      env.model.init_line(incoming);
+      store_line(port_of(k), target, random_line(), item);
+      inject(1'b1, 1'b0, 1'b0, (k * 3 + 1) % DATA_CODE_W, 0, bank, word);
+      store_line(port_of(k), target, random_line(), item);
+      expect_applied(what);
+
+      // every other way used after it, so the target is the next victim
+      for (int unsigned i = 1; i < sea_tb_cfg::ways; i++) begin
+        load_line(port_of(i), env.conflict_line(i, bank, set), item);
+      end
+      clear_error_log();
+      error_counts(ce, ue);
+
+      // the read finds the error and schedules the scrub; a store to the bad word and a miss follow
+      lanes  = AXI_STRB_W'(32'hf) << ((word % 8) * 4);
+      reader = env.load_item({target, 6'(word / 8 * 32)});
+      writer = env.store_item({target, 6'(word / 8 * 32)}, random_beat(), lanes);
+      miss   = env.load_item({incoming, 6'd0}, 2);
+      env.masters[port_of(k)].post(reader);
+      wait (reader.issue_cycle >= 0);
+      env.wait_cycles(k % 3);
+      env.masters[port_of(k+1)].post(writer);
+      env.wait_cycles(k / 3 % 3);
+      env.masters[port_of(k+2)].post(miss);
+      reader.wait_done();
+      writer.wait_done();
+      miss.wait_done();
+      env.wait_cycles(60);
+
+      load_line(port_of(k + 3), target, item);
+      void'(sea_tb_report::check(
+          (item.rdata[word/8] & mask_bits(
+              lanes
+          )) == (writer.wdata[0] & mask_bits(
+              lanes
+          )),
+          "test",
+          $sformatf(
+              "%s: word %0d lost the store made while its scrub was due", what, word)
+      ));
+      error_counts(ce_after, ue_after);
+      void'(sea_tb_report::check(
+          ue_after == ue && ce_after - ce <= 2,
+          "test",
+          $sformatf(
+              "%s: counts CE %0d UE %0d, expected at most two corrected events and no other",
+              what,
+              ce_after - ce,
+              ue_after - ue)
+      ));
+      touch(incoming);
+    end
+    env.final_readback(touched);
+  endtask
+
+  function logic [AXI_DATA_W-1:0] mask_bits(logic [AXI_STRB_W-1:0] lanes);
+    logic [AXI_DATA_W-1:0] bits;
+    for (int unsigned i = 0; i < AXI_STRB_W; i++) begin
+      bits[i*8+:8] = {8{lanes[i]}};
+    end
+    return bits;
+  endfunction
+endclass

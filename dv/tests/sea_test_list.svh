@@ -72,6 +72,18 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_tag_dbe_dirty t = new(env);
       test = t;
     end
+    "dir_snoop_flood": begin
+      sea_test_dir_snoop_flood t = new(env);
+      test = t;
+    end
+    "dir_store_reject_order": begin
+      sea_test_dir_store_reject_order t = new(env);
+      test = t;
+    end
+    "dir_scrub_evict": begin
+      sea_test_dir_scrub_evict t = new(env);
+      test = t;
+    end
     "perf_hit_rate": begin
       sea_test_perf_hit_rate t = new(env);
       test = t;

@@ -265,9 +265,12 @@ class sea_test_dir_hot_bank extends sea_test_base;
                         "misses and snoops done %0d cycles into the hammering",
                         longint'(sea_tb_report::cycle) - started
                         ));
-    void'(sea_tb_report::check(hits_during_misses >= 64, "test", $sformatf(
-                               "only %0d hits completed while the misses were in flight",
-                               hits_during_misses)));
+    void'(sea_tb_report::check(
+        hits_during_misses >= 64,
+        "test",
+        $sformatf(
+            "only %0d hits completed while the misses were in flight", hits_during_misses)
+    ));
     foreach (hot[i]) begin
       touch(hot[i]);
     end
@@ -423,12 +426,23 @@ class sea_test_dir_reset_midtraffic extends sea_test_base;
       ));
       foreach (first[i]) begin
         void'(sea_tb_report::check(
+            first[i].present_cycle >= 0 && first[i].present_cycle <= env.watch.link_reset_ack_cycle,
+            "test",
+            $sformatf(
+                "port %0d presented its first access only at cycle %0d, LinkResetAck at %0d",
+                i,
+                first[i].present_cycle,
+                env.watch.link_reset_ack_cycle)
+        ));
+        void'(sea_tb_report::check(
             first[i].issue_cycle > env.watch.link_reset_ack_cycle &&
                                    first[i].issue_cycle <= env.watch.link_reset_ack_cycle + 2,
             "test",
             $sformatf(
-                "port %0d accepted its first access at cycle %0d, LinkResetAck at %0d",
+                "port %0d accepted its first access (%s, valid from cycle %0d) at cycle %0d, LinkResetAck at %0d",
                 i,
+                first[i].describe(),
+                first[i].present_cycle,
                 first[i].issue_cycle,
                 env.watch.link_reset_ack_cycle)
         ));

@@ -94,6 +94,14 @@ class sea_test_dir_snoop_victim extends sea_test_base;
     env.model.init_line(victim);
     store_line(port, victim, random_line(), item);
 
+    // a bank with fewer mshrs than ways cannot choose the victim while its misses wait for
+    // credits, so there the writeback leaves and the home holds back its WbAck instead
+    if (index % 2 == 1 || sea_tb_cfg::mshrs / sea_tb_cfg::banks < sea_tb_cfg::ways) begin
+      acknowledged_late(index, victim);
+      touch(victim);
+      return;
+    end
+
     // take every request credit, so the eviction's writeback cannot leave
     env.host.home.starve_max_cycles = 1000000;
     env.host.home.starve_percent[D2H_REQ] = 100;
@@ -163,8 +171,83 @@ class sea_test_dir_snoop_victim extends sea_test_base;
     touch(victim);
   endtask
 
+  // the victim entry waits for its WbAck when the snoop comes
+  task acknowledged_late(int unsigned index, logic [LINE_ADDR_W-1:0] victim);
+    sea_axi_item item;
+    int snoop;
+    int evict;
+    longint since;
+    int unsigned bank;
+    bank = index % sea_tb_cfg::banks;
+    since = longint'(sea_tb_report::cycle);
+    env.host.home.writeback_delay = 600;
+
+    // pseudo-LRU picks the untouched line within a few fills of its set
+    evict = -1;
+    for (int unsigned i = 0; i < 3 * sea_tb_cfg::ways && evict < 0; i++) begin
+      env.model.init_line(env.conflict_line(i + 1, bank, index + 1));
+      item = env.load_item({env.conflict_line(i + 1, bank, index + 1), 6'd0}, 2);
+      env.run_item(port_of(i), item);
+      env.wait_cycles(8);
+      foreach (env.watch.requests[r]) begin
+        if (env.watch.requests[r].line == victim && env.watch.requests[r].cycle >= since &&
+            env.watch.requests[r].op == DREQ_DIRTY_EVICT) begin
+          evict = r;
+        end
+      end
+    end
+    if (sea_tb_report::check(
+            evict >= 0, "test", $sformatf("line 0x%0h was never written back", victim)
+        )) begin
+      env.wait_cycles(4);
+      since = longint'(sea_tb_report::cycle);
+      env.host.peer.start(victim, index % 4 < 2 ? PEER_STORE : PEER_LOAD);
+      sea_test_steps::wait_snoop(env, victim, since, 400, snoop);
+      if (sea_tb_report::check(
+              snoop >= 0, "test", $sformatf("no snoop answered for line 0x%0h", victim)
+          )) begin
+        void'(sea_tb_report::check(
+            env.watch.snoops[snoop].answer == SRSP_I_FWD_M,
+            "test",
+            $sformatf(
+                "%s to line 0x%0h waiting for its WbAck answered %s, expected RspIFwdM",
+                snoop_name(
+                    env.watch.snoops[snoop].op
+                ),
+                victim,
+                snoop_response_name(
+                    env.watch.snoops[snoop].answer
+                ))
+        ));
+        void'(sea_tb_report::check(
+            env.watch.requests[evict].answered < 0 ||
+                env.watch.requests[evict].answered > env.watch.snoops[snoop].arrival,
+            "test",
+            "WbAck arrived before the snoop, so the victim entry was not tested"
+        ));
+      end
+    end
+
+    // the home looks at a held writeback again only while a delay is set
+    if (evict >= 0) begin
+      repeat (2000) begin
+        if (env.watch.requests[evict].answered >= 0) begin
+          break;
+        end
+        @(posedge env.ctrl.clk);
+      end
+      void'(sea_tb_report::check(
+          env.watch.requests[evict].answered >= 0,
+          "test",
+          $sformatf(
+              "no WbAck for the writeback of line 0x%0h", victim)
+      ));
+    end
+    env.host.home.writeback_delay = 0;
+  endtask
+
   virtual task body();
-    for (int unsigned i = 0; i < 6; i++) begin
+    for (int unsigned i = 0; i < 8; i++) begin
       round(i);
     end
     env.final_readback(touched);
@@ -313,6 +396,185 @@ class sea_test_dir_stale_grant_pending extends sea_test_base;
     void'(sea_tb_report::check(
         stale >= 3, "test", $sformatf("only %0d snoops named a stale grant", stale)
     ));
+    env.final_readback(touched);
+  endtask
+endclass
+
+// a flood of snoops into one bank while the ports keep hitting it
+class sea_test_dir_snoop_flood extends sea_test_base;
+  int unsigned flood_lines = 192;
+  int unsigned hot_lines = 8;
+  int unsigned window = 600;
+  bit hammering;
+  longint unsigned completed_at[longint];
+
+  function new(sea_tb_env env);
+    super.new(env);
+    budget = 200000;
+  endfunction
+
+  virtual function void configure();
+    sea_home_model home;
+    home = env.host.home;
+    env.host.peer.issue_percent = 0;
+    home.fixed_latency = 1'b0;
+    home.delay_min = '{10, 1, 10, 1};
+    home.delay_max = '{30, 1, 30, 1};
+    foreach (env.masters[p]) begin
+      env.masters[p].ar_gap_pct = 0;
+      env.masters[p].rready_pct = 100;
+      env.masters[p].max_reads  = 16;
+      env.masters[p].id_count   = 16;
+    end
+  endfunction
+
+  function longint unsigned completed_reads();
+    longint unsigned total;
+    total = 0;
+    foreach (env.masters[p]) begin
+      total += env.masters[p].completed_reads;
+    end
+    return total;
+  endfunction
+
+  // port completions sampled every cycle, so any window can be measured afterwards
+  task sample ();
+    while (hammering) begin
+      @(posedge env.ctrl.clk);
+      completed_at[longint'(sea_tb_report::cycle)] = completed_reads();
+    end
+  endtask
+
+  task hammer(int unsigned port, logic [LINE_ADDR_W-1:0] hot[$]);
+    while (hammering) begin
+      sea_axi_item item;
+      item = env.load_item({hot[$urandom%hot.size()], 6'($urandom % 2 * 32)});
+      env.masters[port].post(item);
+    end
+  endtask
+
+  // the sampler may run before or after the cycle count moves, so take the nearest sample
+  function longint unsigned completed_by(longint cycle);
+    for (longint c = cycle; c > cycle - 4; c--) begin
+      if (completed_at.exists(c)) begin
+        return completed_at[c];
+      end
+    end
+    sea_tb_report::error("test", $sformatf("no completion sample near cycle %0d", cycle));
+    return 0;
+  endfunction
+
+  function longint unsigned completions(longint first, longint last);
+    return completed_by(last) - completed_by(first);
+  endfunction
+
+  virtual task body();
+    logic [LINE_ADDR_W-1:0] flood[$];
+    logic [LINE_ADDR_W-1:0] hot[$];
+    sea_axi_item items[$];
+    sea_axi_item item;
+    int unsigned first_snoop;
+    longint first_arrival;
+    longint last_arrival;
+    longint idle_start;
+    real idle_rate;
+    real port_rate;
+    real snoop_rate;
+    longint unsigned done;
+    longint needed;
+
+    // the device holds every flood line clean, and the hot lines modified, all in bank 0
+    for (int unsigned i = 0; i < flood_lines; i++) begin
+      flood.push_back(fresh_line(i, 0));
+      env.model.init_line(flood[i]);
+      item = env.load_item({flood[i], 6'd0}, 2);
+      env.masters[port_of(i)].post(item);
+      items.push_back(item);
+      if (i % 8 == 0) begin
+        touch(flood[i]);
+      end
+    end
+    for (int unsigned i = 0; i < hot_lines; i++) begin
+      hot.push_back(fresh_line(1000 + i, 0));
+      env.model.init_line(hot[i]);
+      store_line(port_of(i), hot[i], random_line(), item);
+    end
+    foreach (items[i]) begin
+      items[i].wait_done();
+    end
+
+    hammering = 1'b1;
+    fork
+      sample ();
+    join_none
+    for (int unsigned p = 0; p < env.ports; p++) begin
+      automatic int unsigned port = p;
+      fork
+        hammer(port, hot);
+      join_none
+    end
+
+    // hit rate without snoops, for reference
+    env.wait_cycles(200);
+    idle_start = longint'(sea_tb_report::cycle);
+    env.wait_cycles(window);
+    idle_rate   = real'(completions(idle_start, idle_start + window)) / real'(window);
+
+    // the peer takes every flood line at once, so snoops arrive as fast as credits allow
+    first_snoop = env.watch.snoops.size();
+    foreach (flood[i]) begin
+      env.host.peer.start(flood[i], PEER_STORE);
+    end
+    while (env.host.peer.outstanding() != 0) begin
+      @(posedge env.ctrl.clk);
+    end
+    env.wait_cycles(20);
+    hammering = 1'b0;
+    env.wait_ports_idle();
+
+    void'(sea_tb_report::check(
+        env.watch.snoops.size() - first_snoop == flood_lines,
+        "test",
+        $sformatf(
+            "%0d snoops for %0d flood lines", env.watch.snoops.size() - first_snoop, flood_lines)
+    ));
+    if (env.watch.snoops.size() - first_snoop < 2) begin
+      return;
+    end
+    first_arrival = env.watch.snoops[first_snoop].arrival;
+    last_arrival = env.watch.snoops[env.watch.snoops.size()-1].arrival;
+    snoop_rate = real'(flood_lines - 1) / real'(last_arrival - first_arrival);
+    done = completions(first_arrival, last_arrival);
+    port_rate = real'(done) / real'(last_arrival - first_arrival);
+    figure("snoop_flood_snoops", snoop_rate, "snoops/cycle");
+    figure("snoop_flood_port", port_rate, "accesses/cycle");
+    figure("snoop_flood_port_idle", idle_rate, "accesses/cycle");
+
+    // the flood must come at least as fast as the snoop bound lets 15 credits turn over
+    void'(sea_tb_report::check(
+        snoop_rate >= real'(H2D_SNP_CREDITS) / real'(SNOOP_BOUND_CYCLES),
+        "test",
+        $sformatf(
+            "flood of %0.3f snoops a cycle is thinner than %0d credits per %0d cycles",
+            snoop_rate,
+            H2D_SNP_CREDITS,
+            SNOOP_BOUND_CYCLES)
+    ));
+
+    // one slot in four for the waiting port requests, less one request at each edge
+    needed = longint'(last_arrival - first_arrival) / 4 - 2;
+    void'(sea_tb_report::check(
+        longint'(done) >= needed,
+        "test",
+        $sformatf(
+            "%0d port hits in the %0d cycles of the flood, at least %0d expected",
+            done,
+            last_arrival - first_arrival,
+            needed)
+    ));
+    foreach (hot[i]) begin
+      touch(hot[i]);
+    end
     env.final_readback(touched);
   endtask
 endclass

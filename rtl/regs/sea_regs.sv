@@ -136,6 +136,7 @@ module sea_regs
   // read data and error register in the setup phase for zero wait states
   assign setup          = apb_psel && !apb_penable;
   assign access         = apb_psel && apb_penable;
+  assign apb_pready     = rst_n;
 
   assign record_address = {record.line, LINE_OFF_W'(0)};
 
@@ -227,14 +228,6 @@ module sea_regs
       end
       default:           mapped = 1'b0;
     endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      apb_pready <= 1'b0;
-    end else begin
-      apb_pready <= 1'b1;
-    end
   end
 
   always_ff @(posedge clk) begin

@@ -215,7 +215,7 @@ class sea_home_model;
       owe(D2H_RSP);
     end
     retry_snoop_backlog();
-    if (writeback_delay != 0) begin
+    if (writebacks.size() != 0) begin
       foreach (writebacks[tag]) begin
         waiting_writebacks.push_back(tag);
       end
