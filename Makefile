@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth pnr clean
+.PHONY: all lint test elab model synth pnr mutants clean
 
 all: lint elab test
 
@@ -22,6 +22,9 @@ synth:
 
 pnr:
 	scripts/pnr.sh
+
+mutants:
+	scripts/mutants.py run --ci
 
 clean:
 	rm -rf build

@@ -29,13 +29,11 @@ module sea_port_order
     output logic [ORDER_ENTRIES-1:0] read_in_window,
     output logic [ORDER_ENTRIES-1:0] write_in_window,
 
-    // lines at the bank queue inputs
-    input  logic [    ORDER_W-1:0] read_query_order,
-    input  logic [LINE_ADDR_W-1:0] read_query_line,
-    output logic                   read_blocked,
-    input  logic [    ORDER_W-1:0] write_query_order,
-    input  logic [LINE_ADDR_W-1:0] write_query_line,
-    output logic                   write_blocked,
+    // bursts of the lines at the bank queue inputs
+    input  logic [ORDER_W-1:0] read_query_order,
+    output logic               read_blocked,
+    input  logic [ORDER_W-1:0] write_query_order,
+    output logic               write_blocked,
 
     // last line of a burst queued or handled in the port
     input logic               read_done_valid,
@@ -46,27 +44,37 @@ module sea_port_order
     input logic [ORDER_W-1:0] write_done_order
 );
 
-  window_t                                        host_window_before;
-  window_t                                        dev_window_before;
-  logic    [         PAGE_W:0]                    dev_end;
+  window_t                                         host_window_before;
+  window_t                                         dev_window_before;
+  logic    [          PAGE_W:0]                    dev_end;
 
-  logic    [ORDER_ENTRIES-1:0]                    read_done;
-  logic    [ORDER_ENTRIES-1:0]                    write_done;
-  logic    [ORDER_ENTRIES-1:0]                    read_live;
-  logic    [ORDER_ENTRIES-1:0]                    write_live;
+  logic    [ ORDER_ENTRIES-1:0]                    read_done;
+  logic    [ ORDER_ENTRIES-1:0]                    write_done;
+  logic    [ ORDER_ENTRIES-1:0]                    read_live;
+  logic    [ ORDER_ENTRIES-1:0]                    write_live;
   // verilator lint_off UNUSEDSIGNAL
   // watched by the bound checker
-  logic    [ORDER_ENTRIES-1:0]                    read_known;
-  logic    [ORDER_ENTRIES-1:0]                    write_known;
+  logic    [ ORDER_ENTRIES-1:0]                    read_known;
+  logic    [ ORDER_ENTRIES-1:0]                    write_known;
   // verilator lint_on UNUSEDSIGNAL
-  logic    [ORDER_ENTRIES-1:0]                    read_overlap;
-  logic    [ORDER_ENTRIES-1:0]                    write_overlap;
-  logic    [ORDER_ENTRIES-1:0]                    read_new;
-  logic    [ORDER_ENTRIES-1:0]                    write_new;
+  logic    [ ORDER_ENTRIES-1:0]                    read_overlap;
+  logic    [ ORDER_ENTRIES-1:0]                    write_overlap;
+  logic    [ ORDER_ENTRIES-1:0]                    read_new;
+  logic    [ ORDER_ENTRIES-1:0]                    write_new;
+
+  // lines of the bursts at the queue inputs
+  logic                                            read_look_known;
+  logic    [        PAGE_W-1:0]                    read_look_page;
+  logic    [LINE_IN_PAGE_W-1:0]                    read_look_first;
+  logic    [LINE_IN_PAGE_W-1:0]                    read_look_last;
+  logic                                            write_look_known;
+  logic    [        PAGE_W-1:0]                    write_look_page;
+  logic    [LINE_IN_PAGE_W-1:0]                    write_look_first;
+  logic    [LINE_IN_PAGE_W-1:0]                    write_look_last;
 
   // opposite-direction bursts each entry must not pass
-  logic    [ORDER_ENTRIES-1:0][ORDER_ENTRIES-1:0] older_writes;
-  logic    [ORDER_ENTRIES-1:0][ORDER_ENTRIES-1:0] older_reads;
+  logic    [ ORDER_ENTRIES-1:0][ORDER_ENTRIES-1:0] older_writes;
+  logic    [ ORDER_ENTRIES-1:0][ORDER_ENTRIES-1:0] older_reads;
 
   // the window a handshake saw, for the capture a cycle later; device memory ends 64 GiB
   // above the device window base
@@ -104,7 +112,15 @@ module sea_port_order
       .live       (read_live),
       .known      (read_known),
       .in_window  (read_in_window),
-      .query_line (write_query_line),
+      .look_index (read_query_order),
+      .look_known (read_look_known),
+      .look_page  (read_look_page),
+      .look_first (read_look_first),
+      .look_last  (read_look_last),
+      .query_any  (!write_look_known),
+      .query_page (write_look_page),
+      .query_first(write_look_first),
+      .query_last (write_look_last),
       .overlap    (read_overlap)
   );
 
@@ -124,7 +140,15 @@ module sea_port_order
       .live       (write_live),
       .known      (write_known),
       .in_window  (write_in_window),
-      .query_line (read_query_line),
+      .look_index (write_query_order),
+      .look_known (write_look_known),
+      .look_page  (write_look_page),
+      .look_first (write_look_first),
+      .look_last  (write_look_last),
+      .query_any  (!read_look_known),
+      .query_page (read_look_page),
+      .query_first(read_look_first),
+      .query_last (read_look_last),
       .overlap    (write_overlap)
   );
 
@@ -152,6 +176,9 @@ module sea_port_order
     end
   end
 
+  // a burst waits at its first line until no earlier burst of the other direction meets any of
+  // its lines. A read burst held after its first line keeps r open and blocks the r beats of
+  // atomics, and the earlier write can be waiting behind an atomic for that r room.
   assign read_blocked  = (older_writes[read_query_order] & write_overlap) != '0;
   assign write_blocked = (older_reads[write_query_order] & read_overlap) != '0;
 

@@ -24,9 +24,19 @@ module sea_port_order_table
     output logic [ORDER_ENTRIES-1:0] known,
     output logic [ORDER_ENTRIES-1:0] in_window,
 
-    // entries whose lines may hold the queried line
-    input  logic [  LINE_ADDR_W-1:0] query_line,
-    output logic [ORDER_ENTRIES-1:0] overlap
+    // lines of one entry
+    input  logic [       ORDER_W-1:0] look_index,
+    output logic                      look_known,
+    output logic [        PAGE_W-1:0] look_page,
+    output logic [LINE_IN_PAGE_W-1:0] look_first,
+    output logic [LINE_IN_PAGE_W-1:0] look_last,
+
+    // entries whose lines may meet the queried lines of one page
+    input  logic                      query_any,
+    input  logic [        PAGE_W-1:0] query_page,
+    input  logic [LINE_IN_PAGE_W-1:0] query_first,
+    input  logic [LINE_IN_PAGE_W-1:0] query_last,
+    output logic [ ORDER_ENTRIES-1:0] overlap
 );
 
   localparam int unsigned REGION_W = 10;
@@ -57,9 +67,6 @@ module sea_port_order_table
   logic [LINE_IN_PAGE_W-1:0]                     first;
   logic [LINE_IN_PAGE_W-1:0]                     last;
   logic                                          window_hit;
-
-  logic [        PAGE_W-1:0]                     query_page;
-  logic [LINE_IN_PAGE_W-1:0]                     query_offset;
 
   // lowest free entry
   always_comb begin
@@ -131,15 +138,17 @@ module sea_port_order_table
     end
   end
 
-  // an entry not captured yet may hold any line
-  assign query_page   = query_line[LINE_ADDR_W-1:LINE_IN_PAGE_W];
-  assign query_offset = query_line[LINE_IN_PAGE_W-1:0];
+  assign look_known = live[look_index] && known[look_index];
+  assign look_page  = entry_page[look_index];
+  assign look_first = entry_first[look_index];
+  assign look_last  = entry_last[look_index];
 
+  // an entry not captured yet may hold any line
   always_comb begin
     for (int i = 0; i < ORDER_ENTRIES; i++) begin
-      overlap[i] = live[i] && (!known[i] || (entry_page[i] == query_page
-                                          && query_offset >= entry_first[i]
-                                          && query_offset <= entry_last[i]));
+      overlap[i] = live[i] && (!known[i] || query_any || (entry_page[i] == query_page
+                                                       && query_first <= entry_last[i]
+                                                       && query_last >= entry_first[i]));
     end
   end
 

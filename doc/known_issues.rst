@@ -1,0 +1,136 @@
+Known issues
+============
+
+This is the one list of features not yet built, targets missed or not yet
+measured, failing tests and known weaknesses. Each entry gives its reason. A
+failing test named here still runs in ``make test`` and is reported there as a
+known failure (``dv/tests/known_failures.txt``, ``dv/unit/bank/known_failures.txt``).
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Status
+   * - D build
+     - ``DEVICE_MEM=1`` stops elaboration with an error message. The device
+       memory master, the bias table and its cache, the flip sequencer and host
+       requests to device memory are not built, and neither is the device-memory
+       side of the home model. Lint and elab of the D build cannot run until it
+       exists.
+   * - stride prefetchers and pointer walkers
+     - Not built. Well-formed hints are answered OKAY and dropped without being
+       counted. PF_CTRL, PF_DISTANCE and the prefetch counters (0x220 to 0x238)
+       answer PSLVERR. The bank answers PREFETCH and PROBE requests with SLVERR
+       and sends no training events.
+   * - maintenance operations
+     - Not built. MAINT_* answers PSLVERR, the bank answers CLEAN, INV and
+       CLEAN_INV requests with SLVERR and never sends WbClean. IRQ_STATUS bits 0
+       and 2 never set.
+   * - both tag copies uncorrectable on a dirty line
+     - The line address is lost, so the line cannot be written back poisoned as
+       the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
+       the uncorrectable-error interrupt.
+
+Targets missed or not measured
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Status
+   * - 533 MHz at the slow corner
+     - Missed. ``scripts/synth.sh h_default SYNTH_MEMORY_MAX_BITS=32768`` (the
+       override is needed, see the next row) gave a worst setup slack of
+       -1,369.7 ps with 56,492 of 295,874 endpoints failing, on the RTL before
+       the bank and port timing passes. The worst paths run from the bank's S3
+       kill decision into S0 and the wait list, from a fill install into the
+       lookup stages, and from a port response into the port's acceptance logic
+       (``doc/synthesis.rst``). This is the first attempt at the clock.
+   * - ``make synth``
+     - Stops at the flow's memory check, because two bank queues
+       (``sea_bank_merge_fifo``, 10 x 525 and 8 x 519 bits) are inferred as
+       memories over 4,096 bits instead of going through a RAM wrapper.
+   * - area
+     - The default H build synthesizes to 1.86 million standard cells, most of
+       them flops in the bank and port queues that carry whole lines. The
+       64 KiB two-bank build is about 0.9 million cells.
+   * - ``make pnr``
+     - Not run. The layout build is far above the 40,000 cells that one layout
+       run handles on this machine, and no unit-by-unit split has been chosen.
+       Fast-corner timing and gate-level simulation are therefore not run.
+   * - snoop bound, largest corner
+     - ``dir_rmw_evict`` at h_large answers one SnpShared 41 cycles after its
+       arrival, behind 14 other data-carrying answers (bound 40). A bank unit
+       seed with long wait lists (seed 504, two sets, slow link) reached 42
+       cycles, because the fill path cannot leave a long list to serve an entry
+       with a parked snoop.
+   * - ``make coverage``, ``make formal``
+     - Not written. Line, branch and cover-point coverage is not measured and no
+       SymbiYosys proof has been run.
+   * - ``make mutants``
+     - The table of 30 deliberate test bugs was drawn and committed before any
+       run (``dv/mutants/``). One run of all 30 rows on the tree of that commit
+       (``scripts/mutants.py run``) killed 15 (the common, host and most bank
+       rows). Twelve survived: six port rows against ``rnd_coherence`` at the
+       smallest corner (M02 to M04, M07 to M09), four bank rows against the bank
+       unit tests (M12, M15, M18, M20) and the two event-counter rows (M29, M30),
+       which no test reads. Three had no verdict because their test failed
+       without a mutant at that commit (M05, M06, M28). Each survivor needs a
+       new test or an equivalence proof. ``make mutants`` runs in CI for the
+       common and host rows only. The bank, port, xbar and regs rows join it
+       once their survivors are killed, because until then they would fail it.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Reason
+   * - ``dir_reset_midtraffic``, every corner
+     - A reset in mid-traffic trips a bound AXI checker or leaves the reference
+       model without an allowed value for a load after the reset. Under study.
+   * - ``dir_rmw_evict``, h_large
+     - The 41-cycle snoop answer above.
+
+Known weaknesses
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Status
+   * - home model and Retry
+     - The testbench home defers a device request that arrives while its
+       snoop to the line is outstanding, instead of answering Retry (home rule
+       8). The case needs four allocations of one MSHR while one snoop is in
+       flight and has not been driven.
+   * - possible bank livelock
+     - Found by reasoning, never seen: every fill entry settled, each with
+       waiters that need a new fill entry. The fix would let the head waiter
+       reuse its own entry, as is done for victim entries.
+   * - port order holds
+     - A read held behind an earlier overlapping write whose data is late also
+       holds later reads of the same port, and the hold covers the whole line
+       range of the earlier burst. This limits throughput, not correctness.
+   * - wait data stored twice
+     - S0 and the fill path read the wait buffer in one cycle, so its data has
+       two copies (28 register-file macros a bank).
+   * - malformed burst list
+     - The ports answer SLVERR to AxSIZE above 5 and to AxBURST 3, which the
+       specification's list of malformed bursts does not name.
+   * - protocol models
+     - The message model leaves out credits, LinkReset, poison and timing; the
+       pipeline model runs with at most two requests in flight. Progress is
+       checked by draining, which finds deadlocks but not livelocks
+       (``model/README.rst``).

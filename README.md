@@ -1,0 +1,102 @@
+# Seaside-ACC
+
+Seaside-ACC is a coherent device cache for a data-center accelerator card. It sits
+between the accelerator's AXI4 engines and host memory, which it reaches over a
+credited coherent link to a MESI home agent on the host. The D build adds
+device-attached memory with per-page host or device bias. The block is written in
+SystemVerilog for one clock at 533 MHz in the ASAP7 reference flow.
+
+```
+           AXI4 slaves (256-bit), one per port
+      port 0     port 1    ...    port P-1
+        |          |                 |
+   +----v----------v-----------------v----+
+   |  sea_port: burst split, merging,     |      APB4
+   |  atomics, per-bank queues, ROBs      |        |
+   +------------------+-------------------+   +----v-----+
+                      |                       | sea_regs | --> irq
+               +------v------+                +----^-----+
+               |  sea_xbar   |                     | errors, events,
+               +--+--+--+--+-+                     | injection
+                  |  |  |  |                       |
+   +--------------v--v--v--v-------------------------+----+
+   |  sea_bank x BANKS: S0..S6 tag pipeline, SECDED      |
+   |  tag and data arrays, MSHRs, fill, wait and victim  |
+   |  buffers, held snoops, scrub and poison             |
+   +-------------------------+----------------------------+
+                             |
+                    +--------v--------+
+                    | sea_host_agent  |  credits, link reset,
+                    +--------+--------+  egress and ingress
+                             |
+     d2h REQ, SNPRSP, DATA   |   h2d RSP, SNP, DATA
+                             v
+                     host home agent
+```
+
+## Features
+
+- Write-back, write-allocate, 64-byte lines, 48-bit addresses; 64 KiB to 2 MiB in
+  4 to 16 ways and 1 to 8 banks; 1 to 8 AXI4 ports; 8 to 128 MSHRs.
+- MESI with a home agent over credited REQ, RSP, SNP, SNPRSP and DATA channels at
+  32 bytes a beat, with GrantPending snoops held only for the grant they name.
+- AXI4 slaves with INCR and WRAP bursts, write merging, per-ID ordering, stream
+  IDs, and fetch-add, swap and compare-swap on 32 and 64 bits.
+- Seven-stage bank pipeline with tag compare, way select and ECC check in stages
+  of their own; tree pseudo-LRU; secondary-miss merging; victim buffer that
+  answers snoops.
+- (39,32) SECDED on data words, two SECDED-protected tag copies, scrub, poison
+  carried on every data path, error log and injection through APB.
+
+The stride prefetchers, pointer walkers, maintenance operations and the D build
+are specified in `doc/interface.rst` but not built yet; `doc/known_issues.rst`
+lists them with every other open item.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | RTL by unit, file lists (`sea_h.f`, `sea_check.f`), bound checkers in `rtl/check/` |
+| `dv/` | top-level testbench (`dv/tb/`), tests (`dv/tests/`), unit testbenches (`dv/unit/`) |
+| `doc/` | interface specification, architecture, design review, verification plan, known issues |
+| `model/` | Murphi protocol and pipeline models for rumur |
+| `syn/` | OpenROAD flow configuration, constraints, macro simulation models |
+| `sw/include/` | C register header |
+
+## Build and test
+
+The test command is
+
+    make lint elab test
+
+`make lint` runs Verilator `-Wall` and slang on the H build at the smallest,
+default and largest corners. `make elab` reads the design into Yosys and fails on
+a latch, a combinational loop, or an undriven or multiply driven net. `make test`
+runs the unit testbenches and the top-level tests on fixed seeds at every corner.
+`make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` one
+at a time to copies of the tree and runs the test named for each. `make model`
+runs the rumur models, `make synth` synthesizes the default H build and times it
+at the slow corner, and `make pnr` takes the 64 KiB two-bank build through the
+OpenROAD flow. These three do not run in CI.
+
+Tools: Verilator 5.052, slang, Yosys with read_slang, rumur (installed by
+`make model`), and the OpenROAD flow for `make synth`.
+
+## Measured results
+
+Figures come from the tests and flows named in each row, on fixed seeds. The
+figures a test checks make it fail below the target.
+
+| figure | target | measured | measured by |
+|---|---|---|---|
+| random single-beat hits, 4 ports, default build | at least 2.6 a cycle | 3.62 a cycle | `make test`, `perf_hit_rate` at h_default |
+| host read-data channel busy, 4-port streaming misses, 160-cycle latency, default build | at least 90% | 99.0% | `make test`, `perf_stream_miss` at h_default |
+| streaming read data with 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_m8` at h_m8 |
+| streaming read data with 8 banks and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8m8` at h_b8m8 |
+| snoop answer, random suite, default build | at most 40 cycles | 35 cycles (925 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
+| worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,369.7 ps | `make synth` with `SYNTH_MEMORY_MAX_BITS=32768` |
+| standard cells, default H build | none given | 1.86 million | `make synth` as above |
+
+The snoop bound is missed by one cycle in one test at the largest corner, and
+the clock is missed by a wide margin. `doc/known_issues.rst` lists these with
+every feature not yet built, every failing test and every known weakness.
