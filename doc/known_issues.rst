@@ -95,11 +95,30 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``dir_reset_midtraffic``, every corner
-     - A reset in mid-traffic trips a bound AXI checker or leaves the reference
-       model without an allowed value for a load after the reset. Under study.
+   * - ``rnd_coherence``, h_m8 (seed 3)
+     - Two ports get no response for 20,000 cycles under random traffic with
+       eight MSHRs over four banks. A hang, not yet diagnosed.
+   * - ``rnd_coherence``, h_b8m8 (seeds 1 to 3)
+     - With one MSHR per bank the device stops sending on the link and port
+       requests are never answered. A bank hang, not yet diagnosed.
    * - ``dir_rmw_evict``, h_large
      - The 41-cycle snoop answer above.
+
+Planned tests not written
+-------------------------
+
+The verification plan (``doc/verification.rst``) names these tests, which do not
+exist yet. The H-build ones are a port unit testbench, ``dir_reset_first_access``,
+``dir_apb_regs``, ``dir_axi_bursts``, ``dir_axi_errors``, ``dir_write_merge``,
+``dir_atomics``, ``dir_hints``, ``dir_error_log``, ``dir_link_credits``,
+``rnd_stress``, ``rnd_ecc`` and ``rnd_reset``. The others wait for their features:
+``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and ``rnd_flush_atomics``
+for maintenance, ``dir_prefetch_store_snoop``, ``dir_walker_bounds``,
+``dir_stride_engine`` and ``perf_prefetch`` for the prefetchers, and
+``dir_host_bias_grant``, ``dir_flip_device_recall``, ``dir_flip_host_misses``,
+``dir_flip_parking``, ``dir_victim_hostwr``, ``dir_devmem_errors``, ``rnd_bias`` and
+``perf_flip_bound`` for the D build. The coverage collector is not written, so no
+cover point is collected.
 
 Known weaknesses
 ----------------
