@@ -116,15 +116,19 @@ package sea_pkg;
     logic [STREAM_ID_W-1:0] stream;
     logic [PORT_IDX_W-1:0]  port;
     logic [TXN_W-1:0]       txn;
+    logic [BEATS_PER_LINE-1:0] beats;
   } bank_req_t;
 
-  // one completion from a bank to a port
+  // one response beat from a bank to a port; a read sends one beat per bit of its
+  // request's beats field, lowest first and back to back, other kinds send one
   typedef struct packed {
     logic [PORT_IDX_W-1:0] port;
     logic [TXN_W-1:0]      txn;
     rsp_kind_e             kind;
     axi_resp_e             resp;
-    logic [LINE_W-1:0]     data;
+    logic                  beat;
+    logic                  last;
+    logic [BEAT_W-1:0]     data;
   } bank_rsp_t;
 
   // cache line states
@@ -279,7 +283,7 @@ package sea_pkg;
   localparam int unsigned D2H_SNPRSP_CREDITS = 16;
   localparam int unsigned D2H_DATA_CREDITS = 32;
   localparam int unsigned H2D_RSP_CREDITS = 8;
-  localparam int unsigned H2D_SNP_CREDITS = 15;
+  localparam int unsigned H2D_SNP_CREDITS = 8;
   localparam int unsigned H2D_DATA_CREDITS = 16;
   localparam int unsigned H2D_REQ_CREDITS = 8;
   localparam int unsigned CREDIT_CNT_W = 6;
@@ -288,21 +292,17 @@ package sea_pkg;
   localparam int unsigned SNOOP_BOUND_CYCLES = 40;
   localparam int unsigned MSHR_REUSE_OVERHEAD_CYCLES = 12;
 
-  // bank to host agent: one request, with the line for writebacks
+  // bank to host agent: one request header; writeback data goes as beats on sea_ldata_if
   typedef struct packed {
     d2h_req_op_e            op;
     link_tag_t              tag;
     logic [LINE_ADDR_W-1:0] line;
-    logic                   poison;
-    logic [LINE_W-1:0]      data;
   } bank_lreq_t;
 
-  // bank to host agent: one snoop answer, with the line when forwarding
+  // bank to host agent: one snoop answer header; forwarded data goes as beats on sea_ldata_if
   typedef struct packed {
     d2h_snprsp_op_e      op;
     logic [SNP_ID_W-1:0] id;
-    logic                poison;
-    logic [LINE_W-1:0]   data;
   } bank_snprsp_t;
 
   // error log

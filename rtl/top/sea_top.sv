@@ -212,6 +212,8 @@ module sea_top
   sea_lreq_if lreq[BANKS] ();
   sea_lrsp_if lrsp[BANKS] ();
   sea_snp_if snoop[BANKS] ();
+  sea_ldata_if snoop_data[BANKS] ();
+  sea_ldata_if wb_data[BANKS] ();
   sea_bank_ctrl_if bank_ctrl[BANKS] ();
   sea_err_if agent_err ();
 
@@ -300,8 +302,10 @@ module sea_top
         .rsp  (bank_rsp[b]),
         .lreq (lreq[b]),
         .lrsp (lrsp[b]),
-        .snp  (snoop[b]),
-        .ctrl (bank_ctrl[b])
+        .snp      (snoop[b]),
+        .snp_data (snoop_data[b]),
+        .wb_data  (wb_data[b]),
+        .ctrl     (bank_ctrl[b])
     );
 
     assign bank_sweep_done[b] = bank_ctrl[b].sweep_done;
@@ -320,6 +324,8 @@ module sea_top
       .lreq                 (lreq),
       .lrsp                 (lrsp),
       .snp                  (snoop),
+      .snp_data             (snoop_data),
+      .wb_data              (wb_data),
       .err                  (agent_err),
       .d2h_req_valid        (d2h_req_valid),
       .d2h_req_opcode       (d2h_req_opcode),
