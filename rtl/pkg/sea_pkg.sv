@@ -422,6 +422,23 @@ package sea_pkg;
     MAINT_CLEAN_INV = 2'd3
   } maint_op_e;
 
+  // who issued a line operation
+  typedef enum logic [1:0] {
+    OP_SRC_MAINT     = 2'd0,
+    OP_SRC_FLIP_SW   = 2'd1,
+    OP_SRC_FLIP_HOST = 2'd2
+  } op_src_e;
+
+  // one line operation into a bank, by line address or by set and way
+  typedef struct packed {
+    maint_op_e              kind;
+    logic                   by_setway;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [SET_IDX_W-1:0]   set;
+    logic [WAY_IDX_W-1:0]   way;
+    op_src_e                source;
+  } bank_op_t;
+
   // hamming bits plus overall parity
   function automatic int unsigned secded_check_bits(int unsigned data_bits);
     int unsigned hamming;
