@@ -6,6 +6,7 @@ module sea_host_agent
     localparam int unsigned REQ_OPCODE_W    = $bits(d2h_req_op_e),
     localparam int unsigned SNPRSP_OPCODE_W = $bits(d2h_snprsp_op_e),
     localparam int unsigned DATA_KIND_W     = $bits(d2h_data_kind_e),
+    localparam int unsigned DRSP_OPCODE_W   = $bits(d2h_rsp_op_e),
     localparam int unsigned RSP_OPCODE_W    = $bits(h2d_rsp_op_e),
     localparam int unsigned SNP_OPCODE_W    = $bits(h2d_snp_op_e)
 ) (
@@ -15,10 +16,15 @@ module sea_host_agent
     output logic link_up,
 
     // banks
-    sea_lreq_if.agent lreq[BANKS],
-    sea_lrsp_if.agent lrsp[BANKS],
-    sea_snp_if.agent  snp [BANKS],
-    sea_err_if.src    err,
+    sea_lreq_if.agent  lreq    [BANKS],
+    sea_lrsp_if.agent  lrsp    [BANKS],
+    sea_snp_if.agent   snp     [BANKS],
+    sea_ldata_if.agent snp_data[BANKS],
+    sea_ldata_if.agent wb_data [BANKS],
+    sea_err_if.src     err,
+
+    // device memory unit, d build
+    sea_hostmem_if.agent dev,
 
     // link, device to host requests
     output logic                    d2h_req_valid,
@@ -42,6 +48,12 @@ module sea_host_agent
     output logic [     BEAT_W-1:0] d2h_data_data,
     input  logic                   d2h_data_credit,
 
+    // link, device to host responses, d build
+    output logic                     d2h_rsp_valid,
+    output logic [DRSP_OPCODE_W-1:0] d2h_rsp_opcode,
+    output logic [   HOST_TAG_W-1:0] d2h_rsp_tag,
+    input  logic                     d2h_rsp_credit,
+
     // link, host to device responses
     input  logic                    h2d_rsp_valid,
     input  logic [RSP_OPCODE_W-1:0] h2d_rsp_opcode,
@@ -64,23 +76,23 @@ module sea_host_agent
     input  logic [LINK_TAG_W-1:0] h2d_data_tag,
     input  logic                  h2d_data_beat,
     input  logic                  h2d_data_poison,
-    // the mask only qualifies host writes, a d build message
-    // verilator lint_off UNUSEDSIGNAL
     input  logic [  BEAT_W/8-1:0] h2d_data_mask,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic [    BEAT_W-1:0] h2d_data_data,
-    output logic                  h2d_data_credit
+    output logic                  h2d_data_credit,
+
+    // link, host to device requests, d build
+    input  logic                   h2d_req_valid,
+    input  logic                   h2d_req_opcode,
+    input  logic [ HOST_TAG_W-1:0] h2d_req_tag,
+    input  logic [LINE_ADDR_W-1:0] h2d_req_line,
+    output logic                   h2d_req_credit
 );
 
   localparam int unsigned REQ_CNT_W = $clog2(D2H_REQ_CREDITS + 1);
   localparam int unsigned SRSP_CNT_W = $clog2(D2H_SNPRSP_CREDITS + 1);
   localparam int unsigned DATA_CNT_W = $clog2(D2H_DATA_CREDITS + 1);
+  localparam int unsigned RSP_CNT_W = $clog2(D2H_RSP_CREDITS + 1);
   localparam int unsigned HELD_W = $clog2(H2D_SNP_CREDITS + 1);
-  localparam int unsigned LINE_CNT_W = 2;
-
-  if (DEVICE_MEM) begin : g_no_device_memory
-    $error("sea_host_agent: host requests and device responses of the d build are not built");
-  end
 
   logic                                       send_reset;
   logic                                       awaiting_ack;
@@ -90,13 +102,13 @@ module sea_host_agent
   // banks, flattened
   logic         [      BANKS-1:0]             lreq_valid;
   logic         [      BANKS-1:0]             lreq_ready;
-  bank_lreq_t                                 lreq_req               [BANKS];
+  bank_lreq_t                                 lreq_req             [BANKS];
   logic         [      BANKS-1:0]             answer_valid;
   logic         [      BANKS-1:0]             answer_ready;
-  bank_snprsp_t                               answer                 [BANKS];
+  bank_snprsp_t                               answer               [BANKS];
   logic         [      BANKS-1:0]             snoop_valid;
   logic         [      BANKS-1:0]             snoop_ready;
-  h2d_snp_t                                   snoop                  [BANKS];
+  h2d_snp_t                                   snoop                [BANKS];
   logic         [      BANKS-1:0]             bank_rsp_valid;
   h2d_rsp_t                                   bank_rsp;
   logic         [      BANKS-1:0]             bank_data_valid;
@@ -104,19 +116,42 @@ module sea_host_agent
   logic                                       bank_data_beat;
   logic                                       bank_data_poison;
   logic         [     BEAT_W-1:0]             bank_data;
+  logic         [      BANKS-1:0]             snoop_beat_valid;
+  logic         [      BANKS-1:0]             snoop_beat_ready;
+  d2h_data_t                                  snoop_beat           [BANKS];
+  logic         [      BANKS-1:0]             writeback_beat_valid;
+  logic         [      BANKS-1:0]             writeback_beat_ready;
+  d2h_data_t                                  writeback_beat       [BANKS];
 
-  logic                                       answer_header_done;
-  logic                                       answer_data_done;
+  // device memory unit
+  logic                                       host_req_valid;
+  h2d_req_t                                   host_req;
+  logic                                       host_req_free;
+  logic                                       host_data_valid;
+  logic         [   BEAT_W/8-1:0]             host_data_mask;
+  logic                                       bias_grant;
+  logic                                       acquire_valid;
+  logic                                       acquire_ready;
+  logic         [LINE_ADDR_W-1:0]             acquire_line;
+  logic                                       host_rsp_valid;
+  logic                                       host_rsp_ready;
+  d2h_rsp_t                                   host_rsp;
+  logic                                       host_read_valid;
+  logic                                       host_read_ready;
+  d2h_data_t                                  host_read_beat;
+
+  logic                                       answer_sent;
+  logic         [   SNP_ID_W-1:0]             answer_sent_id;
+  logic                                       answer_sent_data;
+  logic                                       snoop_last_sent;
+  logic         [   SNP_ID_W-1:0]             snoop_last_id;
 
   // internal state watched by the bound checker
   // verilator lint_off UNUSEDSIGNAL
   logic         [  REQ_CNT_W-1:0]             req_credits;
   logic         [ SRSP_CNT_W-1:0]             snprsp_credits;
   logic         [ DATA_CNT_W-1:0]             data_credits;
-  logic         [ DATA_CNT_W-1:0]             data_reserved;
-  logic         [ LINE_CNT_W-1:0]             snoop_lines_queued;
-  logic         [ LINE_CNT_W-1:0]             writeback_lines_queued;
-  logic                                       line_open;
+  logic         [  RSP_CNT_W-1:0]             rsp_credits;
   logic         [     HELD_W-1:0]             snoops_held;
   logic         [      BANKS-1:0]             snoop_queue_ready;
   logic         [      BANKS-1:0][HELD_W-1:0] snoop_queue_count;
@@ -130,24 +165,83 @@ module sea_host_agent
   logic         [LINE_ADDR_W-1:0]             snoop_error_line;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign lreq_valid[b]       = lreq[b].valid;
-    assign lreq_req[b]         = lreq[b].req;
-    assign lreq[b].ready       = lreq_ready[b];
+    assign lreq_valid[b]           = lreq[b].valid;
+    assign lreq_req[b]             = lreq[b].req;
+    assign lreq[b].ready           = lreq_ready[b];
 
-    assign lrsp[b].rsp_valid   = bank_rsp_valid[b];
-    assign lrsp[b].rsp         = bank_rsp;
-    assign lrsp[b].data_valid  = bank_data_valid[b];
-    assign lrsp[b].data_tag    = bank_data_tag;
-    assign lrsp[b].data_beat   = bank_data_beat;
-    assign lrsp[b].data_poison = bank_data_poison;
-    assign lrsp[b].data        = bank_data;
+    assign lrsp[b].rsp_valid       = bank_rsp_valid[b];
+    assign lrsp[b].rsp             = bank_rsp;
+    assign lrsp[b].data_valid      = bank_data_valid[b];
+    assign lrsp[b].data_tag        = bank_data_tag;
+    assign lrsp[b].data_beat       = bank_data_beat;
+    assign lrsp[b].data_poison     = bank_data_poison;
+    assign lrsp[b].data            = bank_data;
 
-    assign snp[b].snp_valid    = snoop_valid[b];
-    assign snp[b].snp          = snoop[b];
-    assign snoop_ready[b]      = snp[b].snp_ready;
-    assign answer_valid[b]     = snp[b].rsp_valid;
-    assign answer[b]           = snp[b].rsp;
-    assign snp[b].rsp_ready    = answer_ready[b];
+    assign snp[b].snp_valid        = snoop_valid[b];
+    assign snp[b].snp              = snoop[b];
+    assign snoop_ready[b]          = snp[b].snp_ready;
+    assign answer_valid[b]         = snp[b].rsp_valid;
+    assign answer[b]               = snp[b].rsp;
+    assign snp[b].rsp_ready        = answer_ready[b];
+
+    assign snoop_beat_valid[b]     = snp_data[b].valid;
+    assign snoop_beat[b]           = snp_data[b].beat;
+    assign snp_data[b].ready       = snoop_beat_ready[b];
+
+    assign writeback_beat_valid[b] = wb_data[b].valid;
+    assign writeback_beat[b]       = wb_data[b].beat;
+    assign wb_data[b].ready        = writeback_beat_ready[b];
+  end
+
+  // device memory unit, d build
+  if (DEVICE_MEM) begin : g_device_memory
+    assign dev.req_valid     = host_req_valid;
+    assign dev.req           = host_req;
+    assign host_req_free     = dev.req_free;
+    assign dev.wdata_valid   = host_data_valid;
+    assign dev.wdata_tag     = bank_data_tag[HOST_TAG_W-1:0];
+    assign dev.wdata_beat    = bank_data_beat;
+    assign dev.wdata_poison  = bank_data_poison;
+    assign dev.wdata_mask    = host_data_mask;
+    assign dev.wdata         = bank_data;
+    assign host_rsp_valid    = dev.rsp_valid;
+    assign host_rsp          = dev.rsp;
+    assign dev.rsp_ready     = host_rsp_ready;
+    assign host_read_valid   = dev.rdata_valid;
+    assign host_read_beat    = dev.rdata;
+    assign dev.rdata_ready   = host_read_ready;
+    assign acquire_valid     = dev.acquire_valid;
+    assign acquire_line      = dev.acquire_line;
+    assign dev.acquire_ready = acquire_ready;
+    assign dev.bias_grant    = bias_grant;
+  end else begin : g_no_device_memory
+    // the h build has no device memory unit
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_device;
+    assign unused_device = ^{dev.req_free, dev.rsp_valid, dev.rsp, dev.rdata_valid, dev.rdata,
+        dev.acquire_valid, dev.acquire_line, host_req_valid, host_req, host_data_valid,
+        host_data_mask, bias_grant, acquire_ready, host_rsp_ready, host_read_ready};
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign dev.req_valid = 1'b0;
+    assign dev.req = '0;
+    assign host_req_free = 1'b0;
+    assign dev.wdata_valid = 1'b0;
+    assign dev.wdata_tag = '0;
+    assign dev.wdata_beat = 1'b0;
+    assign dev.wdata_poison = 1'b0;
+    assign dev.wdata_mask = '0;
+    assign dev.wdata = '0;
+    assign host_rsp_valid = 1'b0;
+    assign host_rsp = '0;
+    assign dev.rsp_ready = 1'b0;
+    assign host_read_valid = 1'b0;
+    assign host_read_beat = '0;
+    assign dev.rdata_ready = 1'b0;
+    assign acquire_valid = 1'b0;
+    assign acquire_line = '0;
+    assign dev.acquire_ready = 1'b0;
+    assign dev.bias_grant = 1'b0;
   end
 
   sea_link_reset u_link_reset (
@@ -162,43 +256,72 @@ module sea_host_agent
   );
 
   sea_host_egress #(
-      .BANKS(BANKS)
+      .BANKS     (BANKS),
+      .DEVICE_MEM(DEVICE_MEM)
   ) u_egress (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .link_up               (link_up),
-      .send_reset            (send_reset),
-      .lreq_valid            (lreq_valid),
-      .lreq_ready            (lreq_ready),
-      .lreq                  (lreq_req),
-      .answer_valid          (answer_valid),
-      .answer_ready          (answer_ready),
-      .answer                (answer),
-      .d2h_req_valid         (d2h_req_valid),
-      .d2h_req_opcode        (d2h_req_opcode),
-      .d2h_req_tag           (d2h_req_tag),
-      .d2h_req_line          (d2h_req_line),
-      .d2h_req_credit        (d2h_req_credit),
-      .d2h_snprsp_valid      (d2h_snprsp_valid),
-      .d2h_snprsp_opcode     (d2h_snprsp_opcode),
-      .d2h_snprsp_id         (d2h_snprsp_id),
-      .d2h_snprsp_credit     (d2h_snprsp_credit),
-      .d2h_data_valid        (d2h_data_valid),
-      .d2h_data_kind         (d2h_data_kind),
-      .d2h_data_tag          (d2h_data_tag),
-      .d2h_data_beat         (d2h_data_beat),
-      .d2h_data_poison       (d2h_data_poison),
-      .d2h_data_data         (d2h_data_data),
-      .d2h_data_credit       (d2h_data_credit),
-      .answer_header_done    (answer_header_done),
-      .answer_data_done      (answer_data_done),
-      .req_credits           (req_credits),
-      .snprsp_credits        (snprsp_credits),
-      .data_credits          (data_credits),
-      .data_reserved         (data_reserved),
-      .snoop_lines_queued    (snoop_lines_queued),
-      .writeback_lines_queued(writeback_lines_queued),
-      .line_open             (line_open)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .link_up          (link_up),
+      .send_reset       (send_reset),
+      .lreq_valid       (lreq_valid),
+      .lreq_ready       (lreq_ready),
+      .lreq             (lreq_req),
+      .acquire_valid    (acquire_valid),
+      .acquire_ready    (acquire_ready),
+      .acquire_line     (acquire_line),
+      .answer_valid     (answer_valid),
+      .answer_ready     (answer_ready),
+      .answer           (answer),
+      .host_rsp_valid   (host_rsp_valid),
+      .host_rsp_ready   (host_rsp_ready),
+      .host_rsp         (host_rsp),
+      .d2h_req_valid    (d2h_req_valid),
+      .d2h_req_opcode   (d2h_req_opcode),
+      .d2h_req_tag      (d2h_req_tag),
+      .d2h_req_line     (d2h_req_line),
+      .d2h_req_credit   (d2h_req_credit),
+      .d2h_snprsp_valid (d2h_snprsp_valid),
+      .d2h_snprsp_opcode(d2h_snprsp_opcode),
+      .d2h_snprsp_id    (d2h_snprsp_id),
+      .d2h_snprsp_credit(d2h_snprsp_credit),
+      .d2h_rsp_valid    (d2h_rsp_valid),
+      .d2h_rsp_opcode   (d2h_rsp_opcode),
+      .d2h_rsp_tag      (d2h_rsp_tag),
+      .d2h_rsp_credit   (d2h_rsp_credit),
+      .answer_sent      (answer_sent),
+      .answer_sent_id   (answer_sent_id),
+      .answer_sent_data (answer_sent_data),
+      .req_credits      (req_credits),
+      .snprsp_credits   (snprsp_credits),
+      .rsp_credits      (rsp_credits)
+  );
+
+  sea_host_data_egress #(
+      .BANKS     (BANKS),
+      .DEVICE_MEM(DEVICE_MEM)
+  ) u_data_egress (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .link_up        (link_up),
+      .snoop_valid    (snoop_beat_valid),
+      .snoop_ready    (snoop_beat_ready),
+      .snoop_beat     (snoop_beat),
+      .writeback_valid(writeback_beat_valid),
+      .writeback_ready(writeback_beat_ready),
+      .writeback_beat (writeback_beat),
+      .host_valid     (host_read_valid),
+      .host_ready     (host_read_ready),
+      .host_beat      (host_read_beat),
+      .d2h_data_valid (d2h_data_valid),
+      .d2h_data_kind  (d2h_data_kind),
+      .d2h_data_tag   (d2h_data_tag),
+      .d2h_data_beat  (d2h_data_beat),
+      .d2h_data_poison(d2h_data_poison),
+      .d2h_data_data  (d2h_data_data),
+      .d2h_data_credit(d2h_data_credit),
+      .snoop_last_sent(snoop_last_sent),
+      .snoop_last_id  (snoop_last_id),
+      .data_credits   (data_credits)
   );
 
   sea_host_ingress #(
@@ -221,8 +344,14 @@ module sea_host_agent
       .h2d_data_tag     (h2d_data_tag),
       .h2d_data_beat    (h2d_data_beat),
       .h2d_data_poison  (h2d_data_poison),
+      .h2d_data_mask    (h2d_data_mask),
       .h2d_data_data    (h2d_data_data),
       .h2d_data_credit  (h2d_data_credit),
+      .h2d_req_valid    (h2d_req_valid),
+      .h2d_req_opcode   (h2d_req_opcode),
+      .h2d_req_tag      (h2d_req_tag),
+      .h2d_req_line     (h2d_req_line),
+      .h2d_req_credit   (h2d_req_credit),
       .bank_rsp_valid   (bank_rsp_valid),
       .bank_rsp         (bank_rsp),
       .bank_data_valid  (bank_data_valid),
@@ -230,6 +359,12 @@ module sea_host_agent
       .bank_data_beat   (bank_data_beat),
       .bank_data_poison (bank_data_poison),
       .bank_data        (bank_data),
+      .host_req_valid   (host_req_valid),
+      .host_req         (host_req),
+      .host_req_free    (host_req_free),
+      .host_data_valid  (host_data_valid),
+      .host_data_mask   (host_data_mask),
+      .bias_grant       (bias_grant),
       .rsp_error        (rsp_error),
       .rsp_error_bank   (rsp_error_bank),
       .data_error       (data_error),
@@ -252,8 +387,11 @@ module sea_host_agent
       .bank_snp_valid       (snoop_valid),
       .bank_snp_ready       (snoop_ready),
       .bank_snp             (snoop),
-      .answer_header_done   (answer_header_done),
-      .answer_data_done     (answer_data_done),
+      .answer_sent          (answer_sent),
+      .answer_sent_id       (answer_sent_id),
+      .answer_sent_data     (answer_sent_data),
+      .snoop_last_sent      (snoop_last_sent),
+      .snoop_last_id        (snoop_last_id),
       .overrun_error        (snoop_error),
       .overrun_line         (snoop_error_line),
       .held                 (snoops_held),

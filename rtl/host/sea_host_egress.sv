@@ -2,15 +2,17 @@ module sea_host_egress
   import sea_pkg::*;
 #(
     parameter  int unsigned BANKS           = 4,
+    parameter  bit          DEVICE_MEM      = 1'b0,
+    localparam int unsigned REQUESTERS      = BANKS + 1,
+    localparam int unsigned ACQUIRE         = BANKS,
     localparam int unsigned REQ_CNT_W       = $clog2(D2H_REQ_CREDITS + 1),
     localparam int unsigned SRSP_CNT_W      = $clog2(D2H_SNPRSP_CREDITS + 1),
-    localparam int unsigned DATA_CNT_W      = $clog2(D2H_DATA_CREDITS + 1),
+    localparam int unsigned RSP_CNT_W       = $clog2(D2H_RSP_CREDITS + 1),
     localparam int unsigned BANK_SEL_W      = (BANKS > 1) ? $clog2(BANKS) : 1,
-    localparam int unsigned LINE_FIFO_DEPTH = 2,
-    localparam int unsigned LINE_CNT_W      = $clog2(LINE_FIFO_DEPTH + 1),
+    localparam int unsigned REQUESTER_W     = $clog2(REQUESTERS),
     localparam int unsigned REQ_OPCODE_W    = $bits(d2h_req_op_e),
     localparam int unsigned SNPRSP_OPCODE_W = $bits(d2h_snprsp_op_e),
-    localparam int unsigned DATA_KIND_W     = $bits(d2h_data_kind_e)
+    localparam int unsigned RSP_OPCODE_W    = $bits(d2h_rsp_op_e)
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,10 +24,20 @@ module sea_host_egress
     output logic       [BANKS-1:0] lreq_ready,
     input  bank_lreq_t             lreq      [BANKS],
 
+    // BiasAcquire from the device memory unit, d build
+    input  logic                   acquire_valid,
+    output logic                   acquire_ready,
+    input  logic [LINE_ADDR_W-1:0] acquire_line,
+
     // bank snoop answers
     input  logic         [BANKS-1:0] answer_valid,
     output logic         [BANKS-1:0] answer_ready,
     input  bank_snprsp_t             answer      [BANKS],
+
+    // device responses to host requests, d build
+    input  logic     host_rsp_valid,
+    output logic     host_rsp_ready,
+    input  d2h_rsp_t host_rsp,
 
     // link, device to host requests
     output logic                    d2h_req_valid,
@@ -40,81 +52,41 @@ module sea_host_egress
     output logic [       SNP_ID_W-1:0] d2h_snprsp_id,
     input  logic                       d2h_snprsp_credit,
 
-    // link, device to host data
-    output logic                   d2h_data_valid,
-    output logic [DATA_KIND_W-1:0] d2h_data_kind,
-    output logic [ LINK_TAG_W-1:0] d2h_data_tag,
-    output logic                   d2h_data_beat,
-    output logic                   d2h_data_poison,
-    output logic [     BEAT_W-1:0] d2h_data_data,
-    input  logic                   d2h_data_credit,
+    // link, device to host responses, d build
+    output logic                    d2h_rsp_valid,
+    output logic [RSP_OPCODE_W-1:0] d2h_rsp_opcode,
+    output logic [  HOST_TAG_W-1:0] d2h_rsp_tag,
+    input  logic                    d2h_rsp_credit,
 
-    // snoop answers completed on the wire
-    output logic answer_header_done,
-    output logic answer_data_done,
+    // snoop answer header taken this cycle
+    output logic                answer_sent,
+    output logic [SNP_ID_W-1:0] answer_sent_id,
+    output logic                answer_sent_data,
 
     // credit state
     output logic [ REQ_CNT_W-1:0] req_credits,
     output logic [SRSP_CNT_W-1:0] snprsp_credits,
-    output logic [DATA_CNT_W-1:0] data_credits,
-    output logic [DATA_CNT_W-1:0] data_reserved,
-    output logic [LINE_CNT_W-1:0] snoop_lines_queued,
-    output logic [LINE_CNT_W-1:0] writeback_lines_queued,
-    output logic                  line_open
+    output logic [ RSP_CNT_W-1:0] rsp_credits
 );
 
-  typedef struct packed {
-    d2h_data_kind_e        kind;
-    logic [LINK_TAG_W-1:0] tag;
-    logic                  poison;
-    logic [LINE_W-1:0]     data;
-  } data_line_t;
+  logic                           req_available;
+  logic                           snprsp_available;
 
-  logic                          req_available;
-  logic                          snprsp_available;
-  // unused, queued beats hold reserved credits
+  logic         [ REQUESTERS-1:0] request_valid;
+  logic         [ REQUESTERS-1:0] request_grant;
+  // the one-hot grant drives the mux
   // verilator lint_off UNUSEDSIGNAL
-  logic                          data_available;
+  logic         [REQUESTER_W-1:0] request_index;
   // verilator lint_on UNUSEDSIGNAL
-  logic         [DATA_CNT_W-1:0] data_free;
+  logic                           request_any;
+  logic                           request_accept;
+  bank_lreq_t                     request_chosen;
 
-  logic         [     BANKS-1:0] answer_has_data;
-  logic         [     BANKS-1:0] answer_eligible;
-  logic         [     BANKS-1:0] answer_grant;
-  logic         [BANK_SEL_W-1:0] answer_index;
-  logic                          answer_any;
-  logic                          answer_accept;
-  bank_snprsp_t                  answer_chosen;
-  logic                          answer_chosen_data;
-  logic                          snoop_data_room;
-  logic                          snoop_data_waiting;
-
-  logic         [     BANKS-1:0] lreq_is_writeback;
-  logic         [     BANKS-1:0] lreq_eligible;
-  logic         [     BANKS-1:0] lreq_grant;
-  logic         [BANK_SEL_W-1:0] lreq_index;
-  logic                          lreq_any;
-  logic                          lreq_accept;
-  bank_lreq_t                    lreq_chosen;
-  logic                          lreq_chosen_writeback;
-  logic                          writeback_room;
-
-  data_line_t                    snoop_line_in;
-  data_line_t                    snoop_line;
-  logic                          snoop_line_valid;
-  logic                          snoop_line_pop;
-  logic                          snoop_fifo_ready;
-  data_line_t                    writeback_line_in;
-  data_line_t                    writeback_line;
-  logic                          writeback_line_valid;
-  logic                          writeback_line_pop;
-  logic                          writeback_fifo_ready;
-
-  logic                          line_from_snoop;
-  logic                          beat_send;
-  logic                          beat_index;
-  data_line_t                    beat_line;
-  logic         [DATA_CNT_W-1:0] reserve;
+  logic         [      BANKS-1:0] answer_grant;
+  logic         [ BANK_SEL_W-1:0] answer_index;
+  logic                           answer_any;
+  logic                           answer_accept;
+  bank_snprsp_t                   answer_chosen;
 
   // transmit credits, zero until the home returns them
   sea_credit_counter #(
@@ -124,7 +96,7 @@ module sea_host_egress
       .rst_n     (rst_n),
       .load      (1'b0),
       .load_value('0),
-      .spend     (lreq_accept),
+      .spend     (request_accept),
       .give      (d2h_req_credit && link_up),
       .count     (req_credits),
       .available (req_available)
@@ -143,83 +115,59 @@ module sea_host_egress
       .available (snprsp_available)
   );
 
-  sea_credit_counter #(
-      .MAX(D2H_DATA_CREDITS)
-  ) u_data_credits (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .load      (1'b0),
-      .load_value('0),
-      .spend     (beat_send),
-      .give      (d2h_data_credit && link_up),
-      .count     (data_credits),
-      .available (data_available)
+  // requests, round robin over the banks and BiasAcquire
+  assign request_valid = {DEVICE_MEM && acquire_valid, lreq_valid};
+
+  sea_rr_arb #(
+      .N(REQUESTERS)
+  ) u_request_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (request_valid),
+      .advance    (request_accept),
+      .grant      (request_grant),
+      .grant_index(request_index),
+      .grant_valid(request_any)
   );
 
-  // beats of accepted lines hold their credits until sent
-  assign data_free = data_credits - data_reserved;
-  assign reserve = (answer_accept && answer_chosen_data ? DATA_CNT_W'(BEATS_PER_LINE) : '0) +
-      (lreq_accept && lreq_chosen_writeback ? DATA_CNT_W'(BEATS_PER_LINE) : '0);
+  assign request_accept = link_up && request_any && req_available;
+  assign lreq_ready     = request_accept ? request_grant[BANKS-1:0] : '0;
+  assign acquire_ready  = request_accept && request_grant[ACQUIRE];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      data_reserved <= '0;
+  always_comb begin
+    if (request_grant[ACQUIRE]) begin
+      request_chosen.op   = DREQ_BIAS_ACQ;
+      request_chosen.tag  = '1;
+      request_chosen.line = acquire_line;
     end else begin
-      data_reserved <= data_reserved + reserve - DATA_CNT_W'(beat_send);
+      request_chosen = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        request_chosen |= request_grant[b] ? lreq[b] : '0;
+      end
     end
   end
 
   // snoop answers
-  for (genvar b = 0; b < BANKS; b++) begin : g_answer
-    assign answer_has_data[b] = (answer[b].op == SRSP_I_FWD_M) || (answer[b].op == SRSP_S_FWD_M);
-  end
-
-  assign snoop_data_room = (data_free >= DATA_CNT_W'(BEATS_PER_LINE)) && snoop_fifo_ready;
-  assign answer_eligible = answer_valid & (~answer_has_data | {BANKS{snoop_data_room}});
-
   sea_rr_arb #(
       .N(BANKS)
   ) u_answer_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (answer_eligible),
+      .req        (answer_valid),
       .advance    (answer_accept),
       .grant      (answer_grant),
       .grant_index(answer_index),
       .grant_valid(answer_any)
   );
 
-  assign answer_accept      = link_up && answer_any && snprsp_available;
-  assign answer_ready       = answer_accept ? answer_grant : '0;
-  assign answer_chosen      = answer[answer_index];
-  assign answer_chosen_data = answer_has_data[answer_index];
+  assign answer_accept = link_up && answer_any && snprsp_available;
+  assign answer_ready = answer_accept ? answer_grant : '0;
+  assign answer_chosen = answer[answer_index];
 
-  // requests, a writeback leaves room for a waiting snoop line
-  for (genvar b = 0; b < BANKS; b++) begin : g_lreq
-    assign lreq_is_writeback[b] = (lreq[b].op == DREQ_DIRTY_EVICT) || (lreq[b].op == DREQ_WB_CLEAN);
-  end
-
-  assign snoop_data_waiting = |(answer_valid & answer_has_data);
-  assign writeback_room = writeback_fifo_ready && (data_free >= (snoop_data_waiting ?
-      DATA_CNT_W'(2 * BEATS_PER_LINE) : DATA_CNT_W'(BEATS_PER_LINE)));
-  assign lreq_eligible = lreq_valid & (~lreq_is_writeback | {BANKS{writeback_room}});
-
-  sea_rr_arb #(
-      .N(BANKS)
-  ) u_lreq_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (lreq_eligible),
-      .advance    (lreq_accept),
-      .grant      (lreq_grant),
-      .grant_index(lreq_index),
-      .grant_valid(lreq_any)
-  );
-
-  assign lreq_accept           = link_up && lreq_any && req_available;
-  assign lreq_ready            = lreq_accept ? lreq_grant : '0;
-  assign lreq_chosen           = lreq[lreq_index];
-  assign lreq_chosen_writeback = lreq_is_writeback[lreq_index];
+  assign answer_sent = answer_accept;
+  assign answer_sent_id = answer_chosen.id;
+  assign answer_sent_data = (answer_chosen.op == SRSP_I_FWD_M) ||
+      (answer_chosen.op == SRSP_S_FWD_M);
 
   // header registers
   always_ff @(posedge clk) begin
@@ -227,7 +175,7 @@ module sea_host_egress
       d2h_req_valid    <= 1'b0;
       d2h_snprsp_valid <= 1'b0;
     end else begin
-      d2h_req_valid    <= send_reset || lreq_accept;
+      d2h_req_valid    <= send_reset || request_accept;
       d2h_snprsp_valid <= answer_accept;
     end
   end
@@ -237,10 +185,10 @@ module sea_host_egress
       d2h_req_opcode <= DREQ_LINK_RESET;
       d2h_req_tag    <= '0;
       d2h_req_line   <= '0;
-    end else if (lreq_accept) begin
-      d2h_req_opcode <= lreq_chosen.op;
-      d2h_req_tag    <= lreq_chosen.tag;
-      d2h_req_line   <= lreq_chosen.line;
+    end else if (request_accept) begin
+      d2h_req_opcode <= request_chosen.op;
+      d2h_req_tag    <= request_chosen.tag;
+      d2h_req_line   <= request_chosen.line;
     end
     if (answer_accept) begin
       d2h_snprsp_opcode <= answer_chosen.op;
@@ -248,81 +196,51 @@ module sea_host_egress
     end
   end
 
-  // lines waiting for the data channel
-  assign snoop_line_in.kind   = DDATA_SNOOP;
-  assign snoop_line_in.tag    = LINK_TAG_W'(answer_chosen.id);
-  assign snoop_line_in.poison = answer_chosen.poison;
-  assign snoop_line_in.data   = answer_chosen.data;
+  // responses to host requests
+  if (DEVICE_MEM) begin : g_host_rsp
+    logic rsp_available;
 
-  sea_fifo #(
-      .T    (data_line_t),
-      .DEPTH(LINE_FIFO_DEPTH)
-  ) u_snoop_lines (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (answer_accept && answer_chosen_data),
-      .in_ready (snoop_fifo_ready),
-      .in_data  (snoop_line_in),
-      .out_valid(snoop_line_valid),
-      .out_ready(snoop_line_pop),
-      .out_data (snoop_line),
-      .count    (snoop_lines_queued)
-  );
+    sea_credit_counter #(
+        .MAX(D2H_RSP_CREDITS)
+    ) u_rsp_credits (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .load      (1'b0),
+        .load_value('0),
+        .spend     (host_rsp_valid && host_rsp_ready),
+        .give      (d2h_rsp_credit && link_up),
+        .count     (rsp_credits),
+        .available (rsp_available)
+    );
 
-  assign writeback_line_in.kind   = DDATA_WRITEBACK;
-  assign writeback_line_in.tag    = lreq_chosen.tag;
-  assign writeback_line_in.poison = lreq_chosen.poison;
-  assign writeback_line_in.data   = lreq_chosen.data;
+    assign host_rsp_ready = link_up && rsp_available;
 
-  sea_fifo #(
-      .T    (data_line_t),
-      .DEPTH(LINE_FIFO_DEPTH)
-  ) u_writeback_lines (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (lreq_accept && lreq_chosen_writeback),
-      .in_ready (writeback_fifo_ready),
-      .in_data  (writeback_line_in),
-      .out_valid(writeback_line_valid),
-      .out_ready(writeback_line_pop),
-      .out_data (writeback_line),
-      .count    (writeback_lines_queued)
-  );
-
-  // two beats back to back, snoop lines first
-  assign beat_send = line_open || snoop_line_valid || writeback_line_valid;
-  assign beat_index = line_open;
-  assign beat_line = (line_open ? line_from_snoop : snoop_line_valid) ? snoop_line : writeback_line;
-  assign snoop_line_pop = line_open && line_from_snoop;
-  assign writeback_line_pop = line_open && !line_from_snoop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      line_open       <= 1'b0;
-      line_from_snoop <= 1'b0;
-      d2h_data_valid  <= 1'b0;
-    end else begin
-      line_open      <= beat_send && !line_open;
-      d2h_data_valid <= beat_send;
-      if (!line_open) begin
-        line_from_snoop <= snoop_line_valid;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        d2h_rsp_valid <= 1'b0;
+      end else begin
+        d2h_rsp_valid <= host_rsp_valid && host_rsp_ready;
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (beat_send) begin
-      d2h_data_kind   <= beat_line.kind;
-      d2h_data_tag    <= beat_line.tag;
-      d2h_data_beat   <= beat_index;
-      d2h_data_poison <= beat_line.poison;
-      d2h_data_data   <= beat_index ? beat_line.data[BEAT_W+:BEAT_W] : beat_line.data[0+:BEAT_W];
+    always_ff @(posedge clk) begin
+      if (host_rsp_valid && host_rsp_ready) begin
+        d2h_rsp_opcode <= host_rsp.op;
+        d2h_rsp_tag    <= host_rsp.tag;
+      end
     end
-  end
+  end else begin : g_no_host_rsp
+    // the h build has no host requests, so nothing answers them
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_rsp;
+    assign unused_rsp = ^{host_rsp_valid, host_rsp, d2h_rsp_credit};
+    // verilator lint_on UNUSEDSIGNAL
 
-  assign answer_header_done = answer_accept && !answer_chosen_data;
-  assign answer_data_done   = snoop_line_pop;
+    assign host_rsp_ready = 1'b0;
+    assign rsp_credits    = '0;
+    assign d2h_rsp_valid  = 1'b0;
+    assign d2h_rsp_opcode = '0;
+    assign d2h_rsp_tag    = '0;
+  end
 
 endmodule

@@ -25,8 +25,16 @@ module sea_host_ingress
     input  logic [LINK_TAG_W-1:0] h2d_data_tag,
     input  logic                  h2d_data_beat,
     input  logic                  h2d_data_poison,
+    input  logic [  BEAT_W/8-1:0] h2d_data_mask,
     input  logic [    BEAT_W-1:0] h2d_data_data,
     output logic                  h2d_data_credit,
+
+    // link, host to device requests, d build
+    input  logic                   h2d_req_valid,
+    input  logic                   h2d_req_opcode,
+    input  logic [ HOST_TAG_W-1:0] h2d_req_tag,
+    input  logic [LINE_ADDR_W-1:0] h2d_req_line,
+    output logic                   h2d_req_credit,
 
     // banks
     output logic      [ BANKS-1:0] bank_rsp_valid,
@@ -37,6 +45,14 @@ module sea_host_ingress
     output logic                   bank_data_poison,
     output logic      [BEAT_W-1:0] bank_data,
 
+    // device memory unit, d build; host write beats share the bank data register
+    output logic                    host_req_valid,
+    output h2d_req_t                host_req,
+    input  logic                    host_req_free,
+    output logic                    host_data_valid,
+    output logic     [BEAT_W/8-1:0] host_data_mask,
+    output logic                    bias_grant,
+
     // protocol errors, dropped messages
     output logic                  rsp_error,
     output logic [BANK_IDX_W-1:0] rsp_error_bank,
@@ -46,10 +62,12 @@ module sea_host_ingress
 
   logic                        rsp_in_valid;
   h2d_rsp_t                    rsp_in;
-  logic                        rsp_op_legal;
+  logic                        rsp_to_bank;
+  logic                        rsp_to_bias;
   logic                        rsp_bank_legal;
   logic                        rsp_is_ack;
   logic                        rsp_accept;
+  logic                        bias_accept;
 
   logic                        data_in_valid;
   h2d_data_kind_e              data_in_kind;
@@ -57,8 +75,10 @@ module sea_host_ingress
   logic                        data_in_beat;
   logic                        data_in_poison;
   logic           [BEAT_W-1:0] data_in;
-  logic                        data_bank_legal;
+  logic                        data_to_bank;
+  logic                        data_to_host;
   logic                        data_accept;
+  logic                        write_accept;
 
   // input registers
   always_ff @(posedge clk) begin
@@ -86,12 +106,21 @@ module sea_host_ingress
     end
   end
 
-  // response decode
+  // response decode, BiasGrant carries the all-ones tag
   always_comb begin
     unique case (rsp_in.op)
-      HRSP_GRANT_S, HRSP_GRANT_E, HRSP_GRANT_M, HRSP_RETRY, HRSP_WB_ACK: rsp_op_legal = 1'b1;
-      HRSP_BIAS_GRANT: rsp_op_legal = DEVICE_MEM;
-      default: rsp_op_legal = 1'b0;
+      HRSP_GRANT_S, HRSP_GRANT_E, HRSP_GRANT_M, HRSP_RETRY, HRSP_WB_ACK: begin
+        rsp_to_bank = rsp_bank_legal;
+        rsp_to_bias = 1'b0;
+      end
+      HRSP_BIAS_GRANT: begin
+        rsp_to_bank = 1'b0;
+        rsp_to_bias = DEVICE_MEM && (rsp_in.tag == '1);
+      end
+      default: begin
+        rsp_to_bank = 1'b0;
+        rsp_to_bias = 1'b0;
+      end
     endcase
   end
 
@@ -100,18 +129,17 @@ module sea_host_ingress
   assign reset_ack = rsp_in_valid && rsp_is_ack && awaiting_ack;
 
   // a late link reset ack spent no credit and gets none back
-  assign rsp_accept = rsp_in_valid && link_established && !rsp_is_ack && rsp_op_legal &&
-      rsp_bank_legal;
-  assign rsp_error = rsp_in_valid && link_established &&
-      (rsp_is_ack || !rsp_op_legal || !rsp_bank_legal);
+  assign rsp_accept = rsp_in_valid && link_established && rsp_to_bank;
+  assign bias_accept = rsp_in_valid && link_established && rsp_to_bias;
+  assign rsp_error = rsp_in_valid && link_established && !rsp_to_bank && !rsp_to_bias;
   assign rsp_error_bank = rsp_in.tag.bank;
 
   // data decode, host writes are a d build message
-  assign data_bank_legal = (32'(data_in_tag.bank) < BANKS);
-  assign data_accept = data_in_valid && ingress_open && (data_in_kind == HDATA_GRANT) &&
-      data_bank_legal;
-  assign data_error = data_in_valid && ingress_open && ((data_in_kind != HDATA_GRANT) ||
-      !data_bank_legal);
+  assign data_to_bank = (data_in_kind == HDATA_GRANT) && (32'(data_in_tag.bank) < BANKS);
+  assign data_to_host = DEVICE_MEM && (data_in_kind == HDATA_HOST_WR);
+  assign data_accept = data_in_valid && ingress_open && data_to_bank;
+  assign write_accept = data_in_valid && ingress_open && data_to_host;
+  assign data_error = data_in_valid && ingress_open && !data_to_bank && !data_to_host;
   assign data_error_bank = data_in_tag.bank;
 
   // delivery and credit return
@@ -119,11 +147,15 @@ module sea_host_ingress
     if (!rst_n) begin
       bank_rsp_valid  <= '0;
       bank_data_valid <= '0;
+      host_data_valid <= 1'b0;
+      bias_grant      <= 1'b0;
       h2d_rsp_credit  <= 1'b0;
       h2d_data_credit <= 1'b0;
     end else begin
       bank_rsp_valid  <= rsp_accept ? (BANKS'(1) << rsp_in.tag.bank) : '0;
       bank_data_valid <= data_accept ? (BANKS'(1) << data_in_tag.bank) : '0;
+      host_data_valid <= write_accept;
+      bias_grant      <= bias_accept;
       h2d_rsp_credit  <= rsp_in_valid && link_established && !rsp_is_ack;
       h2d_data_credit <= data_in_valid && ingress_open;
     end
@@ -133,12 +165,57 @@ module sea_host_ingress
     if (rsp_accept) begin
       bank_rsp <= rsp_in;
     end
-    if (data_accept) begin
+    if (data_accept || write_accept) begin
       bank_data_tag    <= data_in_tag;
       bank_data_beat   <= data_in_beat;
       bank_data_poison <= data_in_poison;
       bank_data        <= data_in;
     end
+  end
+
+  // host requests, d build
+  if (DEVICE_MEM) begin : g_host_requests
+    logic                req_in_valid;
+    logic [BEAT_W/8-1:0] mask_in;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        req_in_valid   <= 1'b0;
+        h2d_req_credit <= 1'b0;
+      end else begin
+        req_in_valid   <= h2d_req_valid;
+        h2d_req_credit <= host_req_free && ingress_open;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (h2d_req_valid) begin
+        host_req.op   <= h2d_req_op_e'(h2d_req_opcode);
+        host_req.tag  <= h2d_req_tag;
+        host_req.line <= h2d_req_line;
+      end
+      if (h2d_data_valid) begin
+        mask_in <= h2d_data_mask;
+      end
+      if (write_accept) begin
+        host_data_mask <= mask_in;
+      end
+    end
+
+    // requests before LinkResetAck are dropped and earn no credit
+    assign host_req_valid = req_in_valid && ingress_open;
+  end else begin : g_no_host_requests
+    // the h build's home sends no host requests, and the write mask qualifies only them
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_requests;
+    assign unused_requests = ^{h2d_req_valid, h2d_req_opcode, h2d_req_tag, h2d_req_line,
+        h2d_data_mask, host_req_free};
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign host_req_valid = 1'b0;
+    assign host_req = '0;
+    assign host_data_mask = '0;
+    assign h2d_req_credit = 1'b0;
   end
 
 endmodule

@@ -6,7 +6,8 @@ module sea_snoop_buffer
     localparam int unsigned INDEX_W      = $clog2(ENTRIES),
     localparam int unsigned HELD_W       = $clog2(ENTRIES + 1),
     localparam int unsigned BANK_SEL_W   = (BANKS > 1) ? $clog2(BANKS) : 1,
-    localparam int unsigned SNP_OPCODE_W = $bits(h2d_snp_op_e)
+    localparam int unsigned SNP_OPCODE_W = $bits(h2d_snp_op_e),
+    localparam int unsigned SNP_IDS      = 2 ** SNP_ID_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,9 +27,12 @@ module sea_snoop_buffer
     input  logic     [BANKS-1:0] bank_snp_ready,
     output h2d_snp_t             bank_snp      [BANKS],
 
-    // answers on the wire: one without data, last beat of one with data
-    input logic answer_header_done,
-    input logic answer_data_done,
+    // answer headers and last snoop data beats taken for the wire
+    input logic                answer_sent,
+    input logic [SNP_ID_W-1:0] answer_sent_id,
+    input logic                answer_sent_data,
+    input logic                snoop_last_sent,
+    input logic [SNP_ID_W-1:0] snoop_last_id,
 
     // snoop beyond the credits, dropped
     output logic                   overrun_error,
@@ -45,17 +49,23 @@ module sea_snoop_buffer
   logic     [BANK_SEL_W-1:0] in_bank;
   logic                      accept;
 
-  h2d_snp_t                  storage      [ENTRIES];
+  h2d_snp_t                  storage        [ENTRIES];
   logic     [   ENTRIES-1:0] free;
   logic     [   ENTRIES-1:0] alloc_mask;
   logic     [   INDEX_W-1:0] alloc_index;
   logic     [   ENTRIES-1:0] release_mask;
 
-  logic     [   INDEX_W-1:0] queue_head   [  BANKS];
+  logic     [   INDEX_W-1:0] queue_head     [  BANKS];
 
   logic     [    HELD_W-1:0] pending;
   logic                      credit_pulse;
   logic     [           1:0] answers_done;
+
+  logic     [   SNP_IDS-1:0] header_waiting;
+  logic     [   SNP_IDS-1:0] data_ahead;
+  logic                      same_id;
+  logic                      header_done;
+  logic                      beat_done;
 
   // input register
   always_ff @(posedge clk) begin
@@ -141,8 +151,33 @@ module sea_snoop_buffer
     end
   end
 
+  // an answer is complete when its header and, with data, its last beat are taken
+  assign same_id = answer_sent && snoop_last_sent && (snoop_last_id == answer_sent_id);
+  assign header_done = answer_sent && (!answer_sent_data || data_ahead[answer_sent_id] || same_id);
+  assign beat_done = snoop_last_sent && header_waiting[snoop_last_id];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      header_waiting <= '0;
+      data_ahead     <= '0;
+    end else begin
+      if (answer_sent && answer_sent_data && !header_done) begin
+        header_waiting[answer_sent_id] <= 1'b1;
+      end
+      if (beat_done) begin
+        header_waiting[snoop_last_id] <= 1'b0;
+      end
+      if (snoop_last_sent && !header_waiting[snoop_last_id] && !same_id) begin
+        data_ahead[snoop_last_id] <= 1'b1;
+      end
+      if (header_done && answer_sent_data) begin
+        data_ahead[answer_sent_id] <= 1'b0;
+      end
+    end
+  end
+
   // credits go back one a cycle, as answers complete
-  assign answers_done = {1'b0, answer_header_done} + {1'b0, answer_data_done};
+  assign answers_done = {1'b0, header_done} + {1'b0, beat_done};
   assign credit_pulse = (pending != '0);
 
   always_ff @(posedge clk) begin

@@ -216,6 +216,7 @@ module sea_top
   sea_ldata_if wb_data[BANKS] ();
   sea_bank_ctrl_if bank_ctrl[BANKS] ();
   sea_err_if agent_err ();
+  sea_hostmem_if host_mem ();
 
   logic [BANKS-1:0] bank_sweep_done;
 
@@ -327,6 +328,7 @@ module sea_top
       .snp_data             (snoop_data),
       .wb_data              (wb_data),
       .err                  (agent_err),
+      .dev                  (host_mem),
       .d2h_req_valid        (d2h_req_valid),
       .d2h_req_opcode       (d2h_req_opcode),
       .d2h_req_tag          (d2h_req_tag),
@@ -343,6 +345,10 @@ module sea_top
       .d2h_data_poison      (d2h_data_poison),
       .d2h_data_data        (d2h_data_data),
       .d2h_data_credit      (d2h_data_credit),
+      .d2h_rsp_valid        (d2h_rsp_valid),
+      .d2h_rsp_opcode       (d2h_rsp_opcode),
+      .d2h_rsp_tag          (d2h_rsp_tag),
+      .d2h_rsp_credit       (d2h_rsp_credit),
       .h2d_rsp_valid        (h2d_rsp_valid),
       .h2d_rsp_opcode       (h2d_rsp_opcode),
       .h2d_rsp_with_data    (h2d_rsp_with_data),
@@ -362,8 +368,24 @@ module sea_top
       .h2d_data_poison      (h2d_data_poison),
       .h2d_data_mask        (h2d_data_mask),
       .h2d_data_data        (h2d_data_data),
-      .h2d_data_credit      (h2d_data_credit)
+      .h2d_data_credit      (h2d_data_credit),
+      .h2d_req_valid        (h2d_req_valid),
+      .h2d_req_opcode       (h2d_req_opcode),
+      .h2d_req_tag          (h2d_req_tag),
+      .h2d_req_line         (h2d_req_line),
+      .h2d_req_credit       (h2d_req_credit)
   );
+
+  // the h build has no device memory unit behind the host agent
+  if (!DEVICE_MEM) begin : g_no_host_mem
+    assign host_mem.req_free      = 1'b0;
+    assign host_mem.rsp_valid     = 1'b0;
+    assign host_mem.rsp           = '0;
+    assign host_mem.rdata_valid   = 1'b0;
+    assign host_mem.rdata         = '0;
+    assign host_mem.acquire_valid = 1'b0;
+    assign host_mem.acquire_line  = '0;
+  end
 
   sea_regs #(
       .CAPACITY      (CAPACITY),
@@ -397,12 +419,6 @@ module sea_top
 
   // the pin gates pready so the reset tree stays out of the port path
   assign apb_pready = regs_pready && rst_n;
-
-  // device link requests and responses are d build only
-  assign d2h_rsp_valid  = 1'b0;
-  assign d2h_rsp_opcode = '0;
-  assign d2h_rsp_tag    = '0;
-  assign h2d_req_credit = 1'b0;
 
   // device memory master is d build only
   assign m_axi_awvalid = 1'b0;
