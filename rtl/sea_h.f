@@ -4,6 +4,7 @@ rtl/if/sea_rsp_if.sv
 rtl/if/sea_lreq_if.sv
 rtl/if/sea_lrsp_if.sv
 rtl/if/sea_ldata_if.sv
+rtl/if/sea_hostmem_if.sv
 rtl/if/sea_snp_if.sv
 rtl/if/sea_bank_ctrl_if.sv
 rtl/if/sea_err_if.sv
