@@ -328,17 +328,30 @@ module sea_host_agent_checker
     assign snoop_here     = snoop_beat[b];
     assign writeback_here = writeback_beat[b];
 
+    d2h_data_t snoop_last_beat;
+    d2h_data_t writeback_last_beat;
+    logic      snoop_beat_waiting;
+    logic      writeback_beat_waiting;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        snoop_beat_waiting     <= 1'b0;
+        writeback_beat_waiting <= 1'b0;
+      end else begin
+        snoop_beat_waiting     <= snoop_beat_valid[b] && !snoop_beat_ready[b];
+        writeback_beat_waiting <= writeback_beat_valid[b] && !writeback_beat_ready[b];
+      end
+      snoop_last_beat     <= snoop_here;
+      writeback_last_beat <= writeback_here;
+    end
+
     a_snoop_beat_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        snoop_beat_valid[b] && !snoop_beat_ready[b] |=> snoop_beat_valid[b] && $stable(
-        snoop_here
-    ));
+        snoop_beat_waiting |-> snoop_beat_valid[b] && (snoop_here == snoop_last_beat));
     a_writeback_beat_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        writeback_beat_valid[b] && !writeback_beat_ready[b] |=> writeback_beat_valid[b] &&
-        $stable(
-        writeback_here
-    ));
+        writeback_beat_waiting |-> writeback_beat_valid[b] &&
+        (writeback_here == writeback_last_beat));
     a_snoop_beat_ready_valid :
     assert property (@(posedge clk) disable iff (!rst_n) snoop_beat_ready[b] |-> snoop_beat_valid[b]);
     a_writeback_beat_ready_valid :

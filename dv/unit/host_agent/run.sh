@@ -8,28 +8,32 @@ mkdir -p "$out"
 passed=0
 failed=0
 
-for banks in 4 1 8; do
-  dir="$out/banks$banks"
+for build in 4:0 1:0 8:0 4:1 1:1 8:1; do
+  banks=${build%:*}
+  device_mem=${build#*:}
+  dir="$out/banks${banks}_dm$device_mem"
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-MULTIDRIVEN \
-      --top-module tb_host_agent -GBANKS="$banks" -GSEED=$((banks * 7 + 1)) \
+      --top-module tb_host_agent -GBANKS="$banks" -GDEVICE_MEM="$device_mem" \
+      -GSEED=$((banks * 7 + device_mem * 3 + 1)) \
       -Idv/unit/host_agent --Mdir "$dir" -o tb \
       rtl/pkg/sea_pkg.sv rtl/if/sea_lreq_if.sv rtl/if/sea_lrsp_if.sv rtl/if/sea_snp_if.sv \
+      rtl/if/sea_ldata_if.sv rtl/if/sea_hostmem_if.sv \
       rtl/if/sea_err_if.sv rtl/common/sea_fifo.sv rtl/common/sea_rr_arb.sv \
       rtl/common/sea_credit_counter.sv -f rtl/host.f \
       -f rtl/regs.f rtl/if/sea_bank_ctrl_if.sv rtl/check/sea_host_agent_checker.sv \
       rtl/check/sea_regs_checker.sv rtl/check/sea_host_binds.sv -f rtl/check/common.f \
       dv/unit/host_agent/tb_host_agent.sv > "$dir.build.txt" 2>&1; then
-    echo "FAIL build at BANKS=$banks"
+    echo "FAIL build at BANKS=$banks DEVICE_MEM=$device_mem"
     tail -30 "$dir.build.txt"
     failed=$((failed + 1))
     continue
   fi
   "$dir/tb" > "$dir.run.txt" 2>&1
   code=$?
-  grep -E "^(PASS|FAIL)" "$dir.run.txt" | sed "s/^/banks $banks: /"
+  grep -E "^(PASS|FAIL)" "$dir.run.txt" | sed "s/^/banks $banks device_mem $device_mem: /"
   summary=$(grep -E "^host_agent: [0-9]+ passed, [0-9]+ failed" "$dir.run.txt" | tail -1)
   if [ -z "$summary" ] || [ "$code" -ne 0 ]; then
-    echo "FAIL run at BANKS=$banks (exit $code)"
+    echo "FAIL run at BANKS=$banks DEVICE_MEM=$device_mem (exit $code)"
     tail -20 "$dir.run.txt"
     failed=$((failed + 1))
     continue
