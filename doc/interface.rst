@@ -771,7 +771,7 @@ cycle. Initial credits equal the receiver's buffer depth.
      - 8
      - set by the home when it sends LinkResetAck
    * - h2d SNP
-     - 15
+     - 8
      - set by the home when it sends LinkResetAck
    * - h2d DATA
      - 16
@@ -1987,7 +1987,7 @@ Bounds
      - A snoop's answer, with its data beats, is sent within 40 cycles of the
        snoop's arrival, or of the arrival of the grant it is held for.
    * - snoops in flight
-     - At most 15 snoops are outstanding at the device (its snoop credits).
+     - At most 8 snoops are outstanding at the device (its snoop credits).
    * - MSHR reuse
      - An MSHR is allocated again at most 12 cycles later than the host latency
        (request sent to last data beat received) of its previous request. The
@@ -1999,6 +1999,51 @@ Bounds
        request. Among those, flip operations come first, then maintenance.
    * - flip to host bias
      - ``T_flip`` below, for a page with no misses in flight.
+
+The snoop bound holds in the worst case that the snoop credits allow. All 8
+outstanding snoops go to one bank and each forwards dirty data, so 16 snoop data
+beats share d2h DATA. A DirtyEvict beat has just been taken for the link when the
+first snoop beat is offered, a fill that has waited two cycles takes the data
+array once, and the S0 arbiter gives one slot to a waiting request because of
+the arbitration share. S3 reaches S0 through a register, so S0 holds for one
+cycle after a kill. The home returns DATA credits within 4 cycles, and 32
+credits therefore never stall the channel. The sum below bounds the last beat of
+the last answer.
+
+.. list-table:: Snoop answer, worst case
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Term
+     - Cycles
+   * - ingress register, snoop buffer and the bank's snoop queue
+     - 3
+   * - arbitration share, one slot to a waiting request
+     - 1
+   * - forced fill slot
+     - 1
+   * - S0 held after a kill (S3 to S0 register)
+     - 1
+   * - bank pipeline S0 to S6, first snoop
+     - 7
+   * - answer path from S6 to the host agent
+     - 2
+   * - DirtyEvict beat in flight
+     - 1
+   * - snoop data beats, 8 snoops of 2 beats
+     - 16
+   * - egress register onto the link
+     - 1
+   * - total
+     - 33, a margin of 7 against 40
+
+The other seven snoops do not lengthen the sum. The 8 snoops take S0 within 11
+cycles (8 slots and 3 share slots), so the last one offers its beats 24 cycles
+after arrival, while the channel needs 2 cycles per snoop and stays busy with
+snoop beats from the first answer on. Fifteen credits would need 30 beats and
+give 47 cycles. A held snoop keeps its credit, is one of the 8, and counts from
+the arrival of its grant or Retry, whose ingress takes no longer than the
+snoop's.
 
 The flip bound assumes a device memory that is always ready and answers reads in
 ``L_r`` cycles and writes in ``L_w`` cycles (last W beat to B). A flip needs one
