@@ -737,8 +737,10 @@ The link has four channels in each direction. Header channels carry one message
 a cycle. Data channels carry one 32-byte beat a cycle, two beats a line, and each
 beat names its line by tag, beat index and kind. Beat 0 holds bytes 0 to 31. The
 device sends beat 0 before beat 1 of one line. The home may send the two beats
-in either order. Beats of different lines may interleave in both directions. On d2h
-DATA, snoop data goes ahead of writeback and host read data.
+in either order. Beats of different lines may interleave in both directions. The
+device may send the data beats of a DirtyEvict, a WbClean or a forwarding snoop
+answer before or after the message they belong to. On d2h DATA, snoop data goes
+ahead of writeback and host read data.
 
 Credits
 ~~~~~~~
