@@ -206,20 +206,69 @@ Misses, fills, waits and victims
 Host agent
 ----------
 
-The host agent holds one credit counter per link channel. Egress arbiters pick,
-each cycle, one request (round-robin over the link requests of the banks,
-BiasAcquire from the bias unit and the link reset sequence), one snoop answer,
-one data beat and, in the D build, one host response. On d2h DATA, snoop data
-goes first, then writebacks and host read data in turn. Each line is sent as beat 0 then beat 1.
+The host agent holds one transmit credit counter per device-to-host channel and
+registers every link output. Each cycle it sends at most one request, one snoop
+answer, one data beat and, in the D build, one host response. Requests are
+chosen round-robin over the link requests of the banks and BiasAcquire from the
+device memory unit, which carries the all-ones tag. LinkReset goes out alone
+before the link is up. Snoop answers are chosen round-robin over the banks.
 
-Ingress responses and grant data are routed by tag: bank and index to an MSHR,
-the victim bit to a victim entry, the all-ones tag to the bias unit. Snoops are
-routed by line to their bank through a snoop buffer of 15 entries whose credit
-returns when the bank reports the last message of the answer sent. Host requests and
-host write data go to the device memory unit. A message that names no live
-transaction is dropped and reported as a protocol error. The link reset sequence
-waits for the sweep, sends LinkReset, drops ingress until LinkResetAck and then
-raises ``link_up``.
+Data arrives as beats, never as whole lines. Each bank offers snoop data and
+writeback data on two beat streams, and the device memory unit offers host read
+data on a third. A bank sends beat 0 before beat 1 of a line, and a header may
+reach the agent before or after its beats. The agent keeps no line in flops.
+The d2h DATA arbiter takes one beat a cycle while a data credit is available.
+Snoop beats of any bank go first, round-robin over the banks. Otherwise
+writeback beats (round-robin over the banks) and host read beats take turns.
+A beat is taken only from the head of its stream, so the beats of one line leave
+in order, and lines of different streams may interleave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Port
+     - Type
+     - Use
+   * - ``lreq[BANKS]``
+     - ``sea_lreq_if``
+     - link request headers of the banks, valid and ready
+   * - ``snp[BANKS]``
+     - ``sea_snp_if``
+     - snoops to the banks and their answer headers
+   * - ``snp_data[BANKS]``
+     - ``sea_ldata_if``
+     - forwarded snoop data beats, kind 1, snoop ID in tag bits [3:0]
+   * - ``wb_data[BANKS]``
+     - ``sea_ldata_if``
+     - DirtyEvict and WbClean beats, kind 0, the writeback's link tag
+   * - ``lrsp[BANKS]``
+     - ``sea_lrsp_if``
+     - responses and grant data beats to the banks, sunk every cycle
+   * - ``dev``
+     - ``sea_hostmem_if``
+     - D build: host requests, host write beats, host responses, host read
+       beats, BiasAcquire and BiasGrant. Tied off in the H build.
+   * - ``err``
+     - ``sea_err_if``
+     - protocol errors for the error log
+
+Ingress registers each channel once. Responses and grant data are routed by
+the bank field of the tag. BiasGrant with the all-ones tag becomes a pulse on
+``dev.bias_grant``. Host requests and host write beats go to the device memory
+unit, which sinks them every cycle and returns one ``req_free`` pulse per freed
+entry as an h2d REQ credit. Responses, grant data and host write data return
+their credits as they are delivered. A response or grant beat that names no bank,
+a BiasGrant with another tag, and host write data or BiasGrant in the H build
+are dropped and reported as protocol errors. The H build ignores h2d REQ.
+
+Snoops are routed by line to their bank through a snoop buffer of
+``H2D_SNP_CREDITS`` (8) entries, with one index queue per bank so that a busy
+bank does not hold up the others. A snoop keeps its credit while the bank holds
+it. The agent records per snoop ID whether the answer header and the last data
+beat have been taken, and the credit returns once the last of them is on the
+link. The link reset sequence waits for the sweep, sends LinkReset, drops ingress
+until LinkResetAck and then raises ``link_up``.
 
 Device memory and bias (D build)
 --------------------------------
@@ -330,11 +379,11 @@ Budgets
        ``M * 64 / 172`` bytes a cycle, above the 90% line at ``M * 64 / 177.8``.
    * - snoop answer
      - 40 cycles
-     - Ingress and routing take 3 cycles, arbitration at top priority waits
-       behind at most 14 other snoops in the bank, the pipeline takes 7 and
-       egress 2. At most 15 answers with data share d2h DATA at one beat a
-       cycle, and the beats of the last answer leave within 30 beats of the
-       first.
+     - Eight snoop credits, all to one bank, each forwarding two beats, give 33
+       cycles to the last beat: 3 ingress, 3 for the arbitration share, a
+       forced fill slot and the S3-to-S0 register, 7 pipeline, 2 answer path, 1
+       DirtyEvict beat in flight, 16 snoop beats and 1 egress register. The
+       interface specification gives the sum.
    * - flip
      - ``T_flip`` of the interface specification, 416 cycles in the default
        build at 40-cycle device memory latency
