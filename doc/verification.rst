@@ -139,10 +139,11 @@ Unit testbenches
        line-level model with a home stub. Below, these are named "bank unit"
        followed by the test.
    * - host agent (``dv/unit/host_agent``)
-     - At 1, 4 and 8 banks: link_reset, routing_by_tag, routing_by_address,
-       credit_starvation, writeback_order, snoop_data_priority,
-       snoop_credit_timing, protocol_errors, reset_in_traffic, request_rate and
-       random_mix.
+     - At 1, 4 and 8 banks, in the H and D builds: link_reset, routing_by_tag,
+       routing_by_address, credit_starvation, data_credit_starvation,
+       writeback_order, writeback_pairing, snoop_data_priority,
+       snoop_credit_timing, eight_snoop_credits, device_memory_routing,
+       protocol_errors, reset_in_traffic, request_rate and random_mix.
    * - host models (``dv/tb/host/selftest``)
      - The home model, the second agent and the link checkers against a
        behavioural device in fixed, race, random, stress and reset modes, and
