@@ -440,13 +440,15 @@ def verdict_common(work, output):
 
 def verdict_host(work, output):
     kills, builds = [], []
-    for banks, name in re.findall(r"^banks (\d+): FAIL (\S+)", output, re.MULTILINE):
-        kills.append("%s at BANKS=%s" % (name, banks))
-    for banks in re.findall(r"^FAIL run at BANKS=(\d+)", output, re.MULTILINE):
-        log = os.path.join(work, "build/agent/host_agent/banks%s.run.txt" % banks)
+    pattern = r"^banks (\d+) device_mem (\d): FAIL (\S+)"
+    for banks, device_mem, name in re.findall(pattern, output, re.MULTILINE):
+        kills.append("%s at BANKS=%s DEVICE_MEM=%s" % (name, banks, device_mem))
+    pattern = r"^FAIL run at BANKS=(\d+) DEVICE_MEM=(\d)"
+    for banks, device_mem in re.findall(pattern, output, re.MULTILINE):
+        log = os.path.join(work, "build/agent/host_agent/banks%s_dm%s.run.txt" % (banks, device_mem))
         if evidence_in(log):
-            kills.append("run at BANKS=%s" % banks)
-    builds += re.findall(r"^FAIL build at BANKS=\d+", output, re.MULTILINE)
+            kills.append("run at BANKS=%s DEVICE_MEM=%s" % (banks, device_mem))
+    builds += re.findall(r"^FAIL build at BANKS=\d+ DEVICE_MEM=\d", output, re.MULTILINE)
     return kills, builds, []
 
 
