@@ -9,3 +9,6 @@ rtl/if/sea_pf_ctrl_if.sv
 rtl/pf/sea_pf_train_front.sv
 rtl/pf/sea_pf_min_tree.sv
 rtl/pf/sea_pf_stride.sv
+rtl/pf/sea_pf_hint_queue.sv
+rtl/pf/sea_pf_walk.sv
+rtl/pf/sea_pf_walker.sv

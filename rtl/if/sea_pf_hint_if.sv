@@ -5,7 +5,7 @@ interface sea_pf_hint_if;
 
   logic                   valid;
   logic                   ready;
-  logic [HINT_W-1:0]      descriptor;
+  logic [     HINT_W-1:0] descriptor;
   logic [STREAM_ID_W-1:0] stream;
 
   modport src(output valid, output descriptor, output stream, input ready);

@@ -3,13 +3,13 @@ interface sea_train_if;
   import sea_pkg::*;
   import sea_pf_pkg::*;
 
-  logic                 valid;
-  train_t               train;
-  logic                 issued;
-  logic                 hidden_valid;
-  logic [CYCLE_W-1:0]   hidden_cycles;
-  logic                 latency_valid;
-  logic [LATENCY_W-1:0] latency_cycles;
+  logic                   valid;
+  train_t                 train;
+  logic                   issued;
+  logic                   hidden_valid;
+  logic   [  CYCLE_W-1:0] hidden_cycles;
+  logic                   latency_valid;
+  logic   [LATENCY_W-1:0] latency_cycles;
 
   modport bank(
       output valid,

@@ -7,7 +7,7 @@ module sea_pf_min_tree
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic [        N-1:0] candidate,
-    input  logic [DENSITY_W-1:0] density    [N],
+    input  logic [DENSITY_W-1:0] density  [N],
     output logic                 min_valid,
     output logic [  INDEX_W-1:0] min_index
 );
@@ -24,8 +24,8 @@ module sea_pf_min_tree
     logic [INDEX_W-1:0]   index;
   } entry_t;
 
-  entry_t group_min    [GROUPS];
-  entry_t group_min_q  [GROUPS];
+  entry_t group_min  [GROUPS];
+  entry_t group_min_q[GROUPS];
   entry_t top_min;
 
   // the lower entry wins a tie

@@ -13,11 +13,12 @@ package sea_pf_pkg;
   localparam int unsigned TRAIN_QUEUE_DEPTH = 4;
   localparam int unsigned HINT_QUEUE_DEPTH = 4;
   localparam int unsigned FRONTIER_DEPTH = 16;
+  localparam int unsigned FRONTIER_COUNT_W = $clog2(FRONTIER_DEPTH + 1);
   localparam int unsigned HISTORY_DEPTH = 16;
   localparam int unsigned NODE_SLOTS = 4;
   localparam int unsigned MAX_OFFSETS = 4;
   localparam int unsigned MAX_DEPTH = 15;
-  localparam int unsigned LEVEL_W = 5;
+  localparam int unsigned LEVEL_W = 8;
   localparam int unsigned WALK_GEN_W = 2;
   localparam int unsigned WALKER_IDX_W = 3;
   localparam int unsigned SLOT_IDX_W = 2;
@@ -102,11 +103,11 @@ package sea_pf_pkg;
 
   // decoded walker hint
   typedef struct packed {
-    logic [ADDR_W-1:0]                 base;
-    logic [MAX_OFFSETS-1:0][15:0]      offsets;
-    logic [2:0]                        count;
-    logic [3:0]                        depth;
-    logic [STREAM_ID_W-1:0]            stream;
+    logic [ADDR_W-1:0]            base;
+    logic [MAX_OFFSETS-1:0][15:0] offsets;
+    logic [2:0]                   count;
+    logic [3:0]                   depth;
+    logic [STREAM_ID_W-1:0]       stream;
   } hint_t;
 
   // register fields the units read
@@ -155,15 +156,15 @@ package sea_pf_pkg;
     case (state)
       ENGINE_SD: begin
         case (event_kind)
-          FSM_MP: return ENGINE_LC1;
+          FSM_MP:  return ENGINE_LC1;
           FSM_PEM: return ENGINE_TC;
           default: return ENGINE_SD;
         endcase
       end
       ENGINE_TC: begin
         case (event_kind)
-          FSM_MP: return ENGINE_LC1;
-          FSM_MU: return ENGINE_SD;
+          FSM_MP:  return ENGINE_LC1;
+          FSM_MU:  return ENGINE_SD;
           FSM_PEM: return ENGINE_OFF;
           default: return ENGINE_TC;
         endcase

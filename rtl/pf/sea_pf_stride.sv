@@ -6,12 +6,12 @@ module sea_pf_stride
     parameter  int unsigned STRIDE_ENGINES = 16,
     localparam int unsigned ENGINE_W       = $clog2(STRIDE_ENGINES)
 ) (
-    input logic                clk,
-    input logic                rst_n,
-          sea_train_if.pf      train  [BANKS],
-          sea_pf_req_if.src    pf     [BANKS],
-          sea_pf_use_if.src    use_out,
-          sea_pf_ctrl_if.unit  ctrl
+    input logic               clk,
+    input logic               rst_n,
+          sea_train_if.pf     train  [BANKS],
+          sea_pf_req_if.src   pf     [BANKS],
+          sea_pf_use_if.src   use_out,
+          sea_pf_ctrl_if.unit ctrl
 );
 
   localparam int unsigned ENGINES = STRIDE_ENGINES;
@@ -42,24 +42,24 @@ module sea_pf_stride
     logic [INTERVAL_W-1:0] value;
   } interval_t;
 
-  pf_ctrl_t                         cfg;
-  logic                             taken_valid;
-  train_t                           taken;
-  logic          [TIMESTAMP_W-1:0]  timestamp;
-  logic          [LATENCY_W-1:0]    latency;
-  logic          [CYCLE_W-1:0]      cycle;
+  pf_ctrl_t                    cfg;
+  logic                        taken_valid;
+  train_t                      taken;
+  logic      [TIMESTAMP_W-1:0] timestamp;
+  logic      [  LATENCY_W-1:0] latency;
+  logic      [    CYCLE_W-1:0] cycle;
 
-  engine_t                          engine          [ENGINES];
-  interval_t                        interval        [ENGINES];
-  logic          [DENSITY_W-1:0]    density         [ENGINES];
-  logic          [AHEAD_W-1:0]      reach           [ENGINES];
-  logic          [AHEAD_W-1:0]      ahead           [ENGINES];
-  logic          [LINE_ADDR_W-1:0]  issue_line      [ENGINES];
-  logic          [ENGINES-1:0]      allocated;
-  logic                             min_valid;
-  logic          [ENGINE_W-1:0]     min_index;
+  engine_t                     engine      [ENGINES];
+  interval_t                   interval    [ENGINES];
+  logic      [  DENSITY_W-1:0] density     [ENGINES];
+  logic      [    AHEAD_W-1:0] reach       [ENGINES];
+  logic      [    AHEAD_W-1:0] ahead       [ENGINES];
+  logic      [LINE_ADDR_W-1:0] issue_line  [ENGINES];
+  logic      [    ENGINES-1:0] allocated;
+  logic                        min_valid;
+  logic      [   ENGINE_W-1:0] min_index;
 
-  assign cfg = ctrl.ctrl;
+  assign cfg = ctrl.fields;
   assign ctrl.latency = latency;
 
   sea_pf_train_front #(
@@ -85,8 +85,13 @@ module sea_pf_stride
   end
 
   // lowest density among allocated engines
+  engine_state_e                   engine_state [ENGINES];
+  logic          [STREAM_ID_W-1:0] engine_stream[ENGINES];
+
   for (genvar e = 0; e < ENGINES; e++) begin : g_allocated
     assign allocated[e] = (engine[e].state != ENGINE_OFF);
+    assign engine_state[e] = engine[e].state;
+    assign engine_stream[e] = engine[e].stream;
   end
 
   sea_pf_min_tree #(
@@ -101,23 +106,23 @@ module sea_pf_stride
   );
 
   // lookup stage
-  logic                             t2_valid;
-  action_e                          t2_action;
-  logic          [ENGINE_W-1:0]     t2_index;
-  train_t                           t2_event;
-  logic          [TIMESTAMP_W-1:0]  t2_timestamp;
-  engine_t                          t2_snapshot;
+  logic                      t2_valid;
+  action_e                   t2_action;
+  logic    [   ENGINE_W-1:0] t2_index;
+  train_t                    t2_event;
+  logic    [TIMESTAMP_W-1:0] t2_timestamp;
+  engine_t                   t2_snapshot;
 
-  logic          [ENGINES-1:0]      key_hit;
-  logic          [ENGINES-1:0]      free;
-  logic          [ENGINE_W-1:0]     hit_index;
-  logic          [ENGINE_W-1:0]     free_index;
-  logic                             forward;
-  logic                             t2_allocates;
-  logic                             t2_keeps_stream;
-  logic                             stride_event;
-  action_e                          action;
-  logic          [ENGINE_W-1:0]     index;
+  logic    [    ENGINES-1:0] key_hit;
+  logic    [    ENGINES-1:0] free;
+  logic    [   ENGINE_W-1:0] hit_index;
+  logic    [   ENGINE_W-1:0] free_index;
+  logic                      forward;
+  logic                      t2_allocates;
+  logic                      t2_keeps_stream;
+  logic                      stride_event;
+  action_e                   action;
+  logic    [   ENGINE_W-1:0] index;
 
   always_comb begin
     hit_index  = '0;
@@ -176,27 +181,27 @@ module sea_pf_stride
   end
 
   // state stage
-  logic                             write_valid;
-  logic          [ENGINE_W-1:0]     write_index;
-  engine_t                          write_record;
-  engine_t                          current;
-  engine_t                          next;
-  fsm_event_e                       fsm_event;
-  logic                             predicted_hit;
-  logic          [LINE_ADDR_W-1:0]  difference;
-  logic                             stride_fits;
-  logic          [LINE_ADDR_W-1:0]  stride_long;
-  logic          [LINE_ADDR_W-1:0]  predicted_keep;
-  logic          [LINE_ADDR_W-1:0]  predicted_measured;
-  logic          [LINE_ADDR_W-1:0]  predicted_guess;
-  logic          [TIMESTAMP_W-1:0]  since_death;
-  logic                             affine;
-  logic                             t2_write;
-  logic                             access;
-  logic                             new_stream;
-  logic                             restart;
-  logic                             consume;
-  logic          [CYCLE_W-1:0]      sample;
+  logic                         write_valid;
+  logic       [   ENGINE_W-1:0] write_index;
+  engine_t                      write_record;
+  engine_t                      current;
+  engine_t                      next;
+  fsm_event_e                   fsm_event;
+  logic                         predicted_hit;
+  logic       [LINE_ADDR_W-1:0] difference;
+  logic                         stride_fits;
+  logic       [LINE_ADDR_W-1:0] stride_long;
+  logic       [LINE_ADDR_W-1:0] predicted_keep;
+  logic       [LINE_ADDR_W-1:0] predicted_measured;
+  logic       [LINE_ADDR_W-1:0] predicted_guess;
+  logic       [TIMESTAMP_W-1:0] since_death;
+  logic                         affine;
+  logic                         t2_write;
+  logic                         access;
+  logic                         new_stream;
+  logic                         restart;
+  logic                         consume;
+  logic       [    CYCLE_W-1:0] sample;
 
   assign current = (write_valid && (write_index == t2_index)) ? write_record : t2_snapshot;
 
@@ -332,21 +337,21 @@ module sea_pf_stride
   end
 
   // interval stage
-  logic                             t3_valid;
-  logic          [ENGINE_W-1:0]     t3_index;
-  logic                             t3_access;
-  logic                             t3_new_stream;
-  logic                             t3_keep_interval;
-  logic          [CYCLE_W-1:0]      t3_sample;
-  interval_t                        t3_interval;
-  logic          [TIMESTAMP_W-1:0]  t3_birth;
-  logic          [TIMESTAMP_W-1:0]  t3_death;
-  logic          [LENGTH_W-1:0]     t3_length;
-  logic                             interval_write_valid;
-  logic          [ENGINE_W-1:0]     interval_write_index;
-  interval_t                        interval_write;
-  interval_t                        interval_old;
-  interval_t                        interval_new;
+  logic                        t3_valid;
+  logic      [   ENGINE_W-1:0] t3_index;
+  logic                        t3_access;
+  logic                        t3_new_stream;
+  logic                        t3_keep_interval;
+  logic      [    CYCLE_W-1:0] t3_sample;
+  interval_t                   t3_interval;
+  logic      [TIMESTAMP_W-1:0] t3_birth;
+  logic      [TIMESTAMP_W-1:0] t3_death;
+  logic      [   LENGTH_W-1:0] t3_length;
+  logic                        interval_write_valid;
+  logic      [   ENGINE_W-1:0] interval_write_index;
+  interval_t                   interval_write;
+  interval_t                   interval_old;
+  interval_t                   interval_new;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -409,19 +414,19 @@ module sea_pf_stride
   end
 
   // density and distance stage
-  logic                             t4_valid;
-  logic          [ENGINE_W-1:0]     t4_index;
-  logic          [TIMESTAMP_W-1:0]  t4_age;
-  logic          [LENGTH_W-1:0]     t4_length;
-  interval_t                        t4_interval;
-  logic          [DENSITY_W-1:0]    log_length;
-  logic          [DENSITY_W-1:0]    log_age;
-  logic          [DENSITY_W:0]      log_gap;
-  logic          [DENSITY_W-1:0]    density_new;
-  logic          [CYCLE_W-1:0]      access_interval;
-  logic          [CYCLE_W+2:0]      multiple        [1:6];
-  logic          [AHEAD_W-1:0]      distance;
-  logic          [AHEAD_W-1:0]      reach_new;
+  logic                        t4_valid;
+  logic      [   ENGINE_W-1:0] t4_index;
+  logic      [TIMESTAMP_W-1:0] t4_age;
+  logic      [   LENGTH_W-1:0] t4_length;
+  interval_t                   t4_interval;
+  logic      [  DENSITY_W-1:0] log_length;
+  logic      [  DENSITY_W-1:0] log_age;
+  logic      [    DENSITY_W:0] log_gap;
+  logic      [  DENSITY_W-1:0] density_new;
+  logic      [    CYCLE_W-1:0] access_interval;
+  logic      [    CYCLE_W+2:0] multiple        [1:6];
+  logic      [    AHEAD_W-1:0] distance;
+  logic      [    AHEAD_W-1:0] reach_new;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -475,22 +480,23 @@ module sea_pf_stride
     end
   end
 
-  // issue: pick an engine with room ahead and a free bank slot
-  logic          [ENGINES-1:0]      pending;
-  logic          [ENGINES-1:0]      request;
-  logic          [ENGINES-1:0]      grant;
-  logic          [ENGINE_W-1:0]     grant_index;
-  logic                             grant_valid;
-  logic          [BANKS-1:0]        slot_valid;
-  pf_req_t                          slot            [BANKS];
-  logic          [BANKS-1:0]        slot_free;
-  logic                             i2_valid;
-  logic          [ENGINE_W-1:0]     i2_index;
-  logic          [BANK_W-1:0]       i2_bank;
-  logic          [LINE_ADDR_W-1:0]  i2_line;
-  logic          [STRIDE_W-1:0]     i2_stride;
-  logic          [STREAM_ID_W-1:0]  i2_stream;
-  logic          [LINE_ADDR_W-1:0]  i2_next_line;
+  // issue: pick an engine with room ahead and a free bank slot. An engine waits
+  // while its event is in flight so that a lowered distance takes effect first.
+  logic    [    ENGINES-1:0] pending;
+  logic    [    ENGINES-1:0] request;
+  logic    [    ENGINES-1:0] grant;
+  logic    [   ENGINE_W-1:0] grant_index;
+  logic                      grant_valid;
+  logic    [      BANKS-1:0] slot_valid;
+  pf_req_t                   slot         [BANKS];
+  logic    [      BANKS-1:0] slot_free;
+  logic                      i2_valid;
+  logic    [   ENGINE_W-1:0] i2_index;
+  logic    [     BANK_W-1:0] i2_bank;
+  logic    [LINE_ADDR_W-1:0] i2_line;
+  logic    [   STRIDE_W-1:0] i2_stride;
+  logic    [STREAM_ID_W-1:0] i2_stream;
+  logic    [LINE_ADDR_W-1:0] i2_next_line;
 
   function automatic logic [BANK_W-1:0] bank_of(logic [LINE_ADDR_W-1:0] line);
     return (BANKS > 1) ? line[BANK_W-1:0] : '0;
@@ -505,9 +511,9 @@ module sea_pf_stride
       logic [AHEAD_W-1:0] limit;
       limit = (reach[e] < state_cap(engine[e].state)) ? reach[e] : state_cap(engine[e].state);
       pending[e] = cfg.stride_en && is_active(engine[e].state) && (ahead[e] < limit);
-      request[e] = pending[e] && slot_free[bank_of(issue_line[e])]
-          && !(i2_valid && (i2_index == ENGINE_W'(e)))
-          && !(t2_valid && (t2_index == ENGINE_W'(e)));
+      request[e] = pending[e] && slot_free[bank_of(issue_line[e])] &&
+          !(i2_valid && (i2_index == ENGINE_W'(e))) && !(t2_valid && (t2_index == ENGINE_W'(e))) &&
+          !(t3_valid && (t3_index == ENGINE_W'(e))) && !(t4_valid && (t4_index == ENGINE_W'(e)));
     end
   end
 
@@ -574,22 +580,25 @@ module sea_pf_stride
   end
 
   // one slot a bank
+  logic [BANKS-1:0] pf_ready;
+
   for (genvar b = 0; b < BANKS; b++) begin : g_slot
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         slot_valid[b] <= 1'b0;
         slot[b]       <= '0;
       end else if (i2_valid && (i2_bank == BANK_W'(b))) begin
-        slot_valid[b]     <= 1'b1;
-        slot[b].line      <= i2_line;
-        slot[b].stream    <= i2_stream;
-        slot[b].source    <= PF_SRC_STRIDE;
-      end else if (pf[b].ready) begin
+        slot_valid[b]  <= 1'b1;
+        slot[b].line   <= i2_line;
+        slot[b].stream <= i2_stream;
+        slot[b].source <= PF_SRC_STRIDE;
+      end else if (pf_ready[b]) begin
         slot_valid[b] <= 1'b0;
       end
     end
 
     assign pf[b].valid = slot_valid[b];
+    assign pf_ready[b] = pf[b].ready;
     assign pf[b].req   = slot[b];
   end
 

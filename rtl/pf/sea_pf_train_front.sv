@@ -5,55 +5,55 @@ module sea_pf_train_front
     parameter  int unsigned BANKS   = 4,
     localparam int unsigned COUNT_W = $clog2(TRAIN_QUEUE_DEPTH + 1)
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-           sea_train_if.pf         train       [BANKS],
-           sea_pf_use_if.src       use_out,
-    output logic                   taken_valid,
-    output train_t                 taken,
-    output logic [TIMESTAMP_W-1:0] timestamp,
-    output pf_count_t              count,
-    output logic   [LATENCY_W-1:0] latency
+    input  logic                               clk,
+    input  logic                               rst_n,
+           sea_train_if.pf                     train      [BANKS],
+           sea_pf_use_if.src                   use_out,
+    output logic                               taken_valid,
+    output train_t                             taken,
+    output logic             [TIMESTAMP_W-1:0] timestamp,
+    output pf_count_t                          count,
+    output logic             [  LATENCY_W-1:0] latency
 );
 
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned SUM_W = $clog2(BANKS + 1);
 
-  logic   [  BANKS-1:0]              push;
-  logic   [  BANKS-1:0]              push_ready;
-  train_t                            push_data        [BANKS];
-  logic   [  BANKS-1:0]              head_valid;
-  train_t                            head             [BANKS];
-  logic   [  BANKS-1:0][COUNT_W-1:0] queue_count;
-  logic   [  BANKS-1:0]              grant;
-  logic   [ BANK_W-1:0]              grant_index;
-  logic                              grant_valid;
+  logic   [        BANKS-1:0]              push;
+  logic   [        BANKS-1:0]              push_ready;
+  train_t                                  push_data           [BANKS];
+  logic   [        BANKS-1:0]              head_valid;
+  train_t                                  head                [BANKS];
+  logic   [        BANKS-1:0][COUNT_W-1:0] queue_count;
+  logic   [        BANKS-1:0]              grant;
+  logic   [       BANK_W-1:0]              grant_index;
+  logic                                    grant_valid;
 
-  logic   [  BANKS-1:0]              issued_in;
-  logic   [  BANKS-1:0]              used_in;
-  logic   [  BANKS-1:0]              late_in;
-  logic   [  BANKS-1:0]              unused_in;
-  logic   [  BANKS-1:0]              miss_in;
-  logic   [  BANKS-1:0]              drop_in;
-  logic   [  BANKS-1:0]              latency_in;
-  logic   [CYCLE_W-1:0]              hidden_in        [BANKS];
-  logic   [LATENCY_W-1:0]            latency_sample_in[BANKS];
+  logic   [        BANKS-1:0]              issued_in;
+  logic   [        BANKS-1:0]              used_in;
+  logic   [        BANKS-1:0]              late_in;
+  logic   [        BANKS-1:0]              unused_in;
+  logic   [        BANKS-1:0]              miss_in;
+  logic   [        BANKS-1:0]              drop_in;
+  logic   [        BANKS-1:0]              latency_in;
+  logic   [      CYCLE_W-1:0]              hidden_in           [BANKS];
+  logic   [    LATENCY_W-1:0]              latency_sample_in   [BANKS];
 
-  logic   [  SUM_W-1:0]              issued_sum;
-  logic   [  SUM_W-1:0]              used_sum;
-  logic   [  SUM_W-1:0]              late_sum;
-  logic   [  SUM_W-1:0]              unused_sum;
-  logic   [  SUM_W-1:0]              miss_sum;
-  logic   [  SUM_W-1:0]              drop_sum;
-  logic   [HIDDEN_INCR_W-1:0]        hidden_sum;
+  logic   [        SUM_W-1:0]              issued_sum;
+  logic   [        SUM_W-1:0]              used_sum;
+  logic   [        SUM_W-1:0]              late_sum;
+  logic   [        SUM_W-1:0]              unused_sum;
+  logic   [        SUM_W-1:0]              miss_sum;
+  logic   [        SUM_W-1:0]              drop_sum;
+  logic   [HIDDEN_INCR_W-1:0]              hidden_sum;
 
-  logic   [  BANKS-1:0]              latency_grant;
-  logic   [ BANK_W-1:0]              latency_index;
-  logic                              latency_grant_valid;
-  logic                              sample_valid;
-  logic   [LATENCY_W-1:0]            sample;
-  logic                              average_valid;
-  logic   [LATENCY_W+2:0]            average;
+  logic   [        BANKS-1:0]              latency_grant;
+  logic   [       BANK_W-1:0]              latency_index;
+  logic                                    latency_grant_valid;
+  logic                                    sample_valid;
+  logic   [    LATENCY_W-1:0]              sample;
+  logic                                    average_valid;
+  logic   [    LATENCY_W+2:0]              average;
 
   // per-bank event queues
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
