@@ -36,8 +36,8 @@ lint_off -rule UNUSEDSIGNAL -file "*sea_pf_walker.sv" -match "*'pf_push_ready'*"
 // answers reach a walk already routed by the walker field
 lint_off -rule UNUSEDSIGNAL -file "*sea_pf_walk.sv" -match "*'answer_tag'*"
 
-// the node base is used when the walk starts, from the hint itself
-lint_off -rule UNUSEDSIGNAL -file "*sea_pf_walk.sv" -match "*'walk'*"
 
 // pointer words are eight-byte aligned
 lint_off -rule UNUSEDSIGNAL -file "*sea_pf_walk.sv" -match "*'candidate_address'*"
+lint_off -rule UNUSEDSIGNAL -file "*sea_pf_walker.sv" -match "*'hint_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*sea_pf_walker.sv" -match "*'hint_ready'*"

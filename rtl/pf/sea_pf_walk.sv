@@ -57,6 +57,7 @@ module sea_pf_walk
   history_t                        history           [HISTORY_DEPTH];
   logic     [       HISTORY_W-1:0] history_next;
 
+  logic                            root_pending;
   logic                            push;
   logic                            push_ready;
   node_t                           push_node;
@@ -67,6 +68,7 @@ module sea_pf_walk
   logic                            free_slot_valid;
   logic     [      SLOT_IDX_W-1:0] free_slot;
   logic                            within_depth;
+  logic                            same_level;
   logic                            idle_out;
   logic                            done;
 
@@ -105,14 +107,23 @@ module sea_pf_walk
       && slot[answer_tag.slot].busy;
   assign answered_level = slot[answer_tag.slot].level;
   assign child_accepted = own_answer && answer_child;
-  assign push = start || (child_accepted && push_ready);
+  // the frontier is emptied as a walk starts, so the root goes in a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      root_pending <= 1'b0;
+    end else begin
+      root_pending <= start;
+    end
+  end
+
+  assign push = root_pending || (child_accepted && push_ready);
   assign overflow = child_accepted && !push_ready;
 
   always_comb begin
     push_node.node  = answer_pointer;
     push_node.level = answered_level + 1'b1;
-    if (start) begin
-      push_node.node  = start_hint.base;
+    if (root_pending) begin
+      push_node.node  = walk.base;
       push_node.level = '0;
     end
   end
@@ -130,7 +141,16 @@ module sea_pf_walk
   end
 
   assign within_depth = ({1'b0, head.level} < {1'b0, used_level} + (LEVEL_W + 1)'(walk.depth));
-  assign pop = active && !start && head_valid && free_slot_valid && within_depth;
+
+  // nodes in flight share one level, so every level is prefetched before the next
+  always_comb begin
+    same_level = 1'b1;
+    for (int s = 0; s < NODE_SLOTS; s++) begin
+      if (slot[s].busy && slot[s].level != head.level) same_level = 1'b0;
+    end
+  end
+
+  assign pop = active && !start && head_valid && free_slot_valid && within_depth && same_level;
 
   // next probe: lowest busy slot, lowest offset not yet sent
   always_comb begin
@@ -257,7 +277,7 @@ module sea_pf_walk
 
   // walk state
   assign idle_out = (idle >= {timeout, 4'b0000});
-  assign done = !head_valid && (slot_busy() == '0) && !probe_valid;
+  assign done = !root_pending && !head_valid && (slot_busy() == '0) && !probe_valid;
 
   function automatic logic [NODE_SLOTS-1:0] slot_busy();
     for (int s = 0; s < NODE_SLOTS; s++) begin

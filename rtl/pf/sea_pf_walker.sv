@@ -33,6 +33,8 @@ module sea_pf_walker
   endfunction
 
   // hint queue and dispatch
+  logic  [      PORTS-1:0] hint_valid;
+  logic  [      PORTS-1:0] hint_ready;
   logic                    head_valid;
   hint_t                   head;
   logic                    head_ready;
@@ -78,6 +80,11 @@ module sea_pf_walker
   end
 
   assign head_ready = head_valid && enable && target_valid;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_hint_view
+    assign hint_valid[p] = hint[p].valid;
+    assign hint_ready[p] = hint[p].ready;
+  end
 
   for (genvar w = 0; w < WALKERS; w++) begin : g_start
     assign start[w] = head_ready && (target == WALKER_W'(w));

@@ -1,0 +1,112 @@
+#!/usr/bin/env bash
+# walker unit: lint, then the testbench at the smallest, default and largest corners
+set -u
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+cd "$root" || exit 1
+bench=dv/unit/pf_walker
+build=build/pf_walker
+mkdir -p "$build"
+
+passed=0
+failed=0
+known=0
+
+tests=(list:1 list:2 tree:3 tree:4 null_unmapped:5 null_unmapped:6 null_unmapped:7 answer_errors
+  depth timeout replace overflow:12 overflow:13 hint_drops random:15 random:16 random:17 random:18)
+
+declare -A corners=(
+  [small]="-GPORTS=1 -GBANKS=1 -GWALKERS=1"
+  [default]="-GPORTS=4 -GBANKS=4 -GWALKERS=4"
+  [large]="-GPORTS=8 -GBANKS=8 -GWALKERS=8"
+)
+
+mapfile -t common < rtl/common.f
+mapfile -t pf < rtl/pf.f
+rtl=(rtl/pkg/sea_pkg.sv "${common[@]}" "${pf[@]}")
+checkers=(rtl/check/sea_fifo_checker.sv rtl/check/sea_credit_checker.sv
+  rtl/check/sea_pf_stride_checker.sv rtl/check/sea_pf_walker_checker.sv
+  rtl/check/sea_common_binds.sv rtl/check/sea_pf_binds.sv)
+bench_files=("$bench/sea_pf_walker_tb_if.sv" "$bench/sea_pf_walker_tb_pkg.sv"
+  "$bench/sea_pf_walker_tb.sv")
+
+# a unit linted alone has its interface ports open
+waiver=$build/unit_top.vlt
+printf '`verilator_config\nlint_off -rule UNUSEDPARAM -file "*/sea_pkg.sv"\n' > "$waiver"
+printf 'lint_off -rule UNDRIVEN -file "*rtl/if/*"\nlint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"\n' \
+  >> "$waiver"
+
+known_reason() {
+  awk -v test="$1" -v corner="$2" \
+    '$1 == test && ($2 == corner || $2 == "all") {$1 = ""; $2 = ""; sub(/^ +/, ""); print; exit}' \
+    "$bench/known_failures.txt" 2> /dev/null
+}
+
+record() {
+  local status=$1
+  local name=$2
+  local corner=$3
+  local reason
+  reason=$(known_reason "$name" "$corner")
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+    echo "PASS $corner $name${reason:+ (listed as a known failure: $reason)}"
+  elif [ -n "$reason" ]; then
+    known=$((known + 1))
+    echo "KNOWN $corner $name: $reason"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $corner $name"
+  fi
+}
+
+# verilator -Wall on the unit at each corner, slang on the testbench and unit
+for corner in small default large; do
+  params=${corners[$corner]}
+  # shellcheck disable=SC2086
+  if verilator --lint-only -Wall --top-module sea_pf_walker $params "$waiver" \
+    rtl/pf/sea_pf_lint.vlt "${rtl[@]}" > "$build/lint_$corner.log" 2>&1; then
+    record PASS "lint_verilator" "$corner"
+  else
+    record FAIL "lint_verilator" "$corner"
+    grep -E '^%' "$build/lint_$corner.log" | head -5
+  fi
+done
+if slang --top sea_pf_walker_tb -I"$bench" "${rtl[@]}" "${checkers[@]}" "${bench_files[@]}" \
+  > "$build/slang.log" 2>&1 && ! grep -q "warning:" "$build/slang.log"; then
+  record PASS lint_slang all
+else
+  record FAIL lint_slang all
+  grep -E 'warning|error' "$build/slang.log" | head -5
+fi
+
+for corner in small default large; do
+  dir=$build/$corner
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+    --top-module sea_pf_walker_tb ${corners[$corner]} -I"$bench" --Mdir "$dir" -o tb \
+    "${rtl[@]}" "${checkers[@]}" "${bench_files[@]}" > "$build/build_$corner.log" 2>&1; then
+    record FAIL build "$corner"
+    grep -E '%Error' "$build/build_$corner.log" | head -10
+    continue
+  fi
+  index=0
+  for entry in "${tests[@]}"; do
+    index=$((index + 1))
+    IFS=: read -r test seed <<< "$entry"
+    [ -z "$seed" ] && seed=$index
+    log=$build/${corner}_${test}_$seed.log
+    timeout 600 "$dir/tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" > "$log" 2>&1
+    status=$?
+    if [ $status -eq 0 ] && grep -q "^RESULT $test PASS" "$log"; then
+      record PASS "$entry" "$corner"
+    else
+      record FAIL "$entry" "$corner"
+      grep -E '^ERROR|%Error|RESULT' "$log" | head -4 | cut -c1-300 | sed 's/^/    /'
+    fi
+  done
+done
+
+[ $known -gt 0 ] && echo "$known known failures, listed in $bench/known_failures.txt"
+echo "pf_walker: $passed passed, $failed failed"
+[ $failed -eq 0 ]
