@@ -243,20 +243,225 @@ BiasAcquire and waits for BiasGrant before the table write.
 Prefetch
 --------
 
-Banks queue training events (four per bank) and the stride unit takes one a
-cycle. Each engine keeps its stream ID, state, stride, last address, birth, death,
-length and an 8-bit log-domain density (leading-one position and fraction bits
-of ``log l - log a``), recomputed only for the engine an event touches. A
-registered two-stage minimum tree names the lowest-density engine, which
-receives PEM events. The prefetch-ahead distance comes from shift-averaged
-access interval and miss latency without a divider. The distance is the
-smallest ``d`` whose multiple of the interval reaches the latency, found by
-comparing against a few shifted sums.
+Two units prefetch for the banks. ``sea_pf_stride`` trains stride engines on the
+banks' training events and issues prefetches a fixed number of lines ahead of
+each stream. ``sea_pf_walker`` takes walker hints from the ports and walks the
+hinted linked structure through probes to the banks. Both are standalone units
+with the interfaces below. Prefetches and probes take lines readable only and
+yield to demand misses at the bank, as the interface specification states.
 
-The walker unit holds a four-entry hint queue and ``WALKERS`` walkers. A walker
-keeps a 16-node frontier and issues probes to the bank of each node. A probe
-that hits returns the pointer words from S6. A probe that misses allocates a
-prefetch MSHR, and the fill path returns the words.
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Interface
+     - Direction
+     - Content
+   * - ``sea_train_if``
+     - bank to stride unit, one a bank
+     - ``valid`` and ``train`` (kind, source, stream ID, line) for a demand
+       miss, a demand merge into a prefetch MSHR, a first use of a prefetched
+       line or an unused eviction of one. ``issued`` pulses when a prefetch or
+       probe allocates an MSHR. ``hidden_valid`` and ``hidden_cycles`` give the
+       latency hidden by a used or late line. ``latency_valid`` and
+       ``latency_cycles`` give the latency of a completed demand miss. No ready:
+       the unit queues or drops.
+   * - ``sea_pf_req_if``
+     - stride unit or walker unit to bank, one a bank
+     - ``valid``, ``ready`` and ``req`` (line, stream ID, source). A unit only
+       drives a line of the interface's bank.
+   * - ``sea_pf_probe_if``
+     - walker unit to bank, one a bank
+     - ``valid``, ``ready`` and ``probe`` (line, 64-bit word index within the
+       line, stream ID, tag). The tag holds walker, walk generation, node slot
+       and pointer index and is returned unchanged.
+   * - ``sea_pf_answer_if``
+     - bank to walker unit, one a bank
+     - ``valid``, ``ready`` and ``answer`` (tag, status, 64-bit word). Status is
+       OK, POISON or DROPPED (no MSHR under the reserve, or the line is outside
+       the map). Answers may come in any order.
+   * - ``sea_pf_hint_if``
+     - port to walker unit, one a port
+     - ``valid``, ``ready``, the 256-bit descriptor beat and the stream ID. The
+       hint is queued or dropped in the cycle after ``ready``, and the port
+       answers OKAY after the handshake.
+   * - ``sea_pf_use_if``
+     - stride unit to walker unit
+     - ``valid``, stream ID and line of each first use or demand merge of a
+       walker prefetch, as taken from the training queues.
+   * - ``sea_pf_ctrl_if``
+     - registers and each unit
+     - ``fields`` (PF_CTRL, PF_DISTANCE.MAX and AFFINITY, both windows) to the
+       units; ``count`` (per-cycle counter increments) and ``latency`` (the
+       measured miss latency, PF_DISTANCE.LATENCY) back. The walker unit drives
+       ``latency`` to zero.
+
+``count`` carries increments for CNT_PF_ISSUED, CNT_PF_USED, CNT_PF_LATE,
+CNT_PF_UNUSED, CNT_DEMAND_MISS, CNT_LAT_HIDDEN and CNT_PF_DROPPED. The stride
+unit derives the first five and the hidden latency from every training event
+and sample as it arrives, before its queue, so a dropped event is still counted.
+It adds its dropped training events to CNT_PF_DROPPED, and the walker unit adds
+its dropped hints, pointers and frontier nodes. The registers add both units'
+increments.
+
+Stride unit
+~~~~~~~~~~~
+
+Each bank's events enter a four-entry queue in the unit. An event that finds its
+queue full is dropped. One event a cycle is taken, round robin over the banks,
+and the timestamp counts the events taken. Events pass a pipeline in order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - T1
+     - Stream ID compared against every allocated engine. Action: hit, allocate
+       the lowest free engine, or PEM to the lowest-density engine. The engine
+       record is read.
+   * - T2
+     - State machine, stride, predicted line, birth, death and length. The
+       record is written. A record written in the cycle before bypasses the
+       one read in T1.
+   * - T3
+     - Access interval average, stream age ``d - b + 1``.
+   * - T4
+     - Density and prefetch-ahead distance, written to the engine.
+
+Walker source uses and merges go to ``sea_pf_use_if`` and train no engine. A
+miss or a stride source event trains the engine keyed by its stream ID. An event
+that finds no engine and is not a miss is discarded. When T2 finds its engine
+freed by the event before, a miss allocates that engine instead.
+
+The state codes are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - State
+     - Code
+     - Prefetches ahead
+   * - OFF
+     - 0
+     - none, engine free
+   * - SD, TC, AFD
+     - 1, 2, 3
+     - none
+   * - LC1, HC1
+     - 4, 5
+     - 1
+   * - HC2, HC4, HC6
+     - 6, 7, 8
+     - 2, 4, 6
+
+Transitions follow the interface specification's table. A miss of the stream at
+its predicted line (the last line plus the stride) is MP, and any other miss is
+MU. A stride of zero or beyond ±2\ :sup:`15` lines is never measured, so an MP
+always moves forward. Where the table says nothing, the engine keeps its state.
+Each engine keeps the fields below and updates them as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Fields
+   * - allocation, a miss in AFD outside the window
+     - stride 1 line, birth = death = now, length 1, interval cleared, last =
+       the miss
+   * - MP in SD or TC, MP in an active state, PU in AFD
+     - length + 1, death = now, last = the line, interval sample, and the
+       prefetch window restarts after the line
+   * - PU in an active state
+     - length + 1, death = now, last = the line, interval sample, one prefetch
+       less ahead
+   * - MU in SD or TC
+     - death = now, last = the line, stride = the difference from the previous
+       last line when it is non-zero and within ±2\ :sup:`15` lines
+   * - a miss in AFD within the window (``now - death <= PF_DISTANCE.AFFINITY``)
+     - birth = death = now, length 1, last = the miss, stride and interval kept,
+       and the prefetch window restarts after the miss in HC1
+   * - LM, PV, PEM
+     - state only
+
+The density of an engine is held as ``255 + code(l) - code(a)``, clamped to 0
+to 255, where ``code(x) = 8 p + f`` with ``p`` the position of the leading one
+of ``x`` and ``f`` the three bits below it. One step is an eighth of a binary
+order of magnitude, and 255 is a density of one. A two-stage tree of registers
+finds the allocated engine with the lowest density. Its first stage takes
+groups of eight, its second the group minima, and a tie goes to the lower engine.
+The minimum therefore reflects densities written about three cycles earlier.
+
+The access interval of each engine and the miss latency are averages of eight,
+held with three fraction bits: ``avg += sample - avg / 8``. The first sample
+sets the average. Interval samples are the cycles between the engine's stream
+accesses at T2. Latency samples come from the banks, one a cycle, and further
+samples in the same cycle are skipped. The distance is the smallest ``d`` of 1
+to 6 with ``d x interval >= latency``. The products are the interval shifted
+and the sums ``2i + i``, ``4i + i`` and ``4i + 2i``, so no multiplier is
+needed, and 6 is taken when none reaches the latency. Without an interval the
+distance is 1. The distance is then limited by PF_DISTANCE.MAX and by the
+state's number.
+
+An engine in an active state issues while fewer prefetches than its distance
+are outstanding beyond the stream's last access. An arbiter picks one engine a
+cycle among those with room whose line's bank slot is free. The next cycle adds
+the stride to the engine's next line and loads the bank's one-entry slot. An
+engine waits while one of its events is in T2 to T4, so that a lower distance
+takes effect before the next issue. Clearing PF_CTRL.STRIDE_EN turns every
+engine off.
+
+Walker unit
+~~~~~~~~~~~
+
+Hints are taken one a cycle, round robin over the ports, decoded and checked.
+A hint with zero or more than four offsets, depth zero, an offset that is not a
+multiple of 8, address bits above 47 or a non-zero fourth word is dropped and
+counted. A good hint enters the four-entry hint queue, or is dropped and
+counted when the queue is full. While PF_CTRL.WALK_EN is clear, hints are
+dropped uncounted, the queue is emptied and every walk stops. The queue head
+goes to the walker serving its stream ID, which restarts, or else to the lowest
+free walker, and waits while there is neither.
+
+A walk starts with the node base at level 0 in its frontier, a 16-entry queue.
+A node leaves the frontier for one of four node slots when its level is below
+the last used level plus the hint's depth, and when every busy slot holds a node
+of the same level. Each slot probes the pointer word at every listed offset
+(node addresses are taken as 8-byte aligned). Each answer that holds a non-zero
+pointer inside the host or device window gives a child one level down, whose line
+is prefetched and which enters the frontier. A child that finds the frontier full
+is still prefetched, is not walked, and is counted. A zero pointer, or a POISON
+or DROPPED answer, ends the branch. A pointer outside the map ends it and is
+counted. A slot is freed when all its answers are in.
+
+Each walk keeps the lines of the root and of its last sixteen children with
+their levels. A use of one of them, arriving on ``sea_pf_use_if`` with the
+walk's stream ID, raises the last used level to the node's level and restarts
+the idle count. A walk stops when its idle count reaches PF_CTRL.WALK_TIMEOUT x
+16 cycles, when its frontier and slots are empty, or when a new hint for its
+stream restarts it. A restart flushes the frontier and slots and advances the
+walk generation, and answers carrying an older generation are discarded.
+
+Answers are taken one a cycle, round robin over the banks, while the four-entry
+prefetch queue has room for the answers in flight. Probes and prefetches leave
+through a one-entry slot per bank.
+
+Assertions
+~~~~~~~~~~
+
+``sea_pf_stride_checker`` and ``sea_pf_walker_checker`` are bound to the units.
+They check that valid and payload hold until ready on every prefetch and probe
+output, that each request goes to the bank of its line, that engine states are
+legal, that no two allocated engines share a stream ID, that no engine has more
+than six prefetches ahead, that a frontier never holds more than 16 nodes and
+is empty while its walker is idle, and that the prefetch queue is never pushed
+when full. The queues are checked by the common FIFO checker.
 
 RAM mapping
 -----------
