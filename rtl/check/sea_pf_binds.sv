@@ -7,9 +7,9 @@ bind sea_pf_stride sea_pf_stride_checker #(
     .engine_state (engine_state),
     .engine_stream(engine_stream),
     .ahead        (ahead),
-    .pf_valid     (slot_valid),
+    .pf_valid     (pf_valid),
     .pf_ready     (pf_ready),
-    .pf_req       (slot)
+    .pf_req       (pf_req)
 );
 
 bind sea_pf_walker sea_pf_walker_checker #(

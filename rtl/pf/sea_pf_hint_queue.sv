@@ -32,9 +32,9 @@ module sea_pf_hint_queue
   logic                                     push_ready;
   logic  [    COUNT_W-1:0]                  queue_count;
 
-  // one hint a cycle; a granted hint is queued or dropped at once
+  // one hint a cycle, queued or dropped at once, and none in reset
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    assign request[p] = hint[p].valid;
+    assign request[p] = hint[p].valid && rst_n;
     assign descriptor[p] = hint[p].descriptor;
     assign stream[p] = hint[p].stream;
     assign hint[p].ready = grant[p];

@@ -148,7 +148,7 @@ package sea_pf_pkg;
     endcase
   endfunction
 
-  // confidence state machine; affine is the window test of a miss in AFD
+  // confidence state machine, affine being the window test of a miss in AFD
   function automatic engine_state_e next_state(engine_state_e state, fsm_event_e event_kind,
                                                logic affine);
     logic down;

@@ -15,7 +15,6 @@ module sea_pf_stride
 );
 
   localparam int unsigned ENGINES = STRIDE_ENGINES;
-  localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
   typedef enum logic [1:0] {
     ACTION_NONE  = 2'd0,
@@ -54,7 +53,6 @@ module sea_pf_stride
   logic      [  DENSITY_W-1:0] density     [ENGINES];
   logic      [    AHEAD_W-1:0] reach       [ENGINES];
   logic      [    AHEAD_W-1:0] ahead       [ENGINES];
-  logic      [LINE_ADDR_W-1:0] issue_line  [ENGINES];
   logic      [    ENGINES-1:0] allocated;
   logic                        min_valid;
   logic      [   ENGINE_W-1:0] min_index;
@@ -480,126 +478,45 @@ module sea_pf_stride
     end
   end
 
-  // issue: pick an engine with room ahead and a free bank slot. An engine waits
-  // while its event is in flight so that a lowered distance takes effect first.
-  logic    [    ENGINES-1:0] pending;
-  logic    [    ENGINES-1:0] request;
-  logic    [    ENGINES-1:0] grant;
-  logic    [   ENGINE_W-1:0] grant_index;
-  logic                      grant_valid;
-  logic    [      BANKS-1:0] slot_valid;
-  pf_req_t                   slot         [BANKS];
-  logic    [      BANKS-1:0] slot_free;
-  logic                      i2_valid;
-  logic    [   ENGINE_W-1:0] i2_index;
-  logic    [     BANK_W-1:0] i2_bank;
-  logic    [LINE_ADDR_W-1:0] i2_line;
-  logic    [   STRIDE_W-1:0] i2_stride;
-  logic    [STREAM_ID_W-1:0] i2_stream;
-  logic    [LINE_ADDR_W-1:0] i2_next_line;
+  // prefetch issue
+  logic    [ ENGINES-1:0] in_flight;
+  logic    [STRIDE_W-1:0] engine_stride[ENGINES];
+  logic    [   BANKS-1:0] pf_valid;
+  logic    [   BANKS-1:0] pf_ready;
+  pf_req_t                pf_req       [  BANKS];
 
-  function automatic logic [BANK_W-1:0] bank_of(logic [LINE_ADDR_W-1:0] line);
-    return (BANKS > 1) ? line[BANK_W-1:0] : '0;
-  endfunction
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_slot_free
-    assign slot_free[b] = !slot_valid[b] && !(i2_valid && (i2_bank == BANK_W'(b)));
+  for (genvar e = 0; e < ENGINES; e++) begin : g_in_flight
+    assign in_flight[e] = (t2_valid && (t2_index == ENGINE_W'(e)))
+        || (t3_valid && (t3_index == ENGINE_W'(e))) || (t4_valid && (t4_index == ENGINE_W'(e)));
+    assign engine_stride[e] = engine[e].stride;
   end
 
-  always_comb begin
-    for (int e = 0; e < ENGINES; e++) begin
-      logic [AHEAD_W-1:0] limit;
-      limit = (reach[e] < state_cap(engine[e].state)) ? reach[e] : state_cap(engine[e].state);
-      pending[e] = cfg.stride_en && is_active(engine[e].state) && (ahead[e] < limit);
-      request[e] = pending[e] && slot_free[bank_of(issue_line[e])] &&
-          !(i2_valid && (i2_index == ENGINE_W'(e))) && !(t2_valid && (t2_index == ENGINE_W'(e))) &&
-          !(t3_valid && (t3_index == ENGINE_W'(e))) && !(t4_valid && (t4_index == ENGINE_W'(e)));
-    end
-  end
-
-  sea_rr_arb #(
-      .N(ENGINES)
-  ) u_issue_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (request),
-      .advance    (grant_valid),
-      .grant      (grant),
-      .grant_index(grant_index),
-      .grant_valid(grant_valid)
+  sea_pf_stride_issue #(
+      .BANKS  (BANKS),
+      .ENGINES(ENGINES)
+  ) u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (cfg.stride_en),
+      .engine_state (engine_state),
+      .engine_stream(engine_stream),
+      .engine_stride(engine_stride),
+      .reach        (reach),
+      .in_flight    (in_flight),
+      .command_valid(t2_write),
+      .command_index(t2_index),
+      .restart      (restart),
+      .consume      (consume),
+      .restart_line (predicted_keep),
+      .ahead        (ahead),
+      .pf           (pf)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      i2_valid  <= 1'b0;
-      i2_index  <= '0;
-      i2_bank   <= '0;
-      i2_line   <= '0;
-      i2_stride <= '0;
-      i2_stream <= '0;
-    end else begin
-      i2_valid  <= grant_valid;
-      i2_index  <= grant_index;
-      i2_bank   <= bank_of(issue_line[grant_index]);
-      i2_line   <= issue_line[grant_index];
-      i2_stride <= engine[grant_index].stride;
-      i2_stream <= engine[grant_index].stream;
-    end
-  end
-
-  assign i2_next_line = i2_line + LINE_ADDR_W'(signed'(i2_stride));
-
-  // window of prefetches kept ahead of each stream
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int e = 0; e < ENGINES; e++) begin
-        ahead[e]      <= '0;
-        issue_line[e] <= '0;
-      end
-    end else begin
-      for (int e = 0; e < ENGINES; e++) begin
-        logic issued_here;
-        logic written_here;
-        issued_here  = i2_valid && (i2_index == ENGINE_W'(e));
-        written_here = t2_write && (t2_index == ENGINE_W'(e));
-        if (written_here && restart) begin
-          ahead[e]      <= '0;
-          issue_line[e] <= predicted_keep;
-        end else begin
-          if (issued_here) begin
-            issue_line[e] <= i2_next_line;
-          end
-          if (written_here && consume && (ahead[e] != '0 || issued_here)) begin
-            ahead[e] <= ahead[e] + AHEAD_W'(issued_here) - 1'b1;
-          end else if (issued_here) begin
-            ahead[e] <= ahead[e] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // one slot a bank
-  logic [BANKS-1:0] pf_ready;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_slot
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        slot_valid[b] <= 1'b0;
-        slot[b]       <= '0;
-      end else if (i2_valid && (i2_bank == BANK_W'(b))) begin
-        slot_valid[b]  <= 1'b1;
-        slot[b].line   <= i2_line;
-        slot[b].stream <= i2_stream;
-        slot[b].source <= PF_SRC_STRIDE;
-      end else if (pf_ready[b]) begin
-        slot_valid[b] <= 1'b0;
-      end
-    end
-
-    assign pf[b].valid = slot_valid[b];
+  // views for the checker
+  for (genvar b = 0; b < BANKS; b++) begin : g_pf_view
+    assign pf_valid[b] = pf[b].valid;
     assign pf_ready[b] = pf[b].ready;
-    assign pf[b].req   = slot[b];
+    assign pf_req[b]   = pf[b].req;
   end
 
 endmodule

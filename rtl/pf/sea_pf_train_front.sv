@@ -161,7 +161,7 @@ module sea_pf_train_front
     end
   end
 
-  // one latency sample a cycle; samples of other banks in that cycle are skipped
+  // one latency sample a cycle, others in that cycle skipped
   sea_rr_arb #(
       .N(BANKS)
   ) u_latency_arb (

@@ -102,7 +102,7 @@ module sea_pf_walk
       .count    (count)
   );
 
-  // answers of this walk; answers of a dropped walk carry an old generation
+  // answers of a dropped walk carry an old generation
   assign own_answer = answer_valid && active && !start && (answer_tag.gen == gen)
       && slot[answer_tag.slot].busy;
   assign answered_level = slot[answer_tag.slot].level;

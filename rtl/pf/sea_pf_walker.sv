@@ -90,7 +90,7 @@ module sea_pf_walker
     assign start[w] = head_ready && (target == WALKER_W'(w));
   end
 
-  // answers: one a cycle, while the prefetch queue has room for those in flight
+  // answers: one a cycle, none in reset, while the prefetch queue has room for those in flight
   logic       [     BANKS-1:0] answer_request;
   logic       [     BANKS-1:0] answer_grant;
   logic       [    BANK_W-1:0] answer_index;
@@ -109,7 +109,7 @@ module sea_pf_walker
   assign room = (pf_queue_count <= PF_COUNT_W'(PF_QUEUE_DEPTH - 3));
 
   for (genvar b = 0; b < BANKS; b++) begin : g_answer
-    assign answer_request[b] = answer[b].valid && room;
+    assign answer_request[b] = answer[b].valid && room && rst_n;
     assign answer_in[b] = answer[b].answer;
     assign answer[b].ready = answer_grant[b];
   end
@@ -136,7 +136,7 @@ module sea_pf_walker
     end
   end
 
-  // null ends a branch; a pointer outside the map ends it and is counted
+  // a null pointer ends a branch, an unmapped one is also counted
   always_ff @(posedge clk) begin
     logic pointer;
     logic mapped;

@@ -278,6 +278,39 @@ task automatic test_disable();
   check(!issued.exists(5), "no prefetch while disabled");
 endtask
 
+// reset in mid-traffic, then an event in the first cycle after it
+task automatic test_reset();
+  reset_dut();
+  ready_percent = 50;
+  for (int k = 0; k < 120; k++) begin
+    int unsigned stream = $urandom_range(4, 1);
+    send((k % 3 == 2) ? TRAIN_USE : TRAIN_MISS, stream, 64'h70_0000 * stream + k / 2);
+  end
+  vif.rst_n <= 1'b0;
+  for (int c = 0; c < 4; c++) begin
+    for (int b = 0; b < banks; b++) begin
+      vif.train_valid[b] <= 1'b1;
+      vif.train[b].kind <= TRAIN_MISS;
+      vif.train[b].stream <= STREAM_ID_W'(30 + b);
+      vif.train[b].line <= LINE_ADDR_W'(b);
+    end
+    @(posedge vif.clk);
+    #1;
+    if (c > 0) begin
+      check(vif.pf_valid == '0, "no prefetch offered in reset");
+      check(!vif.use_valid && vif.count == '0, "no use or count in reset");
+    end
+  end
+  vif.train_valid <= '0;
+  vif.rst_n <= 1'b1;
+  model.reset();
+  issued.delete();
+  send(TRAIN_MISS, 9, 64'h7f_0000);
+  idle(12);
+  compare("after reset");
+  check(model.find(9) >= 0 && vif.timestamp == 1, "the first event after reset is taken alone");
+endtask
+
 task automatic run(string name);
   fork
     monitor();
@@ -291,6 +324,7 @@ task automatic run(string name);
     "random_pem": test_random(1);
     "drops": test_drops();
     "disable": test_disable();
+    "reset": test_reset();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask

@@ -13,7 +13,8 @@ failed=0
 known=0
 
 tests=(list:1 list:2 tree:3 tree:4 null_unmapped:5 null_unmapped:6 null_unmapped:7 answer_errors
-  depth timeout replace overflow:12 overflow:13 hint_drops random:15 random:16 random:17 random:18)
+  depth timeout replace overflow:12 overflow:13 hint_drops random:15 random:16 random:17 random:18
+  reset:19 reset:20)
 
 declare -A corners=(
   [small]="-GPORTS=1 -GBANKS=1 -GWALKERS=1"

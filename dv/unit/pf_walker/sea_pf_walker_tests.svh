@@ -262,6 +262,49 @@ task automatic test_random();
   end
 endtask
 
+// reset in mid-walk with a hint offered, then a hint in the first cycle after it
+task automatic test_reset();
+  sea_walk_structure s[$];
+  sea_walk_structure after;
+  for (int w = 0; w < walkers; w++) begin
+    sea_walk_structure one = build_tree(w + 1, 4, 2, 15);
+    hint(one);
+  end
+  idle(60);
+  @(negedge vif.clk);
+  vif.rst_n = 1'b0;
+  vif.hint_valid[0] = 1'b1;
+  vif.hint_stream[0] = 6'd50;
+  vif.hint_descriptor[0] = build_list(50, 3, 8, 15).descriptor();
+  for (int c = 0; c < 4; c++) begin
+    @(negedge vif.clk);
+    #1;
+    if (c > 0) begin
+      check(vif.probe_valid == '0 && vif.pf_valid == '0, "no probe or prefetch offered in reset");
+      check(vif.hint_ready == '0 && vif.answer_ready == '0, "nothing accepted in reset");
+      check(vif.count == '0, "no count in reset");
+    end
+  end
+  vif.hint_valid[0] = 1'b0;
+  after = build_list(51, 5, 16, 15);
+  after.expect_walk(memory, 15);
+  probes.delete();
+  prefetches.delete();
+  dropped = 0;
+  vif.rst_n = 1'b1;
+  vif.hint_valid[0] = 1'b1;
+  vif.hint_stream[0] = 6'd51;
+  vif.hint_descriptor[0] = after.descriptor();
+  #1;
+  check(vif.hint_ready[0], "a hint is taken in the first cycle after reset");
+  @(negedge vif.clk);
+  vif.hint_valid[0] = 1'b0;
+  wait_quiet();
+  check_prefetches(after, 1);
+  check_probes(after);
+  foreach (probes[i]) check(probes[i].stream == 51, "no walk survives the reset");
+endtask
+
 task automatic run(string name);
   reset_dut();
   fork
@@ -285,6 +328,7 @@ task automatic run(string name);
     "overflow": test_overflow();
     "hint_drops": test_hint_drops();
     "random": test_random();
+    "reset": test_reset();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask
