@@ -22,6 +22,7 @@ module sea_pf_walk
     input  probe_tag_t                        answer_tag,
     input  logic                              answer_child,
     input  logic       [          ADDR_W-1:0] answer_pointer,
+    output logic                              answer_own,
     output logic                              child_accepted,
     output logic                              overflow,
     output logic       [FRONTIER_COUNT_W-1:0] frontier_count
@@ -106,6 +107,7 @@ module sea_pf_walk
   assign own_answer = answer_valid && active && !start && (answer_tag.gen == gen)
       && slot[answer_tag.slot].busy;
   assign answered_level = slot[answer_tag.slot].level;
+  assign answer_own = own_answer;
   assign child_accepted = own_answer && answer_child;
   // the frontier is emptied as a walk starts, so the root goes in a cycle later
   always_ff @(posedge clk) begin
@@ -121,7 +123,7 @@ module sea_pf_walk
 
   always_comb begin
     push_node.node  = answer_pointer;
-    push_node.level = answered_level + 1'b1;
+    push_node.level = (answered_level == '1) ? answered_level : answered_level + 1'b1;
     if (root_pending) begin
       push_node.node  = walk.base;
       push_node.level = '0;

@@ -161,6 +161,7 @@ module sea_pf_walker
   logic   [         WALKERS-1:0] probe_valid;
   probe_t                        walker_probe   [WALKERS];
   logic   [         WALKERS-1:0] probe_grant;
+  logic   [         WALKERS-1:0] answer_own;
   logic   [         WALKERS-1:0] child_accepted;
   logic   [         WALKERS-1:0] overflow;
   logic   [FRONTIER_COUNT_W-1:0] frontier_count [WALKERS];
@@ -202,6 +203,7 @@ module sea_pf_walker
         .answer_tag    (a2_tag),
         .answer_child  (a2_child),
         .answer_pointer(a2_pointer),
+        .answer_own    (answer_own[w]),
         .child_accepted(child_accepted[w]),
         .overflow      (overflow[w]),
         .frontier_count(frontier_count[w])
@@ -313,7 +315,7 @@ module sea_pf_walker
   // dropped hints, pointers and frontier nodes
   always_ff @(posedge clk) begin
     logic [COUNT_INCR_W-1:0] drops;
-    drops = COUNT_INCR_W'(hint_dropped) + COUNT_INCR_W'(a2_valid && a2_dropped);
+    drops = COUNT_INCR_W'(hint_dropped) + COUNT_INCR_W'(a2_dropped && (answer_own != '0));
     for (int w = 0; w < WALKERS; w++) begin
       drops = drops + COUNT_INCR_W'(overflow[w]);
     end
