@@ -272,7 +272,8 @@ Interfaces
    * - ``sea_pf_req_if``
      - stride unit or walker unit to bank, one a bank
      - ``valid``, ``ready`` and ``req`` (line, stream ID, source). A unit only
-       drives a line of the interface's bank.
+       drives a line of the interface's bank. Each unit has its own set, and a
+       bank takes both.
    * - ``sea_pf_probe_if``
      - walker unit to bank, one a bank
      - ``valid``, ``ready`` and ``probe`` (line, 64-bit word index within the
@@ -421,6 +422,7 @@ Walker unit
 ~~~~~~~~~~~
 
 Hints are taken one a cycle, round robin over the ports, decoded and checked.
+No hint or answer is accepted in reset.
 A hint with zero or more than four offsets, depth zero, an offset that is not a
 multiple of 8, address bits above 47 or a non-zero fourth word is dropped and
 counted. A good hint enters the four-entry hint queue, or is dropped and

@@ -13,7 +13,7 @@ failed=0
 known=0
 
 tests=(fsm_table density affinity distance random:1 random:2 random:3 random_pem:4 random_pem:5
-  drops disable reset)
+  drops disable reset counters)
 
 declare -A corners=(
   [small]="-GBANKS=1 -GENGINES=4"

@@ -35,7 +35,10 @@ class sea_stride_env;
     vif.rst_n <= 1'b0;
     vif.train_valid <= '0;
     vif.latency_valid <= '0;
+    vif.issued <= '0;
+    vif.hidden_valid <= '0;
     for (int b = 0; b < banks; b++) begin
+      vif.hidden_cycles[b] <= '0;
       vif.train[b] <= '0;
       vif.latency_cycles[b] <= '0;
     end
@@ -71,6 +74,8 @@ class sea_stride_env;
         count_sum["unused"] += vif.count.unused;
         count_sum["miss"] += vif.count.demand_miss;
         count_sum["dropped"] += vif.count.dropped;
+        count_sum["issued"] += vif.count.issued;
+        count_sum["hidden"] += vif.count.hidden;
       end
     end
   endtask

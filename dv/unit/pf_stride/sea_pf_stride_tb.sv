@@ -15,9 +15,9 @@ module sea_pf_stride_tb;
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign train[b].valid = tb_if.train_valid[b];
     assign train[b].train = tb_if.train[b];
-    assign train[b].issued = 1'b0;
-    assign train[b].hidden_valid = 1'b0;
-    assign train[b].hidden_cycles = '0;
+    assign train[b].issued = tb_if.issued[b];
+    assign train[b].hidden_valid = tb_if.hidden_valid[b];
+    assign train[b].hidden_cycles = tb_if.hidden_cycles[b];
     assign train[b].latency_valid = tb_if.latency_valid[b];
     assign train[b].latency_cycles = tb_if.latency_cycles[b];
     assign tb_if.pf_valid[b] = pf[b].valid;

@@ -311,6 +311,33 @@ task automatic test_reset();
   check(model.find(9) >= 0 && vif.timestamp == 1, "the first event after reset is taken alone");
 endtask
 
+// issue and hidden-latency samples from every bank at once, summed each cycle
+task automatic test_counters();
+  longint issued_sent = 0;
+  longint hidden_sent = 0;
+  reset_dut();
+  for (int c = 0; c < 300; c++) begin
+    for (int b = 0; b < banks; b++) begin
+      bit issue = $urandom_range(1);
+      bit hide = $urandom_range(1);
+      int unsigned cycles = (c % 50 == 0) ? 16'hffff : $urandom_range(400);
+      vif.issued[b] <= issue;
+      vif.hidden_valid[b] <= hide;
+      vif.hidden_cycles[b] <= CYCLE_W'(cycles);
+      issued_sent += issue;
+      if (hide) hidden_sent += cycles;
+    end
+    @(posedge vif.clk);
+  end
+  vif.issued <= '0;
+  vif.hidden_valid <= '0;
+  idle(6);
+  check(count_sum["issued"] == issued_sent, $sformatf("%0d issued counted, %0d sent",
+                                                      count_sum["issued"], issued_sent));
+  check(count_sum["hidden"] == hidden_sent, $sformatf("%0d hidden cycles counted, %0d sent",
+                                                      count_sum["hidden"], hidden_sent));
+endtask
+
 task automatic run(string name);
   fork
     monitor();
@@ -325,6 +352,7 @@ task automatic run(string name);
     "drops": test_drops();
     "disable": test_disable();
     "reset": test_reset();
+    "counters": test_counters();
     default: error($sformatf("no test named %s", name));
   endcase
 endtask
