@@ -8,9 +8,9 @@ class sea_stride_env;
   longint                     cycle;
   int unsigned                ready_percent;
   // prefetches seen, per stream
-  longint                     issued          [int unsigned][$];
+  longint                     issued[int unsigned][$];
   int unsigned                walker_uses_seen;
-  longint                     count_sum       [string];
+  longint                     count_sum[string];
   int unsigned                sent;
 
   function new(virtual sea_pf_stride_tb_if vif, int unsigned banks, int unsigned engines);
@@ -84,11 +84,11 @@ class sea_stride_env;
   task automatic send(train_kind_e kind, int unsigned stream, longint line,
                       pf_src_e source = PF_SRC_STRIDE);
     int unsigned b = (banks > 1) ? int'(line % banks) : 0;
-    vif.train_valid[b] <= 1'b1;
-    vif.train[b].kind <= kind;
+    vif.train_valid[b]  <= 1'b1;
+    vif.train[b].kind   <= kind;
     vif.train[b].source <= source;
     vif.train[b].stream <= STREAM_ID_W'(stream);
-    vif.train[b].line <= LINE_ADDR_W'(line);
+    vif.train[b].line   <= LINE_ADDR_W'(line);
     model.take(kind, source, stream, line, cycle);
     sent++;
     @(posedge vif.clk);
@@ -101,7 +101,7 @@ class sea_stride_env;
 
   task automatic latency_samples(int unsigned value, int unsigned samples);
     repeat (samples) begin
-      vif.latency_valid[0] <= 1'b1;
+      vif.latency_valid[0]  <= 1'b1;
       vif.latency_cycles[0] <= LATENCY_W'(value);
       model.latency_sample(value);
       @(posedge vif.clk);
@@ -117,17 +117,32 @@ class sea_stride_env;
       sea_stride_model_engine m = model.engine[e];
       checks++;
       if (vif.engine_state[e] != m.state) begin
-        error($sformatf("%s: engine %0d state %s, model %s", where, e,
-                        vif.engine_state[e].name(), m.state.name()));
+        error($sformatf(
+              "%s: engine %0d state %s, model %s",
+              where,
+              e,
+              vif.engine_state[e].name(),
+              m.state.name()
+              ));
         continue;
       end
       if (m.state == ENGINE_OFF) continue;
       if (vif.engine_stream[e] != STREAM_ID_W'(m.stream) ||
           vif.engine_stride[e] != STRIDE_W'(m.stride) ||
           vif.engine_predicted[e] != LINE_ADDR_W'(m.predicted)) begin
-        error($sformatf("%s: engine %0d stream %0d stride %0d predicted %0h, model %0d %0d %0h",
-                        where, e, vif.engine_stream[e], $signed(vif.engine_stride[e]),
-                        vif.engine_predicted[e], m.stream, m.stride, m.predicted));
+        error($sformatf(
+              "%s: engine %0d stream %0d stride %0d predicted %0h, model %0d %0d %0h",
+              where,
+              e,
+              vif.engine_stream[e],
+              $signed(
+                  vif.engine_stride[e]
+              ),
+              vif.engine_predicted[e],
+              m.stream,
+              m.stride,
+              m.predicted
+              ));
       end
     end
   endfunction
@@ -141,15 +156,18 @@ class sea_stride_env;
       error($sformatf("%s: stream %0d has no engine in the model", where, stream));
       return;
     end
-    for (longint line = first; model.engine[e].stride > 0 ? line <= model.engine[e].coverage :
-         line >= model.engine[e].coverage; line += model.engine[e].stride) begin
+    for (
+        longint line = first;
+        model.engine[e].stride > 0 ? line <= model.engine[e].coverage :
+         line >= model.engine[e].coverage;
+        line += model.engine[e].stride
+    ) begin
       expected.push_back(line);
     end
     if (issued.exists(stream)) seen = issued[stream];
     checks++;
     if (seen != expected) begin
-      error($sformatf("%s: stream %0d prefetched %p, expected %p", where, stream, seen,
-                      expected));
+      error($sformatf("%s: stream %0d prefetched %p, expected %p", where, stream, seen, expected));
     end
   endfunction
 

@@ -40,8 +40,8 @@ task automatic build_target(engine_state_e target);
       end
     end
   end
-  check(model_state(TARGET) == target, $sformatf("target built in %s, wanted %s",
-                                                 model_state(TARGET).name(), target.name()));
+  check(model_state(TARGET) == target, $sformatf(
+        "target built in %s, wanted %s", model_state(TARGET).name(), target.name()));
   compare($sformatf("built %s", target.name()));
 endtask
 
@@ -61,8 +61,16 @@ task automatic apply_event(string name, bit late);
 endtask
 
 task automatic test_fsm_table();
-  engine_state_e states[] = '{ENGINE_SD, ENGINE_TC, ENGINE_AFD, ENGINE_LC1, ENGINE_HC1,
-                              ENGINE_HC2, ENGINE_HC4, ENGINE_HC6};
+  engine_state_e states[] = '{
+      ENGINE_SD,
+      ENGINE_TC,
+      ENGINE_AFD,
+      ENGINE_LC1,
+      ENGINE_HC1,
+      ENGINE_HC2,
+      ENGINE_HC4,
+      ENGINE_HC6
+  };
   string events[] = '{"MP", "MU", "PU", "PV", "PEM"};
   reset_dut();
   spaced(TRAIN_MISS, TARGET, TARGET_BASE);
@@ -70,15 +78,18 @@ task automatic test_fsm_table();
   compare("OFF allocation");
   foreach (states[s]) begin
     foreach (events[v]) begin
-      for (int late = 0; late <= ((states[s] == ENGINE_AFD && events[v] inside {"MP", "MU"}) ?
-           1 : 0); late++) begin
+      for (
+          int late = 0;
+          late <= ((states[s] == ENGINE_AFD && events[v] inside {"MP", "MU"}) ? 1 : 0);
+          late++
+      ) begin
         engine_state_e prior;
         reset_dut();
         build_target(states[s]);
         prior = model_state(TARGET);
         apply_event(events[v], late);
-        compare($sformatf("%s on %s%s", events[v], prior.name(), late ? " outside the window" :
-                          ""));
+        compare($sformatf("%s on %s%s", events[v], prior.name(), late ? " outside the window" : ""
+                ));
         $display("INFO %s on %s%s: %s", events[v], prior.name(), late ? " (late)" : "",
                  model_state(TARGET).name());
       end
@@ -159,8 +170,8 @@ task automatic test_distance();
     idle(39);
     compare_window(4, base + 6, $sformatf("use %0d at latency 100", k));
   end
-  $display("INFO interval %0d latency %0d distance %0d", model.engine[model.find(4)].interval_x8 >> 3,
-           model.latency_x8 >> 3, model.distance(model.find(4)));
+  $display("INFO interval %0d latency %0d distance %0d", model.engine[model.find(4
+           )].interval_x8 >> 3, model.latency_x8 >> 3, model.distance(model.find(4)));
   check(model.distance(model.find(4)) == 3, "model distance 3 at interval 40, latency 100");
   latency_samples(200, 40);
   for (int k = 0; k < 6; k++) begin
@@ -191,7 +202,7 @@ task automatic test_random(bit allow_pem);
   ready_percent = 70;
   foreach (stride[s]) begin
     int unsigned pick = $urandom_range(5);
-    stride[s] = (pick == 5) ? -3 : pick + 1;
+    stride[s]   = (pick == 5) ? -3 : pick + 1;
     position[s] = 64'h100_0000 + s * 64'h10_0000;
   end
   for (int r = 0; r < rounds; r++) begin
@@ -228,8 +239,8 @@ task automatic test_random(bit allow_pem);
   check(count_sum["unused"] == model.taken_by_kind[TRAIN_UNUSED], "unused count");
   check(count_sum["miss"] == model.taken_by_kind[TRAIN_MISS], "demand miss count");
   check(count_sum["dropped"] == 0, "no drops at one event a cycle");
-  check(walker_uses_seen == model.walker_uses,
-        $sformatf("%0d walker uses forwarded, %0d expected", walker_uses_seen, model.walker_uses));
+  check(walker_uses_seen == model.walker_uses, $sformatf(
+        "%0d walker uses forwarded, %0d expected", walker_uses_seen, model.walker_uses));
   check(vif.timestamp == TIMESTAMP_W'(model.timestamp), "timestamp counts events taken");
 endtask
 
@@ -240,19 +251,19 @@ task automatic test_drops();
   prior = vif.timestamp;
   for (int c = 0; c < 10; c++) begin
     for (int b = 0; b < banks; b++) begin
-      vif.train_valid[b] <= 1'b1;
-      vif.train[b].kind <= TRAIN_UNUSED;
+      vif.train_valid[b]  <= 1'b1;
+      vif.train[b].kind   <= TRAIN_UNUSED;
       vif.train[b].source <= PF_SRC_STRIDE;
       vif.train[b].stream <= STREAM_ID_W'(40 + b);
-      vif.train[b].line <= LINE_ADDR_W'(b);
+      vif.train[b].line   <= LINE_ADDR_W'(b);
     end
     @(posedge vif.clk);
   end
   vif.train_valid <= '0;
   idle(60);
-  check(count_sum["dropped"] + (vif.timestamp - prior) == 10 * banks,
-        $sformatf("%0d dropped and %0d taken of %0d", count_sum["dropped"],
-                  vif.timestamp - prior, 10 * banks));
+  check(count_sum["dropped"] + (vif.timestamp - prior) == 10 * banks, $sformatf(
+        "%0d dropped and %0d taken of %0d", count_sum["dropped"], vif.timestamp - prior, 10 * banks
+        ));
   if (banks > 1) begin
     check(count_sum["dropped"] > 0, "a burst on every bank overflows the queues");
   end else begin
@@ -289,10 +300,10 @@ task automatic test_reset();
   vif.rst_n <= 1'b0;
   for (int c = 0; c < 4; c++) begin
     for (int b = 0; b < banks; b++) begin
-      vif.train_valid[b] <= 1'b1;
-      vif.train[b].kind <= TRAIN_MISS;
+      vif.train_valid[b]  <= 1'b1;
+      vif.train[b].kind   <= TRAIN_MISS;
       vif.train[b].stream <= STREAM_ID_W'(30 + b);
-      vif.train[b].line <= LINE_ADDR_W'(b);
+      vif.train[b].line   <= LINE_ADDR_W'(b);
     end
     @(posedge vif.clk);
     #1;
@@ -332,10 +343,10 @@ task automatic test_counters();
   vif.issued <= '0;
   vif.hidden_valid <= '0;
   idle(6);
-  check(count_sum["issued"] == issued_sent, $sformatf("%0d issued counted, %0d sent",
-                                                      count_sum["issued"], issued_sent));
-  check(count_sum["hidden"] == hidden_sent, $sformatf("%0d hidden cycles counted, %0d sent",
-                                                      count_sum["hidden"], hidden_sent));
+  check(count_sum["issued"] == issued_sent, $sformatf(
+        "%0d issued counted, %0d sent", count_sum["issued"], issued_sent));
+  check(count_sum["hidden"] == hidden_sent, $sformatf(
+        "%0d hidden cycles counted, %0d sent", count_sum["hidden"], hidden_sent));
 endtask
 
 task automatic run(string name);

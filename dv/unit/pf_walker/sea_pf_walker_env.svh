@@ -6,8 +6,8 @@ typedef struct {
 } sea_walk_seen_t;
 
 typedef struct {
-  longint     ready_cycle;
-  answer_t    answer;
+  longint  ready_cycle;
+  answer_t answer;
 } sea_walk_pending_t;
 
 class sea_walker_env;
@@ -28,10 +28,10 @@ class sea_walker_env;
   int unsigned                pf_ready_percent;
   int unsigned                delay_min;
   int unsigned                delay_max;
-  sea_walk_seen_t             probes          [$];
-  sea_walk_seen_t             prefetches      [$];
+  sea_walk_seen_t             probes              [$];
+  sea_walk_seen_t             prefetches          [$];
   int unsigned                dropped;
-  bit                         used_node       [longint];
+  bit                         used_node[longint];
 
   function new(virtual sea_pf_walker_tb_if vif, int unsigned ports, int unsigned banks,
                int unsigned walkers);
@@ -80,10 +80,17 @@ class sea_walker_env;
   function longint new_node(bit device = 0);
     longint address;
     do begin
-      longint page = device ? DEV_BASE_PAGE + $urandom_range(DEV_PAGES - 1) :
-          HOST_BASE_PAGE + $urandom_range(HOST_PAGES - 1);
+      longint page = device ? DEV_BASE_PAGE + $urandom_range(
+          DEV_PAGES - 1
+      ) : HOST_BASE_PAGE + $urandom_range(
+          HOST_PAGES - 1
+      );
       address = (page << 12) + 64 * $urandom_range(63);
-    end while (memory.word.exists(address) || memory.word.exists(address + 8));
+    end while (memory.word.exists(
+        address
+    ) || memory.word.exists(
+        address + 8
+    ));
     memory.word[address] = 64'h0;
     return address;
   endfunction
@@ -124,15 +131,14 @@ class sea_walker_env;
     end
   endfunction
 
-  function sea_walk_structure build_tree(int unsigned stream, int unsigned levels,
-                                         int unsigned pointers, int unsigned depth,
-                                         int unsigned null_percent = 0,
-                                         int unsigned unmapped_percent = 0);
+  function sea_walk_structure build_tree(
+      int unsigned stream, int unsigned levels, int unsigned pointers, int unsigned depth,
+      int unsigned null_percent = 0, int unsigned unmapped_percent = 0);
     sea_walk_structure s = new();
     s.stream = stream;
     for (int i = 0; i < pointers; i++) s.offsets.push_back(8 + 8 * i);
     s.depth = depth;
-    s.root = new_node();
+    s.root  = new_node();
     grow(s.root, s, levels, null_percent, unmapped_percent);
     return s;
   endfunction
@@ -153,7 +159,7 @@ class sea_walker_env;
         int ready[$] = pending.find_index() with (item.ready_cycle <= cycle);
         vif.answer_valid[b] = 1'b0;
         if (ready.size() > 0) begin
-          int pick = ready[$urandom_range(ready.size() - 1)];
+          int pick = ready[$urandom_range(ready.size()-1)];
           vif.answer[b] = pending[pick].answer;
           vif.answer_valid[b] = 1'b1;
           pending.delete(pick);
@@ -218,9 +224,9 @@ class sea_walker_env;
 
   task automatic send_use(int unsigned stream, longint line);
     @(negedge vif.clk);
-    vif.use_valid = 1'b1;
+    vif.use_valid  = 1'b1;
     vif.use_stream = STREAM_ID_W'(stream);
-    vif.use_line = LINE_ADDR_W'(line);
+    vif.use_line   = LINE_ADDR_W'(line);
     @(negedge vif.clk);
     vif.use_valid = 1'b0;
   endtask
@@ -240,7 +246,7 @@ class sea_walker_env;
   function void check_probes(sea_walk_structure s, longint from_cycle = 0);
     bit seen[string];
     longint known[longint];
-    known[s.root >> 6] = 1;
+    known[s.root>>6] = 1;
     foreach (prefetches[i]) begin
       if (prefetches[i].stream == s.stream) known[prefetches[i].line] = 1;
     end
@@ -252,8 +258,12 @@ class sea_walker_env;
       foreach (s.offsets[k]) offset_ok |= (probes[i].word == s.offsets[k] / 8);
       checks++;
       if (!known.exists(probes[i].line) || !offset_ok) begin
-        error($sformatf("stream %0d probe of line %0h word %0d is no pointer word of the walk",
-                        s.stream, probes[i].line, probes[i].word));
+        error($sformatf(
+              "stream %0d probe of line %0h word %0d is no pointer word of the walk",
+              s.stream,
+              probes[i].line,
+              probes[i].word
+              ));
       end
       if (seen.exists(key)) error($sformatf("stream %0d probed %s twice", s.stream, key));
       seen[key] = 1;
@@ -273,21 +283,22 @@ class sea_walker_env;
       node = -1;
       foreach (s.level[n]) if ((n >> 6) == prefetches[i].line && n != s.root) node = n;
       if (node < 0) begin
-        error($sformatf("stream %0d prefetched line %0h, no node of the walk", s.stream,
-                        prefetches[i].line));
+        error($sformatf(
+              "stream %0d prefetched line %0h, no node of the walk", s.stream, prefetches[i].line));
         continue;
       end
       if (seen.exists(node)) error($sformatf("stream %0d prefetched %0h twice", s.stream, node));
       seen[node] = 1;
       if (s.level[node] < last_level) begin
-        error($sformatf("stream %0d prefetched level %0d after level %0d", s.stream,
-                        s.level[node], last_level));
+        error($sformatf(
+              "stream %0d prefetched level %0d after level %0d", s.stream, s.level[node], last_level
+              ));
       end
       last_level = s.level[node];
     end
     if (complete) begin
-      check(count == s.order.size(), $sformatf("stream %0d: %0d prefetches, %0d nodes expected",
-                                               s.stream, count, s.order.size()));
+      check(count == s.order.size(), $sformatf(
+            "stream %0d: %0d prefetches, %0d nodes expected", s.stream, count, s.order.size()));
     end
   endfunction
 

@@ -1,9 +1,9 @@
 // memory behind the banks and the breadth-first walk the specification asks for
 class sea_walk_memory;
-  bit [63:0]      word          [longint];
-  answer_status_e status_of_line[longint];
-  window_t        host_window;
-  window_t        dev_window;
+  bit             [63:0] word[longint];
+  answer_status_e        status_of_line[longint];
+  window_t               host_window;
+  window_t               dev_window;
 
   function bit [63:0] read(longint address);
     return word.exists(address) ? word[address] : 64'd0;
@@ -23,14 +23,14 @@ class sea_walk_memory;
 endclass
 
 class sea_walk_structure;
-  int unsigned  stream;
-  longint       root;
-  int unsigned  offsets     [$];
-  int unsigned  depth;
+  int unsigned stream;
+  longint      root;
+  int unsigned offsets        [$];
+  int unsigned depth;
   // expected walk with no uses: nodes and levels, drops
-  int unsigned  level       [longint];
-  longint       order       [$];
-  int unsigned  unmapped;
+  int unsigned level[longint];
+  longint      order          [$];
+  int unsigned unmapped;
 
   function bit [HINT_W-1:0] descriptor();
     bit [HINT_W-1:0] value = '0;

@@ -5,7 +5,7 @@ task automatic wait_quiet(int unsigned cycles = 300);
     idle(10);
     if (probes.size() + prefetches.size() == seen) still += 10;
     else begin
-      seen = probes.size() + prefetches.size();
+      seen  = probes.size() + prefetches.size();
       still = 0;
     end
   end
@@ -21,7 +21,9 @@ task automatic test_list();
   for (int k = 1; k < 24; k++) begin
     int unsigned waited = 0;
     node = memory.read(node + 8);
-    while (!prefetched(7, node >> 6) && waited < 2000) begin
+    while (!prefetched(
+        7, node >> 6
+    ) && waited < 2000) begin
       idle(1);
       waited++;
     end
@@ -44,8 +46,8 @@ task automatic test_list();
   check_prefetches(s, 1);
   check_probes(s);
   foreach (s.order[k]) begin
-    check(k < prefetches.size() && prefetches[k].line == (s.order[k] >> 6),
-          $sformatf("list node %0d prefetched in order", k + 1));
+    check(k < prefetches.size() && prefetches[k].line == (s.order[k] >> 6), $sformatf(
+          "list node %0d prefetched in order", k + 1));
   end
 endtask
 
@@ -68,8 +70,8 @@ task automatic test_null_unmapped();
   wait_quiet();
   check_prefetches(s, 1);
   check_probes(s);
-  check(dropped == s.unmapped, $sformatf("%0d drops counted, %0d unmapped pointers", dropped,
-                                         s.unmapped));
+  check(dropped == s.unmapped, $sformatf(
+        "%0d drops counted, %0d unmapped pointers", dropped, s.unmapped));
 endtask
 
 // poisoned and dropped answers end their branches without a count
@@ -77,8 +79,8 @@ task automatic test_answer_errors();
   sea_walk_structure s = build_tree(12, 3, 2, 15);
   longint left = memory.read(s.root + 8);
   longint right = memory.read(s.root + 16);
-  memory.status_of_line[left >> 6] = ANSWER_POISON;
-  memory.status_of_line[right >> 6] = ANSWER_DROPPED;
+  memory.status_of_line[left>>6]  = ANSWER_POISON;
+  memory.status_of_line[right>>6] = ANSWER_DROPPED;
   s.expect_walk(memory, 15);
   hint(s);
   wait_quiet();
@@ -103,8 +105,8 @@ task automatic test_depth();
   wait_quiet();
   s.expect_walk(memory, 5);
   check_prefetches(s, 1);
-  check(prefetches.size() == 5, $sformatf("%0d nodes prefetched after a use of level 2",
-                                          prefetches.size()));
+  check(prefetches.size() == 5, $sformatf(
+        "%0d nodes prefetched after a use of level 2", prefetches.size()));
   check_probes(s);
 endtask
 
@@ -129,10 +131,12 @@ task automatic test_timeout();
     if (probes[i].stream == 40 && first < 0) first = probes[i].cycle;
   end
   check(first >= 0, "the waiting hint was served");
-  check(first >= start + 64, $sformatf("served %0d cycles after the first walk started, %0d %s",
-                                       first - start, 64, "is the timeout"));
-  check(first <= start + 64 + 40, $sformatf("served %0d cycles after the first walk started",
-                                            first - start));
+  check(
+      first >= start + 64, $sformatf(
+      "served %0d cycles after the first walk started, %0d %s", first - start, 64, "is the timeout"
+      ));
+  check(first <= start + 64 + 40, $sformatf(
+        "served %0d cycles after the first walk started", first - start));
   wait_quiet();
   check_prefetches(s, 1);
 endtask
@@ -157,8 +161,8 @@ task automatic test_replace();
   foreach (probes[i]) begin
     if (probes[i].cycle > switched) begin
       checks++;
-      if (probes[i].word != 3) error($sformatf("old walk probed line %0h after the new hint",
-                                               probes[i].line));
+      if (probes[i].word != 3)
+        error($sformatf("old walk probed line %0h after the new hint", probes[i].line));
     end
   end
   check_prefetches(second, 1, switched);
@@ -182,12 +186,10 @@ task automatic test_overflow();
     if (probes[i].line != (s.root >> 6)) probed[probes[i].line] = 1;
   end
   expanded = probed.num();
-  $display("INFO %0d prefetched, %0d expanded, %0d dropped", prefetches.size(), expanded,
-           dropped);
+  $display("INFO %0d prefetched, %0d expanded, %0d dropped", prefetches.size(), expanded, dropped);
   check(dropped > 0, "a wide tree overflows the frontier");
-  check(dropped == prefetches.size() - expanded,
-        $sformatf("%0d dropped, %0d prefetched, %0d expanded", dropped, prefetches.size(),
-                  expanded));
+  check(dropped == prefetches.size() - expanded, $sformatf(
+        "%0d dropped, %0d prefetched, %0d expanded", dropped, prefetches.size(), expanded));
 endtask
 
 // disabled, malformed and queue-full hints
@@ -224,8 +226,7 @@ task automatic test_hint_drops();
     hint(waiting);
   end
   idle(20);
-  check(dropped == 4 + 2, $sformatf("%0d dropped, 2 expected beyond the four queued",
-                                    dropped - 4));
+  check(dropped == 4 + 2, $sformatf("%0d dropped, 2 expected beyond the four queued", dropped - 4));
 endtask
 
 // concurrent walks of lists and trees
@@ -235,8 +236,8 @@ task automatic test_random();
   pf_ready_percent = $urandom_range(100, 50);
   for (int w = 0; w < walkers; w++) begin
     sea_walk_structure one;
-    if ($urandom_range(1)) one = build_list(w + 1, $urandom_range(30, 4), 8 * $urandom_range(7),
-                                            15);
+    if ($urandom_range(1))
+      one = build_list(w + 1, $urandom_range(30, 4), 8 * $urandom_range(7), 15);
     else one = build_tree(w + 1, $urandom_range(4, 2), 2, 15, 15, 5);
     one.expect_walk(memory, 15);
     s.push_back(one);
@@ -257,8 +258,7 @@ task automatic test_random();
   begin
     int unsigned unmapped = 0;
     foreach (s[i]) unmapped += s[i].unmapped;
-    check(dropped == unmapped, $sformatf("%0d dropped, %0d unmapped pointers", dropped,
-                                         unmapped));
+    check(dropped == unmapped, $sformatf("%0d dropped, %0d unmapped pointers", dropped, unmapped));
   end
 endtask
 
