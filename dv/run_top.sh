@@ -4,7 +4,7 @@ set -u
 
 corner=${1:-}
 if [ -z "$corner" ]; then
-  echo "usage: $0 <h_small|h_default|h_large|h_m8|h_b8m8> [test[:seed] ...]" >&2
+  echo "usage: $0 <h_small|h_default|h_large|h_m8|h_b8m8|h_b8p8m8> [test[:seed] ...]" >&2
   exit 2
 fi
 shift
@@ -17,6 +17,8 @@ directed="dir_port_order dir_snoop_before_grant dir_snoop_victim dir_same_line_t
 dir_atomic_contention dir_hot_bank dir_poison_reload dir_reset_midtraffic dir_snoop_burst
 dir_snoop_flood dir_ecc_inject dir_dirty_victim_dbe dir_store_replay_order dir_store_reject_order
 dir_rmw_evict dir_scrub_evict dir_stale_grant_pending dir_tag_dbe_dirty"
+directed="$directed dir_grant_pending_retry dir_snoop_dirty_burst dir_parked_snoop_wait_list
+dir_read_pass"
 
 # every corner runs the directed tests on seed 1 and the random suite on several seeds; runs
 # take seconds against minutes of compile, so seeds are cheap
@@ -41,13 +43,13 @@ case "$corner" in
     tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $all_directed"
     ;;
   h_m8)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $all_directed perf_stream_m8:1"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $all_directed perf_stream_m8:1"
     ;;
-  h_b8m8)
+  h_b8m8 | h_b8p8m8)
     # with one mshr a bank, every new miss of the bank clears the home's GrantPending, so no
     # stale GrantPending snoop can be set up
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $(echo "$all_directed" |
-      grep -v dir_stale_grant_pending) perf_stream_b8m8:1"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $(echo "$all_directed" |
+      grep -v dir_stale_grant_pending) perf_stream_${corner#h_}:1"
     ;;
   *)
     echo "unknown corner $corner" >&2

@@ -21,6 +21,7 @@ class sea_axi_master;
   int unsigned queue_limit = 4;
   longint hang_cycles = 20000;
   bit early_w;
+  bit w_hold;
 
   sea_axi_item ar_q[$];
   sea_axi_item aw_q[$];
@@ -473,7 +474,7 @@ class sea_axi_master;
         w_cur = w_q.pop_front();
       end
     end
-    if (w_cur != null && !chance(w_gap_pct)) begin
+    if (w_cur != null && !w_hold && !chance(w_gap_pct)) begin
       w_shown = 1'b1;
       vif.wvalid <= 1'b1;
       vif.wdata  <= w_cur.wdata[w_cur.beats_sent];

@@ -84,11 +84,27 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_scrub_evict t = new(env);
       test = t;
     end
+    "dir_grant_pending_retry": begin
+      sea_test_dir_grant_pending_retry t = new(env);
+      test = t;
+    end
+    "dir_snoop_dirty_burst": begin
+      sea_test_dir_snoop_dirty_burst t = new(env);
+      test = t;
+    end
+    "dir_parked_snoop_wait_list": begin
+      sea_test_dir_parked_snoop_wait_list t = new(env);
+      test = t;
+    end
+    "dir_read_pass": begin
+      sea_test_dir_read_pass t = new(env);
+      test = t;
+    end
     "perf_hit_rate": begin
       sea_test_perf_hit_rate t = new(env);
       test = t;
     end
-    "perf_stream_miss", "perf_stream_m8", "perf_stream_b8m8": begin
+    "perf_stream_miss", "perf_stream_m8", "perf_stream_b8m8", "perf_stream_b8p8m8": begin
       sea_test_perf_stream t = new(env);
       t.figure_name = name.substr(5, name.len() - 1);
       test = t;

@@ -11,6 +11,7 @@ package sea_tests_pkg;
   `include "sea_test_order.svh"
   `include "sea_test_error.svh"
   `include "sea_test_perf.svh"
+  `include "sea_test_rework.svh"
   `include "sea_test_list.svh"
 
 endpackage

@@ -52,6 +52,7 @@ typedef struct {
 
 typedef struct {
   longint unsigned ready;
+  bit          decided;
   h2d_snp_t    message;
 } home_snp_item_t;
 
@@ -75,6 +76,8 @@ class sea_home_model;
   int unsigned grant_e_percent = 50;
   int unsigned own_grant_e_percent = 0;
   int unsigned snoop_race_percent = 0;
+  bit grant_pending_at_issue = 1'b0;
+  bit snoop_hold = 1'b0;
   int unsigned starve_percent[CHANNELS] = '{0, 0, 0, 0};
   int unsigned starve_max_cycles = 40;
   int unsigned credit_return_limit = 4;
@@ -130,6 +133,7 @@ class sea_home_model;
   int unsigned lost_copy_upgrades;
   int unsigned retries;
   int unsigned forced_retries;
+  int unsigned held_tag_retries;
   int unsigned deferred_requests;
   int unsigned writebacks_owner;
   int unsigned writebacks_stale;
@@ -353,12 +357,15 @@ class sea_home_model;
       return;
     end
 
-    // a request racing a snoop to the same line
+    // a request racing a snoop to the same line; rule 8 for a GrantPending snoop
     if (line.snoop_busy || line.snoop_wanted) begin
-      if (line.snoop_busy && snoops[line.snoop_id].answered == 1'b0 && line_snoop_holds(
-              line, request.tag
-          )) begin
+      if (line.snoop_busy && snoops[line.snoop_id].answered == 1'b0 && snoop_grant_pending.exists(
+              line.snoop_id
+          ) && snoop_grant_pending[line.snoop_id]) begin
         forced_retries++;
+        if (snoop_grant_tag[line.snoop_id] == request.tag) begin
+          held_tag_retries++;
+        end
         answer_retry(request, cycle);
         owe(D2H_REQ);
         return;
@@ -374,11 +381,6 @@ class sea_home_model;
     end
     owe(D2H_REQ);
     serve_request(request, cycle);
-  endfunction
-
-  // the device may hold the outstanding snoop for this request: it named this tag
-  local function bit line_snoop_holds(sea_home_line line, link_tag_t tag);
-    return snoop_grant_pending[line.snoop_id] && snoop_grant_tag[line.snoop_id] == tag;
   endfunction
 
   local function void clear_grant_slot(bit [BANK_IDX_W+MSHR_IDX_W-1:0] slot);
@@ -888,6 +890,12 @@ class sea_home_model;
     item.message.op = op;
     item.message.id = SNP_ID_W'(id);
     item.message.line = address;
+
+    // a slow snoop channel: GrantPending is decided as the snoop is generated, not as it leaves
+    item.decided = grant_pending_at_issue;
+    if (item.decided) begin
+      item.message = mark_grant_pending(item.message);
+    end
     snp_queue.push_back(item);
     snoops_sent++;
     return 1'b1;
@@ -992,11 +1000,13 @@ class sea_home_model;
         end
         void'(rsp_queue.pop_front());
       end
-      if (snp_queue.size() != 0 && snp_queue[0].ready <= cycle && h2d_credits[H2D_SNP] != 0) begin
-        snp = snp_queue.pop_front().message;
+      if (!snoop_hold && snp_queue.size() != 0 && snp_queue[0].ready <= cycle &&
+          h2d_credits[H2D_SNP] != 0) begin
+        snp = snp_queue[0].decided ? snp_queue[0].message :
+            mark_grant_pending(snp_queue[0].message);
+        void'(snp_queue.pop_front());
         snp_valid = 1'b1;
         h2d_credits[H2D_SNP]--;
-        mark_grant_pending(snp);
       end
       if (data_queue.size() != 0 && data_queue[0].ready <= cycle &&
           h2d_credits[H2D_DATA] != 0) begin
@@ -1041,8 +1051,8 @@ class sea_home_model;
     vif.d2h_rsp_credit <= pulse[D2H_RSP];
   endfunction
 
-  // grant pending is decided as the snoop leaves
-  local function void mark_grant_pending(ref h2d_snp_t snp);
+  // grant pending is decided as the snoop leaves, or as it is generated on a slow channel
+  local function h2d_snp_t mark_grant_pending(h2d_snp_t snp);
     sea_home_line line;
     line = entry(snp.line);
     snp.grant_pending = line.grant_pending;
@@ -1052,6 +1062,7 @@ class sea_home_model;
     if (snp.grant_pending) begin
       snoops_grant_pending++;
     end
+    return snp;
   endfunction
 
   local function void close_request(line_t address, link_tag_t tag);
@@ -1112,7 +1123,8 @@ class sea_home_model;
     return $sformatf(
         {
           "link resets %0d, grants S %0d E %0d M %0d (%0d with data, %0d upgrades ",
-          "after a lost copy), retries %0d (%0d forced), deferred %0d, writebacks %0d ",
+          "after a lost copy), retries %0d (%0d forced, %0d to the held tag), deferred %0d, ",
+          "writebacks %0d ",
           "(%0d from a former owner), snoops %0d (%0d grant pending, %0d raced), ",
           "poisoned %0d, late grants %0d (max %0d cycles), beats swapped %0d ",
           "interleaved %0d"
@@ -1125,6 +1137,7 @@ class sea_home_model;
         lost_copy_upgrades,
         retries,
         forced_retries,
+        held_tag_retries,
         deferred_requests,
         writebacks_owner,
         writebacks_stale,
