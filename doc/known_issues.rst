@@ -103,15 +103,21 @@ Failing tests
        requests are never answered. A bank hang, not yet diagnosed.
    * - ``dir_rmw_evict``, h_large
      - The 41-cycle snoop answer above.
+   * - ``dir_read_pass``, every corner
+     - Reads of other lines with other IDs wait until the data of an earlier
+       write to another line of the same port arrives, because the port holds
+       every later read behind a read held for an overlapping write (the port
+       order hold under Known weaknesses).
 
 Planned tests not written
 -------------------------
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
-exist yet. The H-build ones are a port unit testbench, ``dir_reset_first_access``,
-``dir_apb_regs``, ``dir_axi_bursts``, ``dir_axi_errors``, ``dir_write_merge``,
-``dir_atomics``, ``dir_hints``, ``dir_error_log``, ``dir_link_credits``,
-``rnd_stress``, ``rnd_ecc`` and ``rnd_reset``. The others wait for their features:
+exist yet. The H-build ones are a port unit testbench, ``dir_apb_regs``,
+``dir_write_merge``, ``dir_hints``, ``dir_error_log``, ``dir_link_credits``,
+``dir_retry`` and ``dir_upgrade_invalidated`` as directed top-level tests,
+``rnd_stress``, ``rnd_ecc`` and ``rnd_reset``. ``dir_axi_bursts`` does not yet
+drive one snapshot per line, per-ID order or different IDs out of order. The others wait for their features:
 ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and ``rnd_flush_atomics``
 for maintenance, ``dir_prefetch_store_snoop``, ``dir_walker_bounds``,
 ``dir_stride_engine`` and ``perf_prefetch`` for the prefetchers, and
@@ -129,11 +135,6 @@ Known weaknesses
 
    * - Item
      - Status
-   * - home model and Retry
-     - The testbench home defers a device request that arrives while its
-       snoop to the line is outstanding, instead of answering Retry (home rule
-       8). The case needs four allocations of one MSHR while one snoop is in
-       flight and has not been driven.
    * - possible bank livelock
      - Found by reasoning, never seen: every fill entry settled, each with
        waiters that need a new fill entry. The fix would let the head waiter
@@ -141,7 +142,8 @@ Known weaknesses
    * - port order holds
      - A read held behind an earlier overlapping write whose data is late also
        holds later reads of the same port, and the hold covers the whole line
-       range of the earlier burst. This limits throughput, not correctness.
+       range of the earlier burst. This limits throughput, not correctness
+       (``dir_read_pass``).
    * - wait data stored twice
      - S0 and the fill path read the wait buffer in one cycle, so its data has
        two copies (28 register-file macros a bank).

@@ -30,8 +30,13 @@ Testbench
      - Directory per line for the device and a second caching agent, memory
        image, credits with a configurable return delay, separate latency per
        channel so a snoop can overtake a grant, random Retry, GrantPending by
-       the home rules of the specification, writeback discard, link reset with
-       poisoning, and in the D build HostRd, HostWr and BiasGrant. It checks
+       the home rules of the specification, Retry for a request that meets an
+       unanswered GrantPending snoop to its line (home rule 8), writeback
+       discard, link reset with poisoning, and in the D build HostRd, HostWr
+       and BiasGrant. A test can slow the snoop channel, so that GrantPending
+       is decided when the snoop is generated and the snoop is held back
+       before it reaches the device. Its snoop credits are the receiver's
+       buffer depth of the design package. It checks
        every device message against the link protocol (one request per line,
        tags and gens, credit use, legal answers).
    * - second caching agent
@@ -69,7 +74,9 @@ Builds and corners
 
 ``dv/run_top.sh`` builds one corner of the H build once and runs its tests on
 that binary. The seed also sets the random initial state of the design. The D
-build is not built yet, so none of its tests runs.
+build is not built yet, so none of its tests runs. Further seeds run on the
+same binary when named, for example
+``dv/run_top.sh h_b8p8m8 $(seq -f rnd_coherence:%g 1 10)``.
 
 .. list-table::
    :header-rows: 1
@@ -93,13 +100,16 @@ build is not built yet, so none of its tests runs.
    * - ``h_m8``
      - default with 8 MSHRs
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       4, perf_stream_m8
+       3, perf_stream_m8
    * - ``h_b8m8``
      - default with 8 banks and 8 MSHRs
      - every directed test but dir_stale_grant_pending, smoke on seeds 1 to 3,
-       rnd_coherence on seeds 1 to 4, perf_stream_b8m8. With one MSHR a bank,
+       rnd_coherence on seeds 1 to 3, perf_stream_b8m8. With one MSHR a bank,
        every new miss of the bank clears GrantPending at the home, so no stale
        GrantPending snoop can be set up.
+   * - ``h_b8p8m8``
+     - default with 8 banks, 8 ports and 8 MSHRs
+     - as ``h_b8m8``, with perf_stream_b8p8m8
    * - layout (64 KiB, 2 banks)
      - layout
      - one top-level test on the synthesized netlist
@@ -165,10 +175,12 @@ Top-level tests
        burst and an unaligned WRAP burst. Every output is quiet from the first
        clock edge of reset to the first cycle after it.
    * - dir_reset_first_access
-     - Reset alone, with sweep progress, LinkReset and credits from
-       LinkResetAck. An access held valid through reset is accepted in the
-       first cycle of ``LINK_UP``. APB is used during the sweep. Not yet
-       written.
+     - Three resets alone. An access presented on every port in the first
+       cycle after each reset (a load, a partial store or a fetch-add) is
+       accepted within two cycles of LinkResetAck and not before it. During the
+       sweep STATUS reads neither SWEEP_DONE nor LINK_UP and SWEEP advances.
+       After link up SWEEP reads the number of sets. Outputs are quiet in
+       reset.
    * - dir_reset_midtraffic
      - Three resets in random traffic from all ports and the second agent,
        each with misses outstanding. An access presented on every port before
@@ -180,20 +192,28 @@ Top-level tests
      - Reset values, access types, PSLVERR cases, PSTRB, H build read-as-zero.
        Not yet written.
    * - dir_axi_bursts
-     - INCR and WRAP with every size, narrow and unaligned transfers, line
-       splitting, one snapshot per line, RLAST, per-ID order, different IDs
-       out of order. Not yet written.
+     - INCR and WRAP bursts with every size from 1 to 32 bytes, narrow,
+       unaligned, line-crossing and full 4 KiB bursts, each in a page of its
+       own, written with random strobes and read back with the same shape.
+       Every written byte reads back, every beat is OKAY and RLAST ends the
+       burst. One snapshot per line, per-ID order and different IDs out of
+       order are not yet driven.
    * - dir_axi_errors
-     - DECERR outside the windows, SLVERR for FIXED, 4 KiB crossing, bad WRAP,
-       malformed atomics and reserved opcodes, with all beats returned and
-       nothing written. Not yet written.
+     - On every port: DECERR outside the window for reads, writes and atomics,
+       and SLVERR for FIXED, 4 KiB crossing, unaligned and three- and 32-beat
+       WRAP bursts, misaligned, 16- and 128-bit, two-beat, WRAP and
+       short-strobe atomics, reserved opcodes 5 to 7 and a 16-byte hint. A
+       malformed request outside the window gets SLVERR. Every beat carries the
+       code and zero data, and the lines read back unchanged.
    * - dir_write_merge
      - Merging within and across bursts and IDs, and no merge across a read.
        Not yet written.
    * - dir_atomics
-     - Each operation at 32 and 64 bits, hit and miss, in each MESI state,
-       failing compare-swap, operand and compare lanes, R and B in either
-       order. Not yet written.
+     - Fetch-add, swap, and compare-swap that succeeds and fails, at 32 and 64
+       bits, on lines absent, S, E and M, at lane offsets across the line. The
+       old value, the zero lanes of the R beat and the memory word read
+       afterwards match values computed in the test from the initial image.
+       R and B in either order are accepted but not forced.
    * - dir_hints
      - Descriptor decoding, OKAY with walkers off, queue full and bad
        descriptor drops, SLVERR on a malformed hint. Not yet written.
@@ -232,9 +252,36 @@ Top-level tests
    * - dir_snoop_flood
      - The second agent takes 192 clean lines of one bank at once, so SnpInv
        arrive as fast as the snoop credits turn over, while every port hits
-       modified lines of the same bank. The flood must reach 15 snoops per 40
-       cycles, and the ports get at least one access in four cycles of it.
+       modified lines of the same bank. The flood must reach as many snoops per
+       40 cycles as there are snoop credits, and the ports get at least one access in four cycles of it.
        The snoop and port rates are reported.
+   * - dir_snoop_dirty_burst
+     - Twice as many SnpInv and SnpShared as there are snoop credits, to
+       modified lines of bank 0 at once, while every port loads and stores
+       lines of the other banks (bank 0 at one bank) with dirty evictions.
+       Six rounds. Every snoop forwards data, every snoop credit is in use at
+       some instant of each round, and every answer with its data meets the
+       bound. The largest latency and the credits in use are reported.
+   * - dir_parked_snoop_wait_list
+     - A miss (a store or a load) whose request is raced by a SnpInv with
+       GrantPending, held back until loads, partial stores and fetch-adds from
+       every port wait on the line. GrantS in some rounds, so stores behind it
+       are not satisfied. The snoop is answered within the bound of the
+       grant, and at least half of the snoops arrive before their grant.
+   * - dir_grant_pending_retry
+     - A line granted E is snooped with GrantPending while the snoop channel
+       is slowed. The line is evicted silently by fills of its set, and the
+       bank misses elsewhere until the next allocation of the named MSHR
+       carries the named gen, then misses the line again. The request gets
+       Retry (home rule 8) and is sent again with its tag. A snoop that names
+       the re-miss's tag is answered only after the Retry, within the bound of
+       it. At least one of four rounds must re-miss with the named tag.
+   * - dir_read_pass
+     - A write burst whose data is held, then a read of the same line and reads
+       of other lines, one with the read's ID and five with other IDs. The
+       other-ID reads finish before the write data is given, the same-ID read
+       finishes after the earlier read, and the overlapping read returns the
+       written data.
    * - dir_upgrade_invalidated
      - Upgrade whose S copy is snooped away. GrantM with data is installed.
        Not yet written as a directed top-level test (bank unit
@@ -277,8 +324,8 @@ Top-level tests
      - First error capture, overflow, saturation, clearing, interrupt. Not yet
        written.
    * - dir_link_credits
-     - Initial credits, one pulse a cycle, exhaustion on every channel, 15 held
-       snoops. Not yet written.
+     - Initial credits, one pulse a cycle, exhaustion on every channel, every
+       snoop credit held. Not yet written.
    * - dir_hot_bank
      - One port hits one bank every cycle while misses to that bank and another
        fill and the second agent snoops dirty lines. The misses complete, at
@@ -358,6 +405,8 @@ Top-level tests
        of the grant's last beat.
    * - perf_stream_b8m8
      - As perf_stream_m8 with 8 banks of one MSHR each.
+   * - perf_stream_b8p8m8
+     - As perf_stream_b8m8 with 8 ports.
    * - perf_flip_bound (D)
      - Flips with a snoop flood into all banks, with the flip time checked
        against ``T_flip``. Not yet written.
@@ -391,16 +440,17 @@ target is missed.
      - ``make test``
    * - streaming misses with M MSHRs
      - at least 90% of ``min(32, M * 64 / 160)`` bytes a cycle
-     - perf_stream_m8, perf_stream_b8m8
+     - perf_stream_m8, perf_stream_b8m8, perf_stream_b8p8m8
      - ``make test``
    * - MSHR reuse
      - within 12 cycles beyond the host latency
-     - perf_stream_m8, perf_stream_b8m8
+     - perf_stream_m8, perf_stream_b8m8, perf_stream_b8p8m8
      - ``make test``
    * - snoop answer
      - 40 cycles from arrival or from the grant's arrival, every snoop
-     - every top-level test, with rnd_coherence, dir_snoop_burst and
-       dir_snoop_flood as the loads
+     - every top-level test, with rnd_coherence, dir_snoop_burst,
+       dir_snoop_dirty_burst, dir_parked_snoop_wait_list and dir_snoop_flood as
+       the loads
      - ``make test``
    * - flip of a page with no misses in flight
      - ``T_flip`` of the interface specification
@@ -458,8 +508,8 @@ yet.
        a read-modify-write and by a scrub, fill blocking the data array, PLRU
        with every way but one reserved, arbitration share in force
    * - link
-     - each message type in each direction, zero credits on each channel, 15
-       snoops outstanding, held snoop released by grant and by Retry,
+     - each message type in each direction, zero credits on each channel, every
+       snoop credit in use, held snoop released by grant and by Retry,
        GrantPending answered at once for a gen mismatch and for a sent-less
        MSHR, snoop on each line state and on each victim entry kind, Upgrade
        granted with data, poisoned beats each way, gen wrap

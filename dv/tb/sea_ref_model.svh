@@ -311,10 +311,6 @@ class sea_ref_model extends sea_mem_observer;
       list = item.allowed_resp;
       return;
     end
-    if (!in_window(item.addr) && item.kind != AXI_HINT) begin
-      list.push_back(2'(RESP_DECERR));
-      return;
-    end
     if (item.kind == AXI_HINT && (item.len != 0 || item.size != 3'd5 ||
                                   item.burst != 2'(AXI_BURST_INCR))) begin
       list.push_back(2'(RESP_SLVERR));
@@ -330,6 +326,12 @@ class sea_ref_model extends sea_mem_observer;
     end
     if (item.kind == AXI_ATOMIC && !atomic_well_formed(item)) begin
       list.push_back(2'(RESP_SLVERR));
+      return;
+    end
+
+    // a malformed request gets SLVERR whatever its address
+    if (!in_window(item.addr) && item.kind != AXI_HINT) begin
+      list.push_back(2'(RESP_DECERR));
       return;
     end
     list.push_back(2'(RESP_OKAY));

@@ -100,6 +100,26 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_read_pass t = new(env);
       test = t;
     end
+    "dir_reset_first_access": begin
+      sea_test_dir_reset_first_access t = new(env);
+      test = t;
+    end
+    "dir_axi_errors": begin
+      sea_test_dir_axi_errors t = new(env);
+      test = t;
+    end
+    "dir_atomics": begin
+      sea_test_dir_atomics t = new(env);
+      test = t;
+    end
+    "dir_axi_bursts": begin
+      sea_test_dir_axi_bursts t = new(env);
+      test = t;
+    end
+    "dir_apb_regs": begin
+      sea_test_dir_apb_regs t = new(env);
+      test = t;
+    end
     "perf_hit_rate": begin
       sea_test_perf_hit_rate t = new(env);
       test = t;

@@ -267,7 +267,7 @@ class sea_test_dir_snoop_dirty_burst extends sea_test_base;
       if ($urandom % 2) begin
         item = env.load_item({line, 6'd0}, 2);
       end else begin
-        item = env.store_item({line, 6'($urandom % 2 * 32)}, random_beat(), {$urandom, $urandom});
+        item = env.store_item({line, 6'($urandom % 2 * 32)}, random_beat(), $urandom);
       end
       env.masters[port].post(item);
     end
@@ -436,7 +436,7 @@ class sea_test_dir_parked_snoop_wait_list extends sea_test_base;
   function sea_axi_item waiter(logic [LINE_ADDR_W-1:0] line, int unsigned kind, int unsigned slot);
     case (kind % 3)
       0: return env.load_item({line, 6'(slot % 2 * 32)}, 1);
-      1: return env.store_item({line, 6'(slot % 2 * 32)}, random_beat(), {$urandom, $urandom});
+      1: return env.store_item({line, 6'(slot % 2 * 32)}, random_beat(), $urandom);
       default: return env.atomic_item(WOP_FETCH_ADD, {line, 6'(slot % 8 * 8)}, 1'b1, 64'(slot + 1));
     endcase
   endfunction

@@ -550,7 +550,7 @@ class sea_test_dir_snoop_flood extends sea_test_base;
     figure("snoop_flood_port", port_rate, "accesses/cycle");
     figure("snoop_flood_port_idle", idle_rate, "accesses/cycle");
 
-    // the flood must come at least as fast as the snoop bound lets 15 credits turn over
+    // the flood must come at least as fast as the snoop bound lets the credits turn over
     void'(sea_tb_report::check(
         snoop_rate >= real'(H2D_SNP_CREDITS) / real'(SNOOP_BOUND_CYCLES),
         "test",
