@@ -95,7 +95,7 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``rnd_coherence``, h_m8 (seed 3)
+   * - ``rnd_coherence``, h_m8 (seed 2)
      - Two ports get no response for 20,000 cycles under random traffic with
        eight MSHRs over four banks. A hang, not yet diagnosed.
    * - ``rnd_coherence``, h_b8m8 (seeds 1 to 3)
@@ -103,6 +103,12 @@ Failing tests
        requests are never answered. A bank hang, not yet diagnosed.
    * - ``dir_rmw_evict``, h_large
      - The 41-cycle snoop answer above.
+   * - ``rnd_reset``, every corner
+     - ``apb_pready`` stays high in the cycle after a reset of one clock cycle,
+       where the specification asks for it low in reset and in the two
+       resynchronization cycles. At the smallest corner, seed 8, a writeback
+       after two resets 16 cycles apart carries data that no write explains
+       (not yet diagnosed).
    * - ``dir_read_pass``, every corner
      - Reads of other lines with other IDs wait until the data of an earlier
        write to another line of the same port arrives, because the port holds
@@ -113,11 +119,11 @@ Planned tests not written
 -------------------------
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
-exist yet. The H-build ones are a port unit testbench, ``dir_apb_regs``,
-``dir_write_merge``, ``dir_hints``, ``dir_error_log``, ``dir_link_credits``,
-``dir_retry`` and ``dir_upgrade_invalidated`` as directed top-level tests,
-``rnd_stress``, ``rnd_ecc`` and ``rnd_reset``. ``dir_axi_bursts`` does not yet
-drive one snapshot per line, per-ID order or different IDs out of order. The others wait for their features:
+exist yet. The H-build ones are a port unit testbench, ``dir_write_merge``,
+``dir_hints``, ``dir_error_log``, ``dir_link_credits``, ``dir_retry`` and
+``dir_upgrade_invalidated`` as directed top-level tests, ``rnd_stress`` and
+``rnd_ecc``. ``dir_axi_bursts`` does not yet drive one snapshot per line,
+per-ID order or different IDs out of order. The others wait for their features:
 ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and ``rnd_flush_atomics``
 for maintenance, ``dir_prefetch_store_snoop``, ``dir_walker_bounds``,
 ``dir_stride_engine`` and ``perf_prefetch`` for the prefetchers, and

@@ -189,8 +189,13 @@ Top-level tests
        SLVERR is accepted only on lines poisoned during the access. Every load
        after the resets matches the scoreboard.
    * - dir_apb_regs
-     - Reset values, access types, PSLVERR cases, PSTRB, H build read-as-zero.
-       Not yet written.
+     - ID, CONFIG0, CONFIG1, STATUS and SWEEP refuse writes with PSLVERR and
+       keep their values. HOST_LIMIT_LO takes only the bytes whose PSTRB bit is
+       set, and HOST_BASE_HI keeps its reserved bits zero. In the H build the
+       device window, bias table and flip registers read 0 and ignore writes
+       without error. Unmapped and misaligned offsets answer PSLVERR with
+       data 0 for reads and writes. The reset values of the other registers
+       are not yet checked.
    * - dir_axi_bursts
      - INCR and WRAP bursts with every size from 1 to 32 bytes, narrow,
        unaligned, line-crossing and full 4 KiB bursts, each in a page of its
@@ -391,8 +396,13 @@ Top-level tests
        500 cycles. No write is lost and no line is writable on both sides. Not
        yet written.
    * - rnd_reset
-     - Resets at random points of random traffic, then traffic again. Not yet
-       written (dir_reset_midtraffic resets three times).
+     - Five resets of 1 to 20 cycles at random points of random single-line
+       traffic from all ports and the second agent, with random Retry and
+       raced snoops. Every other reset is followed by a second one of 1 to 8
+       cycles during the sweep or the link reset. Outputs are quiet in reset,
+       the link comes up after each, the number of LinkReset messages is
+       between one per reset and one per reset pair, and every load matches the
+       scoreboard.
    * - perf_hit_rate
      - Single-beat loads to 1,024 written lines from every port, with no gaps,
        over 4,000 cycles.

@@ -120,6 +120,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_apb_regs t = new(env);
       test = t;
     end
+    "rnd_reset": begin
+      sea_test_rnd_reset t = new(env);
+      test = t;
+    end
     "perf_hit_rate": begin
       sea_test_perf_hit_rate t = new(env);
       test = t;

@@ -637,3 +637,116 @@ class sea_test_dir_apb_regs extends sea_test_base;
     env.final_readback(touched);
   endtask
 endclass
+
+// resets at random points of random traffic, some during the sweep or the link reset before
+class sea_test_rnd_reset extends sea_test_base;
+  int unsigned resets = 5;
+  sea_traffic traffic;
+  bit stop;
+
+  function new(sea_tb_env env);
+    super.new(env);
+    budget = 300000;
+  endfunction
+
+  virtual function void configure();
+    sea_home_model home;
+    home = env.host.home;
+    env.ctrl.check_reset_outputs = 1'b1;
+    home.fixed_latency = 1'b0;
+    home.delay_max = '{120, 20, 120, 20};
+    home.retry_percent = 5;
+    home.snoop_race_percent = 10;
+    env.host.peer.issue_percent = 10;
+  endfunction
+
+  task traffic_loop(int unsigned port);
+    while (!stop) begin
+      env.masters[port].post(traffic.make_random());
+    end
+  endtask
+
+  task start_traffic();
+    stop = 1'b0;
+    for (int unsigned p = 0; p < env.ports; p++) begin
+      automatic int unsigned port = p;
+      fork
+        traffic_loop(port);
+      join_none
+    end
+  endtask
+
+  virtual task body();
+    int unsigned doubled;
+    int unsigned length;
+    bit up;
+    traffic = new(env);
+    // single-line accesses only: the model takes poison after a reset per line
+    for (int unsigned i = 0; i < 8; i++) begin
+      traffic.lines.push_back(env.contiguous_line(i));
+    end
+    for (int unsigned i = 0; i < sea_tb_cfg::ways + 4; i++) begin
+      traffic.lines.push_back(env.conflict_line(i));
+    end
+    foreach (traffic.lines[i]) begin
+      env.model.init_line(traffic.lines[i]);
+      touch(traffic.lines[i]);
+    end
+    env.host.peer.set_pool(traffic.lines);
+
+    doubled = 0;
+    for (int unsigned round = 0; round < resets; round++) begin
+      start_traffic();
+      env.wait_cycles(200 + $urandom % 2500);
+      stop = 1'b1;
+      length = 1 + $urandom % 20;
+      sea_tb_report::info("test", $sformatf(
+                          "reset %0d of %0d cycles with %0d device requests open",
+                          round,
+                          length,
+                          env.host.home.open_tags.size()
+                          ));
+      env.hold_reset(length);
+
+      // every other round resets again during the sweep or the link reset
+      if (round % 2 == 1) begin
+        int unsigned gap;
+        gap = $urandom % (sea_tb_cfg::sets() + 8);
+        length = 1 + $urandom % 8;
+        env.wait_cycles(gap);
+        sea_tb_report::info("test", $sformatf(
+                            "second reset of %0d cycles, %0d cycles after the first", length, gap));
+        env.hold_reset(length);
+        doubled++;
+      end
+      env.apb.set_host_window(env.window_base, env.window_limit);
+      env.apb.wait_status(1, env.link_up_timeout, up);
+      void'(sea_tb_report::check(
+          up, "test", $sformatf("no link up after reset %0d", round)
+      ));
+    end
+    start_traffic();
+    env.wait_cycles(2000);
+    stop = 1'b1;
+    env.wait_ports_idle();
+    // a reset during the sweep ends that session before its LinkReset
+    figure("rnd_reset_link_resets", real'(env.host.home.link_resets), "link resets");
+    void'(sea_tb_report::check(
+        env.host.home.link_resets >= resets + 1 &&
+            env.host.home.link_resets <= resets + 1 + doubled,
+        "test",
+        $sformatf(
+            "%0d link resets after bring-up and %0d resets, %0d of them doubled",
+            env.host.home.link_resets,
+            resets,
+            doubled)
+    ));
+    env.final_readback(touched);
+    void'(sea_tb_report::check(
+        env.model.loads_checked > 100,
+        "test",
+        $sformatf(
+            "thin run: %0d loads checked", env.model.loads_checked)
+    ));
+  endtask
+endclass
