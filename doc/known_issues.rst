@@ -101,6 +101,9 @@ Failing tests
    * - ``rnd_coherence``, h_b8m8 (seeds 1 to 3)
      - With one MSHR per bank the device stops sending on the link and port
        requests are never answered. A bank hang, not yet diagnosed.
+   * - ``rnd_coherence``, h_b8p8m8 (seed 1)
+     - As at h_b8m8, with eight ports: a port gets no response for 20,000
+       cycles. A bank hang, not yet diagnosed.
    * - ``dir_rmw_evict``, h_large
      - The 41-cycle snoop answer above.
    * - ``rnd_reset``, every corner
@@ -120,7 +123,7 @@ Planned tests not written
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
 exist yet. The H-build ones are a port unit testbench, ``dir_write_merge``,
-``dir_hints``, ``dir_error_log``, ``dir_link_credits``, ``dir_retry`` and
+``dir_hints``, ``dir_error_log``, ``dir_retry`` and
 ``dir_upgrade_invalidated`` as directed top-level tests, ``rnd_stress`` and
 ``rnd_ecc``. ``dir_axi_bursts`` does not yet drive one snapshot per line,
 per-ID order or different IDs out of order. The others wait for their features:

@@ -329,8 +329,13 @@ Top-level tests
      - First error capture, overflow, saturation, clearing, interrupt. Not yet
        written.
    * - dir_link_credits
-     - Initial credits, one pulse a cycle, exhaustion on every channel, every
-       snoop credit held. Not yet written.
+     - Request credits withheld while 40 misses wait: the device sends exactly
+       its request credits (MSHRs free as grants return) and no more, and every
+       miss completes once credits return. Every response, snoop and data
+       credit of the host-to-device channels is back at the home after link up
+       and whenever the link is idle. One pulse a cycle and credit use are
+       checked on every test by the link monitors. Exhaustion of the other
+       channels and every snoop credit held are not yet driven.
    * - dir_hot_bank
      - One port hits one bank every cycle while misses to that bank and another
        fill and the second agent snoops dirty lines. The misses complete, at

@@ -18,7 +18,8 @@ dir_atomic_contention dir_hot_bank dir_poison_reload dir_reset_midtraffic dir_sn
 dir_snoop_flood dir_ecc_inject dir_dirty_victim_dbe dir_store_replay_order dir_store_reject_order
 dir_rmw_evict dir_scrub_evict dir_stale_grant_pending dir_tag_dbe_dirty"
 directed="$directed dir_grant_pending_retry dir_snoop_dirty_burst dir_parked_snoop_wait_list
-dir_read_pass dir_reset_first_access dir_axi_errors dir_atomics dir_axi_bursts dir_apb_regs rnd_reset"
+dir_read_pass dir_reset_first_access dir_axi_errors dir_atomics dir_axi_bursts dir_apb_regs rnd_reset
+dir_link_credits"
 
 # every corner runs the directed tests on seed 1 and the random suite on several seeds; runs
 # take seconds against minutes of compile, so seeds are cheap

@@ -124,6 +124,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_rnd_reset t = new(env);
       test = t;
     end
+    "dir_link_credits": begin
+      sea_test_dir_link_credits t = new(env);
+      test = t;
+    end
     "perf_hit_rate": begin
       sea_test_perf_hit_rate t = new(env);
       test = t;

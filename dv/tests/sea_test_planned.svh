@@ -750,3 +750,102 @@ class sea_test_rnd_reset extends sea_test_base;
     ));
   endtask
 endclass
+
+// the device spends exactly its request credits while they are withheld (mshrs free as grants
+// come back), and returns every credit of the host to device channels once idle
+class sea_test_dir_link_credits extends sea_test_base;
+  int unsigned misses = 40;
+
+  function new(sea_tb_env env);
+    super.new(env);
+    budget = 100000;
+  endfunction
+
+  virtual function void configure();
+    env.host.peer.issue_percent = 0;
+    env.host.home.fixed_latency = 1'b0;
+    env.host.home.delay_min = '{10, 1, 10, 1};
+    env.host.home.delay_max = '{30, 4, 30, 4};
+  endfunction
+
+  task wait_idle();
+    repeat (5000) begin
+      if (env.host.home.idle() && env.host.home.d2h_owed[D2H_REQ].size() == 0 &&
+          env.host.home.d2h_initial[D2H_REQ] == 0) begin
+        break;
+      end
+      @(posedge env.ctrl.clk);
+    end
+    env.wait_cycles(20);
+  endtask
+
+  // every h2d credit is back once nothing is in flight
+  function void check_h2d_credits(string when);
+    foreach (env.host.home.h2d_credits[channel]) begin
+      if (channel == H2D_REQ) begin
+        continue;
+      end
+      void'(sea_tb_report::check(
+          env.host.home.h2d_credits[channel] == H2D_INITIAL_CREDITS[channel],
+          "test",
+          $sformatf(
+              "%s: h2d channel %0d has %0d of %0d credits back",
+              when,
+              channel,
+              env.host.home.h2d_credits[channel],
+              H2D_INITIAL_CREDITS[channel])
+      ));
+    end
+  endfunction
+
+  virtual task body();
+    sea_axi_item items[$];
+    int unsigned first;
+    int unsigned sent;
+    int unsigned expected;
+    wait_idle();
+    check_h2d_credits("after link up");
+
+    // withhold request credits while more misses than credits wait
+    env.host.home.starve_max_cycles = 1000000;
+    env.host.home.starve_percent[D2H_REQ] = 100;
+    env.wait_cycles(2);
+    first = env.watch.requests.size();
+    for (int unsigned i = 0; i < misses; i++) begin
+      sea_axi_item item;
+      logic [LINE_ADDR_W-1:0] line;
+      line = fresh_line(i, i % sea_tb_cfg::banks);
+      env.model.init_line(line);
+      touch(line);
+      item = env.load_item({line, 6'd0}, 2);
+      env.masters[port_of(i)].post(item);
+      items.push_back(item);
+    end
+    env.wait_cycles(600);
+    sent = env.watch.requests.size() - first;
+    expected = misses;
+    if (expected > D2H_REQ_CREDITS) begin
+      expected = D2H_REQ_CREDITS;
+    end
+    void'(sea_tb_report::check(
+        sent == expected,
+        "test",
+        $sformatf(
+            "%0d requests sent with %0d request credits and %0d misses waiting",
+            sent,
+            D2H_REQ_CREDITS,
+            misses)
+    ));
+    env.host.home.starve_percent[D2H_REQ] = 0;
+    env.host.home.starve_left[D2H_REQ] = 0;
+    foreach (items[i]) begin
+      items[i].wait_done();
+    end
+    wait_idle();
+    check_h2d_credits("after the starved misses");
+    figure("link_credits_requests_starved", real'(sent), "requests");
+    env.final_readback(touched);
+    wait_idle();
+    check_h2d_credits("at the end");
+  endtask
+endclass
