@@ -10,7 +10,7 @@ class sea_test_dir_reset_first_access extends sea_test_base;
 
   virtual function void configure();
     env.ctrl.check_reset_outputs = 1'b1;
-    env.host.peer.issue_percent = 0;
+    env.host.peer.issue_percent  = 0;
   endfunction
 
   function sea_axi_item first_access(int unsigned round, int unsigned port);
@@ -168,7 +168,9 @@ class sea_test_dir_axi_errors extends sea_test_base;
             code.name(),
             item.bresp,
             item.rdata.size(),
-            item.rresp.size() != 0 ? $sformatf(", first rresp %0d", item.rresp[0]) : "")
+            item.rresp.size() != 0 ? $sformatf(
+                ", first rresp %0d", item.rresp[0]
+            ) : "")
     ));
   endtask
 
@@ -299,11 +301,11 @@ class sea_test_dir_atomics extends sea_test_base;
           int unsigned offset;
           int unsigned port;
           bit wide;
-          port = port_of(index);
-          wide = width == 1;
-          mask = wide ? '1 : 64'h0000_0000_ffff_ffff;
+          port   = port_of(index);
+          wide   = width == 1;
+          mask   = wide ? '1 : 64'h0000_0000_ffff_ffff;
           offset = (index * 8 + (wide ? 0 : 4)) % LINE_BYTES;
-          line = fresh_line(5000 + index, index % sea_tb_cfg::banks);
+          line   = fresh_line(5000 + index, index % sea_tb_cfg::banks);
           env.model.init_line(line);
           touch(line);
           contents = env.source.initial_line(line);
@@ -321,8 +323,8 @@ class sea_test_dir_atomics extends sea_test_base;
             default: ;
           endcase
           old_value = word_of(contents, offset, wide);
-          operand = {$urandom, $urandom} & mask;
-          compare = operation == 3 ? (old_value ^ 64'h1) : old_value;
+          operand   = {$urandom, $urandom} & mask;
+          compare   = operation == 3 ? (old_value ^ 64'h1) : old_value;
           case (operation)
             0: begin
               opcode   = WOP_FETCH_ADD;
@@ -344,8 +346,7 @@ class sea_test_dir_atomics extends sea_test_base;
           item = env.atomic_item(opcode, {line, 6'(offset)}, wide, operand, compare);
           env.run_item(port, item);
           void'(sea_tb_report::check(
-              item.rresp[0] == 2'(RESP_OKAY) && item.bresp == 2'(RESP_OKAY) &&
-                  env.atomic_old(
+              item.rresp[0] == 2'(RESP_OKAY) && item.bresp == 2'(RESP_OKAY) && env.atomic_old(
                   item
               ) == old_value,
               "test",
@@ -426,7 +427,8 @@ class sea_test_dir_axi_bursts extends sea_test_base;
     if (kind == AXI_WRITE) begin
       for (int unsigned k = 0; k < beats; k++) begin
         item.wdata.push_back(random_beat());
-        item.wstrb.push_back(item.beat_lanes(k) & (AXI_STRB_W'($urandom) | AXI_STRB_W'(32'h0101_0101)));
+        item.wstrb.push_back(item.beat_lanes(k
+                             ) & (AXI_STRB_W'($urandom) | AXI_STRB_W'(32'h0101_0101)));
       end
     end
     return item;
@@ -496,22 +498,31 @@ class sea_test_dir_axi_bursts extends sea_test_base;
             write.bresp == 2'(RESP_OKAY) && read.rdata.size() == beats,
             "test",
             $sformatf(
-                "%s: bresp %0d, %0d of %0d r beats", read.describe(), write.bresp, read.rdata.size(),
+                "%s: bresp %0d, %0d of %0d r beats",
+                read.describe(),
+                write.bresp,
+                read.rdata.size(),
                 beats)
         ));
         for (int unsigned k = 0; k < read.rdata.size() && k < beats; k++) begin
           logic [AXI_STRB_W-1:0] lanes;
           bit later;
           void'(sea_tb_report::check(
-              read.rresp[k] == 2'(RESP_OKAY), "test", $sformatf(
-              "%s beat %0d rresp %0d", read.describe(), k, read.rresp[k])));
+              read.rresp[k] == 2'(RESP_OKAY),
+              "test",
+              $sformatf(
+                  "%s beat %0d rresp %0d", read.describe(), k, read.rresp[k])
+          ));
           lanes = write.wstrb[k];
           for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
             // a wrap burst of one beat per lane group may write a byte again in a later beat
             later = 1'b0;
             for (int unsigned j = k + 1; j < beats; j++) begin
-              if (write.beat_addr(j) / BEAT_BYTES == write.beat_addr(k) / BEAT_BYTES &&
-                  write.wstrb[j][b]) begin
+              if (write.beat_addr(
+                      j
+                  ) / BEAT_BYTES == write.beat_addr(
+                      k
+                  ) / BEAT_BYTES && write.wstrb[j][b]) begin
                 later = 1'b1;
               end
             end
@@ -606,9 +617,18 @@ class sea_test_dir_apb_regs extends sea_test_base;
     expect_read(REG_HOST_LIMIT_LO, env.window_limit[31:0], 1'b0, "HOST_LIMIT_LO restored");
 
     // device build registers read zero and ignore writes, without error
-    d_build = '{REG_DEV_BASE_LO, REG_DEV_BASE_HI, REG_DEV_LIMIT_LO, REG_DEV_LIMIT_HI,
-                REG_BIAS_BASE_LO, REG_BIAS_BASE_HI, REG_FLIP_CMD, REG_FLIP_PAGE_LO,
-                REG_FLIP_PAGE_HI, REG_FLIP_STATUS};
+    d_build = '{
+        REG_DEV_BASE_LO,
+        REG_DEV_BASE_HI,
+        REG_DEV_LIMIT_LO,
+        REG_DEV_LIMIT_HI,
+        REG_BIAS_BASE_LO,
+        REG_BIAS_BASE_HI,
+        REG_FLIP_CMD,
+        REG_FLIP_PAGE_LO,
+        REG_FLIP_PAGE_HI,
+        REG_FLIP_STATUS
+    };
     if (!sea_tb_cfg::device_mem) begin
       foreach (d_build[i]) begin
         expect_write(d_build[i], 32'hffff_fff8, 4'hf, 1'b0, "D-build register");
@@ -698,7 +718,7 @@ class sea_test_rnd_reset extends sea_test_base;
     for (int unsigned round = 0; round < resets; round++) begin
       start_traffic();
       env.wait_cycles(200 + $urandom % 2500);
-      stop = 1'b1;
+      stop   = 1'b1;
       length = 1 + $urandom % 20;
       sea_tb_report::info("test", $sformatf(
                           "reset %0d of %0d cycles with %0d device requests open",
@@ -721,9 +741,7 @@ class sea_test_rnd_reset extends sea_test_base;
       end
       env.apb.set_host_window(env.window_base, env.window_limit);
       env.apb.wait_status(1, env.link_up_timeout, up);
-      void'(sea_tb_report::check(
-          up, "test", $sformatf("no link up after reset %0d", round)
-      ));
+      void'(sea_tb_report::check(up, "test", $sformatf("no link up after reset %0d", round)));
     end
     start_traffic();
     env.wait_cycles(2000);

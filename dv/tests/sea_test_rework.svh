@@ -71,7 +71,9 @@ class sea_test_dir_grant_pending_retry extends sea_test_base;
     granted = longint'(sea_tb_report::cycle);
     load_line(port_of(index), line, item);
     first = last_request(line, granted);
-    if (!sea_tb_report::check(first >= 0, "test", $sformatf("no request for line 0x%0h", line))) begin
+    if (!sea_tb_report::check(
+            first >= 0, "test", $sformatf("no request for line 0x%0h", line)
+        )) begin
       return;
     end
     named = env.watch.requests[first].tag;
@@ -115,7 +117,7 @@ class sea_test_dir_grant_pending_retry extends sea_test_base;
 
     // miss again; the snoop is let go once the request is on the link
     since = longint'(sea_tb_report::cycle);
-    item = env.load_item({line, 6'd0}, 2);
+    item  = env.load_item({line, 6'd0}, 2);
     env.masters[port_of(index)].post(item);
     request = -1;
     repeat (2000) begin
@@ -148,18 +150,19 @@ class sea_test_dir_grant_pending_retry extends sea_test_base;
         snoop = s;
       end
     end
-    if (!sea_tb_report::check(snoop >= 0, "test", $sformatf("no snoop for line 0x%0h", line)) ||
-        !sea_tb_report::check(
-        env.watch.snoops[snoop].grant_pending && env.watch.snoops[snoop].grant_tag == named,
-        "test",
-        $sformatf(
-            "snoop to line 0x%0h does not name grant %s", line, tag_name(named))
-    )) begin
+    if (!sea_tb_report::check(
+            snoop >= 0, "test", $sformatf("no snoop for line 0x%0h", line)
+        ) || !sea_tb_report::check(
+            env.watch.snoops[snoop].grant_pending && env.watch.snoops[snoop].grant_tag == named,
+            "test",
+            $sformatf(
+                "snoop to line 0x%0h does not name grant %s", line, tag_name(named))
+        )) begin
       return;
     end
 
     // the request gets Retry and goes again with its tag (requests and grants)
-    retry = -1;
+    retry   = -1;
     reissue = -1;
     foreach (env.watch.requests[r]) begin
       if (env.watch.requests[r].line == line && env.watch.requests[r].cycle >= since &&
@@ -212,8 +215,16 @@ class sea_test_dir_grant_pending_retry extends sea_test_base;
       end
     end
     sea_tb_report::info("test", $sformatf(
-                        "round %0d: grant %s, re-miss %s after %0d fillers", index, tag_name(named),
-                        tag_name(env.watch.requests[request].tag), fillers));
+                        "round %0d: grant %s, re-miss %s after %0d fillers",
+                        index,
+                        tag_name(
+                            named
+                        ),
+                        tag_name(
+                            env.watch.requests[request].tag
+                        ),
+                        fillers
+                        ));
   endtask
 
   virtual task body();
@@ -365,7 +376,9 @@ class sea_test_dir_snoop_dirty_burst extends sea_test_base;
               env.watch.snoops.size() - first == count,
               "test",
               $sformatf(
-                  "round %0d: %0d snoops for %0d dirty lines", r, env.watch.snoops.size() - first,
+                  "round %0d: %0d snoops for %0d dirty lines",
+                  r,
+                  env.watch.snoops.size() - first,
                   count)
           )) begin
         continue;
@@ -409,7 +422,7 @@ endclass
 // a snoop parked on the mshr of a miss with a long wait list is answered within the bound of
 // the grant: it waits only for the oldest waiter the grant satisfies
 class sea_test_dir_parked_snoop_wait_list extends sea_test_base;
-  int unsigned rounds = 8;
+  int unsigned rounds   = 8;
   int unsigned per_port = 4;
   int unsigned parked;
 
@@ -428,8 +441,8 @@ class sea_test_dir_parked_snoop_wait_list extends sea_test_base;
     foreach (env.masters[p]) begin
       env.masters[p].ar_gap_pct = 0;
       env.masters[p].aw_gap_pct = 0;
-      env.masters[p].w_gap_pct = 0;
-      env.masters[p].id_count = 16;
+      env.masters[p].w_gap_pct  = 0;
+      env.masters[p].id_count   = 16;
     end
   endfunction
 
@@ -673,7 +686,8 @@ class sea_test_dir_read_pass extends sea_test_base;
         same_id.complete_cycle >= overlap.complete_cycle,
         "test",
         $sformatf(
-            "port %0d: read id 2 of line 0x%0h finished before the earlier read id 2", port,
+            "port %0d: read id 2 of line 0x%0h finished before the earlier read id 2",
+            port,
             other[others])
     ));
   endtask

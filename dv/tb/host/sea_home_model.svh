@@ -20,14 +20,14 @@ endclass
 
 // one outstanding snoop to the device
 typedef struct {
-  line_t           line;
-  h2d_snp_op_e     op;
-  mesi_e           device_at_send;
-  bit              answered;
-  d2h_snprsp_op_e  answer;
-  bit [1:0]        beats;
-  bit              poison;
-  line_data_t      data;
+  line_t          line;
+  h2d_snp_op_e    op;
+  mesi_e          device_at_send;
+  bit             answered;
+  d2h_snprsp_op_e answer;
+  bit [1:0]       beats;
+  bit             poison;
+  line_data_t     data;
 } home_snoop_t;
 
 // one writeback being assembled from its header and two data beats
@@ -52,8 +52,8 @@ typedef struct {
 
 typedef struct {
   longint unsigned ready;
-  bit          decided;
-  h2d_snp_t    message;
+  bit              decided;
+  h2d_snp_t        message;
 } home_snp_item_t;
 
 typedef struct {
