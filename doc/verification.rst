@@ -382,7 +382,8 @@ Top-level tests
        and the second agent on a small pool, with random Retry, credit
        starvation and backpressure. Each load and atomic matches the
        scoreboard, a single writable copy holds, and each snoop latency is
-       measured.
+       measured. A run has 1,200 operations a port up to four ports, and
+       4,800 in all beyond four.
    * - rnd_stress
      - As rnd_coherence with channel reordering and error injection. Not yet
        written.

@@ -80,6 +80,7 @@ mkdir -p "$build"
 # the largest corner builds last in a parallel make test, when the other corners have freed cores
 default_jobs=2
 [ "$corner" = h_large ] && default_jobs=4
+[ "$corner" = h_b8p8m8 ] && default_jobs=3
 jobs=${TOP_JOBS:-$default_jobs}
 # 2 starts every variable of the design at a random value, as the verification plan asks
 rand_reset=${TOP_RAND_RESET:-2}

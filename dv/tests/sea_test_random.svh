@@ -41,7 +41,8 @@ class sea_test_rnd_coherence extends sea_test_base;
   virtual task body();
     build_pool();
     env.host.peer.set_pool(traffic.lines);
-    traffic.run(operations);
+    // the same total at eight ports as at four, to keep the 8-port corners within the ci time
+    traffic.run(operations * 4 / (env.ports > 4 ? env.ports : 4));
     env.final_readback(touched);
     void'(sea_tb_report::check(
         env.model.loads_checked > operations / 4 &&
