@@ -106,6 +106,13 @@ Failing tests
        cycles. A bank hang, not yet diagnosed.
    * - ``dir_rmw_evict``, h_large
      - The 41-cycle snoop answer above.
+   * - ``dir_axi_bursts``, h_large
+     - In the final read-back the second agent's loads send 35 SnpShared to
+       lines the bursts left modified. Three snoops to bank 0 are answered 42
+       to 50 cycles after arrival (bound 40). ``dir_snoop_dirty_burst`` keeps
+       every snoop credit busy on modified lines of one bank at the same
+       corner and stays at 28 cycles, so the burst shape that reaches 50 is not
+       yet understood.
    * - ``rnd_reset``, every corner
      - ``apb_pready`` stays high in the cycle after a reset of one clock cycle,
        where the specification asks for it low in reset and in the two

@@ -11,6 +11,10 @@ class sea_test_dir_reset_first_access extends sea_test_base;
   virtual function void configure();
     env.ctrl.check_reset_outputs = 1'b1;
     env.host.peer.issue_percent  = 0;
+    foreach (env.masters[p]) begin
+      env.masters[p].ar_gap_pct = 0;
+      env.masters[p].aw_gap_pct = 0;
+    end
   endfunction
 
   function sea_axi_item first_access(int unsigned round, int unsigned port);
