@@ -106,10 +106,11 @@ Failing tests
        cycles. A bank hang, not yet diagnosed.
    * - ``dir_rmw_evict``, h_large
      - The 41-cycle snoop answer above.
-   * - ``dir_axi_bursts``, h_large
+   * - ``dir_axi_bursts``, h_large and h_default
      - In the final read-back the second agent's loads send 35 SnpShared to
-       lines the bursts left modified. Three snoops to bank 0 are answered 42
-       to 50 cycles after arrival (bound 40). ``dir_snoop_dirty_burst`` keeps
+       lines the bursts left modified. Three snoops to bank 0 (lines 0x4082c0,
+       0x4083c0 and 0x408540 at seed 1) are answered 42 to 50 cycles after
+       arrival at h_large and 42 to 46 at h_default (bound 40). ``dir_snoop_dirty_burst`` keeps
        every snoop credit busy on modified lines of one bank at the same
        corner and stays at 28 cycles, so the burst shape that reaches 50 is not
        yet understood.
