@@ -1,0 +1,9 @@
+package sea_devmem_selftest_pkg;
+  import sea_pkg::*;
+  import sea_tb_report_pkg::*;
+  import sea_host_tb_pkg::*;
+  import sea_devmem_tb_pkg::*;
+
+  `include "sea_devmem_traffic.svh"
+
+endpackage
