@@ -12,6 +12,8 @@ class sea_link_protocol_monitor;
   int unsigned            banks;
   int unsigned            mshrs_per_bank;
   int unsigned            victims_per_bank                                      = VICTIMS_PER_BANK;
+  bit                     device_memory;
+  int unsigned            bias_acquires;
 
   longint unsigned        cycle;
   link_phase_e            phase;
@@ -217,6 +219,7 @@ class sea_link_protocol_monitor;
     snoop_answered.delete();
     snoop_forward.delete();
     snoop_beats.delete();
+    bias_acquires = 0;
   endfunction
 
   local function void spend_d2h(int channel, string what);
@@ -279,6 +282,7 @@ class sea_link_protocol_monitor;
       if (request.tag != '1) begin
         violation($sformatf("BiasAcquire carries tag %s, not all ones", tag_name(request.tag)));
       end
+      bias_acquires++;
       return;
     end
     victim = request.op inside {DREQ_DIRTY_EVICT, DREQ_WB_CLEAN};
@@ -374,6 +378,9 @@ class sea_link_protocol_monitor;
         snoop_done(id);
       end
       default: begin
+        if (device_memory && beat.kind == DDATA_HOST_RD) begin
+          return;
+        end
         violation($sformatf("data beat of kind %0d, but the home sent no host request", beat.kind));
       end
     endcase
@@ -431,6 +438,14 @@ class sea_link_protocol_monitor;
       return;
     end
     spend_h2d(H2D_RSP, h2d_rsp_name(response.op));
+    if (device_memory && response.op == HRSP_BIAS_GRANT) begin
+      if (bias_acquires == 0) begin
+        violation("BiasGrant without a BiasAcquire");
+      end else begin
+        bias_acquires--;
+      end
+      return;
+    end
     if (!requests.exists(response.tag)) begin
       violation($sformatf(
                 "%s names tag %s with no request outstanding",
@@ -530,7 +545,9 @@ class sea_link_protocol_monitor;
     link_tag_t tag;
     tag = link_tag_t'(beat.tag);
     if (beat.kind != HDATA_GRANT) begin
-      violation("host write data beat, but this home sends no host writes");
+      if (!device_memory) begin
+        violation("host write data beat, but this home sends no host writes");
+      end
       return;
     end
     if (!grant_beats.exists(tag)) begin
