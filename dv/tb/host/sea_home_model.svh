@@ -97,6 +97,7 @@ class sea_home_model;
   sea_host_random random;
   sea_mem_observer observer;
   sea_peer_agent peer;
+  sea_home_device device;
   virtual sea_link_tb_if vif;
   longint unsigned cycle;
 
@@ -168,6 +169,9 @@ class sea_home_model;
   endfunction
 
   function void write_memory(line_t line, line_data_t data, bit poison);
+    if (device != null) begin
+      device.write_back(line, data, poison);
+    end
     memory[line] = data;
     memory_poison[line] = poison;
   endfunction
@@ -210,7 +214,10 @@ class sea_home_model;
     if (sample.d2h_req_valid) begin
       receive_request(sample.d2h_req);
     end
-    if (sample.d2h_rsp_valid) begin
+    if (sample.d2h_rsp_valid && device != null) begin
+      owe(D2H_RSP);
+      device.receive_response(sample.d2h_rsp);
+    end else if (sample.d2h_rsp_valid) begin
       error($sformatf(
             "device response opcode %0d tag %0d, but the home sent no host request",
             sample.d2h_rsp.op,
@@ -274,6 +281,14 @@ class sea_home_model;
     end
     if (!expect_link_up(d2h_req_name(request.op))) begin
       return;
+    end
+    if (device != null && request.op == DREQ_BIAS_ACQ) begin
+      owe(D2H_REQ);
+      device.bias_acquire(request);
+      return;
+    end
+    if (device != null) begin
+      device.device_request(request);
     end
     if (!(request.op inside {DREQ_RD_SHARED, DREQ_RD_OWN, DREQ_UPGRADE, DREQ_DIRTY_EVICT,
                              DREQ_WB_CLEAN})) begin
@@ -418,9 +433,6 @@ class sea_home_model;
 
   local function void serve_request(d2h_req_t request, longint unsigned arrival);
     sea_home_line line;
-    h2d_rsp_t message;
-    longint unsigned rsp_ready;
-    longint unsigned data_ready;
     bit with_data;
     mesi_e granted;
     line = entry(request.line);
@@ -499,8 +511,18 @@ class sea_home_model;
     line.device_lost_ownership = 1'b0;
     grant_slots[{request.tag.bank, request.tag.index}] = request.line;
     grants[granted==MESI_S?0 : granted==MESI_E?1 : 2]++;
+    if (device != null && device.defer_grant(request, arrival, granted, with_data)) begin
+      return;
+    end
+    schedule_grant(request, arrival, granted, with_data);
+  endfunction
 
-    // schedule
+  // response and data of a decided grant; device memory grants come here after their HostRd
+  function void schedule_grant(d2h_req_t request, longint unsigned arrival, mesi_e granted,
+                               bit with_data);
+    h2d_rsp_t message;
+    longint unsigned rsp_ready;
+    longint unsigned data_ready;
     rsp_ready = response_ready(arrival, with_data);
     message.op = granted == MESI_S ? HRSP_GRANT_S : granted == MESI_E ? HRSP_GRANT_E : HRSP_GRANT_M;
     message.with_data = with_data;
@@ -513,6 +535,9 @@ class sea_home_model;
         data_ready = cycle + random.range(delay_min[H2D_DATA], delay_max[H2D_DATA]);
       end
       push_grant_data(request.tag, request.line, data_ready, fixed_latency ? arrival + latency : 0);
+      if (device != null) begin
+        device.note_grant(request.tag, request.line);
+      end
     end
     push_rsp(message, request.line, rsp_ready, 1'b1);
 
@@ -591,6 +616,13 @@ class sea_home_model;
         writebacks[tag].data[beat.beat*BEAT_W+:BEAT_W] = beat.data;
         writebacks[tag].poison |= beat.poison;
         complete_writeback(tag);
+      end
+      DDATA_HOST_RD: begin
+        if (device != null) begin
+          device.receive_data(beat);
+        end else begin
+          error($sformatf("host read data tag 0x%0h, but the home sent no host request", beat.tag));
+        end
       end
       DDATA_SNOOP: begin
         id = beat.tag[SNP_ID_W-1:0];
@@ -777,13 +809,14 @@ class sea_home_model;
   endfunction
 
   // the line is free again: the waiting peer first, then deferred device requests
-  local function void finish_line(line_t address);
+  function void finish_line(line_t address);
     sea_home_line line;
     d2h_req_t request;
     line = entry(address);
     if (line.peer_waiting) begin
       line.peer_waiting = 1'b0;
-      if (peer != null) begin
+      if (peer != null && !(device != null && device.read_for_peer(address, line.peer_exclusive)
+          )) begin
         peer.acquired(address, line.peer_exclusive);
       end
     end
@@ -797,6 +830,9 @@ class sea_home_model;
   // the peer asks for a line; the peer is called back through acquired()
   function void peer_acquire(line_t address, bit exclusive, bit race = 1'b0);
     sea_home_line line;
+    if (device != null && device.defer_peer(address, exclusive, race)) begin
+      return;
+    end
     line = entry(address);
     if (line.peer_waiting) begin
       error($sformatf("peer asks for %s twice", line_name(address)));
@@ -906,6 +942,7 @@ class sea_home_model;
   local function void link_reset();
     line_t waiting[$];
     link_resets++;
+    phase = LINK_RESETTING;
     rsp_queue.delete();
     snp_queue.delete();
     data_queue.delete();
@@ -941,7 +978,9 @@ class sea_home_model;
       h2d_credits[channel] = 0;
       last_ready[channel]  = cycle;
     end
-    phase = LINK_RESETTING;
+    if (device != null) begin
+      device.link_reset();
+    end
     foreach (waiting[index]) begin
       finish_line(waiting[index]);
     end
@@ -956,6 +995,8 @@ class sea_home_model;
     bit rsp_valid;
     bit snp_valid;
     bit data_valid;
+    h2d_req_t request;
+    bit request_valid;
     longint unsigned lateness;
 
     // credit returns, starved at random; SNPRSP and DATA credits go back within the limit
@@ -1041,10 +1082,13 @@ class sea_home_model;
     vif.h2d_data_poison <= data.poison;
     vif.h2d_data_mask <= data.mask;
     vif.h2d_data_data <= data.data;
-    vif.h2d_req_valid <= 1'b0;
-    vif.h2d_req_opcode <= 1'b0;
-    vif.h2d_req_tag <= '0;
-    vif.h2d_req_line <= '0;
+    if (device != null && phase == LINK_UP && device.next_request(request)) begin
+      request_valid = 1'b1;
+    end
+    vif.h2d_req_valid <= request_valid;
+    vif.h2d_req_opcode <= request.op;
+    vif.h2d_req_tag <= request.tag;
+    vif.h2d_req_line <= request.line;
     vif.d2h_req_credit <= pulse[D2H_REQ];
     vif.d2h_snprsp_credit <= pulse[D2H_SNPRSP];
     vif.d2h_data_credit <= pulse[D2H_DATA];
@@ -1071,6 +1115,31 @@ class sea_home_model;
     end
     if (lines.exists(address) && lines[address].open_requests != 0) begin
       lines[address].open_requests--;
+    end
+  endfunction
+
+  // device memory: BiasGrant and the data beats of a HostWr
+  function void send_bias_grant(line_t line);
+    h2d_rsp_t message;
+    message.op = HRSP_BIAS_GRANT;
+    message.with_data = 1'b0;
+    message.tag = '1;
+    push_rsp(message, line, cycle, 1'b0);
+  endfunction
+
+  function void push_host_write(int unsigned tag, line_data_t data, bit [63:0] mask, bit poison);
+    home_data_item_t item;
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      item.ready = cycle > last_ready[H2D_DATA] ? cycle : last_ready[H2D_DATA];
+      last_ready[H2D_DATA] = item.ready;
+      item.target = 0;
+      item.message.kind = HDATA_HOST_WR;
+      item.message.tag = LINK_TAG_W'(tag);
+      item.message.beat = beat[0];
+      item.message.poison = poison;
+      item.message.mask = mask[beat*32+:32];
+      item.message.data = data[beat*BEAT_W+:BEAT_W];
+      data_queue.push_back(item);
     end
   endfunction
 
@@ -1115,7 +1184,7 @@ class sea_home_model;
   endfunction
 
   function bit idle();
-    return open_tags.size() == 0 && snoops.size() == 0 && writebacks.size() == 0 &&
+    return (device == null || !device.busy()) && open_tags.size() == 0 && snoops.size() == 0 && writebacks.size() == 0 &&
         rsp_queue.size() == 0 && snp_queue.size() == 0 && data_queue.size() == 0;
   endfunction
 

@@ -94,7 +94,21 @@ class sea_host_env;
     home.receive(value);
     peer.step();
     coherence.check();
+    if (home.device != null) begin
+      home.device.cycle = cycle;
+      home.device.step();
+    end
     home.transmit();
+  endfunction
+
+  // the home's device memory side, for the D build
+  function sea_home_device attach_device(line_t window_base, line_t window_limit,
+                                         longint unsigned table_offset);
+    sea_home_device device;
+    device = new(home, window_base, window_limit, table_offset);
+    device.coherence = coherence;
+    protocol.device_memory = 1'b1;
+    return device;
   endfunction
 
   task run();
@@ -119,6 +133,9 @@ class sea_host_env;
   function void final_report();
     home.drain_check();
     protocol.final_report();
+    if (home.device != null) begin
+      home.device.final_report();
+    end
     coherence.final_report();
     snoop_latency.final_report();
     sea_tb_report::info(home.name, home.statistics());

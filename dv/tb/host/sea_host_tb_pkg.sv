@@ -3,11 +3,14 @@ package sea_host_tb_pkg;
   import sea_tb_report_pkg::*;
 
   typedef class sea_peer_agent;
+  typedef class sea_home_device;
+  typedef class sea_coherence_checker;
 
   `include "sea_host_types.svh"
   `include "sea_host_random.svh"
   `include "sea_mem_observer.svh"
   `include "sea_home_model.svh"
+  `include "sea_home_device.svh"
   `include "sea_peer_agent.svh"
   `include "sea_coherence_checker.svh"
   `include "sea_snoop_latency_checker.svh"
