@@ -5,5 +5,6 @@ package sea_devmem_tb_pkg;
 
   `include "sea_devmem_model.svh"
   `include "sea_devmem_driver.svh"
+  `include "sea_devmem_bias_observer.svh"
 
 endpackage

@@ -21,6 +21,7 @@ typedef struct {
   line_data_t      data;
   bit              poison;
   bit [63:0]       mask;
+  bit              written;
   longint unsigned issued;
   d2h_req_t        request;
   longint unsigned arrival;
@@ -453,6 +454,10 @@ class sea_home_device;
     end
     if (item.op == HREQ_WR) begin
       host_writes++;
+      if (item.mask != 0 && !item.written) begin
+        error($sformatf("HostWrAck for line 0x%0h before its device memory write response",
+                        item.line));
+      end
       return;
     end
 
@@ -679,6 +684,19 @@ class sea_home_device;
     error($sformatf("device wrote line 0x%0h while the peer holds it modified", line));
   endfunction
 
+  // the first sent HostWr to the line under these strobes has its write response
+  function void device_write_done(longint unsigned offset, bit [63:0] strobes);
+    line_t line;
+    line = line_of_offset(offset);
+    foreach (requests[tag]) begin
+      if (requests[tag].sent && requests[tag].op == HREQ_WR && requests[tag].line == line &&
+          requests[tag].mask == strobes && !requests[tag].written) begin
+        requests[tag].written = 1'b1;
+        return;
+      end
+    end
+  endfunction
+
   function bit explains_partial(longint unsigned offset, bit [63:0] strobes);
     line_t line;
     if (table_line(offset)) begin
@@ -726,3 +744,4 @@ class sea_home_device;
   endfunction
 
 endclass
+

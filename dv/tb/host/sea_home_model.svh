@@ -997,6 +997,7 @@ class sea_home_model;
     bit data_valid;
     h2d_req_t request;
     bit request_valid;
+    bit host_request_allowed;
     longint unsigned lateness;
 
     // credit returns, starved at random; SNPRSP and DATA credits go back within the limit
@@ -1021,6 +1022,7 @@ class sea_home_model;
     end
 
     // link reset ack, then the device's initial credits from the next cycle
+    host_request_allowed = phase == LINK_UP;
     if (phase == LINK_RESETTING) begin
       rsp.op = HRSP_LINK_RESET_ACK;
       rsp.with_data = 1'b0;
@@ -1082,7 +1084,7 @@ class sea_home_model;
     vif.h2d_data_poison <= data.poison;
     vif.h2d_data_mask <= data.mask;
     vif.h2d_data_data <= data.data;
-    if (device != null && phase == LINK_UP && device.next_request(request)) begin
+    if (device != null && host_request_allowed && device.next_request(request)) begin
       request_valid = 1'b1;
     end
     vif.h2d_req_valid <= request_valid;

@@ -32,7 +32,7 @@ run() {
   fi
 }
 
-for mode in fixed race random stress reset; do
+for mode in fixed race random stress reset dmem; do
   for seed in 1 2; do
     run "${mode}_$seed" "TEST PASSED" +mode=$mode +seed=$seed
   done
@@ -42,6 +42,9 @@ for fault in exceed_credit slow_answer bad_tag double_request peer_over_device \
   run "fault_$fault" "SELFTEST PASSED" +mode=random +fault=$fault
 done
 run fault_early_answer "SELFTEST PASSED" +mode=race +fault=early_answer
+for fault in dmem_early_ack dmem_serve_device_bias dmem_ack_without_table dmem_reorder; do
+  run "fault_$fault" "SELFTEST PASSED" +mode=dmem +fault=$fault
+done
 
 echo "host_selftest: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

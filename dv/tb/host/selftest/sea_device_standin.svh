@@ -63,6 +63,7 @@ class sea_device_standin;
   standin_fault_e        fault                                               = STANDIN_CORRECT;
 
   string                 name                                                = "device_standin";
+  sea_device_dmem        dmem;
   virtual sea_link_tb_if vif;
   sea_selftest_memory    memory;
   sea_host_random        random;
@@ -122,7 +123,7 @@ class sea_device_standin;
         return 1'b0;
       end
     end
-    return answers.size() == 0 && requests.size() == 0 && snoop_responses.size() == 0 &&
+    return (dmem == null || dmem.idle()) && answers.size() == 0 && requests.size() == 0 && snoop_responses.size() == 0 &&
         snoop_beats.size() == 0 && writeback_beats.size() == 0;
   endfunction
 
@@ -147,6 +148,9 @@ class sea_device_standin;
       credits[channel] = 0;
       owed[channel] = 0;
     end
+    if (dmem != null) begin
+      dmem.clear();
+    end
     up = 1'b0;
     reset_sent = 1'b0;
     sweep_left = sweep_cycles;
@@ -170,6 +174,8 @@ class sea_device_standin;
     bit response_valid;
     bit beat_valid;
     bit [CHANNELS-1:0] pulse;
+    d2h_rsp_t host_response;
+    bit host_response_valid;
 
     if (!vif.rst_n) begin
       clear();
@@ -202,6 +208,15 @@ class sea_device_standin;
 
     receive();
     complete_mshrs();
+    if (dmem != null) begin
+      dmem.cycle = cycle;
+      if (enabled) begin
+        dmem.step(pool);
+      end else begin
+        dmem.step('{});
+      end
+      flush_page();
+    end
     if (enabled) begin
       new_operation();
       if (random.percent(evict_percent)) begin
@@ -245,6 +260,18 @@ class sea_device_standin;
       beat = writeback_beats.pop_front();
       beat_valid = 1'b1;
       credits[D2H_DATA]--;
+    end else if (dmem != null && dmem.read_beats.size() != 0 && credits[D2H_DATA] != 0) begin
+      beat = dmem.read_beats.pop_front();
+      beat_valid = 1'b1;
+      credits[D2H_DATA]--;
+    end
+    if (dmem != null && credits[D2H_RSP] != 0 && dmem.next_response(host_response)) begin
+      host_response_valid = 1'b1;
+      credits[D2H_RSP]--;
+    end
+    if (dmem != null) begin
+      owed[H2D_REQ] += dmem.owed_requests;
+      dmem.owed_requests = 0;
     end
     for (int channel = 0; channel < CHANNELS; channel++) begin
       if (owed[channel] != 0 && random.percent(credit_return_percent)) begin
@@ -252,12 +279,14 @@ class sea_device_standin;
         pulse[channel] = 1'b1;
       end
     end
-    drive(request_valid, request, response_valid, response, beat_valid, beat, pulse);
+    drive(request_valid, request, response_valid, response, beat_valid, beat, pulse,
+          host_response_valid, host_response);
   endfunction
 
   local function void drive(bit request_valid, d2h_req_t request, bit response_valid,
                             d2h_snprsp_t response, bit beat_valid, d2h_data_t beat,
-                            bit [CHANNELS-1:0] pulse);
+                            bit [CHANNELS-1:0] pulse, bit host_response_valid = 1'b0,
+                            d2h_rsp_t host_response = '0);
     vif.d2h_req_valid <= request_valid;
     vif.d2h_req_opcode <= request.op;
     vif.d2h_req_tag <= request.tag;
@@ -271,9 +300,9 @@ class sea_device_standin;
     vif.d2h_data_beat <= beat.beat;
     vif.d2h_data_poison <= beat.poison;
     vif.d2h_data_data <= beat.data;
-    vif.d2h_rsp_valid <= 1'b0;
-    vif.d2h_rsp_opcode <= '0;
-    vif.d2h_rsp_tag <= '0;
+    vif.d2h_rsp_valid <= host_response_valid;
+    vif.d2h_rsp_opcode <= host_response.op;
+    vif.d2h_rsp_tag <= host_response.tag;
     vif.h2d_rsp_credit <= pulse[H2D_RSP];
     vif.h2d_snp_credit <= pulse[H2D_SNP];
     vif.h2d_data_credit <= pulse[H2D_DATA];
@@ -294,7 +323,20 @@ class sea_device_standin;
     if (vif.d2h_data_credit) begin
       credits[D2H_DATA]++;
     end
-    if (vif.h2d_rsp_valid) begin
+    if (vif.d2h_rsp_credit) begin
+      credits[D2H_RSP]++;
+    end
+    if (dmem != null && vif.h2d_req_valid) begin
+      h2d_req_t host_request;
+      host_request.op = h2d_req_op_e'(vif.h2d_req_opcode);
+      host_request.tag = vif.h2d_req_tag;
+      host_request.line = vif.h2d_req_line;
+      dmem.host_request(host_request);
+    end
+    if (dmem != null && vif.h2d_rsp_valid && vif.h2d_rsp_opcode == HRSP_BIAS_GRANT) begin
+      owed[H2D_RSP]++;
+      dmem.bias_grant();
+    end else if (vif.h2d_rsp_valid) begin
       owed[H2D_RSP]++;
       tag = vif.h2d_rsp_tag;
       if (tag.victim) begin
@@ -318,7 +360,17 @@ class sea_device_standin;
         end
       end
     end
-    if (vif.h2d_data_valid) begin
+    if (dmem != null && vif.h2d_data_valid && vif.h2d_data_kind == HDATA_HOST_WR) begin
+      h2d_data_t host_beat;
+      owed[H2D_DATA]++;
+      host_beat.kind = HDATA_HOST_WR;
+      host_beat.tag = vif.h2d_data_tag;
+      host_beat.beat = vif.h2d_data_beat;
+      host_beat.poison = vif.h2d_data_poison;
+      host_beat.mask = vif.h2d_data_mask;
+      host_beat.data = vif.h2d_data_data;
+      dmem.host_data(host_beat);
+    end else if (vif.h2d_data_valid) begin
       owed[H2D_DATA]++;
       tag = vif.h2d_data_tag;
       index = tag.bank * MSHRS_PER_BANK + tag.index;
@@ -510,7 +562,7 @@ class sea_device_standin;
       return;
     end
     line = pool[random.below(pool.size())];
-    if (busy(line)) begin
+    if (busy(line) || (dmem != null && dmem.owns(line) && !dmem.host_bias(line))) begin
       return;
     end
     store = random.percent(store_percent);
@@ -614,6 +666,11 @@ class sea_device_standin;
       state[line] = MESI_I;
       return;
     end
+    if (dmem != null && dmem.owns(line)) begin
+      dmem.victim_write(line, data[line], poison[line]);
+      state[line] = MESI_I;
+      return;
+    end
     bank = line[0];
     for (int slot = 0; slot < VICTIMS; slot++) begin
       if (!victims[bank*VICTIMS+slot].valid) begin
@@ -641,6 +698,38 @@ class sea_device_standin;
         end
         return;
       end
+    end
+  endfunction
+
+  // a page flipping to device bias: drop the stand-in's copies, then send BiasAcquire
+  local function void flush_page();
+    standin_request_t item;
+    line_t first;
+    bit waiting;
+    foreach (state[line]) begin
+      if (dmem.flushing(line) && state[line] != MESI_I && !busy(line)) begin
+        if (state[line] == MESI_M) begin
+          dmem.victim_write(line, data[line], poison[line]);
+        end
+        state[line] = MESI_I;
+      end
+    end
+    foreach (mshrs[index]) begin
+      if (mshrs[index].valid && dmem.flushing(mshrs[index].line)) begin
+        waiting = 1'b1;
+      end
+    end
+    foreach (state[line]) begin
+      if (dmem.flushing(line) && state[line] != MESI_I) begin
+        waiting = 1'b1;
+      end
+    end
+    if (!waiting && dmem.acquire_ready(first)) begin
+      item.message.op = DREQ_BIAS_ACQ;
+      item.message.tag = '1;
+      item.message.line = first;
+      item.mshr = 0;
+      requests.push_back(item);
     end
   endfunction
 

@@ -2,7 +2,13 @@ module sea_host_selftest;
   import sea_pkg::*;
   import sea_tb_report_pkg::*;
   import sea_host_tb_pkg::*;
+  import sea_devmem_tb_pkg::*;
   import sea_host_selftest_pkg::*;
+
+  // device window pages and the bias table, D modes only
+  localparam line_t DEVICE_PAGE = line_t'(36'h4_0000);
+  localparam int unsigned DEVICE_PAGES = 2;
+  localparam longint unsigned TABLE_OFFSET = 64'h10_0000;
 
   logic clk;
   logic rst_n;
@@ -12,9 +18,19 @@ module sea_host_selftest;
     .rst_n(rst_n)
   );
 
+  sea_devmem_tb_if bus (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
   sea_host_env env;
   sea_device_standin device;
   sea_selftest_memory memory;
+  sea_devmem_model devmem;
+  sea_devmem_driver driver;
+  sea_device_dmem dmem;
+  sea_home_device home_device;
+  sea_devmem_bias_observer bias_observer;
 
   initial begin
     clk = 1'b0;
@@ -79,6 +95,31 @@ module sea_host_selftest;
     for (int index = 0; index < 12; index++) begin
       pool.push_back(line_t'(42'h1000 + index));
     end
+    devmem = new(bus, seed);
+    driver = new(bus, seed);
+    if (mode == "dmem") begin
+      for (int page = 0; page < DEVICE_PAGES; page++) begin
+        for (int index = 0; index < 6; index++) begin
+          line_t line;
+          line = ((DEVICE_PAGE + page) << 6) + line_t'(index * 9);
+          pool.push_back(line);
+          memory.image[line] = devmem.read_line(devmem_line_t'(line - (DEVICE_PAGE << 6)));
+        end
+      end
+      home_device = env.attach_device(DEVICE_PAGE, DEVICE_PAGE + DEVICE_PAGES, TABLE_OFFSET);
+      bias_observer = new(home_device);
+      devmem.observers.push_back(bias_observer);
+      dmem = new(driver, memory, seed, DEVICE_PAGE, DEVICE_PAGES, TABLE_OFFSET);
+      dmem.access_percent = 60;
+      device.dmem = dmem;
+
+      // software initializes the table: page 0 in host bias, page 1 in device bias
+      devmem.write_word(TABLE_OFFSET, 64'h2);
+      home_device.set_table(DEVICE_PAGE, 1'b0);
+      home_device.set_table(DEVICE_PAGE + 1, 1'b1);
+      dmem.set_bias(0, 1'b0);
+      dmem.set_bias(1, 1'b1);
+    end
     env.peer.set_pool(pool);
     device.pool = pool;
 
@@ -93,7 +134,7 @@ module sea_host_selftest;
         env.home.snoop_race_percent = 60;
         env.peer.issue_percent = 3;
       end
-      "random", "reset": begin
+      "random", "reset", "dmem": begin
         env.home.fixed_latency = 1'b0;
         env.home.retry_percent = 10;
         env.home.own_grant_e_percent = 30;
@@ -133,6 +174,10 @@ module sea_host_selftest;
       "peer_over_device": env.home.fault_grant_peer_over_device = 1'b1;
       "withhold_data_credit": env.home.fault_withhold_data_credit = 1'b1;
       "bound5": env.snoop_latency.bound = 5;
+      "dmem_early_ack": dmem.fault = DMEM_FAULT_EARLY_ACK;
+      "dmem_serve_device_bias": dmem.fault = DMEM_FAULT_SERVE_DEVICE_BIAS;
+      "dmem_ack_without_table": dmem.fault = DMEM_FAULT_ACK_WITHOUT_TABLE;
+      "dmem_reorder": driver.fault = DRIVER_REORDER;
       default: sea_tb_report::error("selftest", {"unknown fault ", fault});
     endcase
     if (errors_expected) begin
@@ -145,6 +190,20 @@ module sea_host_selftest;
       env.run();
       device.run();
     join_none
+    if (mode == "dmem") begin
+      devmem.extra_percent = 30;
+      devmem.extra_max = 40;
+      devmem.ready_percent = '{70, 70, 70};
+      driver.bready_percent = 80;
+      driver.rready_percent = 80;
+      fork
+        devmem.run();
+        forever begin
+          @(posedge clk);
+          driver.step();
+        end
+      join_none
+    end
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     wait_link_up(2000);
@@ -169,6 +228,41 @@ module sea_host_selftest;
     end
     repeat (20) @(posedge clk);
     env.final_report();
+    if (mode == "dmem") begin
+      foreach (dmem.hosts[index]) begin
+      end
+      devmem.final_report();
+      sea_tb_report::info("selftest", devmem.statistics());
+      sea_tb_report::info("selftest", dmem.statistics());
+      foreach (pool[index]) begin
+        if (home_device.owns(pool[index]) && !memory.is_poisoned(pool[index]) &&
+            device.state_of(pool[index]) != MESI_M && env.peer.state_of(pool[index]) != MESI_M) begin
+          void'(sea_tb_report::check(
+              devmem.read_line(devmem_line_t'(pool[index] - (DEVICE_PAGE << 6))) ==
+                  memory.value(pool[index]),
+              "selftest",
+              $sformatf(
+                  "device memory line 0x%0h differs from the expected image", pool[index])
+          ));
+        end
+      end
+      void'(sea_tb_report::check(
+          home_device.host_reads > 50 && home_device.host_writes > 10,
+          "selftest",
+          "too few HostRd and HostWr"
+      ));
+      void'(sea_tb_report::check(
+          home_device.bias_grants > 5 && dmem.flips_to_host > 5,
+          "selftest",
+          $sformatf(
+              "too few flips: %0d BiasGrant, %0d to host", home_device.bias_grants, dmem.flips_to_host)
+      ));
+      void'(sea_tb_report::check(
+          dmem.device_loads > 10 && dmem.device_stores > 10,
+          "selftest",
+          "too few device-bias loads and stores"
+      ));
+    end
     sea_tb_report::info("selftest", device.statistics());
     sea_tb_report::info("selftest", $sformatf(
                         "memory: %0d loads checked, %0d writebacks checked, %0d lines poisoned",
