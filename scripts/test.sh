@@ -12,6 +12,7 @@ for script in dv/unit/*/run.sh; do
   [ -x "$script" ] && runners+=("$script")
 done
 runners+=("dv/tb/host/selftest/run.sh")
+runners+=("dv/tb/devmem/selftest/run.sh")
 for corner in h_small h_default h_large h_m8 h_b8m8 h_b8p8m8; do
   runners+=("dv/run_top.sh $corner")
 done
