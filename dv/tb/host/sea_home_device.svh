@@ -47,6 +47,7 @@ class sea_home_device;
   // knobs
   int unsigned extra_mask_percent = 30;
   int unsigned acquire_bound = 4000;
+  int unsigned bias_grant_delay = 0;
 
   string name = "home_device";
   sea_home_model home;
@@ -329,8 +330,11 @@ class sea_home_device;
         quiet = 1'b0;
       end
     end
+    if (cycle - acquire_start[page] < bias_grant_delay) begin
+      quiet = 1'b0;
+    end
     if (!quiet) begin
-      if (cycle - acquire_start[page] == acquire_bound) begin
+      if (cycle - acquire_start[page] == acquire_bound + bias_grant_delay) begin
         error($sformatf("BiasAcquire for page 0x%0h not granted after %0d cycles", page,
                         acquire_bound));
       end
