@@ -1,11 +1,11 @@
 // initial image: device window lines from the device memory model, the rest from the home
 class sea_dbuild_source extends sea_mem_source;
-  sea_home_model home;
-  sea_home_device device;
+  sea_home_model   home;
+  sea_home_device  device;
   sea_devmem_model devmem;
 
   function new(sea_home_model home, sea_home_device device, sea_devmem_model devmem);
-    this.home = home;
+    this.home   = home;
     this.device = device;
     this.devmem = devmem;
   endfunction
@@ -35,8 +35,8 @@ virtual class sea_test_dbuild_base extends sea_test_base;
 
   function new(sea_tb_env env);
     super.new(env);
-    devmem = new(sea_tb_vifs::devmem, env.seed);
-    device = env.host.attach_device(DEV_BASE, DEV_BASE + DEV_PAGES, TABLE_OFFSET);
+    devmem   = new(sea_tb_vifs::devmem, env.seed);
+    device   = env.host.attach_device(DEV_BASE, DEV_BASE + DEV_PAGES, TABLE_OFFSET);
     observer = new(device);
     devmem.observers.push_back(observer);
     dbuild_source = new(env.host.home, device, devmem);
@@ -96,18 +96,20 @@ virtual class sea_test_dbuild_base extends sea_test_base;
   endtask
 
   function bit table_bit(int unsigned page);
-    return devmem.read_word(TABLE_OFFSET + 8 * (page / 64))[page % 64];
+    return devmem.read_word(TABLE_OFFSET + 8 * (page / 64)) [page%64];
   endfunction
 
   // every device window line the test touched, in device memory, against the model
   task check_device_image();
     env.quiesce();
     foreach (touched[i]) begin
-      if (device.owns(touched[i]) && !devmem.line_poisoned(
+      if (device.owns(
+              touched[i]
+          ) && !devmem.line_poisoned(
               devmem_line_t'(device.offset_of(touched[i]) >> 6)
           )) begin
-        env.model.check_image(touched[i], devmem.read_line(devmem_line_t'(device.offset_of(
-                              touched[i]) >> 6)), "device memory");
+        env.model.check_image(touched[i], devmem.read_line(
+                              devmem_line_t'(device.offset_of(touched[i]) >> 6)), "device memory");
       end
     end
   endtask
@@ -117,8 +119,11 @@ virtual class sea_test_dbuild_base extends sea_test_base;
     check_device_image();
     devmem.final_report();
     sea_tb_report::info("devmem", devmem.statistics());
-    void'(sea_tb_report::check(devmem.violations == 0 && device.violations == 0, "dbuild",
-                               "device memory or bias checks failed"));
+    void'(sea_tb_report::check(
+        devmem.violations == 0 && device.violations == 0,
+        "dbuild",
+        "device memory or bias checks failed"
+    ));
   endtask
 
 endclass
@@ -199,7 +204,9 @@ class sea_test_dir_flip_device_recall extends sea_test_dbuild_base;
     wait_flip();
     devmem.write_latency = LATENCY;
     void'(sea_tb_report::check(
-        device.bias_grants == grants_before + 1 && table_bit(1),
+        device.bias_grants == grants_before + 1 && table_bit(
+            1
+        ),
         "dir_flip_device_recall",
         "no BiasGrant or table bit after the flip"
     ));
@@ -242,8 +249,9 @@ class sea_test_dir_flip_host_misses extends sea_test_dbuild_base;
     end
     wait_flip();
     devmem.read_latency = LATENCY;
-    void'(sea_tb_report::check(!table_bit(2), "dir_flip_host_misses",
-                               "table still shows device bias"));
+    void'(sea_tb_report::check(
+        !table_bit(2), "dir_flip_host_misses", "table still shows device bias"
+    ));
 
     // the peer reads the lines through HostRd and sees the engine stores
     for (int unsigned i = 0; i < 12; i++) begin
@@ -291,8 +299,15 @@ class sea_test_dir_flip_parking extends sea_test_dbuild_base;
         $sformatf(
             "host requests to other pages still waiting %0d cycles into the software flip", waited)
     ));
-    void'(sea_tb_report::check(!table_bit(4) && !table_bit(5), "dir_flip_parking",
-                               "pages 4 and 5 did not flip to host bias"));
+    void'(sea_tb_report::check(
+        !table_bit(
+            4
+        ) && !table_bit(
+            5
+        ),
+        "dir_flip_parking",
+        "pages 4 and 5 did not flip to host bias"
+    ));
     wait_flip();
     device.bias_grant_delay = 0;
     finish();
@@ -323,8 +338,8 @@ class sea_test_dir_victim_hostwr extends sea_test_dbuild_base;
       // evict it with conflicting misses, then the peer takes it at once
       devmem.ready_percent = round % 2 ? '{100, 100, 100} : '{10, 10, 100};
       for (int unsigned i = 0; i < sea_tb_cfg::ways; i++) begin
-        item = env.load_item({line + LINE_ADDR_W'((i + 1) * sea_tb_cfg::sets() *
-                                                  sea_tb_cfg::banks), 6'd0}, 2);
+        item = env.load_item({line + LINE_ADDR_W'((i + 1) * sea_tb_cfg::sets() * sea_tb_cfg::banks),
+                              6'd0}, 2);
         env.masters[1].post(item);
       end
       env.host.peer.start(line, PEER_STORE);
@@ -353,40 +368,49 @@ class sea_test_dir_devmem_errors extends sea_test_dbuild_base;
     open_device_window();
 
     // device-bias fills: error response and poisoned data both give SLVERR
-    devmem.inject_error(devmem_line_t'(device.offset_of(device_line(0, 1)) >> 6), RESP_SLVERR,
-                        1'b1, 1'b0, 1);
+    devmem.inject_error(devmem_line_t'(device.offset_of(device_line(0, 1)) >> 6), RESP_SLVERR, 1'b1,
+                        1'b0, 1);
     devmem.inject_read_poison(devmem_line_t'(device.offset_of(device_line(0, 2)) >> 6));
     load_line(0, device_line(0, 1), item);
-    void'(sea_tb_report::check(item.rresp[0] == RESP_SLVERR, "dir_devmem_errors",
-                               "fill with an error response did not give SLVERR"));
+    void'(sea_tb_report::check(
+        item.rresp[0] == RESP_SLVERR,
+        "dir_devmem_errors",
+        "fill with an error response did not give SLVERR"
+    ));
     load_line(0, device_line(0, 2), item);
-    void'(sea_tb_report::check(item.rresp[0] == RESP_SLVERR, "dir_devmem_errors",
-                               "fill with poisoned data did not give SLVERR"));
+    void'(sea_tb_report::check(
+        item.rresp[0] == RESP_SLVERR,
+        "dir_devmem_errors",
+        "fill with poisoned data did not give SLVERR"
+    ));
     expect_error_record(ERR_POISON, device_line(0, 1), "device memory fill error");
     clear_error_log();
 
     // HostRd of a line whose read fails comes back poisoned
     poisoned_before = env.host.peer.poisoned_loads;
-    devmem.inject_error(devmem_line_t'(device.offset_of(device_line(7, 3)) >> 6), RESP_DECERR,
-                        1'b1, 1'b0, 1);
+    devmem.inject_error(devmem_line_t'(device.offset_of(device_line(7, 3)) >> 6), RESP_DECERR, 1'b1,
+                        1'b0, 1);
     env.host.peer.start(device_line(7, 3), PEER_LOAD);
     env.host.drain();
-    void'(sea_tb_report::check(env.host.peer.poisoned_loads == poisoned_before + 1,
-                               "dir_devmem_errors", "HostRd with DECERR was not poisoned"));
+    void'(sea_tb_report::check(
+        env.host.peer.poisoned_loads == poisoned_before + 1,
+        "dir_devmem_errors",
+        "HostRd with DECERR was not poisoned"
+    ));
 
     // a write error on a dirty victim is logged
-    devmem.inject_error(devmem_line_t'(device.offset_of(device_line(0, 4)) >> 6), RESP_SLVERR,
-                        1'b0, 1'b1, 1);
+    devmem.inject_error(devmem_line_t'(device.offset_of(device_line(0, 4)) >> 6), RESP_SLVERR, 1'b0,
+                        1'b1, 1);
     store_line(0, device_line(0, 4), random_line(), item);
     for (int unsigned i = 0; i < sea_tb_cfg::ways; i++) begin
-      load_line(0, device_line(0, 4) + LINE_ADDR_W'((i + 1) * sea_tb_cfg::sets() *
-                                                   sea_tb_cfg::banks), item);
+      load_line(0, device_line(0, 4
+                ) + LINE_ADDR_W'((i + 1) * sea_tb_cfg::sets() * sea_tb_cfg::banks), item);
     end
     env.wait_cycles(500);
 
     // the table read fails: device misses go to the home, host requests are served
     devmem.write_word(TABLE_OFFSET, 64'h80);
-    device.table_error_pages[DEV_BASE + 7] = 1'b1;
+    device.table_error_pages[DEV_BASE+7] = 1'b1;
     devmem.inject_error(devmem_line_t'(TABLE_OFFSET >> 6), RESP_SLVERR, 1'b1, 1'b0, 1);
     open_device_window();
     load_line(0, device_line(7, 9), item);
@@ -398,7 +422,7 @@ endclass
 // host and engine traffic to the same pages, a flip forced every 200 to 500 cycles
 class sea_test_rnd_bias extends sea_test_dbuild_base;
   int unsigned operations = 3000;
-  sea_traffic traffic;
+  sea_traffic  traffic;
 
   function new(sea_tb_env env);
     super.new(env);
@@ -505,7 +529,9 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       flip(round, 1'b0, started);
 
       // the table write takes effect as its response is presented, the flip's last step
-      while (table_bit(round)) begin
+      while (table_bit(
+          round
+      )) begin
         env.wait_cycles(1);
       end
       worst = longint'(sea_tb_report::cycle) - started > worst ?
@@ -514,8 +540,12 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
     end
     figure("flip_to_host_worst", real'(worst), "cycles");
     figure("flip_bound", real'(flip_bound()), "cycles");
-    void'(sea_tb_report::check(worst <= flip_bound(), "perf_flip_bound", $sformatf(
-                               "flip took %0d cycles, bound %0d", worst, flip_bound())));
+    void'(sea_tb_report::check(
+        worst <= flip_bound(),
+        "perf_flip_bound",
+        $sformatf(
+            "flip took %0d cycles, bound %0d", worst, flip_bound())
+    ));
     finish();
   endtask
 endclass

@@ -59,7 +59,7 @@ class sea_devmem_driver;
 
   function new(virtual sea_devmem_tb_if vif, longint unsigned seed);
     this.vif = vif;
-    random = new(seed ^ 64'h6472_6976);
+    random   = new(seed ^ 64'h6472_6976);
   endfunction
 
   function void post(devmem_request_t request);
@@ -115,7 +115,7 @@ class sea_devmem_driver;
 
     // handshakes of the cycle that ended
     if (aw_busy && vif.awready) begin
-      aw_busy = 1'b0;
+      aw_busy  = 1'b0;
       aw_cycle = cycle;
     end
     if (w_busy && vif.wready) begin
@@ -150,8 +150,11 @@ class sea_devmem_driver;
                                bit [1:0] response);
     devmem_request_t request;
     devmem_completion_t done;
-    if (write ? (!write_fifo.exists(id) || write_fifo[id].size() == 0) :
-        (!read_fifo.exists(id) || read_fifo[id].size() == 0)) begin
+    if (write ? (!write_fifo.exists(
+            id
+        ) || write_fifo[id].size() == 0) : (!read_fifo.exists(
+            id
+        ) || read_fifo[id].size() == 0)) begin
       sea_tb_report::error(name, $sformatf(
                            "%s response with ID %0d and nothing outstanding", write ? "B" : "R", id
                            ));
@@ -195,10 +198,12 @@ class sea_devmem_driver;
     index = 0;
     while (index < posted.size()) begin
       request = posted[index];
-      if (held.exists(request.line) || blocked(request) || (request.write ? (issued_write ||
-                                                                              aw_busy || w_busy ||
-                                                                              aw_current.write) :
-                                                            (issued_read || ar_busy))) begin
+      if (held.exists(
+              request.line
+          ) || blocked(
+              request
+          ) || (request.write ? (issued_write || aw_busy || w_busy || aw_current.write) :
+                (issued_read || ar_busy))) begin
         held[request.line] = 1'b1;
         index++;
         continue;
@@ -212,8 +217,8 @@ class sea_devmem_driver;
         start_write(request);
       end else begin
         issued_read = 1'b1;
-        line_reads[request.line] = line_reads.exists(request.line) ?
-            line_reads[request.line] + 1 : 1;
+        line_reads[request.line] = line_reads.exists(request.line) ? line_reads[request.line] + 1 :
+            1;
         start_read(request);
       end
       held[request.line] = 1'b1;
@@ -225,7 +230,7 @@ class sea_devmem_driver;
       vif.awaddr <= {aw_current.line + 1'b1, 6'd0};
     end
     vif.awvalid <= aw_busy;
-    vif.wvalid <= w_busy;
+    vif.wvalid  <= w_busy;
     vif.arvalid <= ar_busy;
   endfunction
 

@@ -10,15 +10,15 @@ typedef enum int {
 
 // one event of the master's side; data, strobes and poison where they apply
 typedef struct {
-  devmem_event_e     kind;
-  longint unsigned   cycle;
-  bit [5:0]          id;
-  devmem_line_t      line;
-  line_data_t        data;
-  bit [63:0]         strobes;
-  bit                poison;
-  bit [1:0]          response;
-  bit                applied;
+  devmem_event_e   kind;
+  longint unsigned cycle;
+  bit [5:0]        id;
+  devmem_line_t    line;
+  line_data_t      data;
+  bit [63:0]       strobes;
+  bit              poison;
+  bit [1:0]        response;
+  bit              applied;
 } devmem_event_t;
 
 // checkers that know why the master reads or writes a line
@@ -166,7 +166,12 @@ class sea_devmem_model;
   // injections: an error response on a line, count 0 for every access
   function void inject_error(devmem_line_t line, bit [1:0] response, bit on_read, bit on_write,
                              int unsigned count = 0);
-    errors[line] = '{response: response, on_read: on_read, on_write: on_write, remaining: count};
+    errors[line] = '{
+        response: response,
+        on_read: on_read,
+        on_write: on_write,
+        remaining: count
+    };
   endfunction
 
   function void inject_read_poison(devmem_line_t line, int unsigned count = 1);
@@ -309,7 +314,7 @@ class sea_devmem_model;
     bit [72:0] ar_now;
     devmem_event_t item;
     aw_now = {vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst};
-    w_now = {vif.wdata, vif.wstrb, vif.wlast, vif.wuser};
+    w_now  = {vif.wdata, vif.wstrb, vif.wlast, vif.wuser};
     ar_now = {vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst};
     if (aw_held && (!vif.awvalid || aw_now != aw_payload)) begin
       violation("AW changed or dropped valid before awready");
@@ -347,9 +352,10 @@ class sea_devmem_model;
       violation($sformatf("%s address 0x%0h is not line aligned", channel, address));
     end
     if (address >= memory_bytes) begin
-      violation($sformatf(
-                "%s address 0x%0h beyond the %0d bytes of device memory", channel, address,
-                memory_bytes));
+      violation(
+          $sformatf(
+          "%s address 0x%0h beyond the %0d bytes of device memory", channel, address, memory_bytes
+          ));
     end
   endfunction
 
@@ -359,7 +365,9 @@ class sea_devmem_model;
       violation($sformatf(
                 "%s of line offset 0x%0h issued while an earlier write to it has no response",
                 what,
-                {line, 6'd0}
+                {
+                  line, 6'd0
+                }
                 ));
     end
   endfunction
@@ -394,9 +402,9 @@ class sea_devmem_model;
   // W beats pair with AW in order; the response clock starts at the later handshake
   local function void pair_writes();
     devmem_address_t address;
-    devmem_wbeat_t beat;
+    devmem_wbeat_t   beat;
     devmem_pending_t write;
-    devmem_event_t item;
+    devmem_event_t   item;
     longint unsigned start;
     while (aw_waiting.size() != 0 && w_waiting.size() != 0) begin
       address = aw_waiting.pop_front();
@@ -415,7 +423,9 @@ class sea_devmem_model;
         if (!explained(write.line, beat.strobes)) begin
           violation($sformatf(
                     "write of line offset 0x%0h with strobes %h and no known reason",
-                    {write.line, 6'd0},
+                    {
+                      write.line, 6'd0
+                    },
                     beat.strobes
                     ));
         end
@@ -444,7 +454,7 @@ class sea_devmem_model;
 
   local function void accept_ar();
     devmem_pending_t read;
-    devmem_event_t item;
+    devmem_event_t   item;
     check_address("AR", vif.araddr, vif.arlen, vif.arsize, vif.arburst);
     order_check("read", vif.araddr[47:6]);
     read.id = vif.arid;
@@ -543,10 +553,10 @@ class sea_devmem_model;
     r_current.response = take_error(r_current.line, 1'b0);
     if (r_current.response != RESP_OKAY) begin
       error_responses++;
-      r_current.data = random.line_data();
+      r_current.data   = random.line_data();
       r_current.poison = 1'b0;
     end else begin
-      r_current.data = read_line(r_current.line);
+      r_current.data   = read_line(r_current.line);
       r_current.poison = line_poisoned(r_current.line);
       if (read_poison.exists(r_current.line) && read_poison[r_current.line] != 0) begin
         read_poison[r_current.line]--;
@@ -564,11 +574,14 @@ class sea_devmem_model;
   endfunction
 
   function void final_report();
-    void'(sea_tb_report::check(idle(), name, $sformatf(
-                               "%0d reads and %0d writes unanswered at the end",
-                               reads.size() + r_busy,
-                               writes.size() + b_busy + aw_waiting.size()
-                               )));
+    void'(sea_tb_report::check(
+        idle(),
+        name,
+        $sformatf(
+            "%0d reads and %0d writes unanswered at the end",
+            reads.size() + r_busy,
+            writes.size() + b_busy + aw_waiting.size())
+    ));
   endfunction
 
   function string statistics();

@@ -1,6 +1,6 @@
 interface sea_devmem_tb_if (
-  input logic clk,
-  input logic rst_n
+    input logic clk,
+    input logic rst_n
 );
   import sea_pkg::*;
 

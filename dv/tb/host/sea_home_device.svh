@@ -146,9 +146,13 @@ class sea_home_device;
             ),
             request.line
             ));
-    end else if (device_side(page_of(request.line)) || (acquire_state.exists(
-                     page_of(request.line)
-                 ) && acquire_state[page_of(request.line)] == PAGE_ACQUIRING)) begin
+    end else if (device_side(
+            page_of(request.line)
+        ) || (acquire_state.exists(
+            page_of(request.line)
+        ) && acquire_state[page_of(
+            request.line
+        )] == PAGE_ACQUIRING)) begin
       error($sformatf(
             "%s for line 0x%0h of page 0x%0h, which is in device bias or being acquired",
             d2h_req_name(
@@ -206,6 +210,7 @@ class sea_home_device;
   // the line is free for the peer; a copy it lacks is read from device memory first
   function bit read_for_peer(line_t address, bit exclusive);
     home_host_request_t item;
+    sea_home_line line;
     if (!owns(address) || home.peer.state_of(address) != MESI_I) begin
       return 1'b0;
     end
@@ -214,7 +219,8 @@ class sea_home_device;
     item.purpose = HOST_FOR_PEER;
     item.line = address;
     item.exclusive = exclusive;
-    home.entry(address).snoop_wanted = 1'b1;
+    line = home.entry(address);
+    line.snoop_wanted = 1'b1;
     queue(item);
     return 1'b1;
   endfunction
@@ -232,8 +238,9 @@ class sea_home_device;
       old_data = home.read_memory(line);
       mask = '0;
       for (int index = 0; index < 64; index++) begin
-        if (data[index*8+:8] != old_data[index*8+:8] ||
-            home.random.percent(extra_mask_percent)) begin
+        if (data[index*8+:8] != old_data[index*8+:8] || home.random.percent(
+                extra_mask_percent
+            )) begin
           mask[index] = 1'b1;
         end
       end
@@ -268,8 +275,8 @@ class sea_home_device;
     line_t page;
     page = page_of(request.line);
     if (request.line[5:0] != 0 || !owns(request.line)) begin
-      error($sformatf("BiasAcquire names line 0x%0h, not the first line of a device page",
-                      request.line));
+      error($sformatf(
+            "BiasAcquire names line 0x%0h, not the first line of a device page", request.line));
     end
     if (acquire_state.exists(page)) begin
       held_acquires++;
@@ -308,9 +315,10 @@ class sea_home_device;
         acquire_recalls++;
         home.peer.recall(line, 1'b1);
       end
-      if (home.lines.exists(line) && (home.lines[line].open_requests != 0 ||
-                                      home.lines[line].snoop_busy ||
-                                      home.lines[line].snoop_wanted)) begin
+      if (home.lines.exists(
+              line
+          ) && (home.lines[line].open_requests != 0 || home.lines[line].snoop_busy ||
+                home.lines[line].snoop_wanted)) begin
         quiet = 1'b0;
       end
     end
@@ -325,8 +333,9 @@ class sea_home_device;
       end
     end
     foreach (home.data_queue[index]) begin
-      if (home.data_queue[index].message.kind == HDATA_GRANT &&
-          grant_tags.exists(link_tag_t'(home.data_queue[index].message.tag))) begin
+      if (home.data_queue[index].message.kind == HDATA_GRANT && grant_tags.exists(
+              link_tag_t'(home.data_queue[index].message.tag)
+          )) begin
         quiet = 1'b0;
       end
     end
@@ -335,8 +344,8 @@ class sea_home_device;
     end
     if (!quiet) begin
       if (cycle - acquire_start[page] == acquire_bound + bias_grant_delay) begin
-        error($sformatf("BiasAcquire for page 0x%0h not granted after %0d cycles", page,
-                        acquire_bound));
+        error($sformatf(
+              "BiasAcquire for page 0x%0h not granted after %0d cycles", page, acquire_bound));
       end
       return;
     end
@@ -364,6 +373,7 @@ class sea_home_device;
   // the home abandons grants and acquisitions; its own reads and writes start again
   function void link_reset();
     int unsigned tags[$];
+    sea_home_line line;
     home_peer_wait_t waiting[$];
     foreach (requests[tag]) begin
       tags.push_back(tag);
@@ -379,7 +389,8 @@ class sea_home_device;
       requests[tags[index]].beats = 2'b00;
       send_queue.push_back(tags[index]);
       if (requests[tags[index]].purpose == HOST_FOR_PEER) begin
-        home.entry(requests[tags[index]].line).snoop_wanted = 1'b1;
+        line = home.entry(requests[tags[index]].line);
+        line.snoop_wanted = 1'b1;
       end
     end
     acquire_state.delete();
@@ -401,13 +412,19 @@ class sea_home_device;
       return;
     end
     if (!requests.exists(response.tag) || !requests[response.tag].sent) begin
-      error($sformatf("device response opcode %0d for host tag %0d, which is not outstanding",
-                      response.op, response.tag));
+      error($sformatf(
+            "device response opcode %0d for host tag %0d, which is not outstanding",
+            response.op,
+            response.tag
+            ));
       return;
     end
     if ((response.op == DRSP_HOST_RD_DATA) != (requests[response.tag].op == HREQ_RD)) begin
-      error($sformatf("device response opcode %0d answers a %s", response.op,
-                      requests[response.tag].op == HREQ_RD ? "HostRd" : "HostWr"));
+      error($sformatf(
+            "device response opcode %0d answers a %s",
+            response.op,
+            requests[response.tag].op == HREQ_RD ? "HostRd" : "HostWr"
+            ));
     end
     if (requests[response.tag].answered) begin
       error($sformatf("second response for host tag %0d", response.tag));
@@ -445,8 +462,13 @@ class sea_home_device;
     requests.delete(tag);
 
     // the device serves a host request only once the page is in host bias
-    if (table_device.exists(page_of(item.line)) && table_device[page_of(item.line)] &&
-        !table_error_pages.exists(page_of(item.line))) begin
+    if (table_device.exists(
+            page_of(item.line)
+        ) && table_device[page_of(
+            item.line
+        )] && !table_error_pages.exists(
+            page_of(item.line)
+        )) begin
       error($sformatf(
             "%s of line 0x%0h answered while page 0x%0h is in device bias in the table",
             item.op == HREQ_RD ? "HostRd" : "HostWr",
@@ -459,8 +481,8 @@ class sea_home_device;
     if (item.op == HREQ_WR) begin
       host_writes++;
       if (item.mask != 0 && !item.written) begin
-        error($sformatf("HostWrAck for line 0x%0h before its device memory write response",
-                        item.line));
+        error($sformatf(
+              "HostWrAck for line 0x%0h before its device memory write response", item.line));
       end
       return;
     end
@@ -541,8 +563,11 @@ class sea_home_device;
     int unsigned tag;
     for (int index = 0; index < send_queue.size(); index++) begin
       tag = send_queue[index];
-      if (acquire_state.exists(page_of(requests[tag].line)) &&
-          acquire_state[page_of(requests[tag].line)] == PAGE_GRANTED) begin
+      if (acquire_state.exists(
+              page_of(requests[tag].line)
+          ) && acquire_state[page_of(
+              requests[tag].line
+          )] == PAGE_GRANTED) begin
         continue;
       end
       if (home.h2d_credits[H2D_REQ] == 0) begin
@@ -717,10 +742,18 @@ class sea_home_device;
   endfunction
 
   function void final_report();
-    void'(sea_tb_report::check(requests.size() == 0, name, $sformatf(
-                               "%0d host requests unanswered at the end", requests.size())));
-    void'(sea_tb_report::check(acquire_state.size() == 0, name, $sformatf(
-                               "%0d bias acquisitions open at the end", acquire_state.size())));
+    void'(sea_tb_report::check(
+        requests.size() == 0,
+        name,
+        $sformatf(
+            "%0d host requests unanswered at the end", requests.size())
+    ));
+    void'(sea_tb_report::check(
+        acquire_state.size() == 0,
+        name,
+        $sformatf(
+            "%0d bias acquisitions open at the end", acquire_state.size())
+    ));
     sea_tb_report::info(name, statistics());
   endfunction
 

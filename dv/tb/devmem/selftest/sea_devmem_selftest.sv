@@ -11,12 +11,12 @@ module sea_devmem_selftest;
   logic rst_n;
 
   sea_devmem_tb_if bus (
-    .clk  (clk),
-    .rst_n(rst_n)
+      .clk  (clk),
+      .rst_n(rst_n)
   );
 
-  sea_devmem_model model;
-  sea_devmem_driver driver;
+  sea_devmem_model   model;
+  sea_devmem_driver  driver;
   sea_devmem_traffic traffic;
 
   initial begin
@@ -59,8 +59,8 @@ module sea_devmem_selftest;
       sea_tb_report::test_name = {sea_tb_report::test_name, "_", fault};
     end
 
-    model = new(bus, seed);
-    driver = new(bus, seed);
+    model   = new(bus, seed);
+    driver  = new(bus, seed);
     traffic = new(driver, model, seed);
 
     case (mode)
@@ -175,9 +175,8 @@ module sea_devmem_selftest;
         ));
       end
       "errors": begin
-        void'(sea_tb_report::check(
-            traffic.error_responses > 20, "selftest", "too few injected error responses"
-        ));
+        void'(sea_tb_report::check(traffic.error_responses > 20, "selftest",
+                                   "too few injected error responses"));
       end
       default: begin
       end

@@ -167,7 +167,10 @@ class sea_devmem_traffic extends sea_devmem_observer;
         done.poison == poison,
         name,
         $sformatf(
-            "read of line %0d ID %0d: ruser %0d, expected %0d", done.line, done.id, done.poison,
+            "read of line %0d ID %0d: ruser %0d, expected %0d",
+            done.line,
+            done.id,
+            done.poison,
             poison)
     ));
     void'(sea_tb_report::check(
@@ -193,8 +196,7 @@ class sea_devmem_traffic extends sea_devmem_observer;
     foreach (driver.posted[index]) begin
       if (driver.posted[index].write) begin
         expected[driver.posted[index].line] = model.read_line(driver.posted[index].line);
-        expected_poison[driver.posted[index].line] =
-            model.line_poisoned(driver.posted[index].line);
+        expected_poison[driver.posted[index].line] = model.line_poisoned(driver.posted[index].line);
       end
     end
     writes_open.delete();
@@ -206,7 +208,11 @@ class sea_devmem_traffic extends sea_devmem_observer;
   function void final_check();
     for (int unsigned line = 0; line < lines; line++) begin
       void'(sea_tb_report::check(
-          model.read_line(line) == value(line),
+          model.read_line(
+              line
+          ) == value(
+              line
+          ),
           name,
           $sformatf(
               "final image of line %0d differs", line)

@@ -123,7 +123,7 @@ class sea_device_dmem;
     page_accesses.delete();
     table_waiting.delete();
     acquire_pending = 1'b0;
-    owed_requests = 0;
+    owed_requests   = 0;
     foreach (page_state[page]) begin
       page_state[page] = table_word[page] ? DPAGE_DEVICE : DPAGE_HOST;
     end
@@ -133,8 +133,8 @@ class sea_device_dmem;
 
   function void host_request(h2d_req_t request);
     dmem_host_t item;
-    item.op = request.op;
-    item.tag = request.tag;
+    item.op   = request.op;
+    item.tag  = request.tag;
     item.line = request.line;
     hosts.push_back(item);
   endfunction
@@ -224,8 +224,8 @@ class sea_device_dmem;
       end
       seen[hosts[index].line] = 1'b1;
       if (!owns(hosts[index].line)) begin
-        sea_tb_report::error(name, $sformatf("host request for line 0x%0h outside the window",
-                                             hosts[index].line));
+        sea_tb_report::error(name, $sformatf(
+                             "host request for line 0x%0h outside the window", hosts[index].line));
         hosts[index].issued = 1'b1;
         continue;
       end
@@ -379,8 +379,9 @@ class sea_device_dmem;
 
   // the stand-in calls this once its own copies of the page are gone
   function bit acquire_ready(output line_t acquire_line);
-    if (!page_state.exists(acquire_page) || page_state[acquire_page] != DPAGE_TO_DEVICE_FLUSH ||
-        acquire_pending) begin
+    if (!page_state.exists(
+            acquire_page
+        ) || page_state[acquire_page] != DPAGE_TO_DEVICE_FLUSH || acquire_pending) begin
       return 1'b0;
     end
     foreach (page_writes[token]) begin
