@@ -38,9 +38,30 @@ Testbench
      - Issues loads and stores to a small shared pool through the home model, so
        the device is snooped and the home sees competing owners.
    * - device memory model
-     - D build. A 512-bit AXI4 slave with configurable latencies
-       (``L_r = L_w = 40`` unless a test says otherwise), reordering across IDs,
-       random ready, poison user bits and injected error responses.
+     - D build. A 512-bit AXI4 slave (``dv/tb/devmem``) with a memory image and
+       a poison bit per line. A read answers ``L_r`` cycles after its address
+       handshake and a write ``L_w`` cycles after the later of its AW and W
+       handshakes (both 40 unless a test says otherwise), plus an optional
+       random delay. Responses of different IDs leave in random order, a write
+       takes effect as its response is presented and a read samples memory as
+       its data is presented. Every ready is random. It injects SLVERR or
+       DECERR on chosen lines and poison on read data. It checks the master's
+       side: one 64-byte INCR beat, a line-aligned address inside device
+       memory, ``wlast``, stable valid and payload until ready, full strobes
+       unless a HostWr or a bias table write explains them, and no read or
+       write to a line while an earlier write to it has no response.
+   * - home device side
+     - D build. The home reads a host-bias line with HostRd before every grant
+       with data and before the second agent takes a copy, writes dirty data
+       back with HostWr under the mask of the changed bytes, recalls a page from
+       the second agent on BiasAcquire and sends BiasGrant only after every
+       HostRd and HostWr to the page has its answer, sends nothing to the page
+       between BiasGrant and BiasGrantAck, and holds a second BiasAcquire and
+       the second agent's accesses to the page until then. It checks that a
+       host request is answered only while the page is in host bias in the
+       table, that HostWrAck follows the device memory write response, that
+       the device reads a host-bias line only for a HostRd, and that
+       BiasGrantAck follows the table write.
    * - reference model
      - Transaction level. Keeps the global write order per byte address, with
        the cycle each write joined it, and the atomic semantics. For each load it
@@ -52,8 +73,10 @@ Testbench
        reference model, and the final memory images with the model's image.
    * - invariant checkers
      - Single writable copy across the device and the second agent (from the
-       home directory and the device's messages), snoop answer latency, MSHR
-       reuse, flip time, per-ID response order.
+       home directory and the device's messages, and in the D build from the
+       bias the table writes and bias messages show: the second agent holds no
+       line of a device-bias page), snoop answer latency, MSHR reuse, flip
+       time, per-ID response order.
    * - watchdog
      - Fails a test when any AXI transaction, snoop, host request or flip
        outlives its bound, or when nothing completes for 20,000 cycles.
@@ -146,7 +169,22 @@ Unit testbenches
    * - host models (``dv/tb/host/selftest``)
      - The home model, the second agent and the link checkers against a
        behavioural device in fixed, race, random, stress and reset modes, and
-       each deliberate fault of the home model caught by its checker.
+       each deliberate fault of the home model caught by its checker. In the
+       dmem mode the behavioural device also plays a D-build device over the
+       device memory model: it answers HostRd and HostWr, flips pages both
+       ways (BiasAcquire, table write, BiasGrantAck) and accesses device-bias
+       lines, and the final device memory equals the expected image. Faults
+       caught: HostWrAck before the write response, a host request served in
+       device bias, BiasGrantAck without the table write, and a read issued
+       behind an unanswered write.
+   * - device memory model (``dv/tb/devmem/selftest``)
+     - The memory model against a behavioural master in fixed (latency exactly
+       40), random (reordering, delays, poison), error-injection and reset
+       modes, with every read checked and the final image compared. Faults
+       caught: a read or write behind an unanswered write, a wrong size, an
+       unaligned address, a missing ``wlast``, a payload change before ready,
+       unexplained partial strobes, same-ID reordering in the model and a read
+       latency of 39.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -295,24 +333,29 @@ Top-level tests
        a demand load in place of the prefetch).
    * - dir_host_bias_grant (D)
      - A snoop right behind a grant of a host-bias line. The grant carries data.
-       Not yet written.
+       Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - dir_flip_device_recall (D)
      - Flip to device bias with delayed recall HostWr and an outstanding
        host-bias miss whose grant needs HostRd. There is no hang and no stale
-       data, and BiasGrantAck follows. Not yet written.
+       data, and BiasGrantAck follows. Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - dir_flip_host_misses (D)
-     - Flip to host bias while the page has misses outstanding. Not yet
-       written.
+     - Flip to host bias while the page has misses outstanding. Written (``dv/tests/sea_test_dbuild.svh``), not
+       yet run.
    * - dir_flip_parking (D)
      - A software flip to device bias waits while host accesses to other
-       device-bias pages trigger flips and proceed. Not yet written.
+       device-bias pages trigger flips and proceed. Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - dir_victim_hostwr (D)
      - A SnpInv takes the data of a victim. The unsent victim write is cancelled
        and a sent one holds HostWr until its response, with the memory model
-       reordering writes. Not yet written.
+       reordering writes. Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - dir_devmem_errors (D)
      - Master read and write error responses, poisoned read data, bias table
-       read error. Not yet written.
+       read error. Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - dir_walker_bounds
      - Walker pointers that are null, unmapped, into a host-bias page (D), and a
        new hint for the same stream, and reserve drops. Not yet written.
@@ -341,8 +384,8 @@ Top-level tests
        corrected and each double error logged. Not yet written.
    * - rnd_bias (D)
      - Host and engine traffic to the same pages with a flip forced every 200 to
-       500 cycles. No write is lost and no line is writable on both sides. Not
-       yet written.
+       500 cycles. No write is lost and no line is writable on both sides. Written (``dv/tests/sea_test_dbuild.svh``),
+       not yet run.
    * - rnd_reset
      - Resets at random points of random traffic, then traffic again. Not yet
        written (dir_reset_midtraffic resets three times).
@@ -360,7 +403,8 @@ Top-level tests
      - As perf_stream_m8 with 8 banks of one MSHR each.
    * - perf_flip_bound (D)
      - Flips with a snoop flood into all banks, with the flip time checked
-       against ``T_flip``. Not yet written.
+       against ``T_flip``. Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - perf_prefetch
      - Coverage and accuracy on the prefetch workload, counters against the
        scoreboard count. Not yet written.
@@ -404,7 +448,7 @@ target is missed.
      - ``make test``
    * - flip of a page with no misses in flight
      - ``T_flip`` of the interface specification
-     - perf_flip_bound (not yet written)
+     - perf_flip_bound (written, not yet run)
      - ``make test``
    * - prefetch, default build
      - coverage at least 50% and accuracy at least 70%, with the counters within
@@ -570,7 +614,7 @@ make its test fail, so that no checker is unable to fail.
    * - home model withholds one DATA credit for good
      - dir_link_credits (watchdog, not yet written)
    * - flip bound lowered by half
-     - perf_flip_bound (not yet written)
+     - perf_flip_bound (written, not yet run)
    * - prefetch counters read from swapped offsets
      - perf_prefetch (not yet written)
    * - error log check expects no overflow
