@@ -6,9 +6,14 @@ module sea_rst_sync (
 
   logic [1:0] stages;
 
-  // these flops make the reset and carry none
+  // a low input clears both stages at once, so even a one-cycle reset holds the
+  // output low for the two cycles after it
   always_ff @(posedge clk) begin
-    stages <= {stages[0], rst_n_in};
+    if (!rst_n_in) begin
+      stages <= '0;
+    end else begin
+      stages <= {stages[0], 1'b1};
+    end
   end
 
   assign rst_n_out = stages[1];
