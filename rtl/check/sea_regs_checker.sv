@@ -15,8 +15,17 @@ module sea_regs_checker
     input logic                    apb_pready,
     input logic                    apb_pslverr,
     input logic                    irq,
-    input logic                    irq_ue_status,
-    input logic                    irq_ue_enable,
+    input logic [             2:0] irq_status,
+    input logic [             2:0] irq_enable,
+    input logic                    maint_start,
+    input logic                    maint_busy,
+    input logic                    maint_done,
+    input logic                    maint_refused,
+    input logic                    maint_done_flag,
+    input logic                    maint_error_flag,
+    input logic                    flip_start,
+    input logic                    flip_running,
+    input logic                    flip_done,
     input logic                    inject_arm,
     input logic [  BANK_IDX_W-1:0] inject_bank,
     input logic [       BANKS-1:0] inject_done
@@ -50,8 +59,27 @@ module sea_regs_checker
   a_read_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(apb_prdata));
 
+  // interrupt registered from the causes
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == (irq_ue_status && irq_ue_enable));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == ($past(
+      irq_status & irq_enable
+  ) != '0));
+  a_irq_maint :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_done |=> irq_status[0]);
+  a_irq_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_done |=> irq_status[2]);
+
+  // maintenance and flip status
+  a_maint_done_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_done |=> maint_done_flag);
+  a_maint_error_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_refused |=> maint_error_flag);
+  a_flip_one :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_start |-> $past(
+      !flip_running
+  ) && flip_running);
   for (genvar b = 0; b < BANKS; b++) begin : g_inject
     a_inject_done_armed :
     assert property (@(posedge clk) disable iff (!rst_n)

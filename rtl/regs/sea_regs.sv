@@ -26,12 +26,15 @@ module sea_regs
 
     output logic irq,
 
-    input  logic                 sweep_done,
-    input  logic                 link_up,
-    output window_t              host_window,
-    output window_t              dev_window,
-           sea_bank_ctrl_if.regs bank_ctrl  [BANKS],
-           sea_err_if.dst        agent_err
+    input  logic                  sweep_done,
+    input  logic                  link_up,
+    output window_t               host_window,
+    output window_t               dev_window,
+           sea_bank_ctrl_if.regs  bank_ctrl  [BANKS],
+           sea_err_if.dst         agent_err,
+           sea_regs_maint_if.regs maint,
+           sea_regs_flip_if.regs  flip,
+           sea_regs_pf_if.regs    pf
 );
 
   localparam int unsigned REPORTERS = BANKS + 1;
@@ -40,7 +43,57 @@ module sea_regs
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned ERR_LOC_SET_LSB = 16;
   localparam int unsigned ERR_LOC_GAP_W = ERR_LOC_SET_LSB - BANK_IDX_W - WAY_IDX_W;
+  localparam int unsigned PF_SOURCES = BANKS + 2;
+
+  // interrupt causes
+  localparam int unsigned IRQ_MAINT = 0;
   localparam int unsigned IRQ_UE = 1;
+  localparam int unsigned IRQ_FLIP = 2;
+  localparam int unsigned IRQ_W = 3;
+
+  // status fields
+  localparam int unsigned STATUS_SWEEP_DONE = 0;
+  localparam int unsigned STATUS_LINK_UP = 1;
+  localparam int unsigned STATUS_MAINT_BUSY = 2;
+  localparam int unsigned STATUS_FLIP_BUSY = 3;
+  localparam int unsigned CMD_BUSY = 0;
+  localparam int unsigned CMD_DONE = 1;
+  localparam int unsigned CMD_ERROR = 2;
+  localparam int unsigned GO = 31;
+  localparam int unsigned GO_STROBE = 3;
+
+  // maintenance fields
+  localparam int unsigned MAINT_OP_W = 2;
+  localparam int unsigned MAINT_SETWAY_BIT = 4;
+  localparam int unsigned MAINT_ADDR_LO_W = APB_DATA_W - LINE_OFF_W;
+  localparam int unsigned MAINT_ADDR_HI_W = LINE_ADDR_W - MAINT_ADDR_LO_W;
+  localparam int unsigned MAINT_LINES_W = 25;
+  localparam int unsigned MAINT_WAY_LSB = 16;
+  localparam int unsigned MAINT_BANK_LSB = 24;
+
+  // bias table base, 8-byte aligned
+  localparam int unsigned BIAS_OFF_W = 3;
+  localparam int unsigned BIAS_BASE_W = ADDR_W - BIAS_OFF_W;
+  localparam int unsigned BIAS_LO_W = APB_DATA_W - BIAS_OFF_W;
+  localparam int unsigned BIAS_HI_W = BIAS_BASE_W - BIAS_LO_W;
+  localparam int unsigned FLIP_TARGET = 0;
+
+  // prefetch control fields
+  localparam int unsigned PF_STRIDE_EN = 0;
+  localparam int unsigned PF_WALK_EN = 1;
+  localparam int unsigned PF_RESERVE_LSB = 4;
+  localparam int unsigned PF_RESERVE_W = 8;
+  localparam int unsigned PF_TIMEOUT_LSB = 16;
+  localparam int unsigned PF_TIMEOUT_W = 8;
+  localparam int unsigned PF_AFFINITY_LSB = 8;
+  localparam int unsigned PF_AFFINITY_W = 8;
+  localparam int unsigned PF_DISTANCE_W = 6;
+  localparam int unsigned PF_LATENCY_LSB = 16;
+  localparam int unsigned PF_LATENCY_W = 16;
+  localparam logic [PF_RESERVE_W-1:0] PF_RESERVE_RESET = 8'd4;
+  localparam logic [PF_TIMEOUT_W-1:0] PF_TIMEOUT_RESET = 8'd64;
+  localparam logic [PF_DISTANCE_W-1:0] PF_DISTANCE_RESET = 6'd16;
+  localparam logic [PF_AFFINITY_W-1:0] PF_AFFINITY_RESET = 8'd200;
 
   // configuration fields
   localparam int unsigned CONFIG0_WAYS_LSB = 4;
@@ -75,63 +128,82 @@ module sea_regs
   localparam logic [APB_DATA_W-1:0] CONFIG1_VALUE = APB_DATA_W'(MSHRS_CODE |
       (STRIDE_ENGINES << CONFIG1_ENGINES_LSB) | (WALKERS << CONFIG1_WALKERS_LSB));
 
-  logic                          setup;
-  logic                          access;
-  logic                          mapped;
-  logic                          read_only;
-  logic         [APB_DATA_W-1:0] read_value;
-  logic                          write_enable;
+  logic                             setup;
+  logic                             access;
+  logic                             mapped;
+  logic                             read_only;
+  logic         [   APB_DATA_W-1:0] read_value;
+  logic                             write_enable;
+  logic         [   APB_DATA_W-1:0] written;
 
-  logic         [    PAGE_W-1:0] host_base;
-  logic         [    PAGE_W-1:0] host_limit;
-  inj_cfg_t                      inject;
-  logic         [     BANKS-1:0] inject_done;
-  logic         [ MAX_BANKS-1:0] inject_done_all;
-  logic                          inject_applied;
-  logic                          clear_record;
-  logic                          clear_ce_count;
-  logic                          clear_ue_count;
-  logic         [APB_DATA_W-1:0] inject_image;
-  // reserved bits of the written image are dropped
-  // verilator lint_off UNUSEDSIGNAL
-  logic         [APB_DATA_W-1:0] inject_written;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                          irq_ue_status;
-  logic                          irq_ue_enable;
+  logic         [       PAGE_W-1:0] host_base;
+  logic         [       PAGE_W-1:0] host_limit;
+  inj_cfg_t                         inject;
+  logic         [        BANKS-1:0] inject_done;
+  logic         [    MAX_BANKS-1:0] inject_done_all;
+  logic                             inject_applied;
+  logic                             clear_record;
+  logic                             clear_ce_count;
+  logic                             clear_ue_count;
+  logic                             clear_counters;
+  logic         [   APB_DATA_W-1:0] inject_image;
+  logic         [        IRQ_W-1:0] irq_status;
+  logic         [        IRQ_W-1:0] irq_enable;
+  logic         [        IRQ_W-1:0] irq_set;
+  logic         [        IRQ_W-1:0] irq_clear;
 
-  logic         [ REPORTERS-1:0] report_valid;
-  err_report_t                   report               [REPORTERS];
-  logic                          record_valid;
-  logic                          record_overflow;
-  logic                          record_uncorrectable;
-  err_report_t                   record;
-  logic         [   COUNT_W-1:0] ce_count;
-  logic         [   COUNT_W-1:0] ue_count;
-  logic                          ue_seen;
-  logic         [    ADDR_W-1:0] record_address;
+  logic         [    REPORTERS-1:0] report_valid;
+  err_report_t                      report               [REPORTERS];
+  logic                             record_valid;
+  logic                             record_overflow;
+  logic                             record_uncorrectable;
+  err_report_t                      record;
+  logic         [      COUNT_W-1:0] ce_count;
+  logic         [      COUNT_W-1:0] ue_count;
+  logic                             ue_seen;
+  logic         [       ADDR_W-1:0] record_address;
 
-  bank_events_t                  events               [    BANKS];
-  logic         [   COUNT_W-1:0] count_hit;
-  logic         [   COUNT_W-1:0] count_miss;
-  logic         [   COUNT_W-1:0] count_snoop;
-  logic         [   COUNT_W-1:0] count_writeback;
-  logic         [   COUNT_W-1:0] count_retry;
+  bank_events_t                     events               [    BANKS];
+  logic         [      COUNT_W-1:0] count_hit;
+  logic         [      COUNT_W-1:0] count_miss;
+  logic         [      COUNT_W-1:0] count_snoop;
+  logic         [      COUNT_W-1:0] count_writeback;
+  logic         [      COUNT_W-1:0] count_retry;
+  logic         [      COUNT_W-1:0] count_pf_issued;
+  logic         [      COUNT_W-1:0] count_pf_used;
+  logic         [      COUNT_W-1:0] count_pf_late;
+  logic         [      COUNT_W-1:0] count_pf_unused;
+  logic         [      COUNT_W-1:0] count_demand_miss;
+  logic         [      COUNT_W-1:0] count_lat_hidden;
+  logic         [      COUNT_W-1:0] count_pf_dropped;
 
-  function automatic logic [APB_DATA_W-1:0] merge_strobe(logic [APB_DATA_W-1:0] old_value,
-                                                         logic [APB_DATA_W-1:0] new_value,
-                                                         logic [APB_STRB_W-1:0] strobe);
-    logic [APB_DATA_W-1:0] merged;
-    for (int i = 0; i < APB_STRB_W; i++) begin
-      merged[8*i+:8] = strobe[i] ? new_value[8*i+:8] : old_value[8*i+:8];
-    end
-    return merged;
-  endfunction
+  maint_op_e                        maint_op;
+  logic                             maint_by_setway;
+  logic         [  LINE_ADDR_W-1:0] maint_line;
+  logic         [MAINT_LINES_W-1:0] maint_lines;
+  logic         [    SET_IDX_W-1:0] maint_set;
+  logic         [    WAY_IDX_W-1:0] maint_way;
+  logic         [   BANK_IDX_W-1:0] maint_bank;
+  logic                             maint_go;
+  logic                             maint_done;
+  logic                             maint_error;
+  logic                             maint_status_write;
 
-  function automatic logic [PAGE_HI_W-1:0] merge_high(logic [PAGE_HI_W-1:0] old_value,
-                                                      logic [APB_DATA_W-1:0] new_value,
-                                                      logic [APB_STRB_W-1:0] strobe);
-    return PAGE_HI_W'(merge_strobe(APB_DATA_W'(old_value), new_value, strobe));
-  endfunction
+  logic                             pf_stride_enable;
+  logic                             pf_walk_enable;
+  logic         [ PF_RESERVE_W-1:0] pf_reserve;
+  logic         [ PF_TIMEOUT_W-1:0] pf_walk_timeout;
+  logic         [PF_DISTANCE_W-1:0] pf_distance_max;
+  logic         [PF_AFFINITY_W-1:0] pf_affinity;
+
+  logic         [       PAGE_W-1:0] dev_base;
+  logic         [       PAGE_W-1:0] dev_limit;
+  logic         [  BIAS_BASE_W-1:0] bias_base;
+  logic         [       PAGE_W-1:0] flip_page;
+  logic                             flip_running;
+  logic                             flip_done;
+  logic                             flip_error;
+  logic                             flip_busy;
 
   // read data and error register in the setup phase for zero wait states
   assign setup          = apb_psel && !apb_penable;
@@ -140,6 +212,7 @@ module sea_regs
 
   assign record_address = {record.line, LINE_OFF_W'(0)};
 
+  // a refusal or completion shows in the cycle of its pulse, before its flag is set
   always_comb begin
     mapped     = 1'b1;
     read_only  = 1'b0;
@@ -158,8 +231,11 @@ module sea_regs
         read_value = CONFIG1_VALUE;
       end
       REG_STATUS: begin
-        read_only  = 1'b1;
-        read_value = APB_DATA_W'({link_up, sweep_done});
+        read_only                     = 1'b1;
+        read_value[STATUS_SWEEP_DONE] = sweep_done;
+        read_value[STATUS_LINK_UP]    = link_up;
+        read_value[STATUS_MAINT_BUSY] = maint.busy;
+        read_value[STATUS_FLIP_BUSY]  = flip_busy;
       end
       REG_SWEEP: begin
         read_only  = 1'b1;
@@ -169,13 +245,47 @@ module sea_regs
       REG_HOST_BASE_HI:  read_value = APB_DATA_W'(host_base[PAGE_W-1:APB_DATA_W]);
       REG_HOST_LIMIT_LO: read_value = host_limit[APB_DATA_W-1:0];
       REG_HOST_LIMIT_HI: read_value = APB_DATA_W'(host_limit[PAGE_W-1:APB_DATA_W]);
-      REG_DEV_BASE_LO:   read_value = dev_window.base[APB_DATA_W-1:0];
-      REG_DEV_BASE_HI:   read_value = APB_DATA_W'(dev_window.base[PAGE_W-1:APB_DATA_W]);
-      REG_DEV_LIMIT_LO:  read_value = dev_window.limit[APB_DATA_W-1:0];
-      REG_DEV_LIMIT_HI:  read_value = APB_DATA_W'(dev_window.limit[PAGE_W-1:APB_DATA_W]);
-      REG_BIAS_BASE_LO, REG_BIAS_BASE_HI, REG_FLIP_CMD, REG_FLIP_PAGE_LO, REG_FLIP_PAGE_HI,
-          REG_FLIP_STATUS: begin
-        read_value = '0;
+      REG_DEV_BASE_LO:   read_value = dev_base[APB_DATA_W-1:0];
+      REG_DEV_BASE_HI:   read_value = APB_DATA_W'(dev_base[PAGE_W-1:APB_DATA_W]);
+      REG_DEV_LIMIT_LO:  read_value = dev_limit[APB_DATA_W-1:0];
+      REG_DEV_LIMIT_HI:  read_value = APB_DATA_W'(dev_limit[PAGE_W-1:APB_DATA_W]);
+      REG_BIAS_BASE_LO:  read_value = {bias_base[BIAS_LO_W-1:0], BIAS_OFF_W'(0)};
+      REG_BIAS_BASE_HI:  read_value = APB_DATA_W'(bias_base[BIAS_BASE_W-1:BIAS_LO_W]);
+      REG_PF_CTRL: begin
+        read_value[PF_STRIDE_EN]                 = pf_stride_enable;
+        read_value[PF_WALK_EN]                   = pf_walk_enable;
+        read_value[PF_RESERVE_LSB+:PF_RESERVE_W] = pf_reserve;
+        read_value[PF_TIMEOUT_LSB+:PF_TIMEOUT_W] = pf_walk_timeout;
+      end
+      REG_PF_DISTANCE: begin
+        read_value[PF_DISTANCE_W-1:0]              = pf_distance_max;
+        read_value[PF_AFFINITY_LSB+:PF_AFFINITY_W] = pf_affinity;
+        read_value[PF_LATENCY_LSB+:PF_LATENCY_W]   = pf.latency;
+      end
+      REG_MAINT_CMD: begin
+        read_value[MAINT_OP_W-1:0]   = maint_op;
+        read_value[MAINT_SETWAY_BIT] = maint_by_setway;
+      end
+      REG_MAINT_ADDR_LO: read_value = {maint_line[MAINT_ADDR_LO_W-1:0], LINE_OFF_W'(0)};
+      REG_MAINT_ADDR_HI: read_value = APB_DATA_W'(maint_line[LINE_ADDR_W-1:MAINT_ADDR_LO_W]);
+      REG_MAINT_LINES:   read_value = APB_DATA_W'(maint_lines);
+      REG_MAINT_SETWAY: begin
+        read_value[SET_IDX_W-1:0]              = maint_set;
+        read_value[MAINT_WAY_LSB+:WAY_IDX_W]   = maint_way;
+        read_value[MAINT_BANK_LSB+:BANK_IDX_W] = maint_bank;
+      end
+      REG_MAINT_STATUS: begin
+        read_value[CMD_BUSY]  = maint.busy;
+        read_value[CMD_DONE]  = maint_done || maint.done;
+        read_value[CMD_ERROR] = maint_error || maint.refused;
+      end
+      REG_FLIP_CMD:      read_value = '0;
+      REG_FLIP_PAGE_LO:  read_value = flip_page[APB_DATA_W-1:0];
+      REG_FLIP_PAGE_HI:  read_value = APB_DATA_W'(flip_page[PAGE_W-1:APB_DATA_W]);
+      REG_FLIP_STATUS: begin
+        read_value[CMD_BUSY]  = flip_running;
+        read_value[CMD_DONE]  = flip_done;
+        read_value[CMD_ERROR] = flip_error;
       end
       REG_ERR_STATUS: begin
         read_value = APB_DATA_W'({record_uncorrectable, record_overflow, record_valid});
@@ -203,8 +313,8 @@ module sea_regs
       REG_ERR_CE_COUNT:  read_value = ce_count;
       REG_ERR_UE_COUNT:  read_value = ue_count;
       REG_ERR_INJECT:    read_value = inject_image;
-      REG_IRQ_STATUS:    read_value = APB_DATA_W'(irq_ue_status) << IRQ_UE;
-      REG_IRQ_ENABLE:    read_value = APB_DATA_W'(irq_ue_enable) << IRQ_UE;
+      REG_IRQ_STATUS:    read_value = APB_DATA_W'(irq_status);
+      REG_IRQ_ENABLE:    read_value = APB_DATA_W'(irq_enable);
       REG_CNT_CTRL:      read_value = '0;
       REG_CNT_HIT: begin
         read_only  = 1'b1;
@@ -226,6 +336,34 @@ module sea_regs
         read_only  = 1'b1;
         read_value = count_retry;
       end
+      REG_CNT_PF_ISSUED: begin
+        read_only  = 1'b1;
+        read_value = count_pf_issued;
+      end
+      REG_CNT_PF_USED: begin
+        read_only  = 1'b1;
+        read_value = count_pf_used;
+      end
+      REG_CNT_PF_LATE: begin
+        read_only  = 1'b1;
+        read_value = count_pf_late;
+      end
+      REG_CNT_PF_UNUSED: begin
+        read_only  = 1'b1;
+        read_value = count_pf_unused;
+      end
+      REG_CNT_DEMAND_MISS: begin
+        read_only  = 1'b1;
+        read_value = count_demand_miss;
+      end
+      REG_CNT_LAT_HIDDEN: begin
+        read_only  = 1'b1;
+        read_value = count_lat_hidden;
+      end
+      REG_CNT_PF_DROPPED: begin
+        read_only  = 1'b1;
+        read_value = count_pf_dropped;
+      end
       default:           mapped = 1'b0;
     endcase
   end
@@ -245,30 +383,25 @@ module sea_regs
 
   assign write_enable = access && apb_pwrite && !apb_pslverr;
 
-  // address windows
+  // written image of a register, bytes without strobe keep their value
+  always_comb begin
+    for (int i = 0; i < APB_STRB_W; i++) begin
+      written[8*i+:8] = apb_pstrb[i] ? apb_pwdata[8*i+:8] : read_value[8*i+:8];
+    end
+  end
+
+  // host window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_base  <= '0;
       host_limit <= '0;
     end else if (write_enable) begin
       unique case (apb_paddr)
-        REG_HOST_BASE_LO: begin
-          host_base[APB_DATA_W-1:0] <=
-              merge_strobe(host_base[APB_DATA_W-1:0], apb_pwdata, apb_pstrb);
-        end
-        REG_HOST_BASE_HI: begin
-          host_base[PAGE_W-1:APB_DATA_W] <=
-              merge_high(host_base[PAGE_W-1:APB_DATA_W], apb_pwdata, apb_pstrb);
-        end
-        REG_HOST_LIMIT_LO: begin
-          host_limit[APB_DATA_W-1:0] <=
-              merge_strobe(host_limit[APB_DATA_W-1:0], apb_pwdata, apb_pstrb);
-        end
-        REG_HOST_LIMIT_HI: begin
-          host_limit[PAGE_W-1:APB_DATA_W] <=
-              merge_high(host_limit[PAGE_W-1:APB_DATA_W], apb_pwdata, apb_pstrb);
-        end
-        default: ;
+        REG_HOST_BASE_LO:  host_base[APB_DATA_W-1:0] <= written;
+        REG_HOST_BASE_HI:  host_base[PAGE_W-1:APB_DATA_W] <= PAGE_HI_W'(written);
+        REG_HOST_LIMIT_LO: host_limit[APB_DATA_W-1:0] <= written;
+        REG_HOST_LIMIT_HI: host_limit[PAGE_W-1:APB_DATA_W] <= PAGE_HI_W'(written);
+        default:           ;
       endcase
     end
   end
@@ -276,42 +409,194 @@ module sea_regs
   assign host_window.base  = host_base;
   assign host_window.limit = host_limit;
 
-  if (DEVICE_MEM) begin : g_dev_window
-    logic [PAGE_W-1:0] dev_base;
-    logic [PAGE_W-1:0] dev_limit;
+  // prefetch controls
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pf_stride_enable <= 1'b0;
+      pf_walk_enable   <= 1'b0;
+      pf_reserve       <= PF_RESERVE_RESET;
+      pf_walk_timeout  <= PF_TIMEOUT_RESET;
+      pf_distance_max  <= PF_DISTANCE_RESET;
+      pf_affinity      <= PF_AFFINITY_RESET;
+    end else if (write_enable && (apb_paddr == REG_PF_CTRL)) begin
+      pf_stride_enable <= written[PF_STRIDE_EN];
+      pf_walk_enable   <= written[PF_WALK_EN];
+      pf_reserve       <= written[PF_RESERVE_LSB+:PF_RESERVE_W];
+      pf_walk_timeout  <= written[PF_TIMEOUT_LSB+:PF_TIMEOUT_W];
+    end else if (write_enable && (apb_paddr == REG_PF_DISTANCE)) begin
+      pf_distance_max <= written[PF_DISTANCE_W-1:0];
+      pf_affinity     <= written[PF_AFFINITY_LSB+:PF_AFFINITY_W];
+    end
+  end
+
+  assign pf.stride_enable = pf_stride_enable;
+  assign pf.walk_enable   = pf_walk_enable;
+  assign pf.reserve       = pf_reserve;
+  assign pf.walk_timeout  = pf_walk_timeout;
+  assign pf.distance_max  = pf_distance_max;
+  assign pf.affinity      = pf_affinity;
+
+  // maintenance command registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      maint_op        <= MAINT_NONE;
+      maint_by_setway <= 1'b0;
+      maint_line      <= '0;
+      maint_lines     <= '0;
+      maint_set       <= '0;
+      maint_way       <= '0;
+      maint_bank      <= '0;
+    end else if (write_enable) begin
+      unique case (apb_paddr)
+        REG_MAINT_CMD: begin
+          maint_op        <= maint_op_e'(written[MAINT_OP_W-1:0]);
+          maint_by_setway <= written[MAINT_SETWAY_BIT];
+        end
+        REG_MAINT_ADDR_LO: begin
+          maint_line[MAINT_ADDR_LO_W-1:0] <= written[APB_DATA_W-1:LINE_OFF_W];
+        end
+        REG_MAINT_ADDR_HI: begin
+          maint_line[LINE_ADDR_W-1:MAINT_ADDR_LO_W] <= written[MAINT_ADDR_HI_W-1:0];
+        end
+        REG_MAINT_LINES: maint_lines <= written[MAINT_LINES_W-1:0];
+        REG_MAINT_SETWAY: begin
+          maint_set  <= written[SET_IDX_W-1:0];
+          maint_way  <= written[MAINT_WAY_LSB+:WAY_IDX_W];
+          maint_bank <= written[MAINT_BANK_LSB+:BANK_IDX_W];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // the command carries the operation being written and the other registers as they stand
+  assign maint_go = write_enable && (apb_paddr == REG_MAINT_CMD) && apb_pstrb[GO_STROBE] &&
+      apb_pwdata[GO];
+
+  assign maint.start = maint_go;
+  assign maint.op = maint_op_e'(written[MAINT_OP_W-1:0]);
+  assign maint.by_setway = written[MAINT_SETWAY_BIT];
+  assign maint.line = maint_line;
+  assign maint.lines = maint_lines;
+  assign maint.set = maint_set;
+  assign maint.way = maint_way;
+  assign maint.bank = maint_bank;
+
+  // maintenance status, a new event beats a clear
+  assign maint_status_write = write_enable && (apb_paddr == REG_MAINT_STATUS) && apb_pstrb[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      maint_done  <= 1'b0;
+      maint_error <= 1'b0;
+    end else begin
+      if (maint.done) begin
+        maint_done <= 1'b1;
+      end else if (maint_status_write && apb_pwdata[CMD_DONE]) begin
+        maint_done <= 1'b0;
+      end
+      if (maint.refused) begin
+        maint_error <= 1'b1;
+      end else if (maint_status_write && apb_pwdata[CMD_ERROR]) begin
+        maint_error <= 1'b0;
+      end
+    end
+  end
+
+  // device window, bias table and software flips
+  if (DEVICE_MEM) begin : g_device
+    logic flip_go;
+    logic flip_accept;
+    logic flip_status_write;
+    logic page_in_window;
+    logic target;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         dev_base  <= '0;
         dev_limit <= '0;
+        bias_base <= '0;
+        flip_page <= '0;
       end else if (write_enable) begin
         unique case (apb_paddr)
-          REG_DEV_BASE_LO: begin
-            dev_base[APB_DATA_W-1:0] <=
-                merge_strobe(dev_base[APB_DATA_W-1:0], apb_pwdata, apb_pstrb);
+          REG_DEV_BASE_LO:  dev_base[APB_DATA_W-1:0] <= written;
+          REG_DEV_BASE_HI:  dev_base[PAGE_W-1:APB_DATA_W] <= PAGE_HI_W'(written);
+          REG_DEV_LIMIT_LO: dev_limit[APB_DATA_W-1:0] <= written;
+          REG_DEV_LIMIT_HI: dev_limit[PAGE_W-1:APB_DATA_W] <= PAGE_HI_W'(written);
+          REG_BIAS_BASE_LO: bias_base[BIAS_LO_W-1:0] <= written[APB_DATA_W-1:BIAS_OFF_W];
+          REG_BIAS_BASE_HI: begin
+            bias_base[BIAS_BASE_W-1:BIAS_LO_W] <= written[BIAS_HI_W-1:0];
           end
-          REG_DEV_BASE_HI: begin
-            dev_base[PAGE_W-1:APB_DATA_W] <=
-                merge_high(dev_base[PAGE_W-1:APB_DATA_W], apb_pwdata, apb_pstrb);
-          end
-          REG_DEV_LIMIT_LO: begin
-            dev_limit[APB_DATA_W-1:0] <=
-                merge_strobe(dev_limit[APB_DATA_W-1:0], apb_pwdata, apb_pstrb);
-          end
-          REG_DEV_LIMIT_HI: begin
-            dev_limit[PAGE_W-1:APB_DATA_W] <=
-                merge_high(dev_limit[PAGE_W-1:APB_DATA_W], apb_pwdata, apb_pstrb);
-          end
-          default: ;
+          REG_FLIP_PAGE_LO: flip_page[APB_DATA_W-1:0] <= written;
+          REG_FLIP_PAGE_HI: flip_page[PAGE_W-1:APB_DATA_W] <= PAGE_HI_W'(written);
+          default:          ;
         endcase
       end
     end
 
-    assign dev_window.base  = dev_base;
-    assign dev_window.limit = dev_limit;
-  end else begin : g_no_dev_window
-    assign dev_window = '0;
+    // one software flip at a time, refused outside the device window
+    assign page_in_window = (flip_page >= dev_base) && (flip_page < dev_limit);
+    assign flip_go = write_enable && (apb_paddr == REG_FLIP_CMD) && apb_pstrb[GO_STROBE] &&
+        apb_pwdata[GO];
+    assign flip_accept = flip_go && !flip_running && page_in_window;
+    assign flip_status_write = write_enable && (apb_paddr == REG_FLIP_STATUS) && apb_pstrb[0];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flip.start   <= 1'b0;
+        target       <= 1'b0;
+        flip_running <= 1'b0;
+        flip_done    <= 1'b0;
+        flip_error   <= 1'b0;
+      end else begin
+        flip.start <= flip_accept;
+        if (flip_accept) begin
+          target <= apb_pstrb[0] && apb_pwdata[FLIP_TARGET];
+        end
+        if (flip_accept) begin
+          flip_running <= 1'b1;
+        end else if (flip.done) begin
+          flip_running <= 1'b0;
+        end
+        if (flip.done) begin
+          flip_done <= 1'b1;
+        end else if (flip_status_write && apb_pwdata[CMD_DONE]) begin
+          flip_done <= 1'b0;
+        end
+        if (flip_go && !flip_accept) begin
+          flip_error <= 1'b1;
+        end else if (flip_status_write && apb_pwdata[CMD_ERROR]) begin
+          flip_error <= 1'b0;
+        end
+      end
+    end
+
+    assign flip_busy = flip_running || flip.busy;
+    assign flip.target = target;
+    assign flip.page = flip_page;
+    assign flip.bias_base = bias_base;
+    assign flip.config_write = write_enable && ((apb_paddr == REG_BIAS_BASE_LO) ||
+        (apb_paddr == REG_BIAS_BASE_HI) || (apb_paddr == REG_DEV_BASE_LO) ||
+        (apb_paddr == REG_DEV_BASE_HI) || (apb_paddr == REG_DEV_LIMIT_LO) ||
+        (apb_paddr == REG_DEV_LIMIT_HI));
+  end else begin : g_no_device
+    assign dev_base          = '0;
+    assign dev_limit         = '0;
+    assign bias_base         = '0;
+    assign flip_page         = '0;
+    assign flip_running      = 1'b0;
+    assign flip_done         = 1'b0;
+    assign flip_error        = 1'b0;
+    assign flip_busy         = 1'b0;
+    assign flip.start        = 1'b0;
+    assign flip.target       = 1'b0;
+    assign flip.page         = '0;
+    assign flip.bias_base    = '0;
+    assign flip.config_write = 1'b0;
   end
+
+  assign dev_window.base  = dev_base;
+  assign dev_window.limit = dev_limit;
 
   // error injection, disarmed by the chosen bank once applied
   for (genvar b = 0; b < BANKS; b++) begin : g_inject
@@ -338,20 +623,19 @@ module sea_regs
     inject.target,
     inject.arm
   };
-  assign inject_written = merge_strobe(inject_image, apb_pwdata, apb_pstrb);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inject <= '0;
     end else if (write_enable && (apb_paddr == REG_ERR_INJECT)) begin
-      inject.arm         <= inject_written[INJECT_ARM] && !(inject_applied && !apb_pstrb[0]);
-      inject.target      <= inj_target_e'(inject_written[INJECT_TARGET]);
-      inject.double_bit  <= inject_written[INJECT_DOUBLE];
-      inject.both_copies <= inject_written[INJECT_BOTH];
-      inject.bit0        <= inject_written[INJECT_BIT0_LSB+:INJECT_BIT_W];
-      inject.bit1        <= inject_written[INJECT_BIT1_LSB+:INJECT_BIT_W];
-      inject.bank        <= inject_written[INJECT_BANK_LSB+:BANK_IDX_W];
-      inject.word        <= inject_written[INJECT_WORD_LSB+:WORD_IDX_W];
+      inject.arm         <= written[INJECT_ARM] && !(inject_applied && !apb_pstrb[0]);
+      inject.target      <= inj_target_e'(written[INJECT_TARGET]);
+      inject.double_bit  <= written[INJECT_DOUBLE];
+      inject.both_copies <= written[INJECT_BOTH];
+      inject.bit0        <= written[INJECT_BIT0_LSB+:INJECT_BIT_W];
+      inject.bit1        <= written[INJECT_BIT1_LSB+:INJECT_BIT_W];
+      inject.bank        <= written[INJECT_BANK_LSB+:BANK_IDX_W];
+      inject.word        <= written[INJECT_WORD_LSB+:WORD_IDX_W];
     end else if (inject_applied) begin
       inject.arm <= 1'b0;
     end
@@ -391,25 +675,35 @@ module sea_regs
       .ue_seen             (ue_seen)
   );
 
-  // interrupt, a new error beats a clear
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      irq_ue_status <= 1'b0;
-      irq_ue_enable <= 1'b0;
-    end else begin
-      if (ue_seen) begin
-        irq_ue_status <= 1'b1;
-      end else if (write_enable && (apb_paddr == REG_IRQ_STATUS) && apb_pstrb[0] &&
-                   apb_pwdata[IRQ_UE]) begin
-        irq_ue_status <= 1'b0;
-      end
-      if (write_enable && (apb_paddr == REG_IRQ_ENABLE) && apb_pstrb[0]) begin
-        irq_ue_enable <= apb_pwdata[IRQ_UE];
-      end
+  // interrupts, a new cause beats a clear
+  always_comb begin
+    irq_set            = '0;
+    irq_set[IRQ_MAINT] = maint.done;
+    irq_set[IRQ_UE]    = ue_seen;
+    irq_set[IRQ_FLIP]  = DEVICE_MEM && flip.done;
+    irq_clear          = '0;
+    if (write_enable && (apb_paddr == REG_IRQ_STATUS) && apb_pstrb[0]) begin
+      irq_clear = apb_pwdata[IRQ_W-1:0];
     end
   end
 
-  assign irq = irq_ue_status && irq_ue_enable;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      irq_enable <= '0;
+      irq        <= 1'b0;
+    end else begin
+      irq_status <= irq_set | (irq_status & ~irq_clear);
+      if (write_enable && (apb_paddr == REG_IRQ_ENABLE)) begin
+        irq_enable <= written[IRQ_W-1:0];
+      end
+      irq <= (irq_status & irq_enable) != '0;
+    end
+  end
+
+  // event counters
+  assign clear_counters = write_enable && (apb_paddr == REG_CNT_CTRL) && apb_pstrb[0] &&
+      apb_pwdata[0];
 
   sea_event_counters #(
       .BANKS(BANKS)
@@ -417,12 +711,34 @@ module sea_regs
       .clk       (clk),
       .rst_n     (rst_n),
       .events    (events),
-      .clear     (write_enable && (apb_paddr == REG_CNT_CTRL) && apb_pstrb[0] && apb_pwdata[0]),
+      .clear     (clear_counters),
       .hits      (count_hit),
       .misses    (count_miss),
       .snoops    (count_snoop),
       .writebacks(count_writeback),
       .retries   (count_retry)
+  );
+
+  sea_pf_counters #(
+      .SOURCES(PF_SOURCES)
+  ) u_pf_counters (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .issued           (pf.issued),
+      .used             (pf.used),
+      .late             (pf.late),
+      .unused           (pf.unused),
+      .demand_miss      (pf.demand_miss),
+      .dropped          (pf.dropped),
+      .hidden           (pf.hidden),
+      .clear            (clear_counters),
+      .count_issued     (count_pf_issued),
+      .count_used       (count_pf_used),
+      .count_late       (count_pf_late),
+      .count_unused     (count_pf_unused),
+      .count_demand_miss(count_demand_miss),
+      .count_hidden     (count_lat_hidden),
+      .count_dropped    (count_pf_dropped)
   );
 
 endmodule

@@ -359,6 +359,25 @@ module sea_top
       .h2d_data_credit      (h2d_data_credit)
   );
 
+  // maintenance, flip and prefetch groups have no unit behind them yet
+  sea_regs_maint_if regs_maint ();
+  sea_regs_flip_if regs_flip ();
+  sea_regs_pf_if #(.SOURCES(BANKS + 2)) regs_pf ();
+
+  assign regs_maint.busy     = 1'b0;
+  assign regs_maint.done     = 1'b0;
+  assign regs_maint.refused  = 1'b0;
+  assign regs_flip.busy      = 1'b0;
+  assign regs_flip.done      = 1'b0;
+  assign regs_pf.latency     = '0;
+  assign regs_pf.issued      = '0;
+  assign regs_pf.used        = '0;
+  assign regs_pf.late        = '0;
+  assign regs_pf.unused      = '0;
+  assign regs_pf.demand_miss = '0;
+  assign regs_pf.dropped     = '0;
+  assign regs_pf.hidden      = '0;
+
   sea_regs #(
       .CAPACITY      (CAPACITY),
       .WAYS          (WAYS),
@@ -386,7 +405,10 @@ module sea_top
       .host_window(host_window),
       .dev_window (dev_window),
       .bank_ctrl  (bank_ctrl),
-      .agent_err  (agent_err)
+      .agent_err  (agent_err),
+      .maint      (regs_maint),
+      .flip       (regs_flip),
+      .pf         (regs_pf)
   );
 
   // the pin gates pready so the reset tree stays out of the port path
