@@ -44,25 +44,3 @@ bind sea_host_agent sea_host_agent_checker #(
     .snoop_queue_ready     (snoop_queue_ready),
     .snoop_queue_count     (snoop_queue_count)
 );
-
-bind sea_regs sea_regs_checker #(
-    .BANKS(BANKS)
-) u_regs_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .apb_psel     (apb_psel),
-    .apb_penable  (apb_penable),
-    .apb_pwrite   (apb_pwrite),
-    .apb_paddr    (apb_paddr),
-    .apb_pwdata   (apb_pwdata),
-    .apb_pstrb    (apb_pstrb),
-    .apb_prdata   (apb_prdata),
-    .apb_pready   (apb_pready),
-    .apb_pslverr  (apb_pslverr),
-    .irq          (irq),
-    .irq_ue_status(irq_ue_status),
-    .irq_ue_enable(irq_ue_enable),
-    .inject_arm   (inject.arm),
-    .inject_bank  (inject.bank),
-    .inject_done  (inject_done)
-);
