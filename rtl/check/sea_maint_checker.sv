@@ -3,19 +3,19 @@ module sea_maint_checker
 #(
     parameter int unsigned BANKS = 4
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   start,
-    input logic                   by_setway,
-    input logic [           24:0] lines,
-    input logic                   accept,
-    input logic                   busy,
-    input logic                   done,
-    input logic                   refused,
-    input logic [      BANKS-1:0] slot_valid,
-    input logic [      BANKS-1:0] slot_taken,
-    input logic [      BANKS-1:0] done_pulse,
-    input logic [LINE_ADDR_W-1:0] slot_line [BANKS]
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              start,
+    input logic                              by_setway,
+    input logic [     24:0]                  lines,
+    input logic                              accept,
+    input logic                              busy,
+    input logic                              done,
+    input logic                              refused,
+    input logic [BANKS-1:0]                  slot_valid,
+    input logic [BANKS-1:0]                  slot_taken,
+    input logic [BANKS-1:0]                  done_pulse,
+    input logic [BANKS-1:0][LINE_ADDR_W-1:0] slot_line
 );
 
   localparam int unsigned COUNT_W = 32;

@@ -20,40 +20,40 @@ module sea_maint
   localparam int unsigned DONE_SUM_W = $clog2(BANKS + 1);
   localparam logic [LINE_ADDR_W-1:0] BANK_MASK = LINE_ADDR_W'(BANKS - 1);
 
-  logic                        busy;
-  maint_op_e                   op;
-  logic                        by_setway;
-  logic      [  SET_IDX_W-1:0] set;
-  logic      [  WAY_IDX_W-1:0] way;
+  logic                                         busy;
+  maint_op_e                                    op;
+  logic                                         by_setway;
+  logic      [  SET_IDX_W-1:0]                  set;
+  logic      [  WAY_IDX_W-1:0]                  way;
 
-  logic                        legal;
-  logic                        accept;
-  logic      [LINE_ADDR_W-1:0] start_round;
-  logic      [LINE_ADDR_W-1:0] next_round;
-  logic      [ BANK_SEL_W-1:0] start_bank;
-  logic      [      BANKS-1:0] before_start;
+  logic                                         legal;
+  logic                                         accept;
+  logic      [LINE_ADDR_W-1:0]                  start_round;
+  logic      [LINE_ADDR_W-1:0]                  next_round;
+  logic      [ BANK_SEL_W-1:0]                  start_bank;
+  logic      [      BANKS-1:0]                  before_start;
 
-  logic      [      BANKS-1:0] has_lines;
-  logic      [      BANKS-1:0] slot_valid;
-  logic      [      BANKS-1:0] slot_taken;
-  logic      [      BANKS-1:0] slot_free;
-  logic      [      BANKS-1:0] load_request;
-  logic      [      BANKS-1:0] load;
+  logic      [      BANKS-1:0]                  has_lines;
+  logic      [      BANKS-1:0]                  slot_valid;
+  logic      [      BANKS-1:0]                  slot_taken;
+  logic      [      BANKS-1:0]                  slot_free;
+  logic      [      BANKS-1:0]                  load_request;
+  logic      [      BANKS-1:0]                  load;
   // the one-hot grant is all the slots need
   // verilator lint_off UNUSEDSIGNAL
-  logic      [ BANK_SEL_W-1:0] load_index;
-  logic                        load_valid;
+  logic      [ BANK_SEL_W-1:0]                  load_index;
+  logic                                         load_valid;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [      BANKS-1:0] done_pulse;
-  logic      [LINE_ADDR_W-1:0] next_line    [BANKS];
-  logic      [    LINES_W-1:0] remaining    [BANKS];
-  logic      [LINE_ADDR_W-1:0] slot_line    [BANKS];
+  logic      [      BANKS-1:0]                  done_pulse;
+  logic      [LINE_ADDR_W-1:0]                  next_line    [BANKS];
+  logic      [    LINES_W-1:0]                  remaining    [BANKS];
 
-  logic      [    LINES_W-1:0] outstanding;
-  logic      [ DONE_SUM_W-1:0] taken_sum;
-  logic      [ DONE_SUM_W-1:0] done_sum;
-  logic                        all_issued;
-  logic                        finish;
+  logic      [      BANKS-1:0][LINE_ADDR_W-1:0] slot_line;
+  logic      [    LINES_W-1:0]                  outstanding;
+  logic      [ DONE_SUM_W-1:0]                  taken_sum;
+  logic      [ DONE_SUM_W-1:0]                  done_sum;
+  logic                                         all_issued;
+  logic                                         finish;
 
   // command checks
   always_comb begin
