@@ -1,48 +1,36 @@
-// register block to maintenance sequencer: the command on a GO write, busy and the outcome
+// register block to maintenance sequencer: the sequencer holds MAINT_CMD to MAINT_SETWAY, the
+// register block decodes APB and shows the sequencer's status
 interface sea_regs_maint_if;
   import sea_pkg::*;
 
-  localparam int unsigned LINES_W = 25;
+  localparam int unsigned OFFSET_W = 3;
 
   // a group whose unit is not connected yet is left unread at the top
   // verilator lint_off UNUSEDSIGNAL
-  logic                        start;
-  maint_op_e                   op;
-  logic                        by_setway;
-  logic      [LINE_ADDR_W-1:0] line;
-  logic      [    LINES_W-1:0] lines;
-  logic      [  SET_IDX_W-1:0] set;
-  logic      [  WAY_IDX_W-1:0] way;
-  logic      [ BANK_IDX_W-1:0] bank;
+  logic                  write;
+  logic [  OFFSET_W-1:0] offset;
+  logic [APB_DATA_W-1:0] data;
+  logic [APB_DATA_W-1:0] read_data;
 
-  logic                        busy;
-  logic                        done;
-  logic                        refused;
-
+  logic                  busy;
+  logic                  done;
+  logic                  refused;
   // verilator lint_on UNUSEDSIGNAL
 
   modport regs(
-      output start,
-      output op,
-      output by_setway,
-      output line,
-      output lines,
-      output set,
-      output way,
-      output bank,
+      output write,
+      output offset,
+      output data,
+      input read_data,
       input busy,
       input done,
       input refused
   );
   modport maint(
-      input start,
-      input op,
-      input by_setway,
-      input line,
-      input lines,
-      input set,
-      input way,
-      input bank,
+      input write,
+      input offset,
+      input data,
+      output read_data,
       output busy,
       output done,
       output refused

@@ -29,9 +29,8 @@ module sea_err_log
   logic        [   INCR_W-1:0] ce_reports;
   logic        [   INCR_W-1:0] ue_reports;
 
-  logic                        any_q;
-  logic                        several_q;
-  err_report_t                 first_q;
+  logic                        any;
+  logic                        several;
   logic        [   INCR_W-1:0] ce_incr_q;
   logic        [   INCR_W-1:0] ue_incr_q;
   logic        [    COUNT_W:0] ce_sum;
@@ -66,31 +65,24 @@ module sea_err_log
     end
   end
 
-  // reports are registered before they touch the log
+  assign any     = (report_valid != '0);
+  assign several = ((report_valid & ~first_mask) != '0);
+
+  // counts and the interrupt follow one cycle later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      any_q     <= 1'b0;
-      several_q <= 1'b0;
       ce_incr_q <= '0;
       ue_incr_q <= '0;
       ue_seen   <= 1'b0;
     end else begin
-      any_q     <= (report_valid != '0);
-      several_q <= ((report_valid & ~first_mask) != '0);
       ce_incr_q <= ce_reports;
       ue_incr_q <= ue_reports;
       ue_seen   <= (is_ue != '0);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (report_valid != '0) begin
-      first_q <= first_report;
-    end
-  end
-
   // first error record, a new error beats a clear
-  assign capture = any_q && (!record_valid || clear_record);
+  assign capture = any && (!record_valid || clear_record);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,13 +91,13 @@ module sea_err_log
       record_uncorrectable <= 1'b0;
     end else if (capture) begin
       record_valid         <= 1'b1;
-      record_overflow      <= several_q;
-      record_uncorrectable <= kind_uncorrectable(first_q.kind);
+      record_overflow      <= several;
+      record_uncorrectable <= kind_uncorrectable(first_report.kind);
     end else if (clear_record) begin
       record_valid         <= 1'b0;
       record_overflow      <= 1'b0;
       record_uncorrectable <= 1'b0;
-    end else if (any_q) begin
+    end else if (any) begin
       record_overflow <= 1'b1;
     end
   end
@@ -114,7 +106,7 @@ module sea_err_log
     if (!rst_n) begin
       record <= '0;
     end else if (capture) begin
-      record <= first_q;
+      record <= first_report;
     end else if (clear_record) begin
       record <= '0;
     end

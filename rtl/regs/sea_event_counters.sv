@@ -45,20 +45,13 @@ module sea_event_counters
     end
   end
 
+  // sums are data, the counts below hold zero through reset
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hit_incr       <= '0;
-      miss_incr      <= '0;
-      snoop_incr     <= '0;
-      writeback_incr <= '0;
-      retry_incr     <= '0;
-    end else begin
-      hit_incr       <= hit_sum;
-      miss_incr      <= miss_sum;
-      snoop_incr     <= snoop_sum;
-      writeback_incr <= writeback_sum;
-      retry_incr     <= retry_sum;
-    end
+    hit_incr       <= hit_sum;
+    miss_incr      <= miss_sum;
+    snoop_incr     <= snoop_sum;
+    writeback_incr <= writeback_sum;
+    retry_incr     <= retry_sum;
   end
 
   // wrapping counts

@@ -13,12 +13,38 @@ module sea_maint
 );
 
   localparam int unsigned LINES_W = 25;
+
+  // register offsets from MAINT_CMD and fields
+  localparam int unsigned OFFSET_W = 3;
+  localparam logic [OFFSET_W-1:0] CMD = 3'd0;
+  localparam logic [OFFSET_W-1:0] ADDR_LO = 3'd1;
+  localparam logic [OFFSET_W-1:0] ADDR_HI = 3'd2;
+  localparam logic [OFFSET_W-1:0] LINES = 3'd3;
+  localparam logic [OFFSET_W-1:0] SETWAY = 3'd4;
+  localparam int unsigned OP_W = 2;
+  localparam int unsigned SETWAY_BIT = 4;
+  localparam int unsigned GO = 31;
+  localparam int unsigned ADDR_LO_W = APB_DATA_W - LINE_OFF_W;
+  localparam int unsigned ADDR_HI_W = LINE_ADDR_W - ADDR_LO_W;
+  localparam int unsigned WAY_LSB = 16;
+  localparam int unsigned BANK_LSB = 24;
   localparam int unsigned LINES_MAX = 1 << 24;
   localparam int unsigned SETS = sets_per_bank(CAPACITY, WAYS, BANKS);
   localparam int unsigned BANK_SHIFT = $clog2(BANKS);
   localparam int unsigned BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned DONE_SUM_W = $clog2(BANKS + 1);
   localparam logic [LINE_ADDR_W-1:0] BANK_MASK = LINE_ADDR_W'(BANKS - 1);
+
+  maint_op_e                                    cmd_op;
+  logic                                         cmd_setway;
+  logic      [LINE_ADDR_W-1:0]                  cmd_line;
+  logic      [    LINES_W-1:0]                  cmd_lines;
+  logic      [  SET_IDX_W-1:0]                  cmd_set;
+  logic      [  WAY_IDX_W-1:0]                  cmd_way;
+  logic      [ BANK_IDX_W-1:0]                  cmd_bank;
+  logic                                         go;
+  maint_op_e                                    go_op;
+  logic                                         go_setway;
 
   logic                                         busy;
   maint_op_e                                    op;
@@ -55,23 +81,77 @@ module sea_maint
   logic                                         all_issued;
   logic                                         finish;
 
-  // command checks
-  always_comb begin
-    legal = (regs.op != MAINT_NONE);
-    if (regs.by_setway) begin
-      legal &= (32'(regs.set) < SETS) && (32'(regs.way) < WAYS) && (32'(regs.bank) < BANKS);
-    end else begin
-      legal &= (regs.lines != '0) && (32'(regs.lines) <= LINES_MAX);
+  // command registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_op     <= MAINT_NONE;
+      cmd_setway <= 1'b0;
+      cmd_line   <= '0;
+      cmd_lines  <= '0;
+      cmd_set    <= '0;
+      cmd_way    <= '0;
+      cmd_bank   <= '0;
+    end else if (regs.write) begin
+      unique case (regs.offset)
+        CMD: begin
+          cmd_op     <= go_op;
+          cmd_setway <= go_setway;
+        end
+        ADDR_LO: cmd_line[ADDR_LO_W-1:0] <= regs.data[APB_DATA_W-1:LINE_OFF_W];
+        ADDR_HI: cmd_line[LINE_ADDR_W-1:ADDR_LO_W] <= regs.data[ADDR_HI_W-1:0];
+        LINES:   cmd_lines <= regs.data[LINES_W-1:0];
+        SETWAY: begin
+          cmd_set  <= regs.data[SET_IDX_W-1:0];
+          cmd_way  <= regs.data[WAY_LSB+:WAY_IDX_W];
+          cmd_bank <= regs.data[BANK_LSB+:BANK_IDX_W];
+        end
+        default: ;
+      endcase
     end
   end
 
-  assign accept = regs.start && !busy && legal;
+  always_comb begin
+    regs.read_data = '0;
+    unique case (regs.offset)
+      CMD: begin
+        regs.read_data[OP_W-1:0]   = cmd_op;
+        regs.read_data[SETWAY_BIT] = cmd_setway;
+      end
+      ADDR_LO: regs.read_data = {cmd_line[ADDR_LO_W-1:0], LINE_OFF_W'(0)};
+      ADDR_HI: regs.read_data = APB_DATA_W'(cmd_line[LINE_ADDR_W-1:ADDR_LO_W]);
+      LINES:   regs.read_data = APB_DATA_W'(cmd_lines);
+      SETWAY: begin
+        regs.read_data[SET_IDX_W-1:0]        = cmd_set;
+        regs.read_data[WAY_LSB+:WAY_IDX_W]   = cmd_way;
+        regs.read_data[BANK_LSB+:BANK_IDX_W] = cmd_bank;
+      end
+      default: ;
+    endcase
+  end
+
+  // the command carries the operation being written and the other registers as they stand;
+  // GO reads 0, so it is set in the written image only where its byte strobe was
+  assign go        = regs.write && (regs.offset == CMD) && regs.data[GO];
+  assign go_op     = maint_op_e'(regs.data[OP_W-1:0]);
+  assign go_setway = regs.data[SETWAY_BIT];
+
+  // command checks
+  always_comb begin
+    legal = (go_op != MAINT_NONE);
+    if (go_setway) begin
+      legal &= (32'(cmd_set) < SETS) && (32'(cmd_way) < WAYS) && (32'(cmd_bank) < BANKS);
+    end else begin
+      legal &= (cmd_lines != '0) && (32'(cmd_lines) <= LINES_MAX);
+    end
+  end
+
+  assign accept = go && !busy && legal;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       regs.refused <= 1'b0;
     end else begin
-      regs.refused <= regs.start && !accept;
+      regs.refused <= go && !accept;
     end
   end
 
@@ -83,18 +163,18 @@ module sea_maint
       set       <= '0;
       way       <= '0;
     end else if (accept) begin
-      op        <= regs.op;
-      by_setway <= regs.by_setway;
-      set       <= regs.set;
-      way       <= regs.way;
+      op        <= go_op;
+      by_setway <= go_setway;
+      set       <= cmd_set;
+      way       <= cmd_way;
     end
   end
 
   // first line of each bank: its own line in the start round, or in the next round when it
   // falls before the start
-  assign start_round  = regs.line & ~BANK_MASK;
+  assign start_round  = cmd_line & ~BANK_MASK;
   assign next_round   = start_round + LINE_ADDR_W'(BANKS);
-  assign start_bank   = BANK_SEL_W'(regs.line & BANK_MASK);
+  assign start_bank   = BANK_SEL_W'(cmd_line & BANK_MASK);
   assign before_start = BANKS'((1 << start_bank) - 1);
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -106,16 +186,16 @@ module sea_maint
 
     // lines of the range that fall in this bank
     assign offset = BANK_SEL_W'(b) - start_bank;
-    assign range_count = LINES_W'((regs.lines + LINES_W'(BANKS - 1) - LINES_W'(offset)) >>
+    assign range_count = LINES_W'((cmd_lines + LINES_W'(BANKS - 1) - LINES_W'(offset)) >>
                                   BANK_SHIFT);
-    assign setway_target = (32'(regs.bank) == b);
+    assign setway_target = (32'(cmd_bank) == b);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         remaining[b] <= '0;
         next_line[b] <= '0;
       end else if (accept) begin
-        if (regs.by_setway) begin
+        if (go_setway) begin
           remaining[b] <= LINES_W'(setway_target);
           next_line[b] <= '0;
         end else begin

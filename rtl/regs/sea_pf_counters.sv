@@ -1,17 +1,17 @@
 module sea_pf_counters #(
-    parameter  int unsigned SOURCES   = 1,
+    parameter  int unsigned BANKS     = 1,
     localparam int unsigned LATENCY_W = 16,
     localparam int unsigned COUNT_W   = 32
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
-    input  logic [SOURCES-1:0]                issued,
-    input  logic [SOURCES-1:0]                used,
-    input  logic [SOURCES-1:0]                late,
-    input  logic [SOURCES-1:0]                unused,
-    input  logic [SOURCES-1:0]                demand_miss,
-    input  logic [SOURCES-1:0]                dropped,
-    input  logic [SOURCES-1:0][LATENCY_W-1:0] hidden,
+    input  logic [  BANKS-1:0]                issued,
+    input  logic [  BANKS-1:0]                used,
+    input  logic [  BANKS-1:0]                late,
+    input  logic [  BANKS-1:0]                unused,
+    input  logic [  BANKS-1:0]                demand_miss,
+    input  logic [  BANKS+1:0]                dropped,
+    input  logic [  BANKS-1:0][LATENCY_W-1:0] hidden,
     input  logic                              clear,
     output logic [COUNT_W-1:0]                count_issued,
     output logic [COUNT_W-1:0]                count_used,
@@ -22,7 +22,8 @@ module sea_pf_counters #(
     output logic [COUNT_W-1:0]                count_dropped
 );
 
-  localparam int unsigned INCR_W = $clog2(SOURCES + 1);
+  localparam int unsigned DROP_SOURCES = BANKS + 2;
+  localparam int unsigned INCR_W = $clog2(DROP_SOURCES + 1);
   localparam int unsigned HIDDEN_SUM_W = LATENCY_W + INCR_W;
 
   logic [      INCR_W-1:0] issued_sum;
@@ -41,7 +42,7 @@ module sea_pf_counters #(
   logic [      INCR_W-1:0] dropped_incr;
   logic [HIDDEN_SUM_W-1:0] hidden_incr;
 
-  // per-cycle sums over the sources
+  // per-cycle sums over the banks and, for drops, the prefetch units
   always_comb begin
     issued_sum      = '0;
     used_sum        = '0;
@@ -50,35 +51,28 @@ module sea_pf_counters #(
     demand_miss_sum = '0;
     dropped_sum     = '0;
     hidden_sum      = '0;
-    for (int s = 0; s < SOURCES; s++) begin
-      issued_sum      = issued_sum + INCR_W'(issued[s]);
-      used_sum        = used_sum + INCR_W'(used[s]);
-      late_sum        = late_sum + INCR_W'(late[s]);
-      unused_sum      = unused_sum + INCR_W'(unused[s]);
-      demand_miss_sum = demand_miss_sum + INCR_W'(demand_miss[s]);
-      dropped_sum     = dropped_sum + INCR_W'(dropped[s]);
-      hidden_sum      = hidden_sum + HIDDEN_SUM_W'(hidden[s]);
+    for (int b = 0; b < BANKS; b++) begin
+      issued_sum      = issued_sum + INCR_W'(issued[b]);
+      used_sum        = used_sum + INCR_W'(used[b]);
+      late_sum        = late_sum + INCR_W'(late[b]);
+      unused_sum      = unused_sum + INCR_W'(unused[b]);
+      demand_miss_sum = demand_miss_sum + INCR_W'(demand_miss[b]);
+      hidden_sum      = hidden_sum + HIDDEN_SUM_W'(hidden[b]);
+    end
+    for (int s = 0; s < DROP_SOURCES; s++) begin
+      dropped_sum = dropped_sum + INCR_W'(dropped[s]);
     end
   end
 
+  // sums are data, the counts below hold zero through reset
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issued_incr      <= '0;
-      used_incr        <= '0;
-      late_incr        <= '0;
-      unused_incr      <= '0;
-      demand_miss_incr <= '0;
-      dropped_incr     <= '0;
-      hidden_incr      <= '0;
-    end else begin
-      issued_incr      <= issued_sum;
-      used_incr        <= used_sum;
-      late_incr        <= late_sum;
-      unused_incr      <= unused_sum;
-      demand_miss_incr <= demand_miss_sum;
-      dropped_incr     <= dropped_sum;
-      hidden_incr      <= hidden_sum;
-    end
+    issued_incr      <= issued_sum;
+    used_incr        <= used_sum;
+    late_incr        <= late_sum;
+    unused_incr      <= unused_sum;
+    demand_miss_incr <= demand_miss_sum;
+    dropped_incr     <= dropped_sum;
+    hidden_incr      <= hidden_sum;
   end
 
   // wrapping counts

@@ -43,7 +43,6 @@ module sea_regs
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned ERR_LOC_SET_LSB = 16;
   localparam int unsigned ERR_LOC_GAP_W = ERR_LOC_SET_LSB - BANK_IDX_W - WAY_IDX_W;
-  localparam int unsigned PF_SOURCES = BANKS + 2;
 
   // interrupt causes
   localparam int unsigned IRQ_MAINT = 0;
@@ -62,14 +61,9 @@ module sea_regs
   localparam int unsigned GO = 31;
   localparam int unsigned GO_STROBE = 3;
 
-  // maintenance fields
-  localparam int unsigned MAINT_OP_W = 2;
-  localparam int unsigned MAINT_SETWAY_BIT = 4;
-  localparam int unsigned MAINT_ADDR_LO_W = APB_DATA_W - LINE_OFF_W;
-  localparam int unsigned MAINT_ADDR_HI_W = LINE_ADDR_W - MAINT_ADDR_LO_W;
-  localparam int unsigned MAINT_LINES_W = 25;
-  localparam int unsigned MAINT_WAY_LSB = 16;
-  localparam int unsigned MAINT_BANK_LSB = 24;
+  // maintenance command registers, word offsets from MAINT_CMD
+  localparam int unsigned MAINT_OFFSET_LSB = 2;
+  localparam int unsigned MAINT_OFFSET_W = 3;
 
   // bias table base, 8-byte aligned
   localparam int unsigned BIAS_OFF_W = 3;
@@ -177,14 +171,7 @@ module sea_regs
   logic         [      COUNT_W-1:0] count_lat_hidden;
   logic         [      COUNT_W-1:0] count_pf_dropped;
 
-  maint_op_e                        maint_op;
-  logic                             maint_by_setway;
-  logic         [  LINE_ADDR_W-1:0] maint_line;
-  logic         [MAINT_LINES_W-1:0] maint_lines;
-  logic         [    SET_IDX_W-1:0] maint_set;
-  logic         [    WAY_IDX_W-1:0] maint_way;
-  logic         [   BANK_IDX_W-1:0] maint_bank;
-  logic                             maint_go;
+  logic                             maint_block;
   logic                             maint_done;
   logic                             maint_error;
   logic                             maint_status_write;
@@ -262,17 +249,8 @@ module sea_regs
         read_value[PF_AFFINITY_LSB+:PF_AFFINITY_W] = pf_affinity;
         read_value[PF_LATENCY_LSB+:PF_LATENCY_W]   = pf.latency;
       end
-      REG_MAINT_CMD: begin
-        read_value[MAINT_OP_W-1:0]   = maint_op;
-        read_value[MAINT_SETWAY_BIT] = maint_by_setway;
-      end
-      REG_MAINT_ADDR_LO: read_value = {maint_line[MAINT_ADDR_LO_W-1:0], LINE_OFF_W'(0)};
-      REG_MAINT_ADDR_HI: read_value = APB_DATA_W'(maint_line[LINE_ADDR_W-1:MAINT_ADDR_LO_W]);
-      REG_MAINT_LINES:   read_value = APB_DATA_W'(maint_lines);
-      REG_MAINT_SETWAY: begin
-        read_value[SET_IDX_W-1:0]              = maint_set;
-        read_value[MAINT_WAY_LSB+:WAY_IDX_W]   = maint_way;
-        read_value[MAINT_BANK_LSB+:BANK_IDX_W] = maint_bank;
+      REG_MAINT_CMD, REG_MAINT_ADDR_LO, REG_MAINT_ADDR_HI, REG_MAINT_LINES, REG_MAINT_SETWAY: begin
+        read_value = maint.read_data;
       end
       REG_MAINT_STATUS: begin
         read_value[CMD_BUSY]  = maint.busy;
@@ -429,58 +407,18 @@ module sea_regs
     end
   end
 
-  assign pf.stride_enable = pf_stride_enable;
-  assign pf.walk_enable   = pf_walk_enable;
-  assign pf.reserve       = pf_reserve;
-  assign pf.walk_timeout  = pf_walk_timeout;
-  assign pf.distance_max  = pf_distance_max;
-  assign pf.affinity      = pf_affinity;
+  assign pf.stride_enable   = pf_stride_enable;
+  assign pf.walk_enable     = pf_walk_enable;
+  assign pf.reserve         = pf_reserve;
+  assign pf.walk_timeout    = pf_walk_timeout;
+  assign pf.distance_max    = pf_distance_max;
+  assign pf.affinity        = pf_affinity;
 
-  // maintenance command registers
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      maint_op        <= MAINT_NONE;
-      maint_by_setway <= 1'b0;
-      maint_line      <= '0;
-      maint_lines     <= '0;
-      maint_set       <= '0;
-      maint_way       <= '0;
-      maint_bank      <= '0;
-    end else if (write_enable) begin
-      unique case (apb_paddr)
-        REG_MAINT_CMD: begin
-          maint_op        <= maint_op_e'(written[MAINT_OP_W-1:0]);
-          maint_by_setway <= written[MAINT_SETWAY_BIT];
-        end
-        REG_MAINT_ADDR_LO: begin
-          maint_line[MAINT_ADDR_LO_W-1:0] <= written[APB_DATA_W-1:LINE_OFF_W];
-        end
-        REG_MAINT_ADDR_HI: begin
-          maint_line[LINE_ADDR_W-1:MAINT_ADDR_LO_W] <= written[MAINT_ADDR_HI_W-1:0];
-        end
-        REG_MAINT_LINES: maint_lines <= written[MAINT_LINES_W-1:0];
-        REG_MAINT_SETWAY: begin
-          maint_set  <= written[SET_IDX_W-1:0];
-          maint_way  <= written[MAINT_WAY_LSB+:WAY_IDX_W];
-          maint_bank <= written[MAINT_BANK_LSB+:BANK_IDX_W];
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // the command carries the operation being written and the other registers as they stand
-  assign maint_go = write_enable && (apb_paddr == REG_MAINT_CMD) && apb_pstrb[GO_STROBE] &&
-      apb_pwdata[GO];
-
-  assign maint.start = maint_go;
-  assign maint.op = maint_op_e'(written[MAINT_OP_W-1:0]);
-  assign maint.by_setway = written[MAINT_SETWAY_BIT];
-  assign maint.line = maint_line;
-  assign maint.lines = maint_lines;
-  assign maint.set = maint_set;
-  assign maint.way = maint_way;
-  assign maint.bank = maint_bank;
+  // maintenance command registers sit in the sequencer
+  assign maint_block        = (apb_paddr >= REG_MAINT_CMD) && (apb_paddr <= REG_MAINT_SETWAY);
+  assign maint.write        = write_enable && maint_block;
+  assign maint.offset       = apb_paddr[MAINT_OFFSET_LSB+:MAINT_OFFSET_W];
+  assign maint.data         = written;
 
   // maintenance status, a new event beats a clear
   assign maint_status_write = write_enable && (apb_paddr == REG_MAINT_STATUS) && apb_pstrb[0];
@@ -720,7 +658,7 @@ module sea_regs
   );
 
   sea_pf_counters #(
-      .SOURCES(PF_SOURCES)
+      .BANKS(BANKS)
   ) u_pf_counters (
       .clk              (clk),
       .rst_n            (rst_n),

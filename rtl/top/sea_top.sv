@@ -362,21 +362,22 @@ module sea_top
   // maintenance, flip and prefetch groups have no unit behind them yet
   sea_regs_maint_if regs_maint ();
   sea_regs_flip_if regs_flip ();
-  sea_regs_pf_if #(.SOURCES(BANKS + 2)) regs_pf ();
+  sea_regs_pf_if #(.BANKS(BANKS)) regs_pf ();
 
-  assign regs_maint.busy     = 1'b0;
-  assign regs_maint.done     = 1'b0;
-  assign regs_maint.refused  = 1'b0;
-  assign regs_flip.busy      = 1'b0;
-  assign regs_flip.done      = 1'b0;
-  assign regs_pf.latency     = '0;
-  assign regs_pf.issued      = '0;
-  assign regs_pf.used        = '0;
-  assign regs_pf.late        = '0;
-  assign regs_pf.unused      = '0;
-  assign regs_pf.demand_miss = '0;
-  assign regs_pf.dropped     = '0;
-  assign regs_pf.hidden      = '0;
+  assign regs_maint.read_data = '0;
+  assign regs_maint.busy      = 1'b0;
+  assign regs_maint.done      = 1'b0;
+  assign regs_maint.refused   = 1'b0;
+  assign regs_flip.busy       = 1'b0;
+  assign regs_flip.done       = 1'b0;
+  assign regs_pf.latency      = '0;
+  assign regs_pf.issued       = '0;
+  assign regs_pf.used         = '0;
+  assign regs_pf.late         = '0;
+  assign regs_pf.unused       = '0;
+  assign regs_pf.demand_miss  = '0;
+  assign regs_pf.dropped      = '0;
+  assign regs_pf.hidden       = '0;
 
   sea_regs #(
       .CAPACITY      (CAPACITY),

@@ -44,9 +44,9 @@ for banks in 1 2 4 8; do
   fi
 done
 
-regs_tb small maint -GCAPACITY=65536 -GWAYS=4 -GBANKS=1 -GDEVICE_MEM=0
-regs_tb default maint -GCAPACITY=524288 -GWAYS=8 -GBANKS=4 -GDEVICE_MEM=1
-regs_tb large maint -GCAPACITY=2097152 -GWAYS=16 -GBANKS=8 -GDEVICE_MEM=0
+regs_tb small maint 9 -GCAPACITY=65536 -GWAYS=4 -GBANKS=1 -GDEVICE_MEM=0
+regs_tb default maint 9 -GCAPACITY=524288 -GWAYS=8 -GBANKS=4 -GDEVICE_MEM=1
+regs_tb large maint 9 -GCAPACITY=2097152 -GWAYS=16 -GBANKS=8 -GDEVICE_MEM=0
 
 echo "maint: $passed passed, $failed failed"
 [ $failed -eq 0 ]

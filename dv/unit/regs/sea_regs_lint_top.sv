@@ -28,7 +28,7 @@ module sea_regs_lint_top
   sea_err_if agent_err ();
   sea_regs_maint_if maint ();
   sea_regs_flip_if flip ();
-  sea_regs_pf_if #(.SOURCES(BANKS + 2)) pf ();
+  sea_regs_pf_if #(.BANKS(BANKS)) pf ();
   sea_bank_op_if bank_op[BANKS] ();
 
   sea_regs #(

@@ -13,7 +13,6 @@ module sea_regs_tb
   localparam int unsigned MSHRS = 96;
   localparam int unsigned STRIDE_ENGINES = 16;
   localparam int unsigned WALKERS = 4;
-  localparam int unsigned PF_SOURCES = BANKS + 2;
 
   logic clk = 1'b0;
   always #1 clk = !clk;
@@ -24,7 +23,7 @@ module sea_regs_tb
   sea_err_if agent_err ();
   sea_regs_maint_if maint ();
   sea_regs_flip_if flip ();
-  sea_regs_pf_if #(.SOURCES(PF_SOURCES)) pf ();
+  sea_regs_pf_if #(.BANKS(BANKS)) pf ();
   sea_bank_op_if bank_op[BANKS] ();
 
   window_t host_window;
@@ -58,13 +57,13 @@ module sea_regs_tb
   assign tb.pf_distance_max   = pf.distance_max;
   assign tb.pf_affinity       = pf.affinity;
   assign pf.latency           = tb.pf_latency;
-  assign pf.issued            = tb.pf_issued[PF_SOURCES-1:0];
-  assign pf.used              = tb.pf_used[PF_SOURCES-1:0];
-  assign pf.late              = tb.pf_late[PF_SOURCES-1:0];
-  assign pf.unused            = tb.pf_unused[PF_SOURCES-1:0];
-  assign pf.demand_miss       = tb.pf_demand_miss[PF_SOURCES-1:0];
-  assign pf.dropped           = tb.pf_dropped[PF_SOURCES-1:0];
-  assign pf.hidden            = tb.pf_hidden[PF_SOURCES-1:0];
+  assign pf.issued            = tb.pf_issued[BANKS-1:0];
+  assign pf.used              = tb.pf_used[BANKS-1:0];
+  assign pf.late              = tb.pf_late[BANKS-1:0];
+  assign pf.unused            = tb.pf_unused[BANKS-1:0];
+  assign pf.demand_miss       = tb.pf_demand_miss[BANKS-1:0];
+  assign pf.dropped           = tb.pf_dropped[BANKS+1:0];
+  assign pf.hidden            = tb.pf_hidden[BANKS-1:0];
 
   sea_regs #(
       .CAPACITY      (CAPACITY),

@@ -175,9 +175,15 @@ class sea_regs_tests;
       hidden = '0;
       events = '0;
       for (int k = 0; k < 6; k++) pulses[k] = '0;
+      // the five bank events and the hidden cycles come from the banks, drops also from the
+      // stride unit and the walkers
       for (int s = 0; s < sources; s++) begin
-        for (int k = 0; k < 6; k++) pulses[k][s] = saturate ? 1'b0 : 1'($urandom_range(1));
-        hidden[s] = saturate ? 16'hffff : (($urandom_range(3) == 0) ? 16'($urandom()) : 16'h0);
+        for (int k = 0; k < 6; k++) begin
+          if (k == 5 || s < env.banks) pulses[k][s] = saturate ? 1'b0 : 1'($urandom_range(1));
+        end
+        if (s < env.banks) begin
+          hidden[s] = saturate ? 16'hffff : (($urandom_range(3) == 0) ? 16'($urandom()) : 16'h0);
+        end
         count["issued"] += pulses[0][s];
         count["used"] += pulses[1][s];
         count["late"] += pulses[2][s];
@@ -241,7 +247,7 @@ class sea_regs_tests;
   // the hidden-cycle counter passes 2^32 and wraps
   task counter_wrap();
     longint unsigned count[string];
-    int unsigned cycles = 32'((64'h1_0000_0000 / (64'(env.banks + 2) * 64'hffff)) + 100);
+    int unsigned cycles = 32'((64'h1_0000_0000 / (64'(env.banks) * 64'hffff)) + 100);
     drive_counts(cycles, 1'b1, count);
     void'(sea_tb_report::check(count["hidden"] > 64'hffff_ffff, "regs", "wrap not reached"));
     check_counts(count, "wrap");

@@ -1,5 +1,5 @@
 # build and run the register testbench; sourced by the regs and maint runners
-# usage: regs_tb <name> <test prefix> <verilator parameters...>
+# usage: regs_tb <name> <test prefix> <number of tests> <verilator parameters...>
 
 regs_tb_sources=(rtl/pkg/sea_pkg.sv rtl/common/sea_rr_arb.sv rtl/if/sea_bank_ctrl_if.sv
   rtl/if/sea_err_if.sv $(cat rtl/regs.f) rtl/check/sea_regs_checker.sv
@@ -10,7 +10,8 @@ regs_tb_sources=(rtl/pkg/sea_pkg.sv rtl/common/sea_rr_arb.sv rtl/if/sea_bank_ctr
 regs_tb() {
   local name=$1
   local prefix=$2
-  shift 2
+  local expected=$3
+  shift 3
   local dir=$build/$name
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
     +incdir+dv/tb +incdir+dv/unit/regs +incdir+dv/unit/maint --Mdir "$dir" \
@@ -28,8 +29,14 @@ regs_tb() {
     else
       fail "${name}_$test"
     fi
-  done < <(grep -E '^TEST ' "$build/run_$name.log")
-  if [ $status -ne 0 ] || ! grep -q '^TEST ' "$build/run_$name.log" ||
+  done < <(grep -E "^TEST ${prefix}_" "$build/run_$name.log")
+  local ran
+  ran=$(grep -cE "^TEST ${prefix}_" "$build/run_$name.log")
+  if [ "$ran" -ne "$expected" ]; then
+    fail "${name}_tests_run"
+    echo "$ran of $expected tests reported a result"
+  fi
+  if [ $status -ne 0 ] ||
     grep -q 'Assertion failed' "$build/run_$name.log"; then
     fail "run_$name"
     grep -E '%Error|ERROR|Assertion' "$build/run_$name.log" | head -5
