@@ -258,6 +258,73 @@ keeps a 16-node frontier and issues probes to the bank of each node. A probe
 that hits returns the pointer words from S6. A probe that misses allocates a
 prefetch MSHR, and the fill path returns the words.
 
+Maintenance and registers
+-------------------------
+
+``sea_regs`` decodes APB4 with no wait states. Read data and PSLVERR are
+registered in the setup phase, and a write takes effect in the access phase. A
+written register keeps the bytes whose strobe is clear from its own read value.
+Registers sit with the unit that uses them: MAINT_CMD to MAINT_SETWAY are held in
+``sea_maint`` and everything else in ``sea_regs``. Counters add a registered
+per-cycle sum of their pulse inputs, so an event shows in its counter two cycles
+later. The ``irq`` pin is a flop fed by ``IRQ_STATUS & IRQ_ENABLE``.
+
+``sea_maint`` runs one command at a time. An accepted GO loads, for every bank,
+the first line of the range that the bank owns and the number of lines it owns
+(the range length shifted by ``log2(BANKS)``). A set/way command loads a single
+operation for its bank. Each bank has one offer register on its
+``sea_bank_op_if``, held until the bank takes it. A round-robin arbiter refills
+one offer register a cycle among the banks that have lines left and whose offer
+is free or being taken, so a range leaves at one line a cycle and a bank that
+keeps ``ready`` low holds back only its own lines. A count of operations taken
+minus ``done`` pulses of source ``OP_SRC_MAINT`` ends the command once every
+line has been taken and every operation is done. A refused command changes
+nothing but MAINT_STATUS.ERROR.
+
+.. list-table:: Register block interfaces
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``sea_regs_maint_if.write``
+     - to sequencer
+     - APB write of MAINT_CMD to MAINT_SETWAY in its access phase
+   * - ``sea_regs_maint_if.offset``, ``data``
+     - to sequencer
+     - word offset from MAINT_CMD and the written image of the register
+   * - ``sea_regs_maint_if.read_data``
+     - to registers
+     - value of the register at ``offset``
+   * - ``sea_regs_maint_if.busy``, ``done``, ``refused``
+     - to registers
+     - a command runs, a one-cycle pulse when it completes, a one-cycle pulse
+       when a GO is refused
+   * - ``sea_regs_flip_if.start``, ``target``, ``page``
+     - to bias unit
+     - one-cycle pulse of an accepted software flip with its target bias and
+       page
+   * - ``sea_regs_flip_if.bias_base``, ``config_write``
+     - to bias unit
+     - BIAS_BASE offset bits [47:3], and a pulse on each write of BIAS_BASE or a
+       DEV window register
+   * - ``sea_regs_flip_if.busy``, ``done``
+     - to registers
+     - any flip runs, a one-cycle pulse when the software flip ends
+   * - ``sea_regs_pf_if`` controls
+     - to prefetch units
+     - PF_CTRL and PF_DISTANCE fields
+   * - ``sea_regs_pf_if.latency``
+     - to registers
+     - measured miss latency, read as PF_DISTANCE.LATENCY
+   * - ``sea_regs_pf_if`` events
+     - to registers
+     - per-bank pulses for issued, used, late, unused and demand-miss counts,
+       per-bank hidden cycles (16 bits, added every cycle), and drop pulses from
+       the banks, the stride unit (element BANKS) and the walkers (element
+       BANKS + 1)
+
 RAM mapping
 -----------
 

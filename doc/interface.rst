@@ -1473,6 +1473,13 @@ A command written while one runs, with operation 0, with a range of 0 or more
 than 2^24 lines, or with a set, way or bank beyond the build, sets
 ``MAINT_STATUS.ERROR`` and is ignored.
 
+A command takes its operation from the MAINT_CMD write that carries GO and the
+other fields from the registers as they stand. The registers can be rewritten
+while a command runs, and the running command keeps the values it started with.
+A read of MAINT_STATUS after the GO write shows BUSY or ERROR. DONE and ERROR
+stay set until software clears them. A range that passes the highest line
+address continues at line 0.
+
 Registers
 ---------
 
@@ -1901,7 +1908,9 @@ Fields
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and wrap.
+Counters are 32 bits and wrap. An event shows in its counter two cycles after
+it happens. An event in the cycle before the access phase of a CNT_CTRL.CLEAR
+write is not counted.
 
 .. list-table::
    :header-rows: 1
