@@ -155,7 +155,13 @@ class sea_maint_tests;
   task range_all_banks();
     bank_setup(60, 16);
     for (int k = 0; k < 12; k++) begin
-      run_command(random_range(k < 6 ? 3 * env.banks : 200), $sformatf("range %0d", k));
+      sea_maint_cmd cmd = random_range(k < 6 ? 3 * env.banks : 200);
+      // the first range runs past the highest line address
+      if (k == 0) begin
+        cmd.line  = '1 - LINE_ADDR_W'(5);
+        cmd.lines = 20;
+      end
+      run_command(cmd, $sformatf("range %0d", k));
     end
   endtask
 
@@ -465,5 +471,35 @@ class sea_maint_tests;
       ));
     end
     run_command(random_range(30), "after reset");
+
+    // a GO in the first cycle out of reset starts a set/way command on the reset registers
+    begin
+      logic [31:0] rdata;
+      bit slverr;
+      bit ready;
+      sea_maint_cmd first = new();
+      first.op        = MAINT_CLEAN;
+      first.by_setway = 1'b1;
+      clear_banks();
+      env.reset_with_access(1'b1, REG_MAINT_CMD, 32'h8000_0011, rdata, slverr, ready);
+      void'(sea_tb_report::check(
+          ready && !slverr,
+          "maint",
+          $sformatf(
+              "GO in the first cycle after reset: pready %0d pslverr %0d", ready, slverr)
+      ));
+      begin
+        bit reached;
+        wait_done(2000, "first cycle", reached);
+        if (reached) check_ops(first, "first cycle");
+      end
+      env.reset_with_access(1'b0, REG_MAINT_STATUS, '0, rdata, slverr, ready);
+      void'(sea_tb_report::check(
+          ready && !slverr && rdata == '0,
+          "maint",
+          $sformatf(
+              "read in the first cycle after reset: 0x%0h", rdata)
+      ));
+    end
   endtask
 endclass

@@ -59,6 +59,30 @@ class sea_regs_env;
     @(posedge tb.clk);
   endtask
 
+  // releases reset with an APB access whose setup phase is the first cycle out of reset
+  task reset_with_access(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata,
+                         output logic [31:0] rdata, output bit slverr, output bit ready);
+    @(posedge tb.clk);
+    tb.rst_n <= 1'b0;
+    quiet_inputs();
+    repeat (4) @(posedge tb.clk);
+    tb.rst_n        <= 1'b1;
+    apb.vif.psel    <= 1'b1;
+    apb.vif.penable <= 1'b0;
+    apb.vif.pwrite  <= write;
+    apb.vif.paddr   <= addr;
+    apb.vif.pwdata  <= write ? wdata : '0;
+    apb.vif.pstrb   <= write ? 4'hf : 4'h0;
+    @(posedge tb.clk);
+    apb.vif.penable <= 1'b1;
+    @(negedge tb.clk);
+    ready  = apb.vif.pready;
+    rdata  = apb.vif.prdata;
+    slverr = apb.vif.pslverr;
+    @(posedge tb.clk);
+    apb.drive_idle();
+  endtask
+
   // each test starts from reset; a test passes when it checked something and found no error
   task run(string tests);
     sea_maint_tests maint = new(this);
