@@ -71,10 +71,9 @@ module sea_maint
   logic                                         load_valid;
   // verilator lint_on UNUSEDSIGNAL
   logic      [      BANKS-1:0]                  done_pulse;
-  logic      [LINE_ADDR_W-1:0]                  next_line    [BANKS];
+  logic      [      BANKS-1:0][LINE_ADDR_W-1:0] next_line;
   logic      [    LINES_W-1:0]                  remaining    [BANKS];
 
-  logic      [      BANKS-1:0][LINE_ADDR_W-1:0] slot_line;
   logic      [    LINES_W-1:0]                  outstanding;
   logic      [ DONE_SUM_W-1:0]                  taken_sum;
   logic      [ DONE_SUM_W-1:0]                  done_sum;
@@ -202,9 +201,13 @@ module sea_maint
           remaining[b] <= range_count;
           next_line[b] <= (before_start[b] ? next_round : start_round) | BANK_LINE;
         end
-      end else if (load[b]) begin
-        remaining[b] <= remaining[b] - 1'b1;
-        next_line[b] <= next_line[b] + LINE_ADDR_W'(BANKS);
+      end else begin
+        if (load[b]) begin
+          remaining[b] <= remaining[b] - 1'b1;
+        end
+        if (slot_taken[b]) begin
+          next_line[b] <= next_line[b] + LINE_ADDR_W'(BANKS);
+        end
       end
     end
 
@@ -213,14 +216,12 @@ module sea_maint
     assign slot_free[b]    = !slot_valid[b] || bank_op[b].ready;
     assign load_request[b] = busy && has_lines[b] && slot_free[b];
 
-    // offered operation, held until the bank takes it
+    // the offer shows next_line, which moves on only when the bank takes it
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         slot_valid[b] <= 1'b0;
-        slot_line[b]  <= '0;
       end else if (load[b]) begin
         slot_valid[b] <= 1'b1;
-        slot_line[b]  <= next_line[b];
       end else if (slot_taken[b]) begin
         slot_valid[b] <= 1'b0;
       end
@@ -229,7 +230,7 @@ module sea_maint
     assign bank_op[b].valid        = slot_valid[b];
     assign bank_op[b].op.kind      = op;
     assign bank_op[b].op.by_setway = by_setway;
-    assign bank_op[b].op.line      = slot_line[b];
+    assign bank_op[b].op.line      = next_line[b];
     assign bank_op[b].op.set       = set;
     assign bank_op[b].op.way       = way;
     assign bank_op[b].op.source    = OP_SRC_MAINT;
