@@ -44,5 +44,5 @@ bind sea_maint sea_maint_checker #(
     .slot_valid(slot_valid),
     .slot_taken(slot_taken),
     .done_pulse(done_pulse),
-    .slot_line (slot_line)
+    .slot_line (next_line)
 );
