@@ -179,14 +179,13 @@ module sea_maint
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     localparam logic [LINE_ADDR_W-1:0] BANK_LINE = LINE_ADDR_W'(b);
 
-    logic [BANK_SEL_W-1:0] offset;
+    logic [BANK_SEL_W-1:0] lead;
     logic [   LINES_W-1:0] range_count;
     logic                  setway_target;
 
-    // lines of the range that fall in this bank
-    assign offset = BANK_SEL_W'(b) - start_bank;
-    assign range_count = LINES_W'((cmd_lines + LINES_W'(BANKS - 1) - LINES_W'(offset)) >>
-                                  BANK_SHIFT);
+    // lines of the range that fall in this bank, the first one lead lines after the start
+    assign lead = BANK_SEL_W'(b) - start_bank;
+    assign range_count = LINES_W'((cmd_lines + LINES_W'(BANKS - 1) - LINES_W'(lead)) >> BANK_SHIFT);
     assign setway_target = (32'(cmd_bank) == b);
 
     always_ff @(posedge clk) begin
