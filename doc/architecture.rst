@@ -272,11 +272,11 @@ later. The ``irq`` pin is a flop fed by ``IRQ_STATUS & IRQ_ENABLE``.
 ``sea_maint`` runs one command at a time. An accepted GO loads, for every bank,
 the first line of the range that the bank owns and the number of lines it owns
 (the range length shifted by ``log2(BANKS)``). A set/way command loads a single
-operation for its bank. Each bank has one offer register on its
-``sea_bank_op_if``, held until the bank takes it. A round-robin arbiter refills
-one offer register a cycle among the banks that have lines left and whose offer
-is free or being taken, so a range leaves at one line a cycle and a bank that
-keeps ``ready`` low holds back only its own lines. A count of operations taken
+operation for its bank. Each bank has one offer on its ``sea_bank_op_if``. It
+shows the bank's next line, which advances only when the bank takes it. A
+round-robin arbiter raises one offer a cycle among the banks that have lines
+left and whose offer is free or being taken, so a range leaves at one line a
+cycle and a bank that keeps ``ready`` low holds back only its own lines. A count of operations taken
 minus ``done`` pulses of source ``OP_SRC_MAINT`` ends the command once every
 line has been taken and every operation is done. A refused command changes
 nothing but MAINT_STATUS.ERROR.
