@@ -1,0 +1,281 @@
+module sea_bias
+  import sea_pkg::*;
+  import sea_devmem_pkg::*;
+#(
+    parameter int unsigned BANKS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    sea_bias_bank_if.bias   lookup[BANKS],
+    sea_bank_op_if.seq      ops   [BANKS],
+    sea_bias_devmem_if.bias devmem,
+    sea_bias_regs_if.bias   regs,
+    sea_err_if.src          err
+);
+
+  localparam int unsigned REQUESTERS = BANKS + 1 + FLIP_CONTEXTS;
+  localparam int unsigned REQ_HOST = BANKS;
+  localparam int unsigned REQ_CONTEXT = BANKS + 1;
+  localparam int unsigned REQ_IDX_W = $clog2(REQUESTERS);
+  localparam logic [PAGE_W-1:0] DEV_PAGES = PAGE_W'(2 ** DEV_PAGE_W);
+
+  // requests into the cache
+  logic [REQUESTERS-1:0] request;
+  logic [REQUESTERS-1:0] grant;
+  logic [REQ_IDX_W-1:0] grant_index;
+  logic grant_any;
+  bias_request_t chosen;
+  logic cache_ready;
+
+  // cache answers
+  logic answer_valid;
+  bias_request_t answer;
+  logic answer_device;
+  logic answer_error;
+
+  // flip contexts
+  logic [FLIP_CONTEXTS-1:0] start;
+  logic [PAGE_W-1:0] host_start_page;
+  logic [FLIP_CONTEXTS-1:0] other_marks;
+  logic [FLIP_CONTEXTS-1:0] busy;
+  logic [FLIP_CONTEXTS-1:0] mark_valid;
+  logic [FLIP_CONTEXTS-1:0][PAGE_W-1:0] mark_page;
+  logic [FLIP_CONTEXTS-1:0] mark_target;
+  logic [FLIP_CONTEXTS-1:0] finish;
+  logic [FLIP_CONTEXTS-1:0] context_valid;
+  logic [FLIP_CONTEXTS-1:0] context_ready;
+  bias_request_t context_request[FLIP_CONTEXTS];
+  logic [FLIP_CONTEXTS-1:0] context_answer;
+  logic [FLIP_CONTEXTS-1:0] table_done;
+  logic [FLIP_CONTEXTS-1:0][BANKS-1:0] op_valid;
+  logic [FLIP_CONTEXTS-1:0][BANKS-1:0] op_ready;
+  logic [FLIP_CONTEXTS-1:0][BANKS-1:0][LINE_ADDR_W-1:0] op_line;
+  logic [FLIP_CONTEXTS-1:0][BANKS-1:0] op_done;
+  logic [BANKS-1:0] op_turn;
+  logic [FLIP_CONTEXTS-1:0] acquire_valid;
+  logic [FLIP_CONTEXTS-1:0][LINE_ADDR_W-1:0] acquire_line;
+  logic [FLIP_CONTEXTS-1:0] grant_ack_valid;
+
+  // software command
+  logic [PAGE_W-1:0] go_relative;
+  logic go_outside;
+
+  // host request decision
+  logic [PAGE_W-1:0] answer_page;
+  logic marked_to_host;
+  logic marked_to_device;
+  logic host_answer;
+
+  logic [BANKS-1:0][MSHR_IDX_W-1:0] bank_mshr;
+  logic [BANKS-1:0][PAGE_W-1:0] bank_page;
+
+  // requesters
+  for (genvar b = 0; b < BANKS; b++) begin : g_lookup
+    assign request[b] = lookup[b].lookup_valid;
+    assign bank_mshr[b] = lookup[b].lookup_mshr;
+    assign bank_page[b] = lookup[b].lookup_line[LINE_ADDR_W-1:LINE_IN_PAGE_W];
+    assign lookup[b].lookup_ready = cache_ready && grant[b];
+    assign lookup[b].answer_valid = answer_valid && answer.source == BSRC_BANK &&
+        answer.bank == BANK_IDX_W'(b);
+    assign lookup[b].answer_mshr = answer.id;
+    assign lookup[b].answer_device = answer_device;
+    assign lookup[b].mark_valid = mark_valid;
+    assign lookup[b].mark_page = mark_page;
+  end
+  assign request[REQ_HOST] = devmem.host_lookup_valid;
+  assign devmem.host_lookup_ready = cache_ready && grant[REQ_HOST];
+  for (genvar c = 0; c < FLIP_CONTEXTS; c++) begin : g_context_request
+    assign request[REQ_CONTEXT+c] = context_valid[c];
+    assign context_ready[c] = cache_ready && grant[REQ_CONTEXT+c];
+  end
+
+  sea_rr_arb #(
+      .N(REQUESTERS)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (request),
+      .advance    (cache_ready),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_any)
+  );
+
+  always_comb begin
+    chosen = '0;
+    if (grant_index == REQ_IDX_W'(REQ_HOST)) begin
+      chosen.source = BSRC_HOST;
+      chosen.id     = MSHR_IDX_W'(devmem.host_lookup_slot);
+      chosen.page   = devmem.host_lookup_line[LINE_ADDR_W-1:LINE_IN_PAGE_W];
+    end else if (grant_index == REQ_IDX_W'(REQ_CONTEXT + CONTEXT_SW)) begin
+      chosen = context_request[CONTEXT_SW];
+    end else if (grant_index == REQ_IDX_W'(REQ_CONTEXT + CONTEXT_HOST)) begin
+      chosen = context_request[CONTEXT_HOST];
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (grant_index == REQ_IDX_W'(b)) begin
+          chosen.source = BSRC_BANK;
+          chosen.bank   = BANK_IDX_W'(b);
+          chosen.id     = bank_mshr[b];
+          chosen.page   = bank_page[b];
+        end
+      end
+    end
+  end
+
+  sea_bias_cache u_cache (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dev_base           (regs.dev_window.base),
+      .bias_base          (regs.bias_base),
+      .clear              (regs.config_write),
+      .req_valid          (grant_any),
+      .req_ready          (cache_ready),
+      .req                (chosen),
+      .answer_valid       (answer_valid),
+      .answer             (answer),
+      .answer_device      (answer_device),
+      .answer_error       (answer_error),
+      .table_read_valid   (devmem.table_read_valid),
+      .table_read_ready   (devmem.table_read_ready),
+      .table_read_line    (devmem.table_read_line),
+      .table_data_valid   (devmem.table_data_valid),
+      .table_data_error   (devmem.table_data_error),
+      .table_data         (devmem.table_data),
+      .table_write_valid  (devmem.table_write_valid),
+      .table_write_ready  (devmem.table_write_ready),
+      .table_write_line   (devmem.table_write_line),
+      .table_write_word   (devmem.table_write_word),
+      .table_write_data   (devmem.table_write_data),
+      .table_write_context(devmem.table_write_context),
+      .hit                (regs.bias_hit),
+      .miss               (regs.bias_miss),
+      .err_valid          (err.valid),
+      .err_line           (err.err.line)
+  );
+
+  assign err.err.kind     = ERR_BIAS_TABLE;
+  assign err.err.bank     = '0;
+  assign err.err.set      = '0;
+  assign err.err.way      = '0;
+  assign err.err.word     = '0;
+  assign err.err.syndrome = '0;
+
+  // host requests: park behind a flip to host bias, or start one for a device-bias page
+  assign answer_page      = answer.page;
+  always_comb begin
+    marked_to_host   = 1'b0;
+    marked_to_device = 1'b0;
+    for (int c = 0; c < FLIP_CONTEXTS; c++) begin
+      if (mark_valid[c] && mark_page[c] == answer_page) begin
+        marked_to_host |= !mark_target[c];
+        marked_to_device |= mark_target[c];
+      end
+    end
+  end
+
+  assign host_answer = answer_valid && answer.source == BSRC_HOST;
+  assign devmem.host_answer_valid = host_answer;
+  assign devmem.host_answer_slot = HOST_SLOT_W'(answer.id);
+  assign devmem.host_answer_park = marked_to_host || (!marked_to_device && answer_device);
+  assign devmem.flip_release = |finish;
+
+  assign start[CONTEXT_HOST] = host_answer && answer_device && !marked_to_host &&
+      !marked_to_device && !busy[CONTEXT_HOST];
+  assign host_start_page = answer_page;
+
+  // software command
+  assign go_relative = regs.flip_page - regs.dev_window.base;
+  assign go_outside = (regs.flip_page < regs.dev_window.base) ||
+      (regs.flip_page >= regs.dev_window.limit) || (go_relative >= DEV_PAGES);
+  assign start[CONTEXT_SW] = regs.flip_go && !busy[CONTEXT_SW] && !go_outside;
+  assign regs.flip_refused = regs.flip_go && (busy[CONTEXT_SW] || go_outside);
+  assign regs.flip_busy = busy[CONTEXT_SW];
+  assign regs.flip_done = finish[CONTEXT_SW];
+  assign regs.flip_active = |busy;
+
+  // contexts
+  for (genvar c = 0; c < FLIP_CONTEXTS; c++) begin : g_context
+    localparam int unsigned OTHER = FLIP_CONTEXTS - 1 - c;
+    localparam op_src_e SOURCE = (c == CONTEXT_SW) ? OP_SRC_FLIP_SW : OP_SRC_FLIP_HOST;
+
+    // only the software context waits, because a host flip never starts on a marked page
+    if (c == CONTEXT_SW) begin : g_wait
+      assign other_marks[c] = mark_valid[OTHER] && mark_page[OTHER] == mark_page[c];
+    end else begin : g_no_wait
+      assign other_marks[c] = 1'b0;
+    end
+    assign context_answer[c] = answer_valid && answer.source == BSRC_CONTEXT &&
+        answer.id[0] == 1'(c);
+    assign table_done[c] = devmem.table_write_done && devmem.table_write_done_context == 1'(c);
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_done
+      assign op_done[c][b] = ops[b].done && ops[b].done_source == SOURCE;
+    end
+
+    sea_bias_flip #(
+        .BANKS  (BANKS),
+        .CONTEXT(c)
+    ) u_flip (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .start           (start[c]),
+        .start_page      ((c == CONTEXT_SW) ? regs.flip_page : host_start_page),
+        .start_target    ((c == CONTEXT_SW) ? regs.flip_target : 1'b0),
+        .other_marks_page(other_marks[c]),
+        .busy            (busy[c]),
+        .mark_valid      (mark_valid[c]),
+        .mark_page       (mark_page[c]),
+        .mark_target     (mark_target[c]),
+        .finish          (finish[c]),
+        .request_valid   (context_valid[c]),
+        .request_ready   (context_ready[c]),
+        .request         (context_request[c]),
+        .answer_valid    (context_answer[c]),
+        .answer_device   (answer_device),
+        .answer_error    (answer_error),
+        .table_done      (table_done[c]),
+        .op_valid        (op_valid[c]),
+        .op_ready        (op_ready[c]),
+        .op_line         (op_line[c]),
+        .op_done         (op_done[c]),
+        .acquire_valid   (acquire_valid[c]),
+        .acquire_ready   (devmem.acquire_ready),
+        .acquire_line    (acquire_line[c]),
+        .bias_grant      (devmem.bias_grant),
+        .grant_ack_valid (grant_ack_valid[c]),
+        .grant_ack_ready (devmem.grant_ack_ready)
+    );
+  end
+
+  // only the software context flips to device bias
+  assign devmem.acquire_valid   = acquire_valid[CONTEXT_SW];
+  assign devmem.acquire_line    = acquire_line[CONTEXT_SW];
+  assign devmem.grant_ack_valid = grant_ack_valid[CONTEXT_SW];
+
+  // line operations: the contexts take turns at a bank both want
+  for (genvar b = 0; b < BANKS; b++) begin : g_ops
+    logic pick_host;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        op_turn[b] <= 1'b0;
+      end else if (ops[b].valid && ops[b].ready) begin
+        op_turn[b] <= !op_turn[b];
+      end
+    end
+
+    assign pick_host = op_valid[CONTEXT_HOST][b] && (!op_valid[CONTEXT_SW][b] || op_turn[b]);
+    assign ops[b].valid = op_valid[CONTEXT_SW][b] || op_valid[CONTEXT_HOST][b];
+    assign ops[b].op.kind = MAINT_CLEAN_INV;
+    assign ops[b].op.by_setway = 1'b0;
+    assign ops[b].op.line = pick_host ? op_line[CONTEXT_HOST][b] : op_line[CONTEXT_SW][b];
+    assign ops[b].op.set = '0;
+    assign ops[b].op.way = '0;
+    assign ops[b].op.source = pick_host ? OP_SRC_FLIP_HOST : OP_SRC_FLIP_SW;
+    assign op_ready[CONTEXT_SW][b] = ops[b].ready && !pick_host;
+    assign op_ready[CONTEXT_HOST][b] = ops[b].ready && pick_host;
+  end
+
+endmodule
