@@ -134,6 +134,7 @@ module sea_devmem_write
   // writes in flight, by id
   logic [WRITE_SLOTS-1:0] flight_valid;
   write_entry_t flight[WRITE_SLOTS];
+  logic [WRITE_SLOTS-1:0][LINE_ADDR_W-1:0] flight_lines;
   logic [SLOT_W-1:0] free_slot;
   logic have_free;
 
@@ -342,7 +343,8 @@ module sea_devmem_write
   always_comb begin
     head_hazard = 1'b0;
     for (int s = 0; s < WRITE_SLOTS; s++) begin
-      head_hazard |= flight_valid[s] && (flight[s].line == head_entry.line);
+      flight_lines[s] = flight[s].line;
+      head_hazard |= flight_valid[s] && (flight_lines[s] == head_entry.line);
     end
   end
 

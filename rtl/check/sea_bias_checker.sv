@@ -1,0 +1,77 @@
+module sea_bias_checker
+  import sea_pkg::*;
+  import sea_devmem_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [FLIP_CONTEXTS-1:0]             busy,
+    input logic [FLIP_CONTEXTS-1:0]             mark_valid,
+    input logic [FLIP_CONTEXTS-1:0][PAGE_W-1:0] mark_page,
+    input logic [FLIP_CONTEXTS-1:0]             mark_target,
+    input logic [FLIP_CONTEXTS-1:0]             finish,
+    input logic [FLIP_CONTEXTS-1:0]             context_valid,
+    input logic [FLIP_CONTEXTS-1:0]             context_ready,
+    input logic [FLIP_CONTEXTS-1:0]             acquire_valid,
+    input logic [FLIP_CONTEXTS-1:0]             grant_ack_valid,
+
+    // cache requests and answers
+    input logic grant_any,
+    input logic cache_ready,
+    input logic answer_valid
+);
+
+  localparam int unsigned COUNT_W = 3;
+
+  logic sw_checked;
+  logic [COUNT_W-1:0] in_cache;
+
+  // the software context passed its check
+  always_ff @(posedge clk) begin
+    if (!rst_n || finish[CONTEXT_SW]) begin
+      sw_checked <= 1'b0;
+    end else if (context_valid[CONTEXT_SW] && context_ready[CONTEXT_SW]) begin
+      sw_checked <= 1'b1;
+    end
+  end
+
+  // requests in the three cache stages
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_cache <= '0;
+    end else begin
+      in_cache <= in_cache + COUNT_W'(grant_any && cache_ready) - COUNT_W'(answer_valid);
+    end
+  end
+
+  marks_follow_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_valid == busy);
+
+  one_flip_per_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_valid[CONTEXT_SW] && mark_valid[CONTEXT_HOST] &&
+      mark_page[CONTEXT_SW] == mark_page[CONTEXT_HOST] |-> !sw_checked);
+
+  host_flips_to_host :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_valid[CONTEXT_HOST] |-> !mark_target[CONTEXT_HOST]);
+
+  acquire_for_device_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acquire_valid[CONTEXT_SW] |-> mark_target[CONTEXT_SW] && mark_valid[CONTEXT_SW]);
+
+  grant_ack_for_device_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_ack_valid[CONTEXT_SW] |-> mark_target[CONTEXT_SW] && mark_valid[CONTEXT_SW]);
+
+  no_host_acquire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !acquire_valid[CONTEXT_HOST] && !grant_ack_valid[CONTEXT_HOST]);
+
+  every_lookup_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) in_cache <= 3);
+
+  no_answer_unasked :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> in_cache != '0);
+
+endmodule

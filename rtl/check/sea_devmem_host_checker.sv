@@ -1,0 +1,45 @@
+module sea_devmem_host_checker
+  import sea_pkg::*;
+  import sea_devmem_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     req_valid,
+    input logic     req_free,
+    input logic     in_valid,
+    input logic     alloc_found,
+    input logic     rsp_valid,
+    input logic     rsp_ready,
+    input d2h_rsp_t rsp
+);
+
+  localparam int unsigned COUNT_W = $clog2(HOST_SLOTS + 2);
+
+  logic [COUNT_W-1:0] outstanding;
+
+  // requests in, credits out
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + COUNT_W'(req_valid) - COUNT_W'(req_free);
+    end
+  end
+
+  within_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= HOST_SLOTS);
+
+  no_free_without_request :
+  assert property (@(posedge clk) disable iff (!rst_n) req_free |-> outstanding != '0 || req_valid);
+
+  slot_for_every_request :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> alloc_found);
+
+  rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp
+  ));
+
+endmodule

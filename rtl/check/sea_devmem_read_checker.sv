@@ -1,0 +1,52 @@
+module sea_devmem_read_checker
+  import sea_pkg::*;
+#(
+    parameter int unsigned READ_SLOTS  = 32,
+    parameter int unsigned QUEUE_DEPTH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    m_axi_arvalid,
+    input logic                    m_axi_arready,
+    input logic [DEV_AXI_ID_W-1:0] m_axi_arid,
+    input logic [      ADDR_W-1:0] m_axi_araddr,
+    input logic                    m_axi_rvalid,
+    input logic [DEV_AXI_ID_W-1:0] m_axi_rid,
+
+    input logic      host_data_valid,
+    input logic      host_data_ready,
+    input d2h_data_t host_data,
+
+    input logic [           READ_SLOTS-1:0] flight_valid,
+    input logic [$clog2(QUEUE_DEPTH+1)-1:0] count,
+    // the queue head issued although an earlier write to its line is pending
+    input logic                             issue,
+    input logic                             head_hazard
+);
+
+  ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ));
+
+  r_known_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid |-> int'(m_axi_rid) < READ_SLOTS && flight_valid[m_axi_rid]);
+
+  host_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_data_valid && !host_data_ready |=> host_data_valid && $stable(
+      host_data
+  ));
+
+  queue_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= QUEUE_DEPTH);
+
+  read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !head_hazard);
+
+endmodule
