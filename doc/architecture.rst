@@ -224,21 +224,218 @@ raises ``link_up``.
 Device memory and bias (D build)
 --------------------------------
 
-``sea_devmem`` drives the 512-bit master. The write queue takes victim and
-maintenance writes from the banks, host writes and bias table writes. The read
-queue takes fills, host reads and table reads. A per-line hazard table holds a
-read or write to a line behind an earlier write to that line until its write
-response. A victim write whose data a SnpInv answer has taken is removed from the
-write queue if it has not been issued. Host requests are placed in an
-eight-entry queue. A request that must wait for a flip is parked. Later requests
-to other pages pass it, and requests to its line stay behind it.
+``sea_devmem`` drives the 512-bit master and serves host requests to device
+memory. ``sea_bias`` keeps the bias cache and runs the two flip sequencers. The
+banks reach both units through one interface each per bank, the host agent reaches
+``sea_devmem`` through ``sea_hostmem_if``, and ``sea_regs`` reaches both through
+``sea_bias_regs_if``. ``sea_bias`` uses the master only through ``sea_devmem``.
 
-``sea_bias`` holds the bias cache (1,024 entries of 64 pages, four ways, written
-through) and two flip sequencers, one for software commands and one for flips
-that host requests trigger. A sequencer marks its page, which holds new misses to
-it in their MSHRs, issues the 64 line flushes through the banks' flip slot, waits
-for the write responses and writes the table. A flip to device bias also sends
-BiasAcquire and waits for BiasGrant before the table write.
+Device memory unit
+~~~~~~~~~~~~~~~~~~
+
+Every line address that enters the unit is turned into a device memory offset
+(``line - DEV_BASE * 64``). Writes enter one write queue of 16 entries in the
+order they are accepted: a victim or maintenance write when its second beat is
+taken, a host write when its request issues, a table write when it is requested.
+The queue entries carry the source and an index, never the line. Victim beats are
+written straight into two half-line RAMs indexed by ``{bank, victim}``, and host
+write beats into two half-line RAMs indexed by host tag, with their byte masks and
+poison. One beat 0 and one beat 1 from different banks can be taken in the same
+cycle, so two or more banks together fill the master at one line a cycle.
+
+The queue head issues when no write to its line is in flight, a write slot is
+free and the AW and W register can take it. ``WRITE_SLOTS`` (64 by default) slots
+hold the writes in flight, and the slot number is the AWID. The same compare
+against the slots is the per-line hazard table: a write to a line with a write in
+flight waits at the head for that write's response, so the slave never holds two
+writes to one line. A write response frees its slot and produces the done of its
+source: ``wr_done`` to the bank, HostWrAck to the host request, or the table write
+done to the flip context. A write with SLVERR or DECERR is logged as
+ERR_DECODE and completes normally.
+
+Reads enter one read queue of 16 entries. Each read records the write order stamp
+at its acceptance, and the head waits while any queued or in-flight write to its
+line has an older stamp. ``READ_SLOTS`` (32) slots hold the reads in flight, and
+the slot number is the ARID. Read data enters a one-line stage that sends a fill
+as two beats to its bank, host read data as two d2h DATA beats, or the table line
+to ``sea_bias``. ``m_axi_ruser[0]`` or an error response poisons the beats, and an
+error response is logged as ERR_DECODE before the first beat leaves.
+
+A victim write cancelled by the bank is marked in a per-victim flag. When it
+reaches the queue head it is dropped and reported with ``wr_done_cancelled``. A
+write that has already left the queue completes normally, and a later write to the
+line then waits for its response through the hazard check.
+
+The host request queue has eight slots, one per h2d REQ credit. A request outside
+the device window is logged as ERR_PROTOCOL and then served without device memory:
+a HostRd with poisoned zero data, a HostWr with HostWrAck alone. Every other
+request asks ``sea_bias`` for a decision. It is served, or parked until the next
+flip ends, when it asks again. A slot issues only when no older slot holds its
+line, so requests to one line are served in arrival order while other lines and
+pages pass. A HostWr issues once both data beats are in, and one whose masks are
+empty is acknowledged without a write. A slot is freed, and its credit returned,
+when its response is loaded into the d2h RSP register. BiasGrantAck takes that
+register ahead of host responses.
+
+Bias unit
+~~~~~~~~~
+
+The bias cache is looked up by the banks, by the host request queue and by the
+two flip contexts, one request a cycle, round robin. The lookup takes three
+stages. The first registers the request, the second computes the page's table
+position and reads the tag and data RAMs, and the third compares the four tags. A
+hit answers at once. A miss stalls the pipeline, reads the table line through the
+read queue of ``sea_devmem``, installs the word in an invalid way or the next way
+of a round-robin pointer, and then answers. An update (the table write of a flip)
+changes the page's bit in the cached word, writes the row back and sends the new
+64-bit word to the write queue with byte strobes for that word. A table read with
+an error response or poison is logged as ERR_BIAS_TABLE, is not installed, and is
+answered as host bias. A write of ``config_write`` clears every valid bit, and a
+fill in progress at that time is not installed.
+
+For a host request the unit decides as follows. A page marked by a flip to host
+bias parks the request. A page marked by a flip to device bias is served. Any other
+page is served in host bias, and in device bias the request is parked and, if the
+host context is free, a host flip of the page starts in the same cycle.
+
+Each flip context runs the same sequence. It marks its page and looks up the
+page's bias, and a page already in the target bias ends the flip at once. It then
+issues the page's 64 clean-invalidates, each to the bank that owns the line, one a
+cycle per bank, and counts the dones that carry its source. A flip to device bias
+sends BiasAcquire and waits for BiasGrant. The context then updates the table
+through the cache, waits for the write response, sends BiasGrantAck for a flip to
+device bias, clears its mark and pulses ``flip_release``. The software context
+waits before its lookup while the host context holds the same page, and the host
+context never starts on a marked page, so one page has one flip at a time. When
+both contexts flush the same bank they take turns. A table read error during a
+flip counts as host bias: a flip to host bias then ends at once, and a flip to
+device bias whose update cannot read the table word ends without writing it.
+
+Interfaces
+~~~~~~~~~~
+
+``sea_devmem_bank_if``, one per bank (modports ``bank``, ``dev``, ``mon``). Lines
+are link line addresses. Valid/ready pairs follow the AXI handshake rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Signal
+     - From
+     - Width
+     - Meaning
+   * - ``rd_valid``, ``rd_ready``
+     - bank, dev
+     - 1, 1
+     - read of a device-bias line for a miss
+   * - ``rd_line``, ``rd_mshr``
+     - bank
+     - 42, 7
+     - the line and the MSHR that waits for it
+   * - ``fill_valid``
+     - dev
+     - 1
+     - one fill beat, sunk every cycle, beat 0 in one cycle and beat 1 in the next
+   * - ``fill_beat``, ``fill_mshr``, ``fill_poison``, ``fill_data``
+     - dev
+     - 1, 7, 1, 256
+     - beat index, MSHR, poison and data
+   * - ``wr_valid``, ``wr_ready``
+     - bank, dev
+     - 1, 1
+     - one beat of a victim or maintenance write, beat 0 then beat 1 of one entry
+   * - ``wr_line``, ``wr_victim``, ``wr_beat``, ``wr_poison``, ``wr_data``
+     - bank
+     - 42, 3, 1, 1, 256
+     - line, victim index, beat index, poison and data, held on both beats
+   * - ``cancel_valid``, ``cancel_victim``
+     - bank
+     - 1, 3
+     - a SnpInv answer took the entry's data, sent only after its beat 1 was taken
+   * - ``wr_done``, ``wr_done_victim``, ``wr_done_cancelled``
+     - dev
+     - 1, 3, 1
+     - one pulse per accepted write, after its write response or when it was
+       dropped by a cancel
+
+``sea_bias_bank_if``, one per bank (modports ``bank``, ``bias``, ``mon``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Signal
+     - From
+     - Width
+     - Meaning
+   * - ``lookup_valid``, ``lookup_ready``
+     - bank, bias
+     - 1, 1
+     - bias lookup for an MSHR of a device window line about to be sent
+   * - ``lookup_line``, ``lookup_mshr``
+     - bank
+     - 42, 7
+     - the line and the MSHR
+   * - ``answer_valid``, ``answer_mshr``, ``answer_device``
+     - bias
+     - 1, 7, 1
+     - the answer, sunk every cycle, tagged by MSHR, 1 for device bias
+   * - ``mark_valid``, ``mark_page``
+     - bias
+     - 2, 2 x 36
+     - the page each flip context holds (index 0 software, 1 host)
+
+An MSHR whose page is marked is not sent. An answer is stale if a mark on its
+page was raised after the lookup was accepted, and the MSHR then looks up again
+after the mark clears, so no miss is sent under a bias that a flip has changed.
+
+``sea_bias_regs_if`` (modports ``regs``, ``bias``, ``devmem``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Signal
+     - From
+     - Width
+     - Meaning
+   * - ``dev_window``, ``bias_base``
+     - regs
+     - 72, 48
+     - device window and bias table offset
+   * - ``config_write``
+     - regs
+     - 1
+     - a write to ``BIAS_BASE_*`` or ``DEV_*``, which empties the bias cache
+   * - ``flip_go``, ``flip_page``, ``flip_target``
+     - regs
+     - 1, 36, 1
+     - a FLIP_CMD write with GO, the page from FLIP_PAGE, the target bias
+   * - ``flip_refused``
+     - bias
+     - 1
+     - pulse, the command was refused (busy or outside the window): sets ERROR
+   * - ``flip_busy``, ``flip_done``
+     - bias
+     - 1, 1
+     - FLIP_STATUS.BUSY, and a pulse that sets DONE and IRQ_STATUS.FLIP
+   * - ``flip_active``
+     - bias
+     - 1
+     - STATUS.FLIP_BUSY, either context runs
+   * - ``bias_hit``, ``bias_miss``
+     - bias
+     - 1, 1
+     - one pulse per bias cache lookup that hit or missed
+
+``sea_bias_devmem_if`` connects the two units: table line reads and their data,
+table word writes and their done by context, the host request decision by queue
+slot with the ``flip_release`` pulse, and BiasAcquire, BiasGrant and BiasGrantAck,
+which ``sea_devmem`` passes to ``sea_hostmem_if``. Each unit reports errors on a
+``sea_err_if`` of its own. ``sea_bias`` drives one ``sea_bank_op_if`` per bank with
+clean-invalidates by line whose source is OP_SRC_FLIP_SW or OP_SRC_FLIP_HOST, and
+counts the dones of its own sources.
 
 Prefetch
 --------
@@ -295,11 +492,20 @@ placed in a separate macro column.
        because S0 and the fill path read them in the same cycle
      - ``fakeregfile_64x64``, tiled in width
    * - bias cache data
-     - one ``sea_ram_1p``, 256 x 256 (four ways of 64 bits)
+     - one ``sea_ram_1p``, 256 x 256 (four ways of 64 bits), written as a whole row
+       after a read, because the macro has no write mask
      - ``fakeram7_256x256``
    * - bias cache tags
-     - one ``sea_ram_1p``, 256 deep
+     - one ``sea_ram_1p``, 256 x 40 (four 10-bit tags)
      - ``fakeram_256x64``
+   * - device memory write data
+     - two ``sea_ram_1r1w`` in ``sea_devmem``, one per half line, ``8 * BANKS``
+       entries of 256 bits
+     - ``fakeregfile_64x64``, tiled in width
+   * - host write data
+     - two ``sea_ram_1r1w`` in ``sea_devmem``, one per half line, 64 entries (one per
+       host tag) of 289 bits (data, byte mask, poison)
+     - ``fakeregfile_64x64``, tiled in width
 
 Victim entries (eight of 512 bits, 4,096 bits) and MSHR state stay in flops.
 
@@ -336,10 +542,11 @@ Budgets
        cycle, and the beats of the last answer leave within 30 beats of the
        first.
    * - flip
-     - ``T_flip`` of the interface specification, 416 cycles in the default
+     - ``T_flip`` of the interface specification, 424 cycles in the default
        build at 40-cycle device memory latency
-     - the arbitration share, eight victim entries per bank and one line a cycle
-       on the master
+     - One table read, the arbitration share for 16 flushes in each bank, three
+       rounds of eight victim entries per bank at one line a cycle on the master,
+       and the table write: ``56 + 80 + 3 * 80 + 48``.
    * - prefetch
      - coverage at least 50%, accuracy at least 70%, default build
      - Hints are queued three structures ahead. Walkers stay ``depth`` levels

@@ -2001,25 +2001,42 @@ Bounds
      - ``T_flip`` below, for a page with no misses in flight.
 
 The flip bound assumes a device memory that is always ready and answers reads in
-``L_r`` cycles and writes in ``L_w`` cycles (last W beat to B). A flip needs one
-bias table read (``L_r + 8``). Its 64 flush operations take, in the bank with the
-most lines of the page, at most four cycles each because of the arbitration
-share, or one cycle each when the single sequencer is the limit, plus 16 cycles of
-pipeline and queueing. The dirty lines leave through eight victim entries per
-bank in rounds. Each round issues at most ``8 * BANKS`` writes and waits one
-write latency, and one extra round covers victim entries held by other lines.
-The table write costs ``L_w + 8``.
+``L_r`` cycles and writes in ``L_w`` cycles (last W beat to B), a master that
+carries no other traffic than the flip's and the victim writes of other lines, and
+victim entries of other lines that are released within one write latency. It is
+the sum of four terms.
+
+1. Start. A bias cache miss reads the table line, and the flip looks up the page
+   once more before it flushes. The read takes ``L_r`` and the queues and the two
+   lookups 16 cycles.
+2. Flush. The 64 clean-invalidates are issued one a cycle to every bank at once,
+   so the bank with the most lines of the page gets ``ceil(64 / BANKS)``. The
+   arbitration share lets each of them in within four cycles. The bank pipeline,
+   the victim read and the return of the done add 16 cycles.
+3. Writebacks. A dirty line leaves through one of the eight victim entries of its
+   bank. Each round writes at most ``8 * BANKS`` lines and waits one write
+   latency. The master takes one line a cycle, and a bank sends one line every two
+   cycles, so a round issues in ``max(8 * BANKS, 16)`` cycles. The write queue, the
+   write response stage and the done take 8 more. One extra round covers victim
+   entries that other lines hold when the flip starts.
+4. Table write. The update passes the cache, takes the write queue and waits one
+   write latency, 8 cycles beyond ``L_w``.
 
 .. code-block:: text
 
-   T_flip = (L_r + 8)
-          + max(64, 4 * ceil(64 / BANKS)) + 16
-          + (ceil(64 / (8 * BANKS)) + 1) * (L_w + 8 * BANKS + 8)
+   T_flip = (L_r + 16)
+          + 4 * ceil(64 / BANKS) + 16
+          + (ceil(64 / (8 * BANKS)) + 1) * (L_w + max(8 * BANKS, 16) + 8)
           + (L_w + 8)
 
 With ``L_r = L_w = 40`` the default build (``BANKS = 4``) gives
-``48 + 80 + 3 * 80 + 48 = 416`` cycles, the smallest corner 872 cycles and the
-largest corner 400 cycles. The time runs from the APB write of FLIP_CMD, or the
-arrival of the host request that triggered the flip, to the clearing of the
-page's mark. A flip to device bias has the same bound plus the time from
-BiasAcquire to BiasGrant, which the home determines.
+``56 + 80 + 3 * 80 + 48 = 424`` cycles. The smallest corner (``BANKS = 1``) gives
+``56 + 272 + 9 * 64 + 48 = 952`` cycles, two banks ``56 + 144 + 5 * 64 + 48 = 568``
+cycles and the largest corner (``BANKS = 8``) ``56 + 48 + 2 * 112 + 48 = 376``
+cycles. The time runs from the APB write of FLIP_CMD, or the arrival of the host
+request that triggered the flip, to the clearing of the page's mark. A host
+request that finds the host context busy with another page starts its flip when
+that flip ends. Two flips that run at once share the flip slot of each bank in
+turn and the victim entries, and each ends within ``2 * T_flip``. A flip to device
+bias has the same bound plus the time from BiasAcquire to BiasGrant, which the
+home determines. The bound requires ``WRITE_SLOTS`` of at least ``8 * BANKS``.

@@ -3,7 +3,7 @@ module sea_devmem
   import sea_devmem_pkg::*;
 #(
     parameter int unsigned BANKS       = 4,
-    parameter int unsigned WRITE_SLOTS = 32,
+    parameter int unsigned WRITE_SLOTS = 64,
     parameter int unsigned READ_SLOTS  = 32,
     parameter int unsigned QUEUE_DEPTH = 16
 ) (

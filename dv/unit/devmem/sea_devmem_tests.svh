@@ -55,6 +55,20 @@ task test_raw_waw_reorder();
           $sformatf("read after writes of line %0h: wrong data", line[i]));
   end
   wait_quiet();
+  // a HostRd right behind a victim write of its line reads the victim's data
+  for (int i = 0; i < lines; i++) begin
+    int b = bank_of(line[i]);
+    void'(banks[b].write_victim(line[i], pattern(), 0));
+    wait_accepted(b);
+    read_tag[i] = host.send(HREQ_RD, line[i]);
+    read_expected[i] = expected.read(line[i]);
+  end
+  for (int i = 0; i < lines; i++) begin
+    wait_answered(read_tag[i]);
+    check(host.read_data[read_tag[i]] == read_expected[i],
+          $sformatf("read after victim write of line %0h: wrong data", line[i]));
+  end
+  wait_quiet();
   check_memory();
 endtask
 
