@@ -11,7 +11,7 @@ module sea_bias
     sea_bank_op_if.seq      ops   [BANKS],
     sea_bias_devmem_if.bias devmem,
     sea_bias_regs_if.bias   regs,
-    sea_err_if.src          err
+    sea_err_if.src          errors
 );
 
   localparam int unsigned REQUESTERS = BANKS + 1 + FLIP_CONTEXTS;
@@ -151,19 +151,19 @@ module sea_bias
       .table_write_context(devmem.table_write_context),
       .hit                (regs.bias_hit),
       .miss               (regs.bias_miss),
-      .err_valid          (err.valid),
-      .err_line           (err.err.line)
+      .err_valid          (errors.valid),
+      .err_line           (errors.err.line)
   );
 
-  assign err.err.kind     = ERR_BIAS_TABLE;
-  assign err.err.bank     = '0;
-  assign err.err.set      = '0;
-  assign err.err.way      = '0;
-  assign err.err.word     = '0;
-  assign err.err.syndrome = '0;
+  assign errors.err.kind     = ERR_BIAS_TABLE;
+  assign errors.err.bank     = '0;
+  assign errors.err.set      = '0;
+  assign errors.err.way      = '0;
+  assign errors.err.word     = '0;
+  assign errors.err.syndrome = '0;
 
   // host requests: park behind a flip to host bias, or start one for a device-bias page
-  assign answer_page      = answer.page;
+  assign answer_page         = answer.page;
   always_comb begin
     marked_to_host   = 1'b0;
     marked_to_device = 1'b0;

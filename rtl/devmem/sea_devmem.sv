@@ -10,11 +10,11 @@ module sea_devmem
     input logic clk,
     input logic rst_n,
 
-    sea_devmem_bank_if.dev    bank[BANKS],
+    sea_devmem_bank_if.dev    bank  [BANKS],
     sea_hostmem_if.dev        host,
     sea_bias_devmem_if.devmem bias,
     sea_bias_regs_if.devmem   regs,
-    sea_err_if.src            err,
+    sea_err_if.src            errors,
 
     output logic                           m_axi_awvalid,
     input  logic                           m_axi_awready,
@@ -310,17 +310,17 @@ module sea_devmem
   assign host_err_taken  = host_err_valid && !write_err_valid && !read_err_valid;
 
   always_comb begin
-    err.valid = write_err_valid || read_err_valid || host_err_valid;
-    err.err   = '0;
+    errors.valid = write_err_valid || read_err_valid || host_err_valid;
+    errors.err   = '0;
     if (write_err_valid) begin
-      err.err.kind = ERR_DECODE;
-      err.err.line = write_err_line + base_line;
+      errors.err.kind = ERR_DECODE;
+      errors.err.line = write_err_line + base_line;
     end else if (read_err_valid) begin
-      err.err.kind = ERR_DECODE;
-      err.err.line = read_err_line + base_line;
+      errors.err.kind = ERR_DECODE;
+      errors.err.line = read_err_line + base_line;
     end else if (host_err_valid) begin
-      err.err.kind = ERR_PROTOCOL;
-      err.err.line = host_err_line;
+      errors.err.kind = ERR_PROTOCOL;
+      errors.err.line = host_err_line;
     end
   end
 

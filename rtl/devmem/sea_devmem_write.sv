@@ -321,7 +321,9 @@ module sea_devmem_write
         end
       end
       if (beat0_any) begin
-        slot_poison[{beat0_bank, victim_index[beat0_bank]}] <= victim_poison[beat0_bank];
+        slot_poison[VICTIM_SLOT_W'({
+          beat0_bank, victim_index[beat0_bank]
+        })] <= victim_poison[beat0_bank];
       end
       if (push && push_entry.source == WSRC_VICTIM) begin
         slot_queued[VICTIM_SLOT_W'(push_entry.index)] <= 1'b1;

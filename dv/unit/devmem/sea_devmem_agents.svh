@@ -275,6 +275,8 @@ class sea_devmem_bank_stub;
   bit answered[int];
   bit answer_device[int];
   bit mark_seen;
+  bit mark_before;
+  longint mark_clear_cycle;
 
   // the scoreboard sees each victim write as it is accepted, unless told it already has
   sea_devmem_image expected;
@@ -314,6 +316,8 @@ class sea_devmem_bank_stub;
     answered.delete();
     answer_device.delete();
     mark_seen = 0;
+    mark_before = 0;
+    mark_clear_cycle = 0;
     op_ready_percent = 70;
   endfunction
 
@@ -396,7 +400,8 @@ class sea_devmem_bank_stub;
     end
 
     // line operations, one done a cycle
-    ops.ready = ($urandom_range(99) < op_ready_percent);
+    // a bank without a free victim entry replays the operation, here it waits
+    ops.ready = ($urandom_range(99) < op_ready_percent) && free_victim() >= 0;
     ops.done = 0;
     foreach (pending_ops[i]) begin
       bit complete;
@@ -455,6 +460,8 @@ class sea_devmem_bank_stub;
       answer_device[int'(bias.answer_mshr)] = bias.answer_device;
     end
     if (bias.mark_valid != '0) mark_seen = 1;
+    if (mark_before && bias.mark_valid == '0) mark_clear_cycle = cycle;
+    mark_before = bias.mark_valid != '0;
 
     // a clean-invalidate writes a dirty line back before its done
     if (ops.valid && ops.ready) begin

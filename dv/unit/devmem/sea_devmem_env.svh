@@ -298,6 +298,7 @@ class sea_devmem_env;
       "master_errors": test_master_errors();
       "outside_window": test_outside_window();
       "random": test_random();
+      "reset_mid_traffic": test_reset_mid_traffic();
       default: check(0, "unknown test");
     endcase
     if (test_errors == 0) begin

@@ -35,7 +35,7 @@ module sea_devmem_tb;
       .host         (host_if),
       .bias         (link_if),
       .regs         (regs_if),
-      .err          (dev_err),
+      .errors       (dev_err),
       .m_axi_awvalid(tb.awvalid),
       .m_axi_awready(tb.awready),
       .m_axi_awid   (tb.awid),
@@ -78,7 +78,7 @@ module sea_devmem_tb;
       .ops   (op_if),
       .devmem(link_if),
       .regs  (regs_if),
-      .err   (bias_err)
+      .errors(bias_err)
   );
 
   for (genvar b = 0; b < BANKS; b++) begin : g_vif
@@ -117,7 +117,8 @@ module sea_devmem_tb;
         "table_error",
         "master_errors",
         "outside_window",
-        "random"
+        "random",
+        "reset_mid_traffic"
     };
     foreach (names[i]) begin
       if (TESTS == "all" || TESTS == names[i]) env.run_one(names[i]);

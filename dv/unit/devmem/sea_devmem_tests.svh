@@ -174,14 +174,15 @@ task test_flip_to_host();
   check_memory();
 endtask
 
-// a host request to a device-bias page parks and starts a host flip; other pages pass
+// a host request to a device-bias page parks and starts a host flip; other pages pass,
+// and the parked write lands on the line after the flush wrote it back
 task test_host_flip_parking();
   longint page = 6;
   longint other = 7;
   line_t line = line_of(page, 9);
   line_t other_line = line_of(other, 2);
-  line_t dirty_line = line_of(page, 4);
   line_data_t value = pattern();
+  line_data_t dirty_value = pattern();
   line_mask_t mask = random_mask();
   int write_tag;
   int read_tag;
@@ -190,8 +191,8 @@ task test_host_flip_parking();
   set_bias(page, 1);
   preload(line, pattern());
   preload(other_line, pattern());
-  preload(dirty_line, pattern());
-  banks[bank_of(dirty_line)].dirty[dirty_line] = pattern();
+  banks[bank_of(line)].dirty[line] = dirty_value;
+  banks[bank_of(line)].expected_has[line] = 1;
   foreach (banks[b]) banks[b].op_ready_percent = 15;
   write_tag = host.send(HREQ_WR, line, value, mask);
   wait_cycles(12);
@@ -199,11 +200,13 @@ task test_host_flip_parking();
   read_tag = host.send(HREQ_RD, line);
   wait_answered(read_tag);
   wait_answered(other_tag);
-  expected.write(dirty_line, banks[bank_of(dirty_line)].expected.read(dirty_line), '1, 0);
+  expected.write(line, dirty_value, '1, 0);
   expected.write(line, value, mask, 0);
   read_expected = expected.read(line);
   check(host.rsp_cycle[other_tag] < host.rsp_cycle[write_tag],
         "request to a host-bias page waited for another page's flip");
+  check(host.rsp_cycle[write_tag] > banks[0].mark_clear_cycle && banks[0].mark_clear_cycle > 0,
+        "parked write answered before the flip ended");
   check(host.rsp_cycle[write_tag] <= host.rsp_cycle[read_tag], "same-line order broken");
   check(host.read_data[other_tag] == expected.read(other_line), "other page read wrong");
   check(host.read_data[read_tag] == read_expected, "parked read did not see the parked write");
@@ -240,6 +243,7 @@ task test_flip_to_device();
   check(bias_of(page) == 0, "table written before BiasGrant");
   host.grant_now = 1;
   wait_flip_done(1);
+  for (int i = 0; i < 100 && host.grant_acks == 0; i++) wait_cycles(1);
   check(host.grant_acks == 1, "no BiasGrantAck");
   check(bias_of(page) == 1, "table not written to device bias");
   banks[0].lookups.push_back('{line_of(page, 0), 7'd9});
@@ -528,5 +532,44 @@ task test_random();
     check(bias_of(flip_page[i]) == flip_state[i], "table bit differs after software flips");
   end
   check(flip_done_count == flips_started, "software flips lost");
+  check_memory();
+endtask
+
+// reset in mid-traffic drops everything in flight; a request in the first cycle after
+// reset is served
+task test_reset_mid_traffic();
+  line_t line = line_of(90, 5);
+  int tag;
+  bit quiet = 1;
+  set_bias(91, 1);
+  for (int i = 0; i < 6; i++) begin
+    line_t victim_line = line_of(92, i);
+    void'(banks[bank_of(victim_line)].write_victim(victim_line, pattern(), 0));
+    void'(host.send(HREQ_WR, line_of(90, i), pattern(), random_mask()));
+  end
+  void'(host.send(HREQ_RD, line_of(91, 0)));
+  flip(93, 1);
+  wait_cycles(25);
+  tb.rst_n = 0;
+  for (int i = 0; i < 4; i++) begin
+    @(negedge tb.clk);
+    #1;
+    quiet &= !tb.awvalid && !tb.wvalid && !tb.arvalid && !host.host.rsp_valid &&
+        !host.host.rdata_valid && !host.host.acquire_valid && regs.flip_active == 0;
+  end
+  check(quiet, "outputs active during reset");
+  slave.reset();
+  slave.memory.clear();
+  expected.clear();
+  host.reset();
+  foreach (banks[b]) banks[b].reset();
+  errors.delete();
+  preload(line, pattern());
+  tag = host.send(HREQ_RD, line);
+  tb.rst_n = 1;
+  wait_answered(tag);
+  check(host.read_data[tag] == expected.read(line), "first request after reset wrong data");
+  wait_quiet();
+  check(errors.size() == 0, "errors after reset");
   check_memory();
 endtask
