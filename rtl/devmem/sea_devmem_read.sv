@@ -268,7 +268,8 @@ module sea_devmem_read
   end
 
   // data stage
-  assign m_axi_rready = !stage_valid || stage_leave;
+  // no response is taken while in reset
+  assign m_axi_rready = rst_n && (!stage_valid || stage_leave);
   assign r_take = m_axi_rvalid && m_axi_rready;
 
   always_comb begin

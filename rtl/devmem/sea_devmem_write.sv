@@ -462,7 +462,8 @@ module sea_devmem_write
   // write response stage
   assign b_entry = flight[b_id];
   assign b_leave = !b_error || err_taken;
-  assign m_axi_bready = !b_valid || b_leave;
+  // no response is taken while in reset
+  assign m_axi_bready = rst_n && (!b_valid || b_leave);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

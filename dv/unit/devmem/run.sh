@@ -49,6 +49,23 @@ else
   failed=$((failed + 1))
 fi
 
+# yosys reads every unit module with the macros and finds no latch or undriven net
+macros=(syn/macros/*.v)
+for top in sea_devmem_write sea_devmem_read sea_devmem_host sea_bias_cache sea_bias_flip; do
+  if TMPDIR=/tmp yosys -q -l "$out/yosys_$top.txt" -p "read_slang -DSEA_ASAP7_MACROS \
+      ${common[*]} rtl/common/sea_ram_1p_macro.sv rtl/common/sea_ram_1r1w_macro.sv \
+      ${macros[*]} ${units[*]} --top $top; hierarchy -check -top $top; proc; flatten; \
+      opt_clean; check -assert; select -assert-none t:\$dlatch t:\$adlatch" \
+      > /dev/null 2>&1; then
+    echo "PASS elab yosys $top"
+    passed=$((passed + 1))
+  else
+    echo "FAIL elab yosys $top"
+    grep -iE 'error|warning' "$out/yosys_$top.txt" | head -5
+    failed=$((failed + 1))
+  fi
+done
+
 for banks in 4 1 8; do
   dir="$out/banks$banks"
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint \
@@ -62,7 +79,7 @@ for banks in 4 1 8; do
   fi
   timeout 600 "$dir/tb" > "$dir.run.txt" 2>&1
   code=$?
-  grep -E "^(TEST|ERROR)" "$dir.run.txt" | sed "s/^/banks $banks: /"
+  grep -E "^(TEST|ERROR|figure)" "$dir.run.txt" | sed "s/^/banks $banks: /"
   summary=$(grep -E "^devmem: [0-9]+ passed, [0-9]+ failed" "$dir.run.txt" | tail -1)
   if [ -z "$summary" ] || [ "$code" -ne 0 ]; then
     echo "FAIL run at BANKS=$banks (exit $code)"

@@ -79,7 +79,7 @@ class sea_devmem_slave;
 
   function new(virtual sea_devmem_tb_if vif);
     this.vif = vif;
-    memory = new();
+    memory   = new();
   endfunction
 
   function void reset();
@@ -88,8 +88,8 @@ class sea_devmem_slave;
     w_beats.delete();
     writes.delete();
     reads.delete();
-    b_busy = 0;
-    r_busy = 0;
+    b_busy   = 0;
+    r_busy   = 0;
     block_aw = 0;
     read_resp.delete();
     write_resp.delete();
@@ -109,10 +109,10 @@ class sea_devmem_slave;
 
   task run();
     vif.awready = 0;
-    vif.wready = 0;
+    vif.wready  = 0;
     vif.arready = 0;
-    vif.bvalid = 0;
-    vif.rvalid = 0;
+    vif.bvalid  = 0;
+    vif.rvalid  = 0;
     forever begin
       @(negedge vif.clk);
       cycle++;
@@ -125,7 +125,7 @@ class sea_devmem_slave;
       end
       drive();
       #1;
-      sample();
+      sample ();
     end
   endtask
 
@@ -138,7 +138,7 @@ class sea_devmem_slave;
       int eligible[$];
       foreach (writes[i]) if (writes[i].due <= cycle) eligible.push_back(i);
       if (eligible.size() != 0) begin
-        pick = eligible[$urandom_range(eligible.size() - 1)];
+        pick  = eligible[$urandom_range(eligible.size()-1)];
         b_cur = writes[pick];
         writes.delete(pick);
         b_busy = 1;
@@ -151,7 +151,7 @@ class sea_devmem_slave;
       int eligible[$];
       foreach (reads[i]) if (reads[i].due <= cycle) eligible.push_back(i);
       if (eligible.size() != 0) begin
-        pick = eligible[$urandom_range(eligible.size() - 1)];
+        pick  = eligible[$urandom_range(eligible.size()-1)];
         r_cur = reads[pick];
         reads.delete(pick);
         r_busy = 1;
@@ -166,7 +166,7 @@ class sea_devmem_slave;
     vif.rlast = 1'b1;
   endfunction
 
-  function void sample();
+  function void sample ();
     if (vif.awvalid && vif.awready) begin
       aw_ids.push_back(vif.awid);
       aw_lines.push_back(vif.awaddr[ADDR_W-1:LINE_OFF_W]);
@@ -183,9 +183,9 @@ class sea_devmem_slave;
     end
     while (aw_ids.size() != 0 && w_beats.size() != 0) begin
       write_t item = w_beats.pop_front();
-      item.id = aw_ids.pop_front();
+      item.id   = aw_ids.pop_front();
       item.line = aw_lines.pop_front();
-      item.due = cycle + delay();
+      item.due  = cycle + delay();
       foreach (writes[i]) if (writes[i].line == item.line) same_line_in_flight++;
       if (b_busy && b_cur.line == item.line) same_line_in_flight++;
       writes.push_back(item);
@@ -198,9 +198,9 @@ class sea_devmem_slave;
     end
     if (vif.arvalid && vif.arready) begin
       read_t item;
-      item.id = vif.arid;
+      item.id   = vif.arid;
       item.line = vif.araddr[ADDR_W-1:LINE_OFF_W];
-      item.due = cycle + delay();
+      item.due  = cycle + delay();
       if (vif.arlen != 0 || vif.arsize != 3'd6 || vif.arburst != 2'b01 || vif.araddr[5:0] != 0)
         $error("slave: malformed AR");
       read_log.push_back(item.line);
@@ -219,15 +219,15 @@ endclass
 // operations answered with a writeback of the lines it holds dirty, bias lookups
 class sea_devmem_bank_stub;
   typedef struct {
-    line_t                 line;
-    bit [MSHR_IDX_W-1:0]   mshr;
+    line_t               line;
+    bit [MSHR_IDX_W-1:0] mshr;
   } read_t;
 
   typedef struct {
-    line_t                   line;
-    bit [VICTIM_IDX_W-1:0]   victim;
-    line_data_t              data;
-    bit                      poison;
+    line_t                 line;
+    bit [VICTIM_IDX_W-1:0] victim;
+    line_data_t            data;
+    bit                    poison;
   } victim_write_t;
 
   typedef struct {
@@ -365,7 +365,7 @@ class sea_devmem_bank_stub;
       end
       drive();
       #1;
-      sample();
+      sample ();
     end
   endtask
 
@@ -380,11 +380,11 @@ class sea_devmem_bank_stub;
     // victim beats
     dev.wr_valid = writes.size() != 0;
     if (writes.size() != 0) begin
-      dev.wr_line = writes[0].line;
+      dev.wr_line   = writes[0].line;
       dev.wr_victim = writes[0].victim;
-      dev.wr_beat = write_beat;
+      dev.wr_beat   = write_beat;
       dev.wr_poison = writes[0].poison;
-      dev.wr_data = write_beat ? writes[0].data[BEAT_W+:BEAT_W] : writes[0].data[BEAT_W-1:0];
+      dev.wr_data   = write_beat ? writes[0].data[BEAT_W+:BEAT_W] : writes[0].data[BEAT_W-1:0];
     end
 
     // cancel
@@ -402,7 +402,7 @@ class sea_devmem_bank_stub;
     // line operations, one done a cycle
     // a bank without a free victim entry replays the operation, here it waits
     ops.ready = ($urandom_range(99) < op_ready_percent) && free_victim() >= 0;
-    ops.done = 0;
+    ops.done  = 0;
     foreach (pending_ops[i]) begin
       bit complete;
       if (pending_ops[i].victim >= 0) complete = victim_done[pending_ops[i].victim];
@@ -412,7 +412,7 @@ class sea_devmem_bank_stub;
         ops.done_source = pending_ops[i].source;
         ops.done_error = 0;
         if (pending_ops[i].victim >= 0) begin
-          victim_busy[pending_ops[i].victim] = 0;
+          victim_busy[pending_ops[i].victim]   = 0;
           victim_for_op[pending_ops[i].victim] = 0;
         end
         pending_ops.delete(i);
@@ -421,7 +421,7 @@ class sea_devmem_bank_stub;
     end
   endfunction
 
-  function void sample();
+  function void sample ();
     if (dev.rd_valid && dev.rd_ready) void'(reads.pop_front());
 
     if (dev.wr_valid && dev.wr_ready) begin
@@ -487,13 +487,13 @@ endclass
 // stand-in for the host agent and the home's side of host requests
 class sea_devmem_host_stub;
   typedef struct {
-    h2d_req_op_e            op;
-    bit [HOST_TAG_W-1:0]    tag;
-    line_t                  line;
-    line_data_t             data;
-    line_mask_t             mask;
-    bit                     poison;
-    bit                     data_first;
+    h2d_req_op_e         op;
+    bit [HOST_TAG_W-1:0] tag;
+    line_t               line;
+    line_data_t          data;
+    line_mask_t          mask;
+    bit                  poison;
+    bit                  data_first;
   } request_t;
 
   typedef struct {
@@ -529,7 +529,7 @@ class sea_devmem_host_stub;
   int unexpected;
 
   function new(virtual sea_devmem_tb_if tb, virtual sea_hostmem_if host);
-    this.tb = tb;
+    this.tb   = tb;
     this.host = host;
   endfunction
 
@@ -592,14 +592,14 @@ class sea_devmem_host_stub;
       @(negedge tb.clk);
       cycle++;
       if (!tb.rst_n) begin
-        host.req_valid = 0;
+        host.req_valid   = 0;
         host.wdata_valid = 0;
-        host.bias_grant = 0;
+        host.bias_grant  = 0;
         continue;
       end
       drive();
       #1;
-      sample();
+      sample ();
     end
   endtask
 
@@ -644,7 +644,7 @@ class sea_devmem_host_stub;
     grant_now = 0;
   endfunction
 
-  function void sample();
+  function void sample ();
     if (host.req_free) begin
       credits++;
       if (credits > H2D_REQ_CREDITS) unexpected++;
@@ -667,8 +667,8 @@ class sea_devmem_host_stub;
       int t = int'(host.rdata.tag);
       if (host.rdata.kind != DDATA_HOST_RD) unexpected++;
       if (!read_beats.exists(t)) begin
-        read_beats[t] = 0;
-        read_data[t] = '0;
+        read_beats[t]  = 0;
+        read_data[t]   = '0;
         read_poison[t] = 0;
       end
       if (int'(host.rdata.beat) != read_beats[t]) unexpected++;

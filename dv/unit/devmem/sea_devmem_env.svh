@@ -190,7 +190,9 @@ class sea_devmem_env;
 
   task wait_answered(int tag, int limit = 20000);
     int waited = 0;
-    while (!host.answered(tag) && waited < limit) begin
+    while (!host.answered(
+        tag
+    ) && waited < limit) begin
       wait_cycles(1);
       waited++;
     end
@@ -203,8 +205,8 @@ class sea_devmem_env;
       wait_cycles(1);
       waited++;
     end
-    check(banks[bank].victim_done[victim], $sformatf("victim %0d of bank %0d not done", victim,
-                                                     bank));
+    check(banks[bank].victim_done[victim], $sformatf("victim %0d of bank %0d not done", victim, bank
+          ));
   endtask
 
   task wait_accepted(int bank, int limit = 2000);
@@ -218,18 +220,21 @@ class sea_devmem_env;
 
   task wait_fill(int bank, int mshr, int limit = 20000);
     int waited = 0;
-    while (!(banks[bank].fill_beats.exists(mshr) && banks[bank].fill_beats[mshr] == 2) &&
-           waited < limit) begin
+    while (!(banks[bank].fill_beats.exists(
+        mshr
+    ) && banks[bank].fill_beats[mshr] == 2) && waited < limit) begin
       wait_cycles(1);
       waited++;
     end
-    check(banks[bank].fill_beats.exists(mshr) && banks[bank].fill_beats[mshr] == 2,
-          $sformatf("fill %0d of bank %0d missing", mshr, bank));
+    check(banks[bank].fill_beats.exists(mshr) && banks[bank].fill_beats[mshr] == 2, $sformatf(
+          "fill %0d of bank %0d missing", mshr, bank));
   endtask
 
   task wait_lookup(int bank, int mshr, int limit = 5000);
     int waited = 0;
-    while (!banks[bank].answered.exists(mshr) && waited < limit) begin
+    while (!banks[bank].answered.exists(
+        mshr
+    ) && waited < limit) begin
       wait_cycles(1);
       waited++;
     end
@@ -251,8 +256,8 @@ class sea_devmem_env;
   // device memory equals the scoreboard on every line it knows
   task check_memory();
     foreach (expected.data[line]) begin
-      check(slave.memory.read(offset_of(line)) == expected.data[line],
-            $sformatf("device memory line %0h differs from the model", line));
+      check(slave.memory.read(offset_of(line)) == expected.data[line], $sformatf(
+            "device memory line %0h differs from the model", line));
     end
     check(slave.same_line_in_flight == 0, "two writes to one line were in flight at the slave");
     check(host.unexpected == 0, "unexpected host response, beat or credit");
@@ -280,7 +285,7 @@ class sea_devmem_env;
   `include "sea_devmem_tests.svh"
 
   task run_one(string name);
-    test_name = name;
+    test_name   = name;
     test_errors = 0;
     reset_dut();
     case (name)
@@ -299,6 +304,7 @@ class sea_devmem_env;
       "outside_window": test_outside_window();
       "random": test_random();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "flip_time": test_flip_time();
       default: check(0, "unknown test");
     endcase
     if (test_errors == 0) begin

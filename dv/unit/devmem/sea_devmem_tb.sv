@@ -118,7 +118,8 @@ module sea_devmem_tb;
         "master_errors",
         "outside_window",
         "random",
-        "reset_mid_traffic"
+        "reset_mid_traffic",
+        "flip_time"
     };
     foreach (names[i]) begin
       if (TESTS == "all" || TESTS == names[i]) env.run_one(names[i]);

@@ -51,8 +51,8 @@ task test_raw_waw_reorder();
   end
   for (int i = 0; i < lines; i++) begin
     wait_answered(read_tag[i]);
-    check(host.read_data[read_tag[i]] == read_expected[i],
-          $sformatf("read after writes of line %0h: wrong data", line[i]));
+    check(host.read_data[read_tag[i]] == read_expected[i], $sformatf(
+          "read after writes of line %0h: wrong data", line[i]));
   end
   wait_quiet();
   // a HostRd right behind a victim write of its line reads the victim's data
@@ -65,8 +65,8 @@ task test_raw_waw_reorder();
   end
   for (int i = 0; i < lines; i++) begin
     wait_answered(read_tag[i]);
-    check(host.read_data[read_tag[i]] == read_expected[i],
-          $sformatf("read after victim write of line %0h: wrong data", line[i]));
+    check(host.read_data[read_tag[i]] == read_expected[i], $sformatf(
+          "read after victim write of line %0h: wrong data", line[i]));
   end
   wait_quiet();
   check_memory();
@@ -134,15 +134,15 @@ endtask
 task check_flush(longint page, op_src_e source);
   int seen[int];
   foreach (banks[b]) begin
-    check(banks[b].ops_seen.size() == LINES_PER_PAGE / banks_count,
-          $sformatf("bank %0d got %0d line operations", b, banks[b].ops_seen.size()));
+    check(banks[b].ops_seen.size() == LINES_PER_PAGE / banks_count, $sformatf(
+          "bank %0d got %0d line operations", b, banks[b].ops_seen.size()));
     foreach (banks[b].ops_seen[i]) begin
       bank_op_t op = banks[b].ops_seen[i];
       check(op.kind == MAINT_CLEAN_INV && !op.by_setway && op.source == source,
             "flip operation is not a clean-invalidate by line from its context");
       check(bank_of(op.line) == b, "flip operation sent to a bank that does not own the line");
       check(op.line / LINES_PER_PAGE == line_t'(DEV_BASE + page), "flip operation off the page");
-      seen[int'(op.line % LINES_PER_PAGE)] = 1;
+      seen[int'(op.line%LINES_PER_PAGE)] = 1;
     end
   end
   check(seen.size() == LINES_PER_PAGE, "not every line of the page was flushed");
@@ -197,7 +197,7 @@ task test_host_flip_parking();
   write_tag = host.send(HREQ_WR, line, value, mask);
   wait_cycles(12);
   other_tag = host.send(HREQ_RD, other_line);
-  read_tag = host.send(HREQ_RD, line);
+  read_tag  = host.send(HREQ_RD, line);
   wait_answered(read_tag);
   wait_answered(other_tag);
   expected.write(line, dirty_value, '1, 0);
@@ -404,7 +404,7 @@ task test_outside_window();
   line_t above = line_t'((DEV_BASE + DEV_PAGES) * LINES_PER_PAGE);
   int read_tag;
   int write_tag;
-  read_tag = host.send(HREQ_RD, below);
+  read_tag  = host.send(HREQ_RD, below);
   write_tag = host.send(HREQ_WR, above, pattern(), '1);
   wait_answered(read_tag);
   wait_answered(write_tag);
@@ -459,14 +459,14 @@ task test_random();
   end
   for (int i = 0; i < VICTIM_PAGES; i++) victim_page[i] = 60 + i;
   for (int i = 0; i < FLIP_PAGES; i++) begin
-    flip_page[i] = 70 + i;
+    flip_page[i]  = 70 + i;
     flip_state[i] = 0;
   end
 
   for (int step = 0; step < STEPS; step++) begin
     int choice = $urandom_range(99);
     if (choice < 35 && host.free_tag() >= 0 && host.requests.size() < 4) begin
-      line_t line = line_of(host_page[$urandom_range(HOST_PAGES - 1)], $urandom_range(7));
+      line_t line = line_of(host_page[$urandom_range(HOST_PAGES-1)], $urandom_range(7));
       if ($urandom_range(1)) begin
         line_data_t value = pattern();
         line_mask_t mask = $urandom_range(9) == 0 ? '0 : random_mask();
@@ -478,23 +478,23 @@ task test_random();
         read_expected[tag] = expected.read(line);
       end
     end else if (choice < 60) begin
-      line_t line = line_of(victim_page[$urandom_range(VICTIM_PAGES - 1)], $urandom_range(15));
+      line_t line = line_of(victim_page[$urandom_range(VICTIM_PAGES-1)], $urandom_range(15));
       int b = bank_of(line);
       bit busy_line = 0;
       for (int v = 0; v < VICTIMS_PER_BANK; v++)
-        if (banks[b].victim_busy[v] && banks[b].victim_line[v] == line) busy_line = 1;
+      if (banks[b].victim_busy[v] && banks[b].victim_line[v] == line) busy_line = 1;
       // a line with a miss outstanding is not in the cache, so it has no victim
       foreach (fill_list[i])
-        if (fill_list[i].line == line && banks[b].fill_beats[fill_list[i].mshr] != 2)
-          busy_line = 1;
-      if (!busy_line && banks[b].free_victim() >= 0) void'(banks[b].write_victim(line, pattern(), 0));
+      if (fill_list[i].line == line && banks[b].fill_beats[fill_list[i].mshr] != 2) busy_line = 1;
+      if (!busy_line && banks[b].free_victim() >= 0)
+        void'(banks[b].write_victim(line, pattern(), 0));
     end else if (choice < 75) begin
-      line_t line = line_of(victim_page[$urandom_range(VICTIM_PAGES - 1)], $urandom_range(15));
+      line_t line = line_of(victim_page[$urandom_range(VICTIM_PAGES-1)], $urandom_range(15));
       int b = bank_of(line);
       // a miss waits for the victim write of its line in the bank, so only idle lines
       bit busy_line = 0;
       for (int v = 0; v < VICTIMS_PER_BANK; v++)
-        if (banks[b].victim_busy[v] && banks[b].victim_line[v] == line) busy_line = 1;
+      if (banks[b].victim_busy[v] && banks[b].victim_line[v] == line) busy_line = 1;
       if (!busy_line && banks[b].reads.size() < 2 && fills < 120) begin
         fill_t item;
         item.bank = b;
@@ -517,13 +517,13 @@ task test_random();
   wait_quiet(40000);
   foreach (reads[i]) begin
     check(host.answered(reads[i]), "random read not answered");
-    check(host.read_data[reads[i]] == read_expected[reads[i]],
-          $sformatf("random HostRd tag %0d wrong data", reads[i]));
+    check(host.read_data[reads[i]] == read_expected[reads[i]], $sformatf(
+          "random HostRd tag %0d wrong data", reads[i]));
   end
   foreach (fill_list[i]) begin
     check(banks[fill_list[i].bank].fill_beats[fill_list[i].mshr] == 2, "fill missing");
-    check(banks[fill_list[i].bank].fill_data[fill_list[i].mshr] == fill_expected[i],
-          $sformatf("fill of line %0h wrong data", fill_list[i].line));
+    check(banks[fill_list[i].bank].fill_data[fill_list[i].mshr] == fill_expected[i], $sformatf(
+          "fill of line %0h wrong data", fill_list[i].line));
   end
   for (int i = 0; i < HOST_PAGES; i++) begin
     check(bias_of(host_page[i]) == 0, "host access left a device-bias page");
@@ -571,5 +571,42 @@ task test_reset_mid_traffic();
   check(host.read_data[tag] == expected.read(line), "first request after reset wrong data");
   wait_quiet();
   check(errors.size() == 0, "errors after reset");
+  check_memory();
+endtask
+
+// flip time with every line dirty, banks that take a line operation every cycle and a
+// device memory of fixed 40-cycle latency; the bank stand-ins leave out the arbitration
+// share, so this checks the units' part of T_flip, not the whole bound
+task test_flip_time();
+  localparam int LATENCY = 40;
+  longint page = 95;
+  longint start;
+  int per_bank = (LINES_PER_PAGE + banks_count - 1) / banks_count;
+  int rounds = (LINES_PER_PAGE + 8 * banks_count - 1) / (8 * banks_count) + 1;
+  int issue = 8 * banks_count > 16 ? 8 * banks_count : 16;
+  int bound = (LATENCY + 16) + 4 * per_bank + 16 + rounds * (LATENCY + issue + 8) + (LATENCY + 8);
+  int measured;
+  slave.ready_percent = 100;
+  slave.min_delay = LATENCY;
+  slave.max_delay = LATENCY;
+  host.data_ready_percent = 100;
+  host.rsp_ready_percent = 100;
+  set_bias(page, 1);
+  foreach (banks[b]) banks[b].op_ready_percent = 100;
+  for (int i = 0; i < LINES_PER_PAGE; i++) begin
+    line_t line = line_of(page, i);
+    banks[bank_of(line)].dirty[line] = pattern();
+  end
+  start = banks[0].cycle;
+  flip(page, 0);
+  wait_flip_done(1);
+  wait_cycles(2);
+  check(banks[0].mark_clear_cycle > start, "mark not cleared");
+  measured = int'(banks[0].mark_clear_cycle - start);
+  $display("figure: flip to host bias, %0d banks, all lines dirty: %0d cycles, T_flip %0d",
+           banks_count, measured, bound);
+  check(measured <= bound, "flip took longer than T_flip");
+  wait_quiet();
+  check(bias_of(page) == 0, "table not written");
   check_memory();
 endtask
