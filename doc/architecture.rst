@@ -237,7 +237,8 @@ Every line address that enters the unit is turned into a device memory offset
 (``line - DEV_BASE * 64``). Writes enter one write queue of 16 entries in the
 order they are accepted: a victim or maintenance write when its second beat is
 taken, a host write when its request issues, a table write when it is requested.
-The queue entries carry the source and an index, never the line. Victim beats are
+The queue entries carry the line address, the source and an index, never the
+line's data. Victim beats are
 written straight into two half-line RAMs indexed by ``{bank, victim}``, and host
 write beats into two half-line RAMs indexed by host tag, with their byte masks and
 poison. One beat 0 and one beat 1 from different banks can be taken in the same
@@ -258,8 +259,10 @@ at its acceptance, and the head waits while any queued or in-flight write to its
 line has an older stamp. ``READ_SLOTS`` (32) slots hold the reads in flight, and
 the slot number is the ARID. Read data enters a one-line stage that sends a fill
 as two beats to its bank, host read data as two d2h DATA beats, or the table line
-to ``sea_bias``. ``m_axi_ruser[0]`` or an error response poisons the beats, and an
-error response is logged as ERR_DECODE before the first beat leaves.
+to ``sea_bias``. A fill or a host read holds the stage for two cycles, so reads
+return at most a line every two cycles. ``m_axi_ruser[0]`` or an error response
+poisons the beats, and an error response is logged as ERR_DECODE before the first
+beat leaves.
 
 A victim write cancelled by the bank is marked in a per-victim flag. When it
 reaches the queue head it is dropped and reported with ``wr_done_cancelled``. A
@@ -290,7 +293,7 @@ of a round-robin pointer, and then answers. An update (the table write of a flip
 changes the page's bit in the cached word, writes the row back and sends the new
 64-bit word to the write queue with byte strobes for that word. A table read with
 an error response or poison is logged as ERR_BIAS_TABLE, is not installed, and is
-answered as host bias. A write of ``config_write`` clears every valid bit, and a
+answered as host bias. A ``config_write`` pulse clears every valid bit, and a
 fill in progress at that time is not installed.
 
 For a host request the unit decides as follows. A page marked by a flip to host
@@ -310,6 +313,12 @@ context never starts on a marked page, so one page has one flip at a time. When
 both contexts flush the same bank they take turns. A table read error during a
 flip counts as host bias: a flip to host bias then ends at once, and a flip to
 device bias whose update cannot read the table word ends without writing it.
+
+A flip to host bias of a page with all 64 lines dirty, at 40-cycle device memory
+latency, takes 491, 226 and 211 cycles at one, four and eight banks in the unit
+testbench (``make test``, test ``flip_time``), against ``T_flip`` of 952, 424 and
+376. Its bank stand-ins take a line operation every cycle, so the arbitration
+share is not part of that figure.
 
 Interfaces
 ~~~~~~~~~~

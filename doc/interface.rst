@@ -2034,9 +2034,11 @@ With ``L_r = L_w = 40`` the default build (``BANKS = 4``) gives
 ``56 + 272 + 9 * 64 + 48 = 952`` cycles, two banks ``56 + 144 + 5 * 64 + 48 = 568``
 cycles and the largest corner (``BANKS = 8``) ``56 + 48 + 2 * 112 + 48 = 376``
 cycles. The time runs from the APB write of FLIP_CMD, or the arrival of the host
-request that triggered the flip, to the clearing of the page's mark. A host
-request that finds the host context busy with another page starts its flip when
-that flip ends. Two flips that run at once share the flip slot of each bank in
-turn and the victim entries, and each ends within ``2 * T_flip``. A flip to device
-bias has the same bound plus the time from BiasAcquire to BiasGrant, which the
-home determines. The bound requires ``WRITE_SLOTS`` of at least ``8 * BANKS``.
+request that triggered the flip, to the clearing of the page's mark. The bound is
+for a flip that runs alone and requires ``WRITE_SLOTS`` of at least ``8 * BANKS``.
+A second flip at the same time takes every other flip slot of a bank both flush
+and shares the victim entries and the master, which at most doubles the flush and
+writeback terms. A host request that finds the host context busy with another
+page is parked and asks again each time a flip ends, and its own flip is timed
+from the moment it starts. A flip to device bias has the same bound plus the time
+from BiasAcquire to BiasGrant, which the home determines.

@@ -305,6 +305,8 @@ class sea_devmem_env;
       "random": test_random();
       "reset_mid_traffic": test_reset_mid_traffic();
       "flip_time": test_flip_time();
+      "flip_contexts": test_flip_contexts();
+      "host_write_poison": test_host_write_poison();
       default: check(0, "unknown test");
     endcase
     if (test_errors == 0) begin

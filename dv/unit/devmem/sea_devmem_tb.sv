@@ -119,7 +119,9 @@ module sea_devmem_tb;
         "outside_window",
         "random",
         "reset_mid_traffic",
-        "flip_time"
+        "flip_time",
+        "flip_contexts",
+        "host_write_poison"
     };
     foreach (names[i]) begin
       if (TESTS == "all" || TESTS == names[i]) env.run_one(names[i]);

@@ -610,3 +610,61 @@ task test_flip_time();
   check(bias_of(page) == 0, "table not written");
   check_memory();
 endtask
+
+// a software flip to device bias waits for BiasGrant while host requests to other
+// device-bias pages start host flips and finish, and the recall write to its page is served
+task test_flip_contexts();
+  longint page = 100;
+  longint first = 101;
+  longint second = 102;
+  line_t recall = line_of(page, 3);
+  line_t first_line = line_of(first, 1);
+  line_t second_line = line_of(second, 2);
+  line_data_t value = pattern();
+  line_mask_t mask = random_mask();
+  int recall_tag;
+  int first_tag;
+  int second_tag;
+  int waited = 0;
+  set_bias(first, 1);
+  set_bias(second, 1);
+  preload(recall, pattern());
+  preload(first_line, pattern());
+  preload(second_line, pattern());
+  flip(page, 1);
+  while (host.acquire_lines.size() == 0 && waited < 5000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  check(host.acquire_lines.size() == 1, "no BiasAcquire");
+  first_tag  = host.send(HREQ_RD, first_line);
+  second_tag = host.send(HREQ_WR, second_line, value, mask);
+  expected.write(second_line, value, mask, 0);
+  recall_tag = host.send(HREQ_WR, recall, value, mask);
+  expected.write(recall, value, mask, 0);
+  wait_answered(first_tag);
+  wait_answered(second_tag);
+  wait_answered(recall_tag);
+  check(host.read_data[first_tag] == expected.read(first_line), "first page read wrong");
+  check(flip_done_count == 0 && regs.flip_busy, "software flip ended before BiasGrant");
+  check(bias_of(first) == 0 && bias_of(second) == 0, "host flips did not finish");
+  host.grant_now = 1;
+  wait_flip_done(1);
+  wait_quiet();
+  check(bias_of(page) == 1, "software flip did not write device bias");
+  check_memory();
+endtask
+
+// a poisoned host write marks the line through wuser
+task test_host_write_poison();
+  line_t line = line_of(110, 6);
+  int tag;
+  preload(line, pattern());
+  tag = host.send(HREQ_WR, line, pattern(), '1, 1);
+  wait_answered(tag);
+  wait_quiet();
+  check(slave.memory.poisoned(offset_of(line)), "HostWr poison not on wuser");
+  tag = host.send(HREQ_RD, line);
+  wait_answered(tag);
+  check(host.read_poison[tag], "poisoned line read back without poison");
+endtask
