@@ -69,7 +69,8 @@ done
 for banks in 4 1 8; do
   dir="$out/banks$banks"
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint \
-      -Wno-style --timescale 1ns/1ps --top-module sea_devmem_tb -GBANKS="$banks" \
+      -Wno-style --x-assign unique --x-initial unique --timescale 1ns/1ps \
+      --top-module sea_devmem_tb -GBANKS="$banks" \
       -GSEED=$((banks * 11 + 3)) -Idv/unit/devmem --Mdir "$dir" -o tb \
       "${common[@]}" "${units[@]}" "${checkers[@]}" "${bench[@]}" > "$dir.build.txt" 2>&1; then
     echo "FAIL build at BANKS=$banks"
@@ -77,8 +78,24 @@ for banks in 4 1 8; do
     failed=$((failed + 1))
     continue
   fi
-  timeout 600 "$dir/tb" > "$dir.run.txt" 2>&1
+  # state that reset does not clear starts random
+  timeout 600 "$dir/tb" +verilator+rand+reset+2 +verilator+seed+$((banks + 5)) \
+    > "$dir.run.txt" 2>&1
   code=$?
+  # more seeds of the random test at the default bank count
+  if [ "$banks" -eq 4 ] && [ "$code" -eq 0 ]; then
+    for seed in 101 202 303; do
+      timeout 600 "$dir/tb" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed \
+        +test=random > "$dir.seed$seed.txt" 2>&1
+      extra=$?
+      grep -E "^(TEST|ERROR)" "$dir.seed$seed.txt" | sed "s/^/banks $banks seed $seed: /"
+      if [ "$extra" -ne 0 ] || ! grep -q "^devmem: 1 passed, 0 failed" "$dir.seed$seed.txt"; then
+        failed=$((failed + 1))
+      else
+        passed=$((passed + 1))
+      fi
+    done
+  fi
   grep -E "^(TEST|ERROR|figure)" "$dir.run.txt" | sed "s/^/banks $banks: /"
   summary=$(grep -E "^devmem: [0-9]+ passed, [0-9]+ failed" "$dir.run.txt" | tail -1)
   if [ -z "$summary" ] || [ "$code" -ne 0 ]; then

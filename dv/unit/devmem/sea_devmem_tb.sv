@@ -5,7 +5,6 @@ module sea_devmem_tb;
 
   parameter int unsigned BANKS = 4;
   parameter int unsigned SEED = 1;
-  parameter string TESTS = "all";
 
   sea_devmem_tb_if tb ();
   sea_devmem_bank_if dev_if[BANKS] ();
@@ -93,10 +92,16 @@ module sea_devmem_tb;
   initial begin
     sea_devmem_env env;
     string names[$];
+    int unsigned seed;
+    string only;
+    seed = SEED;
+    only = "";
     dev_vif = new[BANKS];
     op_vif = new[BANKS];
     lookup_vif = new[BANKS];
-    void'($urandom(SEED));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", only));
+    void'($urandom(seed));
     tb.rst_n = 0;
     #1;
     #1;
@@ -124,7 +129,7 @@ module sea_devmem_tb;
         "host_write_poison"
     };
     foreach (names[i]) begin
-      if (TESTS == "all" || TESTS == names[i]) env.run_one(names[i]);
+      if (only == "" || only == names[i]) env.run_one(names[i]);
     end
     $display("devmem: %0d passed, %0d failed", env.passed, env.failed);
     $finish;
