@@ -131,19 +131,18 @@ module sea_bias_cache
     end
   end
 
-  // page within the table, and the table word's byte offset
+  // page within the table; its table word's offset follows in the next stage
   always_ff @(posedge clk) begin
     if (a_move) begin
-      b_req <= a_req;
+      b_req      <= a_req;
       b_relative <= DEV_PAGE_W'(a_req.page - dev_base);
-      b_offset <= bias_base + (ADDR_W'(DEV_PAGE_W'(a_req.page - dev_base) >> PAGE_BIT_W) << $clog2(
-          TABLE_WORD_BYTES
-      ));
     end
   end
 
+  assign b_offset = bias_base + (ADDR_W'(b_relative >> PAGE_BIT_W) << $clog2(TABLE_WORD_BYTES));
+
   // tag and data rams read as b moves into c
-  assign ram_enable  = b_move || c_write;
+  assign ram_enable = b_move || c_write;
   assign ram_address = c_write ? c_set : b_relative[PAGE_BIT_W+:BIAS_SET_W];
 
   sea_ram_1p #(

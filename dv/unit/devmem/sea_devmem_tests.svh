@@ -402,8 +402,10 @@ endtask
 task test_outside_window();
   line_t below = line_t'((DEV_BASE - 1) * LINES_PER_PAGE + 3);
   line_t above = line_t'((DEV_BASE + DEV_PAGES) * LINES_PER_PAGE);
+  line_t last_line;
   int read_tag;
   int write_tag;
+  int last_tag;
   read_tag  = host.send(HREQ_RD, below);
   write_tag = host.send(HREQ_WR, above, pattern(), '1);
   wait_answered(read_tag);
@@ -414,6 +416,19 @@ task test_outside_window();
   check(slave.read_log.size() == 0 && slave.write_log.size() == 0,
         "request outside the window reached device memory");
   check(count_errors(ERR_PROTOCOL) == 2, "protocol errors not logged");
+  // a window wider than 64 GiB of device memory ends at 64 GiB
+  regs.dev_window.limit = PAGE_W'(DEV_BASE + 2 * (64'd1 << DEV_PAGE_W));
+  wait_cycles(2);
+  last_line = line_t'((DEV_BASE + (64'd1 << DEV_PAGE_W) - 1) * LINES_PER_PAGE);
+  preload(last_line, pattern());
+  read_tag = host.send(HREQ_RD, line_t'((DEV_BASE + (64'd1 << DEV_PAGE_W)) * LINES_PER_PAGE));
+  last_tag = host.send(HREQ_RD, last_line);
+  wait_answered(read_tag);
+  wait_answered(last_tag);
+  check(host.read_poison[read_tag], "HostRd beyond 64 GiB not poisoned");
+  check(!host.read_poison[last_tag] && host.read_data[last_tag] == expected.read(last_line),
+        "HostRd to the last page of device memory not served");
+  check(count_errors(ERR_PROTOCOL) == 3, "protocol error beyond 64 GiB not logged");
 endtask
 
 // host reads and writes, victim writes, fills and flips of both kinds, all at once
