@@ -9,10 +9,12 @@ module sea_devmem_checker
     input logic rst_n,
 
     // bank write beats
-    input logic [BANKS-1:0]                   victim_valid,
-    input logic [BANKS-1:0]                   victim_ready,
-    input logic [BANKS-1:0][VICTIM_IDX_W-1:0] victim_index,
-    input logic [BANKS-1:0]                   victim_beat,
+    input logic [       BANKS-1:0]                   victim_valid,
+    input logic [       BANKS-1:0]                   victim_ready,
+    input logic [       BANKS-1:0][VICTIM_IDX_W-1:0] victim_index,
+    input logic [       BANKS-1:0]                   victim_beat,
+    input logic [       BANKS-1:0]                   victim_done,
+    input logic [VICTIM_IDX_W-1:0]                   victim_done_index,
 
     // master write channels
     input logic                      m_axi_awvalid,
@@ -68,8 +70,35 @@ module sea_devmem_checker
     end
   end
 
+  // victim writes accepted and not yet done
+  logic [BANKS-1:0][VICTIMS_PER_BANK-1:0] open_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_write <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (victim_done[b]) begin
+          open_write[b][victim_done_index] <= 1'b0;
+        end
+        if (victim_valid[b] && victim_ready[b] && victim_beat[b]) begin
+          open_write[b][victim_index[b]] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // the bank sends beat 0 then beat 1 of one victim entry
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    one_done_per_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        victim_done[b] |-> open_write[b][victim_done_index]);
+
+    entry_reused_after_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        victim_valid[b] && victim_ready[b] && victim_beat[b] |->
+        !open_write[b][victim_index[b]]);
+
     beat_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         victim_valid[b] && !victim_ready[b] |=> victim_valid[b] &&
