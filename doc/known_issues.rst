@@ -114,12 +114,9 @@ Failing tests
        every snoop credit busy on modified lines of one bank at the same
        corner and stays at 28 cycles, so the burst shape that reaches 50 is not
        yet understood.
-   * - ``rnd_reset``, every corner
-     - ``apb_pready`` stays high in the cycle after a reset of one clock cycle,
-       where the specification asks for it low in reset and in the two
-       resynchronization cycles. At the smallest corner, seed 8, a writeback
-       after two resets 16 cycles apart carries data that no write explains
-       (not yet diagnosed).
+   * - ``rnd_reset``, h_small seed 8
+     - A writeback after two resets 16 cycles apart carries data that no write
+       explains (not yet diagnosed).
    * - ``dir_read_pass``, every corner
      - Reads of other lines with other IDs wait until the data of an earlier
        write to another line of the same port arrives, because the port holds
