@@ -81,7 +81,7 @@ module sea_bank_checker
     input logic                                   install_fire,
     input logic                                   s6_tag_write,
 
-    input bank_op_t                                         s3_op,
+    input line_op_t                                         s3_op,
     input logic                                             cmd_valid,
     input data_op_e                                         cmd_dop,
     input logic                                             fill_alloc_index_valid,

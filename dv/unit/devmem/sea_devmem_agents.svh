@@ -268,7 +268,7 @@ class sea_devmem_bank_stub;
   // line operations and the dirty lines they write back
   line_data_t dirty[line_t];
   op_t pending_ops[$];
-  bank_op_t ops_seen[$];
+  line_op_t ops_seen[$];
 
   // bias lookups
   read_t lookups[$];

@@ -137,7 +137,7 @@ task check_flush(longint page, op_src_e source);
     check(banks[b].ops_seen.size() == LINES_PER_PAGE / banks_count, $sformatf(
           "bank %0d got %0d line operations", b, banks[b].ops_seen.size()));
     foreach (banks[b].ops_seen[i]) begin
-      bank_op_t op = banks[b].ops_seen[i];
+      line_op_t op = banks[b].ops_seen[i];
       check(op.kind == MAINT_CLEAN_INV && !op.by_setway && op.source == source,
             "flip operation is not a clean-invalidate by line from its context");
       check(bank_of(op.line) == b, "flip operation sent to a bank that does not own the line");
