@@ -273,39 +273,519 @@ until LinkResetAck and then raises ``link_up``.
 Device memory and bias (D build)
 --------------------------------
 
-``sea_devmem`` drives the 512-bit master. The write queue takes victim and
-maintenance writes from the banks, host writes and bias table writes. The read
-queue takes fills, host reads and table reads. A per-line hazard table holds a
-read or write to a line behind an earlier write to that line until its write
-response. A victim write whose data a SnpInv answer has taken is removed from the
-write queue if it has not been issued. Host requests are placed in an
-eight-entry queue. A request that must wait for a flip is parked. Later requests
-to other pages pass it, and requests to its line stay behind it.
+``sea_devmem`` drives the 512-bit master and serves host requests to device
+memory. ``sea_bias`` keeps the bias cache and runs the two flip sequencers. The
+banks reach both units through one interface each per bank, the host agent reaches
+``sea_devmem`` through ``sea_hostmem_if``, and ``sea_regs`` reaches both through
+``sea_bias_regs_if``. ``sea_bias`` uses the master only through ``sea_devmem``.
 
-``sea_bias`` holds the bias cache (1,024 entries of 64 pages, four ways, written
-through) and two flip sequencers, one for software commands and one for flips
-that host requests trigger. A sequencer marks its page, which holds new misses to
-it in their MSHRs, issues the 64 line flushes through the banks' flip slot, waits
-for the write responses and writes the table. A flip to device bias also sends
-BiasAcquire and waits for BiasGrant before the table write.
+Device memory unit
+~~~~~~~~~~~~~~~~~~
+
+Every line address that enters the unit is turned into a device memory offset
+(``line - DEV_BASE * 64``). Writes enter one write queue of 16 entries in the
+order they are accepted: a victim or maintenance write when its second beat is
+taken, a host write when its request issues, a table write when it is requested.
+The queue entries carry the line address, the source and an index, never the
+line's data. Victim beats are
+written straight into two half-line RAMs indexed by ``{bank, victim}``, and host
+write beats into two half-line RAMs indexed by host tag, with their byte masks and
+poison. One beat 0 and one beat 1 from different banks can be taken in the same
+cycle, so two or more banks together fill the master at one line a cycle.
+
+The queue head issues when no write to its line is in flight, a write slot is
+free and the AW and W register can take it. ``WRITE_SLOTS`` (64 by default) slots
+hold the writes in flight, and the slot number is the AWID. The same compare
+against the slots is the per-line hazard table: a write to a line with a write in
+flight waits at the head for that write's response, so the slave never holds two
+writes to one line. A write response frees its slot and produces the done of its
+source: ``wr_done`` to the bank, HostWrAck to the host request, or the table write
+done to the flip context. A write with SLVERR or DECERR is logged as
+ERR_DECODE and completes normally.
+
+Reads enter one read queue of 16 entries. Each read records the write order stamp
+at its acceptance, and the head waits while any queued or in-flight write to its
+line has an older stamp. ``READ_SLOTS`` (32) slots hold the reads in flight, and
+the slot number is the ARID. Read data enters a one-line stage that sends a fill
+as two beats to its bank, host read data as two d2h DATA beats, or the table line
+to ``sea_bias``. A fill or a host read holds the stage for two cycles, so reads
+return at most a line every two cycles. ``m_axi_ruser[0]`` or an error response
+poisons the beats, and an error response is logged as ERR_DECODE before the first
+beat leaves.
+
+A victim write cancelled by the bank is marked in a per-victim flag. When it
+reaches the queue head it is dropped and reported with ``wr_done_cancelled``. A
+write that has already left the queue completes normally, and a later write to the
+line then waits for its response through the hazard check.
+
+The host request queue has eight slots, one per h2d REQ credit. A request outside
+the device window is logged as ERR_PROTOCOL and then served without device memory:
+a HostRd with poisoned zero data, a HostWr with HostWrAck alone. Every other
+request asks ``sea_bias`` for a decision. It is served, or parked until the next
+flip ends, when it asks again. A slot issues only when no older slot holds its
+line, so requests to one line are served in arrival order while other lines and
+pages pass. A HostWr issues once both data beats are in, and one whose masks are
+empty is acknowledged without a write. A slot is freed, and its credit returned,
+when its response is loaded into the d2h RSP register. BiasGrantAck takes that
+register ahead of host responses.
+
+Bias unit
+~~~~~~~~~
+
+The bias cache is looked up by the banks, by the host request queue and by the
+two flip contexts, one request a cycle, round robin. The lookup takes three
+stages. The first registers the request, the second computes the page's table
+position and reads the tag and data RAMs, and the third compares the four tags. A
+hit answers at once. A miss stalls the pipeline, reads the table line through the
+read queue of ``sea_devmem``, installs the word in an invalid way or the next way
+of a round-robin pointer, and then answers. An update (the table write of a flip)
+changes the page's bit in the cached word, writes the row back and sends the new
+64-bit word to the write queue with byte strobes for that word. A table read with
+an error response or poison is logged as ERR_BIAS_TABLE, is not installed, and is
+answered as host bias. A ``config_write`` pulse clears every valid bit, and a
+fill in progress at that time is not installed.
+
+For a host request the unit decides as follows. A page marked by a flip to host
+bias parks the request. A page marked by a flip to device bias is served. Any other
+page is served in host bias, and in device bias the request is parked and, if the
+host context is free, a host flip of the page starts in the same cycle.
+
+Each flip context runs the same sequence. It marks its page and looks up the
+page's bias, and a page already in the target bias ends the flip at once. It then
+issues the page's 64 clean-invalidates, each to the bank that owns the line, one a
+cycle per bank, and counts the dones that carry its source. A flip to device bias
+sends BiasAcquire and waits for BiasGrant. The context then updates the table
+through the cache, waits for the write response, sends BiasGrantAck for a flip to
+device bias, clears its mark and pulses ``flip_release``. The software context
+waits before its lookup while the host context holds the same page, and the host
+context never starts on a marked page, so one page has one flip at a time. When
+both contexts flush the same bank they take turns. A table read error during a
+flip counts as host bias: a flip to host bias then ends at once, and a flip to
+device bias whose update cannot read the table word ends without writing it.
+
+A flip to host bias of a page with all 64 lines dirty, at 40-cycle device memory
+latency, takes 491, 226 and 211 cycles at one, four and eight banks in the unit
+testbench (``make test``, test ``flip_time``), against ``T_flip`` of 952, 424 and
+376. Its bank stand-ins take a line operation every cycle, so the arbitration
+share is not part of that figure.
+
+Interfaces
+~~~~~~~~~~
+
+``sea_devmem_bank_if``, one per bank (modports ``bank``, ``dev``, ``mon``). Lines
+are link line addresses. Valid/ready pairs follow the AXI handshake rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Signal
+     - From
+     - Width
+     - Meaning
+   * - ``rd_valid``, ``rd_ready``
+     - bank, dev
+     - 1, 1
+     - read of a device-bias line for a miss
+   * - ``rd_line``, ``rd_mshr``
+     - bank
+     - 42, 7
+     - the line and the MSHR that waits for it
+   * - ``fill_valid``
+     - dev
+     - 1
+     - one fill beat, sunk every cycle, beat 0 in one cycle and beat 1 in the next
+   * - ``fill_beat``, ``fill_mshr``, ``fill_poison``, ``fill_data``
+     - dev
+     - 1, 7, 1, 256
+     - beat index, MSHR, poison and data
+   * - ``wr_valid``, ``wr_ready``
+     - bank, dev
+     - 1, 1
+     - one beat of a victim or maintenance write, beat 0 then beat 1 of one entry
+   * - ``wr_line``, ``wr_victim``, ``wr_beat``, ``wr_poison``, ``wr_data``
+     - bank
+     - 42, 3, 1, 1, 256
+     - line, victim index, beat index, poison and data, held on both beats
+   * - ``cancel_valid``, ``cancel_victim``
+     - bank
+     - 1, 3
+     - a SnpInv answer took the entry's data, sent only after its beat 1 was taken
+   * - ``wr_done``, ``wr_done_victim``, ``wr_done_cancelled``
+     - dev
+     - 1, 3, 1
+     - one pulse per accepted write, after its write response or when it was
+       dropped by a cancel
+
+``sea_bias_bank_if``, one per bank (modports ``bank``, ``bias``, ``mon``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Signal
+     - From
+     - Width
+     - Meaning
+   * - ``lookup_valid``, ``lookup_ready``
+     - bank, bias
+     - 1, 1
+     - bias lookup for an MSHR of a device window line about to be sent
+   * - ``lookup_line``, ``lookup_mshr``
+     - bank
+     - 42, 7
+     - the line and the MSHR
+   * - ``answer_valid``, ``answer_mshr``, ``answer_device``
+     - bias
+     - 1, 7, 1
+     - the answer, sunk every cycle, tagged by MSHR, 1 for device bias
+   * - ``mark_valid``, ``mark_page``
+     - bias
+     - 2, 2 x 36
+     - the page each flip context holds (index 0 software, 1 host)
+
+An MSHR whose page is marked is not sent. An answer is stale if a mark on its
+page was raised after the lookup was accepted, and the MSHR then looks up again
+after the mark clears, so no miss is sent under a bias that a flip has changed.
+
+``sea_bias_regs_if`` (modports ``regs``, ``bias``, ``devmem``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Signal
+     - From
+     - Width
+     - Meaning
+   * - ``dev_window``, ``bias_base``
+     - regs
+     - 72, 48
+     - device window and bias table offset
+   * - ``config_write``
+     - regs
+     - 1
+     - a write to ``BIAS_BASE_*`` or ``DEV_*``, which empties the bias cache
+   * - ``flip_go``, ``flip_page``, ``flip_target``
+     - regs
+     - 1, 36, 1
+     - a FLIP_CMD write with GO, the page from FLIP_PAGE, the target bias
+   * - ``flip_refused``
+     - bias
+     - 1
+     - pulse, the command was refused (busy or outside the window): sets ERROR
+   * - ``flip_busy``, ``flip_done``
+     - bias
+     - 1, 1
+     - FLIP_STATUS.BUSY, and a pulse that sets DONE and IRQ_STATUS.FLIP
+   * - ``flip_active``
+     - bias
+     - 1
+     - STATUS.FLIP_BUSY, either context runs
+   * - ``bias_hit``, ``bias_miss``
+     - bias
+     - 1, 1
+     - one pulse per bias cache lookup that hit or missed
+
+``sea_bias_devmem_if`` connects the two units: table line reads and their data,
+table word writes and their done by context, the host request decision by queue
+slot with the ``flip_release`` pulse, and BiasAcquire, BiasGrant and BiasGrantAck,
+which ``sea_devmem`` passes to ``sea_hostmem_if``. Each unit reports errors on a
+``sea_err_if`` of its own. ``sea_bias`` drives one ``sea_bank_op_if`` per bank with
+clean-invalidates by line whose source is OP_SRC_FLIP_SW or OP_SRC_FLIP_HOST, and
+counts the dones of its own sources.
 
 Prefetch
 --------
 
-Banks queue training events (four per bank) and the stride unit takes one a
-cycle. Each engine keeps its stream ID, state, stride, last address, birth, death,
-length and an 8-bit log-domain density (leading-one position and fraction bits
-of ``log l - log a``), recomputed only for the engine an event touches. A
-registered two-stage minimum tree names the lowest-density engine, which
-receives PEM events. The prefetch-ahead distance comes from shift-averaged
-access interval and miss latency without a divider. The distance is the
-smallest ``d`` whose multiple of the interval reaches the latency, found by
-comparing against a few shifted sums.
+Two units prefetch for the banks. ``sea_pf_stride`` trains stride engines on the
+banks' training events and issues prefetches a fixed number of lines ahead of
+each stream. ``sea_pf_walker`` takes walker hints from the ports and walks the
+hinted linked structure through probes to the banks. Both are standalone units
+with the interfaces below. Prefetches and probes take lines readable only and
+yield to demand misses at the bank, as the interface specification states.
 
-The walker unit holds a four-entry hint queue and ``WALKERS`` walkers. A walker
-keeps a 16-node frontier and issues probes to the bank of each node. A probe
-that hits returns the pointer words from S6. A probe that misses allocates a
-prefetch MSHR, and the fill path returns the words.
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Interface
+     - Direction
+     - Content
+   * - ``sea_train_if``
+     - bank to stride unit, one a bank
+     - ``valid`` and ``train`` (kind, source, stream ID, line) for a demand
+       miss, a demand merge into a prefetch MSHR, a first use of a prefetched
+       line or an unused eviction of one. ``issued`` pulses when a prefetch or
+       probe allocates an MSHR. ``hidden_valid`` and ``hidden_cycles`` give the
+       latency hidden by a used or late line. ``latency_valid`` and
+       ``latency_cycles`` give the latency of a completed demand miss. No ready:
+       the unit queues or drops.
+   * - ``sea_pf_req_if``
+     - stride unit or walker unit to bank, one a bank
+     - ``valid``, ``ready`` and ``req`` (line, stream ID, source). A unit only
+       drives a line of the interface's bank. Each unit has its own set, and a
+       bank takes both.
+   * - ``sea_pf_probe_if``
+     - walker unit to bank, one a bank
+     - ``valid``, ``ready`` and ``probe`` (line, 64-bit word index within the
+       line, stream ID, tag). The tag holds walker, walk generation, node slot
+       and pointer index and is returned unchanged.
+   * - ``sea_pf_answer_if``
+     - bank to walker unit, one a bank
+     - ``valid``, ``ready`` and ``answer`` (tag, status, 64-bit word). Status is
+       OK, POISON or DROPPED (no MSHR under the reserve, or the line is outside
+       the map). Answers may come in any order.
+   * - ``sea_pf_hint_if``
+     - port to walker unit, one a port
+     - ``valid``, ``ready``, the 256-bit descriptor beat and the stream ID. The
+       hint is queued or dropped in the cycle after ``ready``, and the port
+       answers OKAY after the handshake.
+   * - ``sea_pf_use_if``
+     - stride unit to walker unit
+     - ``valid``, stream ID and line of each first use or demand merge of a
+       walker prefetch, as taken from the training queues.
+   * - ``sea_pf_ctrl_if``
+     - registers and each unit
+     - ``fields`` (PF_CTRL, PF_DISTANCE.MAX and AFFINITY, both windows) to the
+       units; ``count`` (per-cycle counter increments) and ``latency`` (the
+       measured miss latency, PF_DISTANCE.LATENCY) back. The walker unit drives
+       ``latency`` to zero.
+
+``count`` carries increments for CNT_PF_ISSUED, CNT_PF_USED, CNT_PF_LATE,
+CNT_PF_UNUSED, CNT_DEMAND_MISS, CNT_LAT_HIDDEN and CNT_PF_DROPPED. The stride
+unit derives the first five and the hidden latency from every training event
+and sample as it arrives, before its queue, so a dropped event is still counted.
+It adds its dropped training events to CNT_PF_DROPPED, and the walker unit adds
+its dropped hints, pointers and frontier nodes. The registers add both units'
+increments.
+
+Stride unit
+~~~~~~~~~~~
+
+Each bank's events enter a four-entry queue in the unit. An event that finds its
+queue full is dropped. One event a cycle is taken, round robin over the banks,
+and the timestamp counts the events taken. Events pass a pipeline in order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - T1
+     - Stream ID compared against every allocated engine. Action: hit, allocate
+       the lowest free engine, or PEM to the lowest-density engine. The engine
+       record is read.
+   * - T2
+     - State machine, stride, predicted line, birth, death and length. The
+       record is written. A record written in the cycle before bypasses the
+       one read in T1.
+   * - T3
+     - Access interval average, stream age ``d - b + 1``.
+   * - T4
+     - Density and prefetch-ahead distance, written to the engine.
+
+Walker source uses and merges go to ``sea_pf_use_if`` and train no engine. A
+miss or a stride source event trains the engine keyed by its stream ID. An event
+that finds no engine and is not a miss is discarded. When T2 finds its engine
+freed by the event before, a miss allocates that engine instead.
+
+The state codes are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - State
+     - Code
+     - Prefetches ahead
+   * - OFF
+     - 0
+     - none, engine free
+   * - SD, TC, AFD
+     - 1, 2, 3
+     - none
+   * - LC1, HC1
+     - 4, 5
+     - 1
+   * - HC2, HC4, HC6
+     - 6, 7, 8
+     - 2, 4, 6
+
+Transitions follow the interface specification's table. A miss of the stream at
+its predicted line (the last line plus the stride) is MP, and any other miss is
+MU. A stride of zero or beyond ±2\ :sup:`15` lines is never measured, so an MP
+always moves forward. Where the table says nothing, the engine keeps its state.
+Each engine keeps the fields below and updates them as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Fields
+   * - allocation, a miss in AFD outside the window
+     - stride 1 line, birth = death = now, length 1, interval cleared, last =
+       the miss
+   * - MP in SD or TC, MP in an active state, PU in AFD
+     - length + 1, death = now, last = the line, interval sample, and the
+       prefetch window restarts after the line
+   * - PU in an active state
+     - length + 1, death = now, last = the line, interval sample, one prefetch
+       less ahead
+   * - MU in SD or TC
+     - death = now, last = the line, stride = the difference from the previous
+       last line when it is non-zero and within ±2\ :sup:`15` lines
+   * - a miss in AFD within the window (``now - death <= PF_DISTANCE.AFFINITY``)
+     - birth = death = now, length 1, last = the miss, stride and interval kept,
+       and the prefetch window restarts after the miss in HC1
+   * - LM, PV, PEM
+     - state only
+
+The density of an engine is held as ``255 + code(l) - code(a)``, clamped to 0
+to 255, where ``code(x) = 8 p + f`` with ``p`` the position of the leading one
+of ``x`` and ``f`` the three bits below it. One step is an eighth of a binary
+order of magnitude, and 255 is a density of one. A two-stage tree of registers
+finds the allocated engine with the lowest density. Its first stage takes
+groups of eight, its second the group minima, and a tie goes to the lower engine.
+The minimum therefore reflects densities written about three cycles earlier.
+
+The access interval of each engine and the miss latency are averages of eight,
+held with three fraction bits: ``avg += sample - avg / 8``. The first sample
+sets the average. Interval samples are the cycles between the engine's stream
+accesses at T2. Latency samples come from the banks, one a cycle, and further
+samples in the same cycle are skipped. The distance is the smallest ``d`` of 1
+to 6 with ``d x interval >= latency``. The products are the interval shifted
+and the sums ``2i + i``, ``4i + i`` and ``4i + 2i``, so no multiplier is
+needed, and 6 is taken when none reaches the latency. Without an interval the
+distance is 1. The distance is then limited by PF_DISTANCE.MAX and by the
+state's number.
+
+An engine in an active state issues while fewer prefetches than its distance
+are outstanding beyond the stream's last access. An arbiter picks one engine a
+cycle among those with room whose line's bank slot is free. The next cycle adds
+the stride to the engine's next line and loads the bank's one-entry slot. An
+engine waits while one of its events is in T2 to T4, so that a lower distance
+takes effect before the next issue. Clearing PF_CTRL.STRIDE_EN turns every
+engine off.
+
+Walker unit
+~~~~~~~~~~~
+
+Hints are taken one a cycle, round robin over the ports, decoded and checked.
+No hint or answer is accepted in reset.
+A hint with zero or more than four offsets, depth zero, an offset that is not a
+multiple of 8, address bits above 47 or a non-zero fourth word is dropped and
+counted. A good hint enters the four-entry hint queue, or is dropped and
+counted when the queue is full. While PF_CTRL.WALK_EN is clear, hints are
+dropped uncounted, the queue is emptied and every walk stops. The queue head
+goes to the walker serving its stream ID, which restarts, or else to the lowest
+free walker, and waits while there is neither.
+
+A walk starts with the node base at level 0 in its frontier, a 16-entry queue.
+A node leaves the frontier for one of four node slots when its level is below
+the last used level plus the hint's depth, and when every busy slot holds a node
+of the same level. Each slot probes the pointer word at every listed offset
+(node addresses are taken as 8-byte aligned). Each answer that holds a non-zero
+pointer inside the host or device window gives a child one level down, whose line
+is prefetched and which enters the frontier. A child that finds the frontier full
+is still prefetched, is not walked, and is counted. A zero pointer, or a POISON
+or DROPPED answer, ends the branch. A pointer outside the map ends it and is
+counted. A slot is freed when all its answers are in.
+
+Each walk keeps the lines of the root and of its last sixteen children with
+their levels. A use of one of them, arriving on ``sea_pf_use_if`` with the
+walk's stream ID, raises the last used level to the node's level and restarts
+the idle count. A walk stops when its idle count reaches PF_CTRL.WALK_TIMEOUT x
+16 cycles, when its frontier and slots are empty, or when a new hint for its
+stream restarts it. A restart flushes the frontier and slots and advances the
+walk generation, and answers carrying an older generation are discarded.
+
+Answers are taken one a cycle, round robin over the banks, while the four-entry
+prefetch queue has room for the answers in flight. Probes and prefetches leave
+through a one-entry slot per bank.
+
+Assertions
+~~~~~~~~~~
+
+``sea_pf_stride_checker`` and ``sea_pf_walker_checker`` are bound to the units.
+They check that valid and payload hold until ready on every prefetch and probe
+output, that each request goes to the bank of its line, that engine states are
+legal, that no two allocated engines share a stream ID, that no engine has more
+than six prefetches ahead, that a frontier never holds more than 16 nodes and
+is empty while its walker is idle, and that the prefetch queue is never pushed
+when full. The queues are checked by the common FIFO checker.
+
+Maintenance and registers
+-------------------------
+
+``sea_regs`` decodes APB4 with no wait states. Read data and PSLVERR are
+registered in the setup phase, and a write takes effect in the access phase. A
+written register keeps the bytes whose strobe is clear from its own read value.
+Registers sit with the unit that uses them: MAINT_CMD to MAINT_SETWAY are held in
+``sea_maint`` and everything else in ``sea_regs``. Counters add a registered
+per-cycle sum of their pulse inputs, so an event shows in its counter two cycles
+later. The ``irq`` pin is a flop fed by ``IRQ_STATUS & IRQ_ENABLE``.
+
+``sea_maint`` runs one command at a time. An accepted GO loads, for every bank,
+the first line of the range that the bank owns and the number of lines it owns
+(the range length shifted by ``log2(BANKS)``). A set/way command loads a single
+operation for its bank. Each bank has one offer on its ``sea_bank_op_if``. It
+shows the bank's next line, which advances only when the bank takes it. A
+round-robin arbiter raises one offer a cycle among the banks that have lines
+left and whose offer is free or being taken, so a range leaves at one line a
+cycle and a bank that keeps ``ready`` low holds back only its own lines. A count of operations taken
+minus ``done`` pulses of source ``OP_SRC_MAINT`` ends the command once every
+line has been taken and every operation is done. A refused command changes
+nothing but MAINT_STATUS.ERROR.
+
+.. list-table:: Register block interfaces
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``sea_regs_maint_if.write``
+     - to sequencer
+     - APB write of MAINT_CMD to MAINT_SETWAY in its access phase
+   * - ``sea_regs_maint_if.offset``, ``data``
+     - to sequencer
+     - word offset from MAINT_CMD and the written image of the register
+   * - ``sea_regs_maint_if.read_data``
+     - to registers
+     - value of the register at ``offset``
+   * - ``sea_regs_maint_if.busy``, ``done``, ``refused``
+     - to registers
+     - a command runs, a one-cycle pulse when it completes, a one-cycle pulse
+       when a GO is refused
+   * - ``sea_regs_flip_if.start``, ``target``, ``page``
+     - to bias unit
+     - one-cycle pulse of an accepted software flip with its target bias and
+       page
+   * - ``sea_regs_flip_if.bias_base``, ``config_write``
+     - to bias unit
+     - BIAS_BASE offset bits [47:3], and a pulse on each write of BIAS_BASE or a
+       DEV window register
+   * - ``sea_regs_flip_if.busy``, ``done``
+     - to registers
+     - any flip runs, a one-cycle pulse when the software flip ends
+   * - ``sea_regs_pf_if`` controls
+     - to prefetch units
+     - PF_CTRL and PF_DISTANCE fields
+   * - ``sea_regs_pf_if.latency``
+     - to registers
+     - measured miss latency, read as PF_DISTANCE.LATENCY
+   * - ``sea_regs_pf_if`` events
+     - to registers
+     - per-bank pulses for issued, used, late, unused and demand-miss counts,
+       per-bank hidden cycles (16 bits, added every cycle), and drop pulses from
+       the banks, the stride unit (element BANKS) and the walkers (element
+       BANKS + 1)
 
 RAM mapping
 -----------
@@ -344,11 +824,20 @@ placed in a separate macro column.
        because S0 and the fill path read them in the same cycle
      - ``fakeregfile_64x64``, tiled in width
    * - bias cache data
-     - one ``sea_ram_1p``, 256 x 256 (four ways of 64 bits)
+     - one ``sea_ram_1p``, 256 x 256 (four ways of 64 bits), written as a whole row
+       after a read, because the macro has no write mask
      - ``fakeram7_256x256``
    * - bias cache tags
-     - one ``sea_ram_1p``, 256 deep
+     - one ``sea_ram_1p``, 256 x 40 (four 10-bit tags)
      - ``fakeram_256x64``
+   * - device memory write data
+     - two ``sea_ram_1r1w`` in ``sea_devmem``, one per half line, ``8 * BANKS``
+       entries of 256 bits
+     - ``fakeregfile_64x64``, tiled in width
+   * - host write data
+     - two ``sea_ram_1r1w`` in ``sea_devmem``, one per half line, 64 entries (one per
+       host tag) of 289 bits (data, byte mask, poison)
+     - ``fakeregfile_64x64``, tiled in width
 
 Victim entries (eight of 512 bits, 4,096 bits) and MSHR state stay in flops.
 
@@ -385,10 +874,11 @@ Budgets
        DirtyEvict beat in flight, 16 snoop beats and 1 egress register. The
        interface specification gives the sum.
    * - flip
-     - ``T_flip`` of the interface specification, 416 cycles in the default
+     - ``T_flip`` of the interface specification, 424 cycles in the default
        build at 40-cycle device memory latency
-     - the arbitration share, eight victim entries per bank and one line a cycle
-       on the master
+     - One table read, the arbitration share for 16 flushes in each bank, three
+       rounds of eight victim entries per bank at one line a cycle on the master,
+       and the table write: ``56 + 80 + 3 * 80 + 48``.
    * - prefetch
      - coverage at least 50%, accuracy at least 70%, default build
      - Hints are queued three structures ahead. Walkers stay ``depth`` levels

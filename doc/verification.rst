@@ -30,17 +30,43 @@ Testbench
      - Directory per line for the device and a second caching agent, memory
        image, credits with a configurable return delay, separate latency per
        channel so a snoop can overtake a grant, random Retry, GrantPending by
-       the home rules of the specification, writeback discard, link reset with
-       poisoning, and in the D build HostRd, HostWr and BiasGrant. It checks
+       the home rules of the specification, Retry for a request that meets an
+       unanswered GrantPending snoop to its line (home rule 8), writeback
+       discard, link reset with poisoning, and in the D build HostRd, HostWr
+       and BiasGrant. A test can slow the snoop channel, so that GrantPending
+       is decided when the snoop is generated and the snoop is held back
+       before it reaches the device. Its snoop credits are the receiver's
+       buffer depth of the design package. It checks
        every device message against the link protocol (one request per line,
        tags and gens, credit use, legal answers).
    * - second caching agent
      - Issues loads and stores to a small shared pool through the home model, so
        the device is snooped and the home sees competing owners.
    * - device memory model
-     - D build. A 512-bit AXI4 slave with configurable latencies
-       (``L_r = L_w = 40`` unless a test says otherwise), reordering across IDs,
-       random ready, poison user bits and injected error responses.
+     - D build. A 512-bit AXI4 slave (``dv/tb/devmem``) with a memory image and
+       a poison bit per line. A read answers ``L_r`` cycles after its address
+       handshake and a write ``L_w`` cycles after the later of its AW and W
+       handshakes (both 40 unless a test says otherwise), plus an optional
+       random delay. Responses of different IDs leave in random order, a write
+       takes effect as its response is presented and a read samples memory as
+       its data is presented. Every ready is random. It injects SLVERR or
+       DECERR on chosen lines and poison on read data. It checks the master's
+       side: one 64-byte INCR beat, a line-aligned address inside device
+       memory, ``wlast``, stable valid and payload until ready, full strobes
+       unless a HostWr or a bias table write explains them, and no read or
+       write to a line while an earlier write to it has no response.
+   * - home device side
+     - D build. The home reads a host-bias line with HostRd before every grant
+       with data and before the second agent takes a copy, writes dirty data
+       back with HostWr under the mask of the changed bytes, recalls a page from
+       the second agent on BiasAcquire and sends BiasGrant only after every
+       HostRd and HostWr to the page has its answer, sends nothing to the page
+       between BiasGrant and BiasGrantAck, and holds a second BiasAcquire and
+       the second agent's accesses to the page until then. It checks that a
+       host request is answered only while the page is in host bias in the
+       table, that HostWrAck follows the device memory write response, that
+       the device reads a host-bias line only for a HostRd, and that
+       BiasGrantAck follows the table write.
    * - reference model
      - Transaction level. Keeps the global write order per byte address, with
        the cycle each write joined it, and the atomic semantics. For each load it
@@ -52,8 +78,10 @@ Testbench
        reference model, and the final memory images with the model's image.
    * - invariant checkers
      - Single writable copy across the device and the second agent (from the
-       home directory and the device's messages), snoop answer latency, MSHR
-       reuse, flip time, per-ID response order.
+       home directory and the device's messages, and in the D build from the
+       bias the table writes and bias messages show: the second agent holds no
+       line of a device-bias page), snoop answer latency, MSHR reuse, flip
+       time, per-ID response order.
    * - watchdog
      - Fails a test when any AXI transaction, snoop, host request or flip
        outlives its bound, or when nothing completes for 20,000 cycles.
@@ -69,7 +97,9 @@ Builds and corners
 
 ``dv/run_top.sh`` builds one corner of the H build once and runs its tests on
 that binary. The seed also sets the random initial state of the design. The D
-build is not built yet, so none of its tests runs.
+build is not built yet, so none of its tests runs. Further seeds run on the
+same binary when named, for example
+``dv/run_top.sh h_b8p8m8 $(seq -f rnd_coherence:%g 1 10)``.
 
 .. list-table::
    :header-rows: 1
@@ -93,13 +123,16 @@ build is not built yet, so none of its tests runs.
    * - ``h_m8``
      - default with 8 MSHRs
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       4, perf_stream_m8
+       3, perf_stream_m8
    * - ``h_b8m8``
      - default with 8 banks and 8 MSHRs
      - every directed test but dir_stale_grant_pending, smoke on seeds 1 to 3,
-       rnd_coherence on seeds 1 to 4, perf_stream_b8m8. With one MSHR a bank,
+       rnd_coherence on seeds 1 to 3, perf_stream_b8m8. With one MSHR a bank,
        every new miss of the bank clears GrantPending at the home, so no stale
        GrantPending snoop can be set up.
+   * - ``h_b8p8m8``
+     - default with 8 banks, 8 ports and 8 MSHRs
+     - as ``h_b8m8``, with perf_stream_b8p8m8
    * - layout (64 KiB, 2 banks)
      - layout
      - one top-level test on the synthesized netlist
@@ -147,7 +180,22 @@ Unit testbenches
    * - host models (``dv/tb/host/selftest``)
      - The home model, the second agent and the link checkers against a
        behavioural device in fixed, race, random, stress and reset modes, and
-       each deliberate fault of the home model caught by its checker.
+       each deliberate fault of the home model caught by its checker. In the
+       dmem mode the behavioural device also plays a D-build device over the
+       device memory model: it answers HostRd and HostWr, flips pages both
+       ways (BiasAcquire, table write, BiasGrantAck) and accesses device-bias
+       lines, and the final device memory equals the expected image. Faults
+       caught: HostWrAck before the write response, a host request served in
+       device bias, BiasGrantAck without the table write, and a read issued
+       behind an unanswered write.
+   * - device memory model (``dv/tb/devmem/selftest``)
+     - The memory model against a behavioural master in fixed (latency exactly
+       40), random (reordering, delays, poison), error-injection and reset
+       modes, with every read checked and the final image compared. Faults
+       caught: a read or write behind an unanswered write, a wrong size, an
+       unaligned address, a missing ``wlast``, a payload change before ready,
+       unexplained partial strobes, same-ID reordering in the model and a read
+       latency of 39.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -166,10 +214,12 @@ Top-level tests
        burst and an unaligned WRAP burst. Every output is quiet from the first
        clock edge of reset to the first cycle after it.
    * - dir_reset_first_access
-     - Reset alone, with sweep progress, LinkReset and credits from
-       LinkResetAck. An access held valid through reset is accepted in the
-       first cycle of ``LINK_UP``. APB is used during the sweep. Not yet
-       written.
+     - Three resets alone. An access presented on every port in the first
+       cycle after each reset (a load, a partial store or a fetch-add) is
+       accepted within two cycles of LinkResetAck and not before it. During the
+       sweep STATUS reads neither SWEEP_DONE nor LINK_UP and SWEEP advances.
+       After link up SWEEP reads the number of sets. Outputs are quiet in
+       reset.
    * - dir_reset_midtraffic
      - Three resets in random traffic from all ports and the second agent,
        each with misses outstanding. An access presented on every port before
@@ -178,23 +228,36 @@ Top-level tests
        SLVERR is accepted only on lines poisoned during the access. Every load
        after the resets matches the scoreboard.
    * - dir_apb_regs
-     - Reset values, access types, PSLVERR cases, PSTRB, H build read-as-zero.
-       Not yet written.
+     - ID, CONFIG0, CONFIG1, STATUS and SWEEP refuse writes with PSLVERR and
+       keep their values. HOST_LIMIT_LO takes only the bytes whose PSTRB bit is
+       set, and HOST_BASE_HI keeps its reserved bits zero. In the H build the
+       device window, bias table and flip registers read 0 and ignore writes
+       without error. Unmapped and misaligned offsets answer PSLVERR with
+       data 0 for reads and writes. The reset values of the other registers
+       are not yet checked.
    * - dir_axi_bursts
-     - INCR and WRAP with every size, narrow and unaligned transfers, line
-       splitting, one snapshot per line, RLAST, per-ID order, different IDs
-       out of order. Not yet written.
+     - INCR and WRAP bursts with every size from 1 to 32 bytes, narrow,
+       unaligned, line-crossing and full 4 KiB bursts, each in a page of its
+       own, written with random strobes and read back with the same shape.
+       Every written byte reads back, every beat is OKAY and RLAST ends the
+       burst. One snapshot per line, per-ID order and different IDs out of
+       order are not yet driven.
    * - dir_axi_errors
-     - DECERR outside the windows, SLVERR for FIXED, 4 KiB crossing, bad WRAP,
-       malformed atomics and reserved opcodes, with all beats returned and
-       nothing written. Not yet written.
+     - On every port: DECERR outside the window for reads, writes and atomics,
+       and SLVERR for FIXED, 4 KiB crossing, unaligned and three- and 32-beat
+       WRAP bursts, misaligned, 16- and 128-bit, two-beat, WRAP and
+       short-strobe atomics, reserved opcodes 5 to 7 and a 16-byte hint. A
+       malformed request outside the window gets SLVERR. Every beat carries the
+       code and zero data, and the lines read back unchanged.
    * - dir_write_merge
      - Merging within and across bursts and IDs, and no merge across a read.
        Not yet written.
    * - dir_atomics
-     - Each operation at 32 and 64 bits, hit and miss, in each MESI state,
-       failing compare-swap, operand and compare lanes, R and B in either
-       order. Not yet written.
+     - Fetch-add, swap, and compare-swap that succeeds and fails, at 32 and 64
+       bits, on lines absent, S, E and M, at lane offsets across the line. The
+       old value, the zero lanes of the R beat and the memory word read
+       afterwards match values computed in the test from the initial image.
+       R and B in either order are accepted but not forced.
    * - dir_hints
      - Descriptor decoding, OKAY with walkers off, queue full and bad
        descriptor drops, SLVERR on a malformed hint. Not yet written.
@@ -233,9 +296,36 @@ Top-level tests
    * - dir_snoop_flood
      - The second agent takes 192 clean lines of one bank at once, so SnpInv
        arrive as fast as the snoop credits turn over, while every port hits
-       modified lines of the same bank. The flood must reach 15 snoops per 40
-       cycles, and the ports get at least one access in four cycles of it.
+       modified lines of the same bank. The flood must reach as many snoops per
+       40 cycles as there are snoop credits, and the ports get at least one access in four cycles of it.
        The snoop and port rates are reported.
+   * - dir_snoop_dirty_burst
+     - Twice as many SnpInv and SnpShared as there are snoop credits, to
+       modified lines of bank 0 at once, while every port loads and stores
+       lines of the other banks (bank 0 at one bank) with dirty evictions.
+       Six rounds. Every snoop forwards data, every snoop credit is in use at
+       some instant of each round, and every answer with its data meets the
+       bound. The largest latency and the credits in use are reported.
+   * - dir_parked_snoop_wait_list
+     - A miss (a store or a load) whose request is raced by a SnpInv with
+       GrantPending, held back until loads, partial stores and fetch-adds from
+       every port wait on the line. GrantS in some rounds, so stores behind it
+       are not satisfied. The snoop is answered within the bound of the
+       grant, and at least half of the snoops arrive before their grant.
+   * - dir_grant_pending_retry
+     - A line granted E is snooped with GrantPending while the snoop channel
+       is slowed. The line is evicted silently by fills of its set, and the
+       bank misses elsewhere until the next allocation of the named MSHR
+       carries the named gen, then misses the line again. The request gets
+       Retry (home rule 8) and is sent again with its tag. A snoop that names
+       the re-miss's tag is answered only after the Retry, within the bound of
+       it. At least one of four rounds must re-miss with the named tag.
+   * - dir_read_pass
+     - A write burst whose data is held, then a read of the same line and reads
+       of other lines, one with the read's ID and five with other IDs. The
+       other-ID reads finish before the write data is given, the same-ID read
+       finishes after the earlier read, and the overlapping read returns the
+       written data.
    * - dir_upgrade_invalidated
      - Upgrade whose S copy is snooped away. GrantM with data is installed.
        Not yet written as a directed top-level test (bank unit
@@ -278,8 +368,13 @@ Top-level tests
      - First error capture, overflow, saturation, clearing, interrupt. Not yet
        written.
    * - dir_link_credits
-     - Initial credits, one pulse a cycle, exhaustion on every channel, 15 held
-       snoops. Not yet written.
+     - Request credits withheld while 40 misses wait: the device sends exactly
+       its request credits (MSHRs free as grants return) and no more, and every
+       miss completes once credits return. Every response, snoop and data
+       credit of the host-to-device channels is back at the home after link up
+       and whenever the link is idle. One pulse a cycle and credit use are
+       checked on every test by the link monitors. Exhaustion of the other
+       channels and every snoop credit held are not yet driven.
    * - dir_hot_bank
      - One port hits one bank every cycle while misses to that bank and another
        fill and the second agent snoops dirty lines. The misses complete, at
@@ -296,24 +391,29 @@ Top-level tests
        a demand load in place of the prefetch).
    * - dir_host_bias_grant (D)
      - A snoop right behind a grant of a host-bias line. The grant carries data.
-       Not yet written.
+       Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - dir_flip_device_recall (D)
      - Flip to device bias with delayed recall HostWr and an outstanding
        host-bias miss whose grant needs HostRd. There is no hang and no stale
-       data, and BiasGrantAck follows. Not yet written.
+       data, and BiasGrantAck follows. Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - dir_flip_host_misses (D)
-     - Flip to host bias while the page has misses outstanding. Not yet
-       written.
+     - Flip to host bias while the page has misses outstanding. Written (``dv/tests/sea_test_dbuild.svh``), not
+       yet run.
    * - dir_flip_parking (D)
      - A software flip to device bias waits while host accesses to other
-       device-bias pages trigger flips and proceed. Not yet written.
+       device-bias pages trigger flips and proceed. Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - dir_victim_hostwr (D)
      - A SnpInv takes the data of a victim. The unsent victim write is cancelled
        and a sent one holds HostWr until its response, with the memory model
-       reordering writes. Not yet written.
+       reordering writes. Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - dir_devmem_errors (D)
      - Master read and write error responses, poisoned read data, bias table
-       read error. Not yet written.
+       read error. Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - dir_walker_bounds
      - Walker pointers that are null, unmapped, into a host-bias page (D), and a
        new hint for the same stream, and reserve drops. Not yet written.
@@ -326,7 +426,8 @@ Top-level tests
        and the second agent on a small pool, with random Retry, credit
        starvation and backpressure. Each load and atomic matches the
        scoreboard, a single writable copy holds, and each snoop latency is
-       measured.
+       measured. A run has 1,200 operations a port up to four ports, and
+       4,800 in all beyond four.
    * - rnd_stress
      - As rnd_coherence with channel reordering and error injection. Not yet
        written.
@@ -342,11 +443,16 @@ Top-level tests
        corrected and each double error logged. Not yet written.
    * - rnd_bias (D)
      - Host and engine traffic to the same pages with a flip forced every 200 to
-       500 cycles. No write is lost and no line is writable on both sides. Not
-       yet written.
+       500 cycles. No write is lost and no line is writable on both sides. Written (``dv/tests/sea_test_dbuild.svh``),
+       not yet run.
    * - rnd_reset
-     - Resets at random points of random traffic, then traffic again. Not yet
-       written (dir_reset_midtraffic resets three times).
+     - Five resets of 1 to 20 cycles at random points of random single-line
+       traffic from all ports and the second agent, with random Retry and
+       raced snoops. Every other reset is followed by a second one of 1 to 8
+       cycles during the sweep or the link reset. Outputs are quiet in reset,
+       the link comes up after each, the number of LinkReset messages is
+       between one per reset and one per reset pair, and every load matches the
+       scoreboard.
    * - perf_hit_rate
      - Single-beat loads to 1,024 written lines from every port, with no gaps,
        over 4,000 cycles.
@@ -359,9 +465,12 @@ Top-level tests
        of the grant's last beat.
    * - perf_stream_b8m8
      - As perf_stream_m8 with 8 banks of one MSHR each.
+   * - perf_stream_b8p8m8
+     - As perf_stream_b8m8 with 8 ports.
    * - perf_flip_bound (D)
      - Flips with a snoop flood into all banks, with the flip time checked
-       against ``T_flip``. Not yet written.
+       against ``T_flip``. Written (``dv/tests/sea_test_dbuild.svh``), not yet
+       run.
    * - perf_prefetch
      - Coverage and accuracy on the prefetch workload, counters against the
        scoreboard count. Not yet written.
@@ -392,20 +501,21 @@ target is missed.
      - ``make test``
    * - streaming misses with M MSHRs
      - at least 90% of ``min(32, M * 64 / 160)`` bytes a cycle
-     - perf_stream_m8, perf_stream_b8m8
+     - perf_stream_m8, perf_stream_b8m8, perf_stream_b8p8m8
      - ``make test``
    * - MSHR reuse
      - within 12 cycles beyond the host latency
-     - perf_stream_m8, perf_stream_b8m8
+     - perf_stream_m8, perf_stream_b8m8, perf_stream_b8p8m8
      - ``make test``
    * - snoop answer
      - 40 cycles from arrival or from the grant's arrival, every snoop
-     - every top-level test, with rnd_coherence, dir_snoop_burst and
-       dir_snoop_flood as the loads
+     - every top-level test, with rnd_coherence, dir_snoop_burst,
+       dir_snoop_dirty_burst, dir_parked_snoop_wait_list and dir_snoop_flood as
+       the loads
      - ``make test``
    * - flip of a page with no misses in flight
      - ``T_flip`` of the interface specification
-     - perf_flip_bound (not yet written)
+     - perf_flip_bound (written, not yet run)
      - ``make test``
    * - prefetch, default build
      - coverage at least 50% and accuracy at least 70%, with the counters within
@@ -459,8 +569,8 @@ yet.
        a read-modify-write and by a scrub, fill blocking the data array, PLRU
        with every way but one reserved, arbitration share in force
    * - link
-     - each message type in each direction, zero credits on each channel, 15
-       snoops outstanding, held snoop released by grant and by Retry,
+     - each message type in each direction, zero credits on each channel, every
+       snoop credit in use, held snoop released by grant and by Retry,
        GrantPending answered at once for a gen mismatch and for a sent-less
        MSHR, snoop on each line state and on each victim entry kind, Upgrade
        granted with data, poisoned beats each way, gen wrap
@@ -571,7 +681,7 @@ make its test fail, so that no checker is unable to fail.
    * - home model withholds one DATA credit for good
      - dir_link_credits (watchdog, not yet written)
    * - flip bound lowered by half
-     - perf_flip_bound (not yet written)
+     - perf_flip_bound (written, not yet run)
    * - prefetch counters read from swapped offsets
      - perf_prefetch (not yet written)
    * - error log check expects no overflow

@@ -20,14 +20,14 @@ endclass
 
 // one outstanding snoop to the device
 typedef struct {
-  line_t           line;
-  h2d_snp_op_e     op;
-  mesi_e           device_at_send;
-  bit              answered;
-  d2h_snprsp_op_e  answer;
-  bit [1:0]        beats;
-  bit              poison;
-  line_data_t      data;
+  line_t          line;
+  h2d_snp_op_e    op;
+  mesi_e          device_at_send;
+  bit             answered;
+  d2h_snprsp_op_e answer;
+  bit [1:0]       beats;
+  bit             poison;
+  line_data_t     data;
 } home_snoop_t;
 
 // one writeback being assembled from its header and two data beats
@@ -52,7 +52,8 @@ typedef struct {
 
 typedef struct {
   longint unsigned ready;
-  h2d_snp_t    message;
+  bit              decided;
+  h2d_snp_t        message;
 } home_snp_item_t;
 
 typedef struct {
@@ -75,6 +76,8 @@ class sea_home_model;
   int unsigned grant_e_percent = 50;
   int unsigned own_grant_e_percent = 0;
   int unsigned snoop_race_percent = 0;
+  bit grant_pending_at_issue = 1'b0;
+  bit snoop_hold = 1'b0;
   int unsigned starve_percent[CHANNELS] = '{0, 0, 0, 0};
   int unsigned starve_max_cycles = 40;
   int unsigned credit_return_limit = 4;
@@ -94,6 +97,7 @@ class sea_home_model;
   sea_host_random random;
   sea_mem_observer observer;
   sea_peer_agent peer;
+  sea_home_device device;
   virtual sea_link_tb_if vif;
   longint unsigned cycle;
 
@@ -130,6 +134,7 @@ class sea_home_model;
   int unsigned lost_copy_upgrades;
   int unsigned retries;
   int unsigned forced_retries;
+  int unsigned held_tag_retries;
   int unsigned deferred_requests;
   int unsigned writebacks_owner;
   int unsigned writebacks_stale;
@@ -164,6 +169,9 @@ class sea_home_model;
   endfunction
 
   function void write_memory(line_t line, line_data_t data, bit poison);
+    if (device != null) begin
+      device.write_back(line, data, poison);
+    end
     memory[line] = data;
     memory_poison[line] = poison;
   endfunction
@@ -206,7 +214,10 @@ class sea_home_model;
     if (sample.d2h_req_valid) begin
       receive_request(sample.d2h_req);
     end
-    if (sample.d2h_rsp_valid) begin
+    if (sample.d2h_rsp_valid && device != null) begin
+      owe(D2H_RSP);
+      device.receive_response(sample.d2h_rsp);
+    end else if (sample.d2h_rsp_valid) begin
       error($sformatf(
             "device response opcode %0d tag %0d, but the home sent no host request",
             sample.d2h_rsp.op,
@@ -270,6 +281,14 @@ class sea_home_model;
     end
     if (!expect_link_up(d2h_req_name(request.op))) begin
       return;
+    end
+    if (device != null && request.op == DREQ_BIAS_ACQ) begin
+      owe(D2H_REQ);
+      device.bias_acquire(request);
+      return;
+    end
+    if (device != null) begin
+      device.device_request(request);
     end
     if (!(request.op inside {DREQ_RD_SHARED, DREQ_RD_OWN, DREQ_UPGRADE, DREQ_DIRTY_EVICT,
                              DREQ_WB_CLEAN})) begin
@@ -353,12 +372,15 @@ class sea_home_model;
       return;
     end
 
-    // a request racing a snoop to the same line
+    // a request racing a snoop to the same line; rule 8 for a GrantPending snoop
     if (line.snoop_busy || line.snoop_wanted) begin
-      if (line.snoop_busy && snoops[line.snoop_id].answered == 1'b0 && line_snoop_holds(
-              line, request.tag
-          )) begin
+      if (line.snoop_busy && snoops[line.snoop_id].answered == 1'b0 && snoop_grant_pending.exists(
+              line.snoop_id
+          ) && snoop_grant_pending[line.snoop_id]) begin
         forced_retries++;
+        if (snoop_grant_tag[line.snoop_id] == request.tag) begin
+          held_tag_retries++;
+        end
         answer_retry(request, cycle);
         owe(D2H_REQ);
         return;
@@ -374,11 +396,6 @@ class sea_home_model;
     end
     owe(D2H_REQ);
     serve_request(request, cycle);
-  endfunction
-
-  // the device may hold the outstanding snoop for this request: it named this tag
-  local function bit line_snoop_holds(sea_home_line line, link_tag_t tag);
-    return snoop_grant_pending[line.snoop_id] && snoop_grant_tag[line.snoop_id] == tag;
   endfunction
 
   local function void clear_grant_slot(bit [BANK_IDX_W+MSHR_IDX_W-1:0] slot);
@@ -416,9 +433,6 @@ class sea_home_model;
 
   local function void serve_request(d2h_req_t request, longint unsigned arrival);
     sea_home_line line;
-    h2d_rsp_t message;
-    longint unsigned rsp_ready;
-    longint unsigned data_ready;
     bit with_data;
     mesi_e granted;
     line = entry(request.line);
@@ -497,8 +511,18 @@ class sea_home_model;
     line.device_lost_ownership = 1'b0;
     grant_slots[{request.tag.bank, request.tag.index}] = request.line;
     grants[granted==MESI_S?0 : granted==MESI_E?1 : 2]++;
+    if (device != null && device.defer_grant(request, arrival, granted, with_data)) begin
+      return;
+    end
+    schedule_grant(request, arrival, granted, with_data);
+  endfunction
 
-    // schedule
+  // response and data of a decided grant; device memory grants come here after their HostRd
+  function void schedule_grant(d2h_req_t request, longint unsigned arrival, mesi_e granted,
+                               bit with_data);
+    h2d_rsp_t message;
+    longint unsigned rsp_ready;
+    longint unsigned data_ready;
     rsp_ready = response_ready(arrival, with_data);
     message.op = granted == MESI_S ? HRSP_GRANT_S : granted == MESI_E ? HRSP_GRANT_E : HRSP_GRANT_M;
     message.with_data = with_data;
@@ -511,6 +535,9 @@ class sea_home_model;
         data_ready = cycle + random.range(delay_min[H2D_DATA], delay_max[H2D_DATA]);
       end
       push_grant_data(request.tag, request.line, data_ready, fixed_latency ? arrival + latency : 0);
+      if (device != null) begin
+        device.note_grant(request.tag, request.line);
+      end
     end
     push_rsp(message, request.line, rsp_ready, 1'b1);
 
@@ -589,6 +616,13 @@ class sea_home_model;
         writebacks[tag].data[beat.beat*BEAT_W+:BEAT_W] = beat.data;
         writebacks[tag].poison |= beat.poison;
         complete_writeback(tag);
+      end
+      DDATA_HOST_RD: begin
+        if (device != null) begin
+          device.receive_data(beat);
+        end else begin
+          error($sformatf("host read data tag 0x%0h, but the home sent no host request", beat.tag));
+        end
       end
       DDATA_SNOOP: begin
         id = beat.tag[SNP_ID_W-1:0];
@@ -775,13 +809,14 @@ class sea_home_model;
   endfunction
 
   // the line is free again: the waiting peer first, then deferred device requests
-  local function void finish_line(line_t address);
+  function void finish_line(line_t address);
     sea_home_line line;
     d2h_req_t request;
     line = entry(address);
     if (line.peer_waiting) begin
       line.peer_waiting = 1'b0;
-      if (peer != null) begin
+      if (peer != null && !(device != null && device.read_for_peer(address, line.peer_exclusive)
+          )) begin
         peer.acquired(address, line.peer_exclusive);
       end
     end
@@ -795,6 +830,9 @@ class sea_home_model;
   // the peer asks for a line; the peer is called back through acquired()
   function void peer_acquire(line_t address, bit exclusive, bit race = 1'b0);
     sea_home_line line;
+    if (device != null && device.defer_peer(address, exclusive, race)) begin
+      return;
+    end
     line = entry(address);
     if (line.peer_waiting) begin
       error($sformatf("peer asks for %s twice", line_name(address)));
@@ -888,6 +926,12 @@ class sea_home_model;
     item.message.op = op;
     item.message.id = SNP_ID_W'(id);
     item.message.line = address;
+
+    // a slow snoop channel: GrantPending is decided as the snoop is generated, not as it leaves
+    item.decided = grant_pending_at_issue;
+    if (item.decided) begin
+      item.message = mark_grant_pending(item.message);
+    end
     snp_queue.push_back(item);
     snoops_sent++;
     return 1'b1;
@@ -898,6 +942,7 @@ class sea_home_model;
   local function void link_reset();
     line_t waiting[$];
     link_resets++;
+    phase = LINK_RESETTING;
     rsp_queue.delete();
     snp_queue.delete();
     data_queue.delete();
@@ -933,7 +978,9 @@ class sea_home_model;
       h2d_credits[channel] = 0;
       last_ready[channel]  = cycle;
     end
-    phase = LINK_RESETTING;
+    if (device != null) begin
+      device.link_reset();
+    end
     foreach (waiting[index]) begin
       finish_line(waiting[index]);
     end
@@ -948,6 +995,9 @@ class sea_home_model;
     bit rsp_valid;
     bit snp_valid;
     bit data_valid;
+    h2d_req_t request;
+    bit request_valid;
+    bit host_request_allowed;
     longint unsigned lateness;
 
     // credit returns, starved at random; SNPRSP and DATA credits go back within the limit
@@ -972,6 +1022,7 @@ class sea_home_model;
     end
 
     // link reset ack, then the device's initial credits from the next cycle
+    host_request_allowed = phase == LINK_UP;
     if (phase == LINK_RESETTING) begin
       rsp.op = HRSP_LINK_RESET_ACK;
       rsp.with_data = 1'b0;
@@ -992,11 +1043,13 @@ class sea_home_model;
         end
         void'(rsp_queue.pop_front());
       end
-      if (snp_queue.size() != 0 && snp_queue[0].ready <= cycle && h2d_credits[H2D_SNP] != 0) begin
-        snp = snp_queue.pop_front().message;
+      if (!snoop_hold && snp_queue.size() != 0 && snp_queue[0].ready <= cycle &&
+          h2d_credits[H2D_SNP] != 0) begin
+        snp = snp_queue[0].decided ? snp_queue[0].message :
+            mark_grant_pending(snp_queue[0].message);
+        void'(snp_queue.pop_front());
         snp_valid = 1'b1;
         h2d_credits[H2D_SNP]--;
-        mark_grant_pending(snp);
       end
       if (data_queue.size() != 0 && data_queue[0].ready <= cycle &&
           h2d_credits[H2D_DATA] != 0) begin
@@ -1031,18 +1084,21 @@ class sea_home_model;
     vif.h2d_data_poison <= data.poison;
     vif.h2d_data_mask <= data.mask;
     vif.h2d_data_data <= data.data;
-    vif.h2d_req_valid <= 1'b0;
-    vif.h2d_req_opcode <= 1'b0;
-    vif.h2d_req_tag <= '0;
-    vif.h2d_req_line <= '0;
+    if (device != null && host_request_allowed && device.next_request(request)) begin
+      request_valid = 1'b1;
+    end
+    vif.h2d_req_valid <= request_valid;
+    vif.h2d_req_opcode <= request.op;
+    vif.h2d_req_tag <= request.tag;
+    vif.h2d_req_line <= request.line;
     vif.d2h_req_credit <= pulse[D2H_REQ];
     vif.d2h_snprsp_credit <= pulse[D2H_SNPRSP];
     vif.d2h_data_credit <= pulse[D2H_DATA];
     vif.d2h_rsp_credit <= pulse[D2H_RSP];
   endfunction
 
-  // grant pending is decided as the snoop leaves
-  local function void mark_grant_pending(ref h2d_snp_t snp);
+  // grant pending is decided as the snoop leaves, or as it is generated on a slow channel
+  local function h2d_snp_t mark_grant_pending(h2d_snp_t snp);
     sea_home_line line;
     line = entry(snp.line);
     snp.grant_pending = line.grant_pending;
@@ -1052,6 +1108,7 @@ class sea_home_model;
     if (snp.grant_pending) begin
       snoops_grant_pending++;
     end
+    return snp;
   endfunction
 
   local function void close_request(line_t address, link_tag_t tag);
@@ -1060,6 +1117,31 @@ class sea_home_model;
     end
     if (lines.exists(address) && lines[address].open_requests != 0) begin
       lines[address].open_requests--;
+    end
+  endfunction
+
+  // device memory: BiasGrant and the data beats of a HostWr
+  function void send_bias_grant(line_t line);
+    h2d_rsp_t message;
+    message.op = HRSP_BIAS_GRANT;
+    message.with_data = 1'b0;
+    message.tag = '1;
+    push_rsp(message, line, cycle, 1'b0);
+  endfunction
+
+  function void push_host_write(int unsigned tag, line_data_t data, bit [63:0] mask, bit poison);
+    home_data_item_t item;
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      item.ready = cycle > last_ready[H2D_DATA] ? cycle : last_ready[H2D_DATA];
+      last_ready[H2D_DATA] = item.ready;
+      item.target = 0;
+      item.message.kind = HDATA_HOST_WR;
+      item.message.tag = LINK_TAG_W'(tag);
+      item.message.beat = beat[0];
+      item.message.poison = poison;
+      item.message.mask = mask[beat*32+:32];
+      item.message.data = data[beat*BEAT_W+:BEAT_W];
+      data_queue.push_back(item);
     end
   endfunction
 
@@ -1104,7 +1186,7 @@ class sea_home_model;
   endfunction
 
   function bit idle();
-    return open_tags.size() == 0 && snoops.size() == 0 && writebacks.size() == 0 &&
+    return (device == null || !device.busy()) && open_tags.size() == 0 && snoops.size() == 0 && writebacks.size() == 0 &&
         rsp_queue.size() == 0 && snp_queue.size() == 0 && data_queue.size() == 0;
   endfunction
 
@@ -1112,7 +1194,8 @@ class sea_home_model;
     return $sformatf(
         {
           "link resets %0d, grants S %0d E %0d M %0d (%0d with data, %0d upgrades ",
-          "after a lost copy), retries %0d (%0d forced), deferred %0d, writebacks %0d ",
+          "after a lost copy), retries %0d (%0d forced, %0d to the held tag), deferred %0d, ",
+          "writebacks %0d ",
           "(%0d from a former owner), snoops %0d (%0d grant pending, %0d raced), ",
           "poisoned %0d, late grants %0d (max %0d cycles), beats swapped %0d ",
           "interleaved %0d"
@@ -1125,6 +1208,7 @@ class sea_home_model;
         lost_copy_upgrades,
         retries,
         forced_retries,
+        held_tag_retries,
         deferred_requests,
         writebacks_owner,
         writebacks_stale,
