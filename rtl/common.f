@@ -9,4 +9,5 @@ rtl/common/sea_ram_1p_macro.sv
 rtl/common/sea_ram_1r1w_macro.sv
 rtl/common/sea_ram_1p.sv
 rtl/common/sea_ram_1r1w.sv
+rtl/common/sea_ram_1r1w_mask.sv
 rtl/common/sea_rst_sync.sv

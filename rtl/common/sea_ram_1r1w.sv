@@ -63,7 +63,8 @@ module sea_ram_1r1w #(
             .read_data    (row_read_data[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
             .write_enable (write_enable && row_write == ROW_W'(r)),
             .write_address(macro_write_address),
-            .write_data   (padded_write_data[c*MACRO_WIDTH+:MACRO_WIDTH])
+            .write_data   (padded_write_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .write_mask   ({MACRO_WIDTH{1'b1}})
         );
       end
     end

@@ -10,7 +10,8 @@ module sea_ram_1r1w_macro #(
     output logic [ WIDTH-1:0] read_data,
     input  logic              write_enable,
     input  logic [ADDR_W-1:0] write_address,
-    input  logic [ WIDTH-1:0] write_data
+    input  logic [ WIDTH-1:0] write_data,
+    input  logic [ WIDTH-1:0] write_mask
 );
 
   case (MACRO)
@@ -24,7 +25,7 @@ module sea_ram_1r1w_macro #(
           .wen_in   (write_enable),
           .waddr_in (write_address),
           .wdata_in (write_data),
-          .wmask_in ({WIDTH{1'b1}})
+          .wmask_in (write_mask)
       );
     end
     sea_ram_macro_pkg::FAKEREGFILE_64X64: begin : g_fakeregfile_64x64
@@ -37,7 +38,7 @@ module sea_ram_1r1w_macro #(
           .wen_in   (write_enable),
           .waddr_in (write_address),
           .wdata_in (write_data),
-          .wmask_in ({WIDTH{1'b1}})
+          .wmask_in (write_mask)
       );
     end
     sea_ram_macro_pkg::FAKEREGFILE_128X64: begin : g_fakeregfile_128x64
@@ -50,7 +51,7 @@ module sea_ram_1r1w_macro #(
           .wen_in   (write_enable),
           .waddr_in (write_address),
           .wdata_in (write_data),
-          .wmask_in ({WIDTH{1'b1}})
+          .wmask_in (write_mask)
       );
     end
     default:

@@ -56,7 +56,7 @@ done
 for size in 1x8 300x39 4100x39 24x512 600x16; do
   depth=${size%x*}
   width=${size#*x}
-  for ram in ram_1p ram_1r1w; do
+  for ram in ram_1p ram_1r1w ram_1r1w_mask; do
     lint "${ram}_$size" -GDEPTH=$depth -GWIDTH=$width "$package" "${cells[@]}" \
       --top-module "sea_$ram"
     lint "${ram}_${size}_macros" -DSEA_ASAP7_MACROS -GDEPTH=$depth -GWIDTH=$width "$package" \
@@ -102,7 +102,7 @@ elaborate() {
 }
 
 for top in sea_fifo sea_rr_arb sea_credit_counter sea_secded_enc sea_secded_dec sea_ram_1p \
-  sea_ram_1r1w sea_rst_sync; do
+  sea_ram_1r1w sea_ram_1r1w_mask sea_rst_sync; do
   elaborate "$top" "$top" "$package" "${cells[@]}"
 done
 for size in 8192x39 24x512; do
