@@ -5,6 +5,8 @@ module sea_port_checker
     parameter  int unsigned BANKS        = 4,
     parameter  int unsigned READ_SLOTS   = 32,
     parameter  int unsigned WRITE_BURSTS = 16,
+    parameter  int unsigned HOLD_DEPTH   = 2,
+    localparam int unsigned BANK_W       = (BANKS > 1) ? $clog2(BANKS) : 1,
     localparam int unsigned SLOT_W       = (READ_SLOTS > 1) ? $clog2(READ_SLOTS) : 1,
     localparam int unsigned BURST_W      = (WRITE_BURSTS > 1) ? $clog2(WRITE_BURSTS) : 1
 ) (
@@ -69,6 +71,20 @@ module sea_port_checker
     input logic                  rsp_valid,
     input rsp_kind_e             rsp_kind,
     input logic      [TXN_W-1:0] rsp_txn,
+    input logic                  rsp_resp_okay,
+    input logic                  rsp_beat,
+    input logic                  rsp_last,
+
+    // store offer and held reads
+    input logic                            offer_valid,
+    input logic    [BANK_W-1:0]            offer_bank,
+    input logic    [ TXN_W-1:0]            offer_txn,
+    input logic    [ BANKS-1:0]            queue_valid,
+    input req_op_e [ BANKS-1:0]            queue_op,
+    input logic    [ BANKS-1:0][TXN_W-1:0] queue_txn,
+    input logic                            held_push,
+    input logic                            held_pop,
+    input logic    [       2:0]            held_count,
 
     // handshake order: entries taken, lines reaching the bank queues
     input logic [    ORDER_W-1:0] read_order_index,
@@ -263,13 +279,14 @@ module sea_port_checker
     write_release_valid |-> write_busy[write_release_burst]
       && write_ticket[write_release_burst] == write_next_release[write_burst_id[write_release_burst]]);
 
-  // every completion answers exactly one issued request
-  logic [TXN_COUNT-1:0] load_open;
-  logic [TXN_COUNT-1:0] store_open;
-  logic [TXN_COUNT-1:0] load_issue;
-  logic [TXN_COUNT-1:0] store_issue;
-  logic                 rsp_load;
-  logic                 rsp_store;
+  // every completion answers exactly one issued request, a read with the beats it asked for
+  logic [TXN_COUNT-1:0]                     load_open;
+  logic [TXN_COUNT-1:0]                     store_open;
+  logic [TXN_COUNT-1:0]                     load_issue;
+  logic [TXN_COUNT-1:0]                     store_issue;
+  logic [TXN_COUNT-1:0][BEATS_PER_LINE-1:0] load_beats;
+  logic                                     rsp_load;
+  logic                                     rsp_store;
 
   always_comb begin
     load_issue  = '0;
@@ -293,8 +310,17 @@ module sea_port_checker
       load_open  <= '0;
       store_open <= '0;
     end else begin
-      load_open  <= (load_open & ~(rsp_load ? (TXN_COUNT'(1) << rsp_txn) : '0)) | load_issue;
+      load_open <= (load_open & ~((rsp_load && rsp_last) ? (TXN_COUNT'(1) << rsp_txn) : '0))
+                 | load_issue;
       store_open <= (store_open & ~(rsp_store ? (TXN_COUNT'(1) << rsp_txn) : '0)) | store_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (issue_valid[b] && issue_ready[b] && issue_req[b].op == REQ_LOAD) begin
+        load_beats[issue_req[b].txn] <= issue_req[b].beats;
+      end
     end
   end
 
@@ -305,6 +331,36 @@ module sea_port_checker
   completion_matches_request :
   assert property (@(posedge clk) disable iff (!rst_n)
     rsp_valid |-> (rsp_load && load_open[rsp_txn]) || (rsp_store && store_open[rsp_txn]));
+
+  read_beat_was_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_load && rsp_resp_okay |-> load_beats[rsp_txn][rsp_beat]);
+
+  store_answer_is_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_store |-> rsp_last);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_load_beats
+    load_beats_not_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid[b] && issue_req[b].op == REQ_LOAD |-> issue_req[b].beats != '0);
+  end
+
+  // a store goes out only with its own line in the offer register
+  for (genvar b = 0; b < BANKS; b++) begin : g_offer
+    store_issued_from_offer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid[b] && issue_req[b].op != REQ_LOAD |->
+        offer_valid && 32'(offer_bank) == b && offer_txn == issue_req[b].txn);
+  end
+
+  offer_is_a_queue_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    offer_valid |-> queue_valid[offer_bank] && queue_op[offer_bank] != REQ_LOAD
+      && queue_txn[offer_bank] == offer_txn);
+
+  held_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(held_pop && held_count == '0) && !(held_push && !held_pop && held_count == 3'(HOLD_DEPTH)));
 
   // nothing lost or added on r and b
   logic [BEATS_W-1:0] read_beats_due;

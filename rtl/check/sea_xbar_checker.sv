@@ -21,12 +21,8 @@ module sea_xbar_checker
     input bank_rsp_t [PORTS-1:0]            port_answer
 );
 
-  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned COUNT_W = 8;
 
-  logic [COUNT_W-1:0] requests_in;
-  logic [COUNT_W-1:0] requests_out;
-  logic [COUNT_W-1:0] answers_in;
-  logic [COUNT_W-1:0] answers_out;
   logic [COUNT_W-1:0] requests_taken;
   logic [COUNT_W-1:0] answers_taken;
   logic [COUNT_W-1:0] requests_sent;
@@ -93,7 +89,7 @@ module sea_xbar_checker
       port_answer_valid[p] |-> port_answer[p].port == PORT_IDX_W'(p));
   end
 
-  // nothing lost or duplicated: what is inside stays within the buffering
+  // nothing is stored: every request and answer taken is passed on in the same cycle
   always_comb begin
     requests_taken = '0;
     requests_sent  = '0;
@@ -109,26 +105,41 @@ module sea_xbar_checker
     end
   end
 
+  requests_pass_through :
+  assert property (@(posedge clk) disable iff (!rst_n) requests_taken == requests_sent);
+
+  answers_pass_through :
+  assert property (@(posedge clk) disable iff (!rst_n) answers_taken == answers_sent);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_forward
+    bank_offered_when_any_port_is :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_valid[b] == (req_valid[b] != '0));
+  end
+
+  // the beats of one read reach their port back to back from one bank
+  logic [PORTS-1:0]                 open;
+  logic [PORTS-1:0][BANK_IDX_W-1:0] open_bank;
+  logic [BANKS-1:0]                 answer_take;
+
+  assign answer_take = answer_valid & answer_ready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      requests_in  <= '0;
-      requests_out <= '0;
-      answers_in   <= '0;
-      answers_out  <= '0;
+      open <= '0;
     end else begin
-      requests_in  <= requests_in + requests_taken;
-      requests_out <= requests_out + requests_sent;
-      answers_in   <= answers_in + answers_taken;
-      answers_out  <= answers_out + answers_sent;
+      for (int b = 0; b < BANKS; b++) begin
+        if (answer_take[b]) begin
+          open[answer[b].port]      <= !answer[b].last;
+          open_bank[answer[b].port] <= BANK_IDX_W'(b);
+        end
+      end
     end
   end
 
-  requests_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    COUNT_W'(requests_in - requests_out) <= COUNT_W'(2 * BANKS));
-
-  answers_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    COUNT_W'(answers_in - answers_out) <= COUNT_W'(BANKS * 4 + 2 * PORTS));
+  for (genvar b = 0; b < BANKS; b++) begin : g_together
+    read_beats_together :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answer_take[b] && open[answer[b].port] |-> open_bank[answer[b].port] == BANK_IDX_W'(b));
+  end
 
 endmodule

@@ -8,7 +8,7 @@ module sea_port
     parameter int unsigned WRITE_BURSTS = 16,
     parameter int unsigned STORE_SLOTS  = 32,
     parameter int unsigned QUEUE_DEPTH  = 4,
-    parameter int unsigned BUFFERS      = 8,
+    parameter int unsigned HOLD_DEPTH   = 2,
     parameter int unsigned AMO_SLOTS    = 4
 ) (
     input logic    clk,
@@ -65,101 +65,113 @@ module sea_port
   begin : g_bad_slots
     $error("sea_port: READ_SLOTS, STORE_SLOTS and WRITE_BURSTS must fit the request txn field");
   end
-  if (AMO_SLOTS < 1 || BUFFERS < 1 || QUEUE_DEPTH < 1) begin : g_bad_depths
-    $error("sea_port: AMO_SLOTS, BUFFERS and QUEUE_DEPTH must be at least 1");
+  if (AMO_SLOTS < 1 || HOLD_DEPTH < 1 || QUEUE_DEPTH < 2) begin : g_bad_depths
+    $error("sea_port: AMO_SLOTS and HOLD_DEPTH must be at least 1, QUEUE_DEPTH at least 2");
   end
 
   // handshake order
-  logic                            read_take;
-  logic                            write_take;
-  logic                            read_order_room;
-  logic                            write_order_room;
-  logic        [      ORDER_W-1:0] read_order_index;
-  logic        [      ORDER_W-1:0] write_order_index;
-  logic        [ORDER_ENTRIES-1:0] read_in_window;
-  logic        [ORDER_ENTRIES-1:0] write_in_window;
-  logic                            read_blocked;
-  logic                            write_blocked;
-  logic                            read_done_valid;
-  logic                            read_local_done_valid;
-  logic        [      ORDER_W-1:0] read_local_done_order;
-  logic                            write_done_valid;
+  logic                                             read_take;
+  logic                                             write_take;
+  logic                                             read_order_room;
+  logic                                             write_order_room;
+  logic        [      ORDER_W-1:0]                  read_order_index;
+  logic        [      ORDER_W-1:0]                  write_order_index;
+  logic        [ORDER_ENTRIES-1:0]                  read_in_window;
+  logic        [ORDER_ENTRIES-1:0]                  write_in_window;
+  logic        [              1:0][LINE_ADDR_W-1:0] read_query_line;
+  logic        [              1:0][    ORDER_W-1:0] read_query_order;
+  logic        [              1:0]                  read_blocked;
+  logic                                             write_blocked;
+  logic                                             read_done_valid;
+  logic                                             read_local_done_valid;
+  logic        [      ORDER_W-1:0]                  read_local_done_order;
+  logic                                             write_done_valid;
 
   // read side
-  logic                            read_alloc_ready;
-  logic        [       SLOT_W-1:0] read_alloc_slot;
-  logic                            read_alloc_valid;
-  logic        [     AXI_ID_W-1:0] read_alloc_id;
-  logic        [   LINE_OFF_W-1:0] read_alloc_offset;
-  logic        [              2:0] read_alloc_size;
-  logic        [ BEAT_COUNT_W-1:0] read_alloc_beats;
-  logic        [   LINE_OFF_W-1:0] read_alloc_wrap;
-  logic                            read_alloc_last;
-  logic                            read_alloc_local;
-  axi_resp_e                       read_alloc_resp;
-  logic                            read_line_valid;
-  logic                            read_line_ready;
-  read_line_t                      read_line;
+  logic                                             read_alloc_ready;
+  logic        [       SLOT_W-1:0]                  read_alloc_slot;
+  logic                                             read_alloc_valid;
+  logic        [     AXI_ID_W-1:0]                  read_alloc_id;
+  logic        [   LINE_OFF_W-1:0]                  read_alloc_offset;
+  logic        [              2:0]                  read_alloc_size;
+  logic        [ BEAT_COUNT_W-1:0]                  read_alloc_beats;
+  logic        [   LINE_OFF_W-1:0]                  read_alloc_wrap;
+  logic                                             read_alloc_last;
+  logic                                             read_alloc_first;
+  logic                                             read_alloc_local;
+  axi_resp_e                                        read_alloc_resp;
+  logic                                             read_line_valid;
+  logic                                             read_line_ready;
+  read_line_t                                       read_line;
+  logic                                             read_push_valid;
+  logic                                             local_issued_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // the line and stream are watched by the bound checker; slots fit in fewer bits than txn
+  read_line_t                                       read_push;
+  logic        [        TXN_W-1:0]                  local_issued_first;
+  // verilator lint_on UNUSEDSIGNAL
 
   // write side
-  logic                            write_alloc_ready;
-  logic        [      BURST_W-1:0] write_alloc_burst;
-  logic                            write_alloc_valid;
-  logic        [     AXI_ID_W-1:0] write_alloc_id;
-  logic                            write_line_valid;
-  logic                            write_line_ready;
-  write_line_t                     write_line;
+  logic                                             write_alloc_ready;
+  logic        [      BURST_W-1:0]                  write_alloc_burst;
+  logic                                             write_alloc_valid;
+  logic        [     AXI_ID_W-1:0]                  write_alloc_id;
+  logic                                             write_line_valid;
+  logic                                             write_line_ready;
+  write_line_t                                      write_line;
+  logic        [   LINE_BYTES-1:0]                  write_line_mask;
+  logic        [       LINE_W-1:0]                  write_line_data;
 
   // watched by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  logic                            read_release_valid;
-  logic        [       SLOT_W-1:0] read_release_slot;
-  logic                            beat_taken;
-  logic                            beat_last;
-  logic                            beat_wlast;
-  logic                            write_release_valid;
-  logic        [      BURST_W-1:0] write_release_burst;
+  logic                                             read_release_valid;
+  logic        [       SLOT_W-1:0]                  read_release_slot;
+  logic                                             beat_taken;
+  logic                                             beat_last;
+  logic                                             beat_wlast;
+  logic                                             write_release_valid;
+  logic        [      BURST_W-1:0]                  write_release_burst;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                            store_ready;
-  logic        [      STORE_W-1:0] store_slot;
-  logic                            line_valid;
-  logic        [      BURST_W-1:0] line_burst;
-  axi_resp_e                       line_resp;
-  logic                            line_close;
-  logic                            line_new;
-  logic                            line_merge;
-  logic                            line_merge_joined;
-  logic        [      STORE_W-1:0] line_merge_slot;
-  logic                            line_amo;
-  logic        [     AXI_ID_W-1:0] line_amo_id;
-  logic        [   LINE_OFF_W-1:0] line_amo_offset;
-  logic                            line_amo_wide;
+  logic                                             store_ready;
+  logic        [      STORE_W-1:0]                  store_slot;
+  logic                                             line_valid;
+  logic        [      BURST_W-1:0]                  line_burst;
+  axi_resp_e                                        line_resp;
+  logic                                             line_close;
+  logic                                             line_new;
+  logic                                             line_merge;
+  logic                                             line_merge_joined;
+  logic        [      STORE_W-1:0]                  line_merge_slot;
+  logic                                             line_amo;
+  logic        [     AXI_ID_W-1:0]                  line_amo_id;
+  logic        [   LINE_OFF_W-1:0]                  line_amo_offset;
+  logic                                             line_amo_wide;
 
   // atomic r beats
-  logic                            amo_valid;
-  read_beat_t                      amo_beat;
-  logic                            local_valid;
-  logic                            local_ready;
-  read_beat_t                      local_beat;
-  logic                            amo_sent;
+  logic                                             amo_valid;
+  amo_beat_t                                        amo_beat;
+  logic                                             local_valid;
+  logic                                             local_ready;
+  amo_beat_t                                        local_beat;
+  logic                                             amo_sent;
 
   // bank side
-  logic        [        BANKS-1:0] issue_valid;
-  logic        [        BANKS-1:0] issue_ready;
-  bank_req_t   [        BANKS-1:0] issue_req;
-  logic                            fill_valid;
-  logic                            done_valid;
-  logic                            rsp_valid;
+  logic        [        BANKS-1:0]                  issue_valid;
+  logic        [        BANKS-1:0]                  issue_ready;
+  bank_req_t   [        BANKS-1:0]                  issue_req;
+  logic                                             fill_valid;
+  logic                                             done_valid;
+  logic                                             rsp_valid;
   // verilator lint_off UNUSEDSIGNAL
-  // the port field was consumed by the crossbar
-  bank_rsp_t                       rsp_payload;
+  // the port field was consumed by the crossbar, and a write or atomic is always its last beat
+  bank_rsp_t                                        rsp_payload;
   // verilator lint_on UNUSEDSIGNAL
 
   // the order of address handshakes is the order of the lines at the bank queues
   assign read_take = s_axi_arvalid && s_axi_arready;
   assign write_take = s_axi_awvalid && s_axi_awready;
-  assign read_done_valid = read_line_valid && read_line_ready && read_line.last;
+  assign read_done_valid = read_push_valid && read_push.last;
   assign write_done_valid = write_line_valid && write_line_ready && write_line.last;
 
   sea_port_order u_order (
@@ -183,12 +195,13 @@ module sea_port
       .write_index          (write_order_index),
       .read_in_window       (read_in_window),
       .write_in_window      (write_in_window),
-      .read_query_order     (read_line.order),
+      .read_query_line      (read_query_line),
+      .read_query_order     (read_query_order),
       .read_blocked         (read_blocked),
       .write_query_order    (write_line.order),
       .write_blocked        (write_blocked),
       .read_done_valid      (read_done_valid),
-      .read_done_order      (read_line.order),
+      .read_done_order      (read_push.order),
       .read_local_done_valid(read_local_done_valid),
       .read_local_done_order(read_local_done_order),
       .write_done_valid     (write_done_valid),
@@ -198,36 +211,39 @@ module sea_port
   sea_port_ar #(
       .SLOT_W(SLOT_W)
   ) u_ar (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .enable          (enable),
-      .order_room      (read_order_room),
-      .order_index     (read_order_index),
-      .order_in_window (read_in_window),
-      .local_done_valid(read_local_done_valid),
-      .local_done_order(read_local_done_order),
-      .s_axi_arvalid   (s_axi_arvalid),
-      .s_axi_arready   (s_axi_arready),
-      .s_axi_arid      (s_axi_arid),
-      .s_axi_araddr    (s_axi_araddr),
-      .s_axi_arlen     (s_axi_arlen),
-      .s_axi_arsize    (s_axi_arsize),
-      .s_axi_arburst   (s_axi_arburst),
-      .s_axi_aruser    (s_axi_aruser),
-      .alloc_ready     (read_alloc_ready),
-      .alloc_slot      (read_alloc_slot),
-      .alloc_valid     (read_alloc_valid),
-      .alloc_id        (read_alloc_id),
-      .alloc_offset    (read_alloc_offset),
-      .alloc_size      (read_alloc_size),
-      .alloc_beats     (read_alloc_beats),
-      .alloc_wrap      (read_alloc_wrap),
-      .alloc_last      (read_alloc_last),
-      .alloc_local     (read_alloc_local),
-      .alloc_resp      (read_alloc_resp),
-      .line_valid      (read_line_valid),
-      .line_ready      (read_line_ready),
-      .line_out        (read_line)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .enable            (enable),
+      .order_room        (read_order_room),
+      .order_index       (read_order_index),
+      .order_in_window   (read_in_window),
+      .local_done_valid  (read_local_done_valid),
+      .local_done_order  (read_local_done_order),
+      .s_axi_arvalid     (s_axi_arvalid),
+      .s_axi_arready     (s_axi_arready),
+      .s_axi_arid        (s_axi_arid),
+      .s_axi_araddr      (s_axi_araddr),
+      .s_axi_arlen       (s_axi_arlen),
+      .s_axi_arsize      (s_axi_arsize),
+      .s_axi_arburst     (s_axi_arburst),
+      .s_axi_aruser      (s_axi_aruser),
+      .alloc_ready       (read_alloc_ready),
+      .alloc_slot        (read_alloc_slot),
+      .alloc_valid       (read_alloc_valid),
+      .alloc_id          (read_alloc_id),
+      .alloc_offset      (read_alloc_offset),
+      .alloc_size        (read_alloc_size),
+      .alloc_beats       (read_alloc_beats),
+      .alloc_wrap        (read_alloc_wrap),
+      .alloc_last        (read_alloc_last),
+      .alloc_first       (read_alloc_first),
+      .alloc_local       (read_alloc_local),
+      .alloc_resp        (read_alloc_resp),
+      .local_issued_valid(local_issued_valid),
+      .local_issued_first(local_issued_first),
+      .line_valid        (read_line_valid),
+      .line_ready        (read_line_ready),
+      .line_out          (read_line)
   );
 
   sea_port_aw #(
@@ -263,26 +279,34 @@ module sea_port
       .beat_wlast     (beat_wlast),
       .line_valid     (write_line_valid),
       .line_ready     (write_line_ready),
-      .line_out       (write_line)
+      .line_out       (write_line),
+      .line_mask      (write_line_mask),
+      .line_data      (write_line_data)
   );
 
   sea_port_enq #(
       .PORT_INDEX (PORT_INDEX),
       .BANKS      (BANKS),
       .QUEUE_DEPTH(QUEUE_DEPTH),
-      .BUFFERS    (BUFFERS),
+      .HOLD_DEPTH (HOLD_DEPTH),
       .BURST_W    (BURST_W),
-      .STORE_W    (STORE_W)
+      .STORES     (STORE_SLOTS)
   ) u_enq (
       .clk              (clk),
       .rst_n            (rst_n),
       .read_valid       (read_line_valid),
       .read_ready       (read_line_ready),
       .read_line        (read_line),
+      .read_query_line  (read_query_line),
+      .read_query_order (read_query_order),
+      .read_blocked     (read_blocked),
+      .read_push_valid  (read_push_valid),
+      .read_push        (read_push),
       .write_valid      (write_line_valid),
       .write_ready      (write_line_ready),
       .write_line       (write_line),
-      .read_blocked     (read_blocked),
+      .write_mask       (write_line_mask),
+      .write_data       (write_line_data),
       .write_blocked    (write_blocked),
       .store_ready      (store_ready),
       .store_slot       (store_slot),
@@ -306,16 +330,31 @@ module sea_port
       .issue_req        (issue_req)
   );
 
+  // the crossbar takes queue heads directly
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign bank_req[b].valid = issue_valid[b];
     assign bank_req[b].req = issue_req[b];
     assign issue_ready[b] = bank_req[b].ready;
   end
 
-  // completions; reorder space was taken before issue, so every one is taken at once
+  // response beats are registered on entry; reorder space was taken before issue, so every
+  // beat is taken at once
   assign rsp.ready = 1'b1;
-  assign rsp_valid = rsp.valid;
-  assign rsp_payload = rsp.rsp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= rsp.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp.valid) begin
+      rsp_payload <= rsp.rsp;
+    end
+  end
+
   assign fill_valid = rsp_valid && rsp_payload.kind == RSP_KIND_READ;
   assign done_valid = rsp_valid && (rsp_payload.kind == RSP_KIND_WRITE || rsp_payload.kind == RSP_KIND_AMO);
 
@@ -323,37 +362,44 @@ module sea_port
       .SLOTS    (READ_SLOTS),
       .AMO_SLOTS(AMO_SLOTS)
   ) u_rrob (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc_ready  (read_alloc_ready),
-      .alloc_slot   (read_alloc_slot),
-      .alloc_valid  (read_alloc_valid),
-      .alloc_id     (read_alloc_id),
-      .alloc_offset (read_alloc_offset),
-      .alloc_size   (read_alloc_size),
-      .alloc_beats  (read_alloc_beats),
-      .alloc_wrap   (read_alloc_wrap),
-      .alloc_last   (read_alloc_last),
-      .alloc_local  (read_alloc_local),
-      .alloc_resp   (read_alloc_resp),
-      .fill_valid   (fill_valid),
-      .fill_slot    (SLOT_W'(rsp_payload.txn)),
-      .fill_resp    (rsp_payload.resp),
-      .fill_data    (rsp_payload.data),
-      .amo_valid    (amo_valid),
-      .amo_beat     (amo_beat),
-      .local_valid  (local_valid),
-      .local_ready  (local_ready),
-      .local_beat   (local_beat),
-      .amo_sent     (amo_sent),
-      .release_valid(read_release_valid),
-      .release_slot (read_release_slot),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_rlast  (s_axi_rlast)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_ready       (read_alloc_ready),
+      .alloc_slot        (read_alloc_slot),
+      .alloc_valid       (read_alloc_valid),
+      .alloc_id          (read_alloc_id),
+      .alloc_offset      (read_alloc_offset),
+      .alloc_size        (read_alloc_size),
+      .alloc_beats       (read_alloc_beats),
+      .alloc_wrap        (read_alloc_wrap),
+      .alloc_last        (read_alloc_last),
+      .alloc_first       (read_alloc_first),
+      .alloc_local       (read_alloc_local),
+      .alloc_resp        (read_alloc_resp),
+      .issued_valid      (read_push_valid && read_push.last),
+      .issued_slot       (SLOT_W'(read_push.first)),
+      .local_issued_valid(local_issued_valid),
+      .local_issued_slot (SLOT_W'(local_issued_first)),
+      .fill_valid        (fill_valid),
+      .fill_slot         (SLOT_W'(rsp_payload.txn)),
+      .fill_beat         (rsp_payload.beat),
+      .fill_last         (rsp_payload.last),
+      .fill_resp         (rsp_payload.resp),
+      .fill_data         (rsp_payload.data),
+      .amo_valid         (amo_valid),
+      .amo_beat          (amo_beat),
+      .local_valid       (local_valid),
+      .local_ready       (local_ready),
+      .local_beat        (local_beat),
+      .amo_sent          (amo_sent),
+      .release_valid     (read_release_valid),
+      .release_slot      (read_release_slot),
+      .s_axi_rvalid      (s_axi_rvalid),
+      .s_axi_rready      (s_axi_rready),
+      .s_axi_rid         (s_axi_rid),
+      .s_axi_rdata       (s_axi_rdata),
+      .s_axi_rresp       (s_axi_rresp),
+      .s_axi_rlast       (s_axi_rlast)
   );
 
   sea_port_wrob #(

@@ -16,15 +16,11 @@ module sea_port_amo
     // write data of the one beat
     input  logic [           4:0] beat_offset,
     input  logic                  beat_wide,
-    input  logic [AXI_DATA_W-1:0] wdata,
     input  logic [AXI_STRB_W-1:0] wstrb,
-    output logic                  strobes_ok,
-    output logic [          63:0] compare
+    output logic                  strobes_ok
 );
 
   logic [AXI_STRB_W-1:0] operand_lanes;
-  logic [           2:0] compare_dword;
-  logic [           1:0] compare_word;
 
   assign is_atomic = (opcode == WOP_FETCH_ADD) || (opcode == WOP_SWAP) || (opcode == WOP_CMP_SWAP);
   assign well_formed = (len == 8'd0) && (size == 3'd2 || size == 3'd3)
@@ -40,11 +36,8 @@ module sea_port_amo
     endcase
   end
 
-  // operand strobes all set; the compare value sits in the other half of the beat
+  // operand strobes all set
   assign operand_lanes = beat_lanes(beat_wide ? 3'd3 : 3'd2, beat_offset);
   assign strobes_ok = (wstrb & operand_lanes) == operand_lanes;
-  assign compare_dword = beat_offset[4:2] ^ 3'b100;
-  assign compare_word = compare_dword[2:1];
-  assign compare = beat_wide ? wdata[64*compare_word+:64] : {32'h0, wdata[32*compare_dword+:32]};
 
 endmodule

@@ -34,8 +34,13 @@ module sea_port_ar
     output logic      [BEAT_COUNT_W-1:0] alloc_beats,
     output logic      [  LINE_OFF_W-1:0] alloc_wrap,
     output logic                         alloc_last,
+    output logic                         alloc_first,
     output logic                         alloc_local,
     output axi_resp_e                    alloc_resp,
+
+    // last line of a local burst handled, named by the burst's first slot
+    output logic             local_issued_valid,
+    output logic [TXN_W-1:0] local_issued_first,
 
     // line requests towards the bank queues
     output logic       line_valid,
@@ -60,31 +65,34 @@ module sea_port_ar
     logic                   bad;
   } info_t;
 
-  address_t          in_address;
-  address_t          address;
-  logic              address_valid;
-  logic              address_ready;
-  logic              fifo_ready;
-  logic              bad;
-  logic              wrap_len_ok;
-  logic              aligned;
-  logic        [2:0] size;
+  address_t                in_address;
+  address_t                address;
+  logic                    address_valid;
+  logic                    address_ready;
+  logic                    fifo_ready;
+  logic                    bad;
+  logic                    wrap_len_ok;
+  logic                    aligned;
+  logic        [      2:0] size;
 
-  logic              split_valid;
-  logic              split_ready;
-  split_line_t       split_line;
-  info_t             split_info;
-  info_t             address_info;
+  logic                    split_valid;
+  logic                    split_ready;
+  split_line_t             split_line;
+  info_t                   split_info;
+  info_t                   address_info;
 
-  logic              fire;
-  logic              in_window;
-  logic              is_local;
-  logic              line_fifo_ready;
-  read_line_t        line_in;
+  logic                    fire;
+  logic                    in_window;
+  logic                    is_local;
+  logic                    line_fifo_ready;
+  read_line_t              line_in;
+  logic                    started;
+  logic        [TXN_W-1:0] first_slot;
+  logic        [TXN_W-1:0] first;
 
   // verilator lint_off UNUSEDSIGNAL
   // fifo occupancy not needed
-  logic        [1:0] address_count;
+  logic        [      1:0] address_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // acceptance
@@ -166,9 +174,33 @@ module sea_port_ar
   assign alloc_resp = split_info.bad ? RESP_SLVERR : in_window ? RESP_OKAY : RESP_DECERR;
   assign local_done_valid = fire && is_local && split_line.last;
   assign local_done_order = split_info.order;
+  assign local_issued_valid = local_done_valid;
+  assign local_issued_first = first;
+
+  // slot of the first line of the burst in flight
+  assign alloc_first = !started;
+  assign first = started ? first_slot : TXN_W'(alloc_slot);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else if (fire) begin
+      started <= !split_line.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire && !started) begin
+      first_slot <= TXN_W'(alloc_slot);
+    end
+  end
 
   assign line_in.line = split_line.line;
   assign line_in.slot = TXN_W'(alloc_slot);
+  assign line_in.first = first;
+  assign line_in.halves = line_halves(
+      split_line.offset, split_line.size, split_line.beats, split_line.wrap_mask
+  );
   assign line_in.stream = split_info.stream;
   assign line_in.order = split_info.order;
   assign line_in.last = split_line.last;

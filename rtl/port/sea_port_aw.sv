@@ -43,10 +43,12 @@ module sea_port_aw
     output logic beat_last,
     output logic beat_wlast,
 
-    // assembled lines towards the bank queues
-    output logic        line_valid,
-    input  logic        line_ready,
-    output write_line_t line_out
+    // assembled line towards the bank queues, held in the build register until taken
+    output logic                         line_valid,
+    input  logic                         line_ready,
+    output write_line_t                  line_out,
+    output logic        [LINE_BYTES-1:0] line_mask,
+    output logic        [    LINE_W-1:0] line_data
 );
 
   localparam int unsigned AMO_COUNT_W = $clog2(AMO_SLOTS + 1);
@@ -124,10 +126,13 @@ module sea_port_aw
   logic        [      LINE_W-1:0] build_data;
   logic        [  LINE_BYTES-1:0] next_mask;
   logic        [      LINE_W-1:0] next_data;
+  logic        [  LINE_BYTES-1:0] base_mask;
+  logic        [  LINE_BYTES-1:0] data_lanes;
   logic                           strobes_ok;
-  logic        [            63:0] compare;
-  logic                           emit_ready;
+  logic                           complete;
+  logic                           room;
   write_line_t                    emit;
+  write_line_t                    finished;
 
   // verilator lint_off UNUSEDSIGNAL
   // fifo occupancy not needed
@@ -210,10 +215,8 @@ module sea_port_aw
       .amo_wide   (amo_wide),
       .beat_offset(offset[4:0]),
       .beat_wide  (split_info.amo_wide),
-      .wdata      (beat.data),
       .wstrb      (beat.strb),
-      .strobes_ok (strobes_ok),
-      .compare    (compare)
+      .strobes_ok (strobes_ok)
   );
 
   // hints are dropped while no walker takes them
@@ -265,20 +268,28 @@ module sea_port_aw
       .out_info (split_info)
   );
 
-  // beat into the line being built
+  // beat into the line being built; an atomic keeps its whole half so the compare value
+  // travels with the operand
   assign offset = (beat_count == '0) ? split_line.offset : saved_offset;
   assign strobe = beat.strb & beat_lanes(split_line.size, offset[4:0]);
   assign line_strobe = offset[LINE_OFF_W-1] ? {strobe, AXI_STRB_W'(0)} : {AXI_STRB_W'(0), strobe};
   assign line_beat = {beat.data, beat.data};
-  assign next_mask = build_mask | line_strobe;
+  assign data_lanes = !split_info.atomic ? line_strobe
+                    : offset[LINE_OFF_W-1] ? {{AXI_STRB_W{1'b1}}, AXI_STRB_W'(0)}
+                    : {AXI_STRB_W'(0), {AXI_STRB_W{1'b1}}};
+  assign base_mask = (beat_count == '0) ? '0 : build_mask;
+  assign next_mask = base_mask | line_strobe;
   always_comb begin
     for (int i = 0; i < LINE_BYTES; i++) begin
-      next_data[i*8+:8] = line_strobe[i] ? line_beat[i*8+:8] : build_data[i*8+:8];
+      next_data[i*8+:8] = data_lanes[i] ? line_beat[i*8+:8] : build_data[i*8+:8];
     end
   end
 
+  // the build register takes a beat while it is not holding a finished line, or while that
+  // line leaves
+  assign room = !complete || line_ready;
   assign record_end = (beat_count + 1'b1) == split_line.beats;
-  assign step = split_valid && beat_valid && (!record_end || emit_ready);
+  assign step = split_valid && beat_valid && room;
   assign split_ready = step && record_end;
   assign beat_taken = step;
   assign beat_last = record_end && split_line.last;
@@ -287,17 +298,27 @@ module sea_port_aw
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_count <= '0;
-      build_mask <= '0;
-    end else if (step) begin
-      beat_count <= record_end ? '0 : beat_count + 1'b1;
-      build_mask <= record_end ? '0 : next_mask;
+      complete   <= 1'b0;
+    end else begin
+      if (step) begin
+        beat_count <= record_end ? '0 : beat_count + 1'b1;
+      end
+      if (step && record_end) begin
+        complete <= 1'b1;
+      end else if (line_ready) begin
+        complete <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (step) begin
+      build_mask   <= next_mask;
       build_data   <= next_data;
       saved_offset <= next_offset(offset, split_line.size, split_line.wrap_mask);
+    end
+    if (step && record_end) begin
+      finished <= emit;
     end
   end
 
@@ -306,12 +327,9 @@ module sea_port_aw
 
   always_comb begin
     emit.line = split_line.line;
-    emit.mask = next_mask;
-    emit.data = next_data;
     emit.amo_op = split_info.amo_op;
     emit.amo_wide = split_info.amo_wide;
     emit.amo_offset = offset;
-    emit.amo_compare = compare;
     emit.burst = split_info.burst;
     emit.last = split_line.last;
     emit.id = split_info.id;
@@ -333,18 +351,9 @@ module sea_port_aw
     end
   end
 
-  // the head feeds the bank queue decisions directly
-  sea_port_pipe #(
-      .T(write_line_t)
-  ) u_line_pipe (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (step && record_end),
-      .in_ready (emit_ready),
-      .in_data  (emit),
-      .out_valid(line_valid),
-      .out_ready(line_ready),
-      .out_data (line_out)
-  );
+  assign line_valid = complete;
+  assign line_out   = finished;
+  assign line_mask  = build_mask;
+  assign line_data  = build_data;
 
 endmodule

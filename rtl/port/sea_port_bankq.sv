@@ -1,55 +1,59 @@
 module sea_port_bankq
   import sea_pkg::*;
 #(
-    parameter int unsigned DEPTH    = 4,
-    parameter int unsigned BUFFER_W = 3
+    parameter int unsigned DEPTH = 4
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic                      push_valid,
-    output logic                      push_ready,
-    input  req_op_e                   push_op,
-    input  logic    [LINE_ADDR_W-1:0] push_line,
-    input  logic    [      TXN_W-1:0] push_txn,
-    input  logic    [STREAM_ID_W-1:0] push_stream,
-    input  logic    [   BUFFER_W-1:0] push_buffer,
-    input  logic    [      TXN_W-1:0] push_burst,
+    input  logic                         push_valid,
+    output logic                         push_ready,
+    input  req_op_e                      push_op,
+    input  logic    [   LINE_ADDR_W-1:0] push_line,
+    input  logic    [         TXN_W-1:0] push_txn,
+    input  logic    [   STREAM_ID_W-1:0] push_stream,
+    input  logic    [BEATS_PER_LINE-1:0] push_halves,
+    input  logic    [         TXN_W-1:0] push_burst,
 
     // youngest store to the line that may still take more bytes, and the burst that last
     // wrote into it
     input  logic [LINE_ADDR_W-1:0] query_line,
     output logic                   merge_hit,
     output logic [      TXN_W-1:0] merge_txn,
-    output logic [   BUFFER_W-1:0] merge_buffer,
     output logic [      TXN_W-1:0] merge_burst,
     input  logic                   merge,
 
-    output logic                      out_valid,
-    input  logic                      pop,
-    output req_op_e                   out_op,
-    output logic    [LINE_ADDR_W-1:0] out_line,
-    output logic    [      TXN_W-1:0] out_txn,
-    output logic    [STREAM_ID_W-1:0] out_stream,
-    output logic    [   BUFFER_W-1:0] out_buffer
+    output logic                         out_valid,
+    input  logic                         pop,
+    output req_op_e                      out_op,
+    output logic    [   LINE_ADDR_W-1:0] out_line,
+    output logic    [         TXN_W-1:0] out_txn,
+    output logic    [   STREAM_ID_W-1:0] out_stream,
+    output logic    [BEATS_PER_LINE-1:0] out_halves,
+
+    // the entry behind the head, for the store read-ahead
+    output logic                second_valid,
+    output req_op_e             second_op,
+    output logic    [TXN_W-1:0] second_txn
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
 
-  logic    [DEPTH-1:0]                  valid;
-  logic    [DEPTH-1:0]                  mergeable;
-  req_op_e [DEPTH-1:0]                  entry_op;
-  logic    [DEPTH-1:0][LINE_ADDR_W-1:0] entry_line;
-  logic    [DEPTH-1:0][      TXN_W-1:0] entry_txn;
-  logic    [DEPTH-1:0][STREAM_ID_W-1:0] entry_stream;
-  logic    [DEPTH-1:0][   BUFFER_W-1:0] entry_buffer;
-  logic    [DEPTH-1:0][      TXN_W-1:0] entry_burst;
-  logic    [PTR_W-1:0]                  head;
-  logic    [PTR_W-1:0]                  tail;
-  logic                                 push;
-  logic                                 take;
-  logic    [DEPTH-1:0]                  match;
+  logic    [DEPTH-1:0]                     valid;
+  logic    [DEPTH-1:0]                     mergeable;
+  req_op_e [DEPTH-1:0]                     entry_op;
+  logic    [DEPTH-1:0][   LINE_ADDR_W-1:0] entry_line;
+  logic    [DEPTH-1:0][         TXN_W-1:0] entry_txn;
+  logic    [DEPTH-1:0][   STREAM_ID_W-1:0] entry_stream;
+  logic    [DEPTH-1:0][BEATS_PER_LINE-1:0] entry_halves;
+  logic    [DEPTH-1:0][         TXN_W-1:0] entry_burst;
+  logic    [PTR_W-1:0]                     head;
+  logic    [PTR_W-1:0]                     next;
+  logic    [PTR_W-1:0]                     tail;
+  logic                                    push;
+  logic                                    take;
+  logic    [DEPTH-1:0]                     match;
 
   assign push_ready = !valid[tail];
   assign push = push_valid && push_ready;
@@ -60,20 +64,22 @@ module sea_port_bankq
   assign out_line = entry_line[head];
   assign out_txn = entry_txn[head];
   assign out_stream = entry_stream[head];
-  assign out_buffer = entry_buffer[head];
+  assign out_halves = entry_halves[head];
 
-  // the head leaving this cycle takes no more bytes
+  assign next = (head == LAST) ? '0 : head + 1'b1;
+  assign second_valid = (DEPTH > 1) && valid[next] && valid[head];
+  assign second_op = entry_op[next];
+  assign second_txn = entry_txn[next];
+
+  // a push to a line closes every earlier store to it, so at most one entry a line merges
   always_comb begin
-    merge_hit = 1'b0;
-    merge_txn = '0;
-    merge_buffer = '0;
+    merge_hit   = 1'b0;
+    merge_txn   = '0;
     merge_burst = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      match[i] = valid[i] && mergeable[i] && entry_line[i] == query_line
-              && !(take && head == PTR_W'(i));
+      match[i] = valid[i] && mergeable[i] && entry_line[i] == query_line;
       merge_hit |= match[i];
       merge_txn |= match[i] ? entry_txn[i] : '0;
-      merge_buffer |= match[i] ? entry_buffer[i] : '0;
       merge_burst |= match[i] ? entry_burst[i] : '0;
     end
   end
@@ -88,15 +94,12 @@ module sea_port_bankq
       if (take) begin
         valid[head]     <= 1'b0;
         mergeable[head] <= 1'b0;
-        head            <= (head == LAST) ? '0 : head + 1'b1;
+        head            <= next;
       end
       if (push) begin
-        // a load or atomic closes earlier stores to its line to merging
-        if (push_op != REQ_STORE) begin
-          for (int i = 0; i < DEPTH; i++) begin
-            if (entry_line[i] == push_line) begin
-              mergeable[i] <= 1'b0;
-            end
+        for (int i = 0; i < DEPTH; i++) begin
+          if (entry_line[i] == push_line) begin
+            mergeable[i] <= 1'b0;
           end
         end
         valid[tail]     <= 1'b1;
@@ -112,7 +115,7 @@ module sea_port_bankq
       entry_line[tail]   <= push_line;
       entry_txn[tail]    <= push_txn;
       entry_stream[tail] <= push_stream;
-      entry_buffer[tail] <= push_buffer;
+      entry_halves[tail] <= push_halves;
       entry_burst[tail]  <= push_burst;
     end
     for (int i = 0; i < DEPTH; i++) begin

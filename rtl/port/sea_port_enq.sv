@@ -5,29 +5,36 @@ module sea_port_enq
     parameter  int unsigned PORT_INDEX  = 0,
     parameter  int unsigned BANKS       = 4,
     parameter  int unsigned QUEUE_DEPTH = 4,
-    parameter  int unsigned BUFFERS     = 8,
+    parameter  int unsigned HOLD_DEPTH  = 2,
     parameter  int unsigned BURST_W     = 4,
-    parameter  int unsigned STORE_W     = 5,
-    localparam int unsigned BANK_W      = (BANKS > 1) ? $clog2(BANKS) : 1,
-    localparam int unsigned BUFFER_W    = (BUFFERS > 1) ? $clog2(BUFFERS) : 1
+    parameter  int unsigned STORES      = 32,
+    localparam int unsigned STORE_W     = (STORES > 1) ? $clog2(STORES) : 1,
+    localparam int unsigned BANK_W      = (BANKS > 1) ? $clog2(BANKS) : 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    // verilator lint_off UNUSEDSIGNAL
-    // order fields are used by the handshake order tables
+    // read lines in acceptance order
     input  logic       read_valid,
     output logic       read_ready,
     input  read_line_t read_line,
 
-    input  logic        write_valid,
-    output logic        write_ready,
-    input  write_line_t write_line,
-    // verilator lint_on UNUSEDSIGNAL
+    // order checks: the read pipe head and the oldest held read
+    output logic       [1:0][LINE_ADDR_W-1:0] read_query_line,
+    output logic       [1:0][    ORDER_W-1:0] read_query_order,
+    input  logic       [1:0]                  read_blocked,
+    output logic                              read_push_valid,
+    output read_line_t                        read_push,
 
-    // an earlier handshake of the other direction still holds the line
-    input logic read_blocked,
-    input logic write_blocked,
+    // verilator lint_off UNUSEDSIGNAL
+    // the order field is used by the handshake order tables
+    input  logic                         write_valid,
+    output logic                         write_ready,
+    input  write_line_t                  write_line,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [LINE_BYTES-1:0] write_mask,
+    input  logic        [    LINE_W-1:0] write_data,
+    input  logic                         write_blocked,
 
     // write reorder buffer
     input  logic                       store_ready,
@@ -46,85 +53,173 @@ module sea_port_enq
     output logic                       line_amo_wide,
 
     // r beat of a refused atomic
-    output logic       local_valid,
-    input  logic       local_ready,
-    output read_beat_t local_beat,
+    output logic      local_valid,
+    input  logic      local_ready,
+    output amo_beat_t local_beat,
 
-    // issue, one queue per bank
+    // queue heads, one per bank, taken by the crossbar
     output logic      [BANKS-1:0] issue_valid,
     input  logic      [BANKS-1:0] issue_ready,
     output bank_req_t [BANKS-1:0] issue_req
 );
 
-  logic        [  BANK_W-1:0]                  read_bank;
-  logic        [  BANK_W-1:0]                  write_bank;
-  logic                                        write_local;
-  logic                                        write_hit;
-  logic                                        read_open;
-  logic                                        write_open;
-  logic                                        conflict;
-  logic                                        prefer_read;
-  logic                                        read_go;
-  logic                                        write_go;
-  logic                                        read_fire;
-  logic                                        write_fire;
-  logic                                        write_new;
-  logic                                        write_merge;
-  req_op_e                                     write_op;
+  localparam int unsigned HOLD_W = (HOLD_DEPTH > 1) ? $clog2(HOLD_DEPTH) : 1;
+  localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
+  localparam int unsigned HALF_W = LINE_W / 2;
+
+  // held reads
+  read_line_t  [  HOLD_DEPTH-1:0]                     held;
+  logic        [  HOLD_DEPTH-1:0]                     held_valid;
+  logic        [      HOLD_W-1:0]                     held_head;
+  logic        [      HOLD_W-1:0]                     held_tail;
+  logic        [HOLD_COUNT_W-1:0]                     held_count;
+  logic                                               held_match;
+  logic                                               held_open;
+  logic                                               divert;
+  logic                                               held_push;
+  logic                                               held_pop;
+
+  // read and write choice
+  read_line_t                                         read_pick;
+  logic                                               read_pick_valid;
+  logic                                               read_pick_held;
+  logic        [      BANK_W-1:0]                     read_bank;
+  logic        [      BANK_W-1:0]                     write_bank;
+  logic                                               write_local;
+  logic                                               write_hit;
+  logic                                               write_open;
+  logic                                               conflict;
+  logic                                               prefer_read;
+  logic                                               read_go;
+  logic                                               write_go;
+  logic                                               read_fire;
+  logic                                               write_fire;
+  logic                                               write_new;
+  logic                                               write_merge;
+  req_op_e                                            write_op;
 
   // bank queues
-  logic        [   BANKS-1:0]                  push_valid;
-  logic        [   BANKS-1:0]                  push_ready;
-  logic        [   BANKS-1:0]                  merge_hit;
-  logic        [   BANKS-1:0][      TXN_W-1:0] merge_txn;
-  logic        [   BANKS-1:0][   BUFFER_W-1:0] merge_buffer;
-  logic        [   BANKS-1:0][      TXN_W-1:0] merge_burst;
-  logic        [   BANKS-1:0]                  out_valid;
-  logic        [   BANKS-1:0]                  pop;
-  req_op_e     [   BANKS-1:0]                  out_op;
-  logic        [   BANKS-1:0][LINE_ADDR_W-1:0] out_line;
-  logic        [   BANKS-1:0][      TXN_W-1:0] out_txn;
-  logic        [   BANKS-1:0][STREAM_ID_W-1:0] out_stream;
-  logic        [   BANKS-1:0][   BUFFER_W-1:0] out_buffer;
-  logic        [   BANKS-1:0]                  fifo_ready;
-  bank_req_t   [   BANKS-1:0]                  fifo_in;
-  // verilator lint_off UNUSEDSIGNAL
-  // fifo occupancy not needed
-  logic        [   BANKS-1:0][            1:0] issue_count;
-  // verilator lint_on UNUSEDSIGNAL
+  logic        [       BANKS-1:0]                     push_valid;
+  logic        [       BANKS-1:0]                     push_ready;
+  logic        [       BANKS-1:0]                     merge_hit;
+  logic        [       BANKS-1:0][         TXN_W-1:0] merge_txn;
+  logic        [       BANKS-1:0][         TXN_W-1:0] merge_burst;
+  logic        [       BANKS-1:0]                     out_valid;
+  logic        [       BANKS-1:0]                     pop;
+  req_op_e     [       BANKS-1:0]                     out_op;
+  logic        [       BANKS-1:0][   LINE_ADDR_W-1:0] out_line;
+  logic        [       BANKS-1:0][         TXN_W-1:0] out_txn;
+  logic        [       BANKS-1:0][   STREAM_ID_W-1:0] out_stream;
+  logic        [       BANKS-1:0][BEATS_PER_LINE-1:0] out_halves;
+  logic        [       BANKS-1:0]                     second_valid;
+  req_op_e     [       BANKS-1:0]                     second_op;
+  logic        [       BANKS-1:0][         TXN_W-1:0] second_txn;
 
-  // store data buffer
-  logic        [ BUFFERS-1:0]                  buffer_valid;
-  store_data_t [ BUFFERS-1:0]                  buffer;
-  logic                                        buffer_free;
-  logic        [BUFFER_W-1:0]                  buffer_index;
-  logic        [BUFFER_W-1:0]                  hit_buffer;
+  // store read-ahead
+  logic        [       BANKS-1:0]                     candidate;
+  logic        [       BANKS-1:0][         TXN_W-1:0] candidate_txn;
+  // verilator lint_off UNUSEDSIGNAL
+  // the index is used, the one-hot grant is not
+  logic        [       BANKS-1:0]                     pick;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [      BANK_W-1:0]                     pick_bank;
+  logic                                               pick_valid;
+  logic        [       TXN_W-1:0]                     pick_txn;
+  logic                                               offer_valid;
+  logic        [      BANK_W-1:0]                     offer_bank;
+  logic        [       TXN_W-1:0]                     offer_txn;
+  logic                                               offer_taken;
+  logic                                               fetch;
+  line_entry_t                                        offer;
+  logic        [            63:0]                     offer_compare;
+  logic        [      HALF_W-1:0]                     offer_half;
+  logic        [             2:0]                     compare_word;
+
+  // line buffer writes
+  line_entry_t                                        store_entry;
+  logic        [LINE_ENTRY_W-1:0]                     store_mask;
+  logic        [      LINE_W-1:0]                     byte_mask;
+  logic        [     STORE_W-1:0]                     store_address;
 
   if (BANKS > 1) begin : g_banks
-    assign read_bank  = read_line.line[BANK_W-1:0];
+    assign read_bank  = read_pick.line[BANK_W-1:0];
     assign write_bank = write_line.line[BANK_W-1:0];
   end else begin : g_one_bank
     assign read_bank  = '0;
     assign write_bank = '0;
   end
 
+  // held reads: a read line waits here while an earlier write to its line is short of the
+  // queues, so that later reads to other lines pass it. A line of a held burst, or one to the
+  // line of a held read, is held behind them to keep their order.
+  always_comb begin
+    held_match = 1'b0;
+    for (int i = 0; i < HOLD_DEPTH; i++) begin
+      held_match |= held_valid[i] && (held[i].line == read_line.line
+                                      || held[i].order == read_line.order);
+    end
+  end
+
+  assign read_query_line[0] = read_line.line;
+  assign read_query_order[0] = read_line.order;
+  assign read_query_line[1] = held[held_head].line;
+  assign read_query_order[1] = held[held_head].order;
+
+  assign held_open = held_valid[held_head] && !read_blocked[1];
+  assign divert = read_valid && (read_blocked[0] || held_match);
+  assign held_push = divert && (held_count != HOLD_COUNT_W'(HOLD_DEPTH));
+
+  assign read_pick_held = held_open;
+  assign read_pick = held_open ? held[held_head] : read_line;
+  assign read_pick_valid = held_open || (read_valid && !divert);
+  assign held_pop = read_fire && read_pick_held;
+  assign read_ready = held_push || (read_fire && !read_pick_held);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= '0;
+      held_head  <= '0;
+      held_tail  <= '0;
+      held_count <= '0;
+    end else begin
+      if (held_pop) begin
+        held_valid[held_head] <= 1'b0;
+        held_head <= (held_head == HOLD_W'(HOLD_DEPTH - 1)) ? '0 : held_head + 1'b1;
+      end
+      if (held_push) begin
+        held_valid[held_tail] <= 1'b1;
+        held_tail <= (held_tail == HOLD_W'(HOLD_DEPTH - 1)) ? '0 : held_tail + 1'b1;
+      end
+      held_count <= held_count + HOLD_COUNT_W'(held_push) - HOLD_COUNT_W'(held_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_push) begin
+      held[held_tail] <= read_line;
+    end
+  end
+
   // read and write lines for one bank take turns
   assign write_local = (write_line.kind == WLINE_LOCAL);
-  assign write_hit = (write_line.kind == WLINE_STORE) && merge_hit[write_bank];
+  assign write_hit = (write_line.kind == WLINE_STORE) && merge_hit[write_bank]
+                  && !(offer_valid && merge_txn[write_bank] == offer_txn)
+                  && !(pick_valid && merge_txn[write_bank] == pick_txn);
   assign write_op = (write_line.kind == WLINE_AMO) ? REQ_AMO : REQ_STORE;
-  assign read_open = read_valid && !read_blocked;
   assign write_open = write_valid && !write_blocked;
-  assign conflict = read_open && write_open && !write_local && read_bank == write_bank;
-  assign read_go = read_open && (!conflict || prefer_read);
+  assign conflict = read_pick_valid && write_open && !write_local && read_bank == write_bank;
+  assign read_go = read_pick_valid && (!conflict || prefer_read);
   assign write_go = write_open && (!conflict || !prefer_read);
   assign read_fire = read_go && push_ready[read_bank];
   assign write_fire = write_go && (write_local ? (!write_line.need_read_beat || local_ready)
                                  : write_hit ? 1'b1
-                                 : (push_ready[write_bank] && buffer_free && store_ready));
+                                 : (push_ready[write_bank] && store_ready));
   assign write_new = write_fire && !write_local && !write_hit;
   assign write_merge = write_fire && write_hit;
-  assign read_ready = read_fire;
   assign write_ready = write_fire;
+
+  assign read_push_valid = read_fire;
+  assign read_push = read_pick;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -150,28 +245,63 @@ module sea_port_enq
 
   assign local_valid = write_go && write_local && write_line.need_read_beat;
   assign local_beat.id = write_line.id;
-  assign local_beat.data = '0;
   assign local_beat.resp = write_line.resp;
-  assign local_beat.last = 1'b1;
+  assign local_beat.offset = '0;
+  assign local_beat.wide = 1'b0;
+  assign local_beat.value = '0;
 
+  // line buffer: a new store writes its whole entry, a merge only the new bytes and mask bits
+  assign store_entry.amo_op = write_line.amo_op;
+  assign store_entry.amo_wide = write_line.amo_wide;
+  assign store_entry.amo_offset = write_line.amo_offset;
+  assign store_entry.mask = write_hit ? '1 : write_mask;
+  assign store_entry.data = write_data;
+
+  always_comb begin
+    for (int i = 0; i < LINE_BYTES; i++) begin
+      byte_mask[i*8+:8] = {8{write_mask[i]}};
+    end
+  end
+
+  assign store_mask = write_hit ? {(LINE_ENTRY_W - LINE_BYTES - LINE_W)'(0), write_mask, byte_mask}
+                                : '1;
+
+  assign store_address = write_hit ? STORE_W'(merge_txn[write_bank]) : store_slot;
+
+  sea_ram_1r1w_mask #(
+      .DEPTH(STORES),
+      .WIDTH(LINE_ENTRY_W)
+  ) u_line_ram (
+      .clk          (clk),
+      .read_enable  (fetch),
+      .read_address (STORE_W'(pick_txn)),
+      .read_data    (offer),
+      .write_enable (write_new || write_merge),
+      .write_address(store_address),
+      .write_data   (store_entry),
+      .write_mask   (store_mask)
+  );
+
+  // bank queues
   for (genvar b = 0; b < BANKS; b++) begin : g_queue
-    logic                      push_read;
-    req_op_e                   push_op;
-    logic    [LINE_ADDR_W-1:0] push_line;
-    logic    [      TXN_W-1:0] push_txn;
-    logic    [STREAM_ID_W-1:0] push_stream;
+    logic                         push_read;
+    req_op_e                      push_op;
+    logic    [   LINE_ADDR_W-1:0] push_line;
+    logic    [         TXN_W-1:0] push_txn;
+    logic    [   STREAM_ID_W-1:0] push_stream;
+    logic    [BEATS_PER_LINE-1:0] push_halves;
+    logic                         store_head;
 
-    // queue push, the read or the write line aimed at this bank
     assign push_read = read_fire && read_bank == BANK_W'(b);
     assign push_valid[b] = push_read || (write_new && write_bank == BANK_W'(b));
     assign push_op = push_read ? REQ_LOAD : write_op;
-    assign push_line = push_read ? read_line.line : write_line.line;
-    assign push_txn = push_read ? read_line.slot : TXN_W'(store_slot);
-    assign push_stream = push_read ? read_line.stream : write_line.stream;
+    assign push_line = push_read ? read_pick.line : write_line.line;
+    assign push_txn = push_read ? read_pick.slot : TXN_W'(store_slot);
+    assign push_stream = push_read ? read_pick.stream : write_line.stream;
+    assign push_halves = push_read ? read_pick.halves : '0;
 
     sea_port_bankq #(
-        .DEPTH   (QUEUE_DEPTH),
-        .BUFFER_W(BUFFER_W)
+        .DEPTH(QUEUE_DEPTH)
     ) u_queue (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -181,12 +311,11 @@ module sea_port_enq
         .push_line   (push_line),
         .push_txn    (push_txn),
         .push_stream (push_stream),
-        .push_buffer (buffer_index),
+        .push_halves (push_halves),
         .push_burst  (write_line.burst),
         .query_line  (write_line.line),
         .merge_hit   (merge_hit[b]),
         .merge_txn   (merge_txn[b]),
-        .merge_buffer(merge_buffer[b]),
         .merge_burst (merge_burst[b]),
         .merge       (write_merge && write_bank == BANK_W'(b)),
         .out_valid   (out_valid[b]),
@@ -195,93 +324,95 @@ module sea_port_enq
         .out_line    (out_line[b]),
         .out_txn     (out_txn[b]),
         .out_stream  (out_stream[b]),
-        .out_buffer  (out_buffer[b])
+        .out_halves  (out_halves[b]),
+        .second_valid(second_valid[b]),
+        .second_op   (second_op[b]),
+        .second_txn  (second_txn[b])
     );
 
-    assign pop[b] = out_valid[b] && fifo_ready[b];
+    // a store head goes out only with its data in the offer register
+    assign store_head = out_op[b] != REQ_LOAD;
+    assign issue_valid[b] = out_valid[b]
+                         && (!store_head || (offer_valid && offer_bank == BANK_W'(b)));
+    assign pop[b] = issue_valid[b] && issue_ready[b];
 
+    // next store to read ahead: the head, or the entry behind an offered head
+    assign candidate[b] = (offer_valid && offer_bank == BANK_W'(b))
+                        ? (second_valid[b] && second_op[b] != REQ_LOAD)
+                        : (out_valid[b] && store_head);
+    assign candidate_txn[b] = (offer_valid && offer_bank == BANK_W'(b)) ? second_txn[b]
+                                                                         : out_txn[b];
+
+    // loads carry no data, so the payload holds while a load waits and the offer moves on
     always_comb begin
-      fifo_in[b] = '0;
-      fifo_in[b].op = out_op[b];
-      fifo_in[b].line = out_line[b];
-      fifo_in[b].stream = out_stream[b];
-      fifo_in[b].port = PORT_IDX_W'(PORT_INDEX);
-      fifo_in[b].txn = out_txn[b];
-      if (out_op[b] != REQ_LOAD) begin
-        fifo_in[b].mask = buffer[out_buffer[b]].mask;
-        fifo_in[b].data = buffer[out_buffer[b]].data;
+      issue_req[b] = '0;
+      issue_req[b].op = out_op[b];
+      issue_req[b].line = out_line[b];
+      issue_req[b].stream = out_stream[b];
+      issue_req[b].port = PORT_IDX_W'(PORT_INDEX);
+      issue_req[b].txn = out_txn[b];
+      issue_req[b].beats = out_halves[b];
+      if (store_head) begin
+        issue_req[b].mask = offer.mask;
+        issue_req[b].data = offer.data;
+        issue_req[b].beats = {
+          |offer.mask[LINE_BYTES-1:LINE_BYTES/2], |offer.mask[LINE_BYTES/2-1:0]
+        };
       end
       if (out_op[b] == REQ_AMO) begin
-        fifo_in[b].amo_op = buffer[out_buffer[b]].amo_op;
-        fifo_in[b].amo_wide = buffer[out_buffer[b]].amo_wide;
-        fifo_in[b].amo_offset = buffer[out_buffer[b]].amo_offset;
-        fifo_in[b].amo_compare = buffer[out_buffer[b]].amo_compare;
-      end
-    end
-
-    sea_fifo #(
-        .T    (bank_req_t),
-        .DEPTH(2)
-    ) u_issue_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (1'b0),
-        .in_valid (out_valid[b]),
-        .in_ready (fifo_ready[b]),
-        .in_data  (fifo_in[b]),
-        .out_valid(issue_valid[b]),
-        .out_ready(issue_ready[b]),
-        .out_data (issue_req[b]),
-        .count    (issue_count[b])
-    );
-  end
-
-  // store data buffer
-  always_comb begin
-    buffer_free  = 1'b0;
-    buffer_index = '0;
-    for (int i = BUFFERS - 1; i >= 0; i--) begin
-      if (!buffer_valid[i]) begin
-        buffer_free  = 1'b1;
-        buffer_index = BUFFER_W'(i);
+        issue_req[b].amo_op = offer.amo_op;
+        issue_req[b].amo_wide = offer.amo_wide;
+        issue_req[b].amo_offset = offer.amo_offset;
+        issue_req[b].amo_compare = offer_compare;
       end
     end
   end
 
-  assign hit_buffer = merge_buffer[write_bank];
+  // store read-ahead: one line buffer read a cycle into the offer register, the ram's own
+  // output register. The next store is read as the offered one leaves, so stores can go out
+  // back to back. The chosen entry takes no more merges, because its bytes may be read now.
+  sea_rr_arb #(
+      .N(BANKS)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (candidate),
+      .advance    (fetch),
+      .grant      (pick),
+      .grant_index(pick_bank),
+      .grant_valid(pick_valid)
+  );
+
+  assign pick_txn = candidate_txn[pick_bank];
+  assign offer_taken = offer_valid && pop[offer_bank];
+  assign fetch = pick_valid && (!offer_valid || offer_taken);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      buffer_valid <= '0;
-    end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (pop[b] && out_op[b] != REQ_LOAD) begin
-          buffer_valid[out_buffer[b]] <= 1'b0;
-        end
-      end
-      if (write_new) begin
-        buffer_valid[buffer_index] <= 1'b1;
-      end
+      offer_valid <= 1'b0;
+    end else if (fetch) begin
+      offer_valid <= 1'b1;
+    end else if (offer_taken) begin
+      offer_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < BUFFERS; i++) begin
-      if (write_new && buffer_index == BUFFER_W'(i)) begin
-        buffer[i].mask        <= write_line.mask;
-        buffer[i].data        <= write_line.data;
-        buffer[i].amo_op      <= write_line.amo_op;
-        buffer[i].amo_wide    <= write_line.amo_wide;
-        buffer[i].amo_offset  <= write_line.amo_offset;
-        buffer[i].amo_compare <= write_line.amo_compare;
-      end else if (write_merge && hit_buffer == BUFFER_W'(i)) begin
-        buffer[i].mask <= buffer[i].mask | write_line.mask;
-        for (int j = 0; j < LINE_BYTES; j++) begin
-          if (write_line.mask[j]) begin
-            buffer[i].data[j*8+:8] <= write_line.data[j*8+:8];
-          end
-        end
-      end
+    if (fetch) begin
+      offer_bank <= pick_bank;
+      offer_txn  <= pick_txn;
+    end
+  end
+
+  // compare value: the lanes at the operand offset xor 16, in the operand's half
+  assign offer_half = offer.amo_offset[LINE_OFF_W-1] ? offer.data[LINE_W-1:HALF_W]
+                                                     : offer.data[HALF_W-1:0];
+  assign compare_word = offer.amo_offset[4:2] ^ 3'b100;
+  always_comb begin
+    if (offer.amo_wide) begin
+      offer_compare = offer_half[64*compare_word[2:1]+:64];
+    end else begin
+      offer_compare = {32'h0, offer_half[32*compare_word+:32]};
     end
   end
 

@@ -1,7 +1,9 @@
 module sea_port_order
   import sea_pkg::*;
   import sea_port_pkg::*;
-(
+#(
+    parameter int unsigned READ_QUERIES = 2
+) (
     input logic    clk,
     input logic    rst_n,
     input window_t host_window,
@@ -29,9 +31,12 @@ module sea_port_order
     output logic [ORDER_ENTRIES-1:0] read_in_window,
     output logic [ORDER_ENTRIES-1:0] write_in_window,
 
-    // bursts of the lines at the bank queue inputs
-    input  logic [ORDER_W-1:0] read_query_order,
-    output logic               read_blocked,
+    // read lines, each checked against the earlier writes that may touch its own line
+    input  logic [READ_QUERIES-1:0][LINE_ADDR_W-1:0] read_query_line,
+    input  logic [READ_QUERIES-1:0][    ORDER_W-1:0] read_query_order,
+    output logic [READ_QUERIES-1:0]                  read_blocked,
+
+    // write lines, checked against the earlier reads that may touch any line of the burst
     input  logic [ORDER_W-1:0] write_query_order,
     output logic               write_blocked,
 
@@ -46,35 +51,30 @@ module sea_port_order
 
   window_t                                         host_window_before;
   window_t                                         dev_window_before;
-  logic    [          PAGE_W:0]                    dev_end;
+  logic    [         PAGE_W:0]                     dev_end;
 
-  logic    [ ORDER_ENTRIES-1:0]                    read_done;
-  logic    [ ORDER_ENTRIES-1:0]                    write_done;
-  logic    [ ORDER_ENTRIES-1:0]                    read_live;
-  logic    [ ORDER_ENTRIES-1:0]                    write_live;
-  // verilator lint_off UNUSEDSIGNAL
-  // watched by the bound checker
-  logic    [ ORDER_ENTRIES-1:0]                    read_known;
-  logic    [ ORDER_ENTRIES-1:0]                    write_known;
-  // verilator lint_on UNUSEDSIGNAL
-  logic    [ ORDER_ENTRIES-1:0]                    read_overlap;
-  logic    [ ORDER_ENTRIES-1:0]                    write_overlap;
-  logic    [ ORDER_ENTRIES-1:0]                    read_new;
-  logic    [ ORDER_ENTRIES-1:0]                    write_new;
+  logic    [ORDER_ENTRIES-1:0]                     read_done;
+  logic    [ORDER_ENTRIES-1:0]                     write_done;
+  logic    [ORDER_ENTRIES-1:0]                     read_live;
+  logic    [ORDER_ENTRIES-1:0]                     write_live;
+  logic    [ORDER_ENTRIES-1:0]                     read_known;
+  logic    [ORDER_ENTRIES-1:0]                     write_known;
+  logic    [ORDER_ENTRIES-1:0]                     read_overlap;
+  logic    [ORDER_ENTRIES-1:0]                     read_new;
+  logic    [ORDER_ENTRIES-1:0]                     write_new;
 
-  // lines of the bursts at the queue inputs
-  logic                                            read_look_known;
-  logic    [        PAGE_W-1:0]                    read_look_page;
-  logic    [LINE_IN_PAGE_W-1:0]                    read_look_first;
-  logic    [LINE_IN_PAGE_W-1:0]                    read_look_last;
+  // lines each burst may touch
+  logic    [ORDER_ENTRIES-1:0][        PAGE_W-1:0] read_page;
+  logic    [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_first;
+  logic    [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_last;
+  logic    [ORDER_ENTRIES-1:0][        PAGE_W-1:0] write_page;
+  logic    [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_first;
+  logic    [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_last;
   logic                                            write_look_known;
-  logic    [        PAGE_W-1:0]                    write_look_page;
-  logic    [LINE_IN_PAGE_W-1:0]                    write_look_first;
-  logic    [LINE_IN_PAGE_W-1:0]                    write_look_last;
 
   // opposite-direction bursts each entry must not pass
-  logic    [ ORDER_ENTRIES-1:0][ORDER_ENTRIES-1:0] older_writes;
-  logic    [ ORDER_ENTRIES-1:0][ORDER_ENTRIES-1:0] older_reads;
+  logic    [ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_writes;
+  logic    [ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_reads;
 
   // the window a handshake saw, for the capture a cycle later; device memory ends 64 GiB
   // above the device window base
@@ -112,16 +112,9 @@ module sea_port_order
       .live       (read_live),
       .known      (read_known),
       .in_window  (read_in_window),
-      .look_index (read_query_order),
-      .look_known (read_look_known),
-      .look_page  (read_look_page),
-      .look_first (read_look_first),
-      .look_last  (read_look_last),
-      .query_any  (!write_look_known),
-      .query_page (write_look_page),
-      .query_first(write_look_first),
-      .query_last (write_look_last),
-      .overlap    (read_overlap)
+      .entry_page (read_page),
+      .entry_first(read_first),
+      .entry_last (read_last)
   );
 
   sea_port_order_table u_write_table (
@@ -140,16 +133,9 @@ module sea_port_order
       .live       (write_live),
       .known      (write_known),
       .in_window  (write_in_window),
-      .look_index (write_query_order),
-      .look_known (write_look_known),
-      .look_page  (write_look_page),
-      .look_first (write_look_first),
-      .look_last  (write_look_last),
-      .query_any  (!read_look_known),
-      .query_page (read_look_page),
-      .query_first(read_look_first),
-      .query_last (read_look_last),
-      .overlap    (write_overlap)
+      .entry_page (write_page),
+      .entry_first(write_first),
+      .entry_last (write_last)
   );
 
   // an aw in the same cycle as an ar counts as the earlier
@@ -176,10 +162,40 @@ module sea_port_order
     end
   end
 
-  // a burst waits at its first line until no earlier burst of the other direction meets any of
-  // its lines. A read burst held after its first line keeps r open and blocks the r beats of
-  // atomics, and the earlier write can be waiting behind an atomic for that r room.
-  assign read_blocked  = (older_writes[read_query_order] & write_overlap) != '0;
+  // a write burst waits at its first line until no earlier read burst may touch any of its
+  // lines; a burst not captured yet may touch any line
+  assign write_look_known = write_live[write_query_order] && write_known[write_query_order];
+
+  always_comb begin
+    for (int i = 0; i < ORDER_ENTRIES; i++) begin
+      read_overlap[i] = read_live[i]
+                     && (!read_known[i] || !write_look_known
+                         || (read_page[i] == write_page[write_query_order]
+                             && write_first[write_query_order] <= read_last[i]
+                             && write_last[write_query_order] >= read_first[i]));
+    end
+  end
+
   assign write_blocked = (older_reads[write_query_order] & read_overlap) != '0;
+
+  // a read line waits only for earlier write bursts that may touch that line
+  for (genvar q = 0; q < READ_QUERIES; q++) begin : g_read_query
+    logic [        PAGE_W-1:0] page;
+    logic [LINE_IN_PAGE_W-1:0] line;
+    logic [ ORDER_ENTRIES-1:0] write_overlap;
+
+    assign page = read_query_line[q][LINE_ADDR_W-1:LINE_IN_PAGE_W];
+    assign line = read_query_line[q][LINE_IN_PAGE_W-1:0];
+
+    always_comb begin
+      for (int i = 0; i < ORDER_ENTRIES; i++) begin
+        write_overlap[i] = write_live[i]
+                        && (!write_known[i] || (write_page[i] == page && line >= write_first[i]
+                                                && line <= write_last[i]));
+      end
+    end
+
+    assign read_blocked[q] = (older_writes[read_query_order[q]] & write_overlap) != '0;
+  end
 
 endmodule

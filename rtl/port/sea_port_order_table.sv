@@ -24,49 +24,36 @@ module sea_port_order_table
     output logic [ORDER_ENTRIES-1:0] known,
     output logic [ORDER_ENTRIES-1:0] in_window,
 
-    // lines of one entry
-    input  logic [       ORDER_W-1:0] look_index,
-    output logic                      look_known,
-    output logic [        PAGE_W-1:0] look_page,
-    output logic [LINE_IN_PAGE_W-1:0] look_first,
-    output logic [LINE_IN_PAGE_W-1:0] look_last,
-
-    // entries whose lines may meet the queried lines of one page
-    input  logic                      query_any,
-    input  logic [        PAGE_W-1:0] query_page,
-    input  logic [LINE_IN_PAGE_W-1:0] query_first,
-    input  logic [LINE_IN_PAGE_W-1:0] query_last,
-    output logic [ ORDER_ENTRIES-1:0] overlap
+    // lines each entry may touch
+    output logic [ORDER_ENTRIES-1:0][        PAGE_W-1:0] entry_page,
+    output logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_first,
+    output logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_last
 );
 
   localparam int unsigned REGION_W = 10;
 
-  logic [ ORDER_ENTRIES-1:0][        PAGE_W-1:0] entry_page;
-  logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_first;
-  logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_last;
-
   // handshake captured, range and window worked out a cycle later
-  logic                                          capture_valid;
-  logic [       ORDER_W-1:0]                     capture_index;
-  logic [        PAGE_W-1:0]                     capture_page;
-  logic [    PAGE_OFF_W-1:0]                     capture_offset;
-  logic [               7:0]                     capture_len;
-  logic [               2:0]                     capture_size;
-  logic                                          capture_wrap;
+  logic                      capture_valid;
+  logic [       ORDER_W-1:0] capture_index;
+  logic [        PAGE_W-1:0] capture_page;
+  logic [    PAGE_OFF_W-1:0] capture_offset;
+  logic [               7:0] capture_len;
+  logic [               2:0] capture_size;
+  logic                      capture_wrap;
 
-  logic [               2:0]                     clamped_size;
-  logic [    PAGE_OFF_W-1:0]                     aligned;
+  logic [               2:0] clamped_size;
+  logic [    PAGE_OFF_W-1:0] aligned;
   // verilator lint_off UNUSEDSIGNAL
   // byte offsets inside the line are not needed
-  logic [              15:0]                     incr_end;
-  logic [      REGION_W-1:0]                     region;
-  logic [    PAGE_OFF_W-1:0]                     region_mask;
-  logic [    PAGE_OFF_W-1:0]                     wrap_base;
-  logic [    PAGE_OFF_W-1:0]                     wrap_end;
+  logic [              15:0] incr_end;
+  logic [      REGION_W-1:0] region;
+  logic [    PAGE_OFF_W-1:0] region_mask;
+  logic [    PAGE_OFF_W-1:0] wrap_base;
+  logic [    PAGE_OFF_W-1:0] wrap_end;
   // verilator lint_on UNUSEDSIGNAL
-  logic [LINE_IN_PAGE_W-1:0]                     first;
-  logic [LINE_IN_PAGE_W-1:0]                     last;
-  logic                                          window_hit;
+  logic [LINE_IN_PAGE_W-1:0] first;
+  logic [LINE_IN_PAGE_W-1:0] last;
+  logic                      window_hit;
 
   // lowest free entry
   always_comb begin
@@ -135,20 +122,6 @@ module sea_port_order_table
       entry_first[capture_index] <= first;
       entry_last[capture_index]  <= last;
       in_window[capture_index]   <= window_hit;
-    end
-  end
-
-  assign look_known = live[look_index] && known[look_index];
-  assign look_page  = entry_page[look_index];
-  assign look_first = entry_first[look_index];
-  assign look_last  = entry_last[look_index];
-
-  // an entry not captured yet may hold any line
-  always_comb begin
-    for (int i = 0; i < ORDER_ENTRIES; i++) begin
-      overlap[i] = live[i] && (!known[i] || query_any || (entry_page[i] == query_page
-                                                       && query_first <= entry_last[i]
-                                                       && query_last >= entry_first[i]));
     end
   end
 

@@ -26,13 +26,15 @@ package sea_port_pkg;
     logic                    last;
   } split_line_t;
 
-  // read line ready for a bank queue
+  // read line ready for a bank queue; first names the slot of the burst's first line
   typedef struct packed {
-    logic [LINE_ADDR_W-1:0] line;
-    logic [TXN_W-1:0]       slot;
-    logic [STREAM_ID_W-1:0] stream;
-    logic [ORDER_W-1:0]     order;
-    logic                   last;
+    logic [LINE_ADDR_W-1:0]    line;
+    logic [TXN_W-1:0]          slot;
+    logic [TXN_W-1:0]          first;
+    logic [BEATS_PER_LINE-1:0] halves;
+    logic [STREAM_ID_W-1:0]    stream;
+    logic [ORDER_W-1:0]        order;
+    logic                      last;
   } read_line_t;
 
   typedef enum logic [1:0] {
@@ -41,16 +43,14 @@ package sea_port_pkg;
     WLINE_LOCAL = 2'd2
   } write_line_kind_e;
 
-  // write line ready for a bank queue; local lines only update the burst
+  // write line ready for a bank queue, its mask and data beside it; local lines only update
+  // the burst
   typedef struct packed {
     write_line_kind_e       kind;
     logic [LINE_ADDR_W-1:0] line;
-    logic [LINE_BYTES-1:0]  mask;
-    logic [LINE_W-1:0]      data;
     amo_op_e                amo_op;
     logic                   amo_wide;
     logic [LINE_OFF_W-1:0]  amo_offset;
-    logic [63:0]            amo_compare;
     logic [TXN_W-1:0]       burst;
     logic                   last;
     axi_resp_e              resp;
@@ -60,15 +60,16 @@ package sea_port_pkg;
     logic [ORDER_W-1:0]     order;
   } write_line_t;
 
-  // store payload parked until its line is issued
+  // line buffer entry: store bytes and mask, and the atomic fields
   typedef struct packed {
-    logic [LINE_BYTES-1:0] mask;
-    logic [LINE_W-1:0]     data;
     amo_op_e               amo_op;
     logic                  amo_wide;
     logic [LINE_OFF_W-1:0] amo_offset;
-    logic [63:0]           amo_compare;
-  } store_data_t;
+    logic [LINE_BYTES-1:0] mask;
+    logic [LINE_W-1:0]     data;
+  } line_entry_t;
+
+  localparam int unsigned LINE_ENTRY_W = $bits(line_entry_t);
 
   // one r beat on its way out
   typedef struct packed {
@@ -82,6 +83,33 @@ package sea_port_pkg;
     logic [AXI_ID_W-1:0] id;
     axi_resp_e           resp;
   } write_resp_t;
+
+  // atomic r beat, the old value repeated over the beat and cut to its lanes on the way out
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    axi_resp_e           resp;
+    logic [4:0]          offset;
+    logic                wide;
+    logic [63:0]         value;
+  } amo_beat_t;
+
+  // 32-byte halves of a line that one line record of a burst touches
+  function automatic logic [BEATS_PER_LINE-1:0] line_halves(
+      logic [LINE_OFF_W-1:0] offset, logic [2:0] size, logic [BEAT_COUNT_W-1:0] beats,
+      logic [LINE_OFF_W-1:0] wrap_mask);
+    logic [LINE_OFF_W-1:0] first;
+    logic [LINE_OFF_W-1:0] last;
+    logic [          11:0] span;
+    span = (12'(beats) << size) - 12'd1;
+    if (wrap_mask != '1) begin
+      first = offset & ~wrap_mask;
+      last  = first | wrap_mask;
+    end else begin
+      first = offset;
+      last  = LINE_OFF_W'(12'(offset) + span);
+    end
+    return (first[LINE_OFF_W-1] == last[LINE_OFF_W-1]) ? (2'b01 << first[LINE_OFF_W-1]) : 2'b11;
+  endfunction
 
   function automatic logic page_in_window(logic [PAGE_W-1:0] page, window_t window);
     return (page >= window.base) && (page < window.limit);

@@ -3,7 +3,7 @@ module sea_port_rrob
   import sea_port_pkg::*;
 #(
     parameter  int unsigned SLOTS      = 32,
-    parameter  int unsigned BEAT_DEPTH = 4,
+    parameter  int unsigned BEAT_DEPTH = 3,
     parameter  int unsigned AMO_SLOTS  = 4,
     localparam int unsigned SLOT_W     = (SLOTS > 1) ? $clog2(SLOTS) : 1
 ) (
@@ -20,22 +20,31 @@ module sea_port_rrob
     input  logic      [BEAT_COUNT_W-1:0] alloc_beats,
     input  logic      [  LINE_OFF_W-1:0] alloc_wrap,
     input  logic                         alloc_last,
+    input  logic                         alloc_first,
     input  logic                         alloc_local,
     input  axi_resp_e                    alloc_resp,
 
-    // line data from a bank
+    // every line of a burst is in a bank queue or handled locally, named by its first slot
+    input logic              issued_valid,
+    input logic [SLOT_W-1:0] issued_slot,
+    input logic              local_issued_valid,
+    input logic [SLOT_W-1:0] local_issued_slot,
+
+    // line data from a bank, one beat at a time
     input logic                   fill_valid,
     input logic      [SLOT_W-1:0] fill_slot,
+    input logic                   fill_beat,
+    input logic                   fill_last,
     input axi_resp_e              fill_resp,
-    input logic      [LINE_W-1:0] fill_data,
+    input logic      [BEAT_W-1:0] fill_data,
 
     // atomic beats: bank answers are always taken, local errors wait
-    input  logic       amo_valid,
-    input  read_beat_t amo_beat,
-    input  logic       local_valid,
-    output logic       local_ready,
-    input  read_beat_t local_beat,
-    output logic       amo_sent,
+    input  logic      amo_valid,
+    input  amo_beat_t amo_beat,
+    input  logic      local_valid,
+    output logic      local_ready,
+    input  amo_beat_t local_beat,
+    output logic      amo_sent,
 
     // slot retired after its last beat was read out
     output logic              release_valid,
@@ -50,14 +59,12 @@ module sea_port_rrob
 );
 
   localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
-  localparam int unsigned HALF_W = LINE_W / 2;
   localparam int unsigned BEAT_COUNT_OUT_W = $clog2(BEAT_DEPTH + 1);
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
     axi_resp_e           resp;
     logic                last;
-    logic                half;
     logic                zero;
   } meta_t;
 
@@ -84,6 +91,8 @@ module sea_port_rrob
   logic         [              SLOTS-1:0][BEAT_COUNT_W-1:0] slot_beats;
   logic         [              SLOTS-1:0]                   slot_last;
   logic         [              SLOTS-1:0]                   slot_zero;
+  logic         [              SLOTS-1:0]                   slot_first;
+  logic         [              SLOTS-1:0]                   issued;
   axi_resp_e    [              SLOTS-1:0]                   slot_resp;
 
   // youngest slot of every id
@@ -140,8 +149,7 @@ module sea_port_rrob
 
   meta_t                                                    meta;
   logic                                                     meta_valid;
-  logic         [             HALF_W-1:0]                   low_data;
-  logic         [             HALF_W-1:0]                   high_data;
+  logic         [             BEAT_W-1:0]                   read_data;
   read_beat_t                                               beat_in;
   logic         [   BEAT_COUNT_OUT_W-1:0]                   beat_count;
   logic                                                     beat_valid;
@@ -150,10 +158,12 @@ module sea_port_rrob
 
   logic                                                     amo_in_valid;
   logic                                                     amo_in_ready;
-  read_beat_t                                               amo_in;
+  amo_beat_t                                                amo_in;
   logic                                                     amo_out_valid;
   logic                                                     amo_pop;
-  read_beat_t                                               amo_out;
+  amo_beat_t                                                amo_out;
+  logic         [         AXI_DATA_W-1:0]                   amo_data;
+  logic         [         AXI_STRB_W-1:0]                   amo_lanes;
 
   // verilator lint_off UNUSEDSIGNAL
   // occupancy bounded by the decode credit
@@ -185,13 +195,16 @@ module sea_port_rrob
   assign release_slot = seq_slot;
 
   // id heads and successors of lines already chosen, excluding the chosen ones; while the
-  // last chosen line leaves its burst open only that burst's id may follow
+  // last chosen line leaves its burst open only that burst's id may follow. A burst starts
+  // once all its lines are past the held reads, so that an open burst does not wait on a
+  // write stuck behind an atomic that waits for r room. A burst longer than the free slots
+  // cannot get there and starts when no slot is free.
   assign tail_valid_line = pick_valid || seq_valid;
   assign tail_slot = pick_valid ? pick_slot : seq_slot;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      candidate[s] = valid[s] && done[s]
+      candidate[s] = valid[s] && done[s] && (!slot_first[s] || issued[s] || !alloc_ready)
                   && (!has_prev[s] || (tail_valid_line && prev[s] == tail_slot))
                   && !(pick_valid && pick_slot == SLOT_W'(s))
                   && !(seq_valid && seq_slot == SLOT_W'(s))
@@ -298,6 +311,7 @@ module sea_port_rrob
       done       <= '0;
       has_prev   <= '0;
       tail_valid <= '0;
+      issued     <= '0;
     end else begin
       if (line_end) begin
         valid[seq_slot] <= 1'b0;
@@ -310,7 +324,7 @@ module sea_port_rrob
           tail_valid[seq_id] <= 1'b0;
         end
       end
-      if (fill_valid) begin
+      if (fill_valid && fill_last) begin
         done[fill_slot] <= 1'b1;
       end
       if (alloc_valid) begin
@@ -318,6 +332,13 @@ module sea_port_rrob
         done[alloc_slot]     <= alloc_local;
         has_prev[alloc_slot] <= tail_valid[alloc_id] && !(line_end && tail[alloc_id] == seq_slot);
         tail_valid[alloc_id] <= 1'b1;
+        issued[alloc_slot]   <= 1'b0;
+      end
+      if (issued_valid) begin
+        issued[issued_slot] <= 1'b1;
+      end
+      if (local_issued_valid) begin
+        issued[local_issued_slot] <= 1'b1;
       end
     end
   end
@@ -333,38 +354,26 @@ module sea_port_rrob
       slot_beats[alloc_slot]  <= alloc_beats;
       slot_last[alloc_slot]   <= alloc_last;
       slot_zero[alloc_slot]   <= alloc_local;
+      slot_first[alloc_slot]  <= alloc_first;
       slot_resp[alloc_slot]   <= alloc_resp;
     end
     if (fill_valid) begin
-      slot_resp[fill_slot] <= fill_resp;
+      slot_resp[fill_slot] <= worst_resp(slot_resp[fill_slot], fill_resp);
     end
   end
 
-  // line data, one half per ram
+  // line data, one beat per ram word
   sea_ram_1r1w #(
-      .DEPTH(SLOTS),
-      .WIDTH(HALF_W)
-  ) u_low_ram (
+      .DEPTH(SLOTS * BEATS_PER_LINE),
+      .WIDTH(BEAT_W)
+  ) u_line_ram (
       .clk          (clk),
       .read_enable  (issue),
-      .read_address (seq_slot),
-      .read_data    (low_data),
+      .read_address ({seq_slot, seq_offset[LINE_OFF_W-1]}),
+      .read_data    (read_data),
       .write_enable (fill_valid),
-      .write_address(fill_slot),
-      .write_data   (fill_data[HALF_W-1:0])
-  );
-
-  sea_ram_1r1w #(
-      .DEPTH(SLOTS),
-      .WIDTH(HALF_W)
-  ) u_high_ram (
-      .clk          (clk),
-      .read_enable  (issue),
-      .read_address (seq_slot),
-      .read_data    (high_data),
-      .write_enable (fill_valid),
-      .write_address(fill_slot),
-      .write_data   (fill_data[LINE_W-1:HALF_W])
+      .write_address({fill_slot, fill_beat}),
+      .write_data   (fill_data)
   );
 
   always_ff @(posedge clk) begin
@@ -380,7 +389,6 @@ module sea_port_rrob
       meta.id   <= seq_id;
       meta.resp <= seq_resp;
       meta.last <= seq_last_line && (seq_left == BEAT_COUNT_W'(1));
-      meta.half <= seq_offset[LINE_OFF_W-1];
       meta.zero <= seq_zero || (seq_resp != RESP_OKAY);
     end
   end
@@ -388,7 +396,7 @@ module sea_port_rrob
   assign beat_in.id   = meta.id;
   assign beat_in.resp = meta.resp;
   assign beat_in.last = meta.last;
-  assign beat_in.data = meta.zero ? '0 : meta.half ? high_data : low_data;
+  assign beat_in.data = meta.zero ? '0 : read_data;
 
   sea_fifo #(
       .T    (read_beat_t),
@@ -412,7 +420,7 @@ module sea_port_rrob
   assign local_ready = !amo_valid && amo_in_ready;
 
   sea_fifo #(
-      .T    (read_beat_t),
+      .T    (amo_beat_t),
       .DEPTH(AMO_SLOTS)
   ) u_amo_fifo (
       .clk      (clk),
@@ -427,13 +435,21 @@ module sea_port_rrob
       .count    (amo_count)
   );
 
+  // old value in its lanes, zero elsewhere
+  assign amo_lanes = beat_lanes(amo_out.wide ? 3'd3 : 3'd2, amo_out.offset);
+  always_comb begin
+    for (int i = 0; i < AXI_STRB_W; i++) begin
+      amo_data[i*8+:8] = amo_lanes[i] ? amo_out.value[(i%8)*8+:8] : 8'h00;
+    end
+  end
+
   // r channel: atomics only between bursts, choice held until taken
   assign pick_amo = hold ? held_amo : (!locked && amo_out_valid);
   assign s_axi_rvalid = pick_amo ? amo_out_valid : beat_valid;
   assign s_axi_rid = pick_amo ? amo_out.id : beat_out.id;
-  assign s_axi_rdata = pick_amo ? amo_out.data : beat_out.data;
+  assign s_axi_rdata = pick_amo ? amo_data : beat_out.data;
   assign s_axi_rresp = pick_amo ? amo_out.resp : beat_out.resp;
-  assign s_axi_rlast = pick_amo ? amo_out.last : beat_out.last;
+  assign s_axi_rlast = pick_amo ? 1'b1 : beat_out.last;
   assign amo_pop = pick_amo && s_axi_rready;
   assign beat_pop = !pick_amo && s_axi_rready;
   assign amo_sent = amo_pop && amo_out_valid;

@@ -39,11 +39,11 @@ module sea_port_wrob
     input logic                    done_valid,
     input logic      [STORE_W-1:0] done_slot,
     input axi_resp_e               done_resp,
-    input logic      [ LINE_W-1:0] done_data,
+    input logic      [ BEAT_W-1:0] done_data,
 
     // atomic old value as an r beat
-    output logic       amo_valid,
-    output read_beat_t amo_beat,
+    output logic      amo_valid,
+    output amo_beat_t amo_beat,
 
     // burst slot retired with its b
     output logic               release_valid,
@@ -57,49 +57,50 @@ module sea_port_wrob
 
   localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
   localparam int unsigned PENDING_W = $clog2(STORES + 1);
-  localparam int unsigned HALF_W = LINE_W / 2;
 
   // burst table
-  logic        [    BURSTS-1:0]                 valid;
-  logic        [    BURSTS-1:0]                 closed;
-  logic        [    BURSTS-1:0]                 has_prev;
-  logic        [    BURSTS-1:0][   BURST_W-1:0] prev;
-  logic        [    BURSTS-1:0][  AXI_ID_W-1:0] burst_id;
-  logic        [    BURSTS-1:0][ PENDING_W-1:0] pending;
-  axi_resp_e   [    BURSTS-1:0]                 burst_resp;
+  logic        [  BURSTS-1:0]                 valid;
+  logic        [  BURSTS-1:0]                 closed;
+  logic        [  BURSTS-1:0]                 has_prev;
+  logic        [  BURSTS-1:0][   BURST_W-1:0] prev;
+  logic        [  BURSTS-1:0][  AXI_ID_W-1:0] burst_id;
+  logic        [  BURSTS-1:0][ PENDING_W-1:0] pending;
+  axi_resp_e   [  BURSTS-1:0]                 burst_resp;
 
-  logic        [  ID_COUNT-1:0]                 tail_valid;
-  logic        [  ID_COUNT-1:0][   BURST_W-1:0] tail;
+  logic        [ID_COUNT-1:0]                 tail_valid;
+  logic        [ID_COUNT-1:0][   BURST_W-1:0] tail;
 
   // store table: the bursts every issued line request completes
-  logic        [    STORES-1:0]                 store_valid;
-  logic        [    STORES-1:0][    BURSTS-1:0] store_bursts;
-  logic        [    STORES-1:0]                 store_amo;
-  logic        [    STORES-1:0][  AXI_ID_W-1:0] store_amo_id;
-  logic        [    STORES-1:0][LINE_OFF_W-1:0] store_amo_offset;
-  logic        [    STORES-1:0]                 store_amo_wide;
+  logic        [  STORES-1:0]                 store_valid;
+  logic        [  STORES-1:0][    BURSTS-1:0] store_bursts;
+  logic        [  STORES-1:0]                 store_amo;
+  logic        [  STORES-1:0][  AXI_ID_W-1:0] store_amo_id;
+  // verilator lint_off UNUSEDSIGNAL
+  // the half of the operand is the beat the bank sends
+  logic        [  STORES-1:0][LINE_OFF_W-1:0] store_amo_offset;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [  STORES-1:0]                 store_amo_wide;
 
-  logic        [    BURSTS-1:0]                 increment;
-  logic        [    BURSTS-1:0]                 decrement;
-  logic        [    BURSTS-1:0]                 done_bursts;
-  axi_resp_e   [    BURSTS-1:0]                 line_resp_for;
-  axi_resp_e   [    BURSTS-1:0]                 done_resp_for;
-  logic        [    BURSTS-1:0]                 candidate;
+  logic        [  BURSTS-1:0]                 increment;
+  logic        [  BURSTS-1:0]                 decrement;
+  logic        [  BURSTS-1:0]                 done_bursts;
+  axi_resp_e   [  BURSTS-1:0]                 line_resp_for;
+  axi_resp_e   [  BURSTS-1:0]                 done_resp_for;
+  logic        [  BURSTS-1:0]                 candidate;
   // verilator lint_off UNUSEDSIGNAL
   // one-hot grant not needed, the index is
-  logic        [    BURSTS-1:0]                 grant;
-  logic        [           1:0]                 b_count;
+  logic        [  BURSTS-1:0]                 grant;
+  logic        [         1:0]                 b_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [   BURST_W-1:0]                 grant_index;
-  logic                                         grant_valid;
-  logic                                         b_ready;
-  logic                                         retire;
-  write_resp_t                                  b_in;
-  write_resp_t                                  b_out;
+  logic        [ BURST_W-1:0]                 grant_index;
+  logic                                       grant_valid;
+  logic                                       b_ready;
+  logic                                       retire;
+  write_resp_t                                b_in;
+  write_resp_t                                b_out;
 
-  logic        [    HALF_W-1:0]                 amo_half;
-  logic        [AXI_STRB_W-1:0]                 amo_lanes;
-  logic        [LINE_OFF_W-1:0]                 amo_offset;
+  logic        [         4:0]                 amo_offset;
+  logic        [        63:0]                 amo_value;
 
   // free slots
   always_comb begin
@@ -245,19 +246,16 @@ module sea_port_wrob
     end
   end
 
-  // old value in the operand lanes, other lanes zero, all zero on an error
-  assign amo_offset = store_amo_offset[done_slot];
-  assign amo_half   = amo_offset[LINE_OFF_W-1] ? done_data[LINE_W-1:HALF_W] : done_data[HALF_W-1:0];
-  assign amo_lanes  = beat_lanes(store_amo_wide[done_slot] ? 3'd3 : 3'd2, amo_offset[4:0]);
-  always_comb begin
-    for (int i = 0; i < AXI_STRB_W; i++) begin
-      amo_beat.data[i*8+:8] = (amo_lanes[i] && done_resp == RESP_OKAY) ? amo_half[i*8+:8] : 8'h00;
-    end
-  end
+  // old value from the one beat, which holds the operand; zero on an error
+  assign amo_offset = store_amo_offset[done_slot][4:0];
+  assign amo_value = store_amo_wide[done_slot] ? done_data[64*amo_offset[4:3]+:64]
+                                               : {2{done_data[32*amo_offset[4:2]+:32]}};
   assign amo_valid = done_valid && store_amo[done_slot];
   assign amo_beat.id = store_amo_id[done_slot];
   assign amo_beat.resp = done_resp;
-  assign amo_beat.last = 1'b1;
+  assign amo_beat.offset = amo_offset;
+  assign amo_beat.wide = store_amo_wide[done_slot];
+  assign amo_beat.value = (done_resp == RESP_OKAY) ? amo_value : '0;
 
   // b queue
   assign b_in.id = burst_id[grant_index];
