@@ -93,22 +93,22 @@ package sea_port_pkg;
     logic [63:0]         value;
   } amo_beat_t;
 
-  // 32-byte halves of a line that one line record of a burst touches
+  // 32-byte halves of a line that one line record of a burst touches; a record that runs past
+  // the end of the line is a wrap burst of the whole line
   function automatic logic [BEATS_PER_LINE-1:0] line_halves(
       logic [LINE_OFF_W-1:0] offset, logic [2:0] size, logic [BEAT_COUNT_W-1:0] beats,
       logic [LINE_OFF_W-1:0] wrap_mask);
     logic [LINE_OFF_W-1:0] first;
-    logic [LINE_OFF_W-1:0] last;
-    logic [          11:0] span;
-    span = (12'(beats) << size) - 12'd1;
+    logic [          11:0] last;
     if (wrap_mask != '1) begin
       first = offset & ~wrap_mask;
-      last  = first | wrap_mask;
+      last  = 12'(first | wrap_mask);
     end else begin
       first = offset;
-      last  = LINE_OFF_W'(12'(offset) + span);
+      last  = 12'(offset) + (12'(beats) << size) - 12'd1;
     end
-    return (first[LINE_OFF_W-1] == last[LINE_OFF_W-1]) ? (2'b01 << first[LINE_OFF_W-1]) : 2'b11;
+    return (last >= 12'(LINE_BYTES) || first[LINE_OFF_W-1] != last[LINE_OFF_W-1]) ? 2'b11
+         : (2'b01 << first[LINE_OFF_W-1]);
   endfunction
 
   function automatic logic page_in_window(logic [PAGE_W-1:0] page, window_t window);
