@@ -157,7 +157,12 @@ module sea_port_rrob
   read_beat_t                                               beat_out;
 
   logic                                                     amo_in_valid;
+  logic                                                     local_held;
+  amo_beat_t                                                local_beat_held;
+  // verilator lint_off UNUSEDSIGNAL
+  // room was reserved at address decode
   logic                                                     amo_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
   amo_beat_t                                                amo_in;
   logic                                                     amo_out_valid;
   logic                                                     amo_pop;
@@ -415,9 +420,27 @@ module sea_port_rrob
   );
 
   // atomic beats, room reserved at address decode
-  assign amo_in_valid = amo_valid || local_valid;
-  assign amo_in = amo_valid ? amo_beat : local_beat;
-  assign local_ready = !amo_valid && amo_in_ready;
+  // a refused atomic's beat waits in a register for a cycle without a bank answer, so the
+  // response path does not reach the write acceptance
+  assign local_ready = !local_held;
+  assign amo_in_valid = amo_valid || local_held;
+  assign amo_in = amo_valid ? amo_beat : local_beat_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_held <= 1'b0;
+    end else if (local_valid && local_ready) begin
+      local_held <= 1'b1;
+    end else if (!amo_valid) begin
+      local_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (local_valid && local_ready) begin
+      local_beat_held <= local_beat;
+    end
+  end
 
   sea_fifo #(
       .T    (amo_beat_t),
