@@ -22,6 +22,7 @@ module sea_xbar_checker
 );
 
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
 
   logic [COUNT_W-1:0] requests_taken;
   logic [COUNT_W-1:0] answers_taken;
@@ -129,8 +130,8 @@ module sea_xbar_checker
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         if (answer_take[b]) begin
-          open[answer[b].port]      <= !answer[b].last;
-          open_bank[answer[b].port] <= BANK_IDX_W'(b);
+          open[PORT_W'(answer[b].port)]      <= !answer[b].last;
+          open_bank[PORT_W'(answer[b].port)] <= BANK_IDX_W'(b);
         end
       end
     end
@@ -139,7 +140,8 @@ module sea_xbar_checker
   for (genvar b = 0; b < BANKS; b++) begin : g_together
     read_beats_together :
     assert property (@(posedge clk) disable iff (!rst_n)
-      answer_take[b] && open[answer[b].port] |-> open_bank[answer[b].port] == BANK_IDX_W'(b));
+      answer_take[b] && open[PORT_W'(answer[b].port)]
+      |-> open_bank[PORT_W'(answer[b].port)] == BANK_IDX_W'(b));
   end
 
 endmodule

@@ -70,102 +70,103 @@ module sea_port
   end
 
   // handshake order
-  logic                                             read_take;
-  logic                                             write_take;
-  logic                                             read_order_room;
-  logic                                             write_order_room;
-  logic        [      ORDER_W-1:0]                  read_order_index;
-  logic        [      ORDER_W-1:0]                  write_order_index;
-  logic        [ORDER_ENTRIES-1:0]                  read_in_window;
-  logic        [ORDER_ENTRIES-1:0]                  write_in_window;
-  logic        [              1:0][LINE_ADDR_W-1:0] read_query_line;
-  logic        [              1:0][    ORDER_W-1:0] read_query_order;
-  logic        [              1:0]                  read_blocked;
-  logic                                             write_blocked;
-  logic                                             read_done_valid;
-  logic                                             read_local_done_valid;
-  logic        [      ORDER_W-1:0]                  read_local_done_order;
-  logic                                             write_done_valid;
+  logic                            read_take;
+  logic                            write_take;
+  logic                            read_order_room;
+  logic                            write_order_room;
+  logic        [      ORDER_W-1:0] read_order_index;
+  logic        [      ORDER_W-1:0] write_order_index;
+  logic        [ORDER_ENTRIES-1:0] read_in_window;
+  logic        [ORDER_ENTRIES-1:0] write_in_window;
+  logic        [  LINE_ADDR_W-1:0] read_query_line;
+  logic        [      ORDER_W-1:0] read_query_order;
+  logic        [ORDER_ENTRIES-1:0] read_blockers;
+  logic        [ORDER_ENTRIES-1:0] write_finished;
+  logic                            write_blocked;
+  logic                            read_done_valid;
+  logic                            read_local_done_valid;
+  logic        [      ORDER_W-1:0] read_local_done_order;
+  logic                            write_done_valid;
 
   // read side
-  logic                                             read_alloc_ready;
-  logic        [       SLOT_W-1:0]                  read_alloc_slot;
-  logic                                             read_alloc_valid;
-  logic        [     AXI_ID_W-1:0]                  read_alloc_id;
-  logic        [   LINE_OFF_W-1:0]                  read_alloc_offset;
-  logic        [              2:0]                  read_alloc_size;
-  logic        [ BEAT_COUNT_W-1:0]                  read_alloc_beats;
-  logic        [   LINE_OFF_W-1:0]                  read_alloc_wrap;
-  logic                                             read_alloc_last;
-  logic                                             read_alloc_first;
-  logic                                             read_alloc_local;
-  axi_resp_e                                        read_alloc_resp;
-  logic                                             read_line_valid;
-  logic                                             read_line_ready;
-  read_line_t                                       read_line;
-  logic                                             read_push_valid;
-  logic                                             local_issued_valid;
+  logic                            read_alloc_ready;
+  logic        [       SLOT_W-1:0] read_alloc_slot;
+  logic                            read_alloc_valid;
+  logic        [     AXI_ID_W-1:0] read_alloc_id;
+  logic        [   LINE_OFF_W-1:0] read_alloc_offset;
+  logic        [              2:0] read_alloc_size;
+  logic        [ BEAT_COUNT_W-1:0] read_alloc_beats;
+  logic        [   LINE_OFF_W-1:0] read_alloc_wrap;
+  logic                            read_alloc_last;
+  logic                            read_alloc_first;
+  logic                            read_alloc_local;
+  axi_resp_e                       read_alloc_resp;
+  logic                            read_line_valid;
+  logic                            read_line_ready;
+  read_line_t                      read_line;
+  logic                            read_push_valid;
+  logic                            local_issued_valid;
   // verilator lint_off UNUSEDSIGNAL
   // the line and stream are watched by the bound checker; slots fit in fewer bits than txn
-  read_line_t                                       read_push;
-  logic        [        TXN_W-1:0]                  local_issued_first;
+  read_line_t                      read_push;
+  logic        [        TXN_W-1:0] local_issued_first;
   // verilator lint_on UNUSEDSIGNAL
 
   // write side
-  logic                                             write_alloc_ready;
-  logic        [      BURST_W-1:0]                  write_alloc_burst;
-  logic                                             write_alloc_valid;
-  logic        [     AXI_ID_W-1:0]                  write_alloc_id;
-  logic                                             write_line_valid;
-  logic                                             write_line_ready;
-  write_line_t                                      write_line;
-  logic        [   LINE_BYTES-1:0]                  write_line_mask;
-  logic        [       LINE_W-1:0]                  write_line_data;
+  logic                            write_alloc_ready;
+  logic        [      BURST_W-1:0] write_alloc_burst;
+  logic                            write_alloc_valid;
+  logic        [     AXI_ID_W-1:0] write_alloc_id;
+  logic                            write_line_valid;
+  logic                            write_line_ready;
+  write_line_t                     write_line;
+  logic        [   LINE_BYTES-1:0] write_line_mask;
+  logic        [       LINE_W-1:0] write_line_data;
 
   // watched by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  logic                                             read_release_valid;
-  logic        [       SLOT_W-1:0]                  read_release_slot;
-  logic                                             beat_taken;
-  logic                                             beat_last;
-  logic                                             beat_wlast;
-  logic                                             write_release_valid;
-  logic        [      BURST_W-1:0]                  write_release_burst;
+  logic                            read_release_valid;
+  logic        [       SLOT_W-1:0] read_release_slot;
+  logic                            beat_taken;
+  logic                            beat_last;
+  logic                            beat_wlast;
+  logic                            write_release_valid;
+  logic        [      BURST_W-1:0] write_release_burst;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                                             store_ready;
-  logic        [      STORE_W-1:0]                  store_slot;
-  logic                                             line_valid;
-  logic        [      BURST_W-1:0]                  line_burst;
-  axi_resp_e                                        line_resp;
-  logic                                             line_close;
-  logic                                             line_new;
-  logic                                             line_merge;
-  logic                                             line_merge_joined;
-  logic        [      STORE_W-1:0]                  line_merge_slot;
-  logic                                             line_amo;
-  logic        [     AXI_ID_W-1:0]                  line_amo_id;
-  logic        [   LINE_OFF_W-1:0]                  line_amo_offset;
-  logic                                             line_amo_wide;
+  logic                            store_ready;
+  logic        [      STORE_W-1:0] store_slot;
+  logic                            line_valid;
+  logic        [      BURST_W-1:0] line_burst;
+  axi_resp_e                       line_resp;
+  logic                            line_close;
+  logic                            line_new;
+  logic                            line_merge;
+  logic                            line_merge_joined;
+  logic        [      STORE_W-1:0] line_merge_slot;
+  logic                            line_amo;
+  logic        [     AXI_ID_W-1:0] line_amo_id;
+  logic        [   LINE_OFF_W-1:0] line_amo_offset;
+  logic                            line_amo_wide;
 
   // atomic r beats
-  logic                                             amo_valid;
-  amo_beat_t                                        amo_beat;
-  logic                                             local_valid;
-  logic                                             local_ready;
-  amo_beat_t                                        local_beat;
-  logic                                             amo_sent;
+  logic                            amo_valid;
+  amo_beat_t                       amo_beat;
+  logic                            local_valid;
+  logic                            local_ready;
+  amo_beat_t                       local_beat;
+  logic                            amo_sent;
 
   // bank side
-  logic        [        BANKS-1:0]                  issue_valid;
-  logic        [        BANKS-1:0]                  issue_ready;
-  bank_req_t   [        BANKS-1:0]                  issue_req;
-  logic                                             fill_valid;
-  logic                                             done_valid;
-  logic                                             rsp_valid;
+  logic        [        BANKS-1:0] issue_valid;
+  logic        [        BANKS-1:0] issue_ready;
+  bank_req_t   [        BANKS-1:0] issue_req;
+  logic                            fill_valid;
+  logic                            done_valid;
+  logic                            rsp_valid;
   // verilator lint_off UNUSEDSIGNAL
   // the port field was consumed by the crossbar, and a write or atomic is always its last beat
-  bank_rsp_t                                        rsp_payload;
+  bank_rsp_t                       rsp_payload;
   // verilator lint_on UNUSEDSIGNAL
 
   // the order of address handshakes is the order of the lines at the bank queues
@@ -197,7 +198,8 @@ module sea_port
       .write_in_window      (write_in_window),
       .read_query_line      (read_query_line),
       .read_query_order     (read_query_order),
-      .read_blocked         (read_blocked),
+      .read_blockers        (read_blockers),
+      .write_finished       (write_finished),
       .write_query_order    (write_line.order),
       .write_blocked        (write_blocked),
       .read_done_valid      (read_done_valid),
@@ -299,7 +301,8 @@ module sea_port
       .read_line        (read_line),
       .read_query_line  (read_query_line),
       .read_query_order (read_query_order),
-      .read_blocked     (read_blocked),
+      .read_blockers    (read_blockers),
+      .write_finished   (write_finished),
       .read_push_valid  (read_push_valid),
       .read_push        (read_push),
       .write_valid      (write_line_valid),

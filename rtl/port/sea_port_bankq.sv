@@ -71,7 +71,9 @@ module sea_port_bankq
   assign second_op = entry_op[next];
   assign second_txn = entry_txn[next];
 
-  // a push to a line closes every earlier store to it, so at most one entry a line merges
+  // a store or atomic pushed for the queried line closes the store it did not merge into, so
+  // at most one entry a line merges; a load closes every store in the queue, which spares a
+  // second line compare
   always_comb begin
     merge_hit   = 1'b0;
     merge_txn   = '0;
@@ -98,7 +100,7 @@ module sea_port_bankq
       end
       if (push) begin
         for (int i = 0; i < DEPTH; i++) begin
-          if (entry_line[i] == push_line) begin
+          if (push_op == REQ_LOAD || match[i]) begin
             mergeable[i] <= 1'b0;
           end
         end

@@ -19,12 +19,14 @@ module sea_port_enq
     output logic       read_ready,
     input  read_line_t read_line,
 
-    // order checks: the read pipe head and the oldest held read
-    output logic       [1:0][LINE_ADDR_W-1:0] read_query_line,
-    output logic       [1:0][    ORDER_W-1:0] read_query_order,
-    input  logic       [1:0]                  read_blocked,
-    output logic                              read_push_valid,
-    output read_line_t                        read_push,
+    // order check of the read pipe head: the earlier writes it waits for, and the writes that
+    // reach the queues
+    output logic       [  LINE_ADDR_W-1:0] read_query_line,
+    output logic       [      ORDER_W-1:0] read_query_order,
+    input  logic       [ORDER_ENTRIES-1:0] read_blockers,
+    input  logic       [ORDER_ENTRIES-1:0] write_finished,
+    output logic                           read_push_valid,
+    output read_line_t                     read_push,
 
     // verilator lint_off UNUSEDSIGNAL
     // the order field is used by the handshake order tables
@@ -69,6 +71,7 @@ module sea_port_enq
 
   // held reads
   read_line_t  [  HOLD_DEPTH-1:0]                     held;
+  logic        [  HOLD_DEPTH-1:0][ ORDER_ENTRIES-1:0] held_blockers;
   logic        [  HOLD_DEPTH-1:0]                     held_valid;
   logic        [      HOLD_W-1:0]                     held_head;
   logic        [      HOLD_W-1:0]                     held_tail;
@@ -160,13 +163,12 @@ module sea_port_enq
     end
   end
 
-  assign read_query_line[0] = read_line.line;
-  assign read_query_order[0] = read_line.order;
-  assign read_query_line[1] = held[held_head].line;
-  assign read_query_order[1] = held[held_head].order;
+  assign read_query_line = read_line.line;
+  assign read_query_order = read_line.order;
 
-  assign held_open = held_valid[held_head] && !read_blocked[1];
-  assign divert = read_valid && (read_blocked[0] || held_match);
+  // a held read remembers the writes it waits for, each cleared as its burst reaches the queues
+  assign held_open = held_valid[held_head] && held_blockers[held_head] == '0;
+  assign divert = read_valid && (read_blockers != '0 || held_match);
   assign held_push = divert && (held_count != HOLD_COUNT_W'(HOLD_DEPTH));
 
   assign read_pick_held = held_open;
@@ -195,8 +197,12 @@ module sea_port_enq
   end
 
   always_ff @(posedge clk) begin
+    for (int i = 0; i < HOLD_DEPTH; i++) begin
+      held_blockers[i] <= held_blockers[i] & ~write_finished;
+    end
     if (held_push) begin
-      held[held_tail] <= read_line;
+      held[held_tail]          <= read_line;
+      held_blockers[held_tail] <= read_blockers & ~write_finished;
     end
   end
 

@@ -1,9 +1,7 @@
 module sea_port_order
   import sea_pkg::*;
   import sea_port_pkg::*;
-#(
-    parameter int unsigned READ_QUERIES = 2
-) (
+(
     input logic    clk,
     input logic    rst_n,
     input window_t host_window,
@@ -31,10 +29,13 @@ module sea_port_order
     output logic [ORDER_ENTRIES-1:0] read_in_window,
     output logic [ORDER_ENTRIES-1:0] write_in_window,
 
-    // read lines, each checked against the earlier writes that may touch its own line
-    input  logic [READ_QUERIES-1:0][LINE_ADDR_W-1:0] read_query_line,
-    input  logic [READ_QUERIES-1:0][    ORDER_W-1:0] read_query_order,
-    output logic [READ_QUERIES-1:0]                  read_blocked,
+    // a read line, checked against the earlier writes that may touch its own line
+    input  logic [  LINE_ADDR_W-1:0] read_query_line,
+    input  logic [      ORDER_W-1:0] read_query_order,
+    output logic [ORDER_ENTRIES-1:0] read_blockers,
+
+    // write bursts whose last line has reached the queues this cycle
+    output logic [ORDER_ENTRIES-1:0] write_finished,
 
     // write lines, checked against the earlier reads that may touch any line of the burst
     input  logic [ORDER_W-1:0] write_query_order,
@@ -49,32 +50,35 @@ module sea_port_order
     input logic [ORDER_W-1:0] write_done_order
 );
 
-  window_t                                         host_window_before;
-  window_t                                         dev_window_before;
-  logic    [         PAGE_W:0]                     dev_end;
+  window_t                                          host_window_before;
+  window_t                                          dev_window_before;
+  logic    [          PAGE_W:0]                     dev_end;
 
-  logic    [ORDER_ENTRIES-1:0]                     read_done;
-  logic    [ORDER_ENTRIES-1:0]                     write_done;
-  logic    [ORDER_ENTRIES-1:0]                     read_live;
-  logic    [ORDER_ENTRIES-1:0]                     write_live;
-  logic    [ORDER_ENTRIES-1:0]                     read_known;
-  logic    [ORDER_ENTRIES-1:0]                     write_known;
-  logic    [ORDER_ENTRIES-1:0]                     read_overlap;
-  logic    [ORDER_ENTRIES-1:0]                     read_new;
-  logic    [ORDER_ENTRIES-1:0]                     write_new;
+  logic    [ ORDER_ENTRIES-1:0]                     read_done;
+  logic    [ ORDER_ENTRIES-1:0]                     write_done;
+  logic    [ ORDER_ENTRIES-1:0]                     read_live;
+  logic    [ ORDER_ENTRIES-1:0]                     write_live;
+  logic    [ ORDER_ENTRIES-1:0]                     read_known;
+  logic    [ ORDER_ENTRIES-1:0]                     write_known;
+  logic    [ ORDER_ENTRIES-1:0]                     read_overlap;
+  logic    [ ORDER_ENTRIES-1:0]                     read_new;
+  logic    [ ORDER_ENTRIES-1:0]                     write_new;
 
   // lines each burst may touch
-  logic    [ORDER_ENTRIES-1:0][        PAGE_W-1:0] read_page;
-  logic    [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_first;
-  logic    [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_last;
-  logic    [ORDER_ENTRIES-1:0][        PAGE_W-1:0] write_page;
-  logic    [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_first;
-  logic    [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_last;
-  logic                                            write_look_known;
+  logic    [ ORDER_ENTRIES-1:0][        PAGE_W-1:0] read_page;
+  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_first;
+  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_last;
+  logic    [ ORDER_ENTRIES-1:0][        PAGE_W-1:0] write_page;
+  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_first;
+  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_last;
+  logic                                             write_look_known;
+  logic    [ ORDER_ENTRIES-1:0]                     write_overlap;
+  logic    [        PAGE_W-1:0]                     query_page;
+  logic    [LINE_IN_PAGE_W-1:0]                     query_line_in_page;
 
   // opposite-direction bursts each entry must not pass
-  logic    [ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_writes;
-  logic    [ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_reads;
+  logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_writes;
+  logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_reads;
 
   // the window a handshake saw, for the capture a cycle later; device memory ends 64 GiB
   // above the device window base
@@ -179,23 +183,19 @@ module sea_port_order
   assign write_blocked = (older_reads[write_query_order] & read_overlap) != '0;
 
   // a read line waits only for earlier write bursts that may touch that line
-  for (genvar q = 0; q < READ_QUERIES; q++) begin : g_read_query
-    logic [        PAGE_W-1:0] page;
-    logic [LINE_IN_PAGE_W-1:0] line;
-    logic [ ORDER_ENTRIES-1:0] write_overlap;
+  assign query_page = read_query_line[LINE_ADDR_W-1:LINE_IN_PAGE_W];
+  assign query_line_in_page = read_query_line[LINE_IN_PAGE_W-1:0];
 
-    assign page = read_query_line[q][LINE_ADDR_W-1:LINE_IN_PAGE_W];
-    assign line = read_query_line[q][LINE_IN_PAGE_W-1:0];
-
-    always_comb begin
-      for (int i = 0; i < ORDER_ENTRIES; i++) begin
-        write_overlap[i] = write_live[i]
-                        && (!write_known[i] || (write_page[i] == page && line >= write_first[i]
-                                                && line <= write_last[i]));
-      end
+  always_comb begin
+    for (int i = 0; i < ORDER_ENTRIES; i++) begin
+      write_overlap[i] = write_live[i]
+                      && (!write_known[i] || (write_page[i] == query_page
+                                              && query_line_in_page >= write_first[i]
+                                              && query_line_in_page <= write_last[i]));
     end
-
-    assign read_blocked[q] = (older_writes[read_query_order[q]] & write_overlap) != '0;
   end
+
+  assign read_blockers  = older_writes[read_query_order] & write_overlap;
+  assign write_finished = write_done;
 
 endmodule

@@ -2,10 +2,9 @@ module sea_port_rrob
   import sea_pkg::*;
   import sea_port_pkg::*;
 #(
-    parameter  int unsigned SLOTS      = 32,
-    parameter  int unsigned BEAT_DEPTH = 3,
-    parameter  int unsigned AMO_SLOTS  = 4,
-    localparam int unsigned SLOT_W     = (SLOTS > 1) ? $clog2(SLOTS) : 1
+    parameter  int unsigned SLOTS     = 32,
+    parameter  int unsigned AMO_SLOTS = 4,
+    localparam int unsigned SLOT_W    = (SLOTS > 1) ? $clog2(SLOTS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -59,7 +58,6 @@ module sea_port_rrob
 );
 
   localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
-  localparam int unsigned BEAT_COUNT_OUT_W = $clog2(BEAT_DEPTH + 1);
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -133,16 +131,11 @@ module sea_port_rrob
   logic         [              SLOTS-1:0]                   first_masked;
   logic         [              SLOTS-1:0]                   first_any;
 
-  logic                                                     credit_ok;
   logic                                                     issue;
   logic                                                     line_end;
   logic                                                     select_now;
   logic         [              SLOTS-1:0]                   candidate;
   logic         [              SLOTS-1:0]                   grant;
-  // verilator lint_off UNUSEDSIGNAL
-  // room was reserved by credit_ok before the ram read
-  logic                                                     beat_in_ready;
-  // verilator lint_on UNUSEDSIGNAL
   logic         [             SLOT_W-1:0]                   grant_index;
   logic                                                     grant_valid;
   logic                                                     load;
@@ -150,8 +143,6 @@ module sea_port_rrob
   meta_t                                                    meta;
   logic                                                     meta_valid;
   logic         [             BEAT_W-1:0]                   read_data;
-  read_beat_t                                               beat_in;
-  logic         [   BEAT_COUNT_OUT_W-1:0]                   beat_count;
   logic                                                     beat_valid;
   logic                                                     beat_pop;
   read_beat_t                                               beat_out;
@@ -191,9 +182,8 @@ module sea_port_rrob
     end
   end
 
-  // beat issue, bounded by the space left in the beat queue
-  assign credit_ok = (32'(beat_count) + 32'(meta_valid)) < BEAT_DEPTH;
-  assign issue = seq_valid && credit_ok;
+  // the ram's output register is the r beat; the next beat is read as this one leaves
+  assign issue = seq_valid && (!meta_valid || beat_pop);
   assign line_end = issue && (seq_left == BEAT_COUNT_W'(1));
   assign select_now = !seq_valid || line_end;
   assign release_valid = line_end;
@@ -384,8 +374,10 @@ module sea_port_rrob
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       meta_valid <= 1'b0;
-    end else begin
-      meta_valid <= issue;
+    end else if (issue) begin
+      meta_valid <= 1'b1;
+    end else if (beat_pop) begin
+      meta_valid <= 1'b0;
     end
   end
 
@@ -398,26 +390,11 @@ module sea_port_rrob
     end
   end
 
-  assign beat_in.id   = meta.id;
-  assign beat_in.resp = meta.resp;
-  assign beat_in.last = meta.last;
-  assign beat_in.data = meta.zero ? '0 : read_data;
-
-  sea_fifo #(
-      .T    (read_beat_t),
-      .DEPTH(BEAT_DEPTH)
-  ) u_beat_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (meta_valid),
-      .in_ready (beat_in_ready),
-      .in_data  (beat_in),
-      .out_valid(beat_valid),
-      .out_ready(beat_pop),
-      .out_data (beat_out),
-      .count    (beat_count)
-  );
+  assign beat_valid    = meta_valid;
+  assign beat_out.id   = meta.id;
+  assign beat_out.resp = meta.resp;
+  assign beat_out.last = meta.last;
+  assign beat_out.data = meta.zero ? '0 : read_data;
 
   // atomic beats, room reserved at address decode
   // a refused atomic's beat waits in a register for a cycle without a bank answer, so the
@@ -474,7 +451,7 @@ module sea_port_rrob
   assign s_axi_rresp = pick_amo ? amo_out.resp : beat_out.resp;
   assign s_axi_rlast = pick_amo ? 1'b1 : beat_out.last;
   assign amo_pop = pick_amo && s_axi_rready;
-  assign beat_pop = !pick_amo && s_axi_rready;
+  assign beat_pop = !pick_amo && s_axi_rready && beat_valid;
   assign amo_sent = amo_pop && amo_out_valid;
 
   always_ff @(posedge clk) begin
@@ -485,7 +462,7 @@ module sea_port_rrob
     end else begin
       hold     <= s_axi_rvalid && !s_axi_rready;
       held_amo <= pick_amo;
-      if (beat_pop && beat_valid) begin
+      if (beat_pop) begin
         locked <= !beat_out.last;
       end
     end
