@@ -194,7 +194,22 @@ module sea_port_checker
       .payload({s_axi_bid, s_axi_bresp})
   );
 
+  // a load's data fields are not defined at the port, so they are left out of its payload
   for (genvar b = 0; b < BANKS; b++) begin : g_issue
+    bank_req_t held_view;
+
+    always_comb begin
+      held_view = issue_req[b];
+      if (issue_req[b].op == REQ_LOAD) begin
+        held_view.mask = '0;
+        held_view.data = '0;
+        held_view.amo_op = AMO_ADD;
+        held_view.amo_wide = 1'b0;
+        held_view.amo_offset = '0;
+        held_view.amo_compare = '0;
+      end
+    end
+
     sea_handshake_checker #(
         .T(bank_req_t)
     ) u_issue (
@@ -202,7 +217,7 @@ module sea_port_checker
         .rst_n  (rst_n),
         .valid  (issue_valid[b]),
         .ready  (issue_ready[b]),
-        .payload(issue_req[b])
+        .payload(held_view)
     );
 
     issue_in_own_bank :

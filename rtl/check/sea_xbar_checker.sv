@@ -31,6 +31,21 @@ module sea_xbar_checker
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar p = 0; p < PORTS; p++) begin : g_port
+      bank_req_t held_view;
+
+      // a load's data fields are not defined at the port
+      always_comb begin
+        held_view = req_payload[b][p];
+        if (req_payload[b][p].op == REQ_LOAD) begin
+          held_view.mask = '0;
+          held_view.data = '0;
+          held_view.amo_op = AMO_ADD;
+          held_view.amo_wide = 1'b0;
+          held_view.amo_offset = '0;
+          held_view.amo_compare = '0;
+        end
+      end
+
       sea_handshake_checker #(
           .T(bank_req_t)
       ) u_port_req (
@@ -38,13 +53,18 @@ module sea_xbar_checker
           .rst_n  (rst_n),
           .valid  (req_valid[b][p]),
           .ready  (req_ready[b][p]),
-          .payload(req_payload[b][p])
+          .payload(held_view)
       );
 
       request_names_its_port :
       assert property (@(posedge clk) disable iff (!rst_n)
         req_valid[b][p] |-> req_payload[b][p].port == PORT_IDX_W'(p));
     end
+
+    bank_load_carries_no_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_valid[b] && bank_payload[b].op == REQ_LOAD |-> bank_payload[b].data == '0
+        && bank_payload[b].mask == '0 && bank_payload[b].amo_compare == '0);
 
     sea_handshake_checker #(
         .T(bank_req_t)

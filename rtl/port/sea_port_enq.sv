@@ -349,28 +349,23 @@ module sea_port_enq
     assign candidate_txn[b] = (offer_valid && offer_bank == BANK_W'(b)) ? second_txn[b]
                                                                          : out_txn[b];
 
-    // loads carry no data, so the payload holds while a load waits and the offer moves on
+    // every head shows the offer's data; the crossbar clears it for a load, whose data is
+    // not defined here, so one clear per bank serves every port
     always_comb begin
-      issue_req[b] = '0;
       issue_req[b].op = out_op[b];
       issue_req[b].line = out_line[b];
+      issue_req[b].mask = offer.mask;
+      issue_req[b].data = offer.data;
+      issue_req[b].amo_op = offer.amo_op;
+      issue_req[b].amo_wide = offer.amo_wide;
+      issue_req[b].amo_offset = offer.amo_offset;
+      issue_req[b].amo_compare = offer_compare;
       issue_req[b].stream = out_stream[b];
       issue_req[b].port = PORT_IDX_W'(PORT_INDEX);
       issue_req[b].txn = out_txn[b];
-      issue_req[b].beats = out_halves[b];
-      if (store_head) begin
-        issue_req[b].mask = offer.mask;
-        issue_req[b].data = offer.data;
-        issue_req[b].beats = {
-          |offer.mask[LINE_BYTES-1:LINE_BYTES/2], |offer.mask[LINE_BYTES/2-1:0]
-        };
-      end
-      if (out_op[b] == REQ_AMO) begin
-        issue_req[b].amo_op = offer.amo_op;
-        issue_req[b].amo_wide = offer.amo_wide;
-        issue_req[b].amo_offset = offer.amo_offset;
-        issue_req[b].amo_compare = offer_compare;
-      end
+      issue_req[b].beats = store_head ? {|offer.mask[LINE_BYTES-1:LINE_BYTES/2],
+                                         |offer.mask[LINE_BYTES/2-1:0]}
+                                      : out_halves[b];
     end
   end
 

@@ -71,7 +71,20 @@ module sea_xbar
 
     assign chosen = held ? held_port : grant_index;
     assign bank_valid[b] = grant_valid;
-    assign bank_payload[b] = req_payload[b][chosen];
+
+    // a port leaves a load's data undefined; it is cleared here so that the bank sees a steady
+    // payload
+    always_comb begin
+      bank_payload[b] = req_payload[b][chosen];
+      if (bank_payload[b].op == REQ_LOAD) begin
+        bank_payload[b].mask = '0;
+        bank_payload[b].data = '0;
+        bank_payload[b].amo_op = AMO_ADD;
+        bank_payload[b].amo_wide = 1'b0;
+        bank_payload[b].amo_offset = '0;
+        bank_payload[b].amo_compare = '0;
+      end
+    end
 
     always_comb begin
       req_ready[b] = '0;
