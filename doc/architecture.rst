@@ -93,37 +93,44 @@ A port accepts one AR and one AW a cycle. Each burst is checked (window, burst
 type, size, 4 KiB boundary, atomic and hint form) and split into line requests.
 The W beats of one line are gathered in a build register, which holds the
 finished line until it enters a bank queue. Stores and atomics keep their data
-in the line buffer, a RAM of one entry per store slot, and the bank queues
-carry the slot index. A store still in a bank queue absorbs a later store to
-the same line unless a read or atomic to that line was accepted in between. The
-merge is a masked write of the new bytes into the older entry. Line requests
-enter one queue per bank, so a full bank does not block the others. These
-queues are the only request queues between a port and a bank.
+in the line buffer, a RAM of one entry per store slot, and the bank queues carry
+the slot index. A store still in a bank queue absorbs a later store to the same
+line unless a read or atomic to that line was accepted in between. The merge is
+a masked write of the new bytes into the older entry. A load entering a bank
+queue closes every store in that queue to merging, which saves a second line
+compare. Line requests enter one queue per bank, so a full bank does not block
+the others. These queues are the only request queues between a port and a bank.
 
 A store leaves with its data, which is read from the line buffer into the offer
 register (the RAM's output register) ahead of the grant. The next store is read
 in the cycle in which the offered one is granted, from the head of another
-bank's queue or from the entry behind the granted head, so stores can leave
-back to back with one line buffer read a cycle. The store chosen for the next
-read takes no more merges. Loads carry no data and leave from their queue head.
+bank's queue or from the entry behind the granted head, so stores can leave back
+to back with one line buffer read a cycle. The store chosen for the next read
+takes no more merges. Every queue head shows the offer register's data, and the
+crossbar clears the data of a load.
 
 A read line waits only while an earlier write burst of the port may still touch
-its own line and has not reached the bank queues. It then moves into a
-two-entry hold queue, and later reads to other lines pass it. A later line of a
-held burst, or a later read to the line of a held read, is held behind it. The
-read reorder buffer starts a burst's R beats only when all the burst's lines
-are in the bank queues, so that an open burst never waits for a write that is
-stuck behind an atomic waiting for R room. A burst with more lines than free
-reorder slots starts when no slot is free. A write burst still waits at its
-first line for every earlier read burst that may touch any of its lines.
+its own line and has not reached the bank queues. It then moves into a two-entry
+hold queue with the set of write bursts it waits for, and later reads to other
+lines pass it. Each write burst leaves the set when its last line reaches the
+queues. A later line of a held burst, or a later read to the line of a held
+read, is held behind it. The read reorder buffer starts a burst's R beats only
+when all the burst's lines are in the bank queues, so that an open burst never
+waits for a write that is stuck behind an atomic waiting for R room. A burst
+with more lines than free reorder slots starts when no slot is free. A write
+burst still waits at its first line for every earlier read burst that may touch
+any of its lines.
 
-Response beats are registered as they enter the port. The reorder slot of a
-line was taken before the request left, so every beat is taken at once. Read
-beats are written into the read reorder RAM at the line's slot and half. Read
-and write reorder buffers release R beats and B responses in per-ID order. An
-atomic takes a slot in both and returns its R and B independently. Its old
-value goes to a four-entry R queue as a 64-bit value with its lane offset, and
-the beat is built on the way out.
+Response beats are registered as they enter the port. The reorder slot of a line
+was taken before the request left, so every beat is taken at once. Read beats
+are written into the read reorder RAM at the line's slot and half. Read and
+write reorder buffers release R beats and B responses in per-ID order. The R
+beat is driven from the RAM's output register, and the next beat is read as it
+is taken. An atomic takes a slot in both and returns its R and B independently.
+Its old value goes to a four-entry R queue as a 64-bit value with its lane
+offset, and the beat is built on the way out. The R beat of an atomic refused in
+the port waits in a register for a cycle without a bank answer, so no path runs
+from the response side into write acceptance.
 
 .. list-table:: RAMs of one port
    :header-rows: 1
@@ -146,11 +153,12 @@ Crossbar
 The crossbar holds no request or response. For each bank it arbitrates round
 robin over the heads of the ports' queues for that bank and forwards the
 winner's request, with its store data, to the bank in the cycle of the grant. A
-grant that the bank has not taken stays with its port until the bank takes it.
-For each port it arbitrates round robin over the bank responses addressed to
-that port. After the first beat of a two-beat read it stays with that bank for
-the second beat. Ports take a beat in every cycle, so a bank's response is
-taken as soon as its port chooses it.
+grant that the bank has not taken stays with its port until the bank takes it. A
+load's data fields are cleared here, once per bank. For each port it arbitrates
+round robin over the bank responses addressed to that port. After the first beat
+of a two-beat read it stays with that bank for the second beat. Ports take a
+beat in every cycle, so a bank's response is taken as soon as its port chooses
+it.
 
 Bank
 ----
