@@ -108,7 +108,7 @@ Planned tests not written
 -------------------------
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
-exist yet. The H-build ones are a port unit testbench, ``dir_reset_first_access``,
+exist yet. The H-build ones are ``dir_reset_first_access``,
 ``dir_apb_regs``, ``dir_axi_bursts``, ``dir_axi_errors``, ``dir_write_merge``,
 ``dir_atomics``, ``dir_hints``, ``dir_error_log``, ``dir_link_credits``,
 ``rnd_stress``, ``rnd_ecc`` and ``rnd_reset``. The others wait for their features:
@@ -138,10 +138,16 @@ Known weaknesses
      - Found by reasoning, never seen: every fill entry settled, each with
        waiters that need a new fill entry. The fix would let the head waiter
        reuse its own entry, as is done for victim entries.
-   * - port order holds
-     - A read held behind an earlier overlapping write whose data is late also
-       holds later reads of the same port, and the hold covers the whole line
-       range of the earlier burst. This limits throughput, not correctness.
+   * - long read bursts in the port
+     - Found by reasoning, never seen. A read burst starts its R beats once all
+       its lines are in the bank queues, except that a burst with more lines
+       than free reorder slots starts when no slot is free. If such a burst has
+       a later line held behind an earlier write, and that write is behind a
+       fifth atomic waiting for R room while four atomic R beats wait behind
+       the open burst, the port hangs.
+   * - read hold queue
+     - Two entries. A third held read waits at the head of the read pipe and
+       holds the reads behind it.
    * - wait data stored twice
      - S0 and the fill path read the wait buffer in one cycle, so its data has
        two copies (28 register-file macros a bank).

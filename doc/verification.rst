@@ -125,9 +125,13 @@ Unit testbenches
        decoder on all single and double error positions of both code widths,
        RAM wrapper read and write timing with the 1R1W old-data rule, and each
        rule of the common checkers firing on its violation.
-   * - port
-     - Burst splitting, merging, per-ID release, atomic and hint decoding and
-       every port-level error response, against a bank model. Not yet written.
+   * - port (``dv/unit/port``)
+     - Two ports and the crossbar against bank models with random ready and
+       out-of-order answers, and a reference model per port that applies
+       bursts in address handshake order: dir_bursts, dir_narrow, dir_merge,
+       dir_id_order, dir_atomics, dir_hints, dir_errors, dir_read_pass,
+       dir_closed, dir_reset and rnd_mix on five seeds. Every R beat and B is
+       checked for data, code, order and RLAST.
    * - bank (``dv/unit/bank``)
      - At the smallest corner and at one bank of the default build: sweep,
        dir_basic, dir_atomics, dir_same_line_misses, dir_secondary_miss,
