@@ -56,6 +56,7 @@ module sea_xbar
     logic              held;
     logic [PORT_W-1:0] held_port;
     logic [PORT_W-1:0] chosen;
+    logic [ PORTS-1:0] carry;
 
     sea_rr_arb #(
         .N(PORTS)
@@ -72,18 +73,32 @@ module sea_xbar
     assign chosen = held ? held_port : grant_index;
     assign bank_valid[b] = grant_valid;
 
-    // a port leaves a load's data undefined; it is cleared here so that the bank sees a steady
-    // payload
+    // a port leaves a load's data undefined; the data fields are selected only from a chosen
+    // store, so a load reaches the bank with them clear and its payload steady
     always_comb begin
-      bank_payload[b] = req_payload[b][chosen];
-      if (bank_payload[b].op == REQ_LOAD) begin
-        bank_payload[b].mask = '0;
-        bank_payload[b].data = '0;
-        bank_payload[b].amo_op = AMO_ADD;
-        bank_payload[b].amo_wide = 1'b0;
-        bank_payload[b].amo_offset = '0;
-        bank_payload[b].amo_compare = '0;
+      for (int p = 0; p < PORTS; p++) begin
+        carry[p] = (chosen == PORT_W'(p)) && req_payload[b][p].op != REQ_LOAD;
       end
+    end
+
+    always_comb begin
+      logic [1:0] amo_op;
+      bank_payload[b] = req_payload[b][chosen];
+      bank_payload[b].mask = '0;
+      bank_payload[b].data = '0;
+      bank_payload[b].amo_wide = 1'b0;
+      bank_payload[b].amo_offset = '0;
+      bank_payload[b].amo_compare = '0;
+      amo_op = '0;
+      for (int p = 0; p < PORTS; p++) begin
+        bank_payload[b].mask |= req_payload[b][p].mask & {LINE_BYTES{carry[p]}};
+        bank_payload[b].data |= req_payload[b][p].data & {LINE_W{carry[p]}};
+        bank_payload[b].amo_wide |= req_payload[b][p].amo_wide & carry[p];
+        bank_payload[b].amo_offset |= req_payload[b][p].amo_offset & {LINE_OFF_W{carry[p]}};
+        bank_payload[b].amo_compare |= req_payload[b][p].amo_compare & {64{carry[p]}};
+        amo_op |= req_payload[b][p].amo_op & {2{carry[p]}};
+      end
+      bank_payload[b].amo_op = amo_op_e'(amo_op);
     end
 
     always_comb begin
