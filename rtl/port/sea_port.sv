@@ -82,6 +82,8 @@ module sea_port
   logic        [      ORDER_W-1:0] read_query_order;
   logic        [ORDER_ENTRIES-1:0] read_blockers;
   logic        [ORDER_ENTRIES-1:0] write_finished;
+  logic        [ORDER_ENTRIES-1:0] read_clear;
+  logic        [      ORDER_W-1:0] read_alloc_order;
   logic                            write_blocked;
   logic                            read_done_valid;
   logic                            read_local_done_valid;
@@ -200,6 +202,7 @@ module sea_port
       .read_query_order     (read_query_order),
       .read_blockers        (read_blockers),
       .write_finished       (write_finished),
+      .read_clear           (read_clear),
       .write_query_order    (write_line.order),
       .write_blocked        (write_blocked),
       .read_done_valid      (read_done_valid),
@@ -239,6 +242,7 @@ module sea_port
       .alloc_wrap        (read_alloc_wrap),
       .alloc_last        (read_alloc_last),
       .alloc_first       (read_alloc_first),
+      .alloc_order       (read_alloc_order),
       .alloc_local       (read_alloc_local),
       .alloc_resp        (read_alloc_resp),
       .local_issued_valid(local_issued_valid),
@@ -377,12 +381,14 @@ module sea_port
       .alloc_wrap        (read_alloc_wrap),
       .alloc_last        (read_alloc_last),
       .alloc_first       (read_alloc_first),
+      .alloc_order       (read_alloc_order),
       .alloc_local       (read_alloc_local),
       .alloc_resp        (read_alloc_resp),
       .issued_valid      (read_push_valid && read_push.last),
       .issued_slot       (SLOT_W'(read_push.first)),
       .local_issued_valid(local_issued_valid),
       .local_issued_slot (SLOT_W'(local_issued_first)),
+      .burst_clear       (read_clear),
       .fill_valid        (fill_valid),
       .fill_slot         (SLOT_W'(rsp_payload.txn)),
       .fill_beat         (rsp_payload.beat),

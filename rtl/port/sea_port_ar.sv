@@ -35,6 +35,7 @@ module sea_port_ar
     output logic      [  LINE_OFF_W-1:0] alloc_wrap,
     output logic                         alloc_last,
     output logic                         alloc_first,
+    output logic      [     ORDER_W-1:0] alloc_order,
     output logic                         alloc_local,
     output axi_resp_e                    alloc_resp,
 
@@ -179,6 +180,7 @@ module sea_port_ar
 
   // slot of the first line of the burst in flight
   assign alloc_first = !started;
+  assign alloc_order = split_info.order;
   assign first = started ? first_slot : TXN_W'(alloc_slot);
 
   always_ff @(posedge clk) begin

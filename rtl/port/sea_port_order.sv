@@ -37,6 +37,9 @@ module sea_port_order
     // write bursts whose last line has reached the queues this cycle
     output logic [ORDER_ENTRIES-1:0] write_finished,
 
+    // read bursts that no earlier write may still hold
+    output logic [ORDER_ENTRIES-1:0] read_clear,
+
     // write lines, checked against the earlier reads that may touch any line of the burst
     input  logic [ORDER_W-1:0] write_query_order,
     output logic               write_blocked,
@@ -75,6 +78,21 @@ module sea_port_order
   logic    [ ORDER_ENTRIES-1:0]                     write_overlap;
   logic    [        PAGE_W-1:0]                     query_page;
   logic    [LINE_IN_PAGE_W-1:0]                     query_line_in_page;
+  logic                                             read_fresh_valid;
+  logic    [       ORDER_W-1:0]                     read_fresh_index;
+  logic    [        PAGE_W-1:0]                     read_fresh_page;
+  logic    [LINE_IN_PAGE_W-1:0]                     read_fresh_first;
+  logic    [LINE_IN_PAGE_W-1:0]                     read_fresh_last;
+  logic    [ ORDER_ENTRIES-1:0]                     fresh_overlap;
+  logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] burst_blockers;
+  // verilator lint_off UNUSEDSIGNAL
+  // write bursts need no set of their own
+  logic                                             write_fresh_valid;
+  logic    [       ORDER_W-1:0]                     write_fresh_index;
+  logic    [        PAGE_W-1:0]                     write_fresh_page;
+  logic    [LINE_IN_PAGE_W-1:0]                     write_fresh_first;
+  logic    [LINE_IN_PAGE_W-1:0]                     write_fresh_last;
+  // verilator lint_on UNUSEDSIGNAL
 
   // opposite-direction bursts each entry must not pass
   logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_writes;
@@ -118,7 +136,12 @@ module sea_port_order
       .in_window  (read_in_window),
       .entry_page (read_page),
       .entry_first(read_first),
-      .entry_last (read_last)
+      .entry_last (read_last),
+      .fresh_valid(read_fresh_valid),
+      .fresh_index(read_fresh_index),
+      .fresh_page (read_fresh_page),
+      .fresh_first(read_fresh_first),
+      .fresh_last (read_fresh_last)
   );
 
   sea_port_order_table u_write_table (
@@ -139,7 +162,12 @@ module sea_port_order
       .in_window  (write_in_window),
       .entry_page (write_page),
       .entry_first(write_first),
-      .entry_last (write_last)
+      .entry_last (write_last),
+      .fresh_valid(write_fresh_valid),
+      .fresh_index(write_fresh_index),
+      .fresh_page (write_fresh_page),
+      .fresh_first(write_fresh_first),
+      .fresh_last (write_fresh_last)
   );
 
   // an aw in the same cycle as an ar counts as the earlier
@@ -197,5 +225,39 @@ module sea_port_order
 
   assign read_blockers  = older_writes[read_query_order] & write_overlap;
   assign write_finished = write_done;
+
+  // earlier writes that may touch any line of a read burst, worked out once as the burst is
+  // captured and dropped as they reach the queues; a burst whose set is empty can no longer
+  // be held
+  always_comb begin
+    for (int i = 0; i < ORDER_ENTRIES; i++) begin
+      fresh_overlap[i] = write_live[i]
+                      && (!write_known[i] || (write_page[i] == read_fresh_page
+                                              && read_fresh_first <= write_last[i]
+                                              && read_fresh_last >= write_first[i]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_blockers <= '0;
+    end else begin
+      for (int i = 0; i < ORDER_ENTRIES; i++) begin
+        if (read_new[i]) begin
+          burst_blockers[i] <= '1;
+        end else if (read_fresh_valid && read_fresh_index == ORDER_W'(i)) begin
+          burst_blockers[i] <= older_writes[i] & fresh_overlap & ~write_done;
+        end else begin
+          burst_blockers[i] <= burst_blockers[i] & ~write_done;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ORDER_ENTRIES; i++) begin
+      read_clear[i] = burst_blockers[i] == '0;
+    end
+  end
 
 endmodule

@@ -27,7 +27,14 @@ module sea_port_order_table
     // lines each entry may touch
     output logic [ORDER_ENTRIES-1:0][        PAGE_W-1:0] entry_page,
     output logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_first,
-    output logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_last
+    output logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_last,
+
+    // the entry being captured this cycle
+    output logic                      fresh_valid,
+    output logic [       ORDER_W-1:0] fresh_index,
+    output logic [        PAGE_W-1:0] fresh_page,
+    output logic [LINE_IN_PAGE_W-1:0] fresh_first,
+    output logic [LINE_IN_PAGE_W-1:0] fresh_last
 );
 
   localparam int unsigned REGION_W = 10;
@@ -115,6 +122,12 @@ module sea_port_order_table
   ) || page_in_window(
       capture_page, dev_window
   );
+
+  assign fresh_valid = capture_valid;
+  assign fresh_index = capture_index;
+  assign fresh_page = capture_page;
+  assign fresh_first = first;
+  assign fresh_last = last;
 
   always_ff @(posedge clk) begin
     if (capture_valid) begin

@@ -20,6 +20,7 @@ module sea_port_rrob
     input  logic      [  LINE_OFF_W-1:0] alloc_wrap,
     input  logic                         alloc_last,
     input  logic                         alloc_first,
+    input  logic      [     ORDER_W-1:0] alloc_order,
     input  logic                         alloc_local,
     input  axi_resp_e                    alloc_resp,
 
@@ -28,6 +29,9 @@ module sea_port_rrob
     input logic [SLOT_W-1:0] issued_slot,
     input logic              local_issued_valid,
     input logic [SLOT_W-1:0] local_issued_slot,
+
+    // read bursts, by handshake order entry, that no earlier write may still hold
+    input logic [ORDER_ENTRIES-1:0] burst_clear,
 
     // line data from a bank, one beat at a time
     input logic                   fill_valid,
@@ -90,6 +94,7 @@ module sea_port_rrob
   logic         [              SLOTS-1:0]                   slot_last;
   logic         [              SLOTS-1:0]                   slot_zero;
   logic         [              SLOTS-1:0]                   slot_first;
+  logic         [              SLOTS-1:0][     ORDER_W-1:0] slot_order;
   logic         [              SLOTS-1:0]                   issued;
   axi_resp_e    [              SLOTS-1:0]                   slot_resp;
 
@@ -191,15 +196,15 @@ module sea_port_rrob
 
   // id heads and successors of lines already chosen, excluding the chosen ones; while the
   // last chosen line leaves its burst open only that burst's id may follow. A burst starts
-  // once all its lines are past the held reads, so that an open burst does not wait on a
-  // write stuck behind an atomic that waits for r room. A burst longer than the free slots
-  // cannot get there and starts when no slot is free.
+  // once no earlier write can hold any of its lines, or once all its lines are queued, so
+  // that an open burst never waits on a write stuck behind an atomic that waits for r room.
   assign tail_valid_line = pick_valid || seq_valid;
   assign tail_slot = pick_valid ? pick_slot : seq_slot;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      candidate[s] = valid[s] && done[s] && (!slot_first[s] || issued[s] || !alloc_ready)
+      candidate[s] = valid[s] && done[s]
+                  && (!slot_first[s] || issued[s] || burst_clear[slot_order[s]])
                   && (!has_prev[s] || (tail_valid_line && prev[s] == tail_slot))
                   && !(pick_valid && pick_slot == SLOT_W'(s))
                   && !(seq_valid && seq_slot == SLOT_W'(s))
@@ -350,6 +355,7 @@ module sea_port_rrob
       slot_last[alloc_slot]   <= alloc_last;
       slot_zero[alloc_slot]   <= alloc_local;
       slot_first[alloc_slot]  <= alloc_first;
+      slot_order[alloc_slot]  <= alloc_order;
       slot_resp[alloc_slot]   <= alloc_resp;
     end
     if (fill_valid) begin

@@ -392,6 +392,37 @@ module sea_port_tb;
                   "read pass: same-id reads returned out of order");
   endtask
 
+  // 4 KiB reads, more lines than reorder slots, one of them behind a write with late data and
+  // atomics whose r beats wait
+  task automatic test_long_burst();
+    burst late;
+    burst long_read;
+    burst item;
+    logic [ADDR_W-1:0] page;
+    env.wait_idle(1000);
+    foreach (env.masters[p]) begin
+      env.masters[p].ready_percent = 30;
+    end
+    page = env.region(0) + ADDR_W'('h2000);
+    late = make_write(env.models[0], 6'd1, page + ADDR_W'(60 * 64), 8'd1, 3'd5, 2'b01, 0);
+    late.w_delay = 400;
+    long_read = make_read(6'd2, page, 8'd127, 3'd5, 2'b01);
+    long_read.after = late;
+    for (int i = 0; i < 6; i++) begin
+      item = make_atomic(6'(48 + i), page + ADDR_W'(i * 8), 3'd3, 3'(WOP_FETCH_ADD), 64'(i + 1), '0,
+                         1'b1);
+      env.masters[0].add(item);
+    end
+    env.masters[0].add(late);
+    env.masters[0].add(long_read);
+    env.masters[0].add(make_read(6'd3, page, 8'd127, 3'd5, 2'b01));
+    env.masters[1].add(make_read(6'd2, env.region(1), 8'd127, 3'd5, 2'b01));
+    env.masters[1].add(make_read(6'd2, env.region(1) + 'h1000, 8'd255, 3'd4, 2'b01));
+    env.wait_idle(20000);
+    report::check(long_read.done_cycle > env.masters[0].w_release_cycle,
+                  "long burst: the read finished before the write data it waits for was sent");
+  endtask
+
   // no port is ready while it is closed; queued traffic goes once it opens
   task automatic test_closed();
     enable = 1'b0;
@@ -582,18 +613,19 @@ module sea_port_tb;
     @(posedge clk);
 
     case (test_name)
-      "dir_bursts":    test_bursts();
-      "dir_narrow":    test_narrow();
-      "dir_merge":     test_merge();
-      "dir_id_order":  test_id_order();
-      "dir_atomics":   test_atomics();
-      "dir_hints":     test_hints();
-      "dir_errors":    test_errors();
-      "dir_read_pass": test_read_pass();
-      "dir_closed":    test_closed();
-      "dir_reset":     test_reset();
-      "rnd_mix":       test_random(600);
-      default:         report::check(1'b0, {"unknown test ", test_name});
+      "dir_bursts":     test_bursts();
+      "dir_narrow":     test_narrow();
+      "dir_merge":      test_merge();
+      "dir_id_order":   test_id_order();
+      "dir_atomics":    test_atomics();
+      "dir_hints":      test_hints();
+      "dir_errors":     test_errors();
+      "dir_read_pass":  test_read_pass();
+      "dir_long_burst": test_long_burst();
+      "dir_closed":     test_closed();
+      "dir_reset":      test_reset();
+      "rnd_mix":        test_random(600);
+      default:          report::check(1'b0, {"unknown test ", test_name});
     endcase
 
     total = env.completed();
