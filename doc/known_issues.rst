@@ -138,13 +138,6 @@ Known weaknesses
      - Found by reasoning, never seen: every fill entry settled, each with
        waiters that need a new fill entry. The fix would let the head waiter
        reuse its own entry, as is done for victim entries.
-   * - long read bursts in the port
-     - Found by reasoning, never seen. A read burst starts its R beats once all
-       its lines are in the bank queues, except that a burst with more lines
-       than free reorder slots starts when no slot is free. If such a burst has
-       a later line held behind an earlier write, and that write is behind a
-       fifth atomic waiting for R room while four atomic R beats wait behind
-       the open burst, the port hangs.
    * - read hold queue
      - Two entries. A third held read waits at the head of the read pipe and
        holds the reads behind it.
