@@ -115,11 +115,12 @@ hold queue with the set of write bursts it waits for, and later reads to other
 lines pass it. Each write burst leaves the set when its last line reaches the
 queues. A later line of a held burst, or a later read to the line of a held
 read, is held behind it. The read reorder buffer starts a burst's R beats only
-when all the burst's lines are in the bank queues, so that an open burst never
-waits for a write that is stuck behind an atomic waiting for R room. A burst
-with more lines than free reorder slots starts when no slot is free. A write
-burst still waits at its first line for every earlier read burst that may touch
-any of its lines.
+when no earlier write burst can still hold any of its lines, or when all its
+lines are in the bank queues. An open burst therefore never waits for a write
+that is stuck behind an atomic waiting for R room. The set of earlier writes
+that a read burst waits for is worked out once, when the burst is captured, and
+shrinks as they reach the queues. A write burst still waits at its first line
+for every earlier read burst that may touch any of its lines.
 
 Response beats are registered as they enter the port. The reorder slot of a line
 was taken before the request left, so every beat is taken at once. Read beats
