@@ -30,7 +30,10 @@ module sea_port_order
     output logic [ORDER_ENTRIES-1:0] write_in_window,
 
     // a read line, checked against the earlier writes that may touch its own line
+    // verilator lint_off UNUSEDSIGNAL
+    // pages are told apart by their low bits only
     input  logic [  LINE_ADDR_W-1:0] read_query_line,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [      ORDER_W-1:0] read_query_order,
     output logic [ORDER_ENTRIES-1:0] read_blockers,
 
@@ -68,19 +71,19 @@ module sea_port_order
   logic    [ ORDER_ENTRIES-1:0]                     write_new;
 
   // lines each burst may touch
-  logic    [ ORDER_ENTRIES-1:0][        PAGE_W-1:0] read_page;
+  logic    [ ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] read_page;
   logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_first;
   logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_last;
-  logic    [ ORDER_ENTRIES-1:0][        PAGE_W-1:0] write_page;
+  logic    [ ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] write_page;
   logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_first;
   logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_last;
   logic                                             write_look_known;
   logic    [ ORDER_ENTRIES-1:0]                     write_overlap;
-  logic    [        PAGE_W-1:0]                     query_page;
+  logic    [    PAGE_TAG_W-1:0]                     query_page;
   logic    [LINE_IN_PAGE_W-1:0]                     query_line_in_page;
   logic                                             read_fresh_valid;
   logic    [       ORDER_W-1:0]                     read_fresh_index;
-  logic    [        PAGE_W-1:0]                     read_fresh_page;
+  logic    [    PAGE_TAG_W-1:0]                     read_fresh_page;
   logic    [LINE_IN_PAGE_W-1:0]                     read_fresh_first;
   logic    [LINE_IN_PAGE_W-1:0]                     read_fresh_last;
   logic    [ ORDER_ENTRIES-1:0]                     fresh_overlap;
@@ -89,7 +92,7 @@ module sea_port_order
   // write bursts need no set of their own
   logic                                             write_fresh_valid;
   logic    [       ORDER_W-1:0]                     write_fresh_index;
-  logic    [        PAGE_W-1:0]                     write_fresh_page;
+  logic    [    PAGE_TAG_W-1:0]                     write_fresh_page;
   logic    [LINE_IN_PAGE_W-1:0]                     write_fresh_first;
   logic    [LINE_IN_PAGE_W-1:0]                     write_fresh_last;
   // verilator lint_on UNUSEDSIGNAL
@@ -211,7 +214,7 @@ module sea_port_order
   assign write_blocked = (older_reads[write_query_order] & read_overlap) != '0;
 
   // a read line waits only for earlier write bursts that may touch that line
-  assign query_page = read_query_line[LINE_ADDR_W-1:LINE_IN_PAGE_W];
+  assign query_page = read_query_line[LINE_IN_PAGE_W+:PAGE_TAG_W];
   assign query_line_in_page = read_query_line[LINE_IN_PAGE_W-1:0];
 
   always_comb begin

@@ -25,14 +25,14 @@ module sea_port_order_table
     output logic [ORDER_ENTRIES-1:0] in_window,
 
     // lines each entry may touch
-    output logic [ORDER_ENTRIES-1:0][        PAGE_W-1:0] entry_page,
+    output logic [ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] entry_page,
     output logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_first,
     output logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_last,
 
     // the entry being captured this cycle
     output logic                      fresh_valid,
     output logic [       ORDER_W-1:0] fresh_index,
-    output logic [        PAGE_W-1:0] fresh_page,
+    output logic [    PAGE_TAG_W-1:0] fresh_page,
     output logic [LINE_IN_PAGE_W-1:0] fresh_first,
     output logic [LINE_IN_PAGE_W-1:0] fresh_last
 );
@@ -125,13 +125,13 @@ module sea_port_order_table
 
   assign fresh_valid = capture_valid;
   assign fresh_index = capture_index;
-  assign fresh_page = capture_page;
+  assign fresh_page = capture_page[PAGE_TAG_W-1:0];
   assign fresh_first = first;
   assign fresh_last = last;
 
   always_ff @(posedge clk) begin
     if (capture_valid) begin
-      entry_page[capture_index]  <= capture_page;
+      entry_page[capture_index]  <= capture_page[PAGE_TAG_W-1:0];
       entry_first[capture_index] <= first;
       entry_last[capture_index]  <= last;
       in_window[capture_index]   <= window_hit;

@@ -8,6 +8,10 @@ package sea_port_pkg;
   localparam int unsigned ORDER_ENTRIES = 8;
   localparam int unsigned ORDER_W = 3;
   localparam int unsigned LINE_IN_PAGE_W = PAGE_OFF_W - LINE_OFF_W;
+
+  // the order tables keep the low page bits only; pages that share them count as one, which
+  // can only make a request wait longer
+  localparam int unsigned PAGE_TAG_W = 12;
   localparam int unsigned DEV_PAGES_W = DEV_MEM_MAX_BYTES_LOG2 - PAGE_OFF_W;
 
   typedef enum logic [1:0] {
