@@ -113,7 +113,9 @@ module sea_port_aw
   beat_t                          in_beat;
   beat_t                          beat;
   logic                           beat_valid;
-  logic                           beat_fifo_ready;
+  logic                           arrive;
+  logic                           skid_valid;
+  beat_t                          skid;
   logic                           step;
   logic                           record_end;
   logic        [BEAT_COUNT_W-1:0] beat_count;
@@ -137,7 +139,6 @@ module sea_port_aw
   // verilator lint_off UNUSEDSIGNAL
   // fifo occupancy not needed
   logic        [             1:0] address_count;
-  logic        [             1:0] beat_fifo_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // acceptance
@@ -169,23 +170,29 @@ module sea_port_aw
   assign in_beat.data = s_axi_wdata;
   assign in_beat.strb = s_axi_wstrb;
   assign in_beat.last = s_axi_wlast;
-  assign s_axi_wready = enable && beat_fifo_ready;
 
-  sea_fifo #(
-      .T    (beat_t),
-      .DEPTH(2)
-  ) u_beat_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (s_axi_wvalid && enable),
-      .in_ready (beat_fifo_ready),
-      .in_data  (in_beat),
-      .out_valid(beat_valid),
-      .out_ready(step),
-      .out_data (beat),
-      .count    (beat_fifo_count)
-  );
+  // a w beat goes straight into the build register, or waits in the skid register while the
+  // build register cannot take it; wready is the skid register's state
+  assign s_axi_wready = enable && !skid_valid;
+  assign arrive = s_axi_wvalid && s_axi_wready;
+  assign beat_valid = skid_valid || arrive;
+  assign beat = skid_valid ? skid : in_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (arrive && !step) begin
+      skid_valid <= 1'b1;
+    end else if (step) begin
+      skid_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive && !step) begin
+      skid <= in_beat;
+    end
+  end
 
   // opcode and burst checks
   assign opcode = address.user[AWUSER_W-1:STREAM_ID_W];
