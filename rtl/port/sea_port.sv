@@ -166,9 +166,11 @@ module sea_port
   logic                            fill_valid;
   logic                            done_valid;
   logic                            rsp_valid;
+  logic                            arrive_read;
+  logic                            arrive_amo;
   // verilator lint_off UNUSEDSIGNAL
-  // the port field was consumed by the crossbar, and a write or atomic is always its last beat
-  bank_rsp_t                       rsp_payload;
+  // a write or atomic answer is always its last beat
+  rsp_head_t                       rsp_payload;
   // verilator lint_on UNUSEDSIGNAL
 
   // the order of address handshakes is the order of the lines at the bank queues
@@ -344,9 +346,12 @@ module sea_port
     assign issue_ready[b] = bank_req[b].ready;
   end
 
-  // response beats are registered on entry; reorder space was taken before issue, so every
-  // beat is taken at once
-  assign rsp.ready = 1'b1;
+  // a response beat is written into the reorder ram as it arrives, and its head is registered
+  // for the table updates a cycle later, so no response path reaches request acceptance.
+  // Reorder space was taken before issue, so every beat is taken at once.
+  assign rsp.ready   = 1'b1;
+  assign arrive_read = rsp.valid && rsp.rsp.kind == RSP_KIND_READ;
+  assign arrive_amo  = rsp.valid && rsp.rsp.kind == RSP_KIND_AMO;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -358,7 +363,11 @@ module sea_port
 
   always_ff @(posedge clk) begin
     if (rsp.valid) begin
-      rsp_payload <= rsp.rsp;
+      rsp_payload.txn  <= rsp.rsp.txn;
+      rsp_payload.kind <= rsp.rsp.kind;
+      rsp_payload.resp <= rsp.rsp.resp;
+      rsp_payload.beat <= rsp.rsp.beat;
+      rsp_payload.last <= rsp.rsp.last;
     end
   end
 
@@ -389,12 +398,14 @@ module sea_port
       .local_issued_valid(local_issued_valid),
       .local_issued_slot (SLOT_W'(local_issued_first)),
       .burst_clear       (read_clear),
+      .write_valid       (arrive_read),
+      .write_slot        (SLOT_W'(rsp.rsp.txn)),
+      .write_beat        (rsp.rsp.beat),
+      .write_data        (rsp.rsp.data),
       .fill_valid        (fill_valid),
       .fill_slot         (SLOT_W'(rsp_payload.txn)),
-      .fill_beat         (rsp_payload.beat),
       .fill_last         (rsp_payload.last),
       .fill_resp         (rsp_payload.resp),
-      .fill_data         (rsp_payload.data),
       .amo_valid         (amo_valid),
       .amo_beat          (amo_beat),
       .local_valid       (local_valid),
@@ -435,10 +446,12 @@ module sea_port
       .line_amo_id      (line_amo_id),
       .line_amo_offset  (line_amo_offset),
       .line_amo_wide    (line_amo_wide),
+      .arrive_valid     (arrive_amo),
+      .arrive_slot      (STORE_W'(rsp.rsp.txn)),
+      .arrive_data      (rsp.rsp.data),
       .done_valid       (done_valid),
       .done_slot        (STORE_W'(rsp_payload.txn)),
       .done_resp        (rsp_payload.resp),
-      .done_data        (rsp_payload.data),
       .amo_valid        (amo_valid),
       .amo_beat         (amo_beat),
       .release_valid    (write_release_valid),

@@ -88,6 +88,15 @@ package sea_port_pkg;
     axi_resp_e           resp;
   } write_resp_t;
 
+  // response beat without its data, registered on entry
+  typedef struct packed {
+    logic [TXN_W-1:0] txn;
+    rsp_kind_e        kind;
+    axi_resp_e        resp;
+    logic             beat;
+    logic             last;
+  } rsp_head_t;
+
   // atomic r beat, the old value repeated over the beat and cut to its lanes on the way out
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;

@@ -33,20 +33,27 @@ module sea_port_rrob
     // read bursts, by handshake order entry, that no earlier write may still hold
     input logic [ORDER_ENTRIES-1:0] burst_clear,
 
-    // line data from a bank, one beat at a time
+    // line data from a bank, one beat at a time, written as it arrives
+    input logic              write_valid,
+    input logic [SLOT_W-1:0] write_slot,
+    input logic              write_beat,
+    input logic [BEAT_W-1:0] write_data,
+
+    // the same beat a cycle later
     input logic                   fill_valid,
     input logic      [SLOT_W-1:0] fill_slot,
-    input logic                   fill_beat,
     input logic                   fill_last,
     input axi_resp_e              fill_resp,
-    input logic      [BEAT_W-1:0] fill_data,
 
     // atomic beats: bank answers are always taken, local errors wait
     input  logic      amo_valid,
     input  amo_beat_t amo_beat,
     input  logic      local_valid,
     output logic      local_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // a refused atomic's beat carries no value
     input  amo_beat_t local_beat,
+    // verilator lint_on UNUSEDSIGNAL
     output logic      amo_sent,
 
     // slot retired after its last beat was read out
@@ -154,7 +161,8 @@ module sea_port_rrob
 
   logic                                                     amo_in_valid;
   logic                                                     local_held;
-  amo_beat_t                                                local_beat_held;
+  logic         [           AXI_ID_W-1:0]                   local_id;
+  axi_resp_e                                                local_resp;
   // verilator lint_off UNUSEDSIGNAL
   // room was reserved at address decode
   logic                                                     amo_in_ready;
@@ -372,9 +380,9 @@ module sea_port_rrob
       .read_enable  (issue),
       .read_address ({seq_slot, seq_offset[LINE_OFF_W-1]}),
       .read_data    (read_data),
-      .write_enable (fill_valid),
-      .write_address({fill_slot, fill_beat}),
-      .write_data   (fill_data)
+      .write_enable (write_valid),
+      .write_address({write_slot, write_beat}),
+      .write_data   (write_data)
   );
 
   always_ff @(posedge clk) begin
@@ -396,8 +404,8 @@ module sea_port_rrob
     end
   end
 
-  assign beat_valid    = meta_valid;
-  assign beat_out.id   = meta.id;
+  assign beat_valid = meta_valid;
+  assign beat_out.id = meta.id;
   assign beat_out.resp = meta.resp;
   assign beat_out.last = meta.last;
   assign beat_out.data = meta.zero ? '0 : read_data;
@@ -407,7 +415,13 @@ module sea_port_rrob
   // response path does not reach the write acceptance
   assign local_ready = !local_held;
   assign amo_in_valid = amo_valid || local_held;
-  assign amo_in = amo_valid ? amo_beat : local_beat_held;
+  assign amo_in = amo_valid ? amo_beat : '{
+          id: local_id,
+          resp: local_resp,
+          offset: '0,
+          wide: 1'b0,
+          value: '0
+      };
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -421,7 +435,8 @@ module sea_port_rrob
 
   always_ff @(posedge clk) begin
     if (local_valid && local_ready) begin
-      local_beat_held <= local_beat;
+      local_id   <= local_beat.id;
+      local_resp <= local_beat.resp;
     end
   end
 

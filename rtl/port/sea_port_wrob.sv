@@ -35,11 +35,15 @@ module sea_port_wrob
     input logic      [LINE_OFF_W-1:0] line_amo_offset,
     input logic                       line_amo_wide,
 
-    // write and atomic completions from the banks
+    // an atomic's answer as it arrives, for its old value
+    input logic               arrive_valid,
+    input logic [STORE_W-1:0] arrive_slot,
+    input logic [ BEAT_W-1:0] arrive_data,
+
+    // write and atomic completions from the banks, a cycle after they arrive
     input logic                    done_valid,
     input logic      [STORE_W-1:0] done_slot,
     input axi_resp_e               done_resp,
-    input logic      [ BEAT_W-1:0] done_data,
 
     // atomic old value as an r beat
     output logic      amo_valid,
@@ -101,6 +105,8 @@ module sea_port_wrob
 
   logic        [         4:0]                 amo_offset;
   logic        [        63:0]                 amo_value;
+  logic        [         4:2]                 arrive_offset;
+  logic        [        63:0]                 arrive_value;
 
   // free slots
   always_comb begin
@@ -246,10 +252,19 @@ module sea_port_wrob
     end
   end
 
-  // old value from the one beat, which holds the operand; zero on an error
+  // old value from the one beat, which holds the operand, taken as the beat arrives; zero on
+  // an error
+  assign arrive_offset = store_amo_offset[arrive_slot][4:2];
+  assign arrive_value = store_amo_wide[arrive_slot] ? arrive_data[64*arrive_offset[4:3]+:64]
+                                                    : {2{arrive_data[32*arrive_offset+:32]}};
+
+  always_ff @(posedge clk) begin
+    if (arrive_valid) begin
+      amo_value <= arrive_value;
+    end
+  end
+
   assign amo_offset = store_amo_offset[done_slot][4:0];
-  assign amo_value = store_amo_wide[done_slot] ? done_data[64*amo_offset[4:3]+:64]
-                                               : {2{done_data[32*amo_offset[4:2]+:32]}};
   assign amo_valid = done_valid && store_amo[done_slot];
   assign amo_beat.id = store_amo_id[done_slot];
   assign amo_beat.resp = done_resp;
