@@ -18,6 +18,10 @@ module sea_port_bankq
     // youngest store to the line that may still take more bytes, and the burst that last
     // wrote into it
     input  logic [LINE_ADDR_W-1:0] query_line,
+    input  logic                   exclude_valid,
+    input  logic [      TXN_W-1:0] exclude_txn,
+    input  logic                   claim_valid,
+    input  logic [      TXN_W-1:0] claim_txn,
     output logic                   merge_hit,
     output logic [      TXN_W-1:0] merge_txn,
     output logic [      TXN_W-1:0] merge_burst,
@@ -73,13 +77,16 @@ module sea_port_bankq
 
   // a store or atomic pushed for the queried line closes the store it did not merge into, so
   // at most one entry a line merges; a load closes every store in the queue, which spares a
-  // second line compare
+  // second line compare. The offered store and the one chosen for the next read take no
+  // merge, and a store pushed past them closes them as well.
   always_comb begin
     merge_hit   = 1'b0;
     merge_txn   = '0;
     merge_burst = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      match[i] = valid[i] && mergeable[i] && entry_line[i] == query_line;
+      match[i] = valid[i] && mergeable[i] && entry_line[i] == query_line
+              && !(exclude_valid && entry_txn[i] == exclude_txn)
+              && !(claim_valid && entry_txn[i] == claim_txn);
       merge_hit |= match[i];
       merge_txn |= match[i] ? entry_txn[i] : '0;
       merge_burst |= match[i] ? entry_burst[i] : '0;
@@ -100,7 +107,7 @@ module sea_port_bankq
       end
       if (push) begin
         for (int i = 0; i < DEPTH; i++) begin
-          if (push_op == REQ_LOAD || match[i]) begin
+          if (push_op == REQ_LOAD || entry_line[i] == query_line) begin
             mergeable[i] <= 1'b0;
           end
         end

@@ -208,9 +208,7 @@ module sea_port_enq
 
   // read and write lines for one bank take turns
   assign write_local = (write_line.kind == WLINE_LOCAL);
-  assign write_hit = (write_line.kind == WLINE_STORE) && merge_hit[write_bank]
-                  && !(offer_valid && merge_txn[write_bank] == offer_txn)
-                  && !(pick_valid && merge_txn[write_bank] == pick_txn);
+  assign write_hit = (write_line.kind == WLINE_STORE) && merge_hit[write_bank];
   assign write_op = (write_line.kind == WLINE_AMO) ? REQ_AMO : REQ_STORE;
   assign write_open = write_valid && !write_blocked;
   assign conflict = read_pick_valid && write_open && !write_local && read_bank == write_bank;
@@ -309,31 +307,35 @@ module sea_port_enq
     sea_port_bankq #(
         .DEPTH(QUEUE_DEPTH)
     ) u_queue (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .push_valid  (push_valid[b]),
-        .push_ready  (push_ready[b]),
-        .push_op     (push_op),
-        .push_line   (push_line),
-        .push_txn    (push_txn),
-        .push_stream (push_stream),
-        .push_halves (push_halves),
-        .push_burst  (write_line.burst),
-        .query_line  (write_line.line),
-        .merge_hit   (merge_hit[b]),
-        .merge_txn   (merge_txn[b]),
-        .merge_burst (merge_burst[b]),
-        .merge       (write_merge && write_bank == BANK_W'(b)),
-        .out_valid   (out_valid[b]),
-        .pop         (pop[b]),
-        .out_op      (out_op[b]),
-        .out_line    (out_line[b]),
-        .out_txn     (out_txn[b]),
-        .out_stream  (out_stream[b]),
-        .out_halves  (out_halves[b]),
-        .second_valid(second_valid[b]),
-        .second_op   (second_op[b]),
-        .second_txn  (second_txn[b])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .push_valid   (push_valid[b]),
+        .push_ready   (push_ready[b]),
+        .push_op      (push_op),
+        .push_line    (push_line),
+        .push_txn     (push_txn),
+        .push_stream  (push_stream),
+        .push_halves  (push_halves),
+        .push_burst   (write_line.burst),
+        .query_line   (write_line.line),
+        .exclude_valid(offer_valid),
+        .exclude_txn  (offer_txn),
+        .claim_valid  (pick_valid),
+        .claim_txn    (pick_txn),
+        .merge_hit    (merge_hit[b]),
+        .merge_txn    (merge_txn[b]),
+        .merge_burst  (merge_burst[b]),
+        .merge        (write_merge && write_bank == BANK_W'(b)),
+        .out_valid    (out_valid[b]),
+        .pop          (pop[b]),
+        .out_op       (out_op[b]),
+        .out_line     (out_line[b]),
+        .out_txn      (out_txn[b]),
+        .out_stream   (out_stream[b]),
+        .out_halves   (out_halves[b]),
+        .second_valid (second_valid[b]),
+        .second_op    (second_op[b]),
+        .second_txn   (second_txn[b])
     );
 
     // a store head goes out only with its data in the offer register
