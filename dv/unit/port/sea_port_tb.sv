@@ -423,6 +423,40 @@ module sea_port_tb;
                   "long burst: the read finished before the write data it waits for was sent");
   endtask
 
+  // one port writing half lines to every bank with nothing pushing back: stores should leave
+  // at about one a cycle
+  task automatic test_store_rate();
+    int count;
+    longint first;
+    longint last;
+    real rate;
+    count = 200;
+    foreach (env.banks[b]) begin
+      env.banks[b].ready_percent = 100;
+      env.banks[b].delay_max = 0;
+    end
+    env.masters[0].valid_percent = 100;
+    env.masters[0].ready_percent = 100;
+    for (int i = 0; i < count; i++) begin
+      env.masters[0].add(
+          make_write(env.models[0], 6'(i % 8), line_address(0, i % 256), 8'd0, 3'd5, 2'b01, 1'b0));
+    end
+    env.wait_idle(5000);
+    first = env.banks[0].first_store_cycle;
+    last  = 0;
+    foreach (env.banks[b]) begin
+      if (env.banks[b].first_store_cycle < first) begin
+        first = env.banks[b].first_store_cycle;
+      end
+      if (env.banks[b].last_store_cycle > last) begin
+        last = env.banks[b].last_store_cycle;
+      end
+    end
+    rate = real'(count) / real'(last - first + 1);
+    $display("figure: stores a cycle from one port %0.2f", rate);
+    report::check(rate >= 0.9, $sformatf("store rate %0.2f a cycle, expected at least 0.9", rate));
+  endtask
+
   // no port is ready while it is closed; queued traffic goes once it opens
   task automatic test_closed();
     enable = 1'b0;
@@ -613,19 +647,20 @@ module sea_port_tb;
     @(posedge clk);
 
     case (test_name)
-      "dir_bursts":     test_bursts();
-      "dir_narrow":     test_narrow();
-      "dir_merge":      test_merge();
-      "dir_id_order":   test_id_order();
-      "dir_atomics":    test_atomics();
-      "dir_hints":      test_hints();
-      "dir_errors":     test_errors();
-      "dir_read_pass":  test_read_pass();
-      "dir_long_burst": test_long_burst();
-      "dir_closed":     test_closed();
-      "dir_reset":      test_reset();
-      "rnd_mix":        test_random(600);
-      default:          report::check(1'b0, {"unknown test ", test_name});
+      "dir_bursts":      test_bursts();
+      "dir_narrow":      test_narrow();
+      "dir_merge":       test_merge();
+      "dir_id_order":    test_id_order();
+      "dir_atomics":     test_atomics();
+      "dir_hints":       test_hints();
+      "dir_errors":      test_errors();
+      "dir_read_pass":   test_read_pass();
+      "dir_long_burst":  test_long_burst();
+      "perf_store_rate": test_store_rate();
+      "dir_closed":      test_closed();
+      "dir_reset":       test_reset();
+      "rnd_mix":         test_random(600);
+      default:           report::check(1'b0, {"unknown test ", test_name});
     endcase
 
     total = env.completed();

@@ -591,17 +591,19 @@ package sea_port_tb_pkg;
     virtual sea_rsp_if     rsp_vif;
     memory                 mem;
     int                    index;
-    bit                    error_lines[logic     [LINE_ADDR_W-1:0]];
-    int                    ready_percent                             = 70;
-    int                    delay_max                                 = 20;
+    bit                    error_lines[logic      [LINE_ADDR_W-1:0]];
+    int                    ready_percent                              = 70;
+    int                    delay_max                                  = 20;
     bit                    stall;
     int                    stores;
     int                    loads;
-    longint                first_load[logic      [LINE_ADDR_W-1:0]];
-    bank_rsp_t             pending          [$];
-    bank_rsp_t             pending_second   [$];
-    bit                    pending_two      [$];
-    longint                due              [$];
+    longint                first_load[logic       [LINE_ADDR_W-1:0]];
+    longint                first_store_cycle;
+    longint                last_store_cycle;
+    bank_rsp_t             pending           [$];
+    bank_rsp_t             pending_second    [$];
+    bit                    pending_two       [$];
+    longint                due               [$];
     bank_rsp_t             current;
     bit                    current_valid;
     bank_rsp_t             second;
@@ -678,6 +680,10 @@ package sea_port_tb_pkg;
         end
         REQ_STORE: begin
           stores++;
+          if (first_store_cycle == 0) begin
+            first_store_cycle = report::cycle;
+          end
+          last_store_cycle = report::cycle;
           rsp.kind = RSP_KIND_WRITE;
           if (rsp.resp == RESP_OKAY) begin
             for (int i = 0; i < LINE_BYTES; i++) begin
