@@ -92,22 +92,24 @@ Port front end
 A port accepts one AR and one AW a cycle. Each burst is checked (window, burst
 type, size, 4 KiB boundary, atomic and hint form) and split into line requests.
 The W beats of one line are gathered in a build register, which holds the
-finished line until it enters a bank queue. Stores and atomics keep their data
-in the line buffer, a RAM of one entry per store slot, and the bank queues carry
-the slot index. A store still in a bank queue absorbs a later store to the same
-line unless a read or atomic to that line was accepted in between. The merge is
-a masked write of the new bytes into the older entry. A load entering a bank
-queue closes every store in that queue to merging, which saves a second line
-compare. Line requests enter one queue per bank, so a full bank does not block
-the others. These queues are the only request queues between a port and a bank.
+finished line until it enters a bank queue. A W beat enters the build register
+directly, or waits in a one-beat skid register while the build register is full,
+so WREADY is a register. Stores and atomics keep their data in the line buffer,
+a RAM of one entry per store slot, and the bank queues carry the slot index. A
+store still in a bank queue absorbs a later store to the same line unless a read
+or atomic to that line was accepted in between. The merge is a masked write of
+the new bytes into the older entry. A load entering a bank queue closes every
+store in that queue to merging, which saves a second line compare. Line requests
+enter one queue per bank, so a full bank does not block the others. These queues
+are the only request queues between a port and a bank.
 
 A store leaves with its data, which is read from the line buffer into the offer
 register (the RAM's output register) ahead of the grant. The next store is read
 in the cycle in which the offered one is granted, from the head of another
 bank's queue or from the entry behind the granted head, so stores can leave back
-to back with one line buffer read a cycle. The store chosen for the next read
-takes no more merges. Every queue head shows the offer register's data, and the
-crossbar clears the data of a load.
+to back with one line buffer read a cycle. The offered store and the one chosen
+for the next read take no more merges. Every queue head shows the offer
+register's data, and the crossbar clears the data of a load.
 
 A read line waits only while an earlier write burst of the port may still touch
 its own line and has not reached the bank queues. It then moves into a two-entry
@@ -122,16 +124,18 @@ that a read burst waits for is worked out once, when the burst is captured, and
 shrinks as they reach the queues. A write burst still waits at its first line
 for every earlier read burst that may touch any of its lines.
 
-Response beats are registered as they enter the port. The reorder slot of a line
-was taken before the request left, so every beat is taken at once. Read beats
-are written into the read reorder RAM at the line's slot and half. Read and
-write reorder buffers release R beats and B responses in per-ID order. The R
-beat is driven from the RAM's output register, and the next beat is read as it
-is taken. An atomic takes a slot in both and returns its R and B independently.
-Its old value goes to a four-entry R queue as a 64-bit value with its lane
-offset, and the beat is built on the way out. The R beat of an atomic refused in
-the port waits in a register for a cycle without a bank answer, so no path runs
-from the response side into write acceptance.
+The reorder slot of a line was taken before the request left, so every response
+beat is taken at once. A read beat is written into the read reorder RAM at the
+line's slot and half as it arrives, and an atomic's old value is taken from its
+beat. Only the head of the beat (slot, kind, code, beat index, last) is
+registered for the table updates a cycle later. Read and write reorder buffers
+release R beats and B responses in per-ID order. The R beat is driven from the
+RAM's output register, and the next beat is read as it is taken. An atomic takes
+a slot in both and returns its R and B independently. Its old value goes to a
+four-entry R queue as a 64-bit value with its lane offset, and the beat is built
+on the way out. The R beat of an atomic refused in the port waits in a register
+for a cycle without a bank answer, so no path runs from the response side into
+write acceptance.
 
 .. list-table:: RAMs of one port
    :header-rows: 1
