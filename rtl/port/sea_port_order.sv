@@ -56,8 +56,7 @@ module sea_port_order
     input logic [ORDER_W-1:0] write_done_order
 );
 
-  window_t                                          host_window_before;
-  window_t                                          dev_window_before;
+  window_t                                          dev_window_clamped;
   logic    [          PAGE_W:0]                     dev_end;
 
   logic    [ ORDER_ENTRIES-1:0]                     read_done;
@@ -101,21 +100,11 @@ module sea_port_order
   logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_writes;
   logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_reads;
 
-  // the window a handshake saw, for the capture a cycle later; device memory ends 64 GiB
-  // above the device window base
+  // device memory ends 64 GiB above the device window base
   assign dev_end = (PAGE_W + 1)'(dev_window.base) + (PAGE_W + 1)'(1 << DEV_PAGES_W);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      host_window_before <= '0;
-      dev_window_before  <= '0;
-    end else begin
-      host_window_before <= host_window;
-      dev_window_before.base <= dev_window.base;
-      dev_window_before.limit <= ((PAGE_W + 1)'(dev_window.limit) > dev_end)
-                               ? PAGE_W'(dev_end) : dev_window.limit;
-    end
-  end
+  assign dev_window_clamped.base = dev_window.base;
+  assign dev_window_clamped.limit = ((PAGE_W + 1)'(dev_window.limit) > dev_end)
+                                  ? PAGE_W'(dev_end) : dev_window.limit;
 
   assign read_done = ((read_done_valid ? ORDER_ENTRIES'(1) : '0) << read_done_order)
                    | ((read_local_done_valid ? ORDER_ENTRIES'(1) : '0) << read_local_done_order);
@@ -124,8 +113,8 @@ module sea_port_order
   sea_port_order_table u_read_table (
       .clk        (clk),
       .rst_n      (rst_n),
-      .host_window(host_window_before),
-      .dev_window (dev_window_before),
+      .host_window(host_window),
+      .dev_window (dev_window_clamped),
       .take       (read_take),
       .addr       (read_addr),
       .len        (read_len),
@@ -150,8 +139,8 @@ module sea_port_order
   sea_port_order_table u_write_table (
       .clk        (clk),
       .rst_n      (rst_n),
-      .host_window(host_window_before),
-      .dev_window (dev_window_before),
+      .host_window(host_window),
+      .dev_window (dev_window_clamped),
       .take       (write_take),
       .addr       (write_addr),
       .len        (write_len),

@@ -5,7 +5,7 @@ module sea_port_order_table
     input logic clk,
     input logic rst_n,
 
-    // windows as they were in the previous cycle, the handshake cycle of the capture
+    // windows, checked in the handshake cycle
     input window_t host_window,
     input window_t dev_window,
 
@@ -42,7 +42,8 @@ module sea_port_order_table
   // handshake captured, range and window worked out a cycle later
   logic                      capture_valid;
   logic [       ORDER_W-1:0] capture_index;
-  logic [        PAGE_W-1:0] capture_page;
+  logic [    PAGE_TAG_W-1:0] capture_page;
+  logic                      capture_in_window;
   logic [    PAGE_OFF_W-1:0] capture_offset;
   logic [               7:0] capture_len;
   logic [               2:0] capture_size;
@@ -89,12 +90,17 @@ module sea_port_order_table
 
   always_ff @(posedge clk) begin
     if (take) begin
-      capture_index  <= index;
-      capture_page   <= addr[ADDR_W-1:PAGE_OFF_W];
+      capture_index <= index;
+      capture_page <= addr[PAGE_OFF_W+:PAGE_TAG_W];
+      capture_in_window <= page_in_window(
+          addr[ADDR_W-1:PAGE_OFF_W], host_window
+      ) || page_in_window(
+          addr[ADDR_W-1:PAGE_OFF_W], dev_window
+      );
       capture_offset <= addr[PAGE_OFF_W-1:0];
-      capture_len    <= len;
-      capture_size   <= size;
-      capture_wrap   <= (burst == AXI_BURST_WRAP);
+      capture_len <= len;
+      capture_size <= size;
+      capture_wrap <= (burst == AXI_BURST_WRAP);
     end
   end
 
@@ -117,21 +123,17 @@ module sea_port_order_table
     end
   end
 
-  assign window_hit = page_in_window(
-      capture_page, host_window
-  ) || page_in_window(
-      capture_page, dev_window
-  );
+  assign window_hit  = capture_in_window;
 
   assign fresh_valid = capture_valid;
   assign fresh_index = capture_index;
-  assign fresh_page = capture_page[PAGE_TAG_W-1:0];
+  assign fresh_page  = capture_page;
   assign fresh_first = first;
-  assign fresh_last = last;
+  assign fresh_last  = last;
 
   always_ff @(posedge clk) begin
     if (capture_valid) begin
-      entry_page[capture_index]  <= capture_page[PAGE_TAG_W-1:0];
+      entry_page[capture_index]  <= capture_page;
       entry_first[capture_index] <= first;
       entry_last[capture_index]  <= last;
       in_window[capture_index]   <= window_hit;

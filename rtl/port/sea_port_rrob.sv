@@ -68,7 +68,6 @@ module sea_port_rrob
     output logic                  s_axi_rlast
 );
 
-  localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -106,8 +105,9 @@ module sea_port_rrob
   axi_resp_e    [              SLOTS-1:0]                   slot_resp;
 
   // youngest slot of every id
-  logic         [           ID_COUNT-1:0]                   tail_valid;
-  logic         [           ID_COUNT-1:0][      SLOT_W-1:0] tail;
+  logic         [              SLOTS-1:0]                   youngest;
+  logic         [              SLOTS-1:0]                   same_id;
+  logic         [             SLOT_W-1:0]                   same_id_slot;
 
   // sequencer
   logic                                                     seq_valid;
@@ -312,14 +312,24 @@ module sea_port_rrob
     end
   end
 
+  // the youngest slot of the new line's id, unless it leaves this cycle
+  always_comb begin
+    same_id_slot = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      same_id[s] = valid[s] && youngest[s] && slot_id[s] == alloc_id
+                && !(line_end && seq_slot == SLOT_W'(s));
+      same_id_slot |= same_id[s] ? SLOT_W'(s) : '0;
+    end
+  end
+
   // slot table updates
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid      <= '0;
-      done       <= '0;
-      has_prev   <= '0;
-      tail_valid <= '0;
-      issued     <= '0;
+      valid    <= '0;
+      done     <= '0;
+      has_prev <= '0;
+      youngest <= '0;
+      issued   <= '0;
     end else begin
       if (line_end) begin
         valid[seq_slot] <= 1'b0;
@@ -328,9 +338,7 @@ module sea_port_rrob
             has_prev[s] <= 1'b0;
           end
         end
-        if (tail[seq_id] == seq_slot) begin
-          tail_valid[seq_id] <= 1'b0;
-        end
+        youngest[seq_slot] <= 1'b0;
       end
       if (fill_valid && fill_last) begin
         done[fill_slot] <= 1'b1;
@@ -338,8 +346,13 @@ module sea_port_rrob
       if (alloc_valid) begin
         valid[alloc_slot]    <= 1'b1;
         done[alloc_slot]     <= alloc_local;
-        has_prev[alloc_slot] <= tail_valid[alloc_id] && !(line_end && tail[alloc_id] == seq_slot);
-        tail_valid[alloc_id] <= 1'b1;
+        has_prev[alloc_slot] <= same_id != '0;
+        for (int i = 0; i < $bits(same_id); i++) begin
+          if (same_id[i]) begin
+            youngest[i] <= 1'b0;
+          end
+        end
+        youngest[alloc_slot] <= 1'b1;
         issued[alloc_slot]   <= 1'b0;
       end
       if (issued_valid) begin
@@ -353,8 +366,7 @@ module sea_port_rrob
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      prev[alloc_slot]        <= tail[alloc_id];
-      tail[alloc_id]          <= alloc_slot;
+      prev[alloc_slot]        <= same_id_slot;
       slot_id[alloc_slot]     <= alloc_id;
       slot_offset[alloc_slot] <= alloc_offset;
       slot_wrap[alloc_slot]   <= alloc_wrap;

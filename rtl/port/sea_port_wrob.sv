@@ -59,54 +59,54 @@ module sea_port_wrob
     output logic [         1:0] s_axi_bresp
 );
 
-  localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
   localparam int unsigned PENDING_W = $clog2(STORES + 1);
 
   // burst table
-  logic        [  BURSTS-1:0]                 valid;
-  logic        [  BURSTS-1:0]                 closed;
-  logic        [  BURSTS-1:0]                 has_prev;
-  logic        [  BURSTS-1:0][   BURST_W-1:0] prev;
-  logic        [  BURSTS-1:0][  AXI_ID_W-1:0] burst_id;
-  logic        [  BURSTS-1:0][ PENDING_W-1:0] pending;
-  axi_resp_e   [  BURSTS-1:0]                 burst_resp;
+  logic        [ BURSTS-1:0]                 valid;
+  logic        [ BURSTS-1:0]                 closed;
+  logic        [ BURSTS-1:0]                 has_prev;
+  logic        [ BURSTS-1:0][   BURST_W-1:0] prev;
+  logic        [ BURSTS-1:0][  AXI_ID_W-1:0] burst_id;
+  logic        [ BURSTS-1:0][ PENDING_W-1:0] pending;
+  axi_resp_e   [ BURSTS-1:0]                 burst_resp;
 
-  logic        [ID_COUNT-1:0]                 tail_valid;
-  logic        [ID_COUNT-1:0][   BURST_W-1:0] tail;
+  logic        [ BURSTS-1:0]                 youngest;
+  logic        [ BURSTS-1:0]                 same_id;
+  logic        [BURST_W-1:0]                 same_id_burst;
 
   // store table: the bursts every issued line request completes
-  logic        [  STORES-1:0]                 store_valid;
-  logic        [  STORES-1:0][    BURSTS-1:0] store_bursts;
-  logic        [  STORES-1:0]                 store_amo;
-  logic        [  STORES-1:0][  AXI_ID_W-1:0] store_amo_id;
+  logic        [ STORES-1:0]                 store_valid;
+  logic        [ STORES-1:0][    BURSTS-1:0] store_bursts;
+  logic        [ STORES-1:0]                 store_amo;
+  logic        [ STORES-1:0][  AXI_ID_W-1:0] store_amo_id;
   // verilator lint_off UNUSEDSIGNAL
   // the half of the operand is the beat the bank sends
-  logic        [  STORES-1:0][LINE_OFF_W-1:0] store_amo_offset;
+  logic        [ STORES-1:0][LINE_OFF_W-1:0] store_amo_offset;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [  STORES-1:0]                 store_amo_wide;
+  logic        [ STORES-1:0]                 store_amo_wide;
 
-  logic        [  BURSTS-1:0]                 increment;
-  logic        [  BURSTS-1:0]                 decrement;
-  logic        [  BURSTS-1:0]                 done_bursts;
-  axi_resp_e   [  BURSTS-1:0]                 line_resp_for;
-  axi_resp_e   [  BURSTS-1:0]                 done_resp_for;
-  logic        [  BURSTS-1:0]                 candidate;
+  logic        [ BURSTS-1:0]                 increment;
+  logic        [ BURSTS-1:0]                 decrement;
+  logic        [ BURSTS-1:0]                 done_bursts;
+  axi_resp_e   [ BURSTS-1:0]                 line_resp_for;
+  axi_resp_e   [ BURSTS-1:0]                 done_resp_for;
+  logic        [ BURSTS-1:0]                 candidate;
   // verilator lint_off UNUSEDSIGNAL
   // one-hot grant not needed, the index is
-  logic        [  BURSTS-1:0]                 grant;
-  logic        [         1:0]                 b_count;
+  logic        [ BURSTS-1:0]                 grant;
+  logic        [        1:0]                 b_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [ BURST_W-1:0]                 grant_index;
-  logic                                       grant_valid;
-  logic                                       b_ready;
-  logic                                       retire;
-  write_resp_t                                b_in;
-  write_resp_t                                b_out;
+  logic        [BURST_W-1:0]                 grant_index;
+  logic                                      grant_valid;
+  logic                                      b_ready;
+  logic                                      retire;
+  write_resp_t                               b_in;
+  write_resp_t                               b_out;
 
-  logic        [         4:0]                 amo_offset;
-  logic        [        63:0]                 amo_value;
-  logic        [         4:2]                 arrive_offset;
-  logic        [        63:0]                 arrive_value;
+  logic        [        4:0]                 amo_offset;
+  logic        [       63:0]                 amo_value;
+  logic        [        4:2]                 arrive_offset;
+  logic        [       63:0]                 arrive_value;
 
   // free slots
   always_comb begin
@@ -169,16 +169,26 @@ module sea_port_wrob
   );
 
   assign retire = grant_valid && b_ready;
+
+  // the youngest burst of the new burst's id, unless it retires this cycle
+  always_comb begin
+    same_id_burst = '0;
+    for (int b = 0; b < BURSTS; b++) begin
+      same_id[b] = valid[b] && youngest[b] && burst_id[b] == alloc_id
+                && !(retire && grant_index == BURST_W'(b));
+      same_id_burst |= same_id[b] ? BURST_W'(b) : '0;
+    end
+  end
   assign release_valid = retire;
   assign release_burst = grant_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid      <= '0;
-      closed     <= '0;
-      has_prev   <= '0;
-      tail_valid <= '0;
-      pending    <= '0;
+      valid    <= '0;
+      closed   <= '0;
+      has_prev <= '0;
+      youngest <= '0;
+      pending  <= '0;
     end else begin
       for (int b = 0; b < BURSTS; b++) begin
         if (increment[b] && !decrement[b]) begin
@@ -194,9 +204,7 @@ module sea_port_wrob
             has_prev[b] <= 1'b0;
           end
         end
-        if (tail[burst_id[grant_index]] == grant_index) begin
-          tail_valid[burst_id[grant_index]] <= 1'b0;
-        end
+        youngest[grant_index] <= 1'b0;
       end
       if (line_valid && line_close) begin
         closed[line_burst] <= 1'b1;
@@ -204,8 +212,13 @@ module sea_port_wrob
       if (alloc_valid) begin
         valid[alloc_burst] <= 1'b1;
         closed[alloc_burst] <= 1'b0;
-        has_prev[alloc_burst] <= tail_valid[alloc_id] && !(retire && tail[alloc_id] == grant_index);
-        tail_valid[alloc_id] <= 1'b1;
+        has_prev[alloc_burst] <= same_id != '0;
+        for (int i = 0; i < $bits(same_id); i++) begin
+          if (same_id[i]) begin
+            youngest[i] <= 1'b0;
+          end
+        end
+        youngest[alloc_burst] <= 1'b1;
       end
     end
   end
@@ -219,8 +232,7 @@ module sea_port_wrob
       end
     end
     if (alloc_valid) begin
-      prev[alloc_burst]     <= tail[alloc_id];
-      tail[alloc_id]        <= alloc_burst;
+      prev[alloc_burst]     <= same_id_burst;
       burst_id[alloc_burst] <= alloc_id;
     end
   end
