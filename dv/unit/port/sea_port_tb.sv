@@ -487,6 +487,10 @@ module sea_port_tb;
       env.banks[b].ready_percent = 30 + $urandom_range(70);
       env.banks[b].delay_max = $urandom_range(40);
     end
+    for (int p = 0; p < PORTS; p++) begin
+      addr = line_address(p, $urandom_range(47));
+      env.add_error_line(addr[ADDR_W-1:LINE_OFF_W]);
+    end
     foreach (env.masters[p]) begin
       env.masters[p].ready_percent = 40 + $urandom_range(60);
       env.masters[p].valid_percent = 40 + $urandom_range(60);

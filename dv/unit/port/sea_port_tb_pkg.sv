@@ -652,8 +652,10 @@ package sea_port_tb_pkg;
       rsp.last = 1'b1;
       value = mem.get_line(req.line);
       old_line = value;
+      // an error beat carries junk, which the port must not pass on
       if (error_lines.exists(req.line)) begin
         rsp.resp = RESP_SLVERR;
+        rsp.data = {8{$urandom}};
       end
       case (req.op)
         REQ_LOAD: begin
