@@ -192,9 +192,12 @@ module sea_port_tb;
     env.masters[0].add(make_write(env.models[0], 6'd1, line_address(0, 0), 8'd1, 3'd5, 2'b01, 0));
     env.masters[0].add(make_write(env.models[0], 6'd2, line_address(0, 2), 8'd1, 3'd5, 2'b01, 0));
     env.masters[0].add(make_write(env.models[0], 6'd3, line_x, 8'd0, 3'd5, 2'b01, 1));
-    env.masters[0].add(make_write(env.models[0], 6'd4, line_x + 32, 8'd0, 3'd5, 2'b01, 1));
+    env.masters[0].add(make_write(env.models[0], 6'd6, line_address(0, 9), 8'd1, 3'd5, 2'b01, 0));
+    env.masters[0].add(make_write(env.models[0], 6'd4, line_x, 8'd1, 3'd5, 2'b01, 1));
     env.wait_cycles(100);
     env.banks[0].stall = 1'b0;
+    env.wait_idle(2000);
+    env.masters[0].add(make_read(6'd5, line_x, 8'd1, 3'd5, 2'b01));
     env.wait_idle(2000);
     report::check(env.banks[0].stores - stores == 3, $sformatf(
                   "merge: %0d stores reached the bank, expected 3", env.banks[0].stores - stores));
@@ -214,6 +217,8 @@ module sea_port_tb;
     env.masters[0].add(second);
     env.wait_cycles(100);
     env.banks[0].stall = 1'b0;
+    env.wait_idle(2000);
+    env.masters[0].add(make_read(6'd5, line_x, 8'd1, 3'd5, 2'b01));
     env.wait_idle(2000);
     report::check(
         env.banks[0].stores - stores == 4, $sformatf(
