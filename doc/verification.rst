@@ -130,8 +130,9 @@ Unit testbenches
        out-of-order answers, and a reference model per port that applies
        bursts in address handshake order: dir_bursts, dir_narrow, dir_merge,
        dir_id_order, dir_atomics, dir_hints, dir_errors, dir_read_pass,
-       dir_closed, dir_reset and rnd_mix on five seeds. Every R beat and B is
-       checked for data, code, order and RLAST.
+       dir_long_burst, dir_closed, dir_reset, perf_store_rate and rnd_mix on
+       five seeds. Every R beat and B is checked for data, code, order and
+       RLAST.
    * - bank (``dv/unit/bank``)
      - At the smallest corner and at one bank of the default build: sweep,
        dir_basic, dir_atomics, dir_same_line_misses, dir_secondary_miss,
