@@ -169,6 +169,10 @@ module sea_port
   logic                            arrive_read;
   logic                            arrive_amo;
   // verilator lint_off UNUSEDSIGNAL
+  // the crossbar has routed the beat by its port field
+  logic        [   PORT_IDX_W-1:0] rsp_port;
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
   // a write or atomic answer is always its last beat
   rsp_head_t                       rsp_payload;
   // verilator lint_on UNUSEDSIGNAL
@@ -349,9 +353,10 @@ module sea_port
   // a response beat is written into the reorder ram as it arrives, and its head is registered
   // for the table updates a cycle later, so no response path reaches request acceptance.
   // Reorder space was taken before issue, so every beat is taken at once.
-  assign rsp.ready   = 1'b1;
+  assign rsp.ready = 1'b1;
+  assign rsp_port = rsp.rsp.port;
   assign arrive_read = rsp.valid && rsp.rsp.kind == RSP_KIND_READ;
-  assign arrive_amo  = rsp.valid && rsp.rsp.kind == RSP_KIND_AMO;
+  assign arrive_amo = rsp.valid && rsp.rsp.kind == RSP_KIND_AMO;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1,7 +1,8 @@
 module sea_port_bankq
   import sea_pkg::*;
 #(
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned DEPTH   = 4,
+    parameter int unsigned BURST_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,7 +14,7 @@ module sea_port_bankq
     input  logic    [         TXN_W-1:0] push_txn,
     input  logic    [   STREAM_ID_W-1:0] push_stream,
     input  logic    [BEATS_PER_LINE-1:0] push_halves,
-    input  logic    [         TXN_W-1:0] push_burst,
+    input  logic    [       BURST_W-1:0] push_burst,
 
     // youngest store to the line that may still take more bytes, and the burst that last
     // wrote into it
@@ -24,7 +25,7 @@ module sea_port_bankq
     input  logic [      TXN_W-1:0] claim_txn,
     output logic                   merge_hit,
     output logic [      TXN_W-1:0] merge_txn,
-    output logic [      TXN_W-1:0] merge_burst,
+    output logic [    BURST_W-1:0] merge_burst,
     input  logic                   merge,
 
     output logic                         out_valid,
@@ -51,7 +52,7 @@ module sea_port_bankq
   logic    [DEPTH-1:0][         TXN_W-1:0] entry_txn;
   logic    [DEPTH-1:0][   STREAM_ID_W-1:0] entry_stream;
   logic    [DEPTH-1:0][BEATS_PER_LINE-1:0] entry_halves;
-  logic    [DEPTH-1:0][         TXN_W-1:0] entry_burst;
+  logic    [DEPTH-1:0][       BURST_W-1:0] entry_burst;
   logic    [PTR_W-1:0]                     head;
   logic    [PTR_W-1:0]                     next;
   logic    [PTR_W-1:0]                     tail;

@@ -106,7 +106,7 @@ module sea_port_enq
   logic        [       BANKS-1:0]                     push_ready;
   logic        [       BANKS-1:0]                     merge_hit;
   logic        [       BANKS-1:0][         TXN_W-1:0] merge_txn;
-  logic        [       BANKS-1:0][         TXN_W-1:0] merge_burst;
+  logic        [       BANKS-1:0][       BURST_W-1:0] merge_burst;
   logic        [       BANKS-1:0]                     out_valid;
   logic        [       BANKS-1:0]                     pop;
   req_op_e     [       BANKS-1:0]                     out_op;
@@ -241,7 +241,7 @@ module sea_port_enq
   assign line_new = write_new;
   assign line_merge = write_merge;
   assign line_merge_slot = STORE_W'(merge_txn[write_bank]);
-  assign line_merge_joined = (merge_burst[write_bank] == write_line.burst);
+  assign line_merge_joined = (merge_burst[write_bank] == BURST_W'(write_line.burst));
   assign line_amo = (write_line.kind == WLINE_AMO);
   assign line_amo_id = write_line.id;
   assign line_amo_offset = write_line.amo_offset;
@@ -305,7 +305,8 @@ module sea_port_enq
     assign push_halves = push_read ? read_pick.halves : '0;
 
     sea_port_bankq #(
-        .DEPTH(QUEUE_DEPTH)
+        .DEPTH  (QUEUE_DEPTH),
+        .BURST_W(BURST_W)
     ) u_queue (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -316,7 +317,7 @@ module sea_port_enq
         .push_txn     (push_txn),
         .push_stream  (push_stream),
         .push_halves  (push_halves),
-        .push_burst   (write_line.burst),
+        .push_burst   (BURST_W'(write_line.burst)),
         .query_line   (write_line.line),
         .exclude_valid(offer_valid),
         .exclude_txn  (offer_txn),

@@ -32,7 +32,10 @@ module sea_port_wrob
     input logic                       line_merge_joined,
     input logic                       line_amo,
     input logic      [  AXI_ID_W-1:0] line_amo_id,
+    // verilator lint_off UNUSEDSIGNAL
+    // the half of the operand is the beat the bank sends
     input logic      [LINE_OFF_W-1:0] line_amo_offset,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                       line_amo_wide,
 
     // an atomic's answer as it arrives, for its old value
@@ -62,51 +65,48 @@ module sea_port_wrob
   localparam int unsigned PENDING_W = $clog2(STORES + 1);
 
   // burst table
-  logic        [ BURSTS-1:0]                 valid;
-  logic        [ BURSTS-1:0]                 closed;
-  logic        [ BURSTS-1:0]                 has_prev;
-  logic        [ BURSTS-1:0][   BURST_W-1:0] prev;
-  logic        [ BURSTS-1:0][  AXI_ID_W-1:0] burst_id;
-  logic        [ BURSTS-1:0][ PENDING_W-1:0] pending;
-  axi_resp_e   [ BURSTS-1:0]                 burst_resp;
+  logic        [ BURSTS-1:0]                valid;
+  logic        [ BURSTS-1:0]                closed;
+  logic        [ BURSTS-1:0]                has_prev;
+  logic        [ BURSTS-1:0][  BURST_W-1:0] prev;
+  logic        [ BURSTS-1:0][ AXI_ID_W-1:0] burst_id;
+  logic        [ BURSTS-1:0][PENDING_W-1:0] pending;
+  axi_resp_e   [ BURSTS-1:0]                burst_resp;
 
-  logic        [ BURSTS-1:0]                 youngest;
-  logic        [ BURSTS-1:0]                 same_id;
-  logic        [BURST_W-1:0]                 same_id_burst;
+  logic        [ BURSTS-1:0]                youngest;
+  logic        [ BURSTS-1:0]                same_id;
+  logic        [BURST_W-1:0]                same_id_burst;
 
   // store table: the bursts every issued line request completes
-  logic        [ STORES-1:0]                 store_valid;
-  logic        [ STORES-1:0][    BURSTS-1:0] store_bursts;
-  logic        [ STORES-1:0]                 store_amo;
-  logic        [ STORES-1:0][  AXI_ID_W-1:0] store_amo_id;
-  // verilator lint_off UNUSEDSIGNAL
-  // the half of the operand is the beat the bank sends
-  logic        [ STORES-1:0][LINE_OFF_W-1:0] store_amo_offset;
-  // verilator lint_on UNUSEDSIGNAL
-  logic        [ STORES-1:0]                 store_amo_wide;
+  logic        [ STORES-1:0]                store_valid;
+  logic        [ STORES-1:0][   BURSTS-1:0] store_bursts;
+  logic        [ STORES-1:0]                store_amo;
+  logic        [ STORES-1:0][ AXI_ID_W-1:0] store_amo_id;
+  logic        [ STORES-1:0][          4:0] store_amo_offset;
+  logic        [ STORES-1:0]                store_amo_wide;
 
-  logic        [ BURSTS-1:0]                 increment;
-  logic        [ BURSTS-1:0]                 decrement;
-  logic        [ BURSTS-1:0]                 done_bursts;
-  axi_resp_e   [ BURSTS-1:0]                 line_resp_for;
-  axi_resp_e   [ BURSTS-1:0]                 done_resp_for;
-  logic        [ BURSTS-1:0]                 candidate;
+  logic        [ BURSTS-1:0]                increment;
+  logic        [ BURSTS-1:0]                decrement;
+  logic        [ BURSTS-1:0]                done_bursts;
+  axi_resp_e   [ BURSTS-1:0]                line_resp_for;
+  axi_resp_e   [ BURSTS-1:0]                done_resp_for;
+  logic        [ BURSTS-1:0]                candidate;
   // verilator lint_off UNUSEDSIGNAL
   // one-hot grant not needed, the index is
-  logic        [ BURSTS-1:0]                 grant;
-  logic        [        1:0]                 b_count;
+  logic        [ BURSTS-1:0]                grant;
+  logic        [        1:0]                b_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [BURST_W-1:0]                 grant_index;
-  logic                                      grant_valid;
-  logic                                      b_ready;
-  logic                                      retire;
-  write_resp_t                               b_in;
-  write_resp_t                               b_out;
+  logic        [BURST_W-1:0]                grant_index;
+  logic                                     grant_valid;
+  logic                                     b_ready;
+  logic                                     retire;
+  write_resp_t                              b_in;
+  write_resp_t                              b_out;
 
-  logic        [        4:0]                 amo_offset;
-  logic        [       63:0]                 amo_value;
-  logic        [        4:2]                 arrive_offset;
-  logic        [       63:0]                 arrive_value;
+  logic        [        4:0]                amo_offset;
+  logic        [       63:0]                amo_value;
+  logic        [        4:2]                arrive_offset;
+  logic        [       63:0]                arrive_value;
 
   // free slots
   always_comb begin
@@ -256,7 +256,7 @@ module sea_port_wrob
       store_bursts[store_slot]     <= BURSTS'(1) << line_burst;
       store_amo[store_slot]        <= line_amo;
       store_amo_id[store_slot]     <= line_amo_id;
-      store_amo_offset[store_slot] <= line_amo_offset;
+      store_amo_offset[store_slot] <= line_amo_offset[4:0];
       store_amo_wide[store_slot]   <= line_amo_wide;
     end
     if (line_valid && line_merge) begin
@@ -276,7 +276,7 @@ module sea_port_wrob
     end
   end
 
-  assign amo_offset = store_amo_offset[done_slot][4:0];
+  assign amo_offset = store_amo_offset[done_slot];
   assign amo_valid = done_valid && store_amo[done_slot];
   assign amo_beat.id = store_amo_id[done_slot];
   assign amo_beat.resp = done_resp;
