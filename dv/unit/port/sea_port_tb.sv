@@ -347,7 +347,7 @@ module sea_port_tb;
       env.masters[p].add(make_read(6'd3, base + 8, 8'd3, 3'd4, 2'b10));
       env.masters[p].add(make_reserved(6'd4, base, 3'd5));
       env.masters[p].add(make_reserved(6'd4, base, 3'd7));
-      // a line whose bank answers with an error, inside a longer burst
+      // a line whose bank answers with an error, within_cap a longer burst
       env.masters[p].add(make_write(env.models[p], 6'd5, base + 11 * 64, 8'd5, 3'd5, 2'b01, 0));
       env.masters[p].add(make_read(6'd5, base + 11 * 64, 8'd5, 3'd5, 2'b01));
       env.masters[p].add(make_read(6'd5, base, 8'd1, 3'd5, 2'b01));
@@ -460,6 +460,31 @@ module sea_port_tb;
     rate = real'(count) / real'(last - first + 1);
     $display("figure: stores a cycle from one port %0.2f", rate);
     report::check(rate >= 0.9, $sformatf("store rate %0.2f a cycle, expected at least 0.9", rate));
+  endtask
+
+  // a device window reaching past 64 GiB above its base ends there
+  task automatic test_device_cap();
+    logic [PAGE_W-1:0] limit;
+    logic [ADDR_W-1:0] within_cap;
+    logic [ADDR_W-1:0] beyond;
+    env.wait_idle(1000);
+    limit = DEV_BASE + PAGE_W'(1 << 24) + PAGE_W'(16);
+    dev_window.limit = limit;
+    foreach (env.models[p]) begin
+      env.models[p].dev_limit = limit;
+    end
+    env.wait_cycles(4);
+    within_cap = {DEV_BASE + PAGE_W'((1 << 24) - 1), 12'h0};
+    beyond = {DEV_BASE + PAGE_W'(1 << 24), 12'h0};
+    for (int p = 0; p < PORTS; p++) begin
+      env.masters[p].add(make_read(6'd1, within_cap + ADDR_W'(p * 128), 8'd1, 3'd5, 2'b01));
+      env.masters[p].add(make_read(6'd1, beyond + ADDR_W'(p * 128), 8'd1, 3'd5, 2'b01));
+      env.masters[p].add(make_write(
+                         env.models[p], 6'd2, beyond + ADDR_W'(p * 128), 8'd1, 3'd5, 2'b01, 0));
+      env.masters[p].add(make_write(
+                         env.models[p], 6'd2, within_cap + ADDR_W'(p * 128), 8'd1, 3'd5, 2'b01, 0));
+    end
+    env.wait_idle(4000);
   endtask
 
   // no port is ready while it is closed; queued traffic goes once it opens
@@ -667,6 +692,7 @@ module sea_port_tb;
       "dir_long_burst":  test_long_burst();
       "perf_store_rate": test_store_rate();
       "dir_closed":      test_closed();
+      "dir_device_cap":  test_device_cap();
       "dir_reset":       test_reset();
       "rnd_mix":         test_random(600);
       default:           report::check(1'b0, {"unknown test ", test_name});

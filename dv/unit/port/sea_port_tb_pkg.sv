@@ -137,7 +137,10 @@ package sea_port_tb_pkg;
     function bit in_map(logic [ADDR_W-1:0] addr);
       logic [PAGE_W-1:0] page;
       page = addr[ADDR_W-1:PAGE_OFF_W];
-      return (page >= host_base && page < host_limit) || (page >= dev_base && page < dev_limit);
+      // device memory ends 64 GiB above the device window base
+      return (page >= host_base && page < host_limit)
+          || (page >= dev_base && page < dev_limit
+              && (PAGE_W + 1)'(page) < (PAGE_W + 1)'(dev_base) + (PAGE_W + 1)'(1 << 24));
     endfunction
 
     function bit malformed_burst(burst item);
