@@ -127,12 +127,12 @@ Unit testbenches
        rule of the common checkers firing on its violation.
    * - port (``dv/unit/port``)
      - Two ports and the crossbar against bank models with random ready and
-       out-of-order answers, and a reference model per port that applies
-       bursts in address handshake order: dir_bursts, dir_narrow, dir_merge,
+       out-of-order answers, and a reference model per port that applies bursts
+       in address handshake order: dir_bursts, dir_narrow, dir_merge,
        dir_id_order, dir_atomics, dir_hints, dir_errors, dir_read_pass,
-       dir_long_burst, dir_closed, dir_reset, perf_store_rate and rnd_mix on
-       five seeds. Every R beat and B is checked for data, code, order and
-       RLAST.
+       dir_long_burst, dir_device_cap, dir_closed, dir_reset, perf_store_rate
+       and rnd_mix on five seeds. Every R beat and B is checked for data, code,
+       order and RLAST.
    * - bank (``dv/unit/bank``)
      - At the smallest corner and at one bank of the default build: sweep,
        dir_basic, dir_atomics, dir_same_line_misses, dir_secondary_miss,
