@@ -127,7 +127,7 @@ Planned tests not written
 -------------------------
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
-exist yet. The H-build ones are a port unit testbench, ``dir_write_merge``,
+exist yet. The H-build ones are ``dir_write_merge``,
 ``dir_hints``, ``dir_error_log``, ``dir_retry`` and
 ``dir_upgrade_invalidated`` as directed top-level tests, ``rnd_stress`` and
 ``rnd_ecc``. ``dir_axi_bursts`` does not yet drive one snapshot per line,
@@ -153,11 +153,9 @@ Known weaknesses
      - Found by reasoning, never seen: every fill entry settled, each with
        waiters that need a new fill entry. The fix would let the head waiter
        reuse its own entry, as is done for victim entries.
-   * - port order holds
-     - A read held behind an earlier overlapping write whose data is late also
-       holds later reads of the same port, and the hold covers the whole line
-       range of the earlier burst. This limits throughput, not correctness
-       (``dir_read_pass``).
+   * - read hold queue
+     - Two entries. A third held read waits at the head of the read pipe and
+       holds the reads behind it.
    * - wait data stored twice
      - S0 and the fill path read the wait buffer in one cycle, so its data has
        two copies (28 register-file macros a bank).

@@ -21,12 +21,9 @@ module sea_xbar_checker
     input bank_rsp_t [PORTS-1:0]            port_answer
 );
 
-  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
 
-  logic [COUNT_W-1:0] requests_in;
-  logic [COUNT_W-1:0] requests_out;
-  logic [COUNT_W-1:0] answers_in;
-  logic [COUNT_W-1:0] answers_out;
   logic [COUNT_W-1:0] requests_taken;
   logic [COUNT_W-1:0] answers_taken;
   logic [COUNT_W-1:0] requests_sent;
@@ -34,6 +31,21 @@ module sea_xbar_checker
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar p = 0; p < PORTS; p++) begin : g_port
+      bank_req_t held_view;
+
+      // a load's data fields are not defined at the port
+      always_comb begin
+        held_view = req_payload[b][p];
+        if (req_payload[b][p].op == REQ_LOAD) begin
+          held_view.mask = '0;
+          held_view.data = '0;
+          held_view.amo_op = AMO_ADD;
+          held_view.amo_wide = 1'b0;
+          held_view.amo_offset = '0;
+          held_view.amo_compare = '0;
+        end
+      end
+
       sea_handshake_checker #(
           .T(bank_req_t)
       ) u_port_req (
@@ -41,13 +53,18 @@ module sea_xbar_checker
           .rst_n  (rst_n),
           .valid  (req_valid[b][p]),
           .ready  (req_ready[b][p]),
-          .payload(req_payload[b][p])
+          .payload(held_view)
       );
 
       request_names_its_port :
       assert property (@(posedge clk) disable iff (!rst_n)
         req_valid[b][p] |-> req_payload[b][p].port == PORT_IDX_W'(p));
     end
+
+    bank_load_carries_no_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_valid[b] && bank_payload[b].op == REQ_LOAD |-> bank_payload[b].data == '0
+        && bank_payload[b].mask == '0 && bank_payload[b].amo_compare == '0);
 
     sea_handshake_checker #(
         .T(bank_req_t)
@@ -93,7 +110,7 @@ module sea_xbar_checker
       port_answer_valid[p] |-> port_answer[p].port == PORT_IDX_W'(p));
   end
 
-  // nothing lost or duplicated: what is inside stays within the buffering
+  // nothing is stored: every request and answer taken is passed on in the same cycle
   always_comb begin
     requests_taken = '0;
     requests_sent  = '0;
@@ -109,26 +126,42 @@ module sea_xbar_checker
     end
   end
 
+  requests_pass_through :
+  assert property (@(posedge clk) disable iff (!rst_n) requests_taken == requests_sent);
+
+  answers_pass_through :
+  assert property (@(posedge clk) disable iff (!rst_n) answers_taken == answers_sent);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_forward
+    bank_offered_when_any_port_is :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_valid[b] == (req_valid[b] != '0));
+  end
+
+  // the beats of one read reach their port back to back from one bank
+  logic [PORTS-1:0]                 open;
+  logic [PORTS-1:0][BANK_IDX_W-1:0] open_bank;
+  logic [BANKS-1:0]                 answer_take;
+
+  assign answer_take = answer_valid & answer_ready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      requests_in  <= '0;
-      requests_out <= '0;
-      answers_in   <= '0;
-      answers_out  <= '0;
+      open <= '0;
     end else begin
-      requests_in  <= requests_in + requests_taken;
-      requests_out <= requests_out + requests_sent;
-      answers_in   <= answers_in + answers_taken;
-      answers_out  <= answers_out + answers_sent;
+      for (int b = 0; b < BANKS; b++) begin
+        if (answer_take[b]) begin
+          open[PORT_W'(answer[b].port)]      <= !answer[b].last;
+          open_bank[PORT_W'(answer[b].port)] <= BANK_IDX_W'(b);
+        end
+      end
     end
   end
 
-  requests_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    COUNT_W'(requests_in - requests_out) <= COUNT_W'(2 * BANKS));
-
-  answers_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    COUNT_W'(answers_in - answers_out) <= COUNT_W'(BANKS * 4 + 2 * PORTS));
+  for (genvar b = 0; b < BANKS; b++) begin : g_together
+    read_beats_together :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answer_take[b] && open[PORT_W'(answer[b].port)]
+      |-> open_bank[PORT_W'(answer[b].port)] == BANK_IDX_W'(b));
+  end
 
 endmodule

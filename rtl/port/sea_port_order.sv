@@ -29,9 +29,21 @@ module sea_port_order
     output logic [ORDER_ENTRIES-1:0] read_in_window,
     output logic [ORDER_ENTRIES-1:0] write_in_window,
 
-    // bursts of the lines at the bank queue inputs
-    input  logic [ORDER_W-1:0] read_query_order,
-    output logic               read_blocked,
+    // a read line, checked against the earlier writes that may touch its own line
+    // verilator lint_off UNUSEDSIGNAL
+    // pages are told apart by their low bits only
+    input  logic [  LINE_ADDR_W-1:0] read_query_line,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [      ORDER_W-1:0] read_query_order,
+    output logic [ORDER_ENTRIES-1:0] read_blockers,
+
+    // write bursts whose last line has reached the queues this cycle
+    output logic [ORDER_ENTRIES-1:0] write_finished,
+
+    // read bursts that no earlier write may still hold
+    output logic [ORDER_ENTRIES-1:0] read_clear,
+
+    // write lines, checked against the earlier reads that may touch any line of the burst
     input  logic [ORDER_W-1:0] write_query_order,
     output logic               write_blocked,
 
@@ -44,53 +56,55 @@ module sea_port_order
     input logic [ORDER_W-1:0] write_done_order
 );
 
-  window_t                                         host_window_before;
-  window_t                                         dev_window_before;
-  logic    [          PAGE_W:0]                    dev_end;
+  window_t                                          dev_window_clamped;
+  logic    [          PAGE_W:0]                     dev_end;
 
-  logic    [ ORDER_ENTRIES-1:0]                    read_done;
-  logic    [ ORDER_ENTRIES-1:0]                    write_done;
-  logic    [ ORDER_ENTRIES-1:0]                    read_live;
-  logic    [ ORDER_ENTRIES-1:0]                    write_live;
+  logic    [ ORDER_ENTRIES-1:0]                     read_done;
+  logic    [ ORDER_ENTRIES-1:0]                     write_done;
+  logic    [ ORDER_ENTRIES-1:0]                     read_live;
+  logic    [ ORDER_ENTRIES-1:0]                     write_live;
+  logic    [ ORDER_ENTRIES-1:0]                     read_known;
+  logic    [ ORDER_ENTRIES-1:0]                     write_known;
+  logic    [ ORDER_ENTRIES-1:0]                     read_overlap;
+  logic    [ ORDER_ENTRIES-1:0]                     read_new;
+  logic    [ ORDER_ENTRIES-1:0]                     write_new;
+
+  // lines each burst may touch
+  logic    [ ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] read_page;
+  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_first;
+  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_last;
+  logic    [ ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] write_page;
+  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_first;
+  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_last;
+  logic                                             write_look_known;
+  logic    [ ORDER_ENTRIES-1:0]                     write_overlap;
+  logic    [    PAGE_TAG_W-1:0]                     query_page;
+  logic    [LINE_IN_PAGE_W-1:0]                     query_line_in_page;
+  logic                                             read_fresh_valid;
+  logic    [       ORDER_W-1:0]                     read_fresh_index;
+  logic    [    PAGE_TAG_W-1:0]                     read_fresh_page;
+  logic    [LINE_IN_PAGE_W-1:0]                     read_fresh_first;
+  logic    [LINE_IN_PAGE_W-1:0]                     read_fresh_last;
+  logic    [ ORDER_ENTRIES-1:0]                     fresh_overlap;
+  logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] burst_blockers;
   // verilator lint_off UNUSEDSIGNAL
-  // watched by the bound checker
-  logic    [ ORDER_ENTRIES-1:0]                    read_known;
-  logic    [ ORDER_ENTRIES-1:0]                    write_known;
+  // write bursts need no set of their own
+  logic                                             write_fresh_valid;
+  logic    [       ORDER_W-1:0]                     write_fresh_index;
+  logic    [    PAGE_TAG_W-1:0]                     write_fresh_page;
+  logic    [LINE_IN_PAGE_W-1:0]                     write_fresh_first;
+  logic    [LINE_IN_PAGE_W-1:0]                     write_fresh_last;
   // verilator lint_on UNUSEDSIGNAL
-  logic    [ ORDER_ENTRIES-1:0]                    read_overlap;
-  logic    [ ORDER_ENTRIES-1:0]                    write_overlap;
-  logic    [ ORDER_ENTRIES-1:0]                    read_new;
-  logic    [ ORDER_ENTRIES-1:0]                    write_new;
-
-  // lines of the bursts at the queue inputs
-  logic                                            read_look_known;
-  logic    [        PAGE_W-1:0]                    read_look_page;
-  logic    [LINE_IN_PAGE_W-1:0]                    read_look_first;
-  logic    [LINE_IN_PAGE_W-1:0]                    read_look_last;
-  logic                                            write_look_known;
-  logic    [        PAGE_W-1:0]                    write_look_page;
-  logic    [LINE_IN_PAGE_W-1:0]                    write_look_first;
-  logic    [LINE_IN_PAGE_W-1:0]                    write_look_last;
 
   // opposite-direction bursts each entry must not pass
-  logic    [ ORDER_ENTRIES-1:0][ORDER_ENTRIES-1:0] older_writes;
-  logic    [ ORDER_ENTRIES-1:0][ORDER_ENTRIES-1:0] older_reads;
+  logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_writes;
+  logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_reads;
 
-  // the window a handshake saw, for the capture a cycle later; device memory ends 64 GiB
-  // above the device window base
+  // device memory ends 64 GiB above the device window base
   assign dev_end = (PAGE_W + 1)'(dev_window.base) + (PAGE_W + 1)'(1 << DEV_PAGES_W);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      host_window_before <= '0;
-      dev_window_before  <= '0;
-    end else begin
-      host_window_before <= host_window;
-      dev_window_before.base <= dev_window.base;
-      dev_window_before.limit <= ((PAGE_W + 1)'(dev_window.limit) > dev_end)
-                               ? PAGE_W'(dev_end) : dev_window.limit;
-    end
-  end
+  assign dev_window_clamped.base = dev_window.base;
+  assign dev_window_clamped.limit = ((PAGE_W + 1)'(dev_window.limit) > dev_end)
+                                  ? PAGE_W'(dev_end) : dev_window.limit;
 
   assign read_done = ((read_done_valid ? ORDER_ENTRIES'(1) : '0) << read_done_order)
                    | ((read_local_done_valid ? ORDER_ENTRIES'(1) : '0) << read_local_done_order);
@@ -99,8 +113,8 @@ module sea_port_order
   sea_port_order_table u_read_table (
       .clk        (clk),
       .rst_n      (rst_n),
-      .host_window(host_window_before),
-      .dev_window (dev_window_before),
+      .host_window(host_window),
+      .dev_window (dev_window_clamped),
       .take       (read_take),
       .addr       (read_addr),
       .len        (read_len),
@@ -112,23 +126,21 @@ module sea_port_order
       .live       (read_live),
       .known      (read_known),
       .in_window  (read_in_window),
-      .look_index (read_query_order),
-      .look_known (read_look_known),
-      .look_page  (read_look_page),
-      .look_first (read_look_first),
-      .look_last  (read_look_last),
-      .query_any  (!write_look_known),
-      .query_page (write_look_page),
-      .query_first(write_look_first),
-      .query_last (write_look_last),
-      .overlap    (read_overlap)
+      .entry_page (read_page),
+      .entry_first(read_first),
+      .entry_last (read_last),
+      .fresh_valid(read_fresh_valid),
+      .fresh_index(read_fresh_index),
+      .fresh_page (read_fresh_page),
+      .fresh_first(read_fresh_first),
+      .fresh_last (read_fresh_last)
   );
 
   sea_port_order_table u_write_table (
       .clk        (clk),
       .rst_n      (rst_n),
-      .host_window(host_window_before),
-      .dev_window (dev_window_before),
+      .host_window(host_window),
+      .dev_window (dev_window_clamped),
       .take       (write_take),
       .addr       (write_addr),
       .len        (write_len),
@@ -140,16 +152,14 @@ module sea_port_order
       .live       (write_live),
       .known      (write_known),
       .in_window  (write_in_window),
-      .look_index (write_query_order),
-      .look_known (write_look_known),
-      .look_page  (write_look_page),
-      .look_first (write_look_first),
-      .look_last  (write_look_last),
-      .query_any  (!read_look_known),
-      .query_page (read_look_page),
-      .query_first(read_look_first),
-      .query_last (read_look_last),
-      .overlap    (write_overlap)
+      .entry_page (write_page),
+      .entry_first(write_first),
+      .entry_last (write_last),
+      .fresh_valid(write_fresh_valid),
+      .fresh_index(write_fresh_index),
+      .fresh_page (write_fresh_page),
+      .fresh_first(write_fresh_first),
+      .fresh_last (write_fresh_last)
   );
 
   // an aw in the same cycle as an ar counts as the earlier
@@ -176,10 +186,70 @@ module sea_port_order
     end
   end
 
-  // a burst waits at its first line until no earlier burst of the other direction meets any of
-  // its lines. A read burst held after its first line keeps r open and blocks the r beats of
-  // atomics, and the earlier write can be waiting behind an atomic for that r room.
-  assign read_blocked  = (older_writes[read_query_order] & write_overlap) != '0;
+  // a write burst waits at its first line until no earlier read burst may touch any of its
+  // lines; a burst not captured yet may touch any line
+  assign write_look_known = write_live[write_query_order] && write_known[write_query_order];
+
+  always_comb begin
+    for (int i = 0; i < ORDER_ENTRIES; i++) begin
+      read_overlap[i] = read_live[i]
+                     && (!read_known[i] || !write_look_known
+                         || (read_page[i] == write_page[write_query_order]
+                             && write_first[write_query_order] <= read_last[i]
+                             && write_last[write_query_order] >= read_first[i]));
+    end
+  end
+
   assign write_blocked = (older_reads[write_query_order] & read_overlap) != '0;
+
+  // a read line waits only for earlier write bursts that may touch that line
+  assign query_page = read_query_line[LINE_IN_PAGE_W+:PAGE_TAG_W];
+  assign query_line_in_page = read_query_line[LINE_IN_PAGE_W-1:0];
+
+  always_comb begin
+    for (int i = 0; i < ORDER_ENTRIES; i++) begin
+      write_overlap[i] = write_live[i]
+                      && (!write_known[i] || (write_page[i] == query_page
+                                              && query_line_in_page >= write_first[i]
+                                              && query_line_in_page <= write_last[i]));
+    end
+  end
+
+  assign read_blockers  = older_writes[read_query_order] & write_overlap;
+  assign write_finished = write_done;
+
+  // earlier writes that may touch any line of a read burst, worked out once as the burst is
+  // captured and dropped as they reach the queues; a burst whose set is empty can no longer
+  // be held
+  always_comb begin
+    for (int i = 0; i < ORDER_ENTRIES; i++) begin
+      fresh_overlap[i] = write_live[i]
+                      && (!write_known[i] || (write_page[i] == read_fresh_page
+                                              && read_fresh_first <= write_last[i]
+                                              && read_fresh_last >= write_first[i]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_blockers <= '0;
+    end else begin
+      for (int i = 0; i < ORDER_ENTRIES; i++) begin
+        if (read_new[i]) begin
+          burst_blockers[i] <= '1;
+        end else if (read_fresh_valid && read_fresh_index == ORDER_W'(i)) begin
+          burst_blockers[i] <= older_writes[i] & fresh_overlap & ~write_done;
+        end else begin
+          burst_blockers[i] <= burst_blockers[i] & ~write_done;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ORDER_ENTRIES; i++) begin
+      read_clear[i] = burst_blockers[i] == '0;
+    end
+  end
 
 endmodule

@@ -5,7 +5,7 @@ module sea_port_order_table
     input logic clk,
     input logic rst_n,
 
-    // windows as they were in the previous cycle, the handshake cycle of the capture
+    // windows, checked in the handshake cycle
     input window_t host_window,
     input window_t dev_window,
 
@@ -24,49 +24,44 @@ module sea_port_order_table
     output logic [ORDER_ENTRIES-1:0] known,
     output logic [ORDER_ENTRIES-1:0] in_window,
 
-    // lines of one entry
-    input  logic [       ORDER_W-1:0] look_index,
-    output logic                      look_known,
-    output logic [        PAGE_W-1:0] look_page,
-    output logic [LINE_IN_PAGE_W-1:0] look_first,
-    output logic [LINE_IN_PAGE_W-1:0] look_last,
+    // lines each entry may touch
+    output logic [ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] entry_page,
+    output logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_first,
+    output logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_last,
 
-    // entries whose lines may meet the queried lines of one page
-    input  logic                      query_any,
-    input  logic [        PAGE_W-1:0] query_page,
-    input  logic [LINE_IN_PAGE_W-1:0] query_first,
-    input  logic [LINE_IN_PAGE_W-1:0] query_last,
-    output logic [ ORDER_ENTRIES-1:0] overlap
+    // the entry being captured this cycle
+    output logic                      fresh_valid,
+    output logic [       ORDER_W-1:0] fresh_index,
+    output logic [    PAGE_TAG_W-1:0] fresh_page,
+    output logic [LINE_IN_PAGE_W-1:0] fresh_first,
+    output logic [LINE_IN_PAGE_W-1:0] fresh_last
 );
 
   localparam int unsigned REGION_W = 10;
 
-  logic [ ORDER_ENTRIES-1:0][        PAGE_W-1:0] entry_page;
-  logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_first;
-  logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] entry_last;
-
   // handshake captured, range and window worked out a cycle later
-  logic                                          capture_valid;
-  logic [       ORDER_W-1:0]                     capture_index;
-  logic [        PAGE_W-1:0]                     capture_page;
-  logic [    PAGE_OFF_W-1:0]                     capture_offset;
-  logic [               7:0]                     capture_len;
-  logic [               2:0]                     capture_size;
-  logic                                          capture_wrap;
+  logic                      capture_valid;
+  logic [       ORDER_W-1:0] capture_index;
+  logic [    PAGE_TAG_W-1:0] capture_page;
+  logic                      capture_in_window;
+  logic [    PAGE_OFF_W-1:0] capture_offset;
+  logic [               7:0] capture_len;
+  logic [               2:0] capture_size;
+  logic                      capture_wrap;
 
-  logic [               2:0]                     clamped_size;
-  logic [    PAGE_OFF_W-1:0]                     aligned;
+  logic [               2:0] clamped_size;
+  logic [    PAGE_OFF_W-1:0] aligned;
   // verilator lint_off UNUSEDSIGNAL
   // byte offsets inside the line are not needed
-  logic [              15:0]                     incr_end;
-  logic [      REGION_W-1:0]                     region;
-  logic [    PAGE_OFF_W-1:0]                     region_mask;
-  logic [    PAGE_OFF_W-1:0]                     wrap_base;
-  logic [    PAGE_OFF_W-1:0]                     wrap_end;
+  logic [              15:0] incr_end;
+  logic [      REGION_W-1:0] region;
+  logic [    PAGE_OFF_W-1:0] region_mask;
+  logic [    PAGE_OFF_W-1:0] wrap_base;
+  logic [    PAGE_OFF_W-1:0] wrap_end;
   // verilator lint_on UNUSEDSIGNAL
-  logic [LINE_IN_PAGE_W-1:0]                     first;
-  logic [LINE_IN_PAGE_W-1:0]                     last;
-  logic                                          window_hit;
+  logic [LINE_IN_PAGE_W-1:0] first;
+  logic [LINE_IN_PAGE_W-1:0] last;
+  logic                      window_hit;
 
   // lowest free entry
   always_comb begin
@@ -95,12 +90,17 @@ module sea_port_order_table
 
   always_ff @(posedge clk) begin
     if (take) begin
-      capture_index  <= index;
-      capture_page   <= addr[ADDR_W-1:PAGE_OFF_W];
+      capture_index <= index;
+      capture_page <= addr[PAGE_OFF_W+:PAGE_TAG_W];
+      capture_in_window <= page_in_window(
+          addr[ADDR_W-1:PAGE_OFF_W], host_window
+      ) || page_in_window(
+          addr[ADDR_W-1:PAGE_OFF_W], dev_window
+      );
       capture_offset <= addr[PAGE_OFF_W-1:0];
-      capture_len    <= len;
-      capture_size   <= size;
-      capture_wrap   <= (burst == AXI_BURST_WRAP);
+      capture_len <= len;
+      capture_size <= size;
+      capture_wrap <= (burst == AXI_BURST_WRAP);
     end
   end
 
@@ -123,11 +123,13 @@ module sea_port_order_table
     end
   end
 
-  assign window_hit = page_in_window(
-      capture_page, host_window
-  ) || page_in_window(
-      capture_page, dev_window
-  );
+  assign window_hit  = capture_in_window;
+
+  assign fresh_valid = capture_valid;
+  assign fresh_index = capture_index;
+  assign fresh_page  = capture_page;
+  assign fresh_first = first;
+  assign fresh_last  = last;
 
   always_ff @(posedge clk) begin
     if (capture_valid) begin
@@ -135,20 +137,6 @@ module sea_port_order_table
       entry_first[capture_index] <= first;
       entry_last[capture_index]  <= last;
       in_window[capture_index]   <= window_hit;
-    end
-  end
-
-  assign look_known = live[look_index] && known[look_index];
-  assign look_page  = entry_page[look_index];
-  assign look_first = entry_first[look_index];
-  assign look_last  = entry_last[look_index];
-
-  // an entry not captured yet may hold any line
-  always_comb begin
-    for (int i = 0; i < ORDER_ENTRIES; i++) begin
-      overlap[i] = live[i] && (!known[i] || query_any || (entry_page[i] == query_page
-                                                       && query_first <= entry_last[i]
-                                                       && query_last >= entry_first[i]));
     end
   end
 

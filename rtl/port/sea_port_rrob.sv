@@ -2,10 +2,9 @@ module sea_port_rrob
   import sea_pkg::*;
   import sea_port_pkg::*;
 #(
-    parameter  int unsigned SLOTS      = 32,
-    parameter  int unsigned BEAT_DEPTH = 4,
-    parameter  int unsigned AMO_SLOTS  = 4,
-    localparam int unsigned SLOT_W     = (SLOTS > 1) ? $clog2(SLOTS) : 1
+    parameter  int unsigned SLOTS     = 32,
+    parameter  int unsigned AMO_SLOTS = 4,
+    localparam int unsigned SLOT_W    = (SLOTS > 1) ? $clog2(SLOTS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,22 +19,42 @@ module sea_port_rrob
     input  logic      [BEAT_COUNT_W-1:0] alloc_beats,
     input  logic      [  LINE_OFF_W-1:0] alloc_wrap,
     input  logic                         alloc_last,
+    input  logic                         alloc_first,
+    input  logic      [     ORDER_W-1:0] alloc_order,
     input  logic                         alloc_local,
     input  axi_resp_e                    alloc_resp,
 
-    // line data from a bank
+    // every line of a burst is in a bank queue or handled locally, named by its first slot
+    input logic              issued_valid,
+    input logic [SLOT_W-1:0] issued_slot,
+    input logic              local_issued_valid,
+    input logic [SLOT_W-1:0] local_issued_slot,
+
+    // read bursts, by handshake order entry, that no earlier write may still hold
+    input logic [ORDER_ENTRIES-1:0] burst_clear,
+
+    // line data from a bank, one beat at a time, written as it arrives
+    input logic              write_valid,
+    input logic [SLOT_W-1:0] write_slot,
+    input logic              write_beat,
+    input logic [BEAT_W-1:0] write_data,
+
+    // the same beat a cycle later
     input logic                   fill_valid,
     input logic      [SLOT_W-1:0] fill_slot,
+    input logic                   fill_last,
     input axi_resp_e              fill_resp,
-    input logic      [LINE_W-1:0] fill_data,
 
     // atomic beats: bank answers are always taken, local errors wait
-    input  logic       amo_valid,
-    input  read_beat_t amo_beat,
-    input  logic       local_valid,
-    output logic       local_ready,
-    input  read_beat_t local_beat,
-    output logic       amo_sent,
+    input  logic      amo_valid,
+    input  amo_beat_t amo_beat,
+    input  logic      local_valid,
+    output logic      local_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // a refused atomic's beat carries no value
+    input  amo_beat_t local_beat,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic      amo_sent,
 
     // slot retired after its last beat was read out
     output logic              release_valid,
@@ -49,15 +68,11 @@ module sea_port_rrob
     output logic                  s_axi_rlast
 );
 
-  localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
-  localparam int unsigned HALF_W = LINE_W / 2;
-  localparam int unsigned BEAT_COUNT_OUT_W = $clog2(BEAT_DEPTH + 1);
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
     axi_resp_e           resp;
     logic                last;
-    logic                half;
     logic                zero;
   } meta_t;
 
@@ -84,11 +99,15 @@ module sea_port_rrob
   logic         [              SLOTS-1:0][BEAT_COUNT_W-1:0] slot_beats;
   logic         [              SLOTS-1:0]                   slot_last;
   logic         [              SLOTS-1:0]                   slot_zero;
+  logic         [              SLOTS-1:0]                   slot_first;
+  logic         [              SLOTS-1:0][     ORDER_W-1:0] slot_order;
+  logic         [              SLOTS-1:0]                   issued;
   axi_resp_e    [              SLOTS-1:0]                   slot_resp;
 
   // youngest slot of every id
-  logic         [           ID_COUNT-1:0]                   tail_valid;
-  logic         [           ID_COUNT-1:0][      SLOT_W-1:0] tail;
+  logic         [              SLOTS-1:0]                   youngest;
+  logic         [              SLOTS-1:0]                   same_id;
+  logic         [             SLOT_W-1:0]                   same_id_slot;
 
   // sequencer
   logic                                                     seq_valid;
@@ -124,36 +143,36 @@ module sea_port_rrob
   logic         [              SLOTS-1:0]                   first_masked;
   logic         [              SLOTS-1:0]                   first_any;
 
-  logic                                                     credit_ok;
   logic                                                     issue;
   logic                                                     line_end;
   logic                                                     select_now;
   logic         [              SLOTS-1:0]                   candidate;
   logic         [              SLOTS-1:0]                   grant;
-  // verilator lint_off UNUSEDSIGNAL
-  // room was reserved by credit_ok before the ram read
-  logic                                                     beat_in_ready;
-  // verilator lint_on UNUSEDSIGNAL
   logic         [             SLOT_W-1:0]                   grant_index;
   logic                                                     grant_valid;
   logic                                                     load;
 
   meta_t                                                    meta;
   logic                                                     meta_valid;
-  logic         [             HALF_W-1:0]                   low_data;
-  logic         [             HALF_W-1:0]                   high_data;
-  read_beat_t                                               beat_in;
-  logic         [   BEAT_COUNT_OUT_W-1:0]                   beat_count;
+  logic         [             BEAT_W-1:0]                   read_data;
   logic                                                     beat_valid;
   logic                                                     beat_pop;
   read_beat_t                                               beat_out;
 
   logic                                                     amo_in_valid;
+  logic                                                     local_held;
+  logic         [           AXI_ID_W-1:0]                   local_id;
+  axi_resp_e                                                local_resp;
+  // verilator lint_off UNUSEDSIGNAL
+  // room was reserved at address decode
   logic                                                     amo_in_ready;
-  read_beat_t                                               amo_in;
+  // verilator lint_on UNUSEDSIGNAL
+  amo_beat_t                                                amo_in;
   logic                                                     amo_out_valid;
   logic                                                     amo_pop;
-  read_beat_t                                               amo_out;
+  amo_beat_t                                                amo_out;
+  logic         [         AXI_DATA_W-1:0]                   amo_data;
+  logic         [         AXI_STRB_W-1:0]                   amo_lanes;
 
   // verilator lint_off UNUSEDSIGNAL
   // occupancy bounded by the decode credit
@@ -176,22 +195,24 @@ module sea_port_rrob
     end
   end
 
-  // beat issue, bounded by the space left in the beat queue
-  assign credit_ok = (32'(beat_count) + 32'(meta_valid)) < BEAT_DEPTH;
-  assign issue = seq_valid && credit_ok;
+  // the ram's output register is the r beat; the next beat is read as this one leaves
+  assign issue = seq_valid && (!meta_valid || beat_pop);
   assign line_end = issue && (seq_left == BEAT_COUNT_W'(1));
   assign select_now = !seq_valid || line_end;
   assign release_valid = line_end;
   assign release_slot = seq_slot;
 
   // id heads and successors of lines already chosen, excluding the chosen ones; while the
-  // last chosen line leaves its burst open only that burst's id may follow
+  // last chosen line leaves its burst open only that burst's id may follow. A burst starts
+  // once no earlier write can hold any of its lines, or once all its lines are queued, so
+  // that an open burst never waits on a write stuck behind an atomic that waits for r room.
   assign tail_valid_line = pick_valid || seq_valid;
   assign tail_slot = pick_valid ? pick_slot : seq_slot;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       candidate[s] = valid[s] && done[s]
+                  && (!slot_first[s] || issued[s] || burst_clear[slot_order[s]])
                   && (!has_prev[s] || (tail_valid_line && prev[s] == tail_slot))
                   && !(pick_valid && pick_slot == SLOT_W'(s))
                   && !(seq_valid && seq_slot == SLOT_W'(s))
@@ -291,13 +312,24 @@ module sea_port_rrob
     end
   end
 
+  // the youngest slot of the new line's id, unless it leaves this cycle
+  always_comb begin
+    same_id_slot = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      same_id[s] = valid[s] && youngest[s] && slot_id[s] == alloc_id
+                && !(line_end && seq_slot == SLOT_W'(s));
+      same_id_slot |= same_id[s] ? SLOT_W'(s) : '0;
+    end
+  end
+
   // slot table updates
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid      <= '0;
-      done       <= '0;
-      has_prev   <= '0;
-      tail_valid <= '0;
+      valid    <= '0;
+      done     <= '0;
+      has_prev <= '0;
+      youngest <= '0;
+      issued   <= '0;
     end else begin
       if (line_end) begin
         valid[seq_slot] <= 1'b0;
@@ -306,26 +338,35 @@ module sea_port_rrob
             has_prev[s] <= 1'b0;
           end
         end
-        if (tail[seq_id] == seq_slot) begin
-          tail_valid[seq_id] <= 1'b0;
-        end
+        youngest[seq_slot] <= 1'b0;
       end
-      if (fill_valid) begin
+      if (fill_valid && fill_last) begin
         done[fill_slot] <= 1'b1;
       end
       if (alloc_valid) begin
         valid[alloc_slot]    <= 1'b1;
         done[alloc_slot]     <= alloc_local;
-        has_prev[alloc_slot] <= tail_valid[alloc_id] && !(line_end && tail[alloc_id] == seq_slot);
-        tail_valid[alloc_id] <= 1'b1;
+        has_prev[alloc_slot] <= same_id != '0;
+        for (int i = 0; i < $bits(same_id); i++) begin
+          if (same_id[i]) begin
+            youngest[i] <= 1'b0;
+          end
+        end
+        youngest[alloc_slot] <= 1'b1;
+        issued[alloc_slot]   <= 1'b0;
+      end
+      if (issued_valid) begin
+        issued[issued_slot] <= 1'b1;
+      end
+      if (local_issued_valid) begin
+        issued[local_issued_slot] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      prev[alloc_slot]        <= tail[alloc_id];
-      tail[alloc_id]          <= alloc_slot;
+      prev[alloc_slot]        <= same_id_slot;
       slot_id[alloc_slot]     <= alloc_id;
       slot_offset[alloc_slot] <= alloc_offset;
       slot_wrap[alloc_slot]   <= alloc_wrap;
@@ -333,45 +374,36 @@ module sea_port_rrob
       slot_beats[alloc_slot]  <= alloc_beats;
       slot_last[alloc_slot]   <= alloc_last;
       slot_zero[alloc_slot]   <= alloc_local;
+      slot_first[alloc_slot]  <= alloc_first;
+      slot_order[alloc_slot]  <= alloc_order;
       slot_resp[alloc_slot]   <= alloc_resp;
     end
     if (fill_valid) begin
-      slot_resp[fill_slot] <= fill_resp;
+      slot_resp[fill_slot] <= worst_resp(slot_resp[fill_slot], fill_resp);
     end
   end
 
-  // line data, one half per ram
+  // line data, one beat per ram word
   sea_ram_1r1w #(
-      .DEPTH(SLOTS),
-      .WIDTH(HALF_W)
-  ) u_low_ram (
+      .DEPTH(SLOTS * BEATS_PER_LINE),
+      .WIDTH(BEAT_W)
+  ) u_line_ram (
       .clk          (clk),
       .read_enable  (issue),
-      .read_address (seq_slot),
-      .read_data    (low_data),
-      .write_enable (fill_valid),
-      .write_address(fill_slot),
-      .write_data   (fill_data[HALF_W-1:0])
-  );
-
-  sea_ram_1r1w #(
-      .DEPTH(SLOTS),
-      .WIDTH(HALF_W)
-  ) u_high_ram (
-      .clk          (clk),
-      .read_enable  (issue),
-      .read_address (seq_slot),
-      .read_data    (high_data),
-      .write_enable (fill_valid),
-      .write_address(fill_slot),
-      .write_data   (fill_data[LINE_W-1:HALF_W])
+      .read_address ({seq_slot, seq_offset[LINE_OFF_W-1]}),
+      .read_data    (read_data),
+      .write_enable (write_valid),
+      .write_address({write_slot, write_beat}),
+      .write_data   (write_data)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       meta_valid <= 1'b0;
-    end else begin
-      meta_valid <= issue;
+    end else if (issue) begin
+      meta_valid <= 1'b1;
+    end else if (beat_pop) begin
+      meta_valid <= 1'b0;
     end
   end
 
@@ -380,39 +412,48 @@ module sea_port_rrob
       meta.id   <= seq_id;
       meta.resp <= seq_resp;
       meta.last <= seq_last_line && (seq_left == BEAT_COUNT_W'(1));
-      meta.half <= seq_offset[LINE_OFF_W-1];
       meta.zero <= seq_zero || (seq_resp != RESP_OKAY);
     end
   end
 
-  assign beat_in.id   = meta.id;
-  assign beat_in.resp = meta.resp;
-  assign beat_in.last = meta.last;
-  assign beat_in.data = meta.zero ? '0 : meta.half ? high_data : low_data;
-
-  sea_fifo #(
-      .T    (read_beat_t),
-      .DEPTH(BEAT_DEPTH)
-  ) u_beat_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (meta_valid),
-      .in_ready (beat_in_ready),
-      .in_data  (beat_in),
-      .out_valid(beat_valid),
-      .out_ready(beat_pop),
-      .out_data (beat_out),
-      .count    (beat_count)
-  );
+  assign beat_valid = meta_valid;
+  assign beat_out.id = meta.id;
+  assign beat_out.resp = meta.resp;
+  assign beat_out.last = meta.last;
+  assign beat_out.data = meta.zero ? '0 : read_data;
 
   // atomic beats, room reserved at address decode
-  assign amo_in_valid = amo_valid || local_valid;
-  assign amo_in = amo_valid ? amo_beat : local_beat;
-  assign local_ready = !amo_valid && amo_in_ready;
+  // a refused atomic's beat waits in a register for a cycle without a bank answer, so the
+  // response path does not reach the write acceptance
+  assign local_ready = !local_held;
+  assign amo_in_valid = amo_valid || local_held;
+  assign amo_in = amo_valid ? amo_beat : '{
+          id: local_id,
+          resp: local_resp,
+          offset: '0,
+          wide: 1'b0,
+          value: '0
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_held <= 1'b0;
+    end else if (local_valid && local_ready) begin
+      local_held <= 1'b1;
+    end else if (!amo_valid) begin
+      local_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (local_valid && local_ready) begin
+      local_id   <= local_beat.id;
+      local_resp <= local_beat.resp;
+    end
+  end
 
   sea_fifo #(
-      .T    (read_beat_t),
+      .T    (amo_beat_t),
       .DEPTH(AMO_SLOTS)
   ) u_amo_fifo (
       .clk      (clk),
@@ -427,15 +468,23 @@ module sea_port_rrob
       .count    (amo_count)
   );
 
+  // old value in its lanes, zero elsewhere
+  assign amo_lanes = beat_lanes(amo_out.wide ? 3'd3 : 3'd2, amo_out.offset);
+  always_comb begin
+    for (int i = 0; i < AXI_STRB_W; i++) begin
+      amo_data[i*8+:8] = amo_lanes[i] ? amo_out.value[(i%8)*8+:8] : 8'h00;
+    end
+  end
+
   // r channel: atomics only between bursts, choice held until taken
   assign pick_amo = hold ? held_amo : (!locked && amo_out_valid);
   assign s_axi_rvalid = pick_amo ? amo_out_valid : beat_valid;
   assign s_axi_rid = pick_amo ? amo_out.id : beat_out.id;
-  assign s_axi_rdata = pick_amo ? amo_out.data : beat_out.data;
+  assign s_axi_rdata = pick_amo ? amo_data : beat_out.data;
   assign s_axi_rresp = pick_amo ? amo_out.resp : beat_out.resp;
-  assign s_axi_rlast = pick_amo ? amo_out.last : beat_out.last;
+  assign s_axi_rlast = pick_amo ? 1'b1 : beat_out.last;
   assign amo_pop = pick_amo && s_axi_rready;
-  assign beat_pop = !pick_amo && s_axi_rready;
+  assign beat_pop = !pick_amo && s_axi_rready && beat_valid;
   assign amo_sent = amo_pop && amo_out_valid;
 
   always_ff @(posedge clk) begin
@@ -446,7 +495,7 @@ module sea_port_rrob
     end else begin
       hold     <= s_axi_rvalid && !s_axi_rready;
       held_amo <= pick_amo;
-      if (beat_pop && beat_valid) begin
+      if (beat_pop) begin
         locked <= !beat_out.last;
       end
     end

@@ -32,18 +32,25 @@ module sea_port_wrob
     input logic                       line_merge_joined,
     input logic                       line_amo,
     input logic      [  AXI_ID_W-1:0] line_amo_id,
+    // verilator lint_off UNUSEDSIGNAL
+    // the half of the operand is the beat the bank sends
     input logic      [LINE_OFF_W-1:0] line_amo_offset,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                       line_amo_wide,
 
-    // write and atomic completions from the banks
+    // an atomic's answer as it arrives, for its old value
+    input logic               arrive_valid,
+    input logic [STORE_W-1:0] arrive_slot,
+    input logic [ BEAT_W-1:0] arrive_data,
+
+    // write and atomic completions from the banks, a cycle after they arrive
     input logic                    done_valid,
     input logic      [STORE_W-1:0] done_slot,
     input axi_resp_e               done_resp,
-    input logic      [ LINE_W-1:0] done_data,
 
     // atomic old value as an r beat
-    output logic       amo_valid,
-    output read_beat_t amo_beat,
+    output logic      amo_valid,
+    output amo_beat_t amo_beat,
 
     // burst slot retired with its b
     output logic               release_valid,
@@ -55,51 +62,51 @@ module sea_port_wrob
     output logic [         1:0] s_axi_bresp
 );
 
-  localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
   localparam int unsigned PENDING_W = $clog2(STORES + 1);
-  localparam int unsigned HALF_W = LINE_W / 2;
 
   // burst table
-  logic        [    BURSTS-1:0]                 valid;
-  logic        [    BURSTS-1:0]                 closed;
-  logic        [    BURSTS-1:0]                 has_prev;
-  logic        [    BURSTS-1:0][   BURST_W-1:0] prev;
-  logic        [    BURSTS-1:0][  AXI_ID_W-1:0] burst_id;
-  logic        [    BURSTS-1:0][ PENDING_W-1:0] pending;
-  axi_resp_e   [    BURSTS-1:0]                 burst_resp;
+  logic        [ BURSTS-1:0]                valid;
+  logic        [ BURSTS-1:0]                closed;
+  logic        [ BURSTS-1:0]                has_prev;
+  logic        [ BURSTS-1:0][  BURST_W-1:0] prev;
+  logic        [ BURSTS-1:0][ AXI_ID_W-1:0] burst_id;
+  logic        [ BURSTS-1:0][PENDING_W-1:0] pending;
+  axi_resp_e   [ BURSTS-1:0]                burst_resp;
 
-  logic        [  ID_COUNT-1:0]                 tail_valid;
-  logic        [  ID_COUNT-1:0][   BURST_W-1:0] tail;
+  logic        [ BURSTS-1:0]                youngest;
+  logic        [ BURSTS-1:0]                same_id;
+  logic        [BURST_W-1:0]                same_id_burst;
 
   // store table: the bursts every issued line request completes
-  logic        [    STORES-1:0]                 store_valid;
-  logic        [    STORES-1:0][    BURSTS-1:0] store_bursts;
-  logic        [    STORES-1:0]                 store_amo;
-  logic        [    STORES-1:0][  AXI_ID_W-1:0] store_amo_id;
-  logic        [    STORES-1:0][LINE_OFF_W-1:0] store_amo_offset;
-  logic        [    STORES-1:0]                 store_amo_wide;
+  logic        [ STORES-1:0]                store_valid;
+  logic        [ STORES-1:0][   BURSTS-1:0] store_bursts;
+  logic        [ STORES-1:0]                store_amo;
+  logic        [ STORES-1:0][ AXI_ID_W-1:0] store_amo_id;
+  logic        [ STORES-1:0][          4:0] store_amo_offset;
+  logic        [ STORES-1:0]                store_amo_wide;
 
-  logic        [    BURSTS-1:0]                 increment;
-  logic        [    BURSTS-1:0]                 decrement;
-  logic        [    BURSTS-1:0]                 done_bursts;
-  axi_resp_e   [    BURSTS-1:0]                 line_resp_for;
-  axi_resp_e   [    BURSTS-1:0]                 done_resp_for;
-  logic        [    BURSTS-1:0]                 candidate;
+  logic        [ BURSTS-1:0]                increment;
+  logic        [ BURSTS-1:0]                decrement;
+  logic        [ BURSTS-1:0]                done_bursts;
+  axi_resp_e   [ BURSTS-1:0]                line_resp_for;
+  axi_resp_e   [ BURSTS-1:0]                done_resp_for;
+  logic        [ BURSTS-1:0]                candidate;
   // verilator lint_off UNUSEDSIGNAL
   // one-hot grant not needed, the index is
-  logic        [    BURSTS-1:0]                 grant;
-  logic        [           1:0]                 b_count;
+  logic        [ BURSTS-1:0]                grant;
+  logic        [        1:0]                b_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [   BURST_W-1:0]                 grant_index;
-  logic                                         grant_valid;
-  logic                                         b_ready;
-  logic                                         retire;
-  write_resp_t                                  b_in;
-  write_resp_t                                  b_out;
+  logic        [BURST_W-1:0]                grant_index;
+  logic                                     grant_valid;
+  logic                                     b_ready;
+  logic                                     retire;
+  write_resp_t                              b_in;
+  write_resp_t                              b_out;
 
-  logic        [    HALF_W-1:0]                 amo_half;
-  logic        [AXI_STRB_W-1:0]                 amo_lanes;
-  logic        [LINE_OFF_W-1:0]                 amo_offset;
+  logic        [        4:0]                amo_offset;
+  logic        [       63:0]                amo_value;
+  logic        [        4:2]                arrive_offset;
+  logic        [       63:0]                arrive_value;
 
   // free slots
   always_comb begin
@@ -162,16 +169,26 @@ module sea_port_wrob
   );
 
   assign retire = grant_valid && b_ready;
+
+  // the youngest burst of the new burst's id, unless it retires this cycle
+  always_comb begin
+    same_id_burst = '0;
+    for (int b = 0; b < BURSTS; b++) begin
+      same_id[b] = valid[b] && youngest[b] && burst_id[b] == alloc_id
+                && !(retire && grant_index == BURST_W'(b));
+      same_id_burst |= same_id[b] ? BURST_W'(b) : '0;
+    end
+  end
   assign release_valid = retire;
   assign release_burst = grant_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid      <= '0;
-      closed     <= '0;
-      has_prev   <= '0;
-      tail_valid <= '0;
-      pending    <= '0;
+      valid    <= '0;
+      closed   <= '0;
+      has_prev <= '0;
+      youngest <= '0;
+      pending  <= '0;
     end else begin
       for (int b = 0; b < BURSTS; b++) begin
         if (increment[b] && !decrement[b]) begin
@@ -187,9 +204,7 @@ module sea_port_wrob
             has_prev[b] <= 1'b0;
           end
         end
-        if (tail[burst_id[grant_index]] == grant_index) begin
-          tail_valid[burst_id[grant_index]] <= 1'b0;
-        end
+        youngest[grant_index] <= 1'b0;
       end
       if (line_valid && line_close) begin
         closed[line_burst] <= 1'b1;
@@ -197,8 +212,13 @@ module sea_port_wrob
       if (alloc_valid) begin
         valid[alloc_burst] <= 1'b1;
         closed[alloc_burst] <= 1'b0;
-        has_prev[alloc_burst] <= tail_valid[alloc_id] && !(retire && tail[alloc_id] == grant_index);
-        tail_valid[alloc_id] <= 1'b1;
+        has_prev[alloc_burst] <= same_id != '0;
+        for (int i = 0; i < $bits(same_id); i++) begin
+          if (same_id[i]) begin
+            youngest[i] <= 1'b0;
+          end
+        end
+        youngest[alloc_burst] <= 1'b1;
       end
     end
   end
@@ -212,8 +232,7 @@ module sea_port_wrob
       end
     end
     if (alloc_valid) begin
-      prev[alloc_burst]     <= tail[alloc_id];
-      tail[alloc_id]        <= alloc_burst;
+      prev[alloc_burst]     <= same_id_burst;
       burst_id[alloc_burst] <= alloc_id;
     end
   end
@@ -237,7 +256,7 @@ module sea_port_wrob
       store_bursts[store_slot]     <= BURSTS'(1) << line_burst;
       store_amo[store_slot]        <= line_amo;
       store_amo_id[store_slot]     <= line_amo_id;
-      store_amo_offset[store_slot] <= line_amo_offset;
+      store_amo_offset[store_slot] <= line_amo_offset[4:0];
       store_amo_wide[store_slot]   <= line_amo_wide;
     end
     if (line_valid && line_merge) begin
@@ -245,19 +264,25 @@ module sea_port_wrob
     end
   end
 
-  // old value in the operand lanes, other lanes zero, all zero on an error
-  assign amo_offset = store_amo_offset[done_slot];
-  assign amo_half   = amo_offset[LINE_OFF_W-1] ? done_data[LINE_W-1:HALF_W] : done_data[HALF_W-1:0];
-  assign amo_lanes  = beat_lanes(store_amo_wide[done_slot] ? 3'd3 : 3'd2, amo_offset[4:0]);
-  always_comb begin
-    for (int i = 0; i < AXI_STRB_W; i++) begin
-      amo_beat.data[i*8+:8] = (amo_lanes[i] && done_resp == RESP_OKAY) ? amo_half[i*8+:8] : 8'h00;
+  // old value from the one beat, which holds the operand, taken as the beat arrives; zero on
+  // an error
+  assign arrive_offset = store_amo_offset[arrive_slot][4:2];
+  assign arrive_value = store_amo_wide[arrive_slot] ? arrive_data[64*arrive_offset[4:3]+:64]
+                                                    : {2{arrive_data[32*arrive_offset+:32]}};
+
+  always_ff @(posedge clk) begin
+    if (arrive_valid) begin
+      amo_value <= arrive_value;
     end
   end
+
+  assign amo_offset = store_amo_offset[done_slot];
   assign amo_valid = done_valid && store_amo[done_slot];
   assign amo_beat.id = store_amo_id[done_slot];
   assign amo_beat.resp = done_resp;
-  assign amo_beat.last = 1'b1;
+  assign amo_beat.offset = amo_offset;
+  assign amo_beat.wide = store_amo_wide[done_slot];
+  assign amo_beat.value = (done_resp == RESP_OKAY) ? amo_value : '0;
 
   // b queue
   assign b_in.id = burst_id[grant_index];
