@@ -5,7 +5,7 @@ interface sea_bank_op_if;
 
   logic     valid;
   logic     ready;
-  bank_op_t op;
+  line_op_t op;
 
   logic     done;
   op_src_e  done_source;

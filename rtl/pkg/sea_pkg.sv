@@ -437,7 +437,7 @@ package sea_pkg;
     logic [SET_IDX_W-1:0]   set;
     logic [WAY_IDX_W-1:0]   way;
     op_src_e                source;
-  } bank_op_t;
+  } line_op_t;
 
   // hamming bits plus overall parity
   function automatic int unsigned secded_check_bits(int unsigned data_bits);
