@@ -91,6 +91,8 @@ module sea_bank
   logic                                                         plru_write;
   logic         [                    WAYS-2:0]                  plru_bits;
   logic                                                         fill_alloc;
+  logic         [              FILL_IDX_W-1:0]                  fill_alloc_index;
+  logic                                                         fill_reuse;
   logic         [                   WAY_W-1:0]                  fill_alloc_way;
   logic                                                         fill_alloc_upgrade;
   logic                                                         mshr_alloc;
@@ -552,7 +554,7 @@ module sea_bank
       .victim_valid          (victim_valid),
       .victim_line           (victim_line),
       .fill_alloc_valid      (fill_alloc),
-      .fill_alloc_index      (fill_index),
+      .fill_alloc_index      (fill_alloc_index),
       .fill_alloc_line       (s3_op.req.line),
       .fill_alloc_way        (fill_alloc_way),
       .victim_alloc_s3_valid (victim_alloc_s3),
@@ -649,6 +651,8 @@ module sea_bank
       .plru_write_valid      (plru_write),
       .plru_write_bits       (plru_bits),
       .fill_alloc_valid      (fill_alloc),
+      .fill_alloc_index      (fill_alloc_index),
+      .fill_reuse_valid      (fill_reuse),
       .fill_alloc_way        (fill_alloc_way),
       .fill_alloc_upgrade    (fill_alloc_upgrade),
       .mshr_alloc_valid      (mshr_alloc),
@@ -827,6 +831,7 @@ module sea_bank
       .clk              (clk),
       .rst_n            (rst_n),
       .alloc_valid      (fill_alloc),
+      .alloc_target     (fill_alloc_index),
       .alloc_line       (s3_op.req.line),
       .alloc_way        (fill_alloc_way),
       .alloc_upgrade    (fill_alloc_upgrade),
@@ -952,7 +957,7 @@ module sea_bank
       .alloc_valid       (mshr_alloc),
       .alloc_line        (s3_op.req.line),
       .alloc_op          (mshr_alloc_op),
-      .alloc_fill        (fill_index),
+      .alloc_fill        (fill_alloc_index),
       .alloc_available   (mshr_available),
       .fill_local_ready  (fill_local_ready),
       .entry_valid       (mshr_valid),

@@ -84,6 +84,8 @@ module sea_bank_decide
     output logic       [ WAYS-2:0] plru_write_bits,
 
     output logic                           fill_alloc_valid,
+    output logic        [  FILL_IDX_W-1:0] fill_alloc_index,
+    output logic                           fill_reuse_valid,
     output logic        [       WAY_W-1:0] fill_alloc_way,
     output logic                           fill_alloc_upgrade,
     output logic                           mshr_alloc_valid,
@@ -161,6 +163,9 @@ module sea_bank_decide
   logic                               held;
   logic                               upgrade_busy;
   logic                               reuse_origin;
+  logic                               fill_reuse;
+  logic                               fill_room;
+  logic        [      FILL_IDX_W-1:0] fill_target;
   logic                               want_reuse;
   logic        [    MSHR_INDEX_W-1:0] held_mshr;
 
@@ -428,7 +433,7 @@ module sea_bank_decide
                 want_cmd_fields.array_read = 1'b1;
                 want_rmw_slot              = 1'b1;
               end
-            end else if (mshr_available && fill_available) begin
+            end else if (mshr_available && fill_room) begin
               // upgrade: the shared copy moves to the fill buffer and the way waits for the grant
               want_hit_event             = 1'b0;
               want_miss_event            = 1'b1;
@@ -439,14 +444,14 @@ module sea_bank_decide
               want_mshr_op               = DREQ_UPGRADE;
               want_join                  = 1'b1;
               want_join_owner.victim     = 1'b0;
-              want_join_owner.index      = fill_index;
+              want_join_owner.index      = fill_target;
               want_tag                   = 1'b1;
               want_tag_way               = hit_way;
               want_tag_entry             = '0;
               want_cmd                   = 1'b1;
               want_cmd_fields.dop        = DOP_UPGRADE;
               want_cmd_fields.array_read = 1'b1;
-              want_cmd_fields.fill_index = fill_index;
+              want_cmd_fields.fill_index = fill_target;
             end else begin
               want_kill      = 1'b1;
               want_resource  = 1'b1;
@@ -458,7 +463,7 @@ module sea_bank_decide
             want_cmd_fields.resp = RESP_SLVERR;
           end
         end else if (s3_op.req.op inside {REQ_LOAD, REQ_STORE, REQ_AMO}) begin
-          if (!mshr_available || !fill_available || !way_available
+          if (!mshr_available || !fill_room || !way_available
               || (victim_entry.state == MESI_M && !victim_available && !reuse_origin)) begin
             want_kill     = 1'b1;
             want_resource = 1'b1;
@@ -470,7 +475,7 @@ module sea_bank_decide
             want_mshr_op           = s3_op.req.op == REQ_LOAD ? DREQ_RD_SHARED : DREQ_RD_OWN;
             want_join              = 1'b1;
             want_join_owner.victim = 1'b0;
-            want_join_owner.index  = fill_index;
+            want_join_owner.index  = fill_target;
             want_plru              = 1'b1;
             if (victim_entry.state != MESI_I) begin
               want_tag       = 1'b1;
@@ -616,6 +621,8 @@ module sea_bank_decide
   assign plru_write_bits = touched_bits;
 
   assign fill_alloc_valid = act && want_fill;
+  assign fill_alloc_index = fill_target;
+  assign fill_reuse_valid = act && want_fill && fill_reuse;
   assign fill_alloc_way = want_fill_way;
   assign fill_alloc_upgrade = want_fill_upgrade;
   assign mshr_alloc_valid = act && want_mshr;
@@ -628,13 +635,19 @@ module sea_bank_decide
   // so the head of the list takes the entry it drains from, and the rest of that list moves
   // behind it to the new fill entry of the same line
   assign reuse_origin = s3_op.source == SRC_REENTRY && s3_op.origin.victim;
+
+  // likewise, with every fill entry settled and each list headed by a waiter that needs a new
+  // one, the head takes the entry it drains from and goes back to the front of that list
+  assign fill_reuse = s3_op.source == SRC_REENTRY && !s3_op.origin.victim && !fill_available;
+  assign fill_room = fill_available || fill_reuse;
+  assign fill_target = fill_reuse ? s3_op.origin.index : fill_index;
   assign victim_reuse_valid = act && want_victim && want_reuse;
   assign victim_alloc_index = (reuse_origin && !victim_available)
                               ? VICTIM_IDX_W'(s3_op.origin.index) : victim_index;
   assign splice_valid = victim_reuse_valid;
   assign splice_owner = (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(s3_op.origin.index);
 
-  assign append_valid = act && want_join;
+  assign append_valid = act && want_join && !fill_reuse_valid;
   assign append_owner = want_join_owner.victim
                         ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(want_join_owner.index)
                         : (FILL_IDX_W + 1)'(want_join_owner.index);
@@ -685,6 +698,11 @@ module sea_bank_decide
           end
         endcase
       end
+    end
+    if (fill_reuse_valid) begin
+      owner_front_valid = 1'b1;
+      owner_front_owner = (FILL_IDX_W + 1)'(s3_op.origin.index);
+      owner_front_index = s3_op.wait_index;
     end
   end
 

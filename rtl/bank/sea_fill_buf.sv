@@ -18,6 +18,8 @@ module sea_fill_buf
 
     // allocation by s3
     input  logic                   alloc_valid,
+    // a free entry, or a draining one taken again by the head of its own list
+    input  logic [ FILL_IDX_W-1:0] alloc_target,
     input  logic [LINE_ADDR_W-1:0] alloc_line,
     input  logic [      WAY_W-1:0] alloc_way,
     input  logic                   alloc_upgrade,
@@ -455,16 +457,16 @@ module sea_fill_buf
       end
 
       if (alloc_valid) begin
-        valid_q[alloc_index[INDEX_W-1:0]]       <= 1'b1;
-        phase_q[alloc_index[INDEX_W-1:0]]       <= FILL_WAIT;
-        local_ready_q[alloc_index[INDEX_W-1:0]] <= !alloc_upgrade;
-        copy_lost_q[alloc_index[INDEX_W-1:0]]   <= 1'b0;
-        granted_q[alloc_index[INDEX_W-1:0]]     <= 1'b0;
-        performed_q[alloc_index[INDEX_W-1:0]]   <= 1'b0;
-        unsatisfied_q[alloc_index[INDEX_W-1:0]] <= 1'b0;
-        parked_q[alloc_index[INDEX_W-1:0]]      <= 1'b0;
-        release_q[alloc_index[INDEX_W-1:0]]     <= 1'b0;
-        state_q[alloc_index[INDEX_W-1:0]]       <= alloc_upgrade ? MESI_S : MESI_I;
+        valid_q[alloc_target[INDEX_W-1:0]]       <= 1'b1;
+        phase_q[alloc_target[INDEX_W-1:0]]       <= FILL_WAIT;
+        local_ready_q[alloc_target[INDEX_W-1:0]] <= !alloc_upgrade;
+        copy_lost_q[alloc_target[INDEX_W-1:0]]   <= 1'b0;
+        granted_q[alloc_target[INDEX_W-1:0]]     <= 1'b0;
+        performed_q[alloc_target[INDEX_W-1:0]]   <= 1'b0;
+        unsatisfied_q[alloc_target[INDEX_W-1:0]] <= 1'b0;
+        parked_q[alloc_target[INDEX_W-1:0]]      <= 1'b0;
+        release_q[alloc_target[INDEX_W-1:0]]     <= 1'b0;
+        state_q[alloc_target[INDEX_W-1:0]]       <= alloc_upgrade ? MESI_S : MESI_I;
       end
 
       if (copy_q && (copy_left_q & ~copy_write) == '0) begin
@@ -531,10 +533,10 @@ module sea_fill_buf
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      line_q[alloc_index[INDEX_W-1:0]]    <= alloc_line;
-      way_q[alloc_index[INDEX_W-1:0]]     <= alloc_way;
-      upgrade_q[alloc_index[INDEX_W-1:0]] <= alloc_upgrade;
-      poison_q[alloc_index[INDEX_W-1:0]]  <= '0;
+      line_q[alloc_target[INDEX_W-1:0]]    <= alloc_line;
+      way_q[alloc_target[INDEX_W-1:0]]     <= alloc_way;
+      upgrade_q[alloc_target[INDEX_W-1:0]] <= alloc_upgrade;
+      poison_q[alloc_target[INDEX_W-1:0]]  <= '0;
     end
     if (copy_valid) begin
       copy_index_q                      <= copy_index[INDEX_W-1:0];

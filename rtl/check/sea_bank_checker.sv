@@ -52,6 +52,7 @@ module sea_bank_checker
     input logic                                   mshr_available,
     input logic                                   fill_alloc,
     input logic                                   fill_available,
+    input logic                                   fill_reuse,
     input logic                                   victim_alloc_s3,
     input logic                                   victim_reuse,
     input logic                                   victim_s3_available,
@@ -189,12 +190,14 @@ module sea_bank_checker
   assert_mshr_alloc :
   assert property (mshr_alloc |-> mshr_available && fill_alloc);
   assert_fill_alloc :
-  assert property (fill_alloc |-> fill_available);
+  assert property (fill_alloc && !fill_reuse |-> fill_available);
   assert_victim_alloc_s3 :
   assert property (victim_alloc_s3 && !victim_reuse |-> victim_s3_available);
   // an entry is taken again only by the head of its own list, and only with none free
   assert_victim_reuse :
   assert property (victim_reuse |-> victim_alloc_s3 && splice_valid && !victim_s3_available);
+  assert_fill_reuse :
+  assert property (fill_reuse |-> fill_alloc && !fill_available);
   assert_victim_alloc_s6 :
   assert property (victim_alloc_s6 |-> victim_s6_available);
   assert_wait_alloc :
