@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# bank unit testbench at the smallest corner and at one bank of the default build
+# bank unit testbench at the smallest corner, at one bank of the default build and at one bank of
+# the build with two mshrs a bank
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -26,9 +27,13 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   rnd_bank:405:1:snoops=20+link_ready=30+grant_delay=20+latency=10
   rnd_bank:421:2:snoops=20+link_ready=45+grant_delay=100+latency=10)
 
+# cases that only fit the wait buffer of a bank with few mshrs
+few_mshr_tests=(dir_fill_livelock)
+
 declare -A corners=(
   [small]="-GBANK_INDEX=0 -GCAPACITY=65536 -GWAYS=4 -GBANKS=1 -GMSHRS=8"
   [default]="-GBANK_INDEX=2 -GCAPACITY=524288 -GWAYS=8 -GBANKS=4 -GMSHRS=96"
+  [m8]="-GBANK_INDEX=1 -GCAPACITY=524288 -GWAYS=8 -GBANKS=4 -GMSHRS=8"
 )
 
 # checkers named by the bind files that exist
@@ -74,7 +79,7 @@ record() {
   fi
 }
 
-for corner in small default; do
+for corner in small default m8; do
   dir=$build/$corner
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
@@ -86,7 +91,9 @@ for corner in small default; do
     continue
   fi
   index=0
-  for entry in "${tests[@]}"; do
+  entries=("${tests[@]}")
+  [ "$corner" = m8 ] && entries+=("${few_mshr_tests[@]}")
+  for entry in "${entries[@]}"; do
     index=$((index + 1))
     IFS=: read -r test seed sets options <<< "$entry"
     [ -z "$seed" ] && seed=$index

@@ -24,7 +24,7 @@ class sea_bank_tests;
       "dir_snoop_stale_grant", "dir_retry", "dir_ecc_data", "dir_ecc_tag",
       "dir_same_line_replay", "dir_miss_after_snoop", "dir_upgrade_victim", "dir_grant_s_store_snoop", "dir_victim_waiters", "dir_victim_race",
       "dir_upgrade_race", "dir_stale_match", "dir_replay_after_grant_s", "dir_replay_ring_order",
-      "rnd_bank":
+      "dir_fill_livelock", "rnd_bank":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -58,6 +58,7 @@ class sea_bank_tests;
       "dir_stale_match": dir_stale_match();
       "dir_replay_after_grant_s": dir_replay_after_grant_s();
       "dir_replay_ring_order": dir_replay_ring_order();
+      "dir_fill_livelock": dir_fill_livelock();
       "rnd_bank": rnd_bank();
       default: sea_bank_log::error($sformatf("no test named %s", name));
     endcase
@@ -1406,6 +1407,83 @@ class sea_bank_tests;
       env.expect_error_report(ERR_TAG_CE, line, 1'b0);
       env.wait_done(env.load(line));
       expect_line_requests(line, 1, "tag replays");
+    end
+  endtask
+
+  // every fill entry settled or waiting, with the lowest draining list headed by a store
+  // behind GrantS that needs a fill entry of its own for its Upgrade. the first line's list
+  // re-enters ahead of the others, so their waiters, which need nothing new, never re-enter.
+  // the second line is granted first; its store takes the mshr of the first line's grant for
+  // its Upgrade and leaves its loads behind, and the Upgrade finishes while that list still
+  // drains. one line per other mshr takes the rest of the fill entries. the whole case is in
+  // the wait buffer at once, which only corners with few mshrs a bank hold
+  task dir_fill_livelock();
+    for (int round = 0; round < 4 && !env.stopped; round++) begin
+      int unsigned   mshrs;
+      line_addr_t    first;
+      line_addr_t    second;
+      line_addr_t    others  [$];
+      int unsigned   serials [$];
+      link_request_t request;
+      link_request_t upgrade;
+      longint        granted;
+      mshrs  = settings.mshrs_per_bank;
+      first  = fresh_line();
+      second = fresh_line();
+      for (int unsigned i = 1; i < mshrs; i++) begin
+        others.push_back(fresh_line());
+      end
+      foreach (others[i]) begin
+        home.hold_line[others[i]] = 1'b1;
+        home.force_choice(others[i], CHOICE_S);
+      end
+      home.hold_line[first]  = 1'b1;
+      home.hold_line[second] = 1'b1;
+      home.force_choice(first, CHOICE_S);
+      home.force_choice(second, CHOICE_S);
+
+      serials.push_back(env.load(first, 0, 0));
+      serials.push_back(env.store(first, random_line(), '1, 0, 0));
+      serials.push_back(env.load(second, 0, 1));
+      serials.push_back(env.store(second, random_line(), '1, 0, 1));
+      for (int i = 0; i < 3; i++) begin
+        serials.push_back(env.load(second, 0, 1));
+      end
+      foreach (others[i]) begin
+        serials.push_back(env.load(others[i], 0, 2));
+        serials.push_back(env.store(others[i], random_line(), '1, 0, 2));
+      end
+      env.wait_sent(first, DREQ_RD_SHARED, 0, request);
+      env.wait_sent(second, DREQ_RD_SHARED, 0, request);
+      while (!env.driver.idle_now() && !env.stopped) begin
+        env.wait_cycles(1);
+      end
+      env.wait_cycles(20);
+
+      home.forced_delay[second] = 2;
+      home.forced_delay[first] = 5 + round;
+      home.hold_line[first] = 1'b0;
+      home.hold_line[second] = 1'b0;
+      env.wait_sent(second, DREQ_UPGRADE, 0, upgrade, 200);
+      while (!home.find_delivery(
+          upgrade.tag, HRSP_GRANT_M, granted
+      ) && !env.stopped) begin
+        env.wait_cycles(1);
+      end
+      env.wait_cycles(30);
+      if (home.find_sent(first, DREQ_UPGRADE, 0, request)) begin
+        check(request.cycle > granted,
+              "case not built: the first line's Upgrade left before the second line's was granted");
+      end
+      foreach (others[i]) begin
+        home.hold_line[others[i]] = 1'b0;
+      end
+      wait_all(serials);
+      expect_sent(first, DREQ_UPGRADE, 1, "store behind GrantS");
+      expect_sent(second, DREQ_UPGRADE, 1, "store behind GrantS");
+      home.forced_delay.delete(first);
+      home.forced_delay.delete(second);
+      env.wait_idle();
     end
   endtask
 endclass
