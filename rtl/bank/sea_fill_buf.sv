@@ -171,6 +171,12 @@ module sea_fill_buf
   logic        [ LINE_W-1:0]                  alu_old;
   mesi_e                                      snoop_next_state;
 
+  logic        [      F-1:0]                  parked_ready;
+  logic                                       yield;
+  logic        [        1:0]                  save_write;
+  logic        [        1:0]                  saved_q;
+  logic                                       yield_done;
+
   logic                                       hold_valid;
   logic        [INDEX_W-1:0]                  hold_index;
   logic                                       hold_blocked;
@@ -201,6 +207,12 @@ module sea_fill_buf
         alloc_available = 1'b1;
         alloc_index     = FILL_IDX_W'(f);
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < F; f++) begin
+      parked_ready[f] = valid_q[f] && phase_q[f] == FILL_READY && parked_q[f];
     end
   end
 
@@ -236,6 +248,10 @@ module sea_fill_buf
       ram_write_data[h]  = beat_data;
       if (beat_valid && beat_index == 1'(h)) begin
         ram_write[h] = 1'b1;
+      end else if (save_write[h]) begin
+        ram_write[h]       = 1'b1;
+        ram_write_index[h] = active_index_q;
+        ram_write_data[h]  = active_data[h*BEAT_W+:BEAT_W];
       end else if (copy_q && copy_left_q[h]) begin
         ram_write[h]       = 1'b1;
         copy_write[h]      = 1'b1;
@@ -299,13 +315,26 @@ module sea_fill_buf
   // no snoop parks in the cycle of an install
   assign park_active = park_valid && park_index[INDEX_W-1:0] == active_index_q;
 
+  // another entry with a parked snoop takes the engine from a list with waiters still to
+  // perform. the working line goes back to the ram, each half in a cycle where no beat
+  // writes it, and the list resumes later where it stopped
+  assign yield = active_q && !parked_q[active_index_q] && !amo_ready_q && peek_valid
+                 && !unsatisfied_q[active_index_q]
+                 && (parked_ready & ~(F'(1) << active_index_q)) != '0;
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      save_write[h] = yield && !saved_q[h] && !(beat_valid && beat_index == 1'(h));
+    end
+  end
+  assign yield_done = yield && (saved_q | save_write) == 2'b11;
+
   always_comb begin
     do_snoop       = 1'b0;
     do_perform     = 1'b0;
     do_unsatisfied = 1'b0;
     do_finish      = 1'b0;
     amo_capture    = 1'b0;
-    if (active_q) begin
+    if (active_q && !yield) begin
       if (parked_q[active_index_q]
           && (performed_q[active_index_q] || !peek_valid || unsatisfied_q[active_index_q]
               || !head_satisfied)) begin
@@ -444,6 +473,7 @@ module sea_fill_buf
       release_q      <= '0;
       active_q       <= 1'b0;
       active_index_q <= '0;
+      saved_q        <= '0;
       loaded_q       <= 1'b0;
       copy_q         <= 1'b0;
       copy_left_q    <= '0;
@@ -507,12 +537,15 @@ module sea_fill_buf
       // engine
       if (!active_q) begin
         loaded_q <= 1'b0;
+        saved_q  <= '0;
         if (pick_valid) begin
           active_q       <= 1'b1;
           active_index_q <= pick_index;
         end
       end else begin
         loaded_q <= 1'b1;
+        saved_q  <= saved_q | save_write;
+        if (yield_done) active_q <= 1'b0;
         if (do_snoop) begin
           parked_q[active_index_q] <= 1'b0;
           state_q[active_index_q]  <= snoop_next_state;

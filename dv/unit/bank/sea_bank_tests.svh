@@ -24,7 +24,7 @@ class sea_bank_tests;
       "dir_snoop_stale_grant", "dir_retry", "dir_ecc_data", "dir_ecc_tag",
       "dir_same_line_replay", "dir_miss_after_snoop", "dir_upgrade_victim", "dir_grant_s_store_snoop", "dir_victim_waiters", "dir_victim_race",
       "dir_upgrade_race", "dir_stale_match", "dir_replay_after_grant_s", "dir_replay_ring_order",
-      "dir_fill_livelock", "rnd_bank":
+      "dir_fill_livelock", "dir_parked_snoop_order", "rnd_bank":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -59,6 +59,7 @@ class sea_bank_tests;
       "dir_replay_after_grant_s": dir_replay_after_grant_s();
       "dir_replay_ring_order": dir_replay_ring_order();
       "dir_fill_livelock": dir_fill_livelock();
+      "dir_parked_snoop_order": dir_parked_snoop_order();
       "rnd_bank": rnd_bank();
       default: sea_bank_log::error($sformatf("no test named %s", name));
     endcase
@@ -1483,6 +1484,66 @@ class sea_bank_tests;
       expect_sent(second, DREQ_UPGRADE, 1, "store behind GrantS");
       home.forced_delay.delete(first);
       home.forced_delay.delete(second);
+      env.wait_idle();
+    end
+  endtask
+
+  // a snoop parked on one fill entry while the fill path works through the long wait list of
+  // another is answered within the bound of its own grant, right after the oldest waiter that
+  // grant satisfies; the load behind that store misses again
+  task dir_parked_snoop_order();
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t    busy;
+      line_addr_t    snooped;
+      line_data_t    stored;
+      link_request_t request;
+      snoop_answer_t answer;
+      int unsigned   serials  [$];
+      int unsigned   accepted;
+      int unsigned   quiet;
+      busy    = fresh_line();
+      snooped = fresh_line();
+      stored  = random_line();
+      home.hold_line[busy] = 1'b1;
+      home.hold_line[snooped] = 1'b1;
+      home.force_choice(busy, CHOICE_M);
+      home.force_choice(snooped, CHOICE_M);
+      serials.push_back(env.store(snooped, stored, '1, 0, 0));
+      serials.push_back(env.load(snooped, 0, 0));
+      for (int i = 0; i < 28; i++) begin
+        serials.push_back(env.atomic(
+                          busy, AMO_ADD, 1'b1, 8 * (i % 8), 64'(i + 1), 64'd0, 0, 1 + i % 3));
+      end
+      env.wait_sent(snooped, DREQ_RD_OWN, 0, request);
+      env.wait_sent(busy, DREQ_RD_OWN, 0, request);
+
+      // the bank takes atomics until its wait buffer is full
+      accepted = env.driver.accepted;
+      quiet = 0;
+      while (!env.driver.idle_now() && quiet < 30 && !env.stopped) begin
+        env.wait_cycles(1);
+        quiet = (env.driver.accepted == accepted) ? quiet + 1 : 0;
+        accepted = env.driver.accepted;
+      end
+
+      // the long list is granted first, the snooped line a little later
+      home.forced_delay[busy] = 2;
+      home.forced_delay[snooped] = 8 + 2 * round;
+      home.hold_line[busy] = 1'b0;
+      home.hold_line[snooped] = 1'b0;
+      env.wait_cycles(2);
+      check(home.gp_valid.exists(snooped) && home.gp_valid[snooped],
+            "home did not record the grant it sent");
+      snooper.submit(SNP_INV, snooped);
+      expect_answer(snooped, 0, SRSP_I_FWD_M, "snoop parked behind a long list", answer);
+      check(answer.held, "snoop was not held in its mshr");
+      sea_bank_log::info($sformatf("held snoop answered %0d cycles after its grant", answer.latency
+                         ));
+      check(answer.rsp.data == stored, "snoop answered with other data than the store's");
+      wait_all(serials);
+      expect_sent(snooped, DREQ_RD_SHARED, 1, "load behind the answered snoop");
+      home.forced_delay.delete(busy);
+      home.forced_delay.delete(snooped);
       env.wait_idle();
     end
   endtask
