@@ -66,10 +66,7 @@ Targets missed or not measured
        Fast-corner timing and gate-level simulation are therefore not run.
    * - snoop bound, largest corner
      - ``dir_rmw_evict`` at h_large answers one SnpShared 41 cycles after its
-       arrival, behind 14 other data-carrying answers (bound 40). A bank unit
-       seed with long wait lists (seed 504, two sets, slow link) reached 42
-       cycles, because the fill path cannot leave a long list to serve an entry
-       with a parked snoop.
+       arrival, behind 14 other data-carrying answers (bound 40).
    * - ``make coverage``, ``make formal``
      - Not written. Line, branch and cover-point coverage is not measured and no
        SymbiYosys proof has been run.
@@ -95,12 +92,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``rnd_coherence``, h_m8 (seed 3)
-     - Two ports get no response for 20,000 cycles under random traffic with
-       eight MSHRs over four banks. A hang, not yet diagnosed.
-   * - ``rnd_coherence``, h_b8m8 (seeds 1 to 3)
-     - With one MSHR per bank the device stops sending on the link and port
-       requests are never answered. A bank hang, not yet diagnosed.
    * - ``dir_rmw_evict``, h_large
      - The 41-cycle snoop answer above.
 
@@ -134,10 +125,14 @@ Known weaknesses
        snoop to the line is outstanding, instead of answering Retry (home rule
        8). The case needs four allocations of one MSHR while one snoop is in
        flight and has not been driven.
-   * - possible bank livelock
-     - Found by reasoning, never seen: every fill entry settled, each with
-       waiters that need a new fill entry. The fix would let the head waiter
-       reuse its own entry, as is done for victim entries.
+   * - re-entry order
+     - Draining wait lists re-enter in a fixed order, fill entries by index and
+       then victim entries. A head that waits for an MSHR, a way or a victim
+       entry is retried about every four cycles and holds back every other
+       draining list, and each killed retry also replays the port requests
+       behind it in S1 and S2. Found by reasoning and never seen: a fill
+       entry's head whose miss evicts a dirty line, while every victim entry
+       drains a list that waits for a fill entry, would wait for ever.
    * - port order holds
      - A read held behind an earlier overlapping write whose data is late also
        holds later reads of the same port, and the hold covers the whole line
