@@ -157,6 +157,13 @@ entry's wait list needs a victim entry for its own dirty eviction, it takes the
 entry it drains from, and the rest of that wait list moves behind it. This
 avoids a livelock with all eight entries waiting for one another.
 
+Fill entries follow the same rule. When no fill entry is free and the request at
+the head of a draining fill entry's wait list needs one of its own (a store
+behind GrantS that needs an Upgrade, or a request whose line a snoop took after
+the fill), it takes the entry it drains from and stays at the head of that list.
+Draining lists re-enter lowest entry first, so without the rule that head would
+be retried for ever while the other lists waited behind it.
+
 Each tag entry is stored twice, and each copy has SECDED bits. A correctable
 error in the first copy rewrites both and replays. An uncorrectable first copy is
 repaired from the second, keeping the line and its state. Only when both copies
@@ -188,7 +195,9 @@ Misses, fills, waits and victims
        the line. A fill that has waited one cycle for the data array holds S3
        for a cycle, which frees the next S4 slot, and after two cycles it goes
        ahead of queued scrub and read-modify-write writes, so no fill waits more
-       than two cycles. Entries with a parked snoop are served first. The entry
+       than two cycles. Entries with a parked snoop are served first, and one
+       that becomes ready interrupts the wait list being served, whose line is
+       written back to the fill buffer until it resumes. The entry
        reserves its way only until it installs or gives the line up, and keeps
        the order of the line until its wait list is empty.
    * - wait buffer

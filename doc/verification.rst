@@ -129,15 +129,18 @@ Unit testbenches
      - Burst splitting, merging, per-ID release, atomic and hint decoding and
        every port-level error response, against a bank model. Not yet written.
    * - bank (``dv/unit/bank``)
-     - At the smallest corner and at one bank of the default build: sweep,
+     - At the smallest corner, at one bank of the default build and at one
+       bank of the build with two MSHRs a bank: sweep,
        dir_basic, dir_atomics, dir_same_line_misses, dir_secondary_miss,
        dir_store_after_grant_s, dir_eviction, dir_snoop_victim,
        dir_snoop_before_grant, dir_snoop_stale_grant, dir_retry, dir_ecc_data,
        dir_ecc_tag, dir_same_line_replay, dir_miss_after_snoop,
        dir_upgrade_victim, dir_grant_s_store_snoop, dir_victim_waiters,
-       dir_victim_race, dir_upgrade_race and rnd_bank on fixed seeds, against a
-       line-level model with a home stub. Below, these are named "bank unit"
-       followed by the test.
+       dir_victim_race, dir_upgrade_race, dir_parked_snoop_order and rnd_bank
+       on fixed seeds, against a line-level model with a home stub.
+       dir_fill_livelock runs at the two-MSHR corner only, because its case
+       fills the wait buffer of a bank with few MSHRs. Below, these are named
+       "bank unit" followed by the test.
    * - host agent (``dv/unit/host_agent``)
      - At 1, 4 and 8 banks: link_reset, routing_by_tag, routing_by_address,
        credit_starvation, writeback_order, snoop_data_priority,

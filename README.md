@@ -99,8 +99,7 @@ figures a test checks make it fail below the target.
 | worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,369.7 ps | `make synth` with `SYNTH_MEMORY_MAX_BITS=32768` |
 | standard cells, default H build | none given | 1.86 million | `make synth` as above |
 
-The snoop bound is missed by one cycle in one test at the largest corner, random
-traffic hangs at the two corners with one or two MSHRs per bank, and the clock
-is missed by a wide margin. The synthesis figures were measured on the RTL
+The snoop bound is missed by one cycle in one test at the largest corner, and the
+clock is missed by a wide margin. The synthesis figures were measured on the RTL
 before its timing passes. `doc/known_issues.rst` lists these with
 every feature not yet built, every failing test and every known weakness.
