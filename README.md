@@ -93,7 +93,7 @@ figures a test checks make it fail below the target.
 | host read-data channel busy, 4-port streaming misses, 160-cycle latency, default build | at least 90% | 95.9% | `make test`, `perf_stream_miss` at h_default |
 | streaming read data with 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_m8` at h_m8 |
 | streaming read data with 8 banks and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8m8` at h_b8m8 |
-| snoop answer, random suite, default build | at most 40 cycles | 29 cycles (938 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
+| snoop answer, random suite, default build | at most 40 cycles | 21 cycles (938 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
 | MSHR reuse beyond the host latency, 8 MSHRs | at most 12 cycles | 9 cycles | `make test`, `perf_stream_m8` at h_m8 |
 | port share during a snoop flood | at least 1 in 4 cycles | 0.27 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
 | worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,369.7 ps | `make synth` with `SYNTH_MEMORY_MAX_BITS=32768` |
