@@ -66,10 +66,7 @@ Targets missed or not measured
        Fast-corner timing and gate-level simulation are therefore not run.
    * - snoop bound, largest corner
      - ``dir_rmw_evict`` at h_large answers one SnpShared 41 cycles after its
-       arrival, behind 14 other data-carrying answers (bound 40). A bank unit
-       seed with long wait lists (seed 504, two sets, slow link) reached 42
-       cycles, because the fill path cannot leave a long list to serve an entry
-       with a parked snoop.
+       arrival, behind 14 other data-carrying answers (bound 40).
    * - ``make coverage``, ``make formal``
      - Not written. Line, branch and cover-point coverage is not measured and no
        SymbiYosys proof has been run.
@@ -95,15 +92,9 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``rnd_coherence``, h_m8 (seed 2)
-     - Two ports get no response for 20,000 cycles under random traffic with
-       eight MSHRs over four banks. A hang, not yet diagnosed.
-   * - ``rnd_coherence``, h_b8m8 (seeds 1 to 3)
-     - With one MSHR per bank the device stops sending on the link and port
-       requests are never answered. A bank hang, not yet diagnosed.
    * - ``rnd_coherence``, h_b8p8m8 (seed 1)
-     - As at h_b8m8, with eight ports: a port gets no response for 20,000
-       cycles. A bank hang, not yet diagnosed.
+     - As at h_b8m8 before its fix, with eight ports: a port gets no response
+       for 20,000 cycles. Not yet rerun with the fill-entry reuse fix.
    * - ``dir_rmw_evict``, h_large
      - The 41-cycle snoop answer above.
    * - ``dir_axi_bursts``, h_large and h_default
@@ -149,10 +140,14 @@ Known weaknesses
 
    * - Item
      - Status
-   * - possible bank livelock
-     - Found by reasoning, never seen: every fill entry settled, each with
-       waiters that need a new fill entry. The fix would let the head waiter
-       reuse its own entry, as is done for victim entries.
+   * - re-entry order
+     - Draining wait lists re-enter in a fixed order, fill entries by index and
+       then victim entries. A head that waits for an MSHR, a way or a victim
+       entry is retried about every four cycles and holds back every other
+       draining list, and each killed retry also replays the port requests
+       behind it in S1 and S2. Found by reasoning and never seen: a fill
+       entry's head whose miss evicts a dirty line, while every victim entry
+       drains a list that waits for a fill entry, would wait for ever.
    * - read hold queue
      - Two entries. A third held read waits at the head of the read pipe and
        holds the reads behind it.
