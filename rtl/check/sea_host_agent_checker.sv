@@ -123,7 +123,7 @@ module sea_host_agent_checker
           MIRROR_W'(d2h_snprsp_valid);
       data_mirror <= data_mirror + MIRROR_W'(d2h_data_credit && ack_seen) -
           MIRROR_W'(d2h_data_valid);
-      rsp_mirror <= rsp_mirror + MIRROR_W'(d2h_rsp_credit && ack_seen) - MIRROR_W'(d2h_rsp_valid);
+      rsp_mirror <= rsp_mirror + MIRROR_W'(DEVICE_MEM && d2h_rsp_credit && ack_seen) - MIRROR_W'(d2h_rsp_valid);
       host_req_outstanding <= host_req_outstanding + MIRROR_W'(h2d_req_valid && home_counting) -
           MIRROR_W'(h2d_req_credit);
       rsp_outstanding <= rsp_outstanding + MIRROR_W'(h2d_rsp_valid && ack_seen &&
