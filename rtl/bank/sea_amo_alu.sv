@@ -1,16 +1,18 @@
 module sea_amo_alu
   import sea_pkg::*;
+  import sea_bank_pkg::*;
 (
     // verilator lint_off UNUSEDSIGNAL
-    // the alu reads only the operation, mask, data and atomic fields
-    input  bank_req_t              req,
+    // the alu reads only the operation and atomic fields
+    input  pipe_req_t               req,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic      [LINE_W-1:0] line_in,
+    input  wait_data_t              payload,
+    input  logic       [LINE_W-1:0] line_in,
     // the old value and operand at the atomic's offset, selected a cycle earlier
-    input  logic      [      63:0] old_operand,
-    input  logic      [      63:0] operand,
-    output logic      [LINE_W-1:0] line_out,
-    output logic      [LINE_W-1:0] old_value
+    input  logic       [      63:0] old_operand,
+    input  logic       [      63:0] operand,
+    output logic       [LINE_W-1:0] line_out,
+    output logic       [LINE_W-1:0] old_value
 );
 
   logic [WORDS_PER_LINE-1:0][WORD_W-1:0] words;
@@ -22,7 +24,7 @@ module sea_amo_alu
   logic                                  compare_equal;
 
   assign words         = line_in;
-  assign operand_words = req.data;
+  assign operand_words = payload.data;
 
   // the low word of a 64-bit operand sits at an even word
   assign low_word      = req.amo_wide ? {req.amo_offset[5:3], 1'b0} : req.amo_offset[5:2];
@@ -40,8 +42,8 @@ module sea_amo_alu
   assign sum            = {sum_low[WORD_W] ? sum_high_carry : sum_high, sum_low[WORD_W-1:0]};
 
   always_comb begin
-    compare_equal = req.amo_wide ? (old_operand == req.amo_compare)
-                                 : (old_operand[31:0] == req.amo_compare[31:0]);
+    compare_equal = req.amo_wide ? (old_operand == payload.amo_compare)
+                                 : (old_operand[31:0] == payload.amo_compare[31:0]);
     unique case (req.amo_op)
       AMO_ADD:  new_value = sum;
       AMO_SWAP: new_value = operand;
@@ -60,7 +62,7 @@ module sea_amo_alu
       end
     end else begin
       for (int unsigned b = 0; b < LINE_BYTES; b++) begin
-        if (req.mask[b]) result_words[b/4][(b%4)*8+:8] = operand_words[b/4][(b%4)*8+:8];
+        if (payload.mask[b]) result_words[b/4][(b%4)*8+:8] = operand_words[b/4][(b%4)*8+:8];
       end
     end
   end

@@ -16,6 +16,8 @@ module sea_bank
           sea_lreq_if.bank      lreq,
           sea_lrsp_if.bank      lrsp,
           sea_snp_if.bank       snp,
+          sea_ldata_if.bank     snp_data,
+          sea_ldata_if.bank     wb_data,
           sea_bank_ctrl_if.bank ctrl
 );
 
@@ -39,7 +41,7 @@ module sea_bank
 
   // s0
   logic                                                         s0_valid;
-  bank_op_t                                                     s0_op;
+  pipe_op_t                                                     s0_op;
   logic                                                         s1_free;
   logic                                                         port_room;
   logic                                                         snoop_room;
@@ -54,19 +56,23 @@ module sea_bank
   logic                                                         arrival_room;
   logic                                                         arrival_valid;
   logic         [              WAIT_IDX_W-1:0]                  arrival_index;
-  bank_req_t                                                    arrival_req;
+  pipe_req_t                                                    arrival_req;
   logic                                                         snoop_in_valid;
   h2d_snp_t                                                     snoop_in;
-  logic                                                         issue_read;
-  wait_data_t                                                   issue_data;
+  logic                                                         s3_payload;
+  logic                                                         payload_hold;
+  logic                                                         payload_waited_q;
+  logic                                                         read_pipe;
+  wait_data_t                                                   wait_data;
+  logic                                                         fill_read_q;
 
   // lookup
   logic                                                         s1_valid;
-  bank_op_t                                                     s1_op;
+  pipe_op_t                                                     s1_op;
   logic                                                         s2_valid;
-  bank_op_t                                                     s2_op;
+  pipe_op_t                                                     s2_op;
   logic                                                         s3_valid;
-  bank_op_t                                                     s3_op;
+  pipe_op_t                                                     s3_op;
   tag_entry_t   [                    WAYS-1:0]                  s3_entries;
   logic         [                    WAYS-1:0]                  s3_hits;
   logic         [                    WAYS-2:0]                  s3_plru;
@@ -133,9 +139,14 @@ module sea_bank
   logic                                                         force_slot;
   logic                                                         install_fire;
   logic                                                         s6_rsp_valid;
-  bank_rsp_t                                                    s6_rsp;
+  rsp_head_t                                                    s6_rsp;
+  logic         [                  LINE_W-1:0]                  s6_rsp_data;
   logic                                                         s6_snoop_valid;
-  bank_snprsp_t                                                 s6_snoop;
+  snoop_head_t                                                  s6_snoop;
+  logic         [                  LINE_W-1:0]                  s6_snoop_data;
+  logic                                                         victim_read;
+  logic         [            VICTIM_IDX_W-1:0]                  victim_read_index;
+  logic         [                  LINE_W-1:0]                  victim_read_data;
   logic                                                         s6_err_valid;
   err_report_t                                                  s6_err;
   logic                                                         s6_tag_write;
@@ -171,12 +182,12 @@ module sea_bank
   logic         [                FILL_IDX_W:0]                  peek_a_owner;
   logic                                                         peek_a_valid;
   logic         [              WAIT_IDX_W-1:0]                  peek_a_index;
-  bank_req_t                                                    peek_a_req;
+  pipe_req_t                                                    peek_a_req;
   logic                                                         pop_a;
   logic         [                FILL_IDX_W:0]                  peek_b_owner;
   logic                                                         peek_b_valid;
   logic         [              WAIT_IDX_W-1:0]                  peek_b_index;
-  bank_req_t                                                    peek_b_req;
+  pipe_req_t                                                    peek_b_req;
   logic                                                         peek_b_retried;
   logic         [                  OWNERS-1:0]                  owner_nonempty;
   logic         [                  OWNERS-1:0]                  owner_busy;
@@ -184,7 +195,7 @@ module sea_bank
   logic         [                         3:0][ WAIT_IDX_W-1:0] ring_front_items;
   logic                                                         ring_valid;
   logic         [              WAIT_IDX_W-1:0]                  ring_index;
-  bank_req_t                                                    ring_req;
+  pipe_req_t                                                    ring_req;
   logic                                                         ring_retried;
   logic                                                         ring_match;
   logic                                                         fill_free;
@@ -195,12 +206,18 @@ module sea_bank
   logic         [              FILL_IDX_W-1:0]                  fill_index;
   logic                                                         release_valid;
   h2d_snp_t                                                     release_snoop;
+  logic                                                         fill_busy;
   logic                                                         fill_rsp_valid;
-  bank_rsp_t                                                    fill_rsp;
+  rsp_head_t                                                    fill_rsp;
+  logic         [                  LINE_W-1:0]                  fill_rsp_data;
   logic                                                         fill_rsp_ready;
+  logic                                                         fill_rsp_waiting;
   logic                                                         fill_snoop_valid;
-  bank_snprsp_t                                                 fill_snoop;
+  snoop_head_t                                                  fill_snoop;
+  logic         [                  LINE_W-1:0]                  fill_snoop_data;
   logic                                                         fill_snoop_ready;
+  logic                                                         fill_snoop_waiting;
+  logic                                                         fill_starved_q;
   logic                                                         fill_err_valid;
   err_report_t                                                  fill_err;
   logic                                                         install_valid;
@@ -234,8 +251,6 @@ module sea_bank
   logic                                                         victim_send_valid;
   logic         [            VICTIM_IDX_W-1:0]                  victim_send_index;
   logic         [             LINE_ADDR_W-1:0]                  victim_send_line;
-  logic         [                  LINE_W-1:0]                  victim_send_data;
-  logic                                                         victim_send_poison;
   logic                                                         victim_send_taken;
   logic                                                         victim_ack;
   logic         [            VICTIM_IDX_W-1:0]                  victim_ack_index;
@@ -244,7 +259,6 @@ module sea_bank
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_draining;
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_snooped;
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_acked;
-  logic         [        VICTIMS_PER_BANK-1:0][     LINE_W-1:0] victim_entry_data;
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_entry_poison;
   logic                                                         victim_released;
 
@@ -330,10 +344,22 @@ module sea_bank
     end
   end
 
-  assign port_room = 32'(rsp_count) + 32'(port_in_flight) + 2 <= RSP_FIFO_DEPTH;
-  assign snoop_room = 32'(snp_count) + 32'(snoops_in_flight) + 2 <= SNPRSP_FIFO_DEPTH;
-  assign fill_rsp_ready = 32'(rsp_count) + 32'(port_in_flight) + 1 <= RSP_FIFO_DEPTH;
-  assign fill_snoop_ready = 32'(snp_count) + 32'(snoops_in_flight) + 1 <= SNPRSP_FIFO_DEPTH;
+  // the queues take one line a cycle and s6 writes first; a fill answer that could not be
+  // written stops new admissions until the ones in flight have drained
+  assign port_room = 32'(rsp_count) + 32'(port_in_flight) + 2 <= RSP_FIFO_DEPTH && !fill_starved_q;
+  assign snoop_room = 32'(snp_count) + 32'(snoops_in_flight) + 2 <= SNPRSP_FIFO_DEPTH
+                      && !fill_starved_q;
+  assign fill_rsp_ready = 32'(rsp_count) + 32'(port_in_flight) + 1 <= RSP_FIFO_DEPTH
+                          && !s6_rsp_valid;
+  assign fill_snoop_ready = 32'(snp_count) + 32'(snoops_in_flight) + 1 <= SNPRSP_FIFO_DEPTH
+                            && !s6_snoop_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill_starved_q <= 1'b0;
+    else
+      fill_starved_q <= (fill_rsp_waiting && s6_rsp_valid)
+                           || (fill_snoop_waiting && s6_snoop_valid);
+  end
 
   // the draining owner whose head re-enters next, one at a time
   logic reentry_found;
@@ -470,15 +496,29 @@ module sea_bank
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign snp.snp_ready  = sweep_done && snoop_in_room;
+  assign snp.snp_ready = sweep_done && snoop_in_room;
 
   // a snoop meeting an empty queue goes straight to s0 to keep the queue out of its bound
   assign snoop_in_valid = snoop_queued || (snp.snp_valid && snp.snp_ready);
-  assign snoop_in       = snoop_queued ? snoop_queue_head : snp.snp;
-  assign snoop_direct   = !snoop_queued && snoop_take;
+  assign snoop_in = snoop_queued ? snoop_queue_head : snp.snp;
+  assign snoop_direct = !snoop_queued && snoop_take;
 
-  // every port op reads its store data, mask and compare value as it leaves s0
-  assign issue_read     = port_take || ring_take || reentry_take;
+  // one wait buffer read port: the fill path first, but an s3 store or atomic that has waited
+  // a cycle takes it; the data is there when the op reaches s4
+  assign s3_payload   = s3_valid && s3_op.kind == OP_PORT
+                        && (s3_op.req.op == REQ_STORE || s3_op.req.op == REQ_AMO);
+  assign read_pipe = s3_payload && (!fill_busy || payload_waited_q);
+  assign payload_hold = s3_payload && !read_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      payload_waited_q <= 1'b0;
+      fill_read_q      <= 1'b0;
+    end else begin
+      payload_waited_q <= payload_hold;
+      fill_read_q      <= !read_pipe;
+    end
+  end
 
   // tag write port: sweep, then s6, then a fill install, then s3 (the others hold s3)
   always_comb begin
@@ -529,7 +569,6 @@ module sea_bank
       .s0_valid              (s0_valid),
       .s0_op                 (s0_op),
       .s1_free               (s1_free),
-      .s1_payload            (issue_data),
       .s3_stall              (s3_stall),
       .s3_kill               (s3_kill),
       .tag_write_valid       (tag_write),
@@ -638,6 +677,7 @@ module sea_bank
       .install_fire          (install_fire),
       .s6_tag_write          (s6_tag_write),
       .copy_busy             (fill_copy_busy),
+      .payload_hold          (payload_hold),
       .stall                 (s3_stall),
       .kill                  (s3_kill),
       .kill_for_resource     (kill_for_resource),
@@ -692,6 +732,7 @@ module sea_bank
       .rst_n                 (rst_n),
       .cmd_valid             (cmd_valid),
       .cmd                   (cmd),
+      .payload               (wait_data),
       .stage_valid           (stage_valid),
       .stage_cmd             (stage_cmd),
       .queue_valid           (queue_valid),
@@ -709,10 +750,15 @@ module sea_bank
       .inject_bit0           (ctrl.inj.bit0),
       .inject_bit1           (ctrl.inj.bit1),
       .inject_applied        (data_inject_applied),
+      .victim_read_valid     (victim_read),
+      .victim_read_index     (victim_read_index),
+      .victim_read_data      (victim_read_data),
       .rsp_valid             (s6_rsp_valid),
       .rsp                   (s6_rsp),
+      .rsp_data              (s6_rsp_data),
       .snoop_valid           (s6_snoop_valid),
       .snoop_rsp             (s6_snoop),
+      .snoop_data            (s6_snoop_data),
       .err_valid             (s6_err_valid),
       .err                   (s6_err),
       .tag_write_valid       (s6_tag_write),
@@ -734,7 +780,6 @@ module sea_bank
       .victim_alloc_line     (victim_alloc_s6_line),
       .victim_alloc_available(victim_s6_available),
       .victim_alloc_index    (victim_s6_index),
-      .victim_entry_data     (victim_entry_data),
       .victim_entry_poison   (victim_entry_poison),
       .victim_entry_line     (victim_line)
   );
@@ -770,9 +815,9 @@ module sea_bank
       .alloc_index      (wait_index),
       .fresh_index      (arrival_index),
       .fresh_req        (arrival_req),
-      .read_valid       (issue_read),
-      .read_index       (s0_op.wait_index),
-      .read_data        (issue_data),
+      .read_pipe        (read_pipe),
+      .read_index       (s3_op.wait_index),
+      .read_data        (wait_data),
       .free_a_valid     (s6_free),
       .free_a_index     (s6_free_index),
       .free_b_valid     (fill_free),
@@ -861,15 +906,22 @@ module sea_bank
       .peek_valid       (peek_a_valid),
       .peek_index       (peek_a_index),
       .peek_req         (peek_a_req),
+      .peek_data        (wait_data),
+      .peek_data_valid  (fill_read_q),
+      .engine_busy      (fill_busy),
       .pop              (pop_a),
       .free_valid       (fill_free),
       .free_index       (fill_free_index),
       .rsp_valid        (fill_rsp_valid),
       .rsp              (fill_rsp),
+      .rsp_data         (fill_rsp_data),
       .rsp_ready        (fill_rsp_ready),
+      .rsp_waiting      (fill_rsp_waiting),
       .snoop_valid      (fill_snoop_valid),
       .snoop_rsp        (fill_snoop),
+      .snoop_data       (fill_snoop_data),
       .snoop_ready      (fill_snoop_ready),
+      .snoop_waiting    (fill_snoop_waiting),
       .err_valid        (fill_err_valid),
       .err              (fill_err),
       .install_valid    (install_valid),
@@ -898,7 +950,8 @@ module sea_bank
   );
 
   sea_victim_buf #(
-      .FILLS(FILLS)
+      .BANK_INDEX(BANK_INDEX),
+      .FILLS     (FILLS)
   ) u_victim (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -918,12 +971,16 @@ module sea_bank
       .data_poison         (copy_poison),
       .snoop_inv_valid     (victim_snooped_valid),
       .snoop_inv_index     (victim_snooped_index),
+      .snoop_read_valid    (victim_read),
+      .snoop_read_index    (victim_read_index),
+      .snoop_read_data     (victim_read_data),
       .send_valid          (victim_send_valid),
       .send_index          (victim_send_index),
       .send_line           (victim_send_line),
-      .send_data           (victim_send_data),
-      .send_poison         (victim_send_poison),
       .send_taken          (victim_send_taken),
+      .wb_valid            (wb_data.valid),
+      .wb_ready            (wb_data.ready),
+      .wb_beat             (wb_data.beat),
       .ack_valid           (victim_ack),
       .ack_index           (victim_ack_index),
       .list_nonempty       (owner_busy[OWNERS-1:FILLS]),
@@ -936,7 +993,6 @@ module sea_bank
       .entry_line          (victim_line),
       .entry_draining      (victim_draining),
       .entry_snooped       (victim_snooped),
-      .entry_data          (victim_entry_data),
       .entry_poison        (victim_entry_poison),
       .entry_released      (victim_released),
       .entry_acked         (victim_acked)
@@ -947,44 +1003,42 @@ module sea_bank
       .ENTRIES   (MSHRS_PER_BANK),
       .FILLS     (FILLS)
   ) u_mshr (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .alloc_valid       (mshr_alloc),
-      .alloc_line        (s3_op.req.line),
-      .alloc_op          (mshr_alloc_op),
-      .alloc_fill        (fill_index),
-      .alloc_available   (mshr_available),
-      .fill_local_ready  (fill_local_ready),
-      .entry_valid       (mshr_valid),
-      .entry_line        (mshr_line),
-      .entry_gen         (mshr_gen),
-      .entry_sent        (mshr_sent),
-      .entry_granted     (mshr_granted),
-      .entry_fill        (mshr_fill),
-      .victim_send_valid (victim_send_valid),
-      .victim_send_index (victim_send_index),
-      .victim_send_line  (victim_send_line),
-      .victim_send_data  (victim_send_data),
-      .victim_send_poison(victim_send_poison),
-      .victim_send_taken (victim_send_taken),
-      .victim_ack_valid  (victim_ack),
-      .victim_ack_index  (victim_ack_index),
-      .grant_valid       (grant_valid),
-      .grant_fill        (grant_fill),
-      .grant_state       (grant_state),
-      .done_valid        (done_valid),
-      .done_fills        (done_fills),
-      .beat_valid        (beat_valid),
-      .beat_fill         (beat_fill),
-      .beat_index        (beat_index),
-      .beat_data         (beat_data),
-      .beat_poison       (beat_poison),
-      .retry_valid       (retry_valid),
-      .retry_fill        (retry_fill),
-      .event_writeback   (event_writeback),
-      .event_retry       (event_retry),
-      .lreq              (lreq),
-      .lrsp              (lrsp)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (mshr_alloc),
+      .alloc_line       (s3_op.req.line),
+      .alloc_op         (mshr_alloc_op),
+      .alloc_fill       (fill_index),
+      .alloc_available  (mshr_available),
+      .fill_local_ready (fill_local_ready),
+      .entry_valid      (mshr_valid),
+      .entry_line       (mshr_line),
+      .entry_gen        (mshr_gen),
+      .entry_sent       (mshr_sent),
+      .entry_granted    (mshr_granted),
+      .entry_fill       (mshr_fill),
+      .victim_send_valid(victim_send_valid),
+      .victim_send_index(victim_send_index),
+      .victim_send_line (victim_send_line),
+      .victim_send_taken(victim_send_taken),
+      .victim_ack_valid (victim_ack),
+      .victim_ack_index (victim_ack_index),
+      .grant_valid      (grant_valid),
+      .grant_fill       (grant_fill),
+      .grant_state      (grant_state),
+      .done_valid       (done_valid),
+      .done_fills       (done_fills),
+      .beat_valid       (beat_valid),
+      .beat_fill        (beat_fill),
+      .beat_index       (beat_index),
+      .beat_data        (beat_data),
+      .beat_poison      (beat_poison),
+      .retry_valid      (retry_valid),
+      .retry_fill       (retry_fill),
+      .event_writeback  (event_writeback),
+      .event_retry      (event_retry),
+      .lreq             (lreq),
+      .lrsp             (lrsp)
   );
 
   // snoops to retry after a tag repair
@@ -1027,34 +1081,35 @@ module sea_bank
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  sea_bank_merge_fifo #(
-      .T     (bank_rsp_t),
-      .DEPTH (RSP_FIFO_DEPTH),
-      .INPUTS(2)
-  ) u_rsp_fifo (
+  sea_bank_rsp_queue #(
+      .DEPTH(RSP_FIFO_DEPTH)
+  ) u_rsp_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid ({fill_rsp_valid, s6_rsp_valid}),
-      .in_data  ({fill_rsp, s6_rsp}),
+      .in_valid (s6_rsp_valid || fill_rsp_valid),
+      .in_head  (s6_rsp_valid ? s6_rsp : fill_rsp),
+      .in_data  (s6_rsp_valid ? s6_rsp_data : fill_rsp_data),
       .out_valid(rsp.valid),
       .out_ready(rsp.ready),
-      .out_data (rsp.rsp),
+      .out_rsp  (rsp.rsp),
       .count    (rsp_count)
   );
 
-  sea_bank_merge_fifo #(
-      .T     (bank_snprsp_t),
-      .DEPTH (SNPRSP_FIFO_DEPTH),
-      .INPUTS(2)
-  ) u_snoop_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid ({fill_snoop_valid, s6_snoop_valid}),
-      .in_data  ({fill_snoop, s6_snoop}),
-      .out_valid(snp.rsp_valid),
-      .out_ready(snp.rsp_ready),
-      .out_data (snp.rsp),
-      .count    (snp_count)
+  sea_bank_snoop_queue #(
+      .DEPTH(SNPRSP_FIFO_DEPTH)
+  ) u_snoop_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (s6_snoop_valid || fill_snoop_valid),
+      .in_head   (s6_snoop_valid ? s6_snoop : fill_snoop),
+      .in_data   (s6_snoop_valid ? s6_snoop_data : fill_snoop_data),
+      .head_valid(snp.rsp_valid),
+      .head_ready(snp.rsp_ready),
+      .head      (snp.rsp),
+      .data_valid(snp_data.valid),
+      .data_ready(snp_data.ready),
+      .data      (snp_data.beat),
+      .count     (snp_count)
   );
 
   // error reports beyond the queue's room are dropped

@@ -24,14 +24,14 @@ module sea_bank_arb
     input  logic                       ring_valid,
     input  logic                       ring_blocked,
     input  logic      [WAIT_IDX_W-1:0] ring_index,
-    input  bank_req_t                  ring_req,
+    input  pipe_req_t                  ring_req,
     input  logic                       ring_retried,
     output logic                       ring_take,
 
     input  logic                       reentry_valid,
     input  owner_t                     reentry_origin,
     input  logic      [WAIT_IDX_W-1:0] reentry_index,
-    input  bank_req_t                  reentry_req,
+    input  pipe_req_t                  reentry_req,
     input  logic                       reentry_retried,
     output logic                       reentry_take,
 
@@ -40,12 +40,12 @@ module sea_bank_arb
     output logic   scrub_take,
 
     input  logic                       port_valid,
-    input  bank_req_t                  port_req,
+    input  pipe_req_t                  port_req,
     input  logic      [WAIT_IDX_W-1:0] port_index,
     output logic                       port_take,
 
     output logic     s0_valid,
-    output bank_op_t s0_op
+    output pipe_op_t s0_op
 );
 
   logic       issue;

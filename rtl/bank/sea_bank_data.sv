@@ -12,8 +12,10 @@ module sea_bank_data
     input logic clk,
     input logic rst_n,
 
-    input logic      cmd_valid,
-    input data_cmd_t cmd,
+    input logic       cmd_valid,
+    input data_cmd_t  cmd,
+    // wide fields of the op in s4, read from the wait buffer as it left s3
+    input wait_data_t payload,
 
     // stage contents for the s3 hazard checks
     output logic         [                  2:0] stage_valid,
@@ -37,35 +39,41 @@ module sea_bank_data
     input  logic [           6:0] inject_bit1,
     output logic                  inject_applied,
 
+    // victim line for a snoop answer, read in s5
+    output logic                    victim_read_valid,
+    output logic [VICTIM_IDX_W-1:0] victim_read_index,
+    input  logic [      LINE_W-1:0] victim_read_data,
+
     // s6 results
-    output logic                                                 rsp_valid,
-    output bank_rsp_t                                            rsp,
-    output logic                                                 snoop_valid,
-    output bank_snprsp_t                                         snoop_rsp,
-    output logic                                                 err_valid,
-    output err_report_t                                          err,
-    output logic                                                 tag_write_valid,
-    output logic         [           SET_W-1:0]                  tag_write_set,
-    output logic         [           WAY_W-1:0]                  tag_write_way,
-    output logic                                                 free_valid,
-    output logic         [      WAIT_IDX_W-1:0]                  free_index,
-    output logic                                                 replay_valid,
-    output logic         [      WAIT_IDX_W-1:0]                  replay_index,
-    output logic                                                 scrub_valid,
-    output scrub_t                                               scrub,
-    output logic                                                 fill_copy_valid,
-    output logic         [      FILL_IDX_W-1:0]                  fill_copy_index,
-    output logic         [          LINE_W-1:0]                  copy_data,
-    output logic                                                 copy_poison,
-    output logic                                                 victim_data_valid,
-    output logic         [    VICTIM_IDX_W-1:0]                  victim_data_index,
-    output logic                                                 victim_alloc_valid,
-    output logic         [     LINE_ADDR_W-1:0]                  victim_alloc_line,
-    input  logic                                                 victim_alloc_available,
-    input  logic         [    VICTIM_IDX_W-1:0]                  victim_alloc_index,
-    input  logic         [VICTIMS_PER_BANK-1:0][     LINE_W-1:0] victim_entry_data,
-    input  logic         [VICTIMS_PER_BANK-1:0]                  victim_entry_poison,
-    input  logic         [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_entry_line
+    output logic                                                rsp_valid,
+    output rsp_head_t                                           rsp,
+    output logic        [          LINE_W-1:0]                  rsp_data,
+    output logic                                                snoop_valid,
+    output snoop_head_t                                         snoop_rsp,
+    output logic        [          LINE_W-1:0]                  snoop_data,
+    output logic                                                err_valid,
+    output err_report_t                                         err,
+    output logic                                                tag_write_valid,
+    output logic        [           SET_W-1:0]                  tag_write_set,
+    output logic        [           WAY_W-1:0]                  tag_write_way,
+    output logic                                                free_valid,
+    output logic        [      WAIT_IDX_W-1:0]                  free_index,
+    output logic                                                replay_valid,
+    output logic        [      WAIT_IDX_W-1:0]                  replay_index,
+    output logic                                                scrub_valid,
+    output scrub_t                                              scrub,
+    output logic                                                fill_copy_valid,
+    output logic        [      FILL_IDX_W-1:0]                  fill_copy_index,
+    output logic        [          LINE_W-1:0]                  copy_data,
+    output logic                                                copy_poison,
+    output logic                                                victim_data_valid,
+    output logic        [    VICTIM_IDX_W-1:0]                  victim_data_index,
+    output logic                                                victim_alloc_valid,
+    output logic        [     LINE_ADDR_W-1:0]                  victim_alloc_line,
+    input  logic                                                victim_alloc_available,
+    input  logic        [    VICTIM_IDX_W-1:0]                  victim_alloc_index,
+    input  logic        [VICTIMS_PER_BANK-1:0]                  victim_entry_poison,
+    input  logic        [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_entry_line
 );
 
   logic                                                s4_valid_q;
@@ -83,6 +91,10 @@ module sea_bank_data
   logic         [WORDS_PER_LINE-1:0]                   array_words;
   logic         [        LINE_W-1:0]                   array_data;
   logic         [WORDS_PER_LINE-1:0][ DATA_CODE_W-1:0] read_codes;
+  wait_data_t                                          s5_payload_q;
+  logic                                                victim_bypass;
+  logic                                                victim_bypass_q;
+  wait_data_t                                          s6_payload_q;
 
   logic                                                queue_push;
   array_write_t                                        queue_in;
@@ -133,6 +145,12 @@ module sea_bank_data
     if (s5_valid_q) s6_q <= s5_q;
   end
 
+  // store data of a read-modify-write, on to the merge in s6
+  always_ff @(posedge clk) begin
+    if (s4_valid_q && s4_q.dop == DOP_RMW) s5_payload_q <= payload;
+    if (s5_valid_q && s5_q.dop == DOP_RMW) s6_payload_q <= s5_payload_q;
+  end
+
   assign stage_valid = {s6_valid_q, s5_valid_q, s4_valid_q};
   assign stage_cmd = {s6_q, s5_q, s4_q};
 
@@ -150,7 +168,7 @@ module sea_bank_data
     array_set    = s4_q.set[SET_W-1:0];
     array_way    = s4_q.way[WAY_W-1:0];
     array_words  = '1;
-    array_data   = s4_q.op.req.data;
+    array_data   = payload.data;
     if (s4_uses_array) begin
       array_enable = 1'b1;
       array_write  = s4_q.array_write;
@@ -243,15 +261,25 @@ module sea_bank_data
     );
   end
 
+  // a victim line written in this cycle is not yet in the ram, so a snoop answered from it
+  // keeps the line s6 is writing
+  assign victim_bypass = victim_read_valid && victim_data_valid
+                         && victim_data_index == victim_read_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) victim_bypass_q <= 1'b0;
+    else victim_bypass_q <= victim_bypass;
+  end
+
   always_ff @(posedge clk) begin
     if (s5_valid_q) begin
-      s6_data_q <= s5_words;
+      if (!victim_bypass) s6_data_q <= s5_words;
       s6_single_q <= s5_single & {WORDS_PER_LINE{s5_q.array_read}};
       s6_double_q <= s5_double & {WORDS_PER_LINE{s5_q.array_read}};
       s6_syndrome_q <= s5_syndrome;
       s6_old_operand_q <= amo_operand(s5_words, s5_q.op.req.amo_wide, s5_q.op.req.amo_offset[5:2]);
       s6_operand_q <= amo_operand(
-          s5_q.op.req.data, s5_q.op.req.amo_wide, s5_q.op.req.amo_offset[5:2]
+          s5_payload_q.data, s5_q.op.req.amo_wide, s5_q.op.req.amo_offset[5:2]
       );
     end
   end
@@ -270,6 +298,7 @@ module sea_bank_data
 
   sea_amo_alu u_alu (
       .req        (s6_q.op.req),
+      .payload    (s6_payload_q),
       .line_in    (s6_data_q),
       .old_operand(s6_old_operand_q),
       .operand    (s6_operand_q),
@@ -314,10 +343,12 @@ module sea_bank_data
     rsp.txn  = s6_q.op.req.txn;
     rsp.kind = s6_kind;
     rsp.resp = RESP_OKAY;
+    rsp_data = '0;
     if (s6_q.dop == DOP_RESPOND) rsp.resp = s6_q.resp;
     else if (s6_ue) rsp.resp = RESP_SLVERR;
-    else if (s6_q.dop == DOP_LOAD) rsp.data = s6_data_q;
-    else if (s6_q.dop == DOP_RMW && s6_q.op.req.op == REQ_AMO) rsp.data = alu_old;
+    else if (s6_q.dop == DOP_LOAD) rsp_data = s6_data_q;
+    else if (s6_q.dop == DOP_RMW && s6_q.op.req.op == REQ_AMO) rsp_data = alu_old;
+    rsp.beats = response_beats(s6_q.op.req, rsp.kind, rsp.resp);
   end
 
   assign queue_push = s6_valid_q && !s6_ue && (s6_q.dop == DOP_RMW || s6_q.dop == DOP_SCRUB);
@@ -331,21 +362,26 @@ module sea_bank_data
 
   // an evicted or upgraded way no longer holds its line, so it is not scrubbed
   assign scrub_valid = s6_ce && !s6_ue && (s6_q.dop == DOP_LOAD || s6_q.dop == DOP_SNOOP);
-  assign scrub.line  = s6_q.op.req.line;
-  assign scrub.way   = s6_q.way;
+  assign scrub.line = s6_q.op.req.line;
+  assign scrub.way = s6_q.way;
 
   // snoop answer, from the array or a victim entry
+  assign victim_read_valid = s5_valid_q && s5_q.dop == DOP_SNOOP && s5_q.snoop_data
+                             && s5_q.snoop_from_victim;
+  assign victim_read_index = s5_q.victim_index;
+
   assign snoop_valid = s6_valid_q && s6_q.dop == DOP_SNOOP;
   always_comb begin
-    snoop_rsp    = '0;
-    snoop_rsp.op = s6_q.snoop_answer;
-    snoop_rsp.id = s6_q.op.snp.id;
+    snoop_rsp      = '0;
+    snoop_rsp.op   = s6_q.snoop_answer;
+    snoop_rsp.id   = s6_q.op.snp.id;
+    snoop_rsp.data = s6_q.snoop_data;
+    snoop_data     = s6_data_q;
     if (s6_q.snoop_data) begin
       if (s6_q.snoop_from_victim) begin
-        snoop_rsp.data   = victim_entry_data[s6_q.victim_index];
+        snoop_data       = victim_bypass_q ? s6_data_q : victim_read_data;
         snoop_rsp.poison = victim_entry_poison[s6_q.victim_index];
       end else begin
-        snoop_rsp.data   = s6_data_q;
         snoop_rsp.poison = s6_q.poison || s6_ue;
       end
     end

@@ -17,7 +17,7 @@ module sea_bank_decide
 ) (
     // s3 and the ops behind it
     input logic                              s3_valid,
-    input bank_op_t                          s3_op,
+    input pipe_op_t                          s3_op,
     input tag_entry_t [            WAYS-1:0] s3_entries,
     input logic       [            WAYS-1:0] s3_hits,
     input logic       [            WAYS-2:0] s3_plru,
@@ -30,9 +30,9 @@ module sea_bank_decide
     input tag_entry_t                        s3_error_entry,
     input logic       [                 7:0] s3_error_syndrome,
     input logic                              s2_valid,
-    input bank_op_t                          s2_op,
+    input pipe_op_t                          s2_op,
     input logic                              s1_valid,
-    input bank_op_t                          s1_op,
+    input pipe_op_t                          s1_op,
 
     // owners and resources
     input logic [           FILLS-1:0]                  fill_valid,
@@ -69,6 +69,8 @@ module sea_bank_decide
     input logic                                 install_fire,
     input logic                                 s6_tag_write,
     input logic                                 copy_busy,
+    // the s3 op's store data is not being read from the wait buffer this cycle
+    input logic                                 payload_hold,
 
     output logic stall,
     output logic kill,
@@ -419,10 +421,10 @@ module sea_bank_decide
                 want_tag_entry       = hit_entry;
                 want_tag_entry.state = MESI_M;
               end
-              if (s3_op.req.op == REQ_STORE && mask_whole_words(s3_op.req.mask)) begin
+              if (s3_op.req.op == REQ_STORE && s3_op.req.whole_words) begin
                 want_cmd_fields.dop         = DOP_STORE;
                 want_cmd_fields.array_write = 1'b1;
-                want_cmd_fields.word_enable = mask_words(s3_op.req.mask);
+                want_cmd_fields.word_enable = s3_op.req.words;
               end else begin
                 want_cmd_fields.dop        = DOP_RMW;
                 want_cmd_fields.array_read = 1'b1;
@@ -595,6 +597,7 @@ module sea_bank_decide
 
   // hold s3 for same-line work ahead, a forced array write or another tag writer
   assign stall = s3_valid && (same_line_busy || force_slot || install_fire || s6_tag_write
+                              || payload_hold
                               || (want_rmw_slot && !rmw_room)
                               || (want_fill_upgrade && upgrade_busy));
 
@@ -653,7 +656,7 @@ module sea_bank_decide
   // killed group placement in original order
   always_comb begin
     logic     [2:0] killed;
-    bank_op_t [2:0] ops;
+    pipe_op_t [2:0] ops;
     front_count       = '0;
     front_items       = '0;
     tail_count        = '0;

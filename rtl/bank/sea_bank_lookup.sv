@@ -17,11 +17,9 @@ module sea_bank_lookup
     input logic clk,
     input logic rst_n,
 
-    input  logic       s0_valid,
-    input  bank_op_t   s0_op,
-    output logic       s1_free,
-    // wide fields of the port op in s1, read from the wait buffer when it was issued
-    input  wait_data_t s1_payload,
+    input  logic     s0_valid,
+    input  pipe_op_t s0_op,
+    output logic     s1_free,
 
     input logic s3_stall,
     input logic s3_kill,
@@ -64,12 +62,12 @@ module sea_bank_lookup
     input logic [     LINE_ADDR_W-1:0]                  victim_alloc_s6_line,
 
     output logic     s1_valid,
-    output bank_op_t s1_op,
+    output pipe_op_t s1_op,
     output logic     s2_valid,
-    output bank_op_t s2_op,
+    output pipe_op_t s2_op,
 
     output logic                              s3_valid,
-    output bank_op_t                          s3_op,
+    output pipe_op_t                          s3_op,
     output tag_entry_t [            WAYS-1:0] s3_entries,
     output logic       [            WAYS-1:0] s3_hits,
     output logic       [            WAYS-2:0] s3_plru,
@@ -173,10 +171,7 @@ module sea_bank_lookup
 
   always_ff @(posedge clk) begin
     if (s0_valid) s1_op <= s0_op;
-    if (s1_moves) begin
-      s2_op <= s1_op;
-      if (s1_op.kind == OP_PORT) s2_op.req <= with_wait_data(s1_op.req, s1_payload);
-    end
+    if (s1_moves) s2_op <= s1_op;
     if (s2_moves) s3_op <= s2_op;
   end
 

@@ -16,6 +16,45 @@ package sea_bank_pkg;
   localparam int unsigned ARRIVAL_DEPTH = 2;
   localparam int unsigned SNOOP_IN_DEPTH = 2;
 
+  // the wide part of a request, written to the wait buffer ram at arrival
+  typedef struct packed {
+    logic [LINE_BYTES-1:0] mask;
+    logic [LINE_W-1:0]     data;
+    logic [63:0]           amo_compare;
+  } wait_data_t;
+
+  localparam int unsigned WAIT_DATA_W = $bits(wait_data_t);
+
+  // the narrow part, kept in flops and carried by the lookup stages
+  typedef struct packed {
+    req_op_e                   op;
+    logic [LINE_ADDR_W-1:0]    line;
+    amo_op_e                   amo_op;
+    logic                      amo_wide;
+    logic [LINE_OFF_W-1:0]     amo_offset;
+    logic [STREAM_ID_W-1:0]    stream;
+    logic [PORT_IDX_W-1:0]     port;
+    logic [TXN_W-1:0]          txn;
+    logic [BEATS_PER_LINE-1:0] beats;
+    logic [WORDS_PER_LINE-1:0] words;
+    logic                      whole_words;
+  } pipe_req_t;
+
+  function automatic logic mask_whole_words(logic [LINE_BYTES-1:0] mask);
+    logic whole;
+    whole = 1'b1;
+    for (int unsigned w = 0; w < WORDS_PER_LINE; w++) begin
+      if (mask[w*4+:4] != 4'h0 && mask[w*4+:4] != 4'hf) whole = 1'b0;
+    end
+    return whole;
+  endfunction
+
+  function automatic logic [WORDS_PER_LINE-1:0] mask_words(logic [LINE_BYTES-1:0] mask);
+    logic [WORDS_PER_LINE-1:0] words;
+    for (int unsigned w = 0; w < WORDS_PER_LINE; w++) words[w] = |mask[w*4+:4];
+    return words;
+  endfunction
+
   typedef enum logic [1:0] {
     OP_PORT  = 2'd0,
     OP_SNOOP = 2'd1,
@@ -54,8 +93,8 @@ package sea_bank_pkg;
     logic                  ue_retried;
     logic [WAY_IDX_W-1:0]  scrub_way;
     h2d_snp_t              snp;
-    bank_req_t             req;
-  } bank_op_t;
+    pipe_req_t             req;
+  } pipe_op_t;
 
   // work the data stages do for an op leaving s3
   typedef enum logic [3:0] {
@@ -85,7 +124,7 @@ package sea_bank_pkg;
     logic                      snoop_from_victim;
     logic [VICTIM_IDX_W-1:0]   victim_index;
     logic [FILL_IDX_W-1:0]     fill_index;
-    bank_op_t                  op;
+    pipe_op_t                  op;
   } data_cmd_t;
 
   // one pending data array write: rmw second pass or scrub
@@ -101,15 +140,6 @@ package sea_bank_pkg;
     logic [WAY_IDX_W-1:0]   way;
   } scrub_t;
 
-  // the wide part of a waiting request, kept in ram
-  typedef struct packed {
-    logic [LINE_BYTES-1:0] mask;
-    logic [LINE_W-1:0]     data;
-    logic [63:0]           amo_compare;
-  } wait_data_t;
-
-  localparam int unsigned WAIT_DATA_W = $bits(wait_data_t);
-
   // verilator lint_off UNUSEDSIGNAL
   // each half of the split reads only its own fields of the request
   function automatic wait_data_t wait_data_of(bank_req_t req);
@@ -120,55 +150,53 @@ package sea_bank_pkg;
     return payload;
   endfunction
 
-  function automatic bank_req_t with_wait_data(bank_req_t req, wait_data_t payload);
-    bank_req_t full;
-    full             = req;
-    full.mask        = payload.mask;
-    full.data        = payload.data;
-    full.amo_compare = payload.amo_compare;
-    return full;
-  endfunction
-
-  // the narrow part, kept in flops
-  typedef struct packed {
-    req_op_e                op;
-    logic [LINE_ADDR_W-1:0] line;
-    amo_op_e                amo_op;
-    logic                   amo_wide;
-    logic [LINE_OFF_W-1:0]  amo_offset;
-    logic [STREAM_ID_W-1:0] stream;
-    logic [PORT_IDX_W-1:0]  port;
-    logic [TXN_W-1:0]       txn;
-  } wait_control_t;
-
-  function automatic wait_control_t wait_control_of(bank_req_t req);
-    wait_control_t control;
-    control.op         = req.op;
-    control.line       = req.line;
-    control.amo_op     = req.amo_op;
-    control.amo_wide   = req.amo_wide;
-    control.amo_offset = req.amo_offset;
-    control.stream     = req.stream;
-    control.port       = req.port;
-    control.txn        = req.txn;
-    return control;
+  function automatic pipe_req_t pipe_req_of(bank_req_t req);
+    pipe_req_t narrow;
+    narrow.op          = req.op;
+    narrow.line        = req.line;
+    narrow.amo_op      = req.amo_op;
+    narrow.amo_wide    = req.amo_wide;
+    narrow.amo_offset  = req.amo_offset;
+    narrow.stream      = req.stream;
+    narrow.port        = req.port;
+    narrow.txn         = req.txn;
+    narrow.beats       = req.beats;
+    narrow.words       = mask_words(req.mask);
+    narrow.whole_words = mask_whole_words(req.mask);
+    return narrow;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // a request with its wide fields still to come from the ram
-  function automatic bank_req_t request_of(wait_control_t control);
-    bank_req_t req;
-    req            = '0;
-    req.op         = control.op;
-    req.line       = control.line;
-    req.amo_op     = control.amo_op;
-    req.amo_wide   = control.amo_wide;
-    req.amo_offset = control.amo_offset;
-    req.stream     = control.stream;
-    req.port       = control.port;
-    req.txn        = control.txn;
-    return req;
+  // a response waiting in the response queue; beats names the beats to send
+  typedef struct packed {
+    logic [PORT_IDX_W-1:0]     port;
+    logic [TXN_W-1:0]          txn;
+    rsp_kind_e                 kind;
+    axi_resp_e                 resp;
+    logic [BEATS_PER_LINE-1:0] beats;
+  } rsp_head_t;
+
+  // a snoop answer waiting in the snoop answer queue
+  typedef struct packed {
+    d2h_snprsp_op_e      op;
+    logic [SNP_ID_W-1:0] id;
+    logic                data;
+    logic                poison;
+  } snoop_head_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // beats a response sends: a read its requested ones, or on an error the first of them,
+  // an atomic the one holding its operand, anything else beat zero
+  function automatic logic [BEATS_PER_LINE-1:0] response_beats(pipe_req_t req, rsp_kind_e kind,
+                                                               axi_resp_e resp);
+    logic [BEATS_PER_LINE-1:0] beats;
+    beats = 2'b01;
+    if (kind == RSP_KIND_READ && req.beats == 2'b10) beats = 2'b10;
+    else if (kind == RSP_KIND_READ && req.beats == 2'b11 && resp == RESP_OKAY) beats = 2'b11;
+    else if (kind == RSP_KIND_AMO && req.amo_offset[5]) beats = 2'b10;
+    return beats;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // an atomic's 32- or 64-bit operand at its offset in a line; the alu takes both operands
   // from registers, so this select is done a cycle ahead of the add
@@ -182,21 +210,6 @@ package sea_bank_pkg;
     operand  = {words[low_word|WORD_IDX_W'(1)], words[low_word]};
     if (!amo_wide) operand[63:32] = '0;
     return operand;
-  endfunction
-
-  function automatic logic mask_whole_words(logic [LINE_BYTES-1:0] mask);
-    logic whole;
-    whole = 1'b1;
-    for (int unsigned w = 0; w < WORDS_PER_LINE; w++) begin
-      if (mask[w*4+:4] != 4'h0 && mask[w*4+:4] != 4'hf) whole = 1'b0;
-    end
-    return whole;
-  endfunction
-
-  function automatic logic [WORDS_PER_LINE-1:0] mask_words(logic [LINE_BYTES-1:0] mask);
-    logic [WORDS_PER_LINE-1:0] words;
-    for (int unsigned w = 0; w < WORDS_PER_LINE; w++) words[w] = |mask[w*4+:4];
-    return words;
   endfunction
 
 endpackage

@@ -57,23 +57,31 @@ module sea_fill_buf
     input  logic     release_take,
 
     // wait list of the entry being filled
-    output logic      [  FILL_IDX_W:0] peek_owner,
-    output logic      [  FILL_IDX_W:0] peek_next_owner,
-    input  logic                       peek_valid,
-    input  logic      [WAIT_IDX_W-1:0] peek_index,
-    input  bank_req_t                  peek_req,
-    output logic                       pop,
-    output logic                       free_valid,
-    output logic      [WAIT_IDX_W-1:0] free_index,
+    output logic       [  FILL_IDX_W:0] peek_owner,
+    output logic       [  FILL_IDX_W:0] peek_next_owner,
+    input  logic                        peek_valid,
+    input  logic       [WAIT_IDX_W-1:0] peek_index,
+    input  pipe_req_t                   peek_req,
+    // the head's wide fields, present when the wait buffer read them for the fill path
+    input  wait_data_t                  peek_data,
+    input  logic                        peek_data_valid,
+    output logic                        engine_busy,
+    output logic                        pop,
+    output logic                        free_valid,
+    output logic       [WAIT_IDX_W-1:0] free_index,
 
-    output logic         rsp_valid,
-    output bank_rsp_t    rsp,
-    input  logic         rsp_ready,
-    output logic         snoop_valid,
-    output bank_snprsp_t snoop_rsp,
-    input  logic         snoop_ready,
-    output logic         err_valid,
-    output err_report_t  err,
+    output logic                     rsp_valid,
+    output rsp_head_t                rsp,
+    output logic        [LINE_W-1:0] rsp_data,
+    input  logic                     rsp_ready,
+    output logic                     rsp_waiting,
+    output logic                     snoop_valid,
+    output snoop_head_t              snoop_rsp,
+    output logic        [LINE_W-1:0] snoop_data,
+    input  logic                     snoop_ready,
+    output logic                     snoop_waiting,
+    output logic                     err_valid,
+    output err_report_t              err,
 
     // install through the tag write port and the data array
     output logic                    install_valid,
@@ -164,6 +172,8 @@ module sea_fill_buf
   logic                                       amo_ready_q;
   logic        [       63:0]                  amo_old_q;
   logic        [       63:0]                  amo_operand_q;
+  logic        [       63:0]                  amo_compare_q;
+  wait_data_t                                 alu_payload;
   logic                                       finish_drain;
   logic        [ LINE_W-1:0]                  alu_line;
   logic        [ LINE_W-1:0]                  alu_old;
@@ -218,6 +228,7 @@ module sea_fill_buf
     end
   end
 
+  assign engine_busy   = active_q || pick_valid;
   assign active_state  = state_q[active_index_q];
   assign active_poison = |poison_q[active_index_q];
   assign active_data   = loaded_q ? work_q : ram_data;
@@ -271,6 +282,7 @@ module sea_fill_buf
 
   sea_amo_alu u_alu (
       .req        (peek_req),
+      .payload    (alu_payload),
       .line_in    (active_data),
       .old_operand(amo_old_q),
       .operand    (amo_operand_q),
@@ -278,8 +290,14 @@ module sea_fill_buf
       .old_value  (alu_old)
   );
 
-  // an atomic waiter takes two cycles: its operands are selected into registers, then added
+  // an atomic waiter takes two cycles: its operands are selected into registers, then added;
+  // after the first it no longer needs the wait buffer's read port
   assign head_amo = peek_req.op == REQ_AMO;
+
+  always_comb begin
+    alu_payload             = peek_data;
+    alu_payload.amo_compare = amo_compare_q;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) amo_ready_q <= 1'b0;
@@ -289,7 +307,8 @@ module sea_fill_buf
   always_ff @(posedge clk) begin
     if (amo_capture) begin
       amo_old_q     <= amo_operand(active_data, peek_req.amo_wide, peek_req.amo_offset[5:2]);
-      amo_operand_q <= amo_operand(peek_req.data, peek_req.amo_wide, peek_req.amo_offset[5:2]);
+      amo_operand_q <= amo_operand(peek_data.data, peek_req.amo_wide, peek_req.amo_offset[5:2]);
+      amo_compare_q <= peek_data.amo_compare;
     end
   end
 
@@ -303,15 +322,22 @@ module sea_fill_buf
     do_unsatisfied = 1'b0;
     do_finish      = 1'b0;
     amo_capture    = 1'b0;
+    rsp_waiting    = 1'b0;
+    snoop_waiting  = 1'b0;
     if (active_q) begin
       if (parked_q[active_index_q]
           && (performed_q[active_index_q] || !peek_valid || unsatisfied_q[active_index_q]
               || !head_satisfied)) begin
-        do_snoop = snoop_ready;
+        do_snoop      = snoop_ready;
+        snoop_waiting = !snoop_ready;
       end else if (peek_valid && !unsatisfied_q[active_index_q]) begin
         if (!head_satisfied) do_unsatisfied = 1'b1;
-        else if (head_amo && !amo_ready_q) amo_capture = 1'b1;
-        else do_perform = rsp_ready;
+        else if (head_amo && !amo_ready_q) amo_capture = peek_data_valid;
+        else if (peek_req.op == REQ_STORE && !peek_data_valid) do_perform = 1'b0;
+        else begin
+          do_perform  = rsp_ready;
+          rsp_waiting = !rsp_ready;
+        end
       end else if ((active_state == MESI_I && !park_active) || install_grant) begin
         do_finish = 1'b1;
       end
@@ -364,17 +390,19 @@ module sea_fill_buf
     rsp.port = peek_req.port;
     rsp.txn  = peek_req.txn;
     rsp.resp = active_poison ? RESP_SLVERR : RESP_OKAY;
+    rsp_data = '0;
     unique case (peek_req.op)
       REQ_LOAD: begin
         rsp.kind = RSP_KIND_READ;
-        rsp.data = active_data;
+        rsp_data = active_data;
       end
       REQ_AMO: begin
         rsp.kind = RSP_KIND_AMO;
-        rsp.data = active_poison ? '0 : alu_old;
+        rsp_data = active_poison ? '0 : alu_old;
       end
       default: rsp.kind = RSP_KIND_WRITE;
     endcase
+    rsp.beats = response_beats(peek_req, rsp.kind, rsp.resp);
   end
 
   assign err_valid = do_perform && active_poison;
@@ -393,7 +421,8 @@ module sea_fill_buf
     snoop_rsp        = '0;
     snoop_rsp.id     = snoop_q[active_index_q].id;
     snoop_rsp.poison = active_poison;
-    snoop_rsp.data   = active_data;
+    snoop_rsp.data   = active_state == MESI_M;
+    snoop_data       = active_data;
     snoop_next_state = active_state;
     if (snoop_q[active_index_q].op == SNP_INV) begin
       snoop_rsp.op     = active_state == MESI_M ? SRSP_I_FWD_M : SRSP_I;

@@ -28,8 +28,6 @@ module sea_mshr_slice
     input  logic                    victim_send_valid,
     input  logic [VICTIM_IDX_W-1:0] victim_send_index,
     input  logic [ LINE_ADDR_W-1:0] victim_send_line,
-    input  logic [      LINE_W-1:0] victim_send_data,
-    input  logic                    victim_send_poison,
     output logic                    victim_send_taken,
     output logic                    victim_ack_valid,
     output logic [VICTIM_IDX_W-1:0] victim_ack_index,
@@ -230,8 +228,6 @@ module sea_mshr_slice
       fifo_in.tag.index  = MSHR_IDX_W'(victim_send_index);
       fifo_in.tag.gen    = '0;
       fifo_in.line       = victim_send_line;
-      fifo_in.poison     = victim_send_poison;
-      fifo_in.data       = victim_send_data;
     end else begin
       fifo_in.op         = op_q[mshr_send_index];
       fifo_in.tag.victim = 1'b0;

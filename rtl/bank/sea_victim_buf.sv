@@ -2,7 +2,8 @@ module sea_victim_buf
   import sea_pkg::*;
   import sea_bank_pkg::*;
 #(
-    parameter int unsigned FILLS = 8
+    parameter int unsigned BANK_INDEX = 0,
+    parameter int unsigned FILLS      = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,13 +29,19 @@ module sea_victim_buf
     input logic                    snoop_inv_valid,
     input logic [VICTIM_IDX_W-1:0] snoop_inv_index,
 
-    // dirty evict out
-    output logic                    send_valid,
-    output logic [VICTIM_IDX_W-1:0] send_index,
-    output logic [ LINE_ADDR_W-1:0] send_line,
-    output logic [      LINE_W-1:0] send_data,
-    output logic                    send_poison,
-    input  logic                    send_taken,
+    // line for a snoop answer, a cycle after the read
+    input  logic                    snoop_read_valid,
+    input  logic [VICTIM_IDX_W-1:0] snoop_read_index,
+    output logic [      LINE_W-1:0] snoop_read_data,
+
+    // dirty evict header out, and its data beats
+    output logic                         send_valid,
+    output logic      [VICTIM_IDX_W-1:0] send_index,
+    output logic      [ LINE_ADDR_W-1:0] send_line,
+    input  logic                         send_taken,
+    output logic                         wb_valid,
+    input  logic                         wb_ready,
+    output d2h_data_t                    wb_beat,
 
     input logic                    ack_valid,
     input logic [VICTIM_IDX_W-1:0] ack_index,
@@ -51,7 +58,6 @@ module sea_victim_buf
     output logic [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] entry_line,
     output logic [VICTIMS_PER_BANK-1:0]                  entry_draining,
     output logic [VICTIMS_PER_BANK-1:0]                  entry_snooped,
-    output logic [VICTIMS_PER_BANK-1:0][     LINE_W-1:0] entry_data,
     output logic [VICTIMS_PER_BANK-1:0]                  entry_poison,
     output logic                                         entry_released,
     output logic [VICTIMS_PER_BANK-1:0]                  entry_acked
@@ -59,21 +65,34 @@ module sea_victim_buf
 
   localparam int unsigned V = VICTIMS_PER_BANK;
 
-  logic [           V-1:0]                  valid_q;
-  logic [           V-1:0]                  ready_q;
-  logic [           V-1:0]                  sent_q;
-  logic [           V-1:0]                  acked_q;
-  logic [           V-1:0]                  drain_q;
-  logic [           V-1:0]                  snooped_q;
-  logic [           V-1:0]                  poison_q;
-  logic [           V-1:0][LINE_ADDR_W-1:0] line_q;
-  logic [           V-1:0][     LINE_W-1:0] data_q;
+  logic      [           V-1:0]                  valid_q;
+  logic      [           V-1:0]                  ready_q;
+  logic      [           V-1:0]                  sent_q;
+  logic      [           V-1:0]                  acked_q;
+  logic      [           V-1:0]                  drain_q;
+  logic      [           V-1:0]                  snooped_q;
+  logic      [           V-1:0]                  poison_q;
+  logic      [           V-1:0][LINE_ADDR_W-1:0] line_q;
+  logic      [      LINE_W-1:0]                  ram_data;
+  logic                                          ram_read;
+  logic      [VICTIM_IDX_W-1:0]                  ram_read_index;
 
-  logic [           V-1:0]                  release_now;
-  logic                                     drain_candidate_valid;
-  logic [VICTIM_IDX_W-1:0]                  drain_candidate;
-  logic                                     drain_blocked;
-  logic [VICTIM_IDX_W-1:0]                  alloc_s3_target;
+  logic                                          stream_room;
+  logic                                          stream_valid;
+  logic      [VICTIM_IDX_W-1:0]                  stream_index;
+  logic                                          stream_pop;
+  logic                                          stream_issue;
+  logic                                          stream_beat_q;
+  logic                                          pending_q;
+  logic                                          pending_beat_q;
+  logic                                          wb_valid_q;
+  d2h_data_t                                     wb_beat_q;
+
+  logic      [           V-1:0]                  release_now;
+  logic                                          drain_candidate_valid;
+  logic      [VICTIM_IDX_W-1:0]                  drain_candidate;
+  logic                                          drain_blocked;
+  logic      [VICTIM_IDX_W-1:0]                  alloc_s3_target;
 
   always_comb begin
     alloc_s6_available = 1'b0;
@@ -96,21 +115,95 @@ module sea_victim_buf
 
   assign alloc_s3_target = alloc_s3_reuse ? alloc_s3_reuse_index : alloc_s3_index;
 
-  // oldest-index entry ready to send
+  // oldest-index entry ready to send, while the data stream has room for it
   always_comb begin
     send_valid = 1'b0;
     send_index = '0;
     for (int v = int'(V) - 1; v >= 0; v--) begin
       if (valid_q[v] && ready_q[v] && !sent_q[v]) begin
-        send_valid = 1'b1;
+        send_valid = stream_room;
         send_index = VICTIM_IDX_W'(v);
       end
     end
   end
 
-  assign send_line   = line_q[send_index];
-  assign send_data   = data_q[send_index];
-  assign send_poison = poison_q[send_index];
+  // lines in the ram; a snoop answer's read comes first, the writeback stream takes the
+  // cycles it leaves
+  assign ram_read       = snoop_read_valid || stream_issue;
+  assign ram_read_index = snoop_read_valid ? snoop_read_index : stream_index;
+
+  sea_ram_1r1w #(
+      .DEPTH(V),
+      .WIDTH(LINE_W)
+  ) u_ram (
+      .clk          (clk),
+      .read_enable  (ram_read),
+      .read_address (ram_read_index),
+      .read_data    (ram_data),
+      .write_enable (data_valid),
+      .write_address(data_index),
+      .write_data   (data_line)
+  );
+
+  assign snoop_read_data = ram_data;
+
+  // entries whose header has gone, streamed one beat every other cycle; the entry stays
+  // until its WbAck, which the home sends only after the data
+  sea_fifo #(
+      .T    (logic [VICTIM_IDX_W-1:0]),
+      .DEPTH(2)
+  ) u_stream (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (send_taken),
+      .in_ready (stream_room),
+      .in_data  (send_index),
+      .out_valid(stream_valid),
+      .out_ready(stream_pop),
+      .out_data (stream_index),
+      // verilator lint_off PINCONNECTEMPTY
+      // the send waits on in_ready
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign stream_issue = stream_valid && !snoop_read_valid && !pending_q
+                        && (!wb_valid_q || wb_ready);
+  assign stream_pop = stream_issue && stream_beat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_beat_q <= 1'b0;
+      pending_q     <= 1'b0;
+      wb_valid_q    <= 1'b0;
+    end else begin
+      if (stream_issue) stream_beat_q <= !stream_beat_q;
+      pending_q <= stream_issue;
+      if (pending_q) wb_valid_q <= 1'b1;
+      else if (wb_ready) wb_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stream_issue) begin
+      pending_beat_q <= stream_beat_q;
+      wb_beat_q.kind <= DDATA_WRITEBACK;
+      wb_beat_q.tag <= LINK_TAG_W'({
+        1'b1, BANK_IDX_W'(BANK_INDEX), MSHR_IDX_W'(stream_index), MSHR_GEN_W'(0)
+      });
+      wb_beat_q.poison <= poison_q[stream_index];
+    end
+    if (pending_q) begin
+      wb_beat_q.beat <= pending_beat_q;
+      wb_beat_q.data <= pending_beat_q ? ram_data[BEAT_W+:BEAT_W] : ram_data[0+:BEAT_W];
+    end
+  end
+
+  assign wb_valid  = wb_valid_q;
+  assign wb_beat   = wb_beat_q;
+
+  assign send_line = line_q[send_index];
 
   // an acknowledged entry drains its waiters only while no other owner of the line drains
   always_comb begin
@@ -182,14 +275,12 @@ module sea_victim_buf
   always_ff @(posedge clk) begin
     if (alloc_s6_valid) line_q[alloc_s6_index] <= alloc_s6_line;
     if (alloc_s3_valid) line_q[alloc_s3_target] <= alloc_s3_line;
-    if (data_valid) data_q[data_index] <= data_line;
   end
 
   assign entry_valid    = valid_q;
   assign entry_line     = line_q;
   assign entry_draining = valid_q & drain_q;
   assign entry_snooped  = snooped_q;
-  assign entry_data     = data_q;
   assign entry_poison   = poison_q;
   assign entry_released = release_now != '0;
   assign entry_acked    = valid_q & acked_q;

@@ -20,10 +20,13 @@ module sea_wait_buf
     output logic                       alloc_available,
     output logic      [WAIT_IDX_W-1:0] alloc_index,
 
-    // arrivals waiting for s0, and the wide fields of the op s0 issues, a cycle later
-    input  logic       [WAIT_IDX_W-1:0] fresh_index,
-    output bank_req_t                   fresh_req,
-    input  logic                        read_valid,
+    // arrivals waiting for s0
+    input  logic      [WAIT_IDX_W-1:0] fresh_index,
+    output pipe_req_t                  fresh_req,
+
+    // one ram read port: the s3 op's wide fields, else the head waiter of the fill being
+    // drained; the data comes a cycle later
+    input  logic                        read_pipe,
     input  logic       [WAIT_IDX_W-1:0] read_index,
     output wait_data_t                  read_data,
 
@@ -50,12 +53,12 @@ module sea_wait_buf
     input  logic      [  FILL_IDX_W:0] peek_a_next_owner,
     output logic                       peek_a_valid,
     output logic      [WAIT_IDX_W-1:0] peek_a_index,
-    output bank_req_t                  peek_a_req,
+    output pipe_req_t                  peek_a_req,
     input  logic                       pop_a,
     input  logic      [  FILL_IDX_W:0] peek_b_owner,
     output logic                       peek_b_valid,
     output logic      [WAIT_IDX_W-1:0] peek_b_index,
-    output bank_req_t                  peek_b_req,
+    output pipe_req_t                  peek_b_req,
     output logic                       peek_b_retried,
     input  logic                       pop_b,
 
@@ -68,7 +71,7 @@ module sea_wait_buf
     input  logic      [           2:0][WAIT_IDX_W-1:0] ring_tail_items,
     output logic                                       ring_valid,
     output logic      [WAIT_IDX_W-1:0]                 ring_head_index,
-    output bank_req_t                                  ring_head_req,
+    output pipe_req_t                                  ring_head_req,
     output logic                                       ring_head_retried,
     input  logic                                       ring_pop,
 
@@ -79,38 +82,38 @@ module sea_wait_buf
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  logic          [ IDX_W-1:0]            free_a;
-  logic          [ IDX_W-1:0]            free_b;
-  logic          [ IDX_W-1:0]            retried;
-  logic          [ IDX_W-1:0]            append_entry;
-  logic          [ IDX_W-1:0]            front_entry;
-  logic          [ OWN_W-1:0]            append_to;
-  logic          [ OWN_W-1:0]            front_to;
-  logic          [ OWN_W-1:0]            peek_a_from;
-  logic          [ OWN_W-1:0]            peek_a_next_from;
-  logic          [ IDX_W-1:0]            fresh_entry;
-  logic          [ IDX_W-1:0]            read_entry;
-  wait_data_t                            peek_a_data;
-  logic          [ OWN_W-1:0]            peek_b_from;
-  logic          [ OWN_W-1:0]            splice_from;
-  logic          [ IDX_W-1:0]            alloc_entry;
-  logic          [       3:0][IDX_W-1:0] front_items;
-  logic          [       2:0][IDX_W-1:0] tail_items;
-  logic          [ WAITS-1:0]            valid_q;
-  logic          [ WAITS-1:0]            in_ring_q;
-  logic          [ WAITS-1:0]            retried_q;
-  wait_control_t                         control_q        [ WAITS];
-  logic          [ IDX_W-1:0]            next_q           [ WAITS];
-  logic          [ IDX_W-1:0]            next_d           [ WAITS];
-  logic          [ IDX_W-1:0]            head_q           [OWNERS];
-  logic          [ IDX_W-1:0]            head_d           [OWNERS];
-  logic          [ IDX_W-1:0]            tail_q           [OWNERS];
-  logic          [ IDX_W-1:0]            tail_d           [OWNERS];
-  logic          [OWNERS-1:0]            nonempty_q;
-  logic          [OWNERS-1:0]            nonempty_d;
-  logic          [ IDX_W-1:0]            ring_q           [  RING];
-  logic          [RING_W-1:0]            ring_head_q;
-  logic          [  RING_W:0]            ring_count_q;
+  logic      [ IDX_W-1:0]            free_a;
+  logic      [ IDX_W-1:0]            free_b;
+  logic      [ IDX_W-1:0]            retried;
+  logic      [ IDX_W-1:0]            append_entry;
+  logic      [ IDX_W-1:0]            front_entry;
+  logic      [ OWN_W-1:0]            append_to;
+  logic      [ OWN_W-1:0]            front_to;
+  logic      [ OWN_W-1:0]            peek_a_from;
+  logic      [ OWN_W-1:0]            peek_a_next_from;
+  logic      [ IDX_W-1:0]            fresh_entry;
+  logic      [ IDX_W-1:0]            read_entry;
+  logic      [ IDX_W-1:0]            ram_read_entry;
+  logic      [ OWN_W-1:0]            peek_b_from;
+  logic      [ OWN_W-1:0]            splice_from;
+  logic      [ IDX_W-1:0]            alloc_entry;
+  logic      [       3:0][IDX_W-1:0] front_items;
+  logic      [       2:0][IDX_W-1:0] tail_items;
+  logic      [ WAITS-1:0]            valid_q;
+  logic      [ WAITS-1:0]            in_ring_q;
+  logic      [ WAITS-1:0]            retried_q;
+  pipe_req_t                         control_q        [ WAITS];
+  logic      [ IDX_W-1:0]            next_q           [ WAITS];
+  logic      [ IDX_W-1:0]            next_d           [ WAITS];
+  logic      [ IDX_W-1:0]            head_q           [OWNERS];
+  logic      [ IDX_W-1:0]            head_d           [OWNERS];
+  logic      [ IDX_W-1:0]            tail_q           [OWNERS];
+  logic      [ IDX_W-1:0]            tail_d           [OWNERS];
+  logic      [OWNERS-1:0]            nonempty_q;
+  logic      [OWNERS-1:0]            nonempty_d;
+  logic      [ IDX_W-1:0]            ring_q           [  RING];
+  logic      [RING_W-1:0]            ring_head_q;
+  logic      [  RING_W:0]            ring_count_q;
 
   assign free_a           = free_a_index[IDX_W-1:0];
   assign free_b           = free_b_index[IDX_W-1:0];
@@ -165,40 +168,26 @@ module sea_wait_buf
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_valid) control_q[alloc_entry] <= wait_control_of(alloc_req);
+    if (alloc_valid) control_q[alloc_entry] <= pipe_req_of(alloc_req);
   end
 
-  // store data, mask and compare value in two rams written together: one read port serves
-  // the op that s0 issues, the other the head waiter of the fill being drained
+  // store data, mask and compare value, written once at arrival
+  assign ram_read_entry = read_pipe ? read_entry : head_d[peek_a_next_from];
+
   sea_ram_1r1w #(
       .DEPTH(WAITS),
       .WIDTH(WAIT_DATA_W)
-  ) u_issue_ram (
+  ) u_ram (
       .clk          (clk),
-      .read_enable  (read_valid),
-      .read_address (read_entry),
+      .read_enable  (1'b1),
+      .read_address (ram_read_entry),
       .read_data    (read_data),
       .write_enable (alloc_valid),
       .write_address(alloc_entry),
       .write_data   (wait_data_of(alloc_req))
   );
 
-  // the address is the list head after this cycle's updates, so the data is the head's
-  // in the next cycle
-  sea_ram_1r1w #(
-      .DEPTH(WAITS),
-      .WIDTH(WAIT_DATA_W)
-  ) u_fill_ram (
-      .clk          (clk),
-      .read_enable  (1'b1),
-      .read_address (head_d[peek_a_next_from]),
-      .read_data    (peek_a_data),
-      .write_enable (alloc_valid),
-      .write_address(alloc_entry),
-      .write_data   (wait_data_of(alloc_req))
-  );
-
-  assign fresh_req = request_of(control_q[fresh_entry]);
+  assign fresh_req = control_q[fresh_entry];
 
   // owner lists, pops first, then a push at the front, then an append
   always_comb begin
@@ -256,16 +245,16 @@ module sea_wait_buf
 
   assign peek_a_valid = nonempty_q[peek_a_from];
   assign peek_a_index = WAIT_IDX_W'(head_q[peek_a_from]);
-  assign peek_a_req = with_wait_data(request_of(control_q[head_q[peek_a_from]]), peek_a_data);
+  assign peek_a_req = control_q[head_q[peek_a_from]];
   assign peek_b_valid = nonempty_q[peek_b_from];
   assign peek_b_index = WAIT_IDX_W'(head_q[peek_b_from]);
-  assign peek_b_req = request_of(control_q[head_q[peek_b_from]]);
+  assign peek_b_req = control_q[head_q[peek_b_from]];
   assign peek_b_retried = retried_q[head_q[peek_b_from]];
 
   // replay ring
   assign ring_valid = ring_count_q != '0;
   assign ring_head_index = WAIT_IDX_W'(ring_q[ring_head_q]);
-  assign ring_head_req = request_of(control_q[ring_q[ring_head_q]]);
+  assign ring_head_req = control_q[ring_q[ring_head_q]];
   assign ring_head_retried = retried_q[ring_q[ring_head_q]];
 
   always_ff @(posedge clk) begin

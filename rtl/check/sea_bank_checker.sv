@@ -28,6 +28,12 @@ module sea_bank_checker
     input logic         snprsp_valid,
     input logic         snprsp_ready,
     input bank_snprsp_t snprsp,
+    input logic         snp_data_valid,
+    input logic         snp_data_ready,
+    input d2h_data_t    snp_data,
+    input logic         wb_data_valid,
+    input logic         wb_data_ready,
+    input d2h_data_t    wb_data,
     input logic         lrsp_valid,
     input h2d_rsp_t     lrsp,
     input logic         sweep_done,
@@ -81,7 +87,7 @@ module sea_bank_checker
     input logic                                   install_fire,
     input logic                                   s6_tag_write,
 
-    input bank_op_t                                         s3_op,
+    input pipe_op_t                                         s3_op,
     input logic                                             cmd_valid,
     input data_op_e                                         cmd_dop,
     input logic                                             fill_alloc_index_valid,
@@ -115,6 +121,51 @@ module sea_bank_checker
   assert property (snp_valid && !snp_ready |=> snp_valid && $stable(snp));
   assert_snprsp_stable :
   assert property (snprsp_valid && !snprsp_ready |=> snprsp_valid && $stable(snprsp));
+  assert_snp_data_stable :
+  assert property (snp_data_valid && !snp_data_ready |=> snp_data_valid && $stable(snp_data));
+  assert_wb_data_stable :
+  assert property (wb_data_valid && !wb_data_ready |=> wb_data_valid && $stable(wb_data));
+
+  // the second beat of a read follows its first at once
+  assert_rsp_beats_together :
+  assert property (rsp_valid && rsp_ready && !rsp.last
+                   |=> rsp_valid && rsp.beat && rsp.last && rsp.port == $past(
+      rsp.port
+  ) && rsp.txn == $past(
+      rsp.txn
+  ) && !$past(
+      rsp.beat
+  ));
+
+  // link data beats of one line go beat zero, then beat one
+  logic                  snp_data_second_q;
+  logic                  wb_data_second_q;
+  logic [LINK_TAG_W-1:0] snp_data_tag_q;
+  logic [LINK_TAG_W-1:0] wb_data_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_data_second_q <= 1'b0;
+      wb_data_second_q  <= 1'b0;
+    end else begin
+      if (snp_data_valid && snp_data_ready) snp_data_second_q <= !snp_data.beat;
+      if (wb_data_valid && wb_data_ready) wb_data_second_q <= !wb_data.beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snp_data_valid && snp_data_ready) snp_data_tag_q <= snp_data.tag;
+    if (wb_data_valid && wb_data_ready) wb_data_tag_q <= wb_data.tag;
+  end
+
+  assert_snp_data_order :
+  assert property (snp_data_valid |-> snp_data.kind == DDATA_SNOOP
+                   && snp_data.beat == snp_data_second_q
+                   && (!snp_data_second_q || snp_data.tag == snp_data_tag_q));
+  assert_wb_data_order :
+  assert property (wb_data_valid |-> wb_data.kind == DDATA_WRITEBACK
+                   && wb_data.beat == wb_data_second_q
+                   && (!wb_data_second_q || wb_data.tag == wb_data_tag_q));
 
   // nothing is accepted before the tag sweep ends
   assert_sweep_first :

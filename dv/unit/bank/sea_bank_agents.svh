@@ -105,6 +105,9 @@ class sea_bank_rsp_monitor;
   bit last_stalled;
   bank_rsp_t last_rsp;
   longint last_cycle;
+  // a response whose first beat has arrived and whose last has not
+  bit assembling;
+  line_rsp_t partial;
 
   function new(virtual sea_rsp_if vif, sea_bank_model model);
     this.vif = vif;
@@ -120,11 +123,57 @@ class sea_bank_rsp_monitor;
     if (last_stalled && !(vif.valid && vif.rsp == last_rsp)) begin
       sea_bank_log::error("response withdrawn or changed while stalled");
     end
+    if (assembling && !vif.valid) begin
+      sea_bank_log::error("second beat of a read does not follow its first");
+      assembling = 1'b0;
+    end
     if (vif.valid && vif.ready) begin
-      model.respond(vif.rsp, cycle);
+      take_beat(vif.rsp, cycle);
       last_cycle = cycle;
     end
     last_stalled = vif.valid && !vif.ready;
     last_rsp = vif.rsp;
+  endfunction
+
+  function void take_beat(bank_rsp_t rsp, longint cycle);
+    if (assembling) begin
+      if (rsp.port != partial.port || rsp.txn != partial.txn || rsp.kind != partial.kind
+          || rsp.resp != partial.resp || !rsp.beat || !rsp.last) begin
+        sea_bank_log::error($sformatf(
+                            "port %0d txn %0d: beat %0d last %0d of port %0d txn %0d came between the beats of a read",
+                            partial.port,
+                            partial.txn,
+                            rsp.beat,
+                            rsp.last,
+                            rsp.port,
+                            rsp.txn
+                            ));
+        assembling = 1'b0;
+        return;
+      end
+    end else begin
+      partial = '{
+          port: rsp.port,
+          txn: rsp.txn,
+          kind: rsp.kind,
+          resp: rsp.resp,
+          beats: 2'b00,
+          data: '0
+      };
+    end
+    partial.beats[rsp.beat] = 1'b1;
+    partial.data[rsp.beat*BEAT_W+:BEAT_W] = rsp.data;
+    if (!rsp.last) begin
+      if (rsp.beat || rsp.kind != RSP_KIND_READ) begin
+        sea_bank_log::error(
+            $sformatf(
+            "port %0d txn %0d: beat %0d kind %0d is not last", rsp.port, rsp.txn, rsp.beat, rsp.kind
+            ));
+      end
+      assembling = 1'b1;
+      return;
+    end
+    assembling = 1'b0;
+    model.respond(partial, cycle);
   endfunction
 endclass

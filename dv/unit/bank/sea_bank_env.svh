@@ -41,6 +41,7 @@ class sea_bank_env;
   function new(virtual sea_bank_tb_if tb_vif, virtual sea_req_if req_vif,
                virtual sea_rsp_if rsp_vif, virtual sea_lreq_if lreq_vif,
                virtual sea_lrsp_if lrsp_vif, virtual sea_snp_if snp_vif,
+               virtual sea_ldata_if snp_data_vif, virtual sea_ldata_if wb_data_vif,
                virtual sea_bank_ctrl_if ctrl_vif, sea_bank_settings settings);
     this.tb_vif = tb_vif;
     this.req_vif = req_vif;
@@ -51,6 +52,8 @@ class sea_bank_env;
     monitor = new(rsp_vif, model);
     home = new(lreq_vif, lrsp_vif, settings, model);
     snooper = new(snp_vif, home, model);
+    snooper.data_vif = snp_data_vif;
+    home.wb_vif = wb_data_vif;
     home.snooper = snooper;
     inj = '0;
     max_cycles = 300000;
@@ -76,6 +79,8 @@ class sea_bank_env;
       req_vif.req   = '0;
       monitor.drive();
       home.lreq_vif.ready = 1'b0;
+      home.wb_vif.ready = 1'b0;
+      snooper.data_vif.ready = 1'b0;
       home.lrsp_vif.rsp_valid = 1'b0;
       home.lrsp_vif.data_valid = 1'b0;
       snooper.vif.snp_valid = 1'b0;
@@ -258,6 +263,16 @@ class sea_bank_env;
     req.op = op;
     req.line = line;
     req.stream = STREAM_ID_W'($urandom());
+    req.beats = 2'b11;
+    if (op == REQ_LOAD) begin
+      case ($urandom_range(
+          3
+      ))
+        0: req.beats = 2'b01;
+        1: req.beats = 2'b10;
+        default: req.beats = 2'b11;
+      endcase
+    end
     return req;
   endfunction
 

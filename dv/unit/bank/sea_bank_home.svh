@@ -6,6 +6,7 @@ typedef struct {
   line_addr_t  line;
   logic        poison;
   line_data_t  data;
+  bit          may_evict;
   longint      cycle;
   longint      due;
 } link_request_t;
@@ -41,6 +42,12 @@ typedef enum int {
 class sea_bank_home;
   virtual sea_lreq_if lreq_vif;
   virtual sea_lrsp_if lrsp_vif;
+  // a writeback is sent once its header and both data beats are in, in either order
+  virtual sea_ldata_if wb_vif;
+  link_request_t wb_headers[int unsigned];
+  line_data_t wb_data[int unsigned];
+  logic [1:0] wb_seen[int unsigned];
+  logic [1:0] wb_poison[int unsigned];
   sea_bank_settings settings;
   sea_bank_model model;
   sea_bank_snooper snooper;
@@ -277,7 +284,7 @@ class sea_bank_home;
       sea_bank_log::error(
           $sformatf("writeback of line %h while a request for it is outstanding", request.line));
     end
-    if (!present_may_evict) begin
+    if (!request.may_evict) begin
       sea_bank_log::error($sformatf(
                           "writeback op %0d of line %h, which the bank was not granted E or M",
                           request.op,
@@ -576,6 +583,7 @@ class sea_bank_home;
     process_parked();
 
     lreq_vif.ready = $urandom_range(99) < ready_percent;
+    wb_vif.ready = $urandom_range(99) < ready_percent;
     rsp_index = pick_due_rsp();
     beat_index = pick_due_beat();
     lrsp_vif.rsp_valid = rsp_index >= 0;
@@ -617,17 +625,69 @@ class sea_bank_home;
       request.op = lreq_vif.req.op;
       request.tag = lreq_vif.req.tag;
       request.line = lreq_vif.req.line;
-      request.poison = lreq_vif.req.poison;
-      request.data = lreq_vif.req.data;
+      request.poison = 1'b0;
+      request.data = '0;
+      request.may_evict = present_may_evict;
       request.cycle = now;
-      on_send(request);
       presenting = 1'b0;
+      if (request.op == DREQ_DIRTY_EVICT || request.op == DREQ_WB_CLEAN) begin
+        if (wb_headers.exists(int'(request.tag))) begin
+          sea_bank_log::error($sformatf("writeback tag %h sent again before its data", request.tag
+                              ));
+        end
+        wb_headers[int'(request.tag)] = request;
+        writeback_complete(int'(request.tag));
+      end else begin
+        on_send(request);
+      end
     end
+    if (wb_vif.valid && wb_vif.ready) begin
+      take_wb_beat(wb_vif.beat);
+    end
+  endfunction
+
+  function void take_wb_beat(d2h_data_t beat);
+    int unsigned tag;
+    link_tag_t   link_tag;
+    tag = int'(beat.tag);
+    link_tag = beat.tag;
+    if (beat.kind != DDATA_WRITEBACK || !link_tag.victim) begin
+      sea_bank_log::error($sformatf("writeback beat of kind %0d tag %h", beat.kind, beat.tag));
+    end
+    if (!wb_seen.exists(tag)) begin
+      wb_seen[tag]   = 2'b00;
+      wb_poison[tag] = 2'b00;
+      wb_data[tag]   = '0;
+    end
+    if (wb_seen[tag][beat.beat]) begin
+      sea_bank_log::error($sformatf("writeback tag %h: beat %0d sent twice", tag, beat.beat));
+    end
+    wb_seen[tag][beat.beat] = 1'b1;
+    wb_poison[tag][beat.beat] = beat.poison;
+    wb_data[tag][beat.beat*BEAT_W+:BEAT_W] = beat.data;
+    writeback_complete(tag);
+  endfunction
+
+  function void writeback_complete(int unsigned tag);
+    link_request_t request;
+    if (!wb_headers.exists(tag) || !wb_seen.exists(tag) || wb_seen[tag] != 2'b11) begin
+      return;
+    end
+    if (wb_poison[tag][0] != wb_poison[tag][1]) begin
+      sea_bank_log::error($sformatf("writeback tag %h: beats disagree on poison", tag));
+    end
+    request = wb_headers[tag];
+    request.data = wb_data[tag];
+    request.poison = wb_poison[tag][0];
+    wb_headers.delete(tag);
+    wb_seen.delete(tag);
+    on_send(request);
   endfunction
 
   function bit idle();
     return arrivals.size() == 0 && parked.size() == 0 && parked_acks.size() == 0 &&
-        rsp_queue.size() == 0 && beat_queue.size() == 0 && !lreq_vif.valid;
+        rsp_queue.size() == 0 && beat_queue.size() == 0 && !lreq_vif.valid &&
+        wb_headers.size() == 0 && wb_seen.size() == 0 && !wb_vif.valid;
   endfunction
 
   // test helpers

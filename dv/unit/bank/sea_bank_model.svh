@@ -7,8 +7,19 @@ typedef struct {
   axi_resp_e   resp;
   line_data_t  data;
   byte_mask_t  compare;
+  logic [1:0]  beats;
   longint      accept_cycle;
 } expect_t;
+
+// one response put together from its beats
+typedef struct {
+  logic [PORT_IDX_W-1:0] port;
+  logic [TXN_W-1:0]      txn;
+  rsp_kind_e             kind;
+  axi_resp_e             resp;
+  logic [1:0]            beats;
+  line_data_t            data;
+} line_rsp_t;
 
 // same-line requests are performed in acceptance order and other agents write a line only
 // while no request to it is outstanding, so every result is known at acceptance. the
@@ -22,7 +33,7 @@ class sea_bank_model;
   int unsigned done_max[line_addr_t];
   int unsigned outstanding[line_addr_t];
   expect_t expects[int unsigned];
-  bank_rsp_t results[int unsigned];
+  line_rsp_t results[int unsigned];
   longint accept_cycles[int unsigned];
   longint done_cycles[int unsigned];
   int unsigned index_of[int unsigned];
@@ -82,13 +93,20 @@ class sea_bank_model;
     item.resp = expect_error ? RESP_SLVERR : RESP_OKAY;
     item.data = '0;
     item.compare = '0;
+    item.beats = 2'b01;
     item.accept_cycle = cycle;
     case (req.op)
       REQ_LOAD: begin
-        item.kind = RSP_KIND_READ;
-        if (!expect_error) begin
+        item.kind  = RSP_KIND_READ;
+        // a read returns the beats it asks for; an error comes as one beat, the first of them
+        item.beats = req.beats;
+        if (expect_error) begin
+          item.beats = req.beats[0] ? 2'b01 : 2'b10;
+        end else begin
           item.data = image;
-          item.compare = '1;
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            item.compare[b] = req.beats[b/(BEAT_W/8)];
+          end
         end
       end
       REQ_STORE: begin
@@ -98,7 +116,8 @@ class sea_bank_model;
         end
       end
       REQ_AMO: begin
-        item.kind = RSP_KIND_AMO;
+        item.kind  = RSP_KIND_AMO;
+        item.beats = (req.amo_offset >= LINE_OFF_W'(BEAT_W / 8)) ? 2'b10 : 2'b01;
         if (!expect_error) begin
           perform_atomic(req, image, item);
         end
@@ -157,7 +176,7 @@ class sea_bank_model;
     end
   endfunction
 
-  function void respond(bank_rsp_t rsp, longint cycle);
+  function void respond(line_rsp_t rsp, longint cycle);
     int unsigned key;
     expect_t item;
     int unsigned wrong;
@@ -180,6 +199,16 @@ class sea_bank_model;
                           item.line,
                           rsp.kind,
                           item.kind
+                          ));
+    end
+    if (rsp.beats != item.beats) begin
+      sea_bank_log::error($sformatf(
+                          "request %0d (line %h op %0d): beats %b returned, expected %b",
+                          item.serial,
+                          item.line,
+                          item.op,
+                          rsp.beats,
+                          item.beats
                           ));
     end
     if (rsp.resp != item.resp) begin

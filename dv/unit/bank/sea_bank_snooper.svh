@@ -23,6 +23,8 @@ typedef struct {
 typedef struct {
   h2d_snp_t     snp;
   bank_snprsp_t rsp;
+  line_data_t   data;
+  logic         poison;
   longint       cycle;
   longint       latency;
   bit           held;
@@ -30,8 +32,15 @@ typedef struct {
 
 // a held snoop is timed from the arrival of its grant with both data beats, or of its
 // Retry. cycles in which the testbench stalls the answer do not count
+// an answer is complete with its header and, when it forwards data, both beats, which may
+// come in either order relative to the header
 class sea_bank_snooper;
   virtual sea_snp_if vif;
+  virtual sea_ldata_if data_vif;
+  bank_snprsp_t headers[int unsigned];
+  line_data_t beat_data[int unsigned];
+  logic [1:0] beat_seen[int unsigned];
+  logic [1:0] beat_poison[int unsigned];
   sea_bank_home home;
   sea_bank_model model;
   longint now;
@@ -131,6 +140,7 @@ class sea_bank_snooper;
     vif.snp_valid = presenting;
     vif.snp = presenting ? current : '0;
     vif.rsp_ready = $urandom_range(99) < ready_percent;
+    data_vif.ready = $urandom_range(99) < ready_percent;
   endfunction
 
   function longint deadline(snoop_state_t state);
@@ -165,8 +175,14 @@ class sea_bank_snooper;
         outstanding[int'(last_rsp.id)].stalls++;
       end
     end
+    if (data_vif.valid && !data_vif.ready && outstanding.exists(int'(data_vif.beat.tag[3:0]))) begin
+      outstanding[int'(data_vif.beat.tag[3:0])].stalls++;
+    end
     if (vif.rsp_valid && vif.rsp_ready) begin
-      answer(vif.rsp);
+      take_header(vif.rsp);
+    end
+    if (data_vif.valid && data_vif.ready) begin
+      take_beat(data_vif.beat);
     end
     last_stalled = vif.rsp_valid && !vif.rsp_ready;
     last_rsp = vif.rsp;
@@ -188,7 +204,65 @@ class sea_bank_snooper;
     end
   endfunction
 
-  function void answer(bank_snprsp_t rsp);
+  function void take_header(bank_snprsp_t rsp);
+    int unsigned id;
+    id = rsp.id;
+    if (headers.exists(id)) begin
+      sea_bank_log::error($sformatf("second snoop answer header for id %0d", id));
+    end
+    headers[id] = rsp;
+    complete(id);
+  endfunction
+
+  function void take_beat(d2h_data_t beat);
+    int unsigned id;
+    id = int'(beat.tag[3:0]);
+    if (beat.kind != DDATA_SNOOP || beat.tag[LINK_TAG_W-1:4] != '0) begin
+      sea_bank_log::error($sformatf("snoop data beat of kind %0d tag %h", beat.kind, beat.tag));
+    end
+    if (!beat_seen.exists(id)) begin
+      beat_seen[id]   = 2'b00;
+      beat_poison[id] = 2'b00;
+      beat_data[id]   = '0;
+    end
+    if (beat_seen[id][beat.beat]) begin
+      sea_bank_log::error($sformatf("snoop id %0d: beat %0d sent twice", id, beat.beat));
+    end
+    beat_seen[id][beat.beat] = 1'b1;
+    beat_poison[id][beat.beat] = beat.poison;
+    beat_data[id][beat.beat*BEAT_W+:BEAT_W] = beat.data;
+    complete(id);
+  endfunction
+
+  function void complete(int unsigned id);
+    bank_snprsp_t rsp;
+    bit forwards;
+    if (!headers.exists(id)) begin
+      return;
+    end
+    rsp = headers[id];
+    forwards = rsp.op inside {SRSP_I_FWD_M, SRSP_S_FWD_M};
+    if (!forwards) begin
+      if (beat_seen.exists(id)) begin
+        sea_bank_log::error($sformatf("snoop id %0d answered %0d with data beats", id, rsp.op));
+        beat_seen.delete(id);
+      end
+      headers.delete(id);
+      answer(rsp, '0, 1'b0);
+      return;
+    end
+    if (!beat_seen.exists(id) || beat_seen[id] != 2'b11) begin
+      return;
+    end
+    if (beat_poison[id][0] != beat_poison[id][1]) begin
+      sea_bank_log::error($sformatf("snoop id %0d: beats disagree on poison", id));
+    end
+    headers.delete(id);
+    answer(rsp, beat_data[id], beat_poison[id][0]);
+    beat_seen.delete(id);
+  endfunction
+
+  function void answer(bank_snprsp_t rsp, line_data_t data, logic poison);
     snoop_state_t state;
     snoop_answer_t entry;
     line_addr_t line;
@@ -196,8 +270,8 @@ class sea_bank_snooper;
     int unsigned id;
     id = rsp.id;
     if (model.trace) begin
-      $display("TRACE %0d snoop answer id %0d op %0d poison %0d data %h", now, id, rsp.op,
-               rsp.poison, rsp.data);
+      $display("TRACE %0d snoop answer id %0d op %0d poison %0d data %h", now, id, rsp.op, poison,
+               data);
     end
     if (!outstanding.exists(id) || !outstanding[id].accepted) begin
       sea_bank_log::error($sformatf("snoop answer for id %0d, which is not outstanding", id));
@@ -219,11 +293,11 @@ class sea_bank_snooper;
       end
     end
     if (rsp.op inside {SRSP_I_FWD_M, SRSP_S_FWD_M}) begin
-      if (!rsp.poison && !model.is_candidate(line, rsp.data)) begin
+      if (!poison && !model.is_candidate(line, data)) begin
         sea_bank_log::error($sformatf("snoop of line %h forwarded data the line never held", line));
       end
-      home.memory[line] = rsp.data;
-      home.memory_poison[line] = rsp.poison;
+      home.memory[line] = data;
+      home.memory_poison[line] = poison;
     end else if (!home.poisoned(line) && !model.is_candidate(line, home.memory_of(line))) begin
       sea_bank_log::error(
           $sformatf(
@@ -233,6 +307,8 @@ class sea_bank_snooper;
     home.on_snoop_answer(line, state.snp.op, rsp.op);
     entry.snp = state.snp;
     entry.rsp = rsp;
+    entry.data = data;
+    entry.poison = poison;
     entry.cycle = now;
     entry.held = state.held;
     entry.latency = now - state.present_cycle - state.stalls;
@@ -280,7 +356,8 @@ class sea_bank_snooper;
   endfunction
 
   function bit idle();
-    return queue.size() == 0 && outstanding.size() == 0;
+    return queue.size() == 0 && outstanding.size() == 0 && headers.size() == 0
+        && beat_seen.size() == 0;
   endfunction
 
   function bit find_answer(line_addr_t line, int unsigned nth, output snoop_answer_t found);

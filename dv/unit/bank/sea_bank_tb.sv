@@ -14,6 +14,8 @@ module sea_bank_tb;
   sea_lreq_if lreq ();
   sea_lrsp_if lrsp ();
   sea_snp_if snp ();
+  sea_ldata_if snp_data ();
+  sea_ldata_if wb_data ();
   sea_bank_ctrl_if ctrl ();
 
   sea_bank #(
@@ -24,14 +26,16 @@ module sea_bank_tb;
       .MSHRS     (MSHRS),
       .DEVICE_MEM(0)
   ) dut (
-      .clk  (tb_if.clk),
-      .rst_n(tb_if.rst_n),
-      .req  (req),
-      .rsp  (rsp),
-      .lreq (lreq),
-      .lrsp (lrsp),
-      .snp  (snp),
-      .ctrl (ctrl)
+      .clk     (tb_if.clk),
+      .rst_n   (tb_if.rst_n),
+      .req     (req),
+      .rsp     (rsp),
+      .lreq    (lreq),
+      .lrsp    (lrsp),
+      .snp     (snp),
+      .snp_data(snp_data),
+      .wb_data (wb_data),
+      .ctrl    (ctrl)
   );
 
   sea_bank_settings settings;
@@ -69,7 +73,7 @@ module sea_bank_tb;
     end
     void'($urandom(seed));
     settings = new(BANK_INDEX, CAPACITY, WAYS, BANKS, MSHRS);
-    env = new(tb_if, req, rsp, lreq, lrsp, snp, ctrl, settings);
+    env = new(tb_if, req, rsp, lreq, lrsp, snp, snp_data, wb_data, ctrl, settings);
     tests = new(env);
     env.model.trace = $test$plusargs("trace");
     if (!tests.known(name)) begin

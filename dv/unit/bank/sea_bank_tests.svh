@@ -529,11 +529,11 @@ class sea_bank_tests;
     expected = model.current(victims[0]);
     snooper.submit(SNP_INV, victims[0]);
     expect_answer(victims[0], 0, SRSP_I_FWD_M, "SnpInv on a victim entry", answer);
-    check(answer.rsp.data == expected && !answer.rsp.poison, "victim entry forwarded wrong data");
+    check(answer.data == expected && !answer.poison, "victim entry forwarded wrong data");
     expected = model.current(victims[1]);
     snooper.submit(SNP_SHARED, victims[1]);
     expect_answer(victims[1], 0, SRSP_I_FWD_M, "SnpShared on a victim entry", answer);
-    check(answer.rsp.data == expected && !answer.rsp.poison, "victim entry forwarded wrong data");
+    check(answer.data == expected && !answer.poison, "victim entry forwarded wrong data");
 
     // a load of a victim line waits for the WbAck
     load_serial = env.load(victims[0]);
@@ -590,7 +590,7 @@ class sea_bank_tests;
       bit found;
       found = 1'b0;
       foreach (images[i]) begin
-        if (images[i] == answer.rsp.data) begin
+        if (images[i] == answer.data) begin
           found = 1'b1;
         end
       end
