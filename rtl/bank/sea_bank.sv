@@ -64,7 +64,7 @@ module sea_bank
   logic                                                         payload_waited_q;
   logic                                                         read_pipe;
   wait_data_t                                                   wait_data;
-  logic                                                         fill_read_q;
+  logic                                                         peek_a_data_valid;
 
   // lookup
   logic                                                         s1_valid;
@@ -192,7 +192,30 @@ module sea_bank
   logic         [                  OWNERS-1:0]                  owner_nonempty;
   logic         [                  OWNERS-1:0]                  owner_busy;
   logic         [                         2:0]                  ring_front_count;
-  logic         [                         3:0][ WAIT_IDX_W-1:0] ring_front_items;
+  logic         [                         4:0][ WAIT_IDX_W-1:0] ring_front_items;
+  logic         [                         2:0]                  ring_tail_count;
+  logic         [                         3:0][ WAIT_IDX_W-1:0] ring_tail_items;
+
+  // s3 list updates, applied a cycle later
+  logic                                                         kill_q;
+  logic                                                         squash;
+  logic         [                         1:0]                  kill_front_count_q;
+  logic         [                         2:0][ WAIT_IDX_W-1:0] kill_front_items_q;
+  logic         [                         1:0]                  kill_tail_count_q;
+  logic         [                         2:0][ WAIT_IDX_W-1:0] kill_tail_items_q;
+  logic                                                         owner_front_valid_q;
+  logic         [                FILL_IDX_W:0]                  owner_front_owner_q;
+  logic         [              WAIT_IDX_W-1:0]                  owner_front_index_q;
+  logic                                                         append_valid_q;
+  logic         [                FILL_IDX_W:0]                  append_owner_q;
+  logic         [              WAIT_IDX_W-1:0]                  append_index_q;
+  logic                                                         splice_valid_q;
+  logic         [                FILL_IDX_W:0]                  splice_owner_q;
+  logic                                                         reentry_done_q;
+  logic                                                         list_front_valid;
+  logic         [                FILL_IDX_W:0]                  list_front_owner;
+  logic         [              WAIT_IDX_W-1:0]                  list_front_index;
+  logic                                                         list_reentry_done;
   logic                                                         ring_valid;
   logic         [              WAIT_IDX_W-1:0]                  ring_index;
   pipe_req_t                                                    ring_req;
@@ -385,9 +408,12 @@ module sea_bank
 
   assign reentry_valid = reentry_found && !reentry_busy_q && peek_b_valid;
 
-  assign peek_b_owner = reentry_origin.victim
-                        ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(reentry_origin.index)
-                        : (FILL_IDX_W + 1)'(reentry_origin.index);
+  function automatic logic [FILL_IDX_W:0] peek_b_owner_of(owner_t origin);
+    return origin.victim ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(origin.index)
+                         : (FILL_IDX_W + 1)'(origin.index);
+  endfunction
+
+  assign peek_b_owner = peek_b_owner_of(reentry_origin);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -396,7 +422,7 @@ module sea_bank
     end else if (reentry_take) begin
       reentry_busy_q   <= 1'b1;
       reentry_origin_q <= reentry_origin;
-    end else if (reentry_done) begin
+    end else if (list_reentry_done) begin
       reentry_busy_q <= 1'b0;
     end
   end
@@ -413,7 +439,7 @@ module sea_bank
       .rst_n          (rst_n),
       .enable         (sweep_done),
       .s1_free        (s1_free),
-      .kill           (s3_kill),
+      .hold           (kill_q),
       .port_room      (port_room),
       .snoop_room     (snoop_room),
       .retry_valid    (snoop_retry_valid),
@@ -513,10 +539,8 @@ module sea_bank
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       payload_waited_q <= 1'b0;
-      fill_read_q      <= 1'b0;
     end else begin
       payload_waited_q <= payload_hold;
-      fill_read_q      <= !read_pipe;
     end
   end
 
@@ -571,6 +595,7 @@ module sea_bank
       .s1_free               (s1_free),
       .s3_stall              (s3_stall),
       .s3_kill               (s3_kill),
+      .squash                (squash),
       .tag_write_valid       (tag_write),
       .tag_write_set         (tag_write_set),
       .tag_write_ways        (tag_write_ways),
@@ -784,23 +809,86 @@ module sea_bank
       .victim_entry_line     (victim_line)
   );
 
-  // the s6 replay is older than the replays killed in s3
-  always_comb begin
-    ring_front_count = 3'(kill_front_count) + 3'(s6_replay);
-    ring_front_items = '0;
-    if (s6_replay) begin
-      ring_front_items[0] = s6_replay_index;
-      for (int unsigned i = 0; i < 3; i++) ring_front_items[i+1] = kill_front_items[i];
+  // s3's kill and list updates reach the wait buffer and s0 through a register. in the cycle
+  // after a kill s0 holds, and the port op it issued in the kill cycle, now in s1, is squashed
+  // and returned behind the killed ones
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_q              <= 1'b0;
+      kill_front_count_q  <= '0;
+      kill_tail_count_q   <= '0;
+      owner_front_valid_q <= 1'b0;
+      append_valid_q      <= 1'b0;
+      splice_valid_q      <= 1'b0;
+      reentry_done_q      <= 1'b0;
     end else begin
-      for (int unsigned i = 0; i < 3; i++) ring_front_items[i] = kill_front_items[i];
+      kill_q              <= s3_kill;
+      kill_front_count_q  <= kill_front_count;
+      kill_tail_count_q   <= kill_tail_count;
+      owner_front_valid_q <= owner_front_valid;
+      append_valid_q      <= append_valid;
+      splice_valid_q      <= splice_valid;
+      reentry_done_q      <= reentry_done;
     end
   end
 
-  // an owner with a waiter joining this cycle is not released
+  always_ff @(posedge clk) begin
+    kill_front_items_q  <= kill_front_items;
+    kill_tail_items_q   <= kill_tail_items;
+    owner_front_owner_q <= owner_front_owner;
+    owner_front_index_q <= owner_front_index;
+    append_owner_q      <= append_owner;
+    append_index_q      <= append_index;
+    splice_owner_q      <= splice_owner;
+  end
+
+  assign squash = kill_q && s1_valid && s1_op.kind == OP_PORT;
+
+  // the s6 replay is older than the killed ops, which are older than the squashed one
+  always_comb begin
+    logic [2:0] front;
+    logic [2:0] tail;
+    ring_front_items = '0;
+    ring_tail_items  = '0;
+    front            = '0;
+    if (s6_replay) begin
+      ring_front_items[0] = s6_replay_index;
+      front               = 3'd1;
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (i < 32'(kill_front_count_q)) begin
+        ring_front_items[front] = kill_front_items_q[i];
+        front                   = front + 3'd1;
+      end
+    end
+    tail = 3'(kill_tail_count_q);
+    for (int unsigned i = 0; i < 3; i++) ring_tail_items[i] = kill_tail_items_q[i];
+    if (squash && s1_op.source == SRC_REPLAY) begin
+      ring_front_items[front] = s1_op.wait_index;
+      front                   = front + 3'd1;
+    end
+    if (squash && s1_op.source == SRC_FRESH) begin
+      ring_tail_items[tail] = s1_op.wait_index;
+      tail                  = tail + 3'd1;
+    end
+    ring_front_count = front;
+    ring_tail_count  = tail;
+  end
+
+  assign list_front_valid = owner_front_valid_q || (squash && s1_op.source == SRC_REENTRY);
+  assign list_front_owner = owner_front_valid_q ? owner_front_owner_q : peek_b_owner_of(
+      s1_op.origin
+  );
+  assign list_front_index = owner_front_valid_q ? owner_front_index_q : s1_op.wait_index;
+  assign list_reentry_done = reentry_done_q || (squash && s1_op.source == SRC_REENTRY);
+
+  // an owner with a waiter joining now or in the next cycle is not released
   always_comb begin
     owner_busy = owner_nonempty;
     if (append_valid) owner_busy[append_owner[$clog2(OWNERS)-1:0]] = 1'b1;
     if (owner_front_valid) owner_busy[owner_front_owner[$clog2(OWNERS)-1:0]] = 1'b1;
+    if (append_valid_q) owner_busy[append_owner_q[$clog2(OWNERS)-1:0]] = 1'b1;
+    if (list_front_valid) owner_busy[list_front_owner[$clog2(OWNERS)-1:0]] = 1'b1;
   end
 
   sea_wait_buf #(
@@ -824,19 +912,20 @@ module sea_bank
       .free_b_index     (fill_free_index),
       .retried_valid    (s6_replay),
       .retried_index    (s6_replay_index),
-      .append_valid     (append_valid),
-      .append_owner     (append_owner),
-      .append_index     (append_index),
-      .splice_valid     (splice_valid),
-      .splice_owner     (splice_owner),
-      .front_valid      (owner_front_valid),
-      .front_owner      (owner_front_owner),
-      .front_index      (owner_front_index),
+      .append_valid     (append_valid_q),
+      .append_owner     (append_owner_q),
+      .append_index     (append_index_q),
+      .splice_valid     (splice_valid_q),
+      .splice_owner     (splice_owner_q),
+      .front_valid      (list_front_valid),
+      .front_owner      (list_front_owner),
+      .front_index      (list_front_index),
       .peek_a_owner     (peek_a_owner),
       .peek_a_next_owner(fill_next_owner),
       .peek_a_valid     (peek_a_valid),
       .peek_a_index     (peek_a_index),
       .peek_a_req       (peek_a_req),
+      .peek_a_data_valid(peek_a_data_valid),
       .pop_a            (pop_a),
       .peek_b_owner     (peek_b_owner),
       .peek_b_valid     (peek_b_valid),
@@ -847,8 +936,8 @@ module sea_bank
       .owner_nonempty   (owner_nonempty),
       .ring_front_count (ring_front_count),
       .ring_front_items (ring_front_items),
-      .ring_tail_count  (kill_tail_count),
-      .ring_tail_items  (kill_tail_items),
+      .ring_tail_count  (ring_tail_count),
+      .ring_tail_items  (ring_tail_items),
       .ring_valid       (ring_valid),
       .ring_head_index  (ring_index),
       .ring_head_req    (ring_req),
@@ -907,7 +996,7 @@ module sea_bank
       .peek_index       (peek_a_index),
       .peek_req         (peek_a_req),
       .peek_data        (wait_data),
-      .peek_data_valid  (fill_read_q),
+      .peek_data_valid  (peek_a_data_valid),
       .engine_busy      (fill_busy),
       .pop              (pop_a),
       .free_valid       (fill_free),

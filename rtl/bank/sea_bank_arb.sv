@@ -7,7 +7,8 @@ module sea_bank_arb
 
     input logic enable,
     input logic s1_free,
-    input logic kill,
+    // the cycle after a kill
+    input logic hold,
     input logic port_room,
     input logic snoop_room,
 
@@ -67,7 +68,7 @@ module sea_bank_arb
 
   pick_e pick;
 
-  assign issue = enable && s1_free && !kill;
+  assign issue = enable && s1_free && !hold;
   assign port_ready = port_valid && port_room;
 
   assign priority_ready = (snoop_room && (retry_valid || release_valid || snoop_valid))
@@ -77,8 +78,8 @@ module sea_bank_arb
   // snoops, replays and scrubs take at most three slots in four while a port request waits
   assign port_turn = port_ready && (!priority_ready || run_q == 2'd3);
 
-  // the choice does not wait for the pipeline; only the take does, so the op fields and the
-  // wait buffer read address are off the stall and kill path
+  // the choice does not wait for the pipeline; only the take does, so the op fields are off
+  // the stall path
   always_comb begin
     pick = PICK_NONE;
     if (port_turn) pick = PICK_PORT;

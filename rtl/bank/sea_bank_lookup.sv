@@ -23,6 +23,8 @@ module sea_bank_lookup
 
     input logic s3_stall,
     input logic s3_kill,
+    // the port op in s1 goes back to its queue in the cycle after a kill
+    input logic squash,
 
     // final tag write of this cycle
     input  logic                   tag_write_valid,
@@ -142,7 +144,7 @@ module sea_bank_lookup
   assign s3_leaves  = s3_valid && !s3_stall;
   assign s2_flushed = s3_kill && s2_valid && s2_op.kind == OP_PORT;
   assign s2_moves   = s2_valid && !s2_flushed && (!s3_valid || s3_leaves);
-  assign s1_flushed = s3_kill && s1_valid && s1_op.kind == OP_PORT;
+  assign s1_flushed = (s3_kill || squash) && s1_valid && s1_op.kind == OP_PORT;
   assign s1_moves   = s1_valid && !s1_flushed && (!s2_valid || s2_moves || s2_flushed);
   assign s1_free    = !s1_valid || s1_moves || s1_flushed;
 

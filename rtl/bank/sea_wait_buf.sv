@@ -54,6 +54,7 @@ module sea_wait_buf
     output logic                       peek_a_valid,
     output logic      [WAIT_IDX_W-1:0] peek_a_index,
     output pipe_req_t                  peek_a_req,
+    output logic                       peek_a_data_valid,
     input  logic                       pop_a,
     input  logic      [  FILL_IDX_W:0] peek_b_owner,
     output logic                       peek_b_valid,
@@ -64,11 +65,11 @@ module sea_wait_buf
 
     output logic [OWNERS-1:0] owner_nonempty,
 
-    // replay ring: up to four pushes at the front, three at the tail
+    // replay ring: up to five pushes at the front, four at the tail
     input  logic      [           2:0]                 ring_front_count,
-    input  logic      [           3:0][WAIT_IDX_W-1:0] ring_front_items,
-    input  logic      [           1:0]                 ring_tail_count,
-    input  logic      [           2:0][WAIT_IDX_W-1:0] ring_tail_items,
+    input  logic      [           4:0][WAIT_IDX_W-1:0] ring_front_items,
+    input  logic      [           2:0]                 ring_tail_count,
+    input  logic      [           3:0][WAIT_IDX_W-1:0] ring_tail_items,
     output logic                                       ring_valid,
     output logic      [WAIT_IDX_W-1:0]                 ring_head_index,
     output pipe_req_t                                  ring_head_req,
@@ -94,24 +95,27 @@ module sea_wait_buf
   logic      [ IDX_W-1:0]            fresh_entry;
   logic      [ IDX_W-1:0]            read_entry;
   logic      [ IDX_W-1:0]            ram_read_entry;
+  logic      [ IDX_W-1:0]            fill_read_entry;
+  logic      [ IDX_W-1:0]            fill_read_entry_q;
+  logic                              fill_read_q;
   logic      [ OWN_W-1:0]            peek_b_from;
   logic      [ OWN_W-1:0]            splice_from;
   logic      [ IDX_W-1:0]            alloc_entry;
-  logic      [       3:0][IDX_W-1:0] front_items;
-  logic      [       2:0][IDX_W-1:0] tail_items;
+  logic      [       4:0][IDX_W-1:0] front_items;
+  logic      [       3:0][IDX_W-1:0] tail_items;
   logic      [ WAITS-1:0]            valid_q;
   logic      [ WAITS-1:0]            in_ring_q;
   logic      [ WAITS-1:0]            retried_q;
-  pipe_req_t                         control_q        [ WAITS];
-  logic      [ IDX_W-1:0]            next_q           [ WAITS];
-  logic      [ IDX_W-1:0]            next_d           [ WAITS];
-  logic      [ IDX_W-1:0]            head_q           [OWNERS];
-  logic      [ IDX_W-1:0]            head_d           [OWNERS];
-  logic      [ IDX_W-1:0]            tail_q           [OWNERS];
-  logic      [ IDX_W-1:0]            tail_d           [OWNERS];
+  pipe_req_t                         control_q         [ WAITS];
+  logic      [ IDX_W-1:0]            next_q            [ WAITS];
+  logic      [ IDX_W-1:0]            next_d            [ WAITS];
+  logic      [ IDX_W-1:0]            head_q            [OWNERS];
+  logic      [ IDX_W-1:0]            head_d            [OWNERS];
+  logic      [ IDX_W-1:0]            tail_q            [OWNERS];
+  logic      [ IDX_W-1:0]            tail_d            [OWNERS];
   logic      [OWNERS-1:0]            nonempty_q;
   logic      [OWNERS-1:0]            nonempty_d;
-  logic      [ IDX_W-1:0]            ring_q           [  RING];
+  logic      [ IDX_W-1:0]            ring_q            [  RING];
   logic      [RING_W-1:0]            ring_head_q;
   logic      [  RING_W:0]            ring_count_q;
 
@@ -130,8 +134,8 @@ module sea_wait_buf
   assign splice_from      = splice_owner[OWN_W-1:0];
   assign alloc_index      = WAIT_IDX_W'(alloc_entry);
   always_comb begin
-    for (int unsigned i = 0; i < 4; i++) front_items[i] = ring_front_items[i][IDX_W-1:0];
-    for (int unsigned i = 0; i < 3; i++) tail_items[i] = ring_tail_items[i][IDX_W-1:0];
+    for (int unsigned i = 0; i < 5; i++) front_items[i] = ring_front_items[i][IDX_W-1:0];
+    for (int unsigned i = 0; i < 4; i++) tail_items[i] = ring_tail_items[i][IDX_W-1:0];
   end
 
   // first free entry
@@ -172,7 +176,21 @@ module sea_wait_buf
   end
 
   // store data, mask and compare value, written once at arrival
-  assign ram_read_entry = read_pipe ? read_entry : head_d[peek_a_next_from];
+  // the fill path reads its next head from its own pop alone, so the address is off the s3
+  // and s0 paths; the data is used only if the entry read is still the head a cycle later
+  assign fill_read_entry = pop_a ? next_q[head_q[peek_a_from]] : head_q[peek_a_next_from];
+  assign ram_read_entry  = read_pipe ? read_entry : fill_read_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill_read_q <= 1'b0;
+    else fill_read_q <= !read_pipe;
+  end
+
+  always_ff @(posedge clk) begin
+    fill_read_entry_q <= fill_read_entry;
+  end
+
+  assign peek_a_data_valid = fill_read_q && fill_read_entry_q == head_q[peek_a_from];
 
   sea_ram_1r1w #(
       .DEPTH(WAITS),
@@ -272,10 +290,10 @@ module sea_wait_buf
         head  = head + 1'b1;
         count = count - 1'b1;
       end
-      for (int unsigned i = 0; i < 4; i++) begin
+      for (int unsigned i = 0; i < 5; i++) begin
         if (i < ring_front_count) in_ring_q[front_items[i]] <= 1'b1;
       end
-      for (int unsigned i = 0; i < 3; i++) begin
+      for (int unsigned i = 0; i < 4; i++) begin
         if (i < ring_tail_count) in_ring_q[tail_items[i]] <= 1'b1;
       end
       head = head - RING_W'(ring_front_count);
@@ -290,10 +308,10 @@ module sea_wait_buf
     front = ring_head_q + ((ring_pop && ring_valid) ? RING_W'(1) : RING_W'(0))
             - RING_W'(ring_front_count);
     tail = ring_head_q + RING_W'(ring_count_q);
-    for (int unsigned i = 0; i < 4; i++) begin
+    for (int unsigned i = 0; i < 5; i++) begin
       if (i < ring_front_count) ring_q[front+RING_W'(i)] <= front_items[i];
     end
-    for (int unsigned i = 0; i < 3; i++) begin
+    for (int unsigned i = 0; i < 4; i++) begin
       if (i < ring_tail_count) ring_q[tail+RING_W'(i)] <= tail_items[i];
     end
   end

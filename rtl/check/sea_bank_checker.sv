@@ -71,6 +71,11 @@ module sea_bank_checker
     input logic                                   splice_valid,
     input logic [                   FILL_IDX_W:0] splice_owner,
     input logic [                 WAIT_IDX_W-1:0] append_index,
+    input logic                                   list_append_valid,
+    input logic [                   FILL_IDX_W:0] list_append_owner,
+    input logic [                 WAIT_IDX_W-1:0] list_append_index,
+    input logic                                   list_splice_valid,
+    input logic [                   FILL_IDX_W:0] list_splice_owner,
     input logic                                   owner_front_valid,
     input logic [                   FILL_IDX_W:0] owner_front_owner,
     input logic [                 WAIT_IDX_W-1:0] owner_front_index,
@@ -288,9 +293,9 @@ module sea_bank_checker
   logic             append_ordered;
   logic             front_ordered;
 
-  assign append_to    = append_owner[OWN_W-1:0];
+  assign append_to    = list_append_owner[OWN_W-1:0];
   assign front_to     = owner_front_owner[OWN_W-1:0];
-  assign append_entry = append_index[IDX_W-1:0];
+  assign append_entry = list_append_index[IDX_W-1:0];
   assign front_entry  = owner_front_index[IDX_W-1:0];
 
   always_ff @(posedge clk) begin
@@ -304,7 +309,7 @@ module sea_bank_checker
       end
       if (pop_a) listed_q[peek_a_index[IDX_W-1:0]] <= 1'b0;
       if (pop_b) listed_q[peek_b_index[IDX_W-1:0]] <= 1'b0;
-      if (append_valid) begin
+      if (list_append_valid) begin
         listed_q[append_entry] <= 1'b1;
         member_q[append_entry] <= append_to;
       end
@@ -313,9 +318,9 @@ module sea_bank_checker
         member_q[front_entry] <= front_to;
       end
       // a spliced list joins the owner appended to, behind the appended entry
-      if (splice_valid) begin
+      if (list_splice_valid) begin
         for (int unsigned w = 0; w < WAITS; w++) begin
-          if (listed_q[w] && member_q[w] == splice_owner[OWN_W-1:0]) member_q[w] <= append_to;
+          if (listed_q[w] && member_q[w] == list_splice_owner[OWN_W-1:0]) member_q[w] <= append_to;
         end
       end
     end
@@ -335,7 +340,7 @@ module sea_bank_checker
   end
 
   assert_append_order :
-  assert property (append_valid |-> append_ordered);
+  assert property (list_append_valid |-> append_ordered);
   assert_front_order :
   assert property (owner_front_valid |-> front_ordered);
   assert_list_matches :
