@@ -80,6 +80,7 @@ module sea_bank
   logic         [        VICTIMS_PER_BANK-1:0]                  s3_victim_match;
   logic         [                    WAYS-1:0]                  s3_reserved;
   logic                                                         s3_error;
+  logic                                                         s3_held_line;
   logic                                                         s3_error_uncorrectable;
   logic         [                   WAY_W-1:0]                  s3_error_way;
   tag_entry_t                                                   s3_error_entry;
@@ -586,7 +587,8 @@ module sea_bank
       .SETS (SETS),
       .WAYS (WAYS),
       .BANKS(BANKS),
-      .FILLS(FILLS)
+      .FILLS(FILLS),
+      .MSHRS(MSHRS_PER_BANK)
   ) u_lookup (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -625,6 +627,8 @@ module sea_bank
       .victim_alloc_s6_valid (victim_alloc_s6),
       .victim_alloc_s6_index (victim_s6_index),
       .victim_alloc_s6_line  (victim_alloc_s6_line),
+      .mshr_valid            (mshr_valid),
+      .mshr_line             (mshr_line),
       .s1_valid              (s1_valid),
       .s1_op                 (s1_op),
       .s2_valid              (s2_valid),
@@ -637,6 +641,7 @@ module sea_bank
       .s3_fill_match         (s3_fill_match),
       .s3_victim_match       (s3_victim_match),
       .s3_reserved           (s3_reserved),
+      .s3_held_line          (s3_held_line),
       .s3_error              (s3_error),
       .s3_error_uncorrectable(s3_error_uncorrectable),
       .s3_error_way          (s3_error_way),
@@ -661,6 +666,7 @@ module sea_bank
       .s3_fill_match         (s3_fill_match),
       .s3_victim_match       (s3_victim_match),
       .s3_reserved           (s3_reserved),
+      .s3_held_line          (s3_held_line),
       .s3_error              (s3_error),
       .s3_error_uncorrectable(s3_error_uncorrectable),
       .s3_error_way          (s3_error_way),
@@ -679,14 +685,12 @@ module sea_bank
       .fill_available        (fill_available),
       .fill_index            (fill_index),
       .victim_valid          (victim_valid),
-      .victim_line           (victim_line),
       .victim_draining       (victim_draining),
       .victim_snooped        (victim_snooped),
       .victim_acked          (victim_acked),
       .victim_available      (victim_s3_available),
       .victim_index          (victim_s3_index),
       .mshr_valid            (mshr_valid),
-      .mshr_line             (mshr_line),
       .mshr_gen              (mshr_gen),
       .mshr_sent             (mshr_sent),
       .mshr_granted          (mshr_granted),

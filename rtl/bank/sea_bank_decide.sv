@@ -24,6 +24,7 @@ module sea_bank_decide
     input logic       [           FILLS-1:0] s3_fill_match,
     input logic       [VICTIMS_PER_BANK-1:0] s3_victim_match,
     input logic       [            WAYS-1:0] s3_reserved,
+    input logic                              s3_held_line,
     input logic                              s3_error,
     input logic                              s3_error_uncorrectable,
     input logic       [           WAY_W-1:0] s3_error_way,
@@ -35,29 +36,27 @@ module sea_bank_decide
     input pipe_op_t                          s1_op,
 
     // owners and resources
-    input logic [           FILLS-1:0]                  fill_valid,
-    input logic [           FILLS-1:0]                  fill_granted,
-    input logic [           FILLS-1:0]                  fill_draining,
-    input logic [           FILLS-1:0]                  fill_settled,
-    input logic [           FILLS-1:0]                  fill_upgrade,
-    input logic [           FILLS-1:0]                  fill_copy_lost,
-    input logic                                         fill_available,
-    input logic [      FILL_IDX_W-1:0]                  fill_index,
-    input logic [VICTIMS_PER_BANK-1:0]                  victim_valid,
-    input logic [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_line,
-    input logic [VICTIMS_PER_BANK-1:0]                  victim_draining,
-    input logic [VICTIMS_PER_BANK-1:0]                  victim_snooped,
-    input logic [VICTIMS_PER_BANK-1:0]                  victim_acked,
-    input logic                                         victim_available,
-    input logic [    VICTIM_IDX_W-1:0]                  victim_index,
-    input logic [           MSHRS-1:0]                  mshr_valid,
-    input logic [           MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line,
-    input logic [           MSHRS-1:0][ MSHR_GEN_W-1:0] mshr_gen,
-    input logic [           MSHRS-1:0]                  mshr_sent,
-    input logic [           MSHRS-1:0]                  mshr_granted,
-    input logic [           MSHRS-1:0][ FILL_IDX_W-1:0] mshr_fill,
-    input logic                                         mshr_available,
-    input logic                                         ring_match,
+    input logic [           FILLS-1:0]                 fill_valid,
+    input logic [           FILLS-1:0]                 fill_granted,
+    input logic [           FILLS-1:0]                 fill_draining,
+    input logic [           FILLS-1:0]                 fill_settled,
+    input logic [           FILLS-1:0]                 fill_upgrade,
+    input logic [           FILLS-1:0]                 fill_copy_lost,
+    input logic                                        fill_available,
+    input logic [      FILL_IDX_W-1:0]                 fill_index,
+    input logic [VICTIMS_PER_BANK-1:0]                 victim_valid,
+    input logic [VICTIMS_PER_BANK-1:0]                 victim_draining,
+    input logic [VICTIMS_PER_BANK-1:0]                 victim_snooped,
+    input logic [VICTIMS_PER_BANK-1:0]                 victim_acked,
+    input logic                                        victim_available,
+    input logic [    VICTIM_IDX_W-1:0]                 victim_index,
+    input logic [           MSHRS-1:0]                 mshr_valid,
+    input logic [           MSHRS-1:0][MSHR_GEN_W-1:0] mshr_gen,
+    input logic [           MSHRS-1:0]                 mshr_sent,
+    input logic [           MSHRS-1:0]                 mshr_granted,
+    input logic [           MSHRS-1:0][FILL_IDX_W-1:0] mshr_fill,
+    input logic                                        mshr_available,
+    input logic                                        ring_match,
 
     // data stages and array writes
     input logic         [                  2:0] stage_valid,
@@ -204,11 +203,11 @@ module sea_bank_decide
   assign line = s3_op.req.line;
   assign set  = line[BANK_W+:SET_W];
 
-  // live owner matches; fill entries are only allocated here, victim entries also in s6
+  // live owner matches, from s2 and the allocations of the cycle before
   always_comb begin
     fill_hit = s3_fill_match & fill_valid;
     for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
-      victim_hit[v] = s3_victim_match[v] && victim_valid[v] && victim_line[v] == line;
+      victim_hit[v] = s3_victim_match[v] && victim_valid[v];
     end
   end
 
@@ -344,7 +343,7 @@ module sea_bank_decide
     held = s3_op.snp.grant_pending && !s3_op.snp.grant_tag.victim
            && s3_op.snp.grant_tag.bank == BANK_IDX_W'(BANK_INDEX)
            && 32'(s3_op.snp.grant_tag.index) < MSHRS
-           && mshr_valid[held_mshr] && mshr_line[held_mshr] == line
+           && s3_held_line && mshr_valid[held_mshr]
            && mshr_gen[held_mshr] == s3_op.snp.grant_tag.gen
            && mshr_sent[held_mshr] && !mshr_granted[held_mshr];
   end

@@ -6,6 +6,8 @@ module sea_bank_lookup
     parameter int unsigned WAYS = 8,
     parameter int unsigned BANKS = 4,
     parameter int unsigned FILLS = 10,
+    parameter int unsigned MSHRS = 8,
+    localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1,
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned WAY_W = $clog2(WAYS),
     localparam int unsigned BANK_W = $clog2(BANKS),
@@ -42,7 +44,7 @@ module sea_bank_lookup
     input logic [SET_W-1:0] plru_write_set,
     input logic [ WAYS-2:0] plru_write_bits,
 
-    // owner tables for the s2 match, plus this cycle's allocations
+    // owner tables for the s2 match; this cycle's allocations are matched in s3 a cycle later
     input logic [           FILLS-1:0]                  fill_valid,
     input logic [           FILLS-1:0]                  fill_settled,
     input logic [           FILLS-1:0][LINE_ADDR_W-1:0] fill_line,
@@ -62,6 +64,9 @@ module sea_bank_lookup
     input logic                                         victim_alloc_s6_valid,
     input logic [    VICTIM_IDX_W-1:0]                  victim_alloc_s6_index,
     input logic [     LINE_ADDR_W-1:0]                  victim_alloc_s6_line,
+    // mshr named by a snoop's grant tag, for the hold decision in s3
+    input logic [           MSHRS-1:0]                  mshr_valid,
+    input logic [           MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line,
 
     output logic     s1_valid,
     output pipe_op_t s1_op,
@@ -76,6 +81,7 @@ module sea_bank_lookup
     output logic       [           FILLS-1:0] s3_fill_match,
     output logic       [VICTIMS_PER_BANK-1:0] s3_victim_match,
     output logic       [            WAYS-1:0] s3_reserved,
+    output logic                              s3_held_line,
     output logic                              s3_error,
     output logic                              s3_error_uncorrectable,
     output logic       [           WAY_W-1:0] s3_error_way,
@@ -83,50 +89,61 @@ module sea_bank_lookup
     output logic       [                 7:0] s3_error_syndrome
 );
 
-  logic                                                     s2_fresh_q;
-  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] ram_codes;
-  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] s2_codes;
-  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] s2_hold_q;
-  logic       [            WAYS-2:0]                        ram_plru;
-  logic       [            WAYS-2:0]                        s2_plru;
-  logic       [            WAYS-2:0]                        s2_plru_hold_q;
-  logic       [          CODE_W-1:0]                        write_code;
+  logic                                                             s2_fresh_q;
+  logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] ram_codes;
+  logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] s2_codes;
+  logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] s2_hold_q;
+  logic       [            WAYS-2:0]                                ram_plru;
+  logic       [            WAYS-2:0]                                s2_plru;
+  logic       [            WAYS-2:0]                                s2_plru_hold_q;
+  logic       [          CODE_W-1:0]                                write_code;
 
-  logic                                                     write_q;
-  logic       [           SET_W-1:0]                        write_set_q;
-  logic       [            WAYS-1:0]                        write_ways_q;
-  logic       [          CODE_W-1:0]                        write_code_q;
-  logic                                                     plru_write_q;
-  logic       [           SET_W-1:0]                        plru_set_q;
-  logic       [            WAYS-2:0]                        plru_bits_q;
+  logic                                                             write_q;
+  logic       [           SET_W-1:0]                                write_set_q;
+  logic       [            WAYS-1:0]                                write_ways_q;
+  logic       [          CODE_W-1:0]                                write_code_q;
+  logic                                                             plru_write_q;
+  logic       [           SET_W-1:0]                                plru_set_q;
+  logic       [            WAYS-2:0]                                plru_bits_q;
 
-  logic                                                     s3_leaves;
-  logic                                                     s2_moves;
-  logic                                                     s2_flushed;
-  logic                                                     s1_moves;
-  logic                                                     s1_flushed;
+  logic                                                             s3_leaves;
+  logic                                                             s2_moves;
+  logic                                                             s2_flushed;
+  logic                                                             s1_moves;
+  logic                                                             s1_flushed;
 
-  logic       [           SET_W-1:0]                        s1_set;
-  logic       [           SET_W-1:0]                        s2_set;
-  logic       [           SET_W-1:0]                        s3_set;
-  logic       [           TAG_W-1:0]                        s2_tag;
-  logic       [           TAG_W-1:0]                        s3_tag;
+  logic       [           SET_W-1:0]                                s1_set;
+  logic       [           SET_W-1:0]                                s2_set;
+  logic       [           SET_W-1:0]                                s3_set;
+  logic       [           TAG_W-1:0]                                s2_tag;
+  logic       [           TAG_W-1:0]                                s3_tag;
 
-  tag_entry_t [            WAYS-1:0]                        s2_entries;
-  logic       [            WAYS-1:0]                        s2_hits;
-  logic       [                 1:0][WAYS-1:0][ENTRY_W-1:0] s2_corrected;
-  logic       [                 1:0][WAYS-1:0][CHECK_W-1:0] s2_syndrome;
-  logic       [                 1:0][WAYS-1:0]              s2_single;
-  logic       [                 1:0][WAYS-1:0]              s2_double;
+  tag_entry_t [            WAYS-1:0]                                s2_entries;
+  logic       [            WAYS-1:0]                                s2_hits;
+  logic       [                 1:0][        WAYS-1:0][ENTRY_W-1:0] s2_corrected;
+  logic       [                 1:0][        WAYS-1:0][CHECK_W-1:0] s2_syndrome;
+  logic       [                 1:0][        WAYS-1:0]              s2_single;
+  logic       [                 1:0][        WAYS-1:0]              s2_double;
 
-  logic                                                     s2_error;
-  logic                                                     s2_error_uncorrectable;
-  logic       [           WAY_W-1:0]                        s2_error_way;
-  tag_entry_t                                               s2_error_entry;
-  logic       [                 7:0]                        s2_error_syndrome;
-  logic       [           FILLS-1:0]                        s2_fill_match;
-  logic       [VICTIMS_PER_BANK-1:0]                        s2_victim_match;
-  logic       [            WAYS-1:0]                        s2_reserved;
+  logic                                                             s2_error;
+  logic                                                             s2_error_uncorrectable;
+  logic       [           WAY_W-1:0]                                s2_error_way;
+  tag_entry_t                                                       s2_error_entry;
+  logic       [                 7:0]                                s2_error_syndrome;
+  logic       [           FILLS-1:0]                                s2_fill_match;
+  logic       [VICTIMS_PER_BANK-1:0]                                s2_victim_match;
+  logic       [            WAYS-1:0]                                s2_reserved;
+  logic                                                             s2_held_line;
+  logic       [           FILLS-1:0]                                s3_fill_match_q;
+  logic       [VICTIMS_PER_BANK-1:0]                                s3_victim_match_q;
+  logic       [            WAYS-1:0]                                s3_reserved_q;
+  logic                                                             fill_alloc_q;
+  logic       [   $clog2(FILLS)-1:0]                                fill_alloc_index_q;
+  logic       [     LINE_ADDR_W-1:0]                                fill_alloc_line_q;
+  logic       [           WAY_W-1:0]                                fill_alloc_way_q;
+  logic       [                 1:0]                                victim_alloc_q;
+  logic       [                 1:0][VICTIM_IDX_W-1:0]              victim_alloc_index_q;
+  logic       [                 1:0][ LINE_ADDR_W-1:0]              victim_alloc_line_q;
 
   function automatic tag_entry_t unpack_entry(input logic [ENTRY_W-1:0] bits);
     tag_entry_t entry;
@@ -203,7 +220,8 @@ module sea_bank_lookup
 
   sea_ram_1r1w #(
       .DEPTH(SETS),
-      .WIDTH(WAYS - 1)
+      .WIDTH(WAYS - 1),
+      .FLOP_BITS(RAM_FLOP_BITS_MAX)
   ) u_plru_ram (
       .clk          (clk),
       .read_enable  (s1_valid),
@@ -305,8 +323,9 @@ module sea_bank_lookup
     end
   end
 
-  // s2 match against fill and victim entries, including the ones allocated this cycle
+  // s2 match against the registered fill, victim and mshr tables
   always_comb begin
+    logic [MSHR_W-1:0] held;
     for (int unsigned f = 0; f < FILLS; f++) begin
       s2_fill_match[f] = fill_valid[f] && fill_line[f] == s2_op.req.line;
     end
@@ -321,16 +340,46 @@ module sea_bank_lookup
         s2_reserved[fill_way[f]] = 1'b1;
       end
     end
-    if (fill_alloc_valid) begin
-      if (fill_alloc_line == s2_op.req.line)
-        s2_fill_match[fill_alloc_index[$clog2(FILLS)-1:0]] = 1'b1;
-      if (fill_alloc_line[BANK_W+:SET_W] == s2_set) s2_reserved[fill_alloc_way] = 1'b1;
+    held = s2_op.snp.grant_tag.index[MSHR_W-1:0];
+    s2_held_line = 32'(s2_op.snp.grant_tag.index) < MSHRS && mshr_valid[held]
+                   && mshr_line[held] == s2_op.req.line;
+  end
+
+  // allocations of this cycle, compared in s3 in the next
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_alloc_q   <= 1'b0;
+      victim_alloc_q <= '0;
+    end else begin
+      fill_alloc_q   <= fill_alloc_valid;
+      victim_alloc_q <= {victim_alloc_s6_valid, victim_alloc_s3_valid};
     end
-    if (victim_alloc_s3_valid && victim_alloc_s3_line == s2_op.req.line) begin
-      s2_victim_match[victim_alloc_s3_index] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    fill_alloc_index_q      <= fill_alloc_index[$clog2(FILLS)-1:0];
+    fill_alloc_line_q       <= fill_alloc_line;
+    fill_alloc_way_q        <= fill_alloc_way;
+    victim_alloc_index_q[0] <= victim_alloc_s3_index;
+    victim_alloc_line_q[0]  <= victim_alloc_s3_line;
+    victim_alloc_index_q[1] <= victim_alloc_s6_index;
+    victim_alloc_line_q[1]  <= victim_alloc_s6_line;
+  end
+
+  // an entry allocated in the cycle before takes the op's line or no longer holds the one
+  // matched in s2
+  always_comb begin
+    s3_fill_match   = s3_fill_match_q;
+    s3_victim_match = s3_victim_match_q;
+    s3_reserved     = s3_reserved_q;
+    if (fill_alloc_q) begin
+      s3_fill_match[fill_alloc_index_q] = fill_alloc_line_q == s3_op.req.line;
+      if (fill_alloc_line_q[BANK_W+:SET_W] == s3_set) s3_reserved[fill_alloc_way_q] = 1'b1;
     end
-    if (victim_alloc_s6_valid && victim_alloc_s6_line == s2_op.req.line) begin
-      s2_victim_match[victim_alloc_s6_index] = 1'b1;
+    for (int unsigned a = 0; a < 2; a++) begin
+      if (victim_alloc_q[a]) begin
+        s3_victim_match[victim_alloc_index_q[a]] = victim_alloc_line_q[a] == s3_op.req.line;
+      end
     end
   end
 
@@ -340,9 +389,10 @@ module sea_bank_lookup
       s3_entries             <= s2_entries;
       s3_hits                <= s2_hits;
       s3_plru                <= s2_plru;
-      s3_fill_match          <= s2_fill_match;
-      s3_victim_match        <= s2_victim_match;
-      s3_reserved            <= s2_reserved;
+      s3_fill_match_q        <= s2_fill_match;
+      s3_victim_match_q      <= s2_victim_match;
+      s3_reserved_q          <= s2_reserved;
+      s3_held_line           <= s2_held_line;
       s3_error               <= s2_error;
       s3_error_uncorrectable <= s2_error_uncorrectable;
       s3_error_way           <= s2_error_way;
@@ -370,12 +420,9 @@ module sea_bank_lookup
           end
         end
       end
-      if (fill_alloc_valid && fill_alloc_line[BANK_W+:SET_W] == s3_set) begin
-        s3_reserved[fill_alloc_way] <= 1'b1;
-      end
-      if (victim_alloc_s6_valid && victim_alloc_s6_line == s3_op.req.line) begin
-        s3_victim_match[victim_alloc_s6_index] <= 1'b1;
-      end
+      s3_fill_match_q   <= s3_fill_match;
+      s3_victim_match_q <= s3_victim_match;
+      s3_reserved_q     <= s3_reserved;
     end
   end
 

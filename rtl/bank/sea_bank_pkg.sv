@@ -16,6 +16,9 @@ package sea_bank_pkg;
   localparam int unsigned ARRIVAL_DEPTH = 2;
   localparam int unsigned SNOOP_IN_DEPTH = 2;
 
+  // bank arrays above this size take register-file macros
+  localparam int unsigned RAM_FLOP_BITS_MAX = 1024;
+
   // the wide part of a request, written to the wait buffer ram at arrival
   typedef struct packed {
     logic [LINE_BYTES-1:0] mask;

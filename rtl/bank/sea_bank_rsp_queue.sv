@@ -47,7 +47,8 @@ module sea_bank_rsp_queue
 
   sea_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(LINE_W)
+      .WIDTH(LINE_W),
+      .FLOP_BITS(RAM_FLOP_BITS_MAX)
   ) u_ram (
       .clk          (clk),
       .read_enable  (load),

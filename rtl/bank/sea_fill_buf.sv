@@ -261,7 +261,8 @@ module sea_fill_buf
   for (genvar h = 0; h < 2; h++) begin : g_half
     sea_ram_1r1w #(
         .DEPTH(F),
-        .WIDTH(BEAT_W)
+        .WIDTH(BEAT_W),
+        .FLOP_BITS(RAM_FLOP_BITS_MAX)
     ) u_ram (
         .clk          (clk),
         .read_enable  (ram_read),

@@ -134,7 +134,8 @@ module sea_victim_buf
 
   sea_ram_1r1w #(
       .DEPTH(V),
-      .WIDTH(LINE_W)
+      .WIDTH(LINE_W),
+      .FLOP_BITS(RAM_FLOP_BITS_MAX)
   ) u_ram (
       .clk          (clk),
       .read_enable  (ram_read),

@@ -194,7 +194,8 @@ module sea_wait_buf
 
   sea_ram_1r1w #(
       .DEPTH(WAITS),
-      .WIDTH(WAIT_DATA_W)
+      .WIDTH(WAIT_DATA_W),
+      .FLOP_BITS(RAM_FLOP_BITS_MAX)
   ) u_ram (
       .clk          (clk),
       .read_enable  (1'b1),
