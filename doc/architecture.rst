@@ -128,13 +128,15 @@ buffer entry on entry, so no request is rejected for want of one.
    * - S1
      - Tag array read, both copies of all ways, and PLRU read.
    * - S2
-     - Tag compare, tag syndromes, and the match against MSHR, fill and victim
-       entries, including the entry the request in S3 allocates in this cycle.
+     - Tag compare, tag syndromes, and the match against the registered MSHR,
+       fill and victim tables.
    * - S3
-     - Way select, hit or miss, state update, victim choice, MSHR, wait and
-       victim allocation, data array command.
+     - The match completed with the fill and victim entries allocated in the
+       cycle before. Way select, hit or miss, state update, victim choice, MSHR,
+       wait and victim allocation, data array command, and the wait buffer read
+       of a store's or atomic's data.
    * - S4
-     - Data array access through its one port.
+     - Data array access through its one port. Store data joins here.
    * - S5
      - Data syndrome and correction.
    * - S6
@@ -144,6 +146,22 @@ Tag writes bypass to younger lookups of the same set. When S3 cannot complete a
 request (tag ECC replay, no MSHR, no wait entry, no victim entry), that request
 and every younger request in the pipeline are killed and replayed in their
 original order, ahead of new requests.
+
+S3's decisions reach S0 and the wait lists only through a register, so the loop
+from S3 to S0 takes two cycles. The kill itself flushes S1 and S2 in its own
+cycle. In the next cycle S0 issues nothing, the port request that S0 issued in
+the kill cycle is squashed from S1, and the killed requests return to the replay
+ring or to their owner's wait list, followed by the squashed one. Wait-list
+appends and splices decided in S3 are applied in the same registered cycle. An
+owner with an append in either cycle is not released.
+
+The stages before the data array carry no line data. A port request carries its
+operation, line, atomic fields, the beats it reads, a word enable mask and a
+whole-word flag. Its mask, store data and compare value stay in the wait buffer
+RAM, written once at arrival. The RAM has one read port. The fill path has it by
+default, and a store or atomic in S3 takes it after waiting one cycle, so S3
+never waits longer than that. The data read in S3 arrives with the request in
+S4. A read-modify-write carries it through S5 and S6 to the merge.
 
 A store that covers whole words writes them directly, because each word column
 has a separate write enable. A partial-word store or an atomic on a hit reads the
@@ -192,16 +210,63 @@ Misses, fills, waits and victims
        reserves its way only until it installs or gives the line up, and keeps
        the order of the line until its wait list is empty.
    * - wait buffer
-     - 16 entries per bank with store data and mask. A request to a line with an
-       MSHR, fill or victim entry joins that entry's wait list in arrival order,
-       even if it would hit. Waiters the grant does not satisfy replay with
-       everything behind them.
+     - ``MSHRS/BANKS + 8`` entries per bank. The request header is held in
+       flops and the mask, store data and compare value in one RAM. A request to
+       a line with an MSHR, fill or victim entry joins that entry's wait list in
+       arrival order, even if it would hit. Waiters the grant does not satisfy
+       replay with everything behind them. The fill path reads the RAM at the
+       head its own pop leaves and uses the data only if that entry is still the
+       head in the next cycle.
    * - victim buffer
      - Eight entries per bank. Dirty host-memory victims leave as DirtyEvict,
        dirty device-memory victims (either bias) as master writes, maintenance
        cleans of host lines as WbClean. An entry stays until WbAck or the write
        response, answers snoops with data and holds later requests to its line.
-       Clean victims are dropped silently.
+       Clean victims are dropped silently. The lines are held in a RAM. A snoop
+       answered from a victim entry reads it in S5, and a line written by S6 in
+       that cycle is taken from S6 instead. DirtyEvict data streams from the RAM
+       in the cycles the snoop reads leave free.
+
+Responses and link data
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Responses, snoop answers and writeback data leave the bank as 256-bit beats.
+S6 and the fill path each hand over at most one line a cycle. S6 writes first.
+A fill path answer that could not be written in a cycle stops new port
+requests and snoops at S0 until it is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Interface
+     - Payload
+     - Rules
+   * - ``rsp``
+     - ``bank_rsp_t``
+     - One beat per bit set in the request's ``beats``, lowest first, the two
+       beats of a read on consecutive cycles with no other response between
+       them. A write, an atomic or an error sends one beat with ``last`` set.
+       An atomic's beat is the one holding ``amo_offset``. A read error is
+       sent on the first beat the read asked for. Headers wait in flops and
+       lines in a RAM of ten entries.
+   * - ``snp``
+     - ``bank_snprsp_t``
+     - Snoop answer header, in answer order. Eight answers are queued with
+       their lines in a RAM.
+   * - ``snp_data``
+     - ``d2h_data_t``, kind ``DDATA_SNOOP``
+     - Both beats of a forwarded line, beat 0 first, tag bits [3:0] the snoop
+       ID, poison on each beat. The header and its beats go independently, in
+       either order.
+   * - ``lreq``
+     - ``bank_lreq_t``
+     - MSHR requests and writeback headers, through a two-entry queue.
+   * - ``wb_data``
+     - ``d2h_data_t``, kind ``DDATA_WRITEBACK``
+     - Both beats of a DirtyEvict or WbClean line, beat 0 first, tagged with
+       the writeback's link tag, one beat every other cycle. A header is sent
+       only when its data stream has room, and the entry stays until WbAck.
 
 Host agent
 ----------
@@ -262,9 +327,9 @@ RAM mapping
 -----------
 
 Arrays above 4,096 bits go through the RAM wrappers, which map them onto ASAP7
-macros under ``SEA_ASAP7_MACROS``. The fakeram macros have one port and no
-write mask, and each group of bits with a separate write enable is therefore
-placed in a separate macro column.
+macros under ``SEA_ASAP7_MACROS``. In the bank the limit is 1,024 bits. The
+fakeram macros have one port and no write mask, and each group of bits with a
+separate write enable is therefore placed in a separate macro column.
 
 .. list-table::
    :header-rows: 1
@@ -286,13 +351,22 @@ placed in a separate macro column.
        layout build uses 16 ``fakeregfile_64x64`` a bank.
    * - PLRU
      - one ``sea_ram_1r1w``, ``sets`` deep, ``WAYS - 1`` wide
-     - flops up to 4,096 bits, ``fakeregfile_128x64`` above
+     - flops up to 1,024 bits, ``fakeregfile_128x64`` above
    * - fill data
      - two ``sea_ram_1r1w``, one per half line, one entry per MSHR plus two
      - ``fakeregfile_64x64``, tiled in width
    * - wait data
-     - two copies of the mask, store data and compare value (640 bits an entry),
-       because S0 and the fill path read them in the same cycle
+     - one ``sea_ram_1r1w``, one entry per wait entry, mask, store data and
+       compare value (640 bits)
+     - ``fakeregfile_64x64``, tiled in width
+   * - victim data
+     - one ``sea_ram_1r1w``, 8 x 512
+     - ``fakeregfile_64x64``, tiled in width
+   * - response data
+     - one ``sea_ram_1r1w``, 10 x 512
+     - ``fakeregfile_64x64``, tiled in width
+   * - snoop answer data
+     - one ``sea_ram_1r1w``, 8 x 512
      - ``fakeregfile_64x64``, tiled in width
    * - bias cache data
      - one ``sea_ram_1p``, 256 x 256 (four ways of 64 bits)
@@ -301,7 +375,9 @@ placed in a separate macro column.
      - one ``sea_ram_1p``, 256 deep
      - ``fakeram_256x64``
 
-Victim entries (eight of 512 bits, 4,096 bits) and MSHR state stay in flops.
+MSHR state stays in flops. Whole lines are otherwise held in flops only in
+pipeline registers (S5 and S6 data, the fill path's working line and an
+upgrade's shared copy) and in the two-entry read-modify-write queue.
 
 Budgets
 -------

@@ -10,7 +10,7 @@ package sea_bank_pkg;
   localparam int unsigned RSP_FIFO_DEPTH = 10;
   localparam int unsigned SNPRSP_FIFO_DEPTH = 8;
   localparam int unsigned SNOOP_RETRY_DEPTH = 8;
-  localparam int unsigned WRITE_QUEUE_DEPTH = 4;
+  localparam int unsigned WRITE_QUEUE_DEPTH = 2;
   localparam int unsigned SCRUB_QUEUE_DEPTH = 2;
   localparam int unsigned ERR_FIFO_DEPTH = 4;
   localparam int unsigned ARRIVAL_DEPTH = 2;
