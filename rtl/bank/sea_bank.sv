@@ -480,8 +480,18 @@ module sea_bank
   assign req.ready   = sweep_done && wait_available && arrival_room;
   assign port_accept = req.valid && req.ready;
 
+  // the arrival queue holds the request header and its wait entry; the wide fields are in the
+  // wait buffer ram from the cycle of arrival
+  arrival_t arrival_in;
+  arrival_t arrival_head;
+
+  assign arrival_in.req   = pipe_req_of(req.req);
+  assign arrival_in.index = wait_index;
+  assign arrival_req      = arrival_head.req;
+  assign arrival_index    = arrival_head.index;
+
   sea_fifo #(
-      .T    (logic [WAIT_IDX_W-1:0]),
+      .T    (arrival_t),
       .DEPTH(ARRIVAL_DEPTH)
   ) u_arrival (
       .clk      (clk),
@@ -489,10 +499,10 @@ module sea_bank
       .flush    (1'b0),
       .in_valid (port_accept),
       .in_ready (arrival_room),
-      .in_data  (wait_index),
+      .in_data  (arrival_in),
       .out_valid(arrival_valid),
       .out_ready(port_take),
-      .out_data (arrival_index),
+      .out_data (arrival_head),
       // verilator lint_off PINCONNECTEMPTY
       // the ready is taken from in_ready
       .count    ()
@@ -905,8 +915,6 @@ module sea_bank
       .alloc_req        (req.req),
       .alloc_available  (wait_available),
       .alloc_index      (wait_index),
-      .fresh_index      (arrival_index),
-      .fresh_req        (arrival_req),
       .read_pipe        (read_pipe),
       .read_index       (s3_op.wait_index),
       .read_data        (wait_data),

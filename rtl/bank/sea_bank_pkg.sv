@@ -143,6 +143,11 @@ package sea_bank_pkg;
     logic [WAY_IDX_W-1:0]   way;
   } scrub_t;
 
+  typedef struct packed {
+    pipe_req_t             req;
+    logic [WAIT_IDX_W-1:0] index;
+  } arrival_t;
+
   // verilator lint_off UNUSEDSIGNAL
   // each half of the split reads only its own fields of the request
   function automatic wait_data_t wait_data_of(bank_req_t req);

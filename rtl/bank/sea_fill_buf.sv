@@ -121,69 +121,75 @@ module sea_fill_buf
   } fill_phase_e;
 
   localparam int unsigned F = FILLS;
+
+  // a parked snoop is of the entry's own line and is released without its grant tag
+  typedef struct packed {
+    h2d_snp_op_e         op;
+    logic [SNP_ID_W-1:0] id;
+  } parked_snoop_t;
   localparam int unsigned INDEX_W = $clog2(F);
 
-  logic        [      F-1:0]                  valid_q;
-  fill_phase_e                                phase_q          [F];
-  logic        [      F-1:0][LINE_ADDR_W-1:0] line_q;
-  logic        [      F-1:0][      WAY_W-1:0] way_q;
-  logic        [      F-1:0]                  upgrade_q;
-  logic        [      F-1:0]                  local_ready_q;
-  logic        [      F-1:0]                  copy_lost_q;
-  logic        [      F-1:0]                  granted_q;
-  mesi_e                                      state_q          [F];
-  logic        [      F-1:0][            1:0] poison_q;
-  logic        [        1:0][     BEAT_W-1:0] ram_data;
-  logic        [        1:0]                  ram_write;
-  logic        [        1:0]                  copy_write;
-  logic        [        1:0][    INDEX_W-1:0] ram_write_index;
-  logic        [        1:0][     BEAT_W-1:0] ram_write_data;
-  logic                                       ram_read;
-  logic        [INDEX_W-1:0]                  ram_read_index;
-  logic        [ LINE_W-1:0]                  work_q;
-  logic                                       loaded_q;
-  logic                                       copy_q;
-  logic        [INDEX_W-1:0]                  copy_index_q;
-  logic        [ LINE_W-1:0]                  copy_data_q;
-  logic        [        1:0]                  copy_left_q;
-  logic        [      F-1:0]                  performed_q;
-  logic        [      F-1:0]                  unsatisfied_q;
-  logic        [      F-1:0]                  parked_q;
-  logic        [      F-1:0]                  release_q;
-  h2d_snp_t                                   snoop_q          [F];
+  logic          [      F-1:0]                  valid_q;
+  fill_phase_e                                  phase_q          [F];
+  logic          [      F-1:0][LINE_ADDR_W-1:0] line_q;
+  logic          [      F-1:0][      WAY_W-1:0] way_q;
+  logic          [      F-1:0]                  upgrade_q;
+  logic          [      F-1:0]                  local_ready_q;
+  logic          [      F-1:0]                  copy_lost_q;
+  logic          [      F-1:0]                  granted_q;
+  mesi_e                                        state_q          [F];
+  logic          [      F-1:0][            1:0] poison_q;
+  logic          [        1:0][     BEAT_W-1:0] ram_data;
+  logic          [        1:0]                  ram_write;
+  logic          [        1:0]                  copy_write;
+  logic          [        1:0][    INDEX_W-1:0] ram_write_index;
+  logic          [        1:0][     BEAT_W-1:0] ram_write_data;
+  logic                                         ram_read;
+  logic          [INDEX_W-1:0]                  ram_read_index;
+  logic          [ LINE_W-1:0]                  work_q;
+  logic                                         loaded_q;
+  logic                                         copy_q;
+  logic          [INDEX_W-1:0]                  copy_index_q;
+  logic          [ LINE_W-1:0]                  copy_data_q;
+  logic          [        1:0]                  copy_left_q;
+  logic          [      F-1:0]                  performed_q;
+  logic          [      F-1:0]                  unsatisfied_q;
+  logic          [      F-1:0]                  parked_q;
+  logic          [      F-1:0]                  release_q;
+  parked_snoop_t                                snoop_q          [F];
 
-  logic                                       active_q;
-  logic        [INDEX_W-1:0]                  active_index_q;
-  logic                                       pick_valid;
-  logic        [INDEX_W-1:0]                  release_index;
-  logic        [INDEX_W-1:0]                  pick_index;
+  logic                                         active_q;
+  logic          [INDEX_W-1:0]                  active_index_q;
+  logic                                         pick_valid;
+  logic          [INDEX_W-1:0]                  release_index;
+  logic          [INDEX_W-1:0]                  pick_index;
 
-  mesi_e                                      active_state;
-  logic                                       active_poison;
-  logic        [ LINE_W-1:0]                  active_data;
-  logic                                       head_satisfied;
-  logic                                       do_snoop;
-  logic                                       do_perform;
-  logic                                       do_unsatisfied;
-  logic                                       do_finish;
-  logic                                       park_active;
-  logic                                       head_amo;
-  logic                                       amo_capture;
-  logic                                       amo_ready_q;
-  logic        [       63:0]                  amo_old_q;
-  logic        [       63:0]                  amo_operand_q;
-  logic        [       63:0]                  amo_compare_q;
-  wait_data_t                                 alu_payload;
-  logic                                       finish_drain;
-  logic        [ LINE_W-1:0]                  alu_line;
-  logic        [ LINE_W-1:0]                  alu_old;
-  mesi_e                                      snoop_next_state;
+  mesi_e                                        active_state;
+  logic                                         active_poison;
+  logic          [ LINE_W-1:0]                  active_data;
+  logic                                         head_satisfied;
+  logic                                         do_snoop;
+  logic                                         do_perform;
+  logic                                         do_unsatisfied;
+  logic                                         do_finish;
+  logic                                         park_active;
+  logic                                         head_amo;
+  logic                                         amo_capture;
+  logic                                         amo_ready_q;
+  logic          [       63:0]                  amo_old_q;
+  logic          [       63:0]                  amo_operand_q;
+  logic          [       63:0]                  amo_compare_q;
+  wait_data_t                                   alu_payload;
+  logic                                         finish_drain;
+  logic          [ LINE_W-1:0]                  alu_line;
+  logic          [ LINE_W-1:0]                  alu_old;
+  mesi_e                                        snoop_next_state;
 
-  logic                                       hold_valid;
-  logic        [INDEX_W-1:0]                  hold_index;
-  logic                                       hold_blocked;
-  logic                                       hold_release;
-  logic        [      F-1:0]                  release_now;
+  logic                                         hold_valid;
+  logic          [INDEX_W-1:0]                  hold_index;
+  logic                                         hold_blocked;
+  logic                                         hold_release;
+  logic          [      F-1:0]                  release_now;
 
   function automatic logic line_draining(
       input logic [LINE_ADDR_W-1:0] line, input logic [F-1:0] fill_valid,
@@ -448,8 +454,10 @@ module sea_fill_buf
         release_index = INDEX_W'(f);
       end
     end
-    release_snoop               = snoop_q[release_index];
-    release_snoop.grant_pending = 1'b0;
+    release_snoop      = '0;
+    release_snoop.op   = snoop_q[release_index].op;
+    release_snoop.id   = snoop_q[release_index].id;
+    release_snoop.line = line_q[release_index];
   end
 
   always_comb begin
@@ -572,7 +580,10 @@ module sea_fill_buf
       poison_q[copy_index[INDEX_W-1:0]] <= {2{copy_poison}};
     end
     if (beat_valid) poison_q[beat_fill[INDEX_W-1:0]][beat_index] <= beat_poison;
-    if (park_valid) snoop_q[park_index[INDEX_W-1:0]] <= park_snoop;
+    if (park_valid) begin
+      snoop_q[park_index[INDEX_W-1:0]].op <= park_snoop.op;
+      snoop_q[park_index[INDEX_W-1:0]].id <= park_snoop.id;
+    end
     if (active_q) begin
       work_q <= active_data;
       if (do_perform && peek_req.op != REQ_LOAD && !active_poison) work_q <= alu_line;

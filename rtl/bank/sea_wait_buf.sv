@@ -20,9 +20,6 @@ module sea_wait_buf
     output logic                       alloc_available,
     output logic      [WAIT_IDX_W-1:0] alloc_index,
 
-    // arrivals waiting for s0
-    input  logic      [WAIT_IDX_W-1:0] fresh_index,
-    output pipe_req_t                  fresh_req,
 
     // one ram read port: the s3 op's wide fields, else the head waiter of the fill being
     // drained; the data comes a cycle later
@@ -92,7 +89,6 @@ module sea_wait_buf
   logic      [ OWN_W-1:0]            front_to;
   logic      [ OWN_W-1:0]            peek_a_from;
   logic      [ OWN_W-1:0]            peek_a_next_from;
-  logic      [ IDX_W-1:0]            fresh_entry;
   logic      [ IDX_W-1:0]            read_entry;
   logic      [ IDX_W-1:0]            ram_read_entry;
   logic      [ IDX_W-1:0]            fill_read_entry;
@@ -128,7 +124,6 @@ module sea_wait_buf
   assign front_to         = front_owner[OWN_W-1:0];
   assign peek_a_from      = peek_a_owner[OWN_W-1:0];
   assign peek_a_next_from = peek_a_next_owner[OWN_W-1:0];
-  assign fresh_entry      = fresh_index[IDX_W-1:0];
   assign read_entry       = read_index[IDX_W-1:0];
   assign peek_b_from      = peek_b_owner[OWN_W-1:0];
   assign splice_from      = splice_owner[OWN_W-1:0];
@@ -205,8 +200,6 @@ module sea_wait_buf
       .write_address(alloc_entry),
       .write_data   (wait_data_of(alloc_req))
   );
-
-  assign fresh_req = control_q[fresh_entry];
 
   // owner lists, pops first, then a push at the front, then an append
   always_comb begin
