@@ -132,14 +132,14 @@ module sea_fill_buf
   localparam int unsigned INDEX_W = $clog2(F);
 
   logic          [      F-1:0]                  valid_q;
-  fill_phase_e                                  phase_q          [F];
+  fill_phase_e                                  phase_q           [F];
   logic          [      F-1:0][LINE_ADDR_W-1:0] line_q;
   logic          [      F-1:0][      WAY_W-1:0] way_q;
   logic          [      F-1:0]                  upgrade_q;
   logic          [      F-1:0]                  local_ready_q;
   logic          [      F-1:0]                  copy_lost_q;
   logic          [      F-1:0]                  granted_q;
-  mesi_e                                        state_q          [F];
+  mesi_e                                        state_q           [F];
   logic          [      F-1:0][            1:0] poison_q;
   logic          [        1:0][     BEAT_W-1:0] ram_data;
   logic          [        1:0]                  ram_write;
@@ -158,7 +158,7 @@ module sea_fill_buf
   logic          [      F-1:0]                  unsatisfied_q;
   logic          [      F-1:0]                  parked_q;
   logic          [      F-1:0]                  release_q;
-  parked_snoop_t                                snoop_q          [F];
+  parked_snoop_t                                snoop_q           [F];
 
   logic                                         active_q;
   logic          [INDEX_W-1:0]                  active_index_q;
@@ -187,6 +187,9 @@ module sea_fill_buf
   logic          [ LINE_W-1:0]                  alu_old;
   mesi_e                                        snoop_next_state;
 
+  logic                                         install_idle;
+  logic                                         install_want;
+  logic                                         install_pending_q;
   logic                                         hold_valid;
   logic          [INDEX_W-1:0]                  hold_index;
   logic                                         hold_blocked;
@@ -374,26 +377,40 @@ module sea_fill_buf
   assign hold_release = hold_valid && !hold_blocked && !do_finish;
   assign drain_start = (do_finish && finish_drain) || hold_release;
 
-  // install request
-  assign install_valid = active_q && !parked_q[active_index_q]
-                         && !(peek_valid && !unsatisfied_q[active_index_q])
-                         && active_state != MESI_I;
-  assign install_set = line_q[active_index_q][BANK_W+:SET_W];
-  assign install_way = way_q[active_index_q];
-  assign install_data = active_data;
-  always_comb begin
-    install_entry        = '0;
-    install_entry.tag    = TAG_MAX_W'(line_q[active_index_q] >> (SET_W + BANK_W));
-    install_entry.state  = active_state;
-    install_entry.owner  = OWNER_HOST;
-    install_entry.poison = active_poison;
+  // install request, registered so that the active entry's line, way and state muxes stay off
+  // the tag write port and the s3 hold. a request seen in one cycle is offered in the next
+  // while the entry has no waiter or parked snoop; an entry that finishes, or whose snoop
+  // parks or copy is lost in between, withdraws it
+  assign install_idle = active_q && !parked_q[active_index_q]
+                        && !(peek_valid && !unsatisfied_q[active_index_q]);
+  assign install_want = install_idle && active_state != MESI_I;
+  assign install_valid = install_pending_q && install_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) install_pending_q <= 1'b0;
+    else begin
+      install_pending_q <= install_want && !install_grant && !park_active
+                           && !(lost_valid && lost_index[INDEX_W-1:0] == active_index_q);
+    end
   end
 
+  always_ff @(posedge clk) begin
+    install_set          <= line_q[active_index_q][BANK_W+:SET_W];
+    install_way          <= way_q[active_index_q];
+    install_entry        <= '0;
+    install_entry.tag    <= TAG_MAX_W'(line_q[active_index_q] >> (SET_W + BANK_W));
+    install_entry.state  <= active_state;
+    install_entry.owner  <= OWNER_HOST;
+    install_entry.poison <= active_poison;
+  end
+
+  assign install_data = active_data;
+
   // waiter completion
-  assign pop        = do_perform;
-  assign free_valid = do_perform;
-  assign free_index = peek_index;
-  assign rsp_valid  = do_perform;
+  assign pop          = do_perform;
+  assign free_valid   = do_perform;
+  assign free_index   = peek_index;
+  assign rsp_valid    = do_perform;
   always_comb begin
     rsp      = '0;
     rsp.port = peek_req.port;

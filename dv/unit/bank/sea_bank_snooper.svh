@@ -211,6 +211,13 @@ class sea_bank_snooper;
       sea_bank_log::error($sformatf("second snoop answer header for id %0d", id));
     end
     headers[id] = rsp;
+    // the home takes the new state from the header; forwarded data updates memory once both
+    // beats are in
+    if (rsp.op inside {SRSP_I_FWD_M, SRSP_S_FWD_M} && outstanding.exists(
+            id
+        ) && outstanding[id].accepted) begin
+      home.on_snoop_answer(outstanding[id].snp.line, outstanding[id].snp.op, rsp.op);
+    end
     complete(id);
   endfunction
 
@@ -304,7 +311,9 @@ class sea_bank_snooper;
           "snoop of line %h answered %0d without data while the bank holds newer data", line, rsp.op
           ));
     end
-    home.on_snoop_answer(line, state.snp.op, rsp.op);
+    if (!(rsp.op inside {SRSP_I_FWD_M, SRSP_S_FWD_M})) begin
+      home.on_snoop_answer(line, state.snp.op, rsp.op);
+    end
     entry.snp = state.snp;
     entry.rsp = rsp;
     entry.data = data;
