@@ -53,9 +53,24 @@ Targets missed or not measured
        lookup stages, and from a port response into the port's acceptance logic
        (``doc/synthesis.rst``). This is the first attempt at the clock.
    * - ``make synth``
-     - Stops at the flow's memory check, because two bank queues
-       (``sea_bank_merge_fifo``, 10 x 525 and 8 x 519 bits) are inferred as
-       memories over 4,096 bits instead of going through a RAM wrapper.
+     - Stopped at the flow's memory check on two bank queues
+       (``sea_bank_merge_fifo``, 10 x 525 and 8 x 519 bits). The bank now sends
+       beats from RAM-backed response and snoop answer queues instead, but
+       ``make synth`` has not been run on it, because the port, crossbar and host
+       agent do not yet match the bank's beat-wide interfaces.
+   * - bank cell budget
+     - ``sea_bank`` at most 80,000 cells is not met by the reworked bank on
+       estimate and has not been measured with ``make synth``. Most of its
+       cells are the wait buffer's request headers, owner lists and replay
+       ring, and the fill buffer's per-entry state, which are in flops.
+   * - bank timing
+     - The S3 hold still reaches S0's issue, and through it the replay ring and
+       wait-list pops, in the same cycle. The same-line checks against S4 to S6
+       and the read-modify-write queue are made in S3.
+   * - bank throughput after the rework
+     - The hit rate, streaming and MSHR reuse targets have not been measured on
+       the reworked bank, because the top-level tests need the matching port
+       and host agent.
    * - area
      - The default H build synthesizes to 1.86 million standard cells, most of
        them flops in the bank and port queues that carry whole lines. The
