@@ -43,6 +43,10 @@ module sea_bank
   logic                                                         s0_valid;
   pipe_op_t                                                     s0_op;
   logic                                                         s1_free;
+  logic                                                         held_valid;
+  pipe_op_t                                                     held_op;
+  logic                                                         held_port;
+  logic                                                         held_snoop;
   logic                                                         port_room;
   logic                                                         snoop_room;
   logic                                                         retry_take;
@@ -356,8 +360,8 @@ module sea_bank
 
   // room in the output queues for everything already admitted
   always_comb begin
-    port_in_flight   = '0;
-    snoops_in_flight = '0;
+    port_in_flight   = 4'(held_port);
+    snoops_in_flight = 4'(held_snoop);
     if (s1_valid && s1_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
     if (s2_valid && s2_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
     if (s3_valid && s3_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
@@ -477,7 +481,11 @@ module sea_bank
       .port_index     (arrival_index),
       .port_take      (port_take),
       .s0_valid       (s0_valid),
-      .s0_op          (s0_op)
+      .s0_op          (s0_op),
+      .held_valid     (held_valid),
+      .held_op        (held_op),
+      .held_port      (held_port),
+      .held_snoop     (held_snoop)
   );
 
   // requests and snoops are taken into queues whose room is known at the start of the
@@ -691,6 +699,8 @@ module sea_bank
       .s2_op                 (s2_op),
       .s1_valid              (s1_valid),
       .s1_op                 (s1_op),
+      .held_valid            (held_valid),
+      .held_op               (held_op),
       .fill_valid            (fill_valid),
       .fill_granted          (fill_granted),
       .fill_draining         (fill_draining),

@@ -45,8 +45,13 @@ module sea_bank_arb
     input  logic      [WAIT_IDX_W-1:0] port_index,
     output logic                       port_take,
 
+    // the op offered to s1: the held one first, else this cycle's pick
     output logic     s0_valid,
-    output pipe_op_t s0_op
+    output pipe_op_t s0_op,
+    output logic     held_valid,
+    output pipe_op_t held_op,
+    output logic     held_port,
+    output logic     held_snoop
 );
 
   logic       issue;
@@ -66,9 +71,16 @@ module sea_bank_arb
     PICK_SCRUB   = 3'd7
   } pick_e;
 
-  pick_e pick;
+  pick_e    pick;
 
-  assign issue = enable && s1_free && !hold;
+  // a pick leaves its queue whenever the hold register is empty, so no queue pointer waits on
+  // s3's stall; a pick that s1 cannot take waits in the hold register
+  logic     held_valid_q;
+  pipe_op_t held_q;
+  logic     pick_valid;
+  pipe_op_t pick_op;
+
+  assign issue = enable && !held_valid_q && !hold;
   assign port_ready = port_valid && port_room;
 
   assign priority_ready = (snoop_room && (retry_valid || release_valid || snoop_valid))
@@ -107,42 +119,59 @@ module sea_bank_arb
     end
   end
 
-  assign s0_valid = issue && pick != PICK_NONE;
+  assign pick_valid = issue && pick != PICK_NONE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) held_valid_q <= 1'b0;
+    else if (held_valid_q) held_valid_q <= !s1_free;
+    else held_valid_q <= pick_valid && !s1_free;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!held_valid_q) held_q <= pick_op;
+  end
+
+  assign s0_valid   = held_valid_q || pick_valid;
+  assign s0_op      = held_valid_q ? held_q : pick_op;
+  assign held_valid = held_valid_q;
+  assign held_op    = held_q;
+  assign held_port  = held_valid_q && held_q.kind == OP_PORT;
+  assign held_snoop = held_valid_q && held_q.kind == OP_SNOOP;
 
   always_comb begin
-    s0_op = '0;
+    pick_op = '0;
     unique case (pick)
       PICK_RETRY, PICK_RELEASE, PICK_SNOOP: begin
-        s0_op.kind = OP_SNOOP;
-        s0_op.snp = pick == PICK_RETRY ? retry_snoop
+        pick_op.kind = OP_SNOOP;
+        pick_op.snp = pick == PICK_RETRY ? retry_snoop
                                        : (pick == PICK_RELEASE ? release_snoop : snoop);
-        s0_op.req.line = s0_op.snp.line;
+        pick_op.req.line = pick_op.snp.line;
       end
       PICK_RING: begin
-        s0_op.kind       = OP_PORT;
-        s0_op.source     = SRC_REPLAY;
-        s0_op.wait_index = ring_index;
-        s0_op.req        = ring_req;
-        s0_op.ue_retried = ring_retried;
+        pick_op.kind       = OP_PORT;
+        pick_op.source     = SRC_REPLAY;
+        pick_op.wait_index = ring_index;
+        pick_op.req        = ring_req;
+        pick_op.ue_retried = ring_retried;
       end
       PICK_REENTRY: begin
-        s0_op.kind       = OP_PORT;
-        s0_op.source     = SRC_REENTRY;
-        s0_op.wait_index = reentry_index;
-        s0_op.origin     = reentry_origin;
-        s0_op.req        = reentry_req;
-        s0_op.ue_retried = reentry_retried;
+        pick_op.kind       = OP_PORT;
+        pick_op.source     = SRC_REENTRY;
+        pick_op.wait_index = reentry_index;
+        pick_op.origin     = reentry_origin;
+        pick_op.req        = reentry_req;
+        pick_op.ue_retried = reentry_retried;
       end
       PICK_SCRUB: begin
-        s0_op.kind      = OP_SCRUB;
-        s0_op.req.line  = scrub.line;
-        s0_op.scrub_way = scrub.way;
+        pick_op.kind      = OP_SCRUB;
+        pick_op.req.line  = scrub.line;
+        pick_op.scrub_way = scrub.way;
       end
       default: begin
-        s0_op.kind       = OP_PORT;
-        s0_op.source     = SRC_FRESH;
-        s0_op.wait_index = port_index;
-        s0_op.req        = port_req;
+        pick_op.kind       = OP_PORT;
+        pick_op.source     = SRC_FRESH;
+        pick_op.wait_index = port_index;
+        pick_op.req        = port_req;
       end
     endcase
   end

@@ -34,6 +34,11 @@ module sea_bank_decide
     input pipe_op_t                          s2_op,
     input logic                              s1_valid,
     input pipe_op_t                          s1_op,
+    // the op s0 holds for s1, of which only the kind, source and line are read
+    input logic                              held_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input pipe_op_t                          held_op,
+    // verilator lint_on UNUSEDSIGNAL
 
     // owners and resources
     input logic [           FILLS-1:0]                 fill_valid,
@@ -340,7 +345,9 @@ module sea_bank_decide
                              || (s2_valid && s2_op.kind == OP_PORT && s2_op.source == SRC_REPLAY
                                  && s2_op.req.line == line)
                              || (s1_valid && s1_op.kind == OP_PORT && s1_op.source == SRC_REPLAY
-                                 && s1_op.req.line == line));
+                                 && s1_op.req.line == line)
+                             || (held_valid && held_op.kind == OP_PORT
+                                 && held_op.source == SRC_REPLAY && held_op.req.line == line));
 
   // grant pending snoop waits in the named mshr only while that request is unanswered
   always_comb begin

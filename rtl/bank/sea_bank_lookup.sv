@@ -183,13 +183,13 @@ module sea_bank_lookup
       if (s2_moves || s2_flushed) s2_valid <= 1'b0;
       if (s1_moves) s2_valid <= 1'b1;
       if (s1_moves || s1_flushed) s1_valid <= 1'b0;
-      if (s0_valid) s1_valid <= 1'b1;
+      if (s0_valid && s1_free) s1_valid <= 1'b1;
       s2_fresh_q <= s1_moves;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s0_valid) s1_op <= s0_op;
+    if (s0_valid && s1_free) s1_op <= s0_op;
     if (s1_moves) s2_op <= s1_op;
     if (s2_moves) s3_op <= s2_op;
   end
