@@ -554,9 +554,10 @@ module sea_bank
   assign snoop_direct = !snoop_queued && snoop_take;
 
   // one wait buffer read port: the fill path first, but an s3 store or atomic that has waited
-  // a cycle takes it; the data is there when the op reaches s4
+  // a cycle takes it, and the data is there when the op reaches s4. only one that hits in the
+  // tags can use the array in this pass, so one that misses does not ask
   assign s3_payload   = s3_valid && s3_op.kind == OP_PORT
-                        && (s3_op.req.op == REQ_STORE || s3_op.req.op == REQ_AMO);
+                        && (s3_op.req.op == REQ_STORE || s3_op.req.op == REQ_AMO) && s3_hits != '0;
   assign read_pipe = s3_payload && (!fill_busy || payload_waited_q);
   assign payload_hold = s3_payload && !read_pipe;
 
