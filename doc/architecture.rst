@@ -153,15 +153,19 @@ cycle. In the next cycle S0 issues nothing, the port request that S0 issued in
 the kill cycle is squashed from S1, and the killed requests return to the replay
 ring or to their owner's wait list, followed by the squashed one. Wait-list
 appends and splices decided in S3 are applied in the same registered cycle. An
-owner with an append in either cycle is not released.
+owner with an append in either cycle is not released. S0 takes a request from
+its queue whenever its hold register is empty. A request that S1 cannot take in
+that cycle waits in the hold register and enters S1 first, so no queue pointer
+depends on S3's hold. A new request in S3 is kept behind a replay of its line in
+the hold register as it is behind one in S1 or S2.
 
 The stages before the data array carry no line data. A port request carries its
 operation, line, atomic fields, the beats it reads, a word enable mask and a
 whole-word flag. Its mask, store data and compare value stay in the wait buffer
 RAM, written once at arrival. The RAM has one read port. The fill path has it by
-default, and a store or atomic in S3 takes it after waiting one cycle, so S3
-never waits longer than that. The data read in S3 arrives with the request in
-S4. A read-modify-write carries it through S5 and S6 to the merge.
+default, and a store or atomic that hits in S3 takes it after waiting one
+cycle, so S3 never waits longer than that. The data read in S3 arrives with the
+request in S4. A read-modify-write carries it through S5 and S6 to the merge.
 
 A store that covers whole words writes them directly, because each word column
 has a separate write enable. A partial-word store or an atomic on a hit reads the
@@ -208,7 +212,9 @@ Misses, fills, waits and victims
        ahead of queued scrub and read-modify-write writes, so no fill waits more
        than two cycles. Entries with a parked snoop are served first. The entry
        reserves its way only until it installs or gives the line up, and keeps
-       the order of the line until its wait list is empty.
+       the order of the line until its wait list is empty. The install request
+       (set, way and tag entry) is registered from the active entry and offered
+       in the next cycle while the entry still has no waiter or parked snoop.
    * - wait buffer
      - ``MSHRS/BANKS + 8`` entries per bank. The request header is held in
        flops and the mask, store data and compare value in one RAM. A request to
