@@ -44,6 +44,8 @@ module sea_bank
   pipe_op_t                                                     s0_op;
   logic                                                         s1_free;
   logic                                                         held_valid;
+  logic                                                         ring_picked;
+  logic         [              WAIT_IDX_W-1:0]                  issue_index;
   pipe_op_t                                                     held_op;
   logic                                                         held_port;
   logic                                                         held_snoop;
@@ -197,8 +199,6 @@ module sea_bank
   logic         [                FILL_IDX_W:0]                  peek_b_owner;
   logic                                                         peek_b_valid;
   logic         [              WAIT_IDX_W-1:0]                  peek_b_index;
-  pipe_req_t                                                    peek_b_req;
-  logic                                                         peek_b_retried;
   logic         [                  OWNERS-1:0]                  owner_nonempty;
   logic         [                  OWNERS-1:0]                  owner_busy;
   logic         [                         2:0]                  ring_front_count;
@@ -418,6 +418,10 @@ module sea_bank
 
   assign reentry_valid = reentry_found && !reentry_busy_q && peek_b_valid;
 
+  // the ring and the draining lists share one read of the request headers; the pick selects
+  // the entry
+  assign issue_index   = ring_picked ? ring_index : peek_b_index;
+
   function automatic logic [FILL_IDX_W:0] peek_b_owner_of(owner_t origin);
     return origin.victim ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(origin.index)
                          : (FILL_IDX_W + 1)'(origin.index);
@@ -470,8 +474,8 @@ module sea_bank
       .reentry_valid  (reentry_valid),
       .reentry_origin (reentry_origin),
       .reentry_index  (peek_b_index),
-      .reentry_req    (peek_b_req),
-      .reentry_retried(peek_b_retried),
+      .reentry_req    (ring_req),
+      .reentry_retried(ring_retried),
       .reentry_take   (reentry_take),
       .scrub_valid    (scrub_valid),
       .scrub          (scrub_head),
@@ -482,6 +486,7 @@ module sea_bank
       .port_take      (port_take),
       .s0_valid       (s0_valid),
       .s0_op          (s0_op),
+      .ring_picked    (ring_picked),
       .held_valid     (held_valid),
       .held_op        (held_op),
       .held_port      (held_port),
@@ -960,8 +965,6 @@ module sea_bank
       .peek_b_owner     (peek_b_owner),
       .peek_b_valid     (peek_b_valid),
       .peek_b_index     (peek_b_index),
-      .peek_b_req       (peek_b_req),
-      .peek_b_retried   (peek_b_retried),
       .pop_b            (reentry_take),
       .owner_nonempty   (owner_nonempty),
       .ring_front_count (ring_front_count),
@@ -970,8 +973,9 @@ module sea_bank
       .ring_tail_items  (ring_tail_items),
       .ring_valid       (ring_valid),
       .ring_head_index  (ring_index),
-      .ring_head_req    (ring_req),
-      .ring_head_retried(ring_retried),
+      .issue_index      (issue_index),
+      .issue_req        (ring_req),
+      .issue_retried    (ring_retried),
       .ring_pop         (ring_take),
       .check_line       (s3_op.req.line),
       .check_ring_match (ring_match),

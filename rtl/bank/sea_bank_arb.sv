@@ -46,6 +46,7 @@ module sea_bank_arb
     output logic                       port_take,
 
     // the op offered to s1: the held one first, else this cycle's pick
+    output logic     ring_picked,
     output logic     s0_valid,
     output pipe_op_t s0_op,
     output logic     held_valid,
@@ -119,7 +120,8 @@ module sea_bank_arb
     end
   end
 
-  assign pick_valid = issue && pick != PICK_NONE;
+  assign pick_valid  = issue && pick != PICK_NONE;
+  assign ring_picked = pick == PICK_RING;
 
   always_ff @(posedge clk) begin
     if (!rst_n) held_valid_q <= 1'b0;

@@ -56,8 +56,6 @@ module sea_wait_buf
     input  logic      [  FILL_IDX_W:0] peek_b_owner,
     output logic                       peek_b_valid,
     output logic      [WAIT_IDX_W-1:0] peek_b_index,
-    output pipe_req_t                  peek_b_req,
-    output logic                       peek_b_retried,
     input  logic                       pop_b,
 
     output logic [OWNERS-1:0] owner_nonempty,
@@ -69,8 +67,10 @@ module sea_wait_buf
     input  logic      [           3:0][WAIT_IDX_W-1:0] ring_tail_items,
     output logic                                       ring_valid,
     output logic      [WAIT_IDX_W-1:0]                 ring_head_index,
-    output pipe_req_t                                  ring_head_req,
-    output logic                                       ring_head_retried,
+    // the request s0 may take from the ring or a draining list, by its entry
+    input  logic      [WAIT_IDX_W-1:0]                 issue_index,
+    output pipe_req_t                                  issue_req,
+    output logic                                       issue_retried,
     input  logic                                       ring_pop,
 
     input  logic [LINE_ADDR_W-1:0] check_line,
@@ -260,14 +260,12 @@ module sea_wait_buf
   assign peek_a_req = control_q[head_q[peek_a_from]];
   assign peek_b_valid = nonempty_q[peek_b_from];
   assign peek_b_index = WAIT_IDX_W'(head_q[peek_b_from]);
-  assign peek_b_req = control_q[head_q[peek_b_from]];
-  assign peek_b_retried = retried_q[head_q[peek_b_from]];
 
   // replay ring
   assign ring_valid = ring_count_q != '0;
   assign ring_head_index = WAIT_IDX_W'(ring_q[ring_head_q]);
-  assign ring_head_req = control_q[ring_q[ring_head_q]];
-  assign ring_head_retried = retried_q[ring_q[ring_head_q]];
+  assign issue_req = control_q[issue_index[IDX_W-1:0]];
+  assign issue_retried = retried_q[issue_index[IDX_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
