@@ -64,9 +64,9 @@ Targets missed or not measured
        cells are the wait buffer's request headers, owner lists and replay
        ring, and the fill buffer's per-entry state, which are in flops.
    * - bank timing
-     - The S3 hold still reaches S0's issue, and through it the replay ring and
-       wait-list pops, in the same cycle. The same-line checks against S4 to S6
-       and the read-modify-write queue are made in S3.
+     - Not measured after the rework. The same-line checks against S4 to S6 and
+       the read-modify-write queue, and the replay ring's match on the line, are
+       still made in S3 rather than in S2.
    * - bank throughput after the rework
      - The hit rate, streaming and MSHR reuse targets have not been measured on
        the reworked bank, because the top-level tests need the matching port
