@@ -65,8 +65,7 @@ Targets missed or not measured
        ring, and the fill buffer's per-entry state, which are in flops.
    * - bank timing
      - Not measured after the rework. The same-line checks against S4 to S6 and
-       the read-modify-write queue, and the replay ring's match on the line, are
-       still made in S3 rather than in S2.
+       the read-modify-write queue are still made in S3 rather than in S2.
    * - bank throughput after the rework
      - The hit rate, streaming and MSHR reuse targets have not been measured on
        the reworked bank, because the top-level tests need the matching port

@@ -231,6 +231,12 @@ module sea_bank
   pipe_req_t                                                    ring_req;
   logic                                                         ring_retried;
   logic                                                         ring_match;
+  logic                                                         s2_ring_match;
+  logic                                                         s3_ring_match_q;
+  logic                                                         s3_load;
+  logic         [             LINE_ADDR_W-1:0]                  s6_replay_line;
+  logic                                                         s6_replay_q;
+  logic         [             LINE_ADDR_W-1:0]                  s6_replay_line_q;
   logic                                                         fill_free;
   logic         [              WAIT_IDX_W-1:0]                  fill_free_index;
 
@@ -662,6 +668,7 @@ module sea_bank
       .s1_op                 (s1_op),
       .s2_valid              (s2_valid),
       .s2_op                 (s2_op),
+      .s3_load               (s3_load),
       .s3_valid              (s3_valid),
       .s3_op                 (s3_op),
       .s3_entries            (s3_entries),
@@ -830,6 +837,7 @@ module sea_bank
       .free_index            (s6_free_index),
       .replay_valid          (s6_replay),
       .replay_index          (s6_replay_index),
+      .replay_line           (s6_replay_line),
       .scrub_valid           (s6_scrub),
       .scrub                 (s6_scrub_entry),
       .fill_copy_valid       (fill_copy),
@@ -845,6 +853,24 @@ module sea_bank
       .victim_entry_poison   (victim_entry_poison),
       .victim_entry_line     (victim_line)
   );
+
+  // a replay of the line still queued, matched in s2; a fresh op reaching s3 cannot have
+  // been behind a kill, so only an s6 replay of the cycle before can add one
+  assign ring_match = s3_ring_match_q || (s6_replay_q && s6_replay_line_q == s3_op.req.line);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_ring_match_q <= 1'b0;
+      s6_replay_q     <= 1'b0;
+    end else begin
+      s3_ring_match_q <= s3_load ? s2_ring_match : ring_match;
+      s6_replay_q     <= s6_replay;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s6_replay_line_q <= s6_replay_line;
+  end
 
   // s3's kill and list updates reach the wait buffer and s0 through a register. in the cycle
   // after a kill s0 holds, and the port op it issued in the kill cycle, now in s1, is squashed
@@ -977,8 +1003,8 @@ module sea_bank
       .issue_req        (ring_req),
       .issue_retried    (ring_retried),
       .ring_pop         (ring_take),
-      .check_line       (s3_op.req.line),
-      .check_ring_match (ring_match),
+      .check_line       (s2_op.req.line),
+      .check_ring_match (s2_ring_match),
       // verilator lint_off PINCONNECTEMPTY
       // free entries are seen through alloc_available
       .free_count       ()

@@ -60,6 +60,7 @@ module sea_bank_data
     output logic        [      WAIT_IDX_W-1:0]                  free_index,
     output logic                                                replay_valid,
     output logic        [      WAIT_IDX_W-1:0]                  replay_index,
+    output logic        [     LINE_ADDR_W-1:0]                  replay_line,
     output logic                                                scrub_valid,
     output scrub_t                                              scrub,
     output logic                                                fill_copy_valid,
@@ -332,6 +333,7 @@ module sea_bank_data
 
   assign replay_valid = ue_replay;
   assign replay_index = s6_q.op.wait_index;
+  assign replay_line = s6_q.op.req.line;
 
   assign rsp_valid = s6_response_op && !ue_replay;
   assign free_valid = rsp_valid;

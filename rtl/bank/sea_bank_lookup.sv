@@ -72,6 +72,7 @@ module sea_bank_lookup
     output pipe_op_t s1_op,
     output logic     s2_valid,
     output pipe_op_t s2_op,
+    output logic     s3_load,
 
     output logic                              s3_valid,
     output pipe_op_t                          s3_op,
@@ -164,6 +165,7 @@ module sea_bank_lookup
   assign s1_flushed = (s3_kill || squash) && s1_valid && s1_op.kind == OP_PORT;
   assign s1_moves   = s1_valid && !s1_flushed && (!s2_valid || s2_moves || s2_flushed);
   assign s1_free    = !s1_valid || s1_moves || s1_flushed;
+  assign s3_load    = s2_moves;
 
   assign s1_set = s1_op.req.line[BANK_W+:SET_W];
   assign s2_set = s2_op.req.line[BANK_W+:SET_W];
