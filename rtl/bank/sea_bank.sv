@@ -234,6 +234,7 @@ module sea_bank
   logic                                                         s2_ring_match;
   logic                                                         s3_ring_match_q;
   logic                                                         s3_load;
+  logic                                                         s3_line_busy;
   logic         [             LINE_ADDR_W-1:0]                  s6_replay_line;
   logic                                                         s6_replay_q;
   logic         [             LINE_ADDR_W-1:0]                  s6_replay_line_q;
@@ -742,6 +743,7 @@ module sea_bank
       .queue_count           (queue_count),
       .force_slot            (force_slot),
       .install_fire          (install_fire),
+      .line_busy             (s3_line_busy),
       .s6_tag_write          (s6_tag_write),
       .copy_busy             (fill_copy_busy),
       .payload_hold          (payload_hold),
@@ -802,6 +804,10 @@ module sea_bank
       .cmd_valid             (cmd_valid),
       .cmd                   (cmd),
       .payload               (wait_data),
+      .s3_load               (s3_load),
+      .s2_line               (s2_op.req.line),
+      .s3_line               (s3_op.req.line),
+      .s3_line_busy          (s3_line_busy),
       .stage_valid           (stage_valid),
       .stage_cmd             (stage_cmd),
       .queue_valid           (queue_valid),

@@ -17,6 +17,12 @@ module sea_bank_data
     // wide fields of the op in s4, read from the wait buffer as it left s3
     input wait_data_t payload,
 
+    // same-line work in s4 to s6 and the write queue, matched in s2 and followed in s3
+    input  logic                   s3_load,
+    input  logic [LINE_ADDR_W-1:0] s2_line,
+    input  logic [LINE_ADDR_W-1:0] s3_line,
+    output logic                   s3_line_busy,
+
     // stage contents for the s3 hazard checks
     output logic         [                  2:0] stage_valid,
     output data_cmd_t    [                  2:0] stage_cmd,
@@ -248,6 +254,61 @@ module sea_bank_data
   end
 
   assign queue_head_valid = queue_valid[0];
+
+  // same-line tracking: s2 compares the op against s4, s5, s6 and the queue; in s3 the match
+  // bits move with their entries, and only s4, which s3 filled the cycle before, is compared
+  function automatic logic holds_line(data_op_e dop);
+    return dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_SNOOP, DOP_SCRUB};
+  endfunction
+
+  function automatic logic [WRITE_QUEUE_DEPTH-1:0] queue_next(
+      input logic [WRITE_QUEUE_DEPTH-1:0] bits, input logic pop, input logic push,
+      input logic push_bit, input logic [WQ_COUNT_W-1:0] count);
+    logic [WRITE_QUEUE_DEPTH-1:0] next;
+    next = pop ? (bits >> 1) : bits;
+    if (push) next[$clog2(WRITE_QUEUE_DEPTH)'(count-WQ_COUNT_W'(pop))] = push_bit;
+    return next;
+  endfunction
+
+  logic                         s2_busy_s4;
+  logic                         s2_busy_s5;
+  logic                         s2_busy_s6;
+  logic [WRITE_QUEUE_DEPTH-1:0] s2_busy_queue;
+  logic                         s3_busy_s4;
+  logic                         s3_busy_s5_q;
+  logic                         s3_busy_s6_q;
+  logic [WRITE_QUEUE_DEPTH-1:0] s3_busy_queue_q;
+
+  always_comb begin
+    s2_busy_s4 = s4_valid_q && holds_line(s4_q.dop) && s4_q.op.req.line == s2_line;
+    s2_busy_s5 = s5_valid_q && holds_line(s5_q.dop) && s5_q.op.req.line == s2_line;
+    s2_busy_s6 = s6_valid_q && holds_line(s6_q.dop) && s6_q.op.req.line == s2_line;
+    for (int unsigned q = 0; q < WRITE_QUEUE_DEPTH; q++) begin
+      s2_busy_queue[q] = queue_valid[q] && queue_entry[q].line == s2_line;
+    end
+  end
+
+  assign s3_busy_s4 = s4_valid_q && holds_line(s4_q.dop) && s4_q.op.req.line == s3_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_busy_s5_q    <= 1'b0;
+      s3_busy_s6_q    <= 1'b0;
+      s3_busy_queue_q <= '0;
+    end else if (s3_load) begin
+      s3_busy_s5_q    <= s2_busy_s4;
+      s3_busy_s6_q    <= s2_busy_s5;
+      s3_busy_queue_q <= queue_next(s2_busy_queue, queue_pop, queue_push, s2_busy_s6, queue_count);
+    end else begin
+      s3_busy_s5_q <= s3_busy_s4;
+      s3_busy_s6_q <= s3_busy_s5_q;
+      s3_busy_queue_q <= queue_next(
+          s3_busy_queue_q, queue_pop, queue_push, s3_busy_s6_q, queue_count
+      );
+    end
+  end
+
+  assign s3_line_busy = s3_busy_s4 || s3_busy_s5_q || s3_busy_s6_q || s3_busy_queue_q != '0;
 
   // s5: check and correct
   for (genvar w = 0; w < WORDS_PER_LINE; w++) begin : g_check

@@ -71,6 +71,8 @@ module sea_bank_decide
     input logic         [       WQ_COUNT_W-1:0] queue_count,
     input logic                                 force_slot,
     input logic                                 install_fire,
+    // same-line work in s4 to s6 or the write queue
+    input logic                                 line_busy,
     input logic                                 s6_tag_write,
     input logic                                 copy_busy,
     // the s3 op's store data is not being read from the wait buffer this cycle
@@ -320,19 +322,12 @@ module sea_bank_decide
 
   // same-line work in s4 to s6 or a pending array write holds s3
   always_comb begin
-    same_line_busy = 1'b0;
+    same_line_busy = line_busy;
     rmw_in_flight  = '0;
     for (int unsigned s = 0; s < 3; s++) begin
-      if (stage_valid[s] && stage_cmd[s].op.req.line == line
-          && stage_cmd[s].dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_SNOOP, DOP_SCRUB}) begin
-        same_line_busy = 1'b1;
-      end
       if (stage_valid[s] && stage_cmd[s].dop inside {DOP_RMW, DOP_SCRUB}) begin
         rmw_in_flight = rmw_in_flight + 1'b1;
       end
-    end
-    for (int unsigned q = 0; q < WRITE_QUEUE_DEPTH; q++) begin
-      if (queue_valid[q] && queue_entry[q].line == line) same_line_busy = 1'b1;
     end
   end
 

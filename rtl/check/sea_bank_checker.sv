@@ -38,21 +38,26 @@ module sea_bank_checker
     input h2d_rsp_t     lrsp,
     input logic         sweep_done,
 
-    input logic                                      s3_valid,
-    input logic                                      s3_stall,
-    input logic                                      s3_error,
-    input logic [        WAYS-1:0]                   s3_hits,
-    input logic [       MSHRS-1:0]                   mshr_valid,
-    input logic [       MSHRS-1:0][ LINE_ADDR_W-1:0] mshr_line,
-    input logic [       MSHRS-1:0][  MSHR_GEN_W-1:0] mshr_gen,
-    input logic [       FILLS-1:0]                   fill_valid,
-    input logic [       FILLS-1:0]                   fill_settled,
-    input logic [       FILLS-1:0]                   fill_parked,
-    input logic [       FILLS-1:0][ LINE_ADDR_W-1:0] fill_line,
-    input logic [       FILLS-1:0][$clog2(WAYS)-1:0] fill_way,
-    input logic [        WAYS-1:0]                   s3_reserved,
-    input logic                                      fill_alloc_upgrade,
-    input logic [$clog2(WAYS)-1:0]                   fill_alloc_way,
+    input logic                                                   s3_valid,
+    input logic                                                   s3_line_busy,
+    input logic         [                  2:0]                   stage_valid,
+    input data_cmd_t    [                  2:0]                   stage_cmd,
+    input logic         [WRITE_QUEUE_DEPTH-1:0]                   queue_valid,
+    input array_write_t [WRITE_QUEUE_DEPTH-1:0]                   queue_entry,
+    input logic                                                   s3_stall,
+    input logic                                                   s3_error,
+    input logic         [             WAYS-1:0]                   s3_hits,
+    input logic         [            MSHRS-1:0]                   mshr_valid,
+    input logic         [            MSHRS-1:0][ LINE_ADDR_W-1:0] mshr_line,
+    input logic         [            MSHRS-1:0][  MSHR_GEN_W-1:0] mshr_gen,
+    input logic         [            FILLS-1:0]                   fill_valid,
+    input logic         [            FILLS-1:0]                   fill_settled,
+    input logic         [            FILLS-1:0]                   fill_parked,
+    input logic         [            FILLS-1:0][ LINE_ADDR_W-1:0] fill_line,
+    input logic         [            FILLS-1:0][$clog2(WAYS)-1:0] fill_way,
+    input logic         [             WAYS-1:0]                   s3_reserved,
+    input logic                                                   fill_alloc_upgrade,
+    input logic         [     $clog2(WAYS)-1:0]                   fill_alloc_way,
 
     input logic                                   mshr_alloc,
     input logic                                   mshr_available,
@@ -172,6 +177,26 @@ module sea_bank_checker
   assert property (wb_data_valid |-> wb_data.kind == DDATA_WRITEBACK
                    && wb_data.beat == wb_data_second_q
                    && (!wb_data_second_q || wb_data.tag == wb_data_tag_q));
+
+  // the same-line hold followed from s2 equals a direct compare against s4 to s6 and the
+  // write queue
+  logic s3_line_busy_direct;
+
+  always_comb begin
+    s3_line_busy_direct = 1'b0;
+    for (int unsigned s = 0; s < 3; s++) begin
+      if (stage_valid[s] && stage_cmd[s].op.req.line == s3_op.req.line
+          && stage_cmd[s].dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_SNOOP, DOP_SCRUB}) begin
+        s3_line_busy_direct = 1'b1;
+      end
+    end
+    for (int unsigned q = 0; q < WRITE_QUEUE_DEPTH; q++) begin
+      if (queue_valid[q] && queue_entry[q].line == s3_op.req.line) s3_line_busy_direct = 1'b1;
+    end
+  end
+
+  assert_line_busy_tracked :
+  assert property (s3_valid |-> s3_line_busy == s3_line_busy_direct);
 
   // nothing is accepted before the tag sweep ends
   assert_sweep_first :
