@@ -129,10 +129,12 @@ buffer entry on entry, so no request is rejected for want of one.
      - Tag array read, both copies of all ways, and PLRU read.
    * - S2
      - Tag compare, tag syndromes, and the match against the registered MSHR,
-       fill and victim tables and the replay ring.
+       fill and victim tables, the replay ring, S4 to S6 and the write queue.
    * - S3
-     - The match completed with the fill and victim entries allocated, and the
-       replay queued by S6, in the cycle before. Way select, hit or miss, state update, victim choice, MSHR,
+     - The match completed with the fill and victim entries allocated, the
+       replay queued by S6 and the data array command issued in the cycle
+       before. Matches on S4 to S6 and the write queue move with their entries
+       while the request waits. Way select, hit or miss, state update, victim choice, MSHR,
        wait and victim allocation, data array command, and the wait buffer read
        of a store's or atomic's data.
    * - S4

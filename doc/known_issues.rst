@@ -64,8 +64,7 @@ Targets missed or not measured
        cells are the wait buffer's request headers, owner lists and replay
        ring, and the fill buffer's per-entry state, which are in flops.
    * - bank timing
-     - Not measured after the rework. The same-line checks against S4 to S6 and
-       the read-modify-write queue are still made in S3 rather than in S2.
+     - Not measured after the rework.
    * - bank throughput after the rework
      - The hit rate, streaming and MSHR reuse targets have not been measured on
        the reworked bank, because the top-level tests need the matching port
