@@ -16,6 +16,8 @@ module sea_bank
           sea_lreq_if.bank      lreq,
           sea_lrsp_if.bank      lrsp,
           sea_snp_if.bank       snp,
+          sea_ldata_if.bank     snp_data,
+          sea_ldata_if.bank     wb_data,
           sea_bank_ctrl_if.bank ctrl
 );
 
@@ -39,8 +41,14 @@ module sea_bank
 
   // s0
   logic                                                         s0_valid;
-  bank_op_t                                                     s0_op;
+  pipe_op_t                                                     s0_op;
   logic                                                         s1_free;
+  logic                                                         held_valid;
+  logic                                                         ring_picked;
+  logic         [              WAIT_IDX_W-1:0]                  issue_index;
+  pipe_op_t                                                     held_op;
+  logic                                                         held_port;
+  logic                                                         held_snoop;
   logic                                                         port_room;
   logic                                                         snoop_room;
   logic                                                         retry_take;
@@ -54,19 +62,23 @@ module sea_bank
   logic                                                         arrival_room;
   logic                                                         arrival_valid;
   logic         [              WAIT_IDX_W-1:0]                  arrival_index;
-  bank_req_t                                                    arrival_req;
+  pipe_req_t                                                    arrival_req;
   logic                                                         snoop_in_valid;
   h2d_snp_t                                                     snoop_in;
-  logic                                                         issue_read;
-  wait_data_t                                                   issue_data;
+  logic                                                         s3_payload;
+  logic                                                         payload_hold;
+  logic                                                         payload_waited_q;
+  logic                                                         read_pipe;
+  wait_data_t                                                   wait_data;
+  logic                                                         peek_a_data_valid;
 
   // lookup
   logic                                                         s1_valid;
-  bank_op_t                                                     s1_op;
+  pipe_op_t                                                     s1_op;
   logic                                                         s2_valid;
-  bank_op_t                                                     s2_op;
+  pipe_op_t                                                     s2_op;
   logic                                                         s3_valid;
-  bank_op_t                                                     s3_op;
+  pipe_op_t                                                     s3_op;
   tag_entry_t   [                    WAYS-1:0]                  s3_entries;
   logic         [                    WAYS-1:0]                  s3_hits;
   logic         [                    WAYS-2:0]                  s3_plru;
@@ -74,6 +86,7 @@ module sea_bank
   logic         [        VICTIMS_PER_BANK-1:0]                  s3_victim_match;
   logic         [                    WAYS-1:0]                  s3_reserved;
   logic                                                         s3_error;
+  logic                                                         s3_held_line;
   logic                                                         s3_error_uncorrectable;
   logic         [                   WAY_W-1:0]                  s3_error_way;
   tag_entry_t                                                   s3_error_entry;
@@ -92,7 +105,10 @@ module sea_bank
   logic         [                    WAYS-2:0]                  plru_bits;
   logic                                                         fill_alloc;
   logic         [              FILL_IDX_W-1:0]                  fill_alloc_index;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
   logic                                                         fill_reuse;
+  // verilator lint_on UNUSEDSIGNAL
   logic         [                   WAY_W-1:0]                  fill_alloc_way;
   logic                                                         fill_alloc_upgrade;
   logic                                                         mshr_alloc;
@@ -135,9 +151,14 @@ module sea_bank
   logic                                                         force_slot;
   logic                                                         install_fire;
   logic                                                         s6_rsp_valid;
-  bank_rsp_t                                                    s6_rsp;
+  rsp_head_t                                                    s6_rsp;
+  logic         [                  LINE_W-1:0]                  s6_rsp_data;
   logic                                                         s6_snoop_valid;
-  bank_snprsp_t                                                 s6_snoop;
+  snoop_head_t                                                  s6_snoop;
+  logic         [                  LINE_W-1:0]                  s6_snoop_data;
+  logic                                                         victim_read;
+  logic         [            VICTIM_IDX_W-1:0]                  victim_read_index;
+  logic         [                  LINE_W-1:0]                  victim_read_data;
   logic                                                         s6_err_valid;
   err_report_t                                                  s6_err;
   logic                                                         s6_tag_write;
@@ -173,22 +194,50 @@ module sea_bank
   logic         [                FILL_IDX_W:0]                  peek_a_owner;
   logic                                                         peek_a_valid;
   logic         [              WAIT_IDX_W-1:0]                  peek_a_index;
-  bank_req_t                                                    peek_a_req;
+  pipe_req_t                                                    peek_a_req;
   logic                                                         pop_a;
   logic         [                FILL_IDX_W:0]                  peek_b_owner;
   logic                                                         peek_b_valid;
   logic         [              WAIT_IDX_W-1:0]                  peek_b_index;
-  bank_req_t                                                    peek_b_req;
-  logic                                                         peek_b_retried;
   logic         [                  OWNERS-1:0]                  owner_nonempty;
   logic         [                  OWNERS-1:0]                  owner_busy;
   logic         [                         2:0]                  ring_front_count;
-  logic         [                         3:0][ WAIT_IDX_W-1:0] ring_front_items;
+  logic         [                         4:0][ WAIT_IDX_W-1:0] ring_front_items;
+  logic         [                         2:0]                  ring_tail_count;
+  logic         [                         3:0][ WAIT_IDX_W-1:0] ring_tail_items;
+
+  // s3 list updates, applied a cycle later
+  logic                                                         kill_q;
+  logic                                                         squash;
+  logic         [                         1:0]                  kill_front_count_q;
+  logic         [                         2:0][ WAIT_IDX_W-1:0] kill_front_items_q;
+  logic         [                         1:0]                  kill_tail_count_q;
+  logic         [                         2:0][ WAIT_IDX_W-1:0] kill_tail_items_q;
+  logic                                                         owner_front_valid_q;
+  logic         [                FILL_IDX_W:0]                  owner_front_owner_q;
+  logic         [              WAIT_IDX_W-1:0]                  owner_front_index_q;
+  logic                                                         append_valid_q;
+  logic         [                FILL_IDX_W:0]                  append_owner_q;
+  logic         [              WAIT_IDX_W-1:0]                  append_index_q;
+  logic                                                         splice_valid_q;
+  logic         [                FILL_IDX_W:0]                  splice_owner_q;
+  logic                                                         reentry_done_q;
+  logic                                                         list_front_valid;
+  logic         [                FILL_IDX_W:0]                  list_front_owner;
+  logic         [              WAIT_IDX_W-1:0]                  list_front_index;
+  logic                                                         list_reentry_done;
   logic                                                         ring_valid;
   logic         [              WAIT_IDX_W-1:0]                  ring_index;
-  bank_req_t                                                    ring_req;
+  pipe_req_t                                                    ring_req;
   logic                                                         ring_retried;
   logic                                                         ring_match;
+  logic                                                         s2_ring_match;
+  logic                                                         s3_ring_match_q;
+  logic                                                         s3_load;
+  logic                                                         s3_line_busy;
+  logic         [             LINE_ADDR_W-1:0]                  s6_replay_line;
+  logic                                                         s6_replay_q;
+  logic         [             LINE_ADDR_W-1:0]                  s6_replay_line_q;
   logic                                                         fill_free;
   logic         [              WAIT_IDX_W-1:0]                  fill_free_index;
 
@@ -197,12 +246,18 @@ module sea_bank
   logic         [              FILL_IDX_W-1:0]                  fill_index;
   logic                                                         release_valid;
   h2d_snp_t                                                     release_snoop;
+  logic                                                         fill_busy;
   logic                                                         fill_rsp_valid;
-  bank_rsp_t                                                    fill_rsp;
+  rsp_head_t                                                    fill_rsp;
+  logic         [                  LINE_W-1:0]                  fill_rsp_data;
   logic                                                         fill_rsp_ready;
+  logic                                                         fill_rsp_waiting;
   logic                                                         fill_snoop_valid;
-  bank_snprsp_t                                                 fill_snoop;
+  snoop_head_t                                                  fill_snoop;
+  logic         [                  LINE_W-1:0]                  fill_snoop_data;
   logic                                                         fill_snoop_ready;
+  logic                                                         fill_snoop_waiting;
+  logic                                                         fill_starved_q;
   logic                                                         fill_err_valid;
   err_report_t                                                  fill_err;
   logic                                                         install_valid;
@@ -236,8 +291,6 @@ module sea_bank
   logic                                                         victim_send_valid;
   logic         [            VICTIM_IDX_W-1:0]                  victim_send_index;
   logic         [             LINE_ADDR_W-1:0]                  victim_send_line;
-  logic         [                  LINE_W-1:0]                  victim_send_data;
-  logic                                                         victim_send_poison;
   logic                                                         victim_send_taken;
   logic                                                         victim_ack;
   logic         [            VICTIM_IDX_W-1:0]                  victim_ack_index;
@@ -246,7 +299,6 @@ module sea_bank
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_draining;
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_snooped;
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_acked;
-  logic         [        VICTIMS_PER_BANK-1:0][     LINE_W-1:0] victim_entry_data;
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_entry_poison;
   logic                                                         victim_released;
 
@@ -315,8 +367,8 @@ module sea_bank
 
   // room in the output queues for everything already admitted
   always_comb begin
-    port_in_flight   = '0;
-    snoops_in_flight = '0;
+    port_in_flight   = 4'(held_port);
+    snoops_in_flight = 4'(held_snoop);
     if (s1_valid && s1_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
     if (s2_valid && s2_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
     if (s3_valid && s3_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
@@ -332,10 +384,22 @@ module sea_bank
     end
   end
 
-  assign port_room = 32'(rsp_count) + 32'(port_in_flight) + 2 <= RSP_FIFO_DEPTH;
-  assign snoop_room = 32'(snp_count) + 32'(snoops_in_flight) + 2 <= SNPRSP_FIFO_DEPTH;
-  assign fill_rsp_ready = 32'(rsp_count) + 32'(port_in_flight) + 1 <= RSP_FIFO_DEPTH;
-  assign fill_snoop_ready = 32'(snp_count) + 32'(snoops_in_flight) + 1 <= SNPRSP_FIFO_DEPTH;
+  // the queues take one line a cycle and s6 writes first; a fill answer that could not be
+  // written stops new admissions until the ones in flight have drained
+  assign port_room = 32'(rsp_count) + 32'(port_in_flight) + 2 <= RSP_FIFO_DEPTH && !fill_starved_q;
+  assign snoop_room = 32'(snp_count) + 32'(snoops_in_flight) + 2 <= SNPRSP_FIFO_DEPTH
+                      && !fill_starved_q;
+  assign fill_rsp_ready = 32'(rsp_count) + 32'(port_in_flight) + 1 <= RSP_FIFO_DEPTH
+                          && !s6_rsp_valid;
+  assign fill_snoop_ready = 32'(snp_count) + 32'(snoops_in_flight) + 1 <= SNPRSP_FIFO_DEPTH
+                            && !s6_snoop_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill_starved_q <= 1'b0;
+    else
+      fill_starved_q <= (fill_rsp_waiting && s6_rsp_valid)
+                           || (fill_snoop_waiting && s6_snoop_valid);
+  end
 
   // the draining owner whose head re-enters next, one at a time
   logic reentry_found;
@@ -361,9 +425,16 @@ module sea_bank
 
   assign reentry_valid = reentry_found && !reentry_busy_q && peek_b_valid;
 
-  assign peek_b_owner = reentry_origin.victim
-                        ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(reentry_origin.index)
-                        : (FILL_IDX_W + 1)'(reentry_origin.index);
+  // the ring and the draining lists share one read of the request headers; the pick selects
+  // the entry
+  assign issue_index   = ring_picked ? ring_index : peek_b_index;
+
+  function automatic logic [FILL_IDX_W:0] peek_b_owner_of(owner_t origin);
+    return origin.victim ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(origin.index)
+                         : (FILL_IDX_W + 1)'(origin.index);
+  endfunction
+
+  assign peek_b_owner = peek_b_owner_of(reentry_origin);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -372,7 +443,7 @@ module sea_bank
     end else if (reentry_take) begin
       reentry_busy_q   <= 1'b1;
       reentry_origin_q <= reentry_origin;
-    end else if (reentry_done) begin
+    end else if (list_reentry_done) begin
       reentry_busy_q <= 1'b0;
     end
   end
@@ -389,7 +460,7 @@ module sea_bank
       .rst_n          (rst_n),
       .enable         (sweep_done),
       .s1_free        (s1_free),
-      .kill           (s3_kill),
+      .hold           (kill_q),
       .port_room      (port_room),
       .snoop_room     (snoop_room),
       .retry_valid    (snoop_retry_valid),
@@ -410,8 +481,8 @@ module sea_bank
       .reentry_valid  (reentry_valid),
       .reentry_origin (reentry_origin),
       .reentry_index  (peek_b_index),
-      .reentry_req    (peek_b_req),
-      .reentry_retried(peek_b_retried),
+      .reentry_req    (ring_req),
+      .reentry_retried(ring_retried),
       .reentry_take   (reentry_take),
       .scrub_valid    (scrub_valid),
       .scrub          (scrub_head),
@@ -421,7 +492,12 @@ module sea_bank
       .port_index     (arrival_index),
       .port_take      (port_take),
       .s0_valid       (s0_valid),
-      .s0_op          (s0_op)
+      .s0_op          (s0_op),
+      .ring_picked    (ring_picked),
+      .held_valid     (held_valid),
+      .held_op        (held_op),
+      .held_port      (held_port),
+      .held_snoop     (held_snoop)
   );
 
   // requests and snoops are taken into queues whose room is known at the start of the
@@ -429,8 +505,18 @@ module sea_bank
   assign req.ready   = sweep_done && wait_available && arrival_room;
   assign port_accept = req.valid && req.ready;
 
+  // the arrival queue holds the request header and its wait entry; the wide fields are in the
+  // wait buffer ram from the cycle of arrival
+  arrival_t arrival_in;
+  arrival_t arrival_head;
+
+  assign arrival_in.req   = pipe_req_of(req.req);
+  assign arrival_in.index = wait_index;
+  assign arrival_req      = arrival_head.req;
+  assign arrival_index    = arrival_head.index;
+
   sea_fifo #(
-      .T    (logic [WAIT_IDX_W-1:0]),
+      .T    (arrival_t),
       .DEPTH(ARRIVAL_DEPTH)
   ) u_arrival (
       .clk      (clk),
@@ -438,10 +524,10 @@ module sea_bank
       .flush    (1'b0),
       .in_valid (port_accept),
       .in_ready (arrival_room),
-      .in_data  (wait_index),
+      .in_data  (arrival_in),
       .out_valid(arrival_valid),
       .out_ready(port_take),
-      .out_data (arrival_index),
+      .out_data (arrival_head),
       // verilator lint_off PINCONNECTEMPTY
       // the ready is taken from in_ready
       .count    ()
@@ -472,15 +558,28 @@ module sea_bank
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign snp.snp_ready  = sweep_done && snoop_in_room;
+  assign snp.snp_ready = sweep_done && snoop_in_room;
 
   // a snoop meeting an empty queue goes straight to s0 to keep the queue out of its bound
   assign snoop_in_valid = snoop_queued || (snp.snp_valid && snp.snp_ready);
-  assign snoop_in       = snoop_queued ? snoop_queue_head : snp.snp;
-  assign snoop_direct   = !snoop_queued && snoop_take;
+  assign snoop_in = snoop_queued ? snoop_queue_head : snp.snp;
+  assign snoop_direct = !snoop_queued && snoop_take;
 
-  // every port op reads its store data, mask and compare value as it leaves s0
-  assign issue_read     = port_take || ring_take || reentry_take;
+  // one wait buffer read port: the fill path first, but an s3 store or atomic that has waited
+  // a cycle takes it, and the data is there when the op reaches s4. only one that hits in the
+  // tags can use the array in this pass, so one that misses does not ask
+  assign s3_payload   = s3_valid && s3_op.kind == OP_PORT
+                        && (s3_op.req.op == REQ_STORE || s3_op.req.op == REQ_AMO) && s3_hits != '0;
+  assign read_pipe = s3_payload && (!fill_busy || payload_waited_q);
+  assign payload_hold = s3_payload && !read_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      payload_waited_q <= 1'b0;
+    end else begin
+      payload_waited_q <= payload_hold;
+    end
+  end
 
   // tag write port: sweep, then s6, then a fill install, then s3 (the others hold s3)
   always_comb begin
@@ -524,16 +623,17 @@ module sea_bank
       .SETS (SETS),
       .WAYS (WAYS),
       .BANKS(BANKS),
-      .FILLS(FILLS)
+      .FILLS(FILLS),
+      .MSHRS(MSHRS_PER_BANK)
   ) u_lookup (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .s0_valid              (s0_valid),
       .s0_op                 (s0_op),
       .s1_free               (s1_free),
-      .s1_payload            (issue_data),
       .s3_stall              (s3_stall),
       .s3_kill               (s3_kill),
+      .squash                (squash),
       .tag_write_valid       (tag_write),
       .tag_write_set         (tag_write_set),
       .tag_write_ways        (tag_write_ways),
@@ -563,10 +663,13 @@ module sea_bank
       .victim_alloc_s6_valid (victim_alloc_s6),
       .victim_alloc_s6_index (victim_s6_index),
       .victim_alloc_s6_line  (victim_alloc_s6_line),
+      .mshr_valid            (mshr_valid),
+      .mshr_line             (mshr_line),
       .s1_valid              (s1_valid),
       .s1_op                 (s1_op),
       .s2_valid              (s2_valid),
       .s2_op                 (s2_op),
+      .s3_load               (s3_load),
       .s3_valid              (s3_valid),
       .s3_op                 (s3_op),
       .s3_entries            (s3_entries),
@@ -575,6 +678,7 @@ module sea_bank
       .s3_fill_match         (s3_fill_match),
       .s3_victim_match       (s3_victim_match),
       .s3_reserved           (s3_reserved),
+      .s3_held_line          (s3_held_line),
       .s3_error              (s3_error),
       .s3_error_uncorrectable(s3_error_uncorrectable),
       .s3_error_way          (s3_error_way),
@@ -599,6 +703,7 @@ module sea_bank
       .s3_fill_match         (s3_fill_match),
       .s3_victim_match       (s3_victim_match),
       .s3_reserved           (s3_reserved),
+      .s3_held_line          (s3_held_line),
       .s3_error              (s3_error),
       .s3_error_uncorrectable(s3_error_uncorrectable),
       .s3_error_way          (s3_error_way),
@@ -608,6 +713,8 @@ module sea_bank
       .s2_op                 (s2_op),
       .s1_valid              (s1_valid),
       .s1_op                 (s1_op),
+      .held_valid            (held_valid),
+      .held_op               (held_op),
       .fill_valid            (fill_valid),
       .fill_granted          (fill_granted),
       .fill_draining         (fill_draining),
@@ -617,14 +724,12 @@ module sea_bank
       .fill_available        (fill_available),
       .fill_index            (fill_index),
       .victim_valid          (victim_valid),
-      .victim_line           (victim_line),
       .victim_draining       (victim_draining),
       .victim_snooped        (victim_snooped),
       .victim_acked          (victim_acked),
       .victim_available      (victim_s3_available),
       .victim_index          (victim_s3_index),
       .mshr_valid            (mshr_valid),
-      .mshr_line             (mshr_line),
       .mshr_gen              (mshr_gen),
       .mshr_sent             (mshr_sent),
       .mshr_granted          (mshr_granted),
@@ -638,8 +743,10 @@ module sea_bank
       .queue_count           (queue_count),
       .force_slot            (force_slot),
       .install_fire          (install_fire),
+      .line_busy             (s3_line_busy),
       .s6_tag_write          (s6_tag_write),
       .copy_busy             (fill_copy_busy),
+      .payload_hold          (payload_hold),
       .stall                 (s3_stall),
       .kill                  (s3_kill),
       .kill_for_resource     (kill_for_resource),
@@ -696,6 +803,11 @@ module sea_bank
       .rst_n                 (rst_n),
       .cmd_valid             (cmd_valid),
       .cmd                   (cmd),
+      .payload               (wait_data),
+      .s3_load               (s3_load),
+      .s2_line               (s2_op.req.line),
+      .s3_line               (s3_op.req.line),
+      .s3_line_busy          (s3_line_busy),
       .stage_valid           (stage_valid),
       .stage_cmd             (stage_cmd),
       .queue_valid           (queue_valid),
@@ -713,10 +825,15 @@ module sea_bank
       .inject_bit0           (ctrl.inj.bit0),
       .inject_bit1           (ctrl.inj.bit1),
       .inject_applied        (data_inject_applied),
+      .victim_read_valid     (victim_read),
+      .victim_read_index     (victim_read_index),
+      .victim_read_data      (victim_read_data),
       .rsp_valid             (s6_rsp_valid),
       .rsp                   (s6_rsp),
+      .rsp_data              (s6_rsp_data),
       .snoop_valid           (s6_snoop_valid),
       .snoop_rsp             (s6_snoop),
+      .snoop_data            (s6_snoop_data),
       .err_valid             (s6_err_valid),
       .err                   (s6_err),
       .tag_write_valid       (s6_tag_write),
@@ -726,6 +843,7 @@ module sea_bank
       .free_index            (s6_free_index),
       .replay_valid          (s6_replay),
       .replay_index          (s6_replay_index),
+      .replay_line           (s6_replay_line),
       .scrub_valid           (s6_scrub),
       .scrub                 (s6_scrub_entry),
       .fill_copy_valid       (fill_copy),
@@ -738,28 +856,108 @@ module sea_bank
       .victim_alloc_line     (victim_alloc_s6_line),
       .victim_alloc_available(victim_s6_available),
       .victim_alloc_index    (victim_s6_index),
-      .victim_entry_data     (victim_entry_data),
       .victim_entry_poison   (victim_entry_poison),
       .victim_entry_line     (victim_line)
   );
 
-  // the s6 replay is older than the replays killed in s3
-  always_comb begin
-    ring_front_count = 3'(kill_front_count) + 3'(s6_replay);
-    ring_front_items = '0;
-    if (s6_replay) begin
-      ring_front_items[0] = s6_replay_index;
-      for (int unsigned i = 0; i < 3; i++) ring_front_items[i+1] = kill_front_items[i];
+  // a replay of the line still queued, matched in s2; a fresh op reaching s3 cannot have
+  // been behind a kill, so only an s6 replay of the cycle before can add one
+  assign ring_match = s3_ring_match_q || (s6_replay_q && s6_replay_line_q == s3_op.req.line);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_ring_match_q <= 1'b0;
+      s6_replay_q     <= 1'b0;
     end else begin
-      for (int unsigned i = 0; i < 3; i++) ring_front_items[i] = kill_front_items[i];
+      s3_ring_match_q <= s3_load ? s2_ring_match : ring_match;
+      s6_replay_q     <= s6_replay;
     end
   end
 
-  // an owner with a waiter joining this cycle is not released
+  always_ff @(posedge clk) begin
+    s6_replay_line_q <= s6_replay_line;
+  end
+
+  // s3's kill and list updates reach the wait buffer and s0 through a register. in the cycle
+  // after a kill s0 holds, and the port op it issued in the kill cycle, now in s1, is squashed
+  // and returned behind the killed ones
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_q              <= 1'b0;
+      kill_front_count_q  <= '0;
+      kill_tail_count_q   <= '0;
+      owner_front_valid_q <= 1'b0;
+      append_valid_q      <= 1'b0;
+      splice_valid_q      <= 1'b0;
+      reentry_done_q      <= 1'b0;
+    end else begin
+      kill_q              <= s3_kill;
+      kill_front_count_q  <= kill_front_count;
+      kill_tail_count_q   <= kill_tail_count;
+      owner_front_valid_q <= owner_front_valid;
+      append_valid_q      <= append_valid;
+      splice_valid_q      <= splice_valid;
+      reentry_done_q      <= reentry_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    kill_front_items_q  <= kill_front_items;
+    kill_tail_items_q   <= kill_tail_items;
+    owner_front_owner_q <= owner_front_owner;
+    owner_front_index_q <= owner_front_index;
+    append_owner_q      <= append_owner;
+    append_index_q      <= append_index;
+    splice_owner_q      <= splice_owner;
+  end
+
+  assign squash = kill_q && s1_valid && s1_op.kind == OP_PORT;
+
+  // the s6 replay is older than the killed ops, which are older than the squashed one
+  always_comb begin
+    logic [2:0] front;
+    logic [2:0] tail;
+    ring_front_items = '0;
+    ring_tail_items  = '0;
+    front            = '0;
+    if (s6_replay) begin
+      ring_front_items[0] = s6_replay_index;
+      front               = 3'd1;
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (i < 32'(kill_front_count_q)) begin
+        ring_front_items[front] = kill_front_items_q[i];
+        front                   = front + 3'd1;
+      end
+    end
+    tail = 3'(kill_tail_count_q);
+    for (int unsigned i = 0; i < 3; i++) ring_tail_items[i] = kill_tail_items_q[i];
+    if (squash && s1_op.source == SRC_REPLAY) begin
+      ring_front_items[front] = s1_op.wait_index;
+      front                   = front + 3'd1;
+    end
+    if (squash && s1_op.source == SRC_FRESH) begin
+      ring_tail_items[tail] = s1_op.wait_index;
+      tail                  = tail + 3'd1;
+    end
+    ring_front_count = front;
+    ring_tail_count  = tail;
+  end
+
+  assign list_front_valid = owner_front_valid_q || (squash && s1_op.source == SRC_REENTRY);
+  assign list_front_owner = owner_front_valid_q ? owner_front_owner_q : peek_b_owner_of(
+      s1_op.origin
+  );
+  assign list_front_index = owner_front_valid_q ? owner_front_index_q : s1_op.wait_index;
+  assign list_reentry_done = reentry_done_q || (squash && s1_op.source == SRC_REENTRY);
+
+  // an owner with a waiter joining now or in the next cycle is not released
   always_comb begin
     owner_busy = owner_nonempty;
     if (append_valid) owner_busy[append_owner[$clog2(OWNERS)-1:0]] = 1'b1;
     if (owner_front_valid) owner_busy[owner_front_owner[$clog2(OWNERS)-1:0]] = 1'b1;
+    if (append_valid_q) owner_busy[append_owner_q[$clog2(OWNERS)-1:0]] = 1'b1;
+    if (list_front_valid) owner_busy[list_front_owner[$clog2(OWNERS)-1:0]] = 1'b1;
   end
 
   sea_wait_buf #(
@@ -772,49 +970,47 @@ module sea_bank
       .alloc_req        (req.req),
       .alloc_available  (wait_available),
       .alloc_index      (wait_index),
-      .fresh_index      (arrival_index),
-      .fresh_req        (arrival_req),
-      .read_valid       (issue_read),
-      .read_index       (s0_op.wait_index),
-      .read_data        (issue_data),
+      .read_pipe        (read_pipe),
+      .read_index       (s3_op.wait_index),
+      .read_data        (wait_data),
       .free_a_valid     (s6_free),
       .free_a_index     (s6_free_index),
       .free_b_valid     (fill_free),
       .free_b_index     (fill_free_index),
       .retried_valid    (s6_replay),
       .retried_index    (s6_replay_index),
-      .append_valid     (append_valid),
-      .append_owner     (append_owner),
-      .append_index     (append_index),
-      .splice_valid     (splice_valid),
-      .splice_owner     (splice_owner),
-      .front_valid      (owner_front_valid),
-      .front_owner      (owner_front_owner),
-      .front_index      (owner_front_index),
+      .append_valid     (append_valid_q),
+      .append_owner     (append_owner_q),
+      .append_index     (append_index_q),
+      .splice_valid     (splice_valid_q),
+      .splice_owner     (splice_owner_q),
+      .front_valid      (list_front_valid),
+      .front_owner      (list_front_owner),
+      .front_index      (list_front_index),
       .peek_a_owner     (peek_a_owner),
       .peek_a_next_owner(fill_next_owner),
       .peek_a_valid     (peek_a_valid),
       .peek_a_index     (peek_a_index),
       .peek_a_req       (peek_a_req),
+      .peek_a_data_valid(peek_a_data_valid),
       .pop_a            (pop_a),
       .peek_b_owner     (peek_b_owner),
       .peek_b_valid     (peek_b_valid),
       .peek_b_index     (peek_b_index),
-      .peek_b_req       (peek_b_req),
-      .peek_b_retried   (peek_b_retried),
       .pop_b            (reentry_take),
       .owner_nonempty   (owner_nonempty),
       .ring_front_count (ring_front_count),
       .ring_front_items (ring_front_items),
-      .ring_tail_count  (kill_tail_count),
-      .ring_tail_items  (kill_tail_items),
+      .ring_tail_count  (ring_tail_count),
+      .ring_tail_items  (ring_tail_items),
       .ring_valid       (ring_valid),
       .ring_head_index  (ring_index),
-      .ring_head_req    (ring_req),
-      .ring_head_retried(ring_retried),
+      .issue_index      (issue_index),
+      .issue_req        (ring_req),
+      .issue_retried    (ring_retried),
       .ring_pop         (ring_take),
-      .check_line       (s3_op.req.line),
-      .check_ring_match (ring_match),
+      .check_line       (s2_op.req.line),
+      .check_ring_match (s2_ring_match),
       // verilator lint_off PINCONNECTEMPTY
       // free entries are seen through alloc_available
       .free_count       ()
@@ -866,15 +1062,22 @@ module sea_bank
       .peek_valid       (peek_a_valid),
       .peek_index       (peek_a_index),
       .peek_req         (peek_a_req),
+      .peek_data        (wait_data),
+      .peek_data_valid  (peek_a_data_valid),
+      .engine_busy      (fill_busy),
       .pop              (pop_a),
       .free_valid       (fill_free),
       .free_index       (fill_free_index),
       .rsp_valid        (fill_rsp_valid),
       .rsp              (fill_rsp),
+      .rsp_data         (fill_rsp_data),
       .rsp_ready        (fill_rsp_ready),
+      .rsp_waiting      (fill_rsp_waiting),
       .snoop_valid      (fill_snoop_valid),
       .snoop_rsp        (fill_snoop),
+      .snoop_data       (fill_snoop_data),
       .snoop_ready      (fill_snoop_ready),
+      .snoop_waiting    (fill_snoop_waiting),
       .err_valid        (fill_err_valid),
       .err              (fill_err),
       .install_valid    (install_valid),
@@ -903,7 +1106,8 @@ module sea_bank
   );
 
   sea_victim_buf #(
-      .FILLS(FILLS)
+      .BANK_INDEX(BANK_INDEX),
+      .FILLS     (FILLS)
   ) u_victim (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -923,12 +1127,16 @@ module sea_bank
       .data_poison         (copy_poison),
       .snoop_inv_valid     (victim_snooped_valid),
       .snoop_inv_index     (victim_snooped_index),
+      .snoop_read_valid    (victim_read),
+      .snoop_read_index    (victim_read_index),
+      .snoop_read_data     (victim_read_data),
       .send_valid          (victim_send_valid),
       .send_index          (victim_send_index),
       .send_line           (victim_send_line),
-      .send_data           (victim_send_data),
-      .send_poison         (victim_send_poison),
       .send_taken          (victim_send_taken),
+      .wb_valid            (wb_data.valid),
+      .wb_ready            (wb_data.ready),
+      .wb_beat             (wb_data.beat),
       .ack_valid           (victim_ack),
       .ack_index           (victim_ack_index),
       .list_nonempty       (owner_busy[OWNERS-1:FILLS]),
@@ -941,7 +1149,6 @@ module sea_bank
       .entry_line          (victim_line),
       .entry_draining      (victim_draining),
       .entry_snooped       (victim_snooped),
-      .entry_data          (victim_entry_data),
       .entry_poison        (victim_entry_poison),
       .entry_released      (victim_released),
       .entry_acked         (victim_acked)
@@ -952,44 +1159,42 @@ module sea_bank
       .ENTRIES   (MSHRS_PER_BANK),
       .FILLS     (FILLS)
   ) u_mshr (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .alloc_valid       (mshr_alloc),
-      .alloc_line        (s3_op.req.line),
-      .alloc_op          (mshr_alloc_op),
-      .alloc_fill        (fill_alloc_index),
-      .alloc_available   (mshr_available),
-      .fill_local_ready  (fill_local_ready),
-      .entry_valid       (mshr_valid),
-      .entry_line        (mshr_line),
-      .entry_gen         (mshr_gen),
-      .entry_sent        (mshr_sent),
-      .entry_granted     (mshr_granted),
-      .entry_fill        (mshr_fill),
-      .victim_send_valid (victim_send_valid),
-      .victim_send_index (victim_send_index),
-      .victim_send_line  (victim_send_line),
-      .victim_send_data  (victim_send_data),
-      .victim_send_poison(victim_send_poison),
-      .victim_send_taken (victim_send_taken),
-      .victim_ack_valid  (victim_ack),
-      .victim_ack_index  (victim_ack_index),
-      .grant_valid       (grant_valid),
-      .grant_fill        (grant_fill),
-      .grant_state       (grant_state),
-      .done_valid        (done_valid),
-      .done_fills        (done_fills),
-      .beat_valid        (beat_valid),
-      .beat_fill         (beat_fill),
-      .beat_index        (beat_index),
-      .beat_data         (beat_data),
-      .beat_poison       (beat_poison),
-      .retry_valid       (retry_valid),
-      .retry_fill        (retry_fill),
-      .event_writeback   (event_writeback),
-      .event_retry       (event_retry),
-      .lreq              (lreq),
-      .lrsp              (lrsp)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (mshr_alloc),
+      .alloc_line       (s3_op.req.line),
+      .alloc_op         (mshr_alloc_op),
+      .alloc_fill       (fill_alloc_index),
+      .alloc_available  (mshr_available),
+      .fill_local_ready (fill_local_ready),
+      .entry_valid      (mshr_valid),
+      .entry_line       (mshr_line),
+      .entry_gen        (mshr_gen),
+      .entry_sent       (mshr_sent),
+      .entry_granted    (mshr_granted),
+      .entry_fill       (mshr_fill),
+      .victim_send_valid(victim_send_valid),
+      .victim_send_index(victim_send_index),
+      .victim_send_line (victim_send_line),
+      .victim_send_taken(victim_send_taken),
+      .victim_ack_valid (victim_ack),
+      .victim_ack_index (victim_ack_index),
+      .grant_valid      (grant_valid),
+      .grant_fill       (grant_fill),
+      .grant_state      (grant_state),
+      .done_valid       (done_valid),
+      .done_fills       (done_fills),
+      .beat_valid       (beat_valid),
+      .beat_fill        (beat_fill),
+      .beat_index       (beat_index),
+      .beat_data        (beat_data),
+      .beat_poison      (beat_poison),
+      .retry_valid      (retry_valid),
+      .retry_fill       (retry_fill),
+      .event_writeback  (event_writeback),
+      .event_retry      (event_retry),
+      .lreq             (lreq),
+      .lrsp             (lrsp)
   );
 
   // snoops to retry after a tag repair
@@ -1032,34 +1237,35 @@ module sea_bank
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  sea_bank_merge_fifo #(
-      .T     (bank_rsp_t),
-      .DEPTH (RSP_FIFO_DEPTH),
-      .INPUTS(2)
-  ) u_rsp_fifo (
+  sea_bank_rsp_queue #(
+      .DEPTH(RSP_FIFO_DEPTH)
+  ) u_rsp_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid ({fill_rsp_valid, s6_rsp_valid}),
-      .in_data  ({fill_rsp, s6_rsp}),
+      .in_valid (s6_rsp_valid || fill_rsp_valid),
+      .in_head  (s6_rsp_valid ? s6_rsp : fill_rsp),
+      .in_data  (s6_rsp_valid ? s6_rsp_data : fill_rsp_data),
       .out_valid(rsp.valid),
       .out_ready(rsp.ready),
-      .out_data (rsp.rsp),
+      .out_rsp  (rsp.rsp),
       .count    (rsp_count)
   );
 
-  sea_bank_merge_fifo #(
-      .T     (bank_snprsp_t),
-      .DEPTH (SNPRSP_FIFO_DEPTH),
-      .INPUTS(2)
-  ) u_snoop_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid ({fill_snoop_valid, s6_snoop_valid}),
-      .in_data  ({fill_snoop, s6_snoop}),
-      .out_valid(snp.rsp_valid),
-      .out_ready(snp.rsp_ready),
-      .out_data (snp.rsp),
-      .count    (snp_count)
+  sea_bank_snoop_queue #(
+      .DEPTH(SNPRSP_FIFO_DEPTH)
+  ) u_snoop_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (s6_snoop_valid || fill_snoop_valid),
+      .in_head   (s6_snoop_valid ? s6_snoop : fill_snoop),
+      .in_data   (s6_snoop_valid ? s6_snoop_data : fill_snoop_data),
+      .head_valid(snp.rsp_valid),
+      .head_ready(snp.rsp_ready),
+      .head      (snp.rsp),
+      .data_valid(snp_data.valid),
+      .data_ready(snp_data.ready),
+      .data      (snp_data.beat),
+      .count     (snp_count)
   );
 
   // error reports beyond the queue's room are dropped

@@ -12,8 +12,16 @@ module sea_bank_data
     input logic clk,
     input logic rst_n,
 
-    input logic      cmd_valid,
-    input data_cmd_t cmd,
+    input logic       cmd_valid,
+    input data_cmd_t  cmd,
+    // wide fields of the op in s4, read from the wait buffer as it left s3
+    input wait_data_t payload,
+
+    // same-line work in s4 to s6 and the write queue, matched in s2 and followed in s3
+    input  logic                   s3_load,
+    input  logic [LINE_ADDR_W-1:0] s2_line,
+    input  logic [LINE_ADDR_W-1:0] s3_line,
+    output logic                   s3_line_busy,
 
     // stage contents for the s3 hazard checks
     output logic         [                  2:0] stage_valid,
@@ -37,35 +45,42 @@ module sea_bank_data
     input  logic [           6:0] inject_bit1,
     output logic                  inject_applied,
 
+    // victim line for a snoop answer, read in s5
+    output logic                    victim_read_valid,
+    output logic [VICTIM_IDX_W-1:0] victim_read_index,
+    input  logic [      LINE_W-1:0] victim_read_data,
+
     // s6 results
-    output logic                                                 rsp_valid,
-    output bank_rsp_t                                            rsp,
-    output logic                                                 snoop_valid,
-    output bank_snprsp_t                                         snoop_rsp,
-    output logic                                                 err_valid,
-    output err_report_t                                          err,
-    output logic                                                 tag_write_valid,
-    output logic         [           SET_W-1:0]                  tag_write_set,
-    output logic         [           WAY_W-1:0]                  tag_write_way,
-    output logic                                                 free_valid,
-    output logic         [      WAIT_IDX_W-1:0]                  free_index,
-    output logic                                                 replay_valid,
-    output logic         [      WAIT_IDX_W-1:0]                  replay_index,
-    output logic                                                 scrub_valid,
-    output scrub_t                                               scrub,
-    output logic                                                 fill_copy_valid,
-    output logic         [      FILL_IDX_W-1:0]                  fill_copy_index,
-    output logic         [          LINE_W-1:0]                  copy_data,
-    output logic                                                 copy_poison,
-    output logic                                                 victim_data_valid,
-    output logic         [    VICTIM_IDX_W-1:0]                  victim_data_index,
-    output logic                                                 victim_alloc_valid,
-    output logic         [     LINE_ADDR_W-1:0]                  victim_alloc_line,
-    input  logic                                                 victim_alloc_available,
-    input  logic         [    VICTIM_IDX_W-1:0]                  victim_alloc_index,
-    input  logic         [VICTIMS_PER_BANK-1:0][     LINE_W-1:0] victim_entry_data,
-    input  logic         [VICTIMS_PER_BANK-1:0]                  victim_entry_poison,
-    input  logic         [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_entry_line
+    output logic                                                rsp_valid,
+    output rsp_head_t                                           rsp,
+    output logic        [          LINE_W-1:0]                  rsp_data,
+    output logic                                                snoop_valid,
+    output snoop_head_t                                         snoop_rsp,
+    output logic        [          LINE_W-1:0]                  snoop_data,
+    output logic                                                err_valid,
+    output err_report_t                                         err,
+    output logic                                                tag_write_valid,
+    output logic        [           SET_W-1:0]                  tag_write_set,
+    output logic        [           WAY_W-1:0]                  tag_write_way,
+    output logic                                                free_valid,
+    output logic        [      WAIT_IDX_W-1:0]                  free_index,
+    output logic                                                replay_valid,
+    output logic        [      WAIT_IDX_W-1:0]                  replay_index,
+    output logic        [     LINE_ADDR_W-1:0]                  replay_line,
+    output logic                                                scrub_valid,
+    output scrub_t                                              scrub,
+    output logic                                                fill_copy_valid,
+    output logic        [      FILL_IDX_W-1:0]                  fill_copy_index,
+    output logic        [          LINE_W-1:0]                  copy_data,
+    output logic                                                copy_poison,
+    output logic                                                victim_data_valid,
+    output logic        [    VICTIM_IDX_W-1:0]                  victim_data_index,
+    output logic                                                victim_alloc_valid,
+    output logic        [     LINE_ADDR_W-1:0]                  victim_alloc_line,
+    input  logic                                                victim_alloc_available,
+    input  logic        [    VICTIM_IDX_W-1:0]                  victim_alloc_index,
+    input  logic        [VICTIMS_PER_BANK-1:0]                  victim_entry_poison,
+    input  logic        [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_entry_line
 );
 
   logic                                                s4_valid_q;
@@ -83,6 +98,10 @@ module sea_bank_data
   logic         [WORDS_PER_LINE-1:0]                   array_words;
   logic         [        LINE_W-1:0]                   array_data;
   logic         [WORDS_PER_LINE-1:0][ DATA_CODE_W-1:0] read_codes;
+  wait_data_t                                          s5_payload_q;
+  logic                                                victim_bypass;
+  logic                                                victim_bypass_q;
+  wait_data_t                                          s6_payload_q;
 
   logic                                                queue_push;
   array_write_t                                        queue_in;
@@ -133,6 +152,12 @@ module sea_bank_data
     if (s5_valid_q) s6_q <= s5_q;
   end
 
+  // store data of a read-modify-write, on to the merge in s6
+  always_ff @(posedge clk) begin
+    if (s4_valid_q && s4_q.dop == DOP_RMW) s5_payload_q <= payload;
+    if (s5_valid_q && s5_q.dop == DOP_RMW) s6_payload_q <= s5_payload_q;
+  end
+
   assign stage_valid = {s6_valid_q, s5_valid_q, s4_valid_q};
   assign stage_cmd = {s6_q, s5_q, s4_q};
 
@@ -150,7 +175,7 @@ module sea_bank_data
     array_set    = s4_q.set[SET_W-1:0];
     array_way    = s4_q.way[WAY_W-1:0];
     array_words  = '1;
-    array_data   = s4_q.op.req.data;
+    array_data   = payload.data;
     if (s4_uses_array) begin
       array_enable = 1'b1;
       array_write  = s4_q.array_write;
@@ -230,6 +255,61 @@ module sea_bank_data
 
   assign queue_head_valid = queue_valid[0];
 
+  // same-line tracking: s2 compares the op against s4, s5, s6 and the queue; in s3 the match
+  // bits move with their entries, and only s4, which s3 filled the cycle before, is compared
+  function automatic logic holds_line(data_op_e dop);
+    return dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_SNOOP, DOP_SCRUB};
+  endfunction
+
+  function automatic logic [WRITE_QUEUE_DEPTH-1:0] queue_next(
+      input logic [WRITE_QUEUE_DEPTH-1:0] bits, input logic pop, input logic push,
+      input logic push_bit, input logic [WQ_COUNT_W-1:0] count);
+    logic [WRITE_QUEUE_DEPTH-1:0] next;
+    next = pop ? (bits >> 1) : bits;
+    if (push) next[$clog2(WRITE_QUEUE_DEPTH)'(count-WQ_COUNT_W'(pop))] = push_bit;
+    return next;
+  endfunction
+
+  logic                         s2_busy_s4;
+  logic                         s2_busy_s5;
+  logic                         s2_busy_s6;
+  logic [WRITE_QUEUE_DEPTH-1:0] s2_busy_queue;
+  logic                         s3_busy_s4;
+  logic                         s3_busy_s5_q;
+  logic                         s3_busy_s6_q;
+  logic [WRITE_QUEUE_DEPTH-1:0] s3_busy_queue_q;
+
+  always_comb begin
+    s2_busy_s4 = s4_valid_q && holds_line(s4_q.dop) && s4_q.op.req.line == s2_line;
+    s2_busy_s5 = s5_valid_q && holds_line(s5_q.dop) && s5_q.op.req.line == s2_line;
+    s2_busy_s6 = s6_valid_q && holds_line(s6_q.dop) && s6_q.op.req.line == s2_line;
+    for (int unsigned q = 0; q < WRITE_QUEUE_DEPTH; q++) begin
+      s2_busy_queue[q] = queue_valid[q] && queue_entry[q].line == s2_line;
+    end
+  end
+
+  assign s3_busy_s4 = s4_valid_q && holds_line(s4_q.dop) && s4_q.op.req.line == s3_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_busy_s5_q    <= 1'b0;
+      s3_busy_s6_q    <= 1'b0;
+      s3_busy_queue_q <= '0;
+    end else if (s3_load) begin
+      s3_busy_s5_q    <= s2_busy_s4;
+      s3_busy_s6_q    <= s2_busy_s5;
+      s3_busy_queue_q <= queue_next(s2_busy_queue, queue_pop, queue_push, s2_busy_s6, queue_count);
+    end else begin
+      s3_busy_s5_q <= s3_busy_s4;
+      s3_busy_s6_q <= s3_busy_s5_q;
+      s3_busy_queue_q <= queue_next(
+          s3_busy_queue_q, queue_pop, queue_push, s3_busy_s6_q, queue_count
+      );
+    end
+  end
+
+  assign s3_line_busy = s3_busy_s4 || s3_busy_s5_q || s3_busy_s6_q || s3_busy_queue_q != '0;
+
   // s5: check and correct
   for (genvar w = 0; w < WORDS_PER_LINE; w++) begin : g_check
     sea_secded_dec #(
@@ -243,15 +323,25 @@ module sea_bank_data
     );
   end
 
+  // a victim line written in this cycle is not yet in the ram, so a snoop answered from it
+  // keeps the line s6 is writing
+  assign victim_bypass = victim_read_valid && victim_data_valid
+                         && victim_data_index == victim_read_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) victim_bypass_q <= 1'b0;
+    else victim_bypass_q <= victim_bypass;
+  end
+
   always_ff @(posedge clk) begin
     if (s5_valid_q) begin
-      s6_data_q <= s5_words;
+      if (!victim_bypass) s6_data_q <= s5_words;
       s6_single_q <= s5_single & {WORDS_PER_LINE{s5_q.array_read}};
       s6_double_q <= s5_double & {WORDS_PER_LINE{s5_q.array_read}};
       s6_syndrome_q <= s5_syndrome;
       s6_old_operand_q <= amo_operand(s5_words, s5_q.op.req.amo_wide, s5_q.op.req.amo_offset[5:2]);
       s6_operand_q <= amo_operand(
-          s5_q.op.req.data, s5_q.op.req.amo_wide, s5_q.op.req.amo_offset[5:2]
+          s5_payload_q.data, s5_q.op.req.amo_wide, s5_q.op.req.amo_offset[5:2]
       );
     end
   end
@@ -270,6 +360,7 @@ module sea_bank_data
 
   sea_amo_alu u_alu (
       .req        (s6_q.op.req),
+      .payload    (s6_payload_q),
       .line_in    (s6_data_q),
       .old_operand(s6_old_operand_q),
       .operand    (s6_operand_q),
@@ -303,6 +394,7 @@ module sea_bank_data
 
   assign replay_valid = ue_replay;
   assign replay_index = s6_q.op.wait_index;
+  assign replay_line = s6_q.op.req.line;
 
   assign rsp_valid = s6_response_op && !ue_replay;
   assign free_valid = rsp_valid;
@@ -314,10 +406,12 @@ module sea_bank_data
     rsp.txn  = s6_q.op.req.txn;
     rsp.kind = s6_kind;
     rsp.resp = RESP_OKAY;
+    rsp_data = '0;
     if (s6_q.dop == DOP_RESPOND) rsp.resp = s6_q.resp;
     else if (s6_ue) rsp.resp = RESP_SLVERR;
-    else if (s6_q.dop == DOP_LOAD) rsp.data = s6_data_q;
-    else if (s6_q.dop == DOP_RMW && s6_q.op.req.op == REQ_AMO) rsp.data = alu_old;
+    else if (s6_q.dop == DOP_LOAD) rsp_data = s6_data_q;
+    else if (s6_q.dop == DOP_RMW && s6_q.op.req.op == REQ_AMO) rsp_data = alu_old;
+    rsp.beats = response_beats(s6_q.op.req, rsp.kind, rsp.resp);
   end
 
   assign queue_push = s6_valid_q && !s6_ue && (s6_q.dop == DOP_RMW || s6_q.dop == DOP_SCRUB);
@@ -331,21 +425,26 @@ module sea_bank_data
 
   // an evicted or upgraded way no longer holds its line, so it is not scrubbed
   assign scrub_valid = s6_ce && !s6_ue && (s6_q.dop == DOP_LOAD || s6_q.dop == DOP_SNOOP);
-  assign scrub.line  = s6_q.op.req.line;
-  assign scrub.way   = s6_q.way;
+  assign scrub.line = s6_q.op.req.line;
+  assign scrub.way = s6_q.way;
 
   // snoop answer, from the array or a victim entry
+  assign victim_read_valid = s5_valid_q && s5_q.dop == DOP_SNOOP && s5_q.snoop_data
+                             && s5_q.snoop_from_victim;
+  assign victim_read_index = s5_q.victim_index;
+
   assign snoop_valid = s6_valid_q && s6_q.dop == DOP_SNOOP;
   always_comb begin
-    snoop_rsp    = '0;
-    snoop_rsp.op = s6_q.snoop_answer;
-    snoop_rsp.id = s6_q.op.snp.id;
+    snoop_rsp      = '0;
+    snoop_rsp.op   = s6_q.snoop_answer;
+    snoop_rsp.id   = s6_q.op.snp.id;
+    snoop_rsp.data = s6_q.snoop_data;
+    snoop_data     = s6_data_q;
     if (s6_q.snoop_data) begin
       if (s6_q.snoop_from_victim) begin
-        snoop_rsp.data   = victim_entry_data[s6_q.victim_index];
+        snoop_data       = victim_bypass_q ? s6_data_q : victim_read_data;
         snoop_rsp.poison = victim_entry_poison[s6_q.victim_index];
       end else begin
-        snoop_rsp.data   = s6_data_q;
         snoop_rsp.poison = s6_q.poison || s6_ue;
       end
     end

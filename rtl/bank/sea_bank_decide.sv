@@ -17,47 +17,51 @@ module sea_bank_decide
 ) (
     // s3 and the ops behind it
     input logic                              s3_valid,
-    input bank_op_t                          s3_op,
+    input pipe_op_t                          s3_op,
     input tag_entry_t [            WAYS-1:0] s3_entries,
     input logic       [            WAYS-1:0] s3_hits,
     input logic       [            WAYS-2:0] s3_plru,
     input logic       [           FILLS-1:0] s3_fill_match,
     input logic       [VICTIMS_PER_BANK-1:0] s3_victim_match,
     input logic       [            WAYS-1:0] s3_reserved,
+    input logic                              s3_held_line,
     input logic                              s3_error,
     input logic                              s3_error_uncorrectable,
     input logic       [           WAY_W-1:0] s3_error_way,
     input tag_entry_t                        s3_error_entry,
     input logic       [                 7:0] s3_error_syndrome,
     input logic                              s2_valid,
-    input bank_op_t                          s2_op,
+    input pipe_op_t                          s2_op,
     input logic                              s1_valid,
-    input bank_op_t                          s1_op,
+    input pipe_op_t                          s1_op,
+    // the op s0 holds for s1, of which only the kind, source and line are read
+    input logic                              held_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input pipe_op_t                          held_op,
+    // verilator lint_on UNUSEDSIGNAL
 
     // owners and resources
-    input logic [           FILLS-1:0]                  fill_valid,
-    input logic [           FILLS-1:0]                  fill_granted,
-    input logic [           FILLS-1:0]                  fill_draining,
-    input logic [           FILLS-1:0]                  fill_settled,
-    input logic [           FILLS-1:0]                  fill_upgrade,
-    input logic [           FILLS-1:0]                  fill_copy_lost,
-    input logic                                         fill_available,
-    input logic [      FILL_IDX_W-1:0]                  fill_index,
-    input logic [VICTIMS_PER_BANK-1:0]                  victim_valid,
-    input logic [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_line,
-    input logic [VICTIMS_PER_BANK-1:0]                  victim_draining,
-    input logic [VICTIMS_PER_BANK-1:0]                  victim_snooped,
-    input logic [VICTIMS_PER_BANK-1:0]                  victim_acked,
-    input logic                                         victim_available,
-    input logic [    VICTIM_IDX_W-1:0]                  victim_index,
-    input logic [           MSHRS-1:0]                  mshr_valid,
-    input logic [           MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line,
-    input logic [           MSHRS-1:0][ MSHR_GEN_W-1:0] mshr_gen,
-    input logic [           MSHRS-1:0]                  mshr_sent,
-    input logic [           MSHRS-1:0]                  mshr_granted,
-    input logic [           MSHRS-1:0][ FILL_IDX_W-1:0] mshr_fill,
-    input logic                                         mshr_available,
-    input logic                                         ring_match,
+    input logic [           FILLS-1:0]                 fill_valid,
+    input logic [           FILLS-1:0]                 fill_granted,
+    input logic [           FILLS-1:0]                 fill_draining,
+    input logic [           FILLS-1:0]                 fill_settled,
+    input logic [           FILLS-1:0]                 fill_upgrade,
+    input logic [           FILLS-1:0]                 fill_copy_lost,
+    input logic                                        fill_available,
+    input logic [      FILL_IDX_W-1:0]                 fill_index,
+    input logic [VICTIMS_PER_BANK-1:0]                 victim_valid,
+    input logic [VICTIMS_PER_BANK-1:0]                 victim_draining,
+    input logic [VICTIMS_PER_BANK-1:0]                 victim_snooped,
+    input logic [VICTIMS_PER_BANK-1:0]                 victim_acked,
+    input logic                                        victim_available,
+    input logic [    VICTIM_IDX_W-1:0]                 victim_index,
+    input logic [           MSHRS-1:0]                 mshr_valid,
+    input logic [           MSHRS-1:0][MSHR_GEN_W-1:0] mshr_gen,
+    input logic [           MSHRS-1:0]                 mshr_sent,
+    input logic [           MSHRS-1:0]                 mshr_granted,
+    input logic [           MSHRS-1:0][FILL_IDX_W-1:0] mshr_fill,
+    input logic                                        mshr_available,
+    input logic                                        ring_match,
 
     // data stages and array writes
     input logic         [                  2:0] stage_valid,
@@ -67,8 +71,12 @@ module sea_bank_decide
     input logic         [       WQ_COUNT_W-1:0] queue_count,
     input logic                                 force_slot,
     input logic                                 install_fire,
+    // same-line work in s4 to s6 or the write queue
+    input logic                                 line_busy,
     input logic                                 s6_tag_write,
     input logic                                 copy_busy,
+    // the s3 op's store data is not being read from the wait buffer this cycle
+    input logic                                 payload_hold,
 
     output logic stall,
     output logic kill,
@@ -207,11 +215,11 @@ module sea_bank_decide
   assign line = s3_op.req.line;
   assign set  = line[BANK_W+:SET_W];
 
-  // live owner matches; fill entries are only allocated here, victim entries also in s6
+  // live owner matches, from s2 and the allocations of the cycle before
   always_comb begin
     fill_hit = s3_fill_match & fill_valid;
     for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
-      victim_hit[v] = s3_victim_match[v] && victim_valid[v] && victim_line[v] == line;
+      victim_hit[v] = s3_victim_match[v] && victim_valid[v];
     end
   end
 
@@ -314,19 +322,12 @@ module sea_bank_decide
 
   // same-line work in s4 to s6 or a pending array write holds s3
   always_comb begin
-    same_line_busy = 1'b0;
+    same_line_busy = line_busy;
     rmw_in_flight  = '0;
     for (int unsigned s = 0; s < 3; s++) begin
-      if (stage_valid[s] && stage_cmd[s].op.req.line == line
-          && stage_cmd[s].dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_SNOOP, DOP_SCRUB}) begin
-        same_line_busy = 1'b1;
-      end
       if (stage_valid[s] && stage_cmd[s].dop inside {DOP_RMW, DOP_SCRUB}) begin
         rmw_in_flight = rmw_in_flight + 1'b1;
       end
-    end
-    for (int unsigned q = 0; q < WRITE_QUEUE_DEPTH; q++) begin
-      if (queue_valid[q] && queue_entry[q].line == line) same_line_busy = 1'b1;
     end
   end
 
@@ -339,7 +340,9 @@ module sea_bank_decide
                              || (s2_valid && s2_op.kind == OP_PORT && s2_op.source == SRC_REPLAY
                                  && s2_op.req.line == line)
                              || (s1_valid && s1_op.kind == OP_PORT && s1_op.source == SRC_REPLAY
-                                 && s1_op.req.line == line));
+                                 && s1_op.req.line == line)
+                             || (held_valid && held_op.kind == OP_PORT
+                                 && held_op.source == SRC_REPLAY && held_op.req.line == line));
 
   // grant pending snoop waits in the named mshr only while that request is unanswered
   always_comb begin
@@ -347,7 +350,7 @@ module sea_bank_decide
     held = s3_op.snp.grant_pending && !s3_op.snp.grant_tag.victim
            && s3_op.snp.grant_tag.bank == BANK_IDX_W'(BANK_INDEX)
            && 32'(s3_op.snp.grant_tag.index) < MSHRS
-           && mshr_valid[held_mshr] && mshr_line[held_mshr] == line
+           && s3_held_line && mshr_valid[held_mshr]
            && mshr_gen[held_mshr] == s3_op.snp.grant_tag.gen
            && mshr_sent[held_mshr] && !mshr_granted[held_mshr];
   end
@@ -424,10 +427,10 @@ module sea_bank_decide
                 want_tag_entry       = hit_entry;
                 want_tag_entry.state = MESI_M;
               end
-              if (s3_op.req.op == REQ_STORE && mask_whole_words(s3_op.req.mask)) begin
+              if (s3_op.req.op == REQ_STORE && s3_op.req.whole_words) begin
                 want_cmd_fields.dop         = DOP_STORE;
                 want_cmd_fields.array_write = 1'b1;
-                want_cmd_fields.word_enable = mask_words(s3_op.req.mask);
+                want_cmd_fields.word_enable = s3_op.req.words;
               end else begin
                 want_cmd_fields.dop        = DOP_RMW;
                 want_cmd_fields.array_read = 1'b1;
@@ -600,6 +603,7 @@ module sea_bank_decide
 
   // hold s3 for same-line work ahead, a forced array write or another tag writer
   assign stall = s3_valid && (same_line_busy || force_slot || install_fire || s6_tag_write
+                              || payload_hold
                               || (want_rmw_slot && !rmw_room)
                               || (want_fill_upgrade && upgrade_busy));
 
@@ -666,7 +670,7 @@ module sea_bank_decide
   // killed group placement in original order
   always_comb begin
     logic     [2:0] killed;
-    bank_op_t [2:0] ops;
+    pipe_op_t [2:0] ops;
     front_count       = '0;
     front_items       = '0;
     tail_count        = '0;

@@ -59,23 +59,31 @@ module sea_fill_buf
     input  logic     release_take,
 
     // wait list of the entry being filled
-    output logic      [  FILL_IDX_W:0] peek_owner,
-    output logic      [  FILL_IDX_W:0] peek_next_owner,
-    input  logic                       peek_valid,
-    input  logic      [WAIT_IDX_W-1:0] peek_index,
-    input  bank_req_t                  peek_req,
-    output logic                       pop,
-    output logic                       free_valid,
-    output logic      [WAIT_IDX_W-1:0] free_index,
+    output logic       [  FILL_IDX_W:0] peek_owner,
+    output logic       [  FILL_IDX_W:0] peek_next_owner,
+    input  logic                        peek_valid,
+    input  logic       [WAIT_IDX_W-1:0] peek_index,
+    input  pipe_req_t                   peek_req,
+    // the head's wide fields, present when the wait buffer read them for the fill path
+    input  wait_data_t                  peek_data,
+    input  logic                        peek_data_valid,
+    output logic                        engine_busy,
+    output logic                        pop,
+    output logic                        free_valid,
+    output logic       [WAIT_IDX_W-1:0] free_index,
 
-    output logic         rsp_valid,
-    output bank_rsp_t    rsp,
-    input  logic         rsp_ready,
-    output logic         snoop_valid,
-    output bank_snprsp_t snoop_rsp,
-    input  logic         snoop_ready,
-    output logic         err_valid,
-    output err_report_t  err,
+    output logic                     rsp_valid,
+    output rsp_head_t                rsp,
+    output logic        [LINE_W-1:0] rsp_data,
+    input  logic                     rsp_ready,
+    output logic                     rsp_waiting,
+    output logic                     snoop_valid,
+    output snoop_head_t              snoop_rsp,
+    output logic        [LINE_W-1:0] snoop_data,
+    input  logic                     snoop_ready,
+    output logic                     snoop_waiting,
+    output logic                     err_valid,
+    output err_report_t              err,
 
     // install through the tag write port and the data array
     output logic                    install_valid,
@@ -115,73 +123,84 @@ module sea_fill_buf
   } fill_phase_e;
 
   localparam int unsigned F = FILLS;
+
+  // a parked snoop is of the entry's own line and is released without its grant tag
+  typedef struct packed {
+    h2d_snp_op_e         op;
+    logic [SNP_ID_W-1:0] id;
+  } parked_snoop_t;
   localparam int unsigned INDEX_W = $clog2(F);
 
-  logic        [      F-1:0]                  valid_q;
-  fill_phase_e                                phase_q          [F];
-  logic        [      F-1:0][LINE_ADDR_W-1:0] line_q;
-  logic        [      F-1:0][      WAY_W-1:0] way_q;
-  logic        [      F-1:0]                  upgrade_q;
-  logic        [      F-1:0]                  local_ready_q;
-  logic        [      F-1:0]                  copy_lost_q;
-  logic        [      F-1:0]                  granted_q;
-  mesi_e                                      state_q          [F];
-  logic        [      F-1:0][            1:0] poison_q;
-  logic        [        1:0][     BEAT_W-1:0] ram_data;
-  logic        [        1:0]                  ram_write;
-  logic        [        1:0]                  copy_write;
-  logic        [        1:0][    INDEX_W-1:0] ram_write_index;
-  logic        [        1:0][     BEAT_W-1:0] ram_write_data;
-  logic                                       ram_read;
-  logic        [INDEX_W-1:0]                  ram_read_index;
-  logic        [ LINE_W-1:0]                  work_q;
-  logic                                       loaded_q;
-  logic                                       copy_q;
-  logic        [INDEX_W-1:0]                  copy_index_q;
-  logic        [ LINE_W-1:0]                  copy_data_q;
-  logic        [        1:0]                  copy_left_q;
-  logic        [      F-1:0]                  performed_q;
-  logic        [      F-1:0]                  unsatisfied_q;
-  logic        [      F-1:0]                  parked_q;
-  logic        [      F-1:0]                  release_q;
-  h2d_snp_t                                   snoop_q          [F];
+  logic          [      F-1:0]                  valid_q;
+  fill_phase_e                                  phase_q           [F];
+  logic          [      F-1:0][LINE_ADDR_W-1:0] line_q;
+  logic          [      F-1:0][      WAY_W-1:0] way_q;
+  logic          [      F-1:0]                  upgrade_q;
+  logic          [      F-1:0]                  local_ready_q;
+  logic          [      F-1:0]                  copy_lost_q;
+  logic          [      F-1:0]                  granted_q;
+  mesi_e                                        state_q           [F];
+  logic          [      F-1:0][            1:0] poison_q;
+  logic          [        1:0][     BEAT_W-1:0] ram_data;
+  logic          [        1:0]                  ram_write;
+  logic          [        1:0]                  copy_write;
+  logic          [        1:0][    INDEX_W-1:0] ram_write_index;
+  logic          [        1:0][     BEAT_W-1:0] ram_write_data;
+  logic                                         ram_read;
+  logic          [INDEX_W-1:0]                  ram_read_index;
+  logic          [ LINE_W-1:0]                  work_q;
+  logic                                         loaded_q;
+  logic                                         copy_q;
+  logic          [INDEX_W-1:0]                  copy_index_q;
+  logic          [ LINE_W-1:0]                  copy_data_q;
+  logic          [        1:0]                  copy_left_q;
+  logic          [      F-1:0]                  performed_q;
+  logic          [      F-1:0]                  unsatisfied_q;
+  logic          [      F-1:0]                  parked_q;
+  logic          [      F-1:0]                  release_q;
+  parked_snoop_t                                snoop_q           [F];
 
-  logic                                       active_q;
-  logic        [INDEX_W-1:0]                  active_index_q;
-  logic                                       pick_valid;
-  logic        [INDEX_W-1:0]                  release_index;
-  logic        [INDEX_W-1:0]                  pick_index;
+  logic                                         active_q;
+  logic          [INDEX_W-1:0]                  active_index_q;
+  logic                                         pick_valid;
+  logic          [INDEX_W-1:0]                  release_index;
+  logic          [INDEX_W-1:0]                  pick_index;
 
-  mesi_e                                      active_state;
-  logic                                       active_poison;
-  logic        [ LINE_W-1:0]                  active_data;
-  logic                                       head_satisfied;
-  logic                                       do_snoop;
-  logic                                       do_perform;
-  logic                                       do_unsatisfied;
-  logic                                       do_finish;
-  logic                                       park_active;
-  logic                                       head_amo;
-  logic                                       amo_capture;
-  logic                                       amo_ready_q;
-  logic        [       63:0]                  amo_old_q;
-  logic        [       63:0]                  amo_operand_q;
-  logic                                       finish_drain;
-  logic        [ LINE_W-1:0]                  alu_line;
-  logic        [ LINE_W-1:0]                  alu_old;
-  mesi_e                                      snoop_next_state;
+  mesi_e                                        active_state;
+  logic                                         active_poison;
+  logic          [ LINE_W-1:0]                  active_data;
+  logic                                         head_satisfied;
+  logic                                         do_snoop;
+  logic                                         do_perform;
+  logic                                         do_unsatisfied;
+  logic                                         do_finish;
+  logic                                         park_active;
+  logic                                         head_amo;
+  logic                                         amo_capture;
+  logic                                         amo_ready_q;
+  logic          [       63:0]                  amo_old_q;
+  logic          [       63:0]                  amo_operand_q;
+  logic          [       63:0]                  amo_compare_q;
+  wait_data_t                                   alu_payload;
+  logic                                         finish_drain;
+  logic          [ LINE_W-1:0]                  alu_line;
+  logic          [ LINE_W-1:0]                  alu_old;
+  mesi_e                                        snoop_next_state;
 
-  logic        [      F-1:0]                  parked_ready;
-  logic                                       yield;
-  logic        [        1:0]                  save_write;
-  logic        [        1:0]                  saved_q;
-  logic                                       yield_done;
+  logic          [      F-1:0]                  parked_ready;
+  logic                                         yield;
+  logic          [        1:0]                  save_write;
+  logic          [        1:0]                  saved_q;
+  logic                                         yield_done;
 
-  logic                                       hold_valid;
-  logic        [INDEX_W-1:0]                  hold_index;
-  logic                                       hold_blocked;
-  logic                                       hold_release;
-  logic        [      F-1:0]                  release_now;
+  logic                                         install_idle;
+  logic                                         install_want;
+  logic                                         install_pending_q;
+  logic                                         hold_valid;
+  logic          [INDEX_W-1:0]                  hold_index;
+  logic                                         hold_blocked;
+  logic                                         hold_release;
+  logic          [      F-1:0]                  release_now;
 
   function automatic logic line_draining(
       input logic [LINE_ADDR_W-1:0] line, input logic [F-1:0] fill_valid,
@@ -232,6 +251,7 @@ module sea_fill_buf
     end
   end
 
+  assign engine_busy   = active_q || pick_valid;
   assign active_state  = state_q[active_index_q];
   assign active_poison = |poison_q[active_index_q];
   assign active_data   = loaded_q ? work_q : ram_data;
@@ -268,7 +288,8 @@ module sea_fill_buf
   for (genvar h = 0; h < 2; h++) begin : g_half
     sea_ram_1r1w #(
         .DEPTH(F),
-        .WIDTH(BEAT_W)
+        .WIDTH(BEAT_W),
+        .FLOP_BITS(RAM_FLOP_BITS_MAX)
     ) u_ram (
         .clk          (clk),
         .read_enable  (ram_read),
@@ -289,6 +310,7 @@ module sea_fill_buf
 
   sea_amo_alu u_alu (
       .req        (peek_req),
+      .payload    (alu_payload),
       .line_in    (active_data),
       .old_operand(amo_old_q),
       .operand    (amo_operand_q),
@@ -296,8 +318,14 @@ module sea_fill_buf
       .old_value  (alu_old)
   );
 
-  // an atomic waiter takes two cycles: its operands are selected into registers, then added
+  // an atomic waiter takes two cycles: its operands are selected into registers, then added;
+  // after the first it no longer needs the wait buffer's read port
   assign head_amo = peek_req.op == REQ_AMO;
+
+  always_comb begin
+    alu_payload             = peek_data;
+    alu_payload.amo_compare = amo_compare_q;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) amo_ready_q <= 1'b0;
@@ -307,7 +335,8 @@ module sea_fill_buf
   always_ff @(posedge clk) begin
     if (amo_capture) begin
       amo_old_q     <= amo_operand(active_data, peek_req.amo_wide, peek_req.amo_offset[5:2]);
-      amo_operand_q <= amo_operand(peek_req.data, peek_req.amo_wide, peek_req.amo_offset[5:2]);
+      amo_operand_q <= amo_operand(peek_data.data, peek_req.amo_wide, peek_req.amo_offset[5:2]);
+      amo_compare_q <= peek_data.amo_compare;
     end
   end
 
@@ -334,15 +363,22 @@ module sea_fill_buf
     do_unsatisfied = 1'b0;
     do_finish      = 1'b0;
     amo_capture    = 1'b0;
+    rsp_waiting    = 1'b0;
+    snoop_waiting  = 1'b0;
     if (active_q && !yield) begin
       if (parked_q[active_index_q]
           && (performed_q[active_index_q] || !peek_valid || unsatisfied_q[active_index_q]
               || !head_satisfied)) begin
-        do_snoop = snoop_ready;
+        do_snoop      = snoop_ready;
+        snoop_waiting = !snoop_ready;
       end else if (peek_valid && !unsatisfied_q[active_index_q]) begin
         if (!head_satisfied) do_unsatisfied = 1'b1;
-        else if (head_amo && !amo_ready_q) amo_capture = 1'b1;
-        else do_perform = rsp_ready;
+        else if (head_amo && !amo_ready_q) amo_capture = peek_data_valid;
+        else if (peek_req.op == REQ_STORE && !peek_data_valid) do_perform = 1'b0;
+        else begin
+          do_perform  = rsp_ready;
+          rsp_waiting = !rsp_ready;
+        end
       end else if ((active_state == MESI_I && !park_active) || install_grant) begin
         do_finish = 1'b1;
       end
@@ -370,42 +406,58 @@ module sea_fill_buf
   assign hold_release = hold_valid && !hold_blocked && !do_finish;
   assign drain_start = (do_finish && finish_drain) || hold_release;
 
-  // install request
-  assign install_valid = active_q && !parked_q[active_index_q]
-                         && !(peek_valid && !unsatisfied_q[active_index_q])
-                         && active_state != MESI_I;
-  assign install_set = line_q[active_index_q][BANK_W+:SET_W];
-  assign install_way = way_q[active_index_q];
-  assign install_data = active_data;
-  always_comb begin
-    install_entry        = '0;
-    install_entry.tag    = TAG_MAX_W'(line_q[active_index_q] >> (SET_W + BANK_W));
-    install_entry.state  = active_state;
-    install_entry.owner  = OWNER_HOST;
-    install_entry.poison = active_poison;
+  // install request, registered so that the active entry's line, way and state muxes stay off
+  // the tag write port and the s3 hold. a request seen in one cycle is offered in the next
+  // while the entry has no waiter or parked snoop; an entry that finishes, or whose snoop
+  // parks or copy is lost in between, withdraws it
+  assign install_idle = active_q && !parked_q[active_index_q]
+                        && !(peek_valid && !unsatisfied_q[active_index_q]);
+  assign install_want = install_idle && active_state != MESI_I;
+  assign install_valid = install_pending_q && install_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) install_pending_q <= 1'b0;
+    else begin
+      install_pending_q <= install_want && !install_grant && !park_active
+                           && !(lost_valid && lost_index[INDEX_W-1:0] == active_index_q);
+    end
   end
 
+  always_ff @(posedge clk) begin
+    install_set          <= line_q[active_index_q][BANK_W+:SET_W];
+    install_way          <= way_q[active_index_q];
+    install_entry        <= '0;
+    install_entry.tag    <= TAG_MAX_W'(line_q[active_index_q] >> (SET_W + BANK_W));
+    install_entry.state  <= active_state;
+    install_entry.owner  <= OWNER_HOST;
+    install_entry.poison <= active_poison;
+  end
+
+  assign install_data = active_data;
+
   // waiter completion
-  assign pop        = do_perform;
-  assign free_valid = do_perform;
-  assign free_index = peek_index;
-  assign rsp_valid  = do_perform;
+  assign pop          = do_perform;
+  assign free_valid   = do_perform;
+  assign free_index   = peek_index;
+  assign rsp_valid    = do_perform;
   always_comb begin
     rsp      = '0;
     rsp.port = peek_req.port;
     rsp.txn  = peek_req.txn;
     rsp.resp = active_poison ? RESP_SLVERR : RESP_OKAY;
+    rsp_data = '0;
     unique case (peek_req.op)
       REQ_LOAD: begin
         rsp.kind = RSP_KIND_READ;
-        rsp.data = active_data;
+        rsp_data = active_data;
       end
       REQ_AMO: begin
         rsp.kind = RSP_KIND_AMO;
-        rsp.data = active_poison ? '0 : alu_old;
+        rsp_data = active_poison ? '0 : alu_old;
       end
       default: rsp.kind = RSP_KIND_WRITE;
     endcase
+    rsp.beats = response_beats(peek_req, rsp.kind, rsp.resp);
   end
 
   assign err_valid = do_perform && active_poison;
@@ -424,7 +476,8 @@ module sea_fill_buf
     snoop_rsp        = '0;
     snoop_rsp.id     = snoop_q[active_index_q].id;
     snoop_rsp.poison = active_poison;
-    snoop_rsp.data   = active_data;
+    snoop_rsp.data   = active_state == MESI_M;
+    snoop_data       = active_data;
     snoop_next_state = active_state;
     if (snoop_q[active_index_q].op == SNP_INV) begin
       snoop_rsp.op     = active_state == MESI_M ? SRSP_I_FWD_M : SRSP_I;
@@ -449,8 +502,10 @@ module sea_fill_buf
         release_index = INDEX_W'(f);
       end
     end
-    release_snoop               = snoop_q[release_index];
-    release_snoop.grant_pending = 1'b0;
+    release_snoop      = '0;
+    release_snoop.op   = snoop_q[release_index].op;
+    release_snoop.id   = snoop_q[release_index].id;
+    release_snoop.line = line_q[release_index];
   end
 
   always_comb begin
@@ -577,7 +632,10 @@ module sea_fill_buf
       poison_q[copy_index[INDEX_W-1:0]] <= {2{copy_poison}};
     end
     if (beat_valid) poison_q[beat_fill[INDEX_W-1:0]][beat_index] <= beat_poison;
-    if (park_valid) snoop_q[park_index[INDEX_W-1:0]] <= park_snoop;
+    if (park_valid) begin
+      snoop_q[park_index[INDEX_W-1:0]].op <= park_snoop.op;
+      snoop_q[park_index[INDEX_W-1:0]].id <= park_snoop.id;
+    end
     if (active_q) begin
       work_q <= active_data;
       if (do_perform && peek_req.op != REQ_LOAD && !active_poison) work_q <= alu_line;

@@ -20,10 +20,10 @@ module sea_wait_buf
     output logic                       alloc_available,
     output logic      [WAIT_IDX_W-1:0] alloc_index,
 
-    // arrivals waiting for s0, and the wide fields of the op s0 issues, a cycle later
-    input  logic       [WAIT_IDX_W-1:0] fresh_index,
-    output bank_req_t                   fresh_req,
-    input  logic                        read_valid,
+
+    // one ram read port: the s3 op's wide fields, else the head waiter of the fill being
+    // drained; the data comes a cycle later
+    input  logic                        read_pipe,
     input  logic       [WAIT_IDX_W-1:0] read_index,
     output wait_data_t                  read_data,
 
@@ -50,26 +50,27 @@ module sea_wait_buf
     input  logic      [  FILL_IDX_W:0] peek_a_next_owner,
     output logic                       peek_a_valid,
     output logic      [WAIT_IDX_W-1:0] peek_a_index,
-    output bank_req_t                  peek_a_req,
+    output pipe_req_t                  peek_a_req,
+    output logic                       peek_a_data_valid,
     input  logic                       pop_a,
     input  logic      [  FILL_IDX_W:0] peek_b_owner,
     output logic                       peek_b_valid,
     output logic      [WAIT_IDX_W-1:0] peek_b_index,
-    output bank_req_t                  peek_b_req,
-    output logic                       peek_b_retried,
     input  logic                       pop_b,
 
     output logic [OWNERS-1:0] owner_nonempty,
 
-    // replay ring: up to four pushes at the front, three at the tail
+    // replay ring: up to five pushes at the front, four at the tail
     input  logic      [           2:0]                 ring_front_count,
-    input  logic      [           3:0][WAIT_IDX_W-1:0] ring_front_items,
-    input  logic      [           1:0]                 ring_tail_count,
-    input  logic      [           2:0][WAIT_IDX_W-1:0] ring_tail_items,
+    input  logic      [           4:0][WAIT_IDX_W-1:0] ring_front_items,
+    input  logic      [           2:0]                 ring_tail_count,
+    input  logic      [           3:0][WAIT_IDX_W-1:0] ring_tail_items,
     output logic                                       ring_valid,
     output logic      [WAIT_IDX_W-1:0]                 ring_head_index,
-    output bank_req_t                                  ring_head_req,
-    output logic                                       ring_head_retried,
+    // the request s0 may take from the ring or a draining list, by its entry
+    input  logic      [WAIT_IDX_W-1:0]                 issue_index,
+    output pipe_req_t                                  issue_req,
+    output logic                                       issue_retried,
     input  logic                                       ring_pop,
 
     input  logic [LINE_ADDR_W-1:0] check_line,
@@ -79,38 +80,40 @@ module sea_wait_buf
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  logic          [ IDX_W-1:0]            free_a;
-  logic          [ IDX_W-1:0]            free_b;
-  logic          [ IDX_W-1:0]            retried;
-  logic          [ IDX_W-1:0]            append_entry;
-  logic          [ IDX_W-1:0]            front_entry;
-  logic          [ OWN_W-1:0]            append_to;
-  logic          [ OWN_W-1:0]            front_to;
-  logic          [ OWN_W-1:0]            peek_a_from;
-  logic          [ OWN_W-1:0]            peek_a_next_from;
-  logic          [ IDX_W-1:0]            fresh_entry;
-  logic          [ IDX_W-1:0]            read_entry;
-  wait_data_t                            peek_a_data;
-  logic          [ OWN_W-1:0]            peek_b_from;
-  logic          [ OWN_W-1:0]            splice_from;
-  logic          [ IDX_W-1:0]            alloc_entry;
-  logic          [       3:0][IDX_W-1:0] front_items;
-  logic          [       2:0][IDX_W-1:0] tail_items;
-  logic          [ WAITS-1:0]            valid_q;
-  logic          [ WAITS-1:0]            in_ring_q;
-  logic          [ WAITS-1:0]            retried_q;
-  wait_control_t                         control_q        [ WAITS];
-  logic          [ IDX_W-1:0]            next_q           [ WAITS];
-  logic          [ IDX_W-1:0]            next_d           [ WAITS];
-  logic          [ IDX_W-1:0]            head_q           [OWNERS];
-  logic          [ IDX_W-1:0]            head_d           [OWNERS];
-  logic          [ IDX_W-1:0]            tail_q           [OWNERS];
-  logic          [ IDX_W-1:0]            tail_d           [OWNERS];
-  logic          [OWNERS-1:0]            nonempty_q;
-  logic          [OWNERS-1:0]            nonempty_d;
-  logic          [ IDX_W-1:0]            ring_q           [  RING];
-  logic          [RING_W-1:0]            ring_head_q;
-  logic          [  RING_W:0]            ring_count_q;
+  logic      [ IDX_W-1:0]            free_a;
+  logic      [ IDX_W-1:0]            free_b;
+  logic      [ IDX_W-1:0]            retried;
+  logic      [ IDX_W-1:0]            append_entry;
+  logic      [ IDX_W-1:0]            front_entry;
+  logic      [ OWN_W-1:0]            append_to;
+  logic      [ OWN_W-1:0]            front_to;
+  logic      [ OWN_W-1:0]            peek_a_from;
+  logic      [ OWN_W-1:0]            peek_a_next_from;
+  logic      [ IDX_W-1:0]            read_entry;
+  logic      [ IDX_W-1:0]            ram_read_entry;
+  logic      [ IDX_W-1:0]            fill_read_entry;
+  logic      [ IDX_W-1:0]            fill_read_entry_q;
+  logic                              fill_read_q;
+  logic      [ OWN_W-1:0]            peek_b_from;
+  logic      [ OWN_W-1:0]            splice_from;
+  logic      [ IDX_W-1:0]            alloc_entry;
+  logic      [       4:0][IDX_W-1:0] front_items;
+  logic      [       3:0][IDX_W-1:0] tail_items;
+  logic      [ WAITS-1:0]            valid_q;
+  logic      [ WAITS-1:0]            in_ring_q;
+  logic      [ WAITS-1:0]            retried_q;
+  pipe_req_t                         control_q         [ WAITS];
+  logic      [ IDX_W-1:0]            next_q            [ WAITS];
+  logic      [ IDX_W-1:0]            next_d            [ WAITS];
+  logic      [ IDX_W-1:0]            head_q            [OWNERS];
+  logic      [ IDX_W-1:0]            head_d            [OWNERS];
+  logic      [ IDX_W-1:0]            tail_q            [OWNERS];
+  logic      [ IDX_W-1:0]            tail_d            [OWNERS];
+  logic      [OWNERS-1:0]            nonempty_q;
+  logic      [OWNERS-1:0]            nonempty_d;
+  logic      [ IDX_W-1:0]            ring_q            [  RING];
+  logic      [RING_W-1:0]            ring_head_q;
+  logic      [  RING_W:0]            ring_count_q;
 
   assign free_a           = free_a_index[IDX_W-1:0];
   assign free_b           = free_b_index[IDX_W-1:0];
@@ -121,14 +124,13 @@ module sea_wait_buf
   assign front_to         = front_owner[OWN_W-1:0];
   assign peek_a_from      = peek_a_owner[OWN_W-1:0];
   assign peek_a_next_from = peek_a_next_owner[OWN_W-1:0];
-  assign fresh_entry      = fresh_index[IDX_W-1:0];
   assign read_entry       = read_index[IDX_W-1:0];
   assign peek_b_from      = peek_b_owner[OWN_W-1:0];
   assign splice_from      = splice_owner[OWN_W-1:0];
   assign alloc_index      = WAIT_IDX_W'(alloc_entry);
   always_comb begin
-    for (int unsigned i = 0; i < 4; i++) front_items[i] = ring_front_items[i][IDX_W-1:0];
-    for (int unsigned i = 0; i < 3; i++) tail_items[i] = ring_tail_items[i][IDX_W-1:0];
+    for (int unsigned i = 0; i < 5; i++) front_items[i] = ring_front_items[i][IDX_W-1:0];
+    for (int unsigned i = 0; i < 4; i++) tail_items[i] = ring_tail_items[i][IDX_W-1:0];
   end
 
   // first free entry
@@ -165,40 +167,39 @@ module sea_wait_buf
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_valid) control_q[alloc_entry] <= wait_control_of(alloc_req);
+    if (alloc_valid) control_q[alloc_entry] <= pipe_req_of(alloc_req);
   end
 
-  // store data, mask and compare value in two rams written together: one read port serves
-  // the op that s0 issues, the other the head waiter of the fill being drained
+  // store data, mask and compare value, written once at arrival
+  // the fill path reads its next head from its own pop alone, so the address is off the s3
+  // and s0 paths; the data is used only if the entry read is still the head a cycle later
+  assign fill_read_entry = pop_a ? next_q[head_q[peek_a_from]] : head_q[peek_a_next_from];
+  assign ram_read_entry  = read_pipe ? read_entry : fill_read_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill_read_q <= 1'b0;
+    else fill_read_q <= !read_pipe;
+  end
+
+  always_ff @(posedge clk) begin
+    fill_read_entry_q <= fill_read_entry;
+  end
+
+  assign peek_a_data_valid = fill_read_q && fill_read_entry_q == head_q[peek_a_from];
+
   sea_ram_1r1w #(
       .DEPTH(WAITS),
-      .WIDTH(WAIT_DATA_W)
-  ) u_issue_ram (
+      .WIDTH(WAIT_DATA_W),
+      .FLOP_BITS(RAM_FLOP_BITS_MAX)
+  ) u_ram (
       .clk          (clk),
-      .read_enable  (read_valid),
-      .read_address (read_entry),
+      .read_enable  (1'b1),
+      .read_address (ram_read_entry),
       .read_data    (read_data),
       .write_enable (alloc_valid),
       .write_address(alloc_entry),
       .write_data   (wait_data_of(alloc_req))
   );
-
-  // the address is the list head after this cycle's updates, so the data is the head's
-  // in the next cycle
-  sea_ram_1r1w #(
-      .DEPTH(WAITS),
-      .WIDTH(WAIT_DATA_W)
-  ) u_fill_ram (
-      .clk          (clk),
-      .read_enable  (1'b1),
-      .read_address (head_d[peek_a_next_from]),
-      .read_data    (peek_a_data),
-      .write_enable (alloc_valid),
-      .write_address(alloc_entry),
-      .write_data   (wait_data_of(alloc_req))
-  );
-
-  assign fresh_req = request_of(control_q[fresh_entry]);
 
   // owner lists, pops first, then a push at the front, then an append
   always_comb begin
@@ -256,17 +257,15 @@ module sea_wait_buf
 
   assign peek_a_valid = nonempty_q[peek_a_from];
   assign peek_a_index = WAIT_IDX_W'(head_q[peek_a_from]);
-  assign peek_a_req = with_wait_data(request_of(control_q[head_q[peek_a_from]]), peek_a_data);
+  assign peek_a_req = control_q[head_q[peek_a_from]];
   assign peek_b_valid = nonempty_q[peek_b_from];
   assign peek_b_index = WAIT_IDX_W'(head_q[peek_b_from]);
-  assign peek_b_req = request_of(control_q[head_q[peek_b_from]]);
-  assign peek_b_retried = retried_q[head_q[peek_b_from]];
 
   // replay ring
   assign ring_valid = ring_count_q != '0;
   assign ring_head_index = WAIT_IDX_W'(ring_q[ring_head_q]);
-  assign ring_head_req = request_of(control_q[ring_q[ring_head_q]]);
-  assign ring_head_retried = retried_q[ring_q[ring_head_q]];
+  assign issue_req = control_q[issue_index[IDX_W-1:0]];
+  assign issue_retried = retried_q[issue_index[IDX_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -283,10 +282,10 @@ module sea_wait_buf
         head  = head + 1'b1;
         count = count - 1'b1;
       end
-      for (int unsigned i = 0; i < 4; i++) begin
+      for (int unsigned i = 0; i < 5; i++) begin
         if (i < ring_front_count) in_ring_q[front_items[i]] <= 1'b1;
       end
-      for (int unsigned i = 0; i < 3; i++) begin
+      for (int unsigned i = 0; i < 4; i++) begin
         if (i < ring_tail_count) in_ring_q[tail_items[i]] <= 1'b1;
       end
       head = head - RING_W'(ring_front_count);
@@ -301,10 +300,10 @@ module sea_wait_buf
     front = ring_head_q + ((ring_pop && ring_valid) ? RING_W'(1) : RING_W'(0))
             - RING_W'(ring_front_count);
     tail = ring_head_q + RING_W'(ring_count_q);
-    for (int unsigned i = 0; i < 4; i++) begin
+    for (int unsigned i = 0; i < 5; i++) begin
       if (i < ring_front_count) ring_q[front+RING_W'(i)] <= front_items[i];
     end
-    for (int unsigned i = 0; i < 3; i++) begin
+    for (int unsigned i = 0; i < 4; i++) begin
       if (i < ring_tail_count) ring_q[tail+RING_W'(i)] <= tail_items[i];
     end
   end

@@ -28,25 +28,36 @@ module sea_bank_checker
     input logic         snprsp_valid,
     input logic         snprsp_ready,
     input bank_snprsp_t snprsp,
+    input logic         snp_data_valid,
+    input logic         snp_data_ready,
+    input d2h_data_t    snp_data,
+    input logic         wb_data_valid,
+    input logic         wb_data_ready,
+    input d2h_data_t    wb_data,
     input logic         lrsp_valid,
     input h2d_rsp_t     lrsp,
     input logic         sweep_done,
 
-    input logic                                      s3_valid,
-    input logic                                      s3_stall,
-    input logic                                      s3_error,
-    input logic [        WAYS-1:0]                   s3_hits,
-    input logic [       MSHRS-1:0]                   mshr_valid,
-    input logic [       MSHRS-1:0][ LINE_ADDR_W-1:0] mshr_line,
-    input logic [       MSHRS-1:0][  MSHR_GEN_W-1:0] mshr_gen,
-    input logic [       FILLS-1:0]                   fill_valid,
-    input logic [       FILLS-1:0]                   fill_settled,
-    input logic [       FILLS-1:0]                   fill_parked,
-    input logic [       FILLS-1:0][ LINE_ADDR_W-1:0] fill_line,
-    input logic [       FILLS-1:0][$clog2(WAYS)-1:0] fill_way,
-    input logic [        WAYS-1:0]                   s3_reserved,
-    input logic                                      fill_alloc_upgrade,
-    input logic [$clog2(WAYS)-1:0]                   fill_alloc_way,
+    input logic                                                   s3_valid,
+    input logic                                                   s3_line_busy,
+    input logic         [                  2:0]                   stage_valid,
+    input data_cmd_t    [                  2:0]                   stage_cmd,
+    input logic         [WRITE_QUEUE_DEPTH-1:0]                   queue_valid,
+    input array_write_t [WRITE_QUEUE_DEPTH-1:0]                   queue_entry,
+    input logic                                                   s3_stall,
+    input logic                                                   s3_error,
+    input logic         [             WAYS-1:0]                   s3_hits,
+    input logic         [            MSHRS-1:0]                   mshr_valid,
+    input logic         [            MSHRS-1:0][ LINE_ADDR_W-1:0] mshr_line,
+    input logic         [            MSHRS-1:0][  MSHR_GEN_W-1:0] mshr_gen,
+    input logic         [            FILLS-1:0]                   fill_valid,
+    input logic         [            FILLS-1:0]                   fill_settled,
+    input logic         [            FILLS-1:0]                   fill_parked,
+    input logic         [            FILLS-1:0][ LINE_ADDR_W-1:0] fill_line,
+    input logic         [            FILLS-1:0][$clog2(WAYS)-1:0] fill_way,
+    input logic         [             WAYS-1:0]                   s3_reserved,
+    input logic                                                   fill_alloc_upgrade,
+    input logic         [     $clog2(WAYS)-1:0]                   fill_alloc_way,
 
     input logic                                   mshr_alloc,
     input logic                                   mshr_available,
@@ -66,6 +77,11 @@ module sea_bank_checker
     input logic                                   splice_valid,
     input logic [                   FILL_IDX_W:0] splice_owner,
     input logic [                 WAIT_IDX_W-1:0] append_index,
+    input logic                                   list_append_valid,
+    input logic [                   FILL_IDX_W:0] list_append_owner,
+    input logic [                 WAIT_IDX_W-1:0] list_append_index,
+    input logic                                   list_splice_valid,
+    input logic [                   FILL_IDX_W:0] list_splice_owner,
     input logic                                   owner_front_valid,
     input logic [                   FILL_IDX_W:0] owner_front_owner,
     input logic [                 WAIT_IDX_W-1:0] owner_front_index,
@@ -82,7 +98,7 @@ module sea_bank_checker
     input logic                                   install_fire,
     input logic                                   s6_tag_write,
 
-    input line_op_t                                         s3_op,
+    input pipe_op_t                                         s3_op,
     input logic                                             cmd_valid,
     input data_op_e                                         cmd_dop,
     input logic                                             fill_alloc_index_valid,
@@ -116,6 +132,71 @@ module sea_bank_checker
   assert property (snp_valid && !snp_ready |=> snp_valid && $stable(snp));
   assert_snprsp_stable :
   assert property (snprsp_valid && !snprsp_ready |=> snprsp_valid && $stable(snprsp));
+  assert_snp_data_stable :
+  assert property (snp_data_valid && !snp_data_ready |=> snp_data_valid && $stable(snp_data));
+  assert_wb_data_stable :
+  assert property (wb_data_valid && !wb_data_ready |=> wb_data_valid && $stable(wb_data));
+
+  // the second beat of a read follows its first at once
+  assert_rsp_beats_together :
+  assert property (rsp_valid && rsp_ready && !rsp.last
+                   |=> rsp_valid && rsp.beat && rsp.last && rsp.port == $past(
+      rsp.port
+  ) && rsp.txn == $past(
+      rsp.txn
+  ) && !$past(
+      rsp.beat
+  ));
+
+  // link data beats of one line go beat zero, then beat one
+  logic                  snp_data_second_q;
+  logic                  wb_data_second_q;
+  logic [LINK_TAG_W-1:0] snp_data_tag_q;
+  logic [LINK_TAG_W-1:0] wb_data_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_data_second_q <= 1'b0;
+      wb_data_second_q  <= 1'b0;
+    end else begin
+      if (snp_data_valid && snp_data_ready) snp_data_second_q <= !snp_data.beat;
+      if (wb_data_valid && wb_data_ready) wb_data_second_q <= !wb_data.beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snp_data_valid && snp_data_ready) snp_data_tag_q <= snp_data.tag;
+    if (wb_data_valid && wb_data_ready) wb_data_tag_q <= wb_data.tag;
+  end
+
+  assert_snp_data_order :
+  assert property (snp_data_valid |-> snp_data.kind == DDATA_SNOOP
+                   && snp_data.beat == snp_data_second_q
+                   && (!snp_data_second_q || snp_data.tag == snp_data_tag_q));
+  assert_wb_data_order :
+  assert property (wb_data_valid |-> wb_data.kind == DDATA_WRITEBACK
+                   && wb_data.beat == wb_data_second_q
+                   && (!wb_data_second_q || wb_data.tag == wb_data_tag_q));
+
+  // the same-line hold followed from s2 equals a direct compare against s4 to s6 and the
+  // write queue
+  logic s3_line_busy_direct;
+
+  always_comb begin
+    s3_line_busy_direct = 1'b0;
+    for (int unsigned s = 0; s < 3; s++) begin
+      if (stage_valid[s] && stage_cmd[s].op.req.line == s3_op.req.line
+          && stage_cmd[s].dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_SNOOP, DOP_SCRUB}) begin
+        s3_line_busy_direct = 1'b1;
+      end
+    end
+    for (int unsigned q = 0; q < WRITE_QUEUE_DEPTH; q++) begin
+      if (queue_valid[q] && queue_entry[q].line == s3_op.req.line) s3_line_busy_direct = 1'b1;
+    end
+  end
+
+  assert_line_busy_tracked :
+  assert property (s3_valid |-> s3_line_busy == s3_line_busy_direct);
 
   // nothing is accepted before the tag sweep ends
   assert_sweep_first :
@@ -240,9 +321,9 @@ module sea_bank_checker
   logic             append_ordered;
   logic             front_ordered;
 
-  assign append_to    = append_owner[OWN_W-1:0];
+  assign append_to    = list_append_owner[OWN_W-1:0];
   assign front_to     = owner_front_owner[OWN_W-1:0];
-  assign append_entry = append_index[IDX_W-1:0];
+  assign append_entry = list_append_index[IDX_W-1:0];
   assign front_entry  = owner_front_index[IDX_W-1:0];
 
   always_ff @(posedge clk) begin
@@ -256,7 +337,7 @@ module sea_bank_checker
       end
       if (pop_a) listed_q[peek_a_index[IDX_W-1:0]] <= 1'b0;
       if (pop_b) listed_q[peek_b_index[IDX_W-1:0]] <= 1'b0;
-      if (append_valid) begin
+      if (list_append_valid) begin
         listed_q[append_entry] <= 1'b1;
         member_q[append_entry] <= append_to;
       end
@@ -265,9 +346,9 @@ module sea_bank_checker
         member_q[front_entry] <= front_to;
       end
       // a spliced list joins the owner appended to, behind the appended entry
-      if (splice_valid) begin
+      if (list_splice_valid) begin
         for (int unsigned w = 0; w < WAITS; w++) begin
-          if (listed_q[w] && member_q[w] == splice_owner[OWN_W-1:0]) member_q[w] <= append_to;
+          if (listed_q[w] && member_q[w] == list_splice_owner[OWN_W-1:0]) member_q[w] <= append_to;
         end
       end
     end
@@ -287,7 +368,7 @@ module sea_bank_checker
   end
 
   assert_append_order :
-  assert property (append_valid |-> append_ordered);
+  assert property (list_append_valid |-> append_ordered);
   assert_front_order :
   assert property (owner_front_valid |-> front_ordered);
   assert_list_matches :

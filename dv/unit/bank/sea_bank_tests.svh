@@ -531,11 +531,11 @@ class sea_bank_tests;
     expected = model.current(victims[0]);
     snooper.submit(SNP_INV, victims[0]);
     expect_answer(victims[0], 0, SRSP_I_FWD_M, "SnpInv on a victim entry", answer);
-    check(answer.rsp.data == expected && !answer.rsp.poison, "victim entry forwarded wrong data");
+    check(answer.data == expected && !answer.poison, "victim entry forwarded wrong data");
     expected = model.current(victims[1]);
     snooper.submit(SNP_SHARED, victims[1]);
     expect_answer(victims[1], 0, SRSP_I_FWD_M, "SnpShared on a victim entry", answer);
-    check(answer.rsp.data == expected && !answer.rsp.poison, "victim entry forwarded wrong data");
+    check(answer.data == expected && !answer.poison, "victim entry forwarded wrong data");
 
     // a load of a victim line waits for the WbAck
     load_serial = env.load(victims[0]);
@@ -592,7 +592,7 @@ class sea_bank_tests;
       bit found;
       found = 1'b0;
       foreach (images[i]) begin
-        if (images[i] == answer.rsp.data) begin
+        if (images[i] == answer.data) begin
           found = 1'b1;
         end
       end
@@ -1539,7 +1539,7 @@ class sea_bank_tests;
       check(answer.held, "snoop was not held in its mshr");
       sea_bank_log::info($sformatf("held snoop answered %0d cycles after its grant", answer.latency
                          ));
-      check(answer.rsp.data == stored, "snoop answered with other data than the store's");
+      check(answer.data == stored, "snoop answered with other data than the store's");
       wait_all(serials);
       expect_sent(snooped, DREQ_RD_SHARED, 1, "load behind the answered snoop");
       home.forced_delay.delete(busy);
