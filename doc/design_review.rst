@@ -100,14 +100,15 @@ known-issues list.
        LinkResetAck. The home abandons its transactions, poisons device-owned
        lines and re-issues credits. The ports are not ready until then.
      - dir_reset_midtraffic, host agent unit reset_in_traffic,
-       dir_reset_first_access and rnd_reset (both not yet written)
+       dir_reset_first_access, rnd_reset
    * - DR-11
      - high
      - Held snoops were not limited by credits, so a burst of them answers late.
        A prefetched S line with a merged store held a snoop through a whole
        Upgrade round trip.
-     - At most 15 snoop credits device-wide, kept by a held snoop until its last
-       data beat. A snoop waits only for a waiter the grant satisfies.
+     - Snoop credits device-wide, kept by a held snoop until its last data
+       beat (15 in this review, 8 after DR-16). A snoop waits only for a waiter
+       the grant satisfies.
      - dir_snoop_burst, dir_snoop_flood, bank unit dir_grant_s_store_snoop,
        dir_prefetch_store_snoop (not yet written)
    * - DR-12
@@ -138,8 +139,8 @@ known-issues list.
        engines needs about 14 ns and 62 multipliers.
      - An 8-bit log-domain density per engine, updated only for the engine an
        event touches, and a registered two-stage minimum tree.
-     - dir_stride_engine (not yet written), synthesis timing of the stride
-       unit at 32 engines
+     - stride unit test density, dir_stride_engine (not yet written),
+       synthesis timing of the stride unit at 32 engines (not yet run)
    * - SR-1
      - high
      - A miss to the same set picks the way of a dirty line whose atomic is
@@ -193,3 +194,55 @@ known-issues list.
        copies fail is the way invalidated, logged as ERR_TAG_UE and the interrupt
        raised.
      - dir_tag_dbe_dirty, bank unit dir_ecc_tag
+
+Review of the first H-build RTL
+-------------------------------
+
+The first H-build RTL and its first synthesis were read against the same
+requirements. The faults below were shown on the code and its measured results,
+and the architecture was changed for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 35 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-16
+     - high
+     - Fifteen snoops to one bank, each forwarding a dirty line, need 30 d2h
+       DATA beats. With the pipeline in front of them the last answer left 41
+       cycles after its snoop at the largest build, so the snoop credit limit
+       of DR-11 was too high for the bound. A snoop parked on a fill entry also
+       waited for an earlier entry's whole wait list.
+     - Eight device-wide snoop credits, with the worst-case sum written out in
+       the interface specification (Bounds). A parked snoop interrupts the
+       wait list being served and is answered right after the oldest waiter
+       its grant satisfies.
+     - dir_snoop_dirty_burst at h_large, dir_parked_snoop_wait_list, bank unit
+       dir_parked_snoop_order, the snoop latency check on every snoop of every
+       test
+   * - DR-17
+     - high
+     - Whole lines sat in flop queues at every hop (port, crossbar, bank
+       pipeline, response, snoop-answer and victim buffers) and wait data was
+       stored twice. The default H build was 1.86 million cells and the 64 KiB
+       layout build 0.9 million.
+     - Line data is held once on its way. Queues carry indices, deeper line
+       storage is in register-file macros, the crossbar adds no request queue,
+       and responses move as 256-bit beats. Each unit has a cell budget.
+     - ``make synth`` per-unit cell counts against the budgets
+       (``doc/synthesis.rst``)
+   * - DR-18
+     - high
+     - S3's kill decision fed S0 arbitration and the wait buffer's RAM address
+       in the same cycle, 59 logic levels and -1,370 ps at 533 MHz.
+     - The S3-to-S0 loop takes two cycles and S0 holds in the cycle after a
+       kill. MSHR, fill, victim and write-queue matches are computed in S2
+       from registered state, and S3 compares only against the previous
+       cycle's allocations.
+     - ``make synth`` slack, dir_store_replay_order, dir_store_reject_order,
+       bank unit dir_same_line_replay and dir_replay_ring_order
