@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/check/*"
 
 // the host agent routes grant data by the tag's bank field, so no bank reads it
 lint_off -rule UNUSEDSIGNAL -file "*sea_lrsp_if.sv" -match "*'data_tag'[11:9]*"
+
+// the h build has no device memory unit, so the host agent's side of this interface goes nowhere
+lint_off -rule UNUSEDSIGNAL -file "*sea_hostmem_if.sv"
