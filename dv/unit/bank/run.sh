@@ -37,11 +37,13 @@ declare -A corners=(
   [m8]="-GBANK_INDEX=1 -GCAPACITY=524288 -GWAYS=8 -GBANKS=4 -GMSHRS=8"
 )
 
-# checkers named by the bind files that exist
-sources=(rtl/pkg/sea_pkg.sv rtl/if/*.sv)
+# the package and the interfaces of the h build
+mapfile -t sources < <(grep -E "^rtl/(pkg|if)/" rtl/sea_h.f)
 mapfile -t common < rtl/common.f
 mapfile -t bank < rtl/bank.f
 sources+=("${common[@]}" "${bank[@]}")
+
+# checkers named by the bind files that exist
 for binds in rtl/check/sea_common_binds.sv rtl/check/sea_bank_binds.sv; do
   [ -f "$binds" ] || continue
   for checker in $(awk '$1 == "bind" {print $3}' "$binds" | sort -u); do
