@@ -272,7 +272,10 @@ Misses, fills, waits and victims
        MSHR, and prefetches and probes take one only while more than the reserve
        is free. The
        MSHR is freed when its last data beat is in the fill buffer. A held
-       GrantPending snoop is parked in the MSHR it names.
+       GrantPending snoop is parked in the MSHR it names. An MSHR keeps no line
+       of its own. Its fill entry stays valid while it is, so the request takes
+       the fill entry's line when it is sent, and a GrantPending snoop is held
+       when the S2 fill match hits the entry of the MSHR it names.
    * - fill buffer
      - One 64-byte entry per MSHR, reserved at allocation, to keep ingress data
        from waiting on a bank. The fill path needs no arbitration slot. It

@@ -305,7 +305,6 @@ module sea_bank
   // mshr slice
   logic                                                         mshr_available;
   logic         [          MSHRS_PER_BANK-1:0]                  mshr_valid;
-  logic         [          MSHRS_PER_BANK-1:0][LINE_ADDR_W-1:0] mshr_line;
   logic         [          MSHRS_PER_BANK-1:0][ MSHR_GEN_W-1:0] mshr_gen;
   logic         [          MSHRS_PER_BANK-1:0]                  mshr_sent;
   logic         [          MSHRS_PER_BANK-1:0]                  mshr_granted;
@@ -664,7 +663,7 @@ module sea_bank
       .victim_alloc_s6_index (victim_s6_index),
       .victim_alloc_s6_line  (victim_alloc_s6_line),
       .mshr_valid            (mshr_valid),
-      .mshr_line             (mshr_line),
+      .mshr_fill             (mshr_fill),
       .s1_valid              (s1_valid),
       .s1_op                 (s1_op),
       .s2_valid              (s2_valid),
@@ -1162,13 +1161,12 @@ module sea_bank
       .clk              (clk),
       .rst_n            (rst_n),
       .alloc_valid      (mshr_alloc),
-      .alloc_line       (s3_op.req.line),
       .alloc_op         (mshr_alloc_op),
       .alloc_fill       (fill_alloc_index),
       .alloc_available  (mshr_available),
       .fill_local_ready (fill_local_ready),
+      .fill_lines       (fill_line),
       .entry_valid      (mshr_valid),
-      .entry_line       (mshr_line),
       .entry_gen        (mshr_gen),
       .entry_sent       (mshr_sent),
       .entry_granted    (mshr_granted),

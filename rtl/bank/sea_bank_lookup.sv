@@ -8,6 +8,7 @@ module sea_bank_lookup
     parameter int unsigned FILLS = 10,
     parameter int unsigned MSHRS = 8,
     localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1,
+    localparam int unsigned FILL_W = $clog2(FILLS),
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned WAY_W = $clog2(WAYS),
     localparam int unsigned BANK_W = $clog2(BANKS),
@@ -66,7 +67,7 @@ module sea_bank_lookup
     input logic [     LINE_ADDR_W-1:0]                  victim_alloc_s6_line,
     // mshr named by a snoop's grant tag, for the hold decision in s3
     input logic [           MSHRS-1:0]                  mshr_valid,
-    input logic [           MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line,
+    input logic [           MSHRS-1:0][ FILL_IDX_W-1:0] mshr_fill,
 
     output logic     s1_valid,
     output pipe_op_t s1_op,
@@ -344,7 +345,7 @@ module sea_bank_lookup
     end
     held = s2_op.snp.grant_tag.index[MSHR_W-1:0];
     s2_held_line = 32'(s2_op.snp.grant_tag.index) < MSHRS && mshr_valid[held]
-                   && mshr_line[held] == s2_op.req.line;
+                   && s2_fill_match[mshr_fill[held][FILL_W-1:0]];
   end
 
   // allocations of this cycle, compared in s3 in the next

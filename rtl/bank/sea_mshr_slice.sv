@@ -9,20 +9,20 @@ module sea_mshr_slice
     input logic clk,
     input logic rst_n,
 
-    input  logic                          alloc_valid,
-    input  logic        [LINE_ADDR_W-1:0] alloc_line,
-    input  d2h_req_op_e                   alloc_op,
-    input  logic        [ FILL_IDX_W-1:0] alloc_fill,
-    output logic                          alloc_available,
+    input  logic                         alloc_valid,
+    input  d2h_req_op_e                  alloc_op,
+    input  logic        [FILL_IDX_W-1:0] alloc_fill,
+    output logic                         alloc_available,
 
-    input logic [FILLS-1:0] fill_local_ready,
+    input logic [FILLS-1:0]                  fill_local_ready,
+    // an mshr's line is its fill entry's, which stays valid while the mshr is
+    input logic [FILLS-1:0][LINE_ADDR_W-1:0] fill_lines,
 
-    output logic [ENTRIES-1:0]                  entry_valid,
-    output logic [ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line,
-    output logic [ENTRIES-1:0][ MSHR_GEN_W-1:0] entry_gen,
-    output logic [ENTRIES-1:0]                  entry_sent,
-    output logic [ENTRIES-1:0]                  entry_granted,
-    output logic [ENTRIES-1:0][ FILL_IDX_W-1:0] entry_fill,
+    output logic [ENTRIES-1:0]                 entry_valid,
+    output logic [ENTRIES-1:0][MSHR_GEN_W-1:0] entry_gen,
+    output logic [ENTRIES-1:0]                 entry_sent,
+    output logic [ENTRIES-1:0]                 entry_granted,
+    output logic [ENTRIES-1:0][FILL_IDX_W-1:0] entry_fill,
 
     // victim writebacks share the request channel
     input  logic                    victim_send_valid,
@@ -57,32 +57,31 @@ module sea_mshr_slice
   localparam int unsigned INDEX_W = (M > 1) ? $clog2(M) : 1;
   localparam int unsigned FILL_W = $clog2(FILLS);
 
-  logic        [      M-1:0]                  valid_q;
-  logic        [      M-1:0]                  sent_q;
-  logic        [      M-1:0]                  granted_q;
-  logic        [      M-1:0]                  with_data_q;
-  logic        [      M-1:0][            1:0] beats_q;
-  logic        [      M-1:0][LINE_ADDR_W-1:0] line_q;
-  d2h_req_op_e                                op_q            [M];
-  logic        [      M-1:0][ MSHR_GEN_W-1:0] gen_q;
-  logic        [      M-1:0][ FILL_IDX_W-1:0] fill_q;
+  logic        [      M-1:0]                 valid_q;
+  logic        [      M-1:0]                 sent_q;
+  logic        [      M-1:0]                 granted_q;
+  logic        [      M-1:0]                 with_data_q;
+  logic        [      M-1:0][           1:0] beats_q;
+  d2h_req_op_e                               op_q            [M];
+  logic        [      M-1:0][MSHR_GEN_W-1:0] gen_q;
+  logic        [      M-1:0][FILL_IDX_W-1:0] fill_q;
 
-  logic                                       rsp_hit;
-  logic        [INDEX_W-1:0]                  rsp_index;
-  logic                                       data_hit;
-  logic        [INDEX_W-1:0]                  data_index;
-  logic                                       is_grant;
-  logic        [      M-1:0]                  done_now;
+  logic                                      rsp_hit;
+  logic        [INDEX_W-1:0]                 rsp_index;
+  logic                                      data_hit;
+  logic        [INDEX_W-1:0]                 data_index;
+  logic                                      is_grant;
+  logic        [      M-1:0]                 done_now;
 
-  logic                                       mshr_send_valid;
-  logic        [INDEX_W-1:0]                  mshr_send_index;
-  logic                                       prefer_victim_q;
-  logic                                       pick_victim;
-  logic                                       fifo_ready;
-  logic                                       fifo_push;
-  bank_lreq_t                                 fifo_in;
+  logic                                      mshr_send_valid;
+  logic        [INDEX_W-1:0]                 mshr_send_index;
+  logic                                      prefer_victim_q;
+  logic                                      pick_victim;
+  logic                                      fifo_ready;
+  logic                                      fifo_push;
+  bank_lreq_t                                fifo_in;
 
-  logic        [INDEX_W-1:0]                  alloc_index;
+  logic        [INDEX_W-1:0]                 alloc_index;
 
   always_comb begin
     alloc_available = 1'b0;
@@ -190,14 +189,12 @@ module sea_mshr_slice
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      line_q[alloc_index] <= alloc_line;
       op_q[alloc_index]   <= alloc_op;
       fill_q[alloc_index] <= alloc_fill;
     end
   end
 
   assign entry_valid   = valid_q;
-  assign entry_line    = line_q;
   assign entry_gen     = gen_q;
   assign entry_sent    = sent_q;
   assign entry_granted = granted_q;
@@ -234,7 +231,7 @@ module sea_mshr_slice
       fifo_in.tag.bank   = BANK_IDX_W'(BANK_INDEX);
       fifo_in.tag.index  = MSHR_IDX_W'(mshr_send_index);
       fifo_in.tag.gen    = gen_q[mshr_send_index];
-      fifo_in.line       = line_q[mshr_send_index];
+      fifo_in.line       = fill_lines[fill_q[mshr_send_index][FILL_W-1:0]];
     end
   end
 

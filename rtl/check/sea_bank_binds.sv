@@ -43,7 +43,7 @@ bind sea_bank sea_bank_checker #(
     .s3_error              (s3_error),
     .s3_hits               (s3_hits),
     .mshr_valid            (mshr_valid),
-    .mshr_line             (mshr_line),
+    .mshr_fill             (mshr_fill),
     .mshr_gen              (mshr_gen),
     .fill_valid            (fill_valid),
     .fill_settled          (fill_settled),

@@ -48,7 +48,7 @@ module sea_bank_checker
     input logic                                                   s3_error,
     input logic         [             WAYS-1:0]                   s3_hits,
     input logic         [            MSHRS-1:0]                   mshr_valid,
-    input logic         [            MSHRS-1:0][ LINE_ADDR_W-1:0] mshr_line,
+    input logic         [            MSHRS-1:0][  FILL_IDX_W-1:0] mshr_fill,
     input logic         [            MSHRS-1:0][  MSHR_GEN_W-1:0] mshr_gen,
     input logic         [            FILLS-1:0]                   fill_valid,
     input logic         [            FILLS-1:0]                   fill_settled,
@@ -254,6 +254,20 @@ module sea_bank_checker
   assert_victim_not_reserved :
   assert property (fill_alloc && !fill_alloc_upgrade |-> !s3_reserved[fill_alloc_way]);
 
+  // an mshr keeps no line of its own: its request and held snoops use its fill entry's line
+  logic [MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line;
+  logic [MSHRS-1:0] mshr_fill_lost;
+
+  always_comb begin
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      mshr_line[m] = fill_line[mshr_fill[m][$clog2(FILLS)-1:0]];
+      mshr_fill_lost[m] = mshr_valid[m] && (32'(mshr_fill[m]) >= FILLS
+                                            || !fill_valid[mshr_fill[m][$clog2(FILLS)-1:0]]);
+    end
+  end
+
+  assert_mshr_fill_valid :
+  assert property (mshr_fill_lost == '0);
   assert_one_mshr_per_line :
   assert property (!mshr_duplicate(mshr_valid, mshr_line));
   assert_one_fill_per_line :
