@@ -188,10 +188,12 @@ buffer entry on entry, so no request is rejected for want of one.
        together take at most three of every four slots while anything else
        waits.
    * - S1
-     - Tag array read, both copies of all ways, and PLRU read.
+     - Tag array read, both copies of all ways, PLRU read, and the wait buffer
+       header read of a port request.
    * - S2
      - Tag compare, tag syndromes, and the match against the registered MSHR,
        fill and victim tables, the replay ring, S4 to S6 and the write queue.
+       A port request's header joins it.
    * - S3
      - The match completed with the fill and victim entries allocated, the
        replay queued by S6 and the data array command issued in the cycle
@@ -223,10 +225,14 @@ that cycle waits in the hold register and enters S1 first, so no queue pointer
 depends on S3's hold. A new request in S3 is kept behind a replay of its line in
 the hold register as it is behind one in S1 or S2.
 
-The stages before the data array carry no line data. A port request carries its
-operation, line, atomic fields, the beats it reads, a word enable mask and a
-whole-word flag. Its mask, store data and compare value stay in the wait buffer
-RAM, written once at arrival. The RAM has one read port. The fill path has it by
+The stages before the data array carry no line data. From S0 to S2 a port
+request carries only its line and its wait buffer entry. Its other fields
+(operation, atomic fields, the beats it reads, a word enable mask and a
+whole-word flag) are written to the wait buffer's header RAM at arrival, read in
+S1 at the request's entry like the tag array, and merged into the request in its
+first S2 cycle, so S3 and the data stages see the whole request. Its mask, store
+data and compare value stay in the wait buffer's data RAM, written once at
+arrival. The data RAM has one read port. The fill path has it by
 default, and a store or atomic that hits in S3 takes it after waiting one
 cycle, so S3 never waits longer than that. The data read in S3 arrives with the
 request in S4. A read-modify-write carries it through S5 and S6 to the merge.
@@ -292,13 +298,20 @@ Misses, fills, waits and victims
        (set, way and tag entry) is registered from the active entry and offered
        in the next cycle while the entry still has no waiter or parked snoop.
    * - wait buffer
-     - ``MSHRS/BANKS + 8`` entries per bank. The request header is held in
-       flops and the mask, store data and compare value in one RAM. A request to
-       a line with an MSHR, fill or victim entry joins that entry's wait list in
+     - ``MSHRS/BANKS + 8`` entries per bank. The line, list pointers and
+       flags are held in flops, since the replay ring is matched on the line
+       every cycle. The other request fields are held in two header RAMs with
+       the same contents, one read for S1 and one for the fill path, and the
+       mask, store data and compare value in one data RAM. A request to a line
+       with an MSHR, fill or victim entry joins that entry's wait list in
        arrival order, even if it would hit. Waiters the grant does not satisfy
-       replay with everything behind them. The fill path reads the RAM at the
-       head its own pop leaves and uses the data only if that entry is still the
-       head in the next cycle.
+       replay with everything behind them. The fill path reads its header RAM,
+       and the data RAM when S3 leaves it free, at the head its own pop leaves,
+       and uses the result only if that entry is still the head in the next
+       cycle. The header RAM is read every cycle, so
+       a waiter waits a cycle for its header only after a change of the head
+       that the fill path's own pop or pick did not cause, such as an append to
+       an empty list.
    * - victim buffer
      - Eight entries per bank. Dirty host-memory victims leave as DirtyEvict,
        dirty device-memory victims (either bias) as master writes, maintenance
@@ -970,6 +983,11 @@ separate write enable is therefore placed in a separate macro column.
      - one ``sea_ram_1r1w``, one entry per wait entry, mask, store data and
        compare value (640 bits)
      - ``fakeregfile_64x64``, tiled in width
+   * - wait headers
+     - two ``sea_ram_1r1w``, one entry per wait entry, the request fields other
+       than the line (46 bits)
+     - flops up to 1,024 bits, else ``fakeregfile_32x46`` (one per RAM in
+       the default build)
    * - victim data
      - one ``sea_ram_1r1w``, 8 x 512
      - ``fakeregfile_64x64``, tiled in width

@@ -70,6 +70,8 @@ module sea_bank
   logic                                                         payload_waited_q;
   logic                                                         read_pipe;
   wait_data_t                                                   wait_data;
+  wait_header_t                                                 s2_header;
+  logic                                                         peek_a_req_valid;
   logic                                                         peek_a_data_valid;
 
   // lookup
@@ -504,14 +506,14 @@ module sea_bank
   assign req.ready   = sweep_done && wait_available && arrival_room;
   assign port_accept = req.valid && req.ready;
 
-  // the arrival queue holds the request header and its wait entry; the wide fields are in the
-  // wait buffer ram from the cycle of arrival
+  // the arrival queue holds the request's line and its wait entry; the other fields are in the
+  // wait buffer rams from the cycle of arrival
   arrival_t arrival_in;
   arrival_t arrival_head;
 
-  assign arrival_in.req   = pipe_req_of(req.req);
+  assign arrival_in.line  = req.req.line;
   assign arrival_in.index = wait_index;
-  assign arrival_req      = arrival_head.req;
+  assign arrival_req      = line_only(arrival_head.line);
   assign arrival_index    = arrival_head.index;
 
   sea_fifo #(
@@ -629,6 +631,7 @@ module sea_bank
       .rst_n                 (rst_n),
       .s0_valid              (s0_valid),
       .s0_op                 (s0_op),
+      .s2_header             (s2_header),
       .s1_free               (s1_free),
       .s3_stall              (s3_stall),
       .s3_kill               (s3_kill),
@@ -963,56 +966,60 @@ module sea_bank
       .WAITS (WAITS),
       .OWNERS(OWNERS)
   ) u_wait (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .alloc_valid      (port_accept),
-      .alloc_req        (req.req),
-      .alloc_available  (wait_available),
-      .alloc_index      (wait_index),
-      .read_pipe        (read_pipe),
-      .read_index       (s3_op.wait_index),
-      .read_data        (wait_data),
-      .free_a_valid     (s6_free),
-      .free_a_index     (s6_free_index),
-      .free_b_valid     (fill_free),
-      .free_b_index     (fill_free_index),
-      .retried_valid    (s6_replay),
-      .retried_index    (s6_replay_index),
-      .append_valid     (append_valid_q),
-      .append_owner     (append_owner_q),
-      .append_index     (append_index_q),
-      .splice_valid     (splice_valid_q),
-      .splice_owner     (splice_owner_q),
-      .front_valid      (list_front_valid),
-      .front_owner      (list_front_owner),
-      .front_index      (list_front_index),
-      .peek_a_owner     (peek_a_owner),
-      .peek_a_next_owner(fill_next_owner),
-      .peek_a_valid     (peek_a_valid),
-      .peek_a_index     (peek_a_index),
-      .peek_a_req       (peek_a_req),
-      .peek_a_data_valid(peek_a_data_valid),
-      .pop_a            (pop_a),
-      .peek_b_owner     (peek_b_owner),
-      .peek_b_valid     (peek_b_valid),
-      .peek_b_index     (peek_b_index),
-      .pop_b            (reentry_take),
-      .owner_nonempty   (owner_nonempty),
-      .ring_front_count (ring_front_count),
-      .ring_front_items (ring_front_items),
-      .ring_tail_count  (ring_tail_count),
-      .ring_tail_items  (ring_tail_items),
-      .ring_valid       (ring_valid),
-      .ring_head_index  (ring_index),
-      .issue_index      (issue_index),
-      .issue_req        (ring_req),
-      .issue_retried    (ring_retried),
-      .ring_pop         (ring_take),
-      .check_line       (s2_op.req.line),
-      .check_ring_match (s2_ring_match),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_valid       (port_accept),
+      .alloc_req         (req.req),
+      .alloc_available   (wait_available),
+      .alloc_index       (wait_index),
+      .read_pipe         (read_pipe),
+      .read_index        (s3_op.wait_index),
+      .read_data         (wait_data),
+      .header_read_enable(s1_valid),
+      .header_read_index (s1_op.wait_index),
+      .header_read_data  (s2_header),
+      .free_a_valid      (s6_free),
+      .free_a_index      (s6_free_index),
+      .free_b_valid      (fill_free),
+      .free_b_index      (fill_free_index),
+      .retried_valid     (s6_replay),
+      .retried_index     (s6_replay_index),
+      .append_valid      (append_valid_q),
+      .append_owner      (append_owner_q),
+      .append_index      (append_index_q),
+      .splice_valid      (splice_valid_q),
+      .splice_owner      (splice_owner_q),
+      .front_valid       (list_front_valid),
+      .front_owner       (list_front_owner),
+      .front_index       (list_front_index),
+      .peek_a_owner      (peek_a_owner),
+      .peek_a_next_owner (fill_next_owner),
+      .peek_a_valid      (peek_a_valid),
+      .peek_a_index      (peek_a_index),
+      .peek_a_req        (peek_a_req),
+      .peek_a_req_valid  (peek_a_req_valid),
+      .peek_a_data_valid (peek_a_data_valid),
+      .pop_a             (pop_a),
+      .peek_b_owner      (peek_b_owner),
+      .peek_b_valid      (peek_b_valid),
+      .peek_b_index      (peek_b_index),
+      .pop_b             (reentry_take),
+      .owner_nonempty    (owner_nonempty),
+      .ring_front_count  (ring_front_count),
+      .ring_front_items  (ring_front_items),
+      .ring_tail_count   (ring_tail_count),
+      .ring_tail_items   (ring_tail_items),
+      .ring_valid        (ring_valid),
+      .ring_head_index   (ring_index),
+      .issue_index       (issue_index),
+      .issue_req         (ring_req),
+      .issue_retried     (ring_retried),
+      .ring_pop          (ring_take),
+      .check_line        (s2_op.req.line),
+      .check_ring_match  (s2_ring_match),
       // verilator lint_off PINCONNECTEMPTY
       // free entries are seen through alloc_available
-      .free_count       ()
+      .free_count        ()
       // verilator lint_on PINCONNECTEMPTY
   );
 
@@ -1061,6 +1068,7 @@ module sea_bank
       .peek_valid       (peek_a_valid),
       .peek_index       (peek_a_index),
       .peek_req         (peek_a_req),
+      .peek_req_valid   (peek_a_req_valid),
       .peek_data        (wait_data),
       .peek_data_valid  (peek_a_data_valid),
       .engine_busy      (fill_busy),

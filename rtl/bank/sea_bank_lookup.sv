@@ -20,9 +20,11 @@ module sea_bank_lookup
     input logic clk,
     input logic rst_n,
 
-    input  logic     s0_valid,
-    input  pipe_op_t s0_op,
-    output logic     s1_free,
+    input  logic         s0_valid,
+    input  pipe_op_t     s0_op,
+    // the request fields of the s2 op, read from the wait buffer in s1
+    input  wait_header_t s2_header,
+    output logic         s1_free,
 
     input logic s3_stall,
     input logic s3_kill,
@@ -92,6 +94,7 @@ module sea_bank_lookup
 );
 
   logic                                                             s2_fresh_q;
+  pipe_op_t                                                         s2_merged;
   logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] ram_codes;
   logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] s2_codes;
   logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] s2_hold_q;
@@ -168,6 +171,12 @@ module sea_bank_lookup
   assign s1_free    = !s1_valid || s1_moves || s1_flushed;
   assign s3_load    = s2_moves;
 
+  // a port op's request fields join it in its first s2 cycle, and are kept while it stalls
+  always_comb begin
+    s2_merged = s2_op;
+    if (s2_fresh_q && s2_op.kind == OP_PORT) s2_merged.req = with_header(s2_op.req.line, s2_header);
+  end
+
   assign s1_set = s1_op.req.line[BANK_W+:SET_W];
   assign s2_set = s2_op.req.line[BANK_W+:SET_W];
   assign s3_set = s3_op.req.line[BANK_W+:SET_W];
@@ -194,7 +203,8 @@ module sea_bank_lookup
   always_ff @(posedge clk) begin
     if (s0_valid && s1_free) s1_op <= s0_op;
     if (s1_moves) s2_op <= s1_op;
-    if (s2_moves) s3_op <= s2_op;
+    else if (s2_fresh_q) s2_op <= s2_merged;
+    if (s2_moves) s3_op <= s2_merged;
   end
 
   // arrays, read in s1

@@ -43,6 +43,23 @@ package sea_bank_pkg;
     logic                      whole_words;
   } pipe_req_t;
 
+  // request fields other than the line, held in the wait buffer's header rams. ops carry only the
+  // line from s0 to s2, where the rest is merged in from the ram read in s1
+  typedef struct packed {
+    req_op_e                   op;
+    amo_op_e                   amo_op;
+    logic                      amo_wide;
+    logic [LINE_OFF_W-1:0]     amo_offset;
+    logic [STREAM_ID_W-1:0]    stream;
+    logic [PORT_IDX_W-1:0]     port;
+    logic [TXN_W-1:0]          txn;
+    logic [BEATS_PER_LINE-1:0] beats;
+    logic [WORDS_PER_LINE-1:0] words;
+    logic                      whole_words;
+  } wait_header_t;
+
+  localparam int unsigned WAIT_HEADER_W = $bits(wait_header_t);
+
   function automatic logic mask_whole_words(logic [LINE_BYTES-1:0] mask);
     logic whole;
     whole = 1'b1;
@@ -144,8 +161,8 @@ package sea_bank_pkg;
   } scrub_t;
 
   typedef struct packed {
-    pipe_req_t             req;
-    logic [WAIT_IDX_W-1:0] index;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [WAIT_IDX_W-1:0]  index;
   } arrival_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -174,6 +191,48 @@ package sea_bank_pkg;
     return narrow;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the line stays with the op
+  function automatic wait_header_t header_of(pipe_req_t req);
+    wait_header_t header;
+    header.op          = req.op;
+    header.amo_op      = req.amo_op;
+    header.amo_wide    = req.amo_wide;
+    header.amo_offset  = req.amo_offset;
+    header.stream      = req.stream;
+    header.port        = req.port;
+    header.txn         = req.txn;
+    header.beats       = req.beats;
+    header.words       = req.words;
+    header.whole_words = req.whole_words;
+    return header;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic pipe_req_t with_header(logic [LINE_ADDR_W-1:0] line, wait_header_t header);
+    pipe_req_t req;
+    req.op          = header.op;
+    req.line        = line;
+    req.amo_op      = header.amo_op;
+    req.amo_wide    = header.amo_wide;
+    req.amo_offset  = header.amo_offset;
+    req.stream      = header.stream;
+    req.port        = header.port;
+    req.txn         = header.txn;
+    req.beats       = header.beats;
+    req.words       = header.words;
+    req.whole_words = header.whole_words;
+    return req;
+  endfunction
+
+  // a request as s0 to s2 carry it
+  function automatic pipe_req_t line_only(logic [LINE_ADDR_W-1:0] line);
+    pipe_req_t req;
+    req      = '0;
+    req.line = line;
+    return req;
+  endfunction
 
   // a response waiting in the response queue; beats names the beats to send
   typedef struct packed {

@@ -64,6 +64,9 @@ module sea_fill_buf
     input  logic                        peek_valid,
     input  logic       [WAIT_IDX_W-1:0] peek_index,
     input  pipe_req_t                   peek_req,
+    // the head's request fields, read from the wait buffer a cycle ahead. after a change of the
+    // head that the fill path did not cause they come a cycle late
+    input  logic                        peek_req_valid,
     // the head's wide fields, present when the wait buffer read them for the fill path
     input  wait_data_t                  peek_data,
     input  logic                        peek_data_valid,
@@ -368,11 +371,12 @@ module sea_fill_buf
     if (active_q && !yield) begin
       if (parked_q[active_index_q]
           && (performed_q[active_index_q] || !peek_valid || unsatisfied_q[active_index_q]
-              || !head_satisfied)) begin
+              || (peek_req_valid && !head_satisfied))) begin
         do_snoop      = snoop_ready;
         snoop_waiting = !snoop_ready;
       end else if (peek_valid && !unsatisfied_q[active_index_q]) begin
-        if (!head_satisfied) do_unsatisfied = 1'b1;
+        if (!peek_req_valid) do_perform = 1'b0;
+        else if (!head_satisfied) do_unsatisfied = 1'b1;
         else if (head_amo && !amo_ready_q) amo_capture = peek_data_valid;
         else if (peek_req.op == REQ_STORE && !peek_data_valid) do_perform = 1'b0;
         else begin

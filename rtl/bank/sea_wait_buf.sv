@@ -27,6 +27,11 @@ module sea_wait_buf
     input  logic       [WAIT_IDX_W-1:0] read_index,
     output wait_data_t                  read_data,
 
+    // header read for the op in s1, the data comes with it in s2
+    input  logic                          header_read_enable,
+    input  logic         [WAIT_IDX_W-1:0] header_read_index,
+    output wait_header_t                  header_read_data,
+
     input logic                  free_a_valid,
     input logic [WAIT_IDX_W-1:0] free_a_index,
     input logic                  free_b_valid,
@@ -51,6 +56,7 @@ module sea_wait_buf
     output logic                       peek_a_valid,
     output logic      [WAIT_IDX_W-1:0] peek_a_index,
     output pipe_req_t                  peek_a_req,
+    output logic                       peek_a_req_valid,
     output logic                       peek_a_data_valid,
     input  logic                       pop_a,
     input  logic      [  FILL_IDX_W:0] peek_b_owner,
@@ -67,7 +73,7 @@ module sea_wait_buf
     input  logic      [           3:0][WAIT_IDX_W-1:0] ring_tail_items,
     output logic                                       ring_valid,
     output logic      [WAIT_IDX_W-1:0]                 ring_head_index,
-    // the request s0 may take from the ring or a draining list, by its entry
+    // the line of the request s0 may take from the ring or a draining list, by its entry
     input  logic      [WAIT_IDX_W-1:0]                 issue_index,
     output pipe_req_t                                  issue_req,
     output logic                                       issue_retried,
@@ -80,40 +86,41 @@ module sea_wait_buf
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  logic      [ IDX_W-1:0]            free_a;
-  logic      [ IDX_W-1:0]            free_b;
-  logic      [ IDX_W-1:0]            retried;
-  logic      [ IDX_W-1:0]            append_entry;
-  logic      [ IDX_W-1:0]            front_entry;
-  logic      [ OWN_W-1:0]            append_to;
-  logic      [ OWN_W-1:0]            front_to;
-  logic      [ OWN_W-1:0]            peek_a_from;
-  logic      [ OWN_W-1:0]            peek_a_next_from;
-  logic      [ IDX_W-1:0]            read_entry;
-  logic      [ IDX_W-1:0]            ram_read_entry;
-  logic      [ IDX_W-1:0]            fill_read_entry;
-  logic      [ IDX_W-1:0]            fill_read_entry_q;
-  logic                              fill_read_q;
-  logic      [ OWN_W-1:0]            peek_b_from;
-  logic      [ OWN_W-1:0]            splice_from;
-  logic      [ IDX_W-1:0]            alloc_entry;
-  logic      [       4:0][IDX_W-1:0] front_items;
-  logic      [       3:0][IDX_W-1:0] tail_items;
-  logic      [ WAITS-1:0]            valid_q;
-  logic      [ WAITS-1:0]            in_ring_q;
-  logic      [ WAITS-1:0]            retried_q;
-  pipe_req_t                         control_q         [ WAITS];
-  logic      [ IDX_W-1:0]            next_q            [ WAITS];
-  logic      [ IDX_W-1:0]            next_d            [ WAITS];
-  logic      [ IDX_W-1:0]            head_q            [OWNERS];
-  logic      [ IDX_W-1:0]            head_d            [OWNERS];
-  logic      [ IDX_W-1:0]            tail_q            [OWNERS];
-  logic      [ IDX_W-1:0]            tail_d            [OWNERS];
-  logic      [OWNERS-1:0]            nonempty_q;
-  logic      [OWNERS-1:0]            nonempty_d;
-  logic      [ IDX_W-1:0]            ring_q            [  RING];
-  logic      [RING_W-1:0]            ring_head_q;
-  logic      [  RING_W:0]            ring_count_q;
+  logic         [      IDX_W-1:0]            free_a;
+  logic         [      IDX_W-1:0]            free_b;
+  logic         [      IDX_W-1:0]            retried;
+  logic         [      IDX_W-1:0]            append_entry;
+  logic         [      IDX_W-1:0]            front_entry;
+  logic         [      OWN_W-1:0]            append_to;
+  logic         [      OWN_W-1:0]            front_to;
+  logic         [      OWN_W-1:0]            peek_a_from;
+  logic         [      OWN_W-1:0]            peek_a_next_from;
+  logic         [      IDX_W-1:0]            read_entry;
+  logic         [      IDX_W-1:0]            ram_read_entry;
+  logic         [      IDX_W-1:0]            fill_read_entry;
+  logic         [      IDX_W-1:0]            fill_read_entry_q;
+  logic                                      fill_read_q;
+  logic         [      OWN_W-1:0]            peek_b_from;
+  logic         [      OWN_W-1:0]            splice_from;
+  logic         [      IDX_W-1:0]            alloc_entry;
+  logic         [            4:0][IDX_W-1:0] front_items;
+  logic         [            3:0][IDX_W-1:0] tail_items;
+  logic         [      WAITS-1:0]            valid_q;
+  logic         [      WAITS-1:0]            in_ring_q;
+  logic         [      WAITS-1:0]            retried_q;
+  logic         [LINE_ADDR_W-1:0]            line_q            [ WAITS];
+  wait_header_t                              fill_header;
+  logic         [      IDX_W-1:0]            next_q            [ WAITS];
+  logic         [      IDX_W-1:0]            next_d            [ WAITS];
+  logic         [      IDX_W-1:0]            head_q            [OWNERS];
+  logic         [      IDX_W-1:0]            head_d            [OWNERS];
+  logic         [      IDX_W-1:0]            tail_q            [OWNERS];
+  logic         [      IDX_W-1:0]            tail_d            [OWNERS];
+  logic         [     OWNERS-1:0]            nonempty_q;
+  logic         [     OWNERS-1:0]            nonempty_d;
+  logic         [      IDX_W-1:0]            ring_q            [  RING];
+  logic         [     RING_W-1:0]            ring_head_q;
+  logic         [       RING_W:0]            ring_count_q;
 
   assign free_a           = free_a_index[IDX_W-1:0];
   assign free_b           = free_b_index[IDX_W-1:0];
@@ -166,9 +173,39 @@ module sea_wait_buf
     end
   end
 
+  // lines stay in flops for the ring match, and the other request fields go to two header rams,
+  // one read for s1 and one for the fill path
   always_ff @(posedge clk) begin
-    if (alloc_valid) control_q[alloc_entry] <= pipe_req_of(alloc_req);
+    if (alloc_valid) line_q[alloc_entry] <= alloc_req.line;
   end
+
+  sea_ram_1r1w #(
+      .DEPTH(WAITS),
+      .WIDTH(WAIT_HEADER_W),
+      .FLOP_BITS(RAM_FLOP_BITS_MAX)
+  ) u_header_ram (
+      .clk          (clk),
+      .read_enable  (header_read_enable),
+      .read_address (header_read_index[IDX_W-1:0]),
+      .read_data    (header_read_data),
+      .write_enable (alloc_valid),
+      .write_address(alloc_entry),
+      .write_data   (header_of(pipe_req_of(alloc_req)))
+  );
+
+  sea_ram_1r1w #(
+      .DEPTH(WAITS),
+      .WIDTH(WAIT_HEADER_W),
+      .FLOP_BITS(RAM_FLOP_BITS_MAX)
+  ) u_fill_header_ram (
+      .clk          (clk),
+      .read_enable  (1'b1),
+      .read_address (fill_read_entry),
+      .read_data    (fill_header),
+      .write_enable (alloc_valid),
+      .write_address(alloc_entry),
+      .write_data   (header_of(pipe_req_of(alloc_req)))
+  );
 
   // store data, mask and compare value, written once at arrival
   // the fill path reads its next head from its own pop alone, so the address is off the s3
@@ -186,6 +223,8 @@ module sea_wait_buf
   end
 
   assign peek_a_data_valid = fill_read_q && fill_read_entry_q == head_q[peek_a_from];
+  // the header ram is read at the same entry every cycle
+  assign peek_a_req_valid  = fill_read_entry_q == head_q[peek_a_from];
 
   sea_ram_1r1w #(
       .DEPTH(WAITS),
@@ -257,14 +296,14 @@ module sea_wait_buf
 
   assign peek_a_valid = nonempty_q[peek_a_from];
   assign peek_a_index = WAIT_IDX_W'(head_q[peek_a_from]);
-  assign peek_a_req = control_q[head_q[peek_a_from]];
+  assign peek_a_req = with_header(line_q[head_q[peek_a_from]], fill_header);
   assign peek_b_valid = nonempty_q[peek_b_from];
   assign peek_b_index = WAIT_IDX_W'(head_q[peek_b_from]);
 
   // replay ring
   assign ring_valid = ring_count_q != '0;
   assign ring_head_index = WAIT_IDX_W'(ring_q[ring_head_q]);
-  assign issue_req = control_q[issue_index[IDX_W-1:0]];
+  assign issue_req = line_only(line_q[issue_index[IDX_W-1:0]]);
   assign issue_retried = retried_q[issue_index[IDX_W-1:0]];
 
   always_ff @(posedge clk) begin
@@ -312,7 +351,7 @@ module sea_wait_buf
   always_comb begin
     check_ring_match = 1'b0;
     for (int unsigned w = 0; w < WAITS; w++) begin
-      if (in_ring_q[w] && control_q[w].line == check_line) check_ring_match = 1'b1;
+      if (in_ring_q[w] && line_q[w] == check_line) check_ring_match = 1'b1;
     end
   end
 

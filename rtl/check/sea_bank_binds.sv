@@ -81,6 +81,7 @@ bind sea_bank sea_bank_checker #(
     .owner_front_index     (list_front_index),
     .pop_a                 (pop_a),
     .peek_a_index          (peek_a_index),
+    .peek_a_req            (peek_a_req),
     .pop_b                 (reentry_take),
     .peek_b_index          (peek_b_index),
     .snoop_retry_push      (snoop_retry_push),

@@ -59,44 +59,45 @@ module sea_bank_checker
     input logic                                                   fill_alloc_upgrade,
     input logic         [     $clog2(WAYS)-1:0]                   fill_alloc_way,
 
-    input logic                                   mshr_alloc,
-    input logic                                   mshr_available,
-    input logic                                   fill_alloc,
-    input logic                                   fill_available,
-    input logic                                   fill_reuse,
-    input logic                                   victim_alloc_s3,
-    input logic                                   victim_reuse,
-    input logic                                   victim_s3_available,
-    input logic                                   victim_alloc_s6,
-    input logic                                   victim_s6_available,
-    input logic                                   port_take,
-    input logic                                   wait_available,
-    input logic [                 WAIT_IDX_W-1:0] wait_index,
-    input logic                                   append_valid,
-    input logic [                   FILL_IDX_W:0] append_owner,
-    input logic                                   splice_valid,
-    input logic [                   FILL_IDX_W:0] splice_owner,
-    input logic [                 WAIT_IDX_W-1:0] append_index,
-    input logic                                   list_append_valid,
-    input logic [                   FILL_IDX_W:0] list_append_owner,
-    input logic [                 WAIT_IDX_W-1:0] list_append_index,
-    input logic                                   list_splice_valid,
-    input logic [                   FILL_IDX_W:0] list_splice_owner,
-    input logic                                   owner_front_valid,
-    input logic [                   FILL_IDX_W:0] owner_front_owner,
-    input logic [                 WAIT_IDX_W-1:0] owner_front_index,
-    input logic                                   pop_a,
-    input logic [                 WAIT_IDX_W-1:0] peek_a_index,
-    input logic                                   pop_b,
-    input logic [                 WAIT_IDX_W-1:0] peek_b_index,
-    input logic                                   snoop_retry_push,
-    input logic                                   snoop_retry_room,
-    input logic [   $clog2(RSP_FIFO_DEPTH+1)-1:0] rsp_count,
-    input logic [$clog2(SNPRSP_FIFO_DEPTH+1)-1:0] snp_count,
-    input logic [$clog2(WRITE_QUEUE_DEPTH+1)-1:0] queue_count,
-    input logic                                   install_valid,
-    input logic                                   install_fire,
-    input logic                                   s6_tag_write,
+    input logic                                        mshr_alloc,
+    input logic                                        mshr_available,
+    input logic                                        fill_alloc,
+    input logic                                        fill_available,
+    input logic                                        fill_reuse,
+    input logic                                        victim_alloc_s3,
+    input logic                                        victim_reuse,
+    input logic                                        victim_s3_available,
+    input logic                                        victim_alloc_s6,
+    input logic                                        victim_s6_available,
+    input logic                                        port_take,
+    input logic                                        wait_available,
+    input logic      [                 WAIT_IDX_W-1:0] wait_index,
+    input logic                                        append_valid,
+    input logic      [                   FILL_IDX_W:0] append_owner,
+    input logic                                        splice_valid,
+    input logic      [                   FILL_IDX_W:0] splice_owner,
+    input logic      [                 WAIT_IDX_W-1:0] append_index,
+    input logic                                        list_append_valid,
+    input logic      [                   FILL_IDX_W:0] list_append_owner,
+    input logic      [                 WAIT_IDX_W-1:0] list_append_index,
+    input logic                                        list_splice_valid,
+    input logic      [                   FILL_IDX_W:0] list_splice_owner,
+    input logic                                        owner_front_valid,
+    input logic      [                   FILL_IDX_W:0] owner_front_owner,
+    input logic      [                 WAIT_IDX_W-1:0] owner_front_index,
+    input logic                                        pop_a,
+    input logic      [                 WAIT_IDX_W-1:0] peek_a_index,
+    input pipe_req_t                                   peek_a_req,
+    input logic                                        pop_b,
+    input logic      [                 WAIT_IDX_W-1:0] peek_b_index,
+    input logic                                        snoop_retry_push,
+    input logic                                        snoop_retry_room,
+    input logic      [   $clog2(RSP_FIFO_DEPTH+1)-1:0] rsp_count,
+    input logic      [$clog2(SNPRSP_FIFO_DEPTH+1)-1:0] snp_count,
+    input logic      [$clog2(WRITE_QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic                                        install_valid,
+    input logic                                        install_fire,
+    input logic                                        s6_tag_write,
 
     input pipe_op_t                                         s3_op,
     input logic                                             cmd_valid,
@@ -442,6 +443,19 @@ module sea_bank_checker
       end
     end
   end
+
+  // the request fields that reach s3 and the fill path through the header rams are those the
+  // entry was accepted with
+  pipe_req_t accepted_q[WAITS];
+
+  always_ff @(posedge clk) begin
+    if (port_take) accepted_q[wait_index[IDX_W-1:0]] <= pipe_req_of(req);
+  end
+
+  assert_s3_header :
+  assert property (s3_valid && s3_op.kind == OP_PORT |-> s3_op.req == accepted_q[s3_entry]);
+  assert_fill_header :
+  assert property (fill_free |-> peek_a_req == accepted_q[fill_entry]);
 
   function automatic logic older_waiting(input logic [WAITS-1:0] pending,
                                          input logic [WAITS-1:0] decided,
