@@ -8,6 +8,7 @@ module sea_bank_lookup
     parameter int unsigned FILLS = 10,
     parameter int unsigned MSHRS = 8,
     localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1,
+    localparam int unsigned FILL_W = $clog2(FILLS),
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned WAY_W = $clog2(WAYS),
     localparam int unsigned BANK_W = $clog2(BANKS),
@@ -19,9 +20,11 @@ module sea_bank_lookup
     input logic clk,
     input logic rst_n,
 
-    input  logic     s0_valid,
-    input  pipe_op_t s0_op,
-    output logic     s1_free,
+    input  logic         s0_valid,
+    input  pipe_op_t     s0_op,
+    // the request fields of the s2 op, read from the wait buffer in s1
+    input  wait_header_t s2_header,
+    output logic         s1_free,
 
     input logic s3_stall,
     input logic s3_kill,
@@ -66,7 +69,7 @@ module sea_bank_lookup
     input logic [     LINE_ADDR_W-1:0]                  victim_alloc_s6_line,
     // mshr named by a snoop's grant tag, for the hold decision in s3
     input logic [           MSHRS-1:0]                  mshr_valid,
-    input logic [           MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line,
+    input logic [           MSHRS-1:0][ FILL_IDX_W-1:0] mshr_fill,
 
     output logic     s1_valid,
     output pipe_op_t s1_op,
@@ -91,6 +94,7 @@ module sea_bank_lookup
 );
 
   logic                                                             s2_fresh_q;
+  pipe_op_t                                                         s2_merged;
   logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] ram_codes;
   logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] s2_codes;
   logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] s2_hold_q;
@@ -167,6 +171,12 @@ module sea_bank_lookup
   assign s1_free    = !s1_valid || s1_moves || s1_flushed;
   assign s3_load    = s2_moves;
 
+  // a port op's request fields join it in its first s2 cycle, and are kept while it stalls
+  always_comb begin
+    s2_merged = s2_op;
+    if (s2_fresh_q && s2_op.kind == OP_PORT) s2_merged.req = with_header(s2_op.req.line, s2_header);
+  end
+
   assign s1_set = s1_op.req.line[BANK_W+:SET_W];
   assign s2_set = s2_op.req.line[BANK_W+:SET_W];
   assign s3_set = s3_op.req.line[BANK_W+:SET_W];
@@ -193,7 +203,8 @@ module sea_bank_lookup
   always_ff @(posedge clk) begin
     if (s0_valid && s1_free) s1_op <= s0_op;
     if (s1_moves) s2_op <= s1_op;
-    if (s2_moves) s3_op <= s2_op;
+    else if (s2_fresh_q) s2_op <= s2_merged;
+    if (s2_moves) s3_op <= s2_merged;
   end
 
   // arrays, read in s1
@@ -344,7 +355,7 @@ module sea_bank_lookup
     end
     held = s2_op.snp.grant_tag.index[MSHR_W-1:0];
     s2_held_line = 32'(s2_op.snp.grant_tag.index) < MSHRS && mshr_valid[held]
-                   && mshr_line[held] == s2_op.req.line;
+                   && s2_fill_match[mshr_fill[held][FILL_W-1:0]];
   end
 
   // allocations of this cycle, compared in s3 in the next
