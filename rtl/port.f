@@ -8,6 +8,7 @@ rtl/port/sea_port_ar.sv
 rtl/port/sea_port_aw.sv
 rtl/port/sea_port_bankq.sv
 rtl/port/sea_port_enq.sv
+rtl/port/sea_port_answer_queue.sv
 rtl/port/sea_port_rrob.sv
 rtl/port/sea_port_wrob.sv
 rtl/port/sea_port.sv

@@ -102,7 +102,10 @@ bind sea_xbar sea_xbar_checker #(
     .answer           (answer),
     .port_answer_valid(port_answer_valid),
     .port_answer_ready(port_answer_ready),
-    .port_answer      (port_answer)
+    .port_answer      (port_answer),
+    .second_valid     (second_valid),
+    .second_ready     (second_ready),
+    .second_answer    (second_answer)
 );
 
 bind sea_port_pipe sea_handshake_checker #(
@@ -113,4 +116,14 @@ bind sea_port_pipe sea_handshake_checker #(
     .valid  (out_valid),
     .ready  (out_ready),
     .payload(out_data)
+);
+
+bind sea_port_answer_queue sea_port_answer_checker u_answer_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .first_valid (first_valid),
+    .second_valid(second_valid),
+    .second_ready(second_ready),
+    .out_valid   (out_valid),
+    .count       (count)
 );

@@ -18,7 +18,10 @@ module sea_xbar_checker
     input bank_rsp_t [BANKS-1:0]            answer,
     input logic      [PORTS-1:0]            port_answer_valid,
     input logic      [PORTS-1:0]            port_answer_ready,
-    input bank_rsp_t [PORTS-1:0]            port_answer
+    input bank_rsp_t [PORTS-1:0]            port_answer,
+    input logic      [PORTS-1:0]            second_valid,
+    input logic      [PORTS-1:0]            second_ready,
+    input bank_rsp_t [PORTS-1:0]            second_answer
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -108,6 +111,30 @@ module sea_xbar_checker
     answer_to_right_port :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_answer_valid[p] |-> port_answer[p].port == PORT_IDX_W'(p));
+
+    sea_handshake_checker #(
+        .T(bank_rsp_t)
+    ) u_second_rsp (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (second_valid[p]),
+        .ready  (second_ready[p]),
+        .payload(second_answer[p])
+    );
+
+    second_to_right_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      second_valid[p] |-> second_answer[p].port == PORT_IDX_W'(p));
+
+    // the second lane is offered only into room, beside a first-lane beat, with a last beat
+    second_only_into_room :
+    assert property (@(posedge clk) disable iff (!rst_n) second_valid[p] |-> second_ready[p]);
+
+    second_beside_first :
+    assert property (@(posedge clk) disable iff (!rst_n) second_valid[p] |-> port_answer_valid[p]);
+
+    second_carries_last_beat :
+    assert property (@(posedge clk) disable iff (!rst_n) second_valid[p] |-> second_answer[p].last);
   end
 
   // nothing is stored: every request and answer taken is passed on in the same cycle
@@ -123,6 +150,7 @@ module sea_xbar_checker
     end
     for (int p = 0; p < PORTS; p++) begin
       answers_sent += COUNT_W'(port_answer_valid[p] && port_answer_ready[p]);
+      answers_sent += COUNT_W'(second_valid[p] && second_ready[p]);
     end
   end
 
@@ -137,24 +165,54 @@ module sea_xbar_checker
     assert property (@(posedge clk) disable iff (!rst_n) bank_valid[b] == (req_valid[b] != '0));
   end
 
-  // the beats of one read reach their port back to back from one bank
+  // the beats of one read reach their port back to back from one bank; a port may take two
+  // answers in a cycle, at most one of them opening a read
   logic [PORTS-1:0]                 open;
   logic [PORTS-1:0][BANK_IDX_W-1:0] open_bank;
   logic [BANKS-1:0]                 answer_take;
+  logic [PORTS-1:0][           1:0] takes;
+  logic [PORTS-1:0][           1:0] opens;
+  logic [PORTS-1:0][BANK_IDX_W-1:0] opening_bank;
 
   assign answer_take = answer_valid & answer_ready;
+
+  always_comb begin
+    takes        = '0;
+    opens        = '0;
+    opening_bank = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (answer_take[b]) begin
+        takes[PORT_W'(answer[b].port)] += 2'd1;
+        if (!answer[b].last) begin
+          opens[PORT_W'(answer[b].port)] += 2'd1;
+          opening_bank[PORT_W'(answer[b].port)] = BANK_IDX_W'(b);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open <= '0;
     end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (answer_take[b]) begin
-          open[PORT_W'(answer[b].port)]      <= !answer[b].last;
-          open_bank[PORT_W'(answer[b].port)] <= BANK_IDX_W'(b);
+      for (int p = 0; p < PORTS; p++) begin
+        if (takes[p] != 2'd0) begin
+          open[p]      <= opens[p] != 2'd0;
+          open_bank[p] <= opening_bank[p];
         end
       end
     end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port_takes
+    at_most_two_answers_a_port :
+    assert property (@(posedge clk) disable iff (!rst_n) takes[p] <= 2'd2);
+
+    at_most_one_read_opens :
+    assert property (@(posedge clk) disable iff (!rst_n) opens[p] <= 2'd1);
+
+    open_read_alone :
+    assert property (@(posedge clk) disable iff (!rst_n) open[p] |-> takes[p] <= 2'd1);
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_together

@@ -53,8 +53,9 @@ module sea_port
     output logic [           1:0] s_axi_rresp,
     output logic                  s_axi_rlast,
 
-    sea_req_if.src bank_req[BANKS],
-    sea_rsp_if.dst rsp
+    sea_req_if.src bank_req  [BANKS],
+    sea_rsp_if.dst rsp,
+    sea_rsp_if.dst rsp_second
 );
 
   localparam int unsigned SLOT_W = (READ_SLOTS > 1) ? $clog2(READ_SLOTS) : 1;
@@ -168,9 +169,11 @@ module sea_port
   logic                            rsp_valid;
   logic                            arrive_read;
   logic                            arrive_amo;
+  logic                            answer_valid;
+  bank_rsp_t                       answer;
   // verilator lint_off UNUSEDSIGNAL
   // the crossbar has routed the beat by its port field
-  logic        [   PORT_IDX_W-1:0] rsp_port;
+  logic        [   PORT_IDX_W-1:0] answer_port;
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
   // a write or atomic answer is always its last beat
@@ -352,27 +355,42 @@ module sea_port
 
   // a response beat is written into the reorder ram as it arrives, and its head is registered
   // for the table updates a cycle later, so no response path reaches request acceptance.
-  // Reorder space was taken before issue, so every beat is taken at once.
+  // Reorder space was taken before issue, so every beat on the first lane is taken at once. A
+  // second lane carries another bank's beat in the same cycle into a two-beat queue, from
+  // which the beats go on one a cycle.
   assign rsp.ready = 1'b1;
-  assign rsp_port = rsp.rsp.port;
-  assign arrive_read = rsp.valid && rsp.rsp.kind == RSP_KIND_READ;
-  assign arrive_amo = rsp.valid && rsp.rsp.kind == RSP_KIND_AMO;
+
+  sea_port_answer_queue u_answer_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (rsp.valid),
+      .first       (rsp.rsp),
+      .second_valid(rsp_second.valid),
+      .second_ready(rsp_second.ready),
+      .second      (rsp_second.rsp),
+      .out_valid   (answer_valid),
+      .out         (answer)
+  );
+
+  assign answer_port = answer.port;
+  assign arrive_read = answer_valid && answer.kind == RSP_KIND_READ;
+  assign arrive_amo  = answer_valid && answer.kind == RSP_KIND_AMO;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
     end else begin
-      rsp_valid <= rsp.valid;
+      rsp_valid <= answer_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsp.valid) begin
-      rsp_payload.txn  <= rsp.rsp.txn;
-      rsp_payload.kind <= rsp.rsp.kind;
-      rsp_payload.resp <= rsp.rsp.resp;
-      rsp_payload.beat <= rsp.rsp.beat;
-      rsp_payload.last <= rsp.rsp.last;
+    if (answer_valid) begin
+      rsp_payload.txn  <= answer.txn;
+      rsp_payload.kind <= answer.kind;
+      rsp_payload.resp <= answer.resp;
+      rsp_payload.beat <= answer.beat;
+      rsp_payload.last <= answer.last;
     end
   end
 
@@ -404,9 +422,9 @@ module sea_port
       .local_issued_slot (SLOT_W'(local_issued_first)),
       .burst_clear       (read_clear),
       .write_valid       (arrive_read),
-      .write_slot        (SLOT_W'(rsp.rsp.txn)),
-      .write_beat        (rsp.rsp.beat),
-      .write_data        (rsp.rsp.data),
+      .write_slot        (SLOT_W'(answer.txn)),
+      .write_beat        (answer.beat),
+      .write_data        (answer.data),
       .fill_valid        (fill_valid),
       .fill_slot         (SLOT_W'(rsp_payload.txn)),
       .fill_last         (rsp_payload.last),
@@ -452,8 +470,8 @@ module sea_port
       .line_amo_offset  (line_amo_offset),
       .line_amo_wide    (line_amo_wide),
       .arrive_valid     (arrive_amo),
-      .arrive_slot      (STORE_W'(rsp.rsp.txn)),
-      .arrive_data      (rsp.rsp.data),
+      .arrive_slot      (STORE_W'(answer.txn)),
+      .arrive_data      (answer.data),
       .done_valid       (done_valid),
       .done_slot        (STORE_W'(rsp_payload.txn)),
       .done_resp        (rsp_payload.resp),

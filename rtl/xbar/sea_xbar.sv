@@ -10,7 +10,8 @@ module sea_xbar
     sea_req_if.dst port_req[PORTS*BANKS],
     sea_req_if.src bank_req[BANKS],
     sea_rsp_if.dst bank_rsp[BANKS],
-    sea_rsp_if.src port_rsp[PORTS]
+    sea_rsp_if.src port_rsp[PORTS],
+    sea_rsp_if.src port_rsp_second[PORTS]
 );
 
   localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
@@ -28,13 +29,19 @@ module sea_xbar
   logic      [BANKS-1:0]             answer_valid;
   logic      [BANKS-1:0]             answer_ready;
   bank_rsp_t [BANKS-1:0]             answer;
+  logic      [BANKS-1:0]             answer_last;
   logic      [PORTS-1:0]             port_answer_valid;
   logic      [PORTS-1:0]             port_answer_ready;
   bank_rsp_t [PORTS-1:0]             port_answer;
+  logic      [PORTS-1:0]             second_valid;
+  logic      [PORTS-1:0]             second_ready;
+  bank_rsp_t [PORTS-1:0]             second_answer;
 
-  // bank each port takes an answer from this cycle
+  // banks each port takes an answer from this cycle, on the first and second lanes
   logic      [PORTS-1:0]             port_take;
   logic      [PORTS-1:0][BANK_W-1:0] port_bank;
+  logic      [PORTS-1:0]             second_take;
+  logic      [PORTS-1:0][BANK_W-1:0] second_bank;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port_in
     for (genvar b = 0; b < BANKS; b++) begin : g_bank_in
@@ -123,6 +130,7 @@ module sea_xbar
     assign bank_ready[b] = bank_req[b].ready;
     assign answer_valid[b] = bank_rsp[b].valid;
     assign answer[b] = bank_rsp[b].rsp;
+    assign answer_last[b] = bank_rsp[b].rsp.last;
     assign bank_rsp[b].ready = answer_ready[b];
 
     // a bank answer is for one port, and only that port can take it
@@ -130,6 +138,7 @@ module sea_xbar
       answer_ready[b] = 1'b0;
       for (int p = 0; p < PORTS; p++) begin
         answer_ready[b] |= port_take[p] && port_bank[p] == BANK_W'(b);
+        answer_ready[b] |= second_take[p] && second_bank[p] == BANK_W'(b);
       end
     end
   end
@@ -138,14 +147,18 @@ module sea_xbar
   // read stay together, and a choice the port has not taken stays.
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic [ BANKS-1:0] request;
-    // verilator lint_off UNUSEDSIGNAL
-    // the index is used, the one-hot grant is not
     logic [ BANKS-1:0] grant;
-    // verilator lint_on UNUSEDSIGNAL
     logic [BANK_W-1:0] grant_index;
     logic              grant_valid;
     logic              locked;
     logic [BANK_W-1:0] locked_bank;
+    logic [ BANKS-1:0] second_request;
+    // verilator lint_off UNUSEDSIGNAL
+    // the index is used, the one-hot grant is not
+    logic [ BANKS-1:0] second_grant;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [BANK_W-1:0] second_index;
+    logic              second_found;
 
     for (genvar b = 0; b < BANKS; b++) begin : g_request
       assign request[b] = answer_valid[b] && answer[b].port == PORT_IDX_W'(p);
@@ -180,9 +193,34 @@ module sea_xbar
       locked_bank <= port_bank[p];
     end
 
+    // second lane: a single or last beat of another bank, offered only while the port has
+    // room for it, so two banks answering one port do not stall each other. It never opens
+    // a two-beat read, which keeps those beats together on the first lane.
+    assign second_request = request & answer_last & ~grant;
+
+    sea_rr_arb #(
+        .N(BANKS)
+    ) u_second_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (second_request),
+        .advance    (second_take[p]),
+        .grant      (second_grant),
+        .grant_index(second_index),
+        .grant_valid(second_found)
+    );
+
+    assign second_bank[p] = second_index;
+    assign second_valid[p] = second_found && !locked && grant_valid && second_ready[p];
+    assign second_answer[p] = answer[second_index];
+    assign second_take[p] = second_valid[p] && second_ready[p];
+
     assign port_rsp[p].valid = port_answer_valid[p];
     assign port_rsp[p].rsp = port_answer[p];
     assign port_answer_ready[p] = port_rsp[p].ready;
+    assign port_rsp_second[p].valid = second_valid[p];
+    assign port_rsp_second[p].rsp = second_answer[p];
+    assign second_ready[p] = port_rsp_second[p].ready;
   end
 
 endmodule

@@ -19,6 +19,7 @@ module sea_port_tb;
   sea_req_if bank_req[BANKS] ();
   sea_rsp_if bank_rsp[BANKS] ();
   sea_rsp_if port_rsp[PORTS] ();
+  sea_rsp_if port_rsp_second[PORTS] ();
 
   initial begin
     clk = 1'b0;
@@ -71,7 +72,8 @@ module sea_port_tb;
         .s_axi_rresp  (axi[p].rresp),
         .s_axi_rlast  (axi[p].rlast),
         .bank_req     (port_req[p*BANKS+:BANKS]),
-        .rsp          (port_rsp[p])
+        .rsp          (port_rsp[p]),
+        .rsp_second   (port_rsp_second[p])
     );
   end
 
@@ -79,12 +81,13 @@ module sea_port_tb;
       .PORTS(PORTS),
       .BANKS(BANKS)
   ) u_xbar (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .port_req(port_req),
-      .bank_req(bank_req),
-      .bank_rsp(bank_rsp),
-      .port_rsp(port_rsp)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_req       (port_req),
+      .bank_req       (bank_req),
+      .bank_rsp       (bank_rsp),
+      .port_rsp       (port_rsp),
+      .port_rsp_second(port_rsp_second)
   );
 
   // environment
