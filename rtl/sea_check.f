@@ -7,5 +7,6 @@ rtl/check/sea_host_binds.sv
 rtl/check/sea_bank_checker.sv
 rtl/check/sea_bank_binds.sv
 rtl/check/sea_port_checker.sv
+rtl/check/sea_port_answer_checker.sv
 rtl/check/sea_xbar_checker.sv
 rtl/check/sea_port_binds.sv

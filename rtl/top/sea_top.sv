@@ -207,6 +207,7 @@ module sea_top
 
   sea_req_if port_req[PORTS*BANKS] ();
   sea_rsp_if port_rsp[PORTS] ();
+  sea_rsp_if port_rsp_second[PORTS] ();
   sea_req_if bank_req[BANKS] ();
   sea_rsp_if bank_rsp[BANKS] ();
   sea_lreq_if lreq[BANKS] ();
@@ -272,7 +273,8 @@ module sea_top
         .s_axi_rresp  (s_axi_rresp[p]),
         .s_axi_rlast  (s_axi_rlast[p]),
         .bank_req     (port_req[p*BANKS+:BANKS]),
-        .rsp          (port_rsp[p])
+        .rsp          (port_rsp[p]),
+        .rsp_second   (port_rsp_second[p])
     );
   end
 
@@ -280,12 +282,13 @@ module sea_top
       .PORTS(PORTS),
       .BANKS(BANKS)
   ) u_xbar (
-      .clk     (clk),
-      .rst_n   (rst_n_sync),
-      .port_req(port_req),
-      .bank_req(bank_req),
-      .bank_rsp(bank_rsp),
-      .port_rsp(port_rsp)
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .port_req       (port_req),
+      .bank_req       (bank_req),
+      .bank_rsp       (bank_rsp),
+      .port_rsp       (port_rsp),
+      .port_rsp_second(port_rsp_second)
   );
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
