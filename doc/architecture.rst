@@ -125,17 +125,19 @@ shrinks as they reach the queues. A write burst still waits at its first line
 for every earlier read burst that may touch any of its lines.
 
 The reorder slot of a line was taken before the request left, so every response
-beat is taken at once. A read beat is written into the read reorder RAM at the
-line's slot and half as it arrives, and an atomic's old value is taken from its
-beat. Only the head of the beat (slot, kind, code, beat index, last) is
-registered for the table updates a cycle later. Read and write reorder buffers
-release R beats and B responses in per-ID order. The R beat is driven from the
-RAM's output register, and the next beat is read as it is taken. An atomic takes
-a slot in both and returns its R and B independently. Its old value goes to a
-four-entry R queue as a 64-bit value with its lane offset, and the beat is built
-on the way out. The R beat of an atomic refused in the port waits in a register
-for a cycle without a bank answer, so no path runs from the response side into
-write acceptance.
+beat on the crossbar's first lane is taken at once. A beat on the second lane is
+taken while the two-beat answer queue has room. The queue passes beats on one a
+cycle in arrival order, and a lone beat goes straight through. A read beat is
+written into the read reorder RAM at the line's slot and half as it arrives, and
+an atomic's old value is taken from its beat. Only the head of the beat (slot,
+kind, code, beat index, last) is registered for the table updates a cycle later.
+Read and write reorder buffers release R beats and B responses in per-ID order.
+The R beat is driven from the RAM's output register, and the next beat is read
+as it is taken. An atomic takes a slot in both and returns its R and B
+independently. Its old value goes to a four-entry R queue as a 64-bit value with
+its lane offset, and the beat is built on the way out. The R beat of an atomic
+refused in the port waits in a register for a cycle without a bank answer, so no
+path runs from the response side into write acceptance.
 
 .. list-table:: RAMs of one port
    :header-rows: 1
@@ -163,7 +165,11 @@ load's data fields are cleared here, once per bank. For each port it arbitrates
 round robin over the bank responses addressed to that port. After the first beat
 of a two-beat read it stays with that bank for the second beat. Ports take a
 beat in every cycle, so a bank's response is taken as soon as its port chooses
-it.
+it. A second round-robin arbiter per port picks the single or last beat of
+another bank for the port's second lane. It offers that beat only while the
+port's answer queue has room, and never while a two-beat read is open. With one
+lane, two banks answering one port stall each other, and the waiting head of a
+bank's response queue also blocks its answers for other ports.
 
 Bank
 ----
