@@ -211,7 +211,7 @@ module sea_xbar
     );
 
     assign second_bank[p] = second_index;
-    assign second_valid[p] = second_found && !locked && grant_valid && second_ready[p];
+    assign second_valid[p] = second_found && !locked && second_ready[p];
     assign second_answer[p] = answer[second_index];
     assign second_take[p] = second_valid[p] && second_ready[p];
 
