@@ -158,8 +158,9 @@ Crossbar
 The crossbar holds no request or response. For each bank it arbitrates round
 robin over the heads of the ports' queues for that bank and forwards the
 winner's request, with its store data, to the bank in the cycle of the grant. A
-grant that the bank has not taken stays with its port until the bank takes it. A
-load's data fields are cleared here, once per bank. For each port it arbitrates
+grant that the bank has not taken stays with its port until the bank takes it,
+and the pointer then moves past that port. A load's data fields are cleared
+here, once per bank. For each port it arbitrates
 round robin over the bank responses addressed to that port. After the first beat
 of a two-beat read it stays with that bank for the second beat. Ports take a
 beat in every cycle, so a bank's response is taken as soon as its port chooses

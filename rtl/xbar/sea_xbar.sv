@@ -57,20 +57,26 @@ module sea_xbar
     logic [PORT_W-1:0] held_port;
     logic [PORT_W-1:0] chosen;
     logic [ PORTS-1:0] carry;
+    logic [ PORTS-1:0] request;
+
+    // a held grant is offered alone, so the pointer moves past its port when the bank takes
+    // it; otherwise a bank that is only ever ready for a held grant never moves the pointer,
+    // and the ports below it starve
+    assign request = held ? PORTS'(1) << held_port : req_valid[b];
 
     sea_rr_arb #(
         .N(PORTS)
     ) u_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (req_valid[b]),
-        .advance    (bank_valid[b] && bank_ready[b] && !held),
+        .req        (request),
+        .advance    (bank_valid[b] && bank_ready[b]),
         .grant      (grant),
         .grant_index(grant_index),
         .grant_valid(grant_valid)
     );
 
-    assign chosen = held ? held_port : grant_index;
+    assign chosen = grant_index;
     assign bank_valid[b] = grant_valid;
 
     // a port leaves a load's data undefined; the data fields are selected only from a chosen
