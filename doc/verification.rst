@@ -387,6 +387,12 @@ Top-level tests
      - One port hits one bank every cycle while misses to that bank and another
        fill and the second agent snoops dirty lines. The misses complete, at
        least 64 hits complete meanwhile, and every snoop meets its bound.
+   * - dir_full_bank_fairness
+     - Every port but one floods bank 0 with misses, so the bank takes a
+       request only as a wait entry frees. One load from the remaining port is
+       done before more than twice the bank's wait entries plus the ports of
+       flood loads complete. Each port takes the load in turn. Not run at
+       h_small, which has one port.
    * - dir_maint_range
      - Clean, invalidate and clean-invalidate by range, done status and
        interrupt, refused commands. Not yet written.

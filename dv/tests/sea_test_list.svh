@@ -36,6 +36,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_hot_bank t = new(env);
       test = t;
     end
+    "dir_full_bank_fairness": begin
+      sea_test_dir_full_bank_fairness t = new(env);
+      test = t;
+    end
     "dir_poison_reload": begin
       sea_test_dir_poison_reload t = new(env);
       test = t;
