@@ -105,9 +105,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``rnd_coherence``, h_b8p8m8 (seed 1)
-     - As at h_b8m8 before its fix, with eight ports: a port gets no response
-       for 20,000 cycles. Not yet rerun with the fill-entry reuse fix.
    * - ``dir_rmw_evict``, h_large
      - The 41-cycle snoop answer above.
    * - ``dir_axi_bursts``, h_large and h_default
@@ -161,6 +158,12 @@ Known weaknesses
        behind it in S1 and S2. Found by reasoning and never seen: a fill
        entry's head whose miss evicts a dirty line, while every victim entry
        drains a list that waits for a fill entry, would wait for ever.
+   * - port store offer
+     - Each port has one store offer register for all its bank queues. While it
+       holds a store for a bank that is full, stores at the heads of the
+       port's other bank queues wait, so one full bank slows that port's
+       stores to every bank. Seen in a state dump of ``rnd_coherence`` at
+       h_b8p8m8, where it delayed but did not stop the port.
    * - read hold queue
      - Two entries. A third held read waits at the head of the read pipe and
        holds the reads behind it.
