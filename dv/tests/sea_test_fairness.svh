@@ -37,7 +37,6 @@ class sea_test_dir_full_bank_fairness extends sea_test_base;
 
     for (int unsigned round = 0; round < rounds; round++) begin
       int unsigned probe_port;
-      int unsigned flooding;
       longint unsigned done_before;
       longint unsigned overtaken;
       longint started;
@@ -45,7 +44,6 @@ class sea_test_dir_full_bank_fairness extends sea_test_base;
       sea_axi_item loads[$];
 
       probe_port = round;
-      flooding = 0;
       for (int unsigned p = 0; p < env.ports; p++) begin
         if (p == probe_port) continue;
         for (int unsigned i = 0; i < flood; i++) begin
@@ -62,7 +60,6 @@ class sea_test_dir_full_bank_fairness extends sea_test_base;
         automatic int unsigned port = p;
         automatic int unsigned first = (p < probe_port ? p : p - 1) * flood;
         if (port == probe_port) continue;
-        flooding++;
         fork
           begin
             for (int unsigned i = 0; i < flood; i++) begin
