@@ -30,8 +30,13 @@ params=""
 for i in "${!names[@]}"; do
   params+="${names[$i]} ${values[$i]} "
 done
-macros=$(sed -n 's/^macro: //p' syn/macros.txt | sort | tr '\n' ' ')
-[ -n "$macros" ] || fail "syn/macros.txt lists no macro"
+# a build whose RAMs map onto other macros has its own list
+macro_list=syn/macros.txt
+if [ -f "syn/macros.$corner.txt" ]; then
+  macro_list=syn/macros.$corner.txt
+fi
+macros=$(sed -n 's/^macro: //p' "$macro_list" | sort | tr '\n' ' ')
+[ -n "$macros" ] || fail "$macro_list lists no macro"
 
 flow() {
   nice -n 10 make -C "$out" -f "$FLOW_HOME/Makefile" \
@@ -43,7 +48,7 @@ flow synth > "$out/flow.log" 2>&1 || fail "synthesis, see $out/flow.log"
 results=$out/results/asap7/$nickname/base
 [ -s "$results/1_2_yosys.v" ] || fail "no netlist"
 found=$(grep -oE '^ *fake[a-z0-9_]+ ' "$results/1_2_yosys.v" | tr -d ' ' | sort -u | tr '\n' ' ')
-[ "$found" = "$macros" ] || fail "netlist macros '$found' differ from syn/macros.txt '$macros'"
+[ "$found" = "$macros" ] || fail "netlist macros '$found' differ from $macro_list '$macros'"
 
 # the flow routes about 30,000 cells an hour, and past 40,000 cells a block is
 # placed and routed at reduced size or unit by unit

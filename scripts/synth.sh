@@ -38,8 +38,13 @@ for i in "${!names[@]}"; do
 done
 
 # macro list, checked against the macros the wrappers choose for this corner
-macros=$(sed -n 's/^macro: //p' syn/macros.txt | sort | tr '\n' ' ')
-[ -n "$macros" ] || fail "syn/macros.txt lists no macro"
+# a build whose RAMs map onto other macros has its own list
+macro_list=syn/macros.txt
+if [ -f "syn/macros.$corner.txt" ]; then
+  macro_list=syn/macros.$corner.txt
+fi
+macros=$(sed -n 's/^macro: //p' "$macro_list" | sort | tr '\n' ' ')
+[ -n "$macros" ] || fail "$macro_list lists no macro"
 for macro in $macros; do
   [ -f "$platform/lef/$macro.lef" ] || fail "no LEF for $macro"
   [ -f "$platform/lib/NLDM/$macro.lib" ] || fail "no Liberty for $macro"
@@ -61,7 +66,7 @@ print(" ".join(sorted(name for name in cells if name.startswith("fake"))))
 EOF
 )
 if [ "$chosen " != "$macros" ]; then
-  fail "syn/macros.txt lists '$macros' but $corner instantiates '$chosen'"
+  fail "$macro_list lists '$macros' but $corner instantiates '$chosen'"
 fi
 
 # openroad flow synthesis
@@ -113,7 +118,7 @@ design, modules = stat["design"], stat["modules"]
 netlist_macros = {name: int(entry["count"]) for name, entry in design["num_cells_by_type"].items()
                   if name.startswith("fake")}
 if sorted(netlist_macros) != sorted(macros):
-    sys.exit(f"netlist macros {sorted(netlist_macros)} differ from syn/macros.txt {macros}")
+    sys.exit(f"netlist macros {sorted(netlist_macros)} differ from the macro list {macros}")
 
 
 def totals(entry):
