@@ -246,3 +246,37 @@ and the architecture was changed for each.
        cycle's allocations.
      - ``make synth`` slack, dir_store_replay_order, dir_store_reject_order,
        bank unit dir_same_line_replay and dir_replay_ring_order
+
+The reworked datapath was then run against the same tests, which showed two
+more faults in it. Both changed the crossbar's behaviour, so they are kept here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 35 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-19
+     - medium
+     - Random single-beat hits from four ports reach 2.43 a cycle (target 2.6).
+       Each port takes one response beat a cycle, so when two banks' head
+       answers are for one port, one bank stalls, its answers for other ports
+       wait behind its head, its response queue fills and S0 stops taking port
+       requests.
+     - Each port has a second response lane from the crossbar for a single or
+       last beat of another bank, into a two-beat answer queue that passes one
+       beat a cycle to the reorder buffers in arrival order.
+     - perf_hit_rate at h_default, port unit testbench
+   * - DR-20
+     - high
+     - With one MSHR a bank and a full wait buffer, the bank is only ever ready
+       for a grant the crossbar holds, and the round-robin pointer moved only
+       on a grant taken in its first cycle. The pointer froze and one port never
+       got a request into that bank (rnd_coherence hangs at h_b8m8 and
+       h_b8p8m8).
+     - While a grant is held only that port is offered, and when the bank takes
+       it the pointer moves past that port.
+     - dir_full_bank_fairness, rnd_coherence at h_b8m8 and h_b8p8m8
