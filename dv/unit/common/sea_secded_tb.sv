@@ -181,9 +181,12 @@ endmodule
 module sea_secded_tb;
 
   sea_secded_width_test #(.DATA_W(8)) u_width8 ();
+  // perfect codes: every syndrome names a position of the code word
+  sea_secded_width_test #(.DATA_W(26)) u_width26 ();
   sea_secded_width_test #(.DATA_W(32)) u_width32 ();
   sea_secded_width_test #(.DATA_W(39)) u_width39 ();
   sea_secded_width_test #(.DATA_W(45)) u_width45 ();
+  sea_secded_width_test #(.DATA_W(57)) u_width57 ();
   sea_secded_width_test #(.DATA_W(64)) u_width64 ();
 
   int unsigned errors;
@@ -191,12 +194,16 @@ module sea_secded_tb;
   initial begin
     u_width8.run(errors);
     $display("TEST secded_8 %s", errors == 0 ? "PASS" : "FAIL");
+    u_width26.run(errors);
+    $display("TEST secded_26 %s", errors == 0 ? "PASS" : "FAIL");
     u_width32.run(errors);
     $display("TEST secded_32 %s", errors == 0 ? "PASS" : "FAIL");
     u_width39.run(errors);
     $display("TEST secded_39 %s", errors == 0 ? "PASS" : "FAIL");
     u_width45.run(errors);
     $display("TEST secded_45 %s", errors == 0 ? "PASS" : "FAIL");
+    u_width57.run(errors);
+    $display("TEST secded_57 %s", errors == 0 ? "PASS" : "FAIL");
     u_width64.run(errors);
     $display("TEST secded_64 %s", errors == 0 ? "PASS" : "FAIL");
     $finish;
