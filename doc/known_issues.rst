@@ -16,20 +16,28 @@ Features not built
    * - Item
      - Status
    * - D build
-     - ``DEVICE_MEM=1`` stops elaboration with an error message. The device
-       memory master, the bias table and its cache, the flip sequencer and host
-       requests to device memory are not built, and neither is the device-memory
-       side of the home model. Lint and elab of the D build cannot run until it
-       exists.
+     - ``sea_devmem`` and ``sea_bias`` are written and pass their unit
+       testbench (``dv/unit/devmem``), and the testbench has a device memory
+       model and the home's device side with their self-tests. They are not yet
+       connected to the bank, the host agent, the registers or ``sea_top``, and
+       the bank has no owner bit, device-memory fills or device victim writes.
+       ``DEVICE_MEM=1`` therefore still stops elaboration of ``sea_top`` with an
+       error message, lint and elab of the D build cannot run, and the D-build
+       top-level tests in ``dv/tests/sea_test_dbuild.svh`` are written but not
+       registered and have never run.
    * - stride prefetchers and pointer walkers
-     - Not built. Well-formed hints are answered OKAY and dropped without being
-       counted. PF_CTRL, PF_DISTANCE and the prefetch counters (0x220 to 0x238)
-       answer PSLVERR. The bank answers PREFETCH and PROBE requests with SLVERR
-       and sends no training events.
+     - ``sea_pf_stride`` and ``sea_pf_walker`` are written and pass their unit
+       testbenches, but are not connected to the banks, ports or registers.
+       At the top, well-formed hints are answered OKAY and dropped, the bank
+       answers PREFETCH and PROBE requests with SLVERR and sends no training
+       events, and the CNT_PF_* counters count nothing. The tag has no stream ID
+       of a prefetched line, which an unused-eviction event needs.
    * - maintenance operations
-     - Not built. MAINT_* answers PSLVERR, the bank answers CLEAN, INV and
-       CLEAN_INV requests with SLVERR and never sends WbClean. IRQ_STATUS bits 0
-       and 2 never set.
+     - ``sea_maint`` is written and passes its unit testbench, and the
+       registers exist, but the sequencer is not connected to the banks. At the
+       top MAINT_* read 0 and a GO does nothing, the bank answers CLEAN, INV
+       and CLEAN_INV requests with SLVERR and never sends WbClean, and
+       IRQ_STATUS bits 0 and 2 never set.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
@@ -45,56 +53,49 @@ Targets missed or not measured
    * - Item
      - Status
    * - 533 MHz at the slow corner
-     - Missed. ``scripts/synth.sh h_default SYNTH_MEMORY_MAX_BITS=32768`` (the
-       override is needed, see the next row) gave a worst setup slack of
-       -1,369.7 ps with 56,492 of 295,874 endpoints failing, on the RTL before
-       the bank and port timing passes. The worst paths run from the bank's S3
-       kill decision into S0 and the wait list, from a fill install into the
-       lookup stages, and from a port response into the port's acceptance logic
-       (``doc/synthesis.rst``). This is the first attempt at the clock.
-   * - ``make synth``
-     - Stopped at the flow's memory check on two bank queues
-       (``sea_bank_merge_fifo``, 10 x 525 and 8 x 519 bits). The bank now sends
-       beats from RAM-backed response and snoop answer queues instead, but
-       ``make synth`` has not been run on it, because the port, crossbar and host
-       agent do not yet match the bank's beat-wide interfaces.
-   * - bank cell budget
-     - ``sea_bank`` at most 80,000 cells is not met by the reworked bank on
-       estimate and has not been measured with ``make synth``. Most of its
-       cells are the wait buffer's request headers, owner lists and replay
-       ring, and the fill buffer's per-entry state, which are in flops.
-   * - bank timing
-     - Not measured after the rework.
-   * - bank throughput after the rework
-     - The hit rate, streaming and MSHR reuse targets have not been measured on
-       the reworked bank, because the top-level tests need the matching port
-       and host agent.
-   * - area
-     - The default H build synthesizes to 1.86 million standard cells, most of
-       them flops in the bank and port queues that carry whole lines. The
-       64 KiB two-bank build is about 0.9 million cells.
+     - Missed after the second attempt. ``make synth`` gives a worst setup
+       slack of -1,074.4 ps with 30,596 of 128,148 endpoints failing (the
+       first attempt gave -1,369.7 ps). The worst paths run in the port from a
+       per-bank queue head through the store offer and enqueue stage into the
+       write reorder buffer (54 levels), and in the bank from the fill path's
+       active entry through the data array's fill slot decision into the S2
+       and S3 registers (33 levels, with one unbuffered net of 35 loads). The
+       path from ``rst_n`` to ``apb_pready`` misses by 154.6 ps before
+       placement. ``doc/synthesis.rst`` has the figures.
+   * - cell budgets
+     - Missed for the bank and the port. ``make synth`` at ``h_default`` gives
+       152,360 standard cells a bank (budget 80,000) and 53,520 a port (budget
+       40,000). The crossbar (18,690), host agent (12,913) and registers
+       (5,744) are within theirs. The bank's fill buffer state and wait-buffer
+       lists and replay ring are still in flops, after a second attempt that
+       moved the MSHR lines and the wait-buffer request fields into RAM. The
+       port grew by a two-beat answer queue for the hit-rate target.
    * - ``make pnr``
-     - Not run. The layout build is far above the 40,000 cells that one layout
-       run handles on this machine, and no unit-by-unit split has been chosen.
-       Fast-corner timing and gate-level simulation are therefore not run.
-   * - snoop bound, largest corner
-     - ``dir_rmw_evict`` at h_large answers one SnpShared 41 cycles after its
-       arrival, behind 14 other data-carrying answers (bound 40).
+     - Not run. The default build now maps the bank's wait-buffer request
+       fields onto ``fakeregfile_32x46``, which the layout build does not use,
+       and ``scripts/pnr.sh`` checks the netlist against the same macro list as
+       ``make synth``, so it would stop at that check. The layout build has not
+       been split unit by unit. Fast-corner timing and gate-level simulation are
+       therefore not run.
+   * - stride unit timing
+     - Not measured in the ASAP7 flow. A generic Yosys synthesis of
+       ``sea_pf_stride`` at 32 engines gives 36,441 cells and a longest path of
+       97 generic gates through the state stage, which is at risk at 533 MHz.
    * - ``make coverage``, ``make formal``
      - Not written. Line, branch and cover-point coverage is not measured and no
        SymbiYosys proof has been run.
    * - ``make mutants``
-     - The table of 30 deliberate test bugs was drawn and committed before any
-       run (``dv/mutants/``). One run of all 30 rows on the tree of that commit
-       (``scripts/mutants.py run``) killed 15 (the common, host and most bank
-       rows). Twelve survived: six port rows against ``rnd_coherence`` at the
-       smallest corner (M02 to M04, M07 to M09), four bank rows against the bank
-       unit tests (M12, M15, M18, M20) and the two event-counter rows (M29, M30),
-       which no test reads. Three had no verdict because their test failed
-       without a mutant at that commit (M05, M06, M28). Each survivor needs a
-       new test or an equivalence proof. ``make mutants`` runs in CI for the
-       common and host rows only. The bank, port, xbar and regs rows join it
-       once their survivors are killed, because until then they would fail it.
+     - The table keeps 30 deliberate test bugs (``dv/mutants/``). Nine rows
+       whose lines the rework removed (M03, M04, M08, M11, M13, M14, M17, M19,
+       M26) left it, and nine more (M31 to M39) were drawn and committed
+       before any run. ``make mutants`` runs the common and host rows in CI
+       (M01, M27, M31, M38), and all four are killed. M31 survived its first
+       run and was killed after the SECDED unit test gained the perfect-code
+       widths 26 and 57. The port, xbar, bank and regs rows have not been run
+       against the reworked RTL. The last run of every row, before the rework,
+       left twelve survivors (port rows against ``rnd_coherence``, four bank
+       rows and the two event-counter rows). The prefetch and device memory
+       units have no rows yet.
 
 Failing tests
 -------------
@@ -105,41 +106,24 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``dir_rmw_evict``, h_large
-     - The 41-cycle snoop answer above.
-   * - ``dir_axi_bursts``, h_large and h_default
-     - In the final read-back the second agent's loads send 35 SnpShared to
-       lines the bursts left modified. Three snoops to bank 0 (lines 0x4082c0,
-       0x4083c0 and 0x408540 at seed 1) are answered 42 to 50 cycles after
-       arrival at h_large and 42 to 46 at h_default (bound 40). ``dir_snoop_dirty_burst`` keeps
-       every snoop credit busy on modified lines of one bank at the same
-       corner and stays at 28 cycles, so the burst shape that reaches 50 is not
-       yet understood.
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
-       explains (not yet diagnosed).
-   * - ``dir_read_pass``, every corner
-     - Reads of other lines with other IDs wait until the data of an earlier
-       write to another line of the same port arrives, because the port holds
-       every later read behind a read held for an overlapping write (the port
-       order hold under Known weaknesses).
+       explains (not yet diagnosed). ``make test`` runs seed 1.
 
 Planned tests not written
 -------------------------
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
-exist yet. The H-build ones are ``dir_write_merge``,
-``dir_hints``, ``dir_error_log``, ``dir_retry`` and
-``dir_upgrade_invalidated`` as directed top-level tests, ``rnd_stress`` and
-``rnd_ecc``. ``dir_axi_bursts`` does not yet drive one snapshot per line,
-per-ID order or different IDs out of order. The others wait for their features:
-``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and ``rnd_flush_atomics``
-for maintenance, ``dir_prefetch_store_snoop``, ``dir_walker_bounds``,
-``dir_stride_engine`` and ``perf_prefetch`` for the prefetchers, and
-``dir_host_bias_grant``, ``dir_flip_device_recall``, ``dir_flip_host_misses``,
-``dir_flip_parking``, ``dir_victim_hostwr``, ``dir_devmem_errors``, ``rnd_bias`` and
-``perf_flip_bound`` for the D build. The coverage collector is not written, so no
-cover point is collected.
+exist yet. The H-build ones are ``dir_write_merge``, ``dir_hints``,
+``dir_error_log``, ``dir_retry`` and ``dir_upgrade_invalidated`` as directed
+top-level tests, ``rnd_stress`` and ``rnd_ecc``. ``dir_axi_bursts`` does not yet
+drive one snapshot per line, per-ID order or different IDs out of order, and
+``dir_link_credits`` starves only the request channel. The others wait for their
+features: ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and
+``rnd_flush_atomics`` for maintenance, ``dir_prefetch_store_snoop``,
+``dir_walker_bounds``, ``dir_stride_engine`` and ``perf_prefetch`` for the
+prefetchers. The D-build tests are written but have not run (see D build above).
+The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses
 ----------------
@@ -158,23 +142,67 @@ Known weaknesses
        behind it in S1 and S2. Found by reasoning and never seen: a fill
        entry's head whose miss evicts a dirty line, while every victim entry
        drains a list that waits for a fill entry, would wait for ever.
+   * - replay ring and new requests
+     - Re-entries and new requests are not held back while the replay ring
+       waits for a resource, so they can take a freed MSHR ahead of it. Found
+       by reasoning, never seen beyond the bound.
+   * - bank response write port
+     - S6 and the fill path share one write port into the response and
+       snoop-answer queues. S6 wins, and a blocked fill answer stops S0
+       admissions until it is written. Hitting stores that read the wait buffer
+       take every other cycle from the fill path while they last. Writeback
+       data leaves at one beat every other cycle.
+   * - read-modify-write queue
+     - Two entries, which limits partial stores and atomics on hits.
    * - port store offer
      - Each port has one store offer register for all its bank queues. While it
-       holds a store for a bank that is full, stores at the heads of the
-       port's other bank queues wait, so one full bank slows that port's
-       stores to every bank. Seen in a state dump of ``rnd_coherence`` at
-       h_b8p8m8, where it delayed but did not stop the port.
+       holds a store for a full bank, the port's stores to other banks wait.
    * - read hold queue
      - Two entries. A third held read waits at the head of the read pipe and
        holds the reads behind it.
-   * - wait data stored twice
-     - S0 and the fill path read the wait buffer in one cycle, so its data has
-       two copies (28 register-file macros a bank).
+   * - write merging
+     - A load entering a bank queue closes every store in that queue to
+       merging, and the offered store does not merge. Fewer writes merge than
+       the specification allows, which is not visible at AXI.
+   * - port order tables
+     - They keep 12 page bits, so pages 16 MiB apart can wait on each other.
+       This delays and never reorders.
    * - malformed burst list
      - The ports answer SLVERR to AxSIZE above 5 and to AxBURST 3, which the
        specification's list of malformed bursts does not name.
+   * - host agent checks
+     - A BiasGrant is passed on without checking that a BiasAcquire is
+       outstanding, host write data tag bits above [5:0] are not checked, and
+       the H build ignores an h2d REQ instead of logging it.
+   * - device memory unit
+     - A write-queue head waiting on a same-line write blocks the whole queue
+       for up to a write latency, flip writebacks included, and the read queue
+       behaves the same way. Reads return at most a line every two cycles. A
+       bias-cache miss stalls all lookups for a table read. A host request
+       waiting for a busy host flip context has no derived bound. A table read
+       error during a flip to device bias ends the flip without a table write
+       and without an error in FLIP_STATUS. Unsolicited BiasGrant and host
+       write data are ignored rather than logged.
+   * - flip bound conditions
+     - ``T_flip`` assumes that victim entries held by host-memory DirtyEvicts
+       free within one write latency, while they wait for the home's WbAck.
+   * - maintenance completion
+     - Done pulses carry no identity, so a bank that sent a maintenance done
+       for an operation it never took would miscount the command. Only the
+       checker would catch it.
+   * - prefetch unit models
+     - The transaction-level models of the stride and walker unit testbenches
+       were written by the units' designer from the specification, not
+       independently. The walker matches uses only against its last 16
+       prefetched lines, so a wide tree can stall at its depth limit until the
+       timeout.
+   * - specification gaps found by the testbench
+     - LinkReset asks the home to poison lines the device owned "in its
+       memory", which device-memory lines do not have. The specification does
+       not say what happens to a host-bias grant in flight when BiasGrant
+       arrives.
    * - protocol models
      - The message model leaves out credits, LinkReset, poison and timing; the
        pipeline model runs with at most two requests in flight. Progress is
        checked by draining, which finds deadlocks but not livelocks
-       (``model/README.rst``).
+       (``model/README.rst``). Neither model covers the reworked S3-to-S0 loop.

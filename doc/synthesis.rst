@@ -39,12 +39,15 @@ Flow
 
 Before the flow starts, the script elaborates the build with every ASAP7 macro
 as a blackbox and compares the macros that the RAM wrappers choose with
-``syn/macros.txt``. After synthesis it compares the macros in the netlist with
-the same list. A difference in either stops the run. ``syn/macros.f`` lists the
-simulation models of the same macros for gate-level simulation. Every build in
-``scripts/corners.sh`` uses the same three macros, ``fakeram7_2048x39`` for the
-data array word columns and ``fakeregfile_128x64`` and ``fakeregfile_64x64``
-for the tag copies, the wait and fill buffers and the read reorder buffer.
+``syn/macros.txt``, or with ``syn/macros.<build>.txt`` where a build has its own
+list. After synthesis it compares the macros in the netlist with the same list.
+A difference in either stops the run. ``syn/macros.f`` lists the simulation
+models of the macros for gate-level simulation. ``fakeram7_2048x39`` holds the
+data array word columns, ``fakeregfile_128x64`` the tag copies and PLRU, and
+``fakeregfile_64x64`` the wait, fill, victim, response and snoop-answer data,
+the port line buffers and the read reorder buffer. At ``h_default`` the bank's
+wait-buffer request fields take ``fakeregfile_32x46``. The layout build keeps
+them in flops and has its own list without it.
 
 Constraints
 -----------
@@ -125,90 +128,92 @@ Builds
 Results
 -------
 
-``make synth`` stops in the flow's memory check. The following arrays are
-inferred as memories outside the RAM wrappers and exceed 4,096 bits.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Instance in each bank
-     - Words x bits (``h_default``)
-     - Bits
-   * - ``sea_bank_merge_fifo``
-     - ``u_rsp_fifo``
-     - 10 x 525
-     - 5,250
-   * - ``sea_bank_merge_fifo``
-     - ``u_snoop_fifo``
-     - 8 x 519
-     - 4,152
-
-The figures below were measured with the limit raised, by
-``scripts/synth.sh h_default SYNTH_MEMORY_MAX_BITS=32768``. The raised limit
-maps these arrays to flops, so the cell counts of ``sea_bank`` include them.
+``make synth`` runs to a netlist at ``h_default`` with the flow's memory limit
+unchanged. The figures below come from ``make synth`` on the tree after the
+line datapath and pipeline rework, the bank area step and the second response
+lane. The crossbar fairness fix that followed changes three lines of
+``sea_xbar`` and was not synthesized again. The layout build's figure comes from
+``scripts/synth.sh h_pnr`` on the final tree.
 
 Cells and area
 ~~~~~~~~~~~~~~
 
 Standard cells and macros are counted apart. Area is the Liberty cell area.
-Logic that the flow flattened into the top (the reset synchronizer and the
-port's own glue around its kept submodules) is counted under top level.
+Flops are counted in the unit and every module below it. Logic that the flow
+flattened into the top (the reset stretcher and glue) is counted under top
+level.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Instances
-     - Cells
-     - Cell area (um²)
-     - Macros
-     - Macro area (um²)
+     - Cells each
+     - Budget each
+     - Flops each
+     - Macros each
+     - Cell area, all (um²)
    * - ``sea_bank``
      - 4
-     - 1,211,106
-     - 152,248.5
-     - 304
-     - 275,555.2
+     - 152,360
+     - 80,000
+     - 14,077
+     - 94
+     - 75,530.2
    * - ``sea_port``
      - 4
-     - 506,160
-     - 71,951.6
-     - 32
-     - 7,338.4
+     - 53,520
+     - 40,000
+     - 7,411
+     - 14
+     - 28,572.6
    * - ``sea_xbar``
      - 1
-     - 109,445
-     - 15,618.3
+     - 18,690
+     - 20,000
+     - 72
      - 0
-     - 0
+     - 2,002.2
    * - ``sea_host_agent``
      - 1
-     - 32,509
-     - 4,361.5
+     - 12,913
+     - 30,000
+     - 1,821
      - 0
-     - 0
+     - 1,787.3
    * - ``sea_regs``
      - 1
-     - 3,837
-     - 518.0
+     - 5,744
+     - 6,000
+     - 761
      - 0
-     - 0
+     - 795.4
    * - top level
      -
-     - 793
-     - 59.1
+     - 938
      -
      -
+     -
+     - 84.0
    * - total
      -
-     - 1,863,850
-     - 244,757.1
-     - 336
-     - 282,893.6
+     - 861,803
+     -
+     -
+     - 432
+     - 108,771.8
 
-The netlist holds 64 ``fakeram7_2048x39``, 128 ``fakeregfile_128x64`` and
-144 ``fakeregfile_64x64``.
+The netlist holds 64 ``fakeram7_2048x39``, 136 ``fakeregfile_128x64``,
+8 ``fakeregfile_32x46`` and 224 ``fakeregfile_64x64`` (304,100.3 um² of macro
+area). The bank and the port exceed their budgets. Most of the bank's cells are
+the fill buffer's per-entry state and the wait buffer's lists and replay ring,
+which are still in flops, and most of the port's are its order tables and
+reorder buffer state.
+
+The 64 KiB two-bank layout build (``h_pnr``) gives 330,727 cells: 108,382 a
+bank, about 46,560 a port, 5,922 in the crossbar, 8,973 in the host agent and 5,119
+in the registers, with 160 macros. The first H build gave 1.86 million cells at
+``h_default`` and about 0.9 million at ``h_pnr``.
 
 Timing
 ~~~~~~
@@ -220,117 +225,57 @@ Timing
    * - Figure
      - Value
    * - Worst setup slack
-     - −1,369.7 ps
+     - −1,074.4 ps
    * - Total negative setup slack
-     - −13,124,194.1 ps
+     - −13,844,830.4 ps
    * - Failing endpoints
-     - 56,492 of 295,874
+     - 30,596 of 128,148
    * - Worst hold slack (ideal clock, before hold repair)
-     - −42.1 ps
+     - −29.7 ps
 
 .. list-table::
    :header-rows: 1
 
    * - Unit (endpoint)
-     - Endpoints
-     - Failing
      - Worst slack (ps)
-   * - ``sea_bank``
-     - 179,346
-     - 29,511
-     - −1,370.0
-   * - ``sea_port``
-     - 91,386
-     - 26,979
-     - −403.4
-   * - ``sea_xbar``
-     - 18,508
-     - 0
-     - 169.9
-   * - ``sea_host_agent``
-     - 4,548
-     - 0
-     - 206.0
-   * - ``sea_regs``
-     - 593
-     - 1
-     - −26.1
-   * - top level and outputs
-     - 1,493
-     - 1
-     - −158.9
-
-The ten worst paths below are taken one per register, bus bits together. Levels
-count the cells between the launching and the capturing flop or macro pin, and
-the delay runs from the launching flop's output to the capturing pin.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Slack (ps)
      - Levels
-     - Delay (ps)
      - Start
      - End
-   * - −1,370.0
-     - 59
-     - 3,012.0
-     - ``g_bank[2].u_bank/u_lookup/s3_op``
-     - ``g_bank[2].u_bank/u_wait/u_fill_ram`` read address
-   * - −1,134.0
-     - 36
-     - 2,836.3
-     - ``g_bank[1].u_bank/u_fill/active_index_q``
-     - ``g_bank[1].u_bank/u_lookup/s3_entries``
-   * - −1,119.0
-     - 35
-     - 2,831.3
-     - ``g_bank[1].u_bank/u_fill/active_index_q``
-     - ``g_bank[1].u_bank/u_lookup/s2_hold_q``
-   * - −1,109.0
-     - 37
-     - 2,818.8
-     - ``g_bank[3].u_bank/u_fill/active_index_q``
-     - ``g_bank[3].u_bank/u_lookup/s3_error``
-   * - −1,087.0
-     - 36
-     - 2,790.7
-     - ``g_bank[0].u_bank/u_fill/active_index_q``
-     - ``g_bank[0].u_bank/u_lookup/s3_hits``
-   * - −1,055.0
-     - 61
-     - 2,740.0
-     - ``g_bank[2].u_bank/u_lookup/s3_op``
-     - ``g_bank[2].u_bank/u_wait/next_q``
-   * - −997.5
-     - 62
-     - 2,686.1
-     - ``g_bank[1].u_bank/u_lookup/s3_op``
-     - ``g_bank[1].u_bank/u_wait/ring_q``
-   * - −983.3
-     - 59
-     - 2,672.1
-     - ``g_bank[1].u_bank/u_lookup/s3_op``
-     - ``g_bank[1].u_bank/u_wait/tail_q``
-   * - −916.1
-     - 58
-     - 2,590.0
-     - ``g_bank[2].u_bank/u_lookup/s3_op``
-     - ``g_bank[2].u_bank/u_wait/owner_nonempty``
-   * - −717.7
-     - 57
-     - 2,396.1
-     - ``g_bank[1].u_bank/u_lookup/s3_op``
-     - ``g_bank[1].u_bank/u_wait/ring_count_q``
+   * - ``sea_port``
+     - −1,074.0
+     - 54
+     - ``u_enq`` per-bank queue head
+     - ``u_wrob`` entry state
+   * - ``sea_bank``
+     - −972.6
+     - 33
+     - ``u_fill/active_index_q``
+     - ``u_lookup/s3_entries``
+   * - ``sea_bank``
+     - −590.0
+     - 56
+     - ``u_victim/entry_valid``
+     - ``u_wait/ring_q``
+   * - ``sea_host_agent``
+     - 63.7
+     - 6
+     - ``rst_n``
+     - ``u_snoop_buffer``
+   * - top level
+     - −154.6
+     - 3
+     - ``rst_n``
+     - ``apb_pready``
 
-The worst bank paths run in one cycle from the S3 request (``s3_op``) through
-the S3 decision and kill, the S0 grant and the wait-list update into the wait
-buffer's pointers and the read address of its RAM. The next group runs from the
-fill buffer's active entry into the S2 and S3 registers of ``u_lookup``. The
-worst port paths run from the head of the port's response queue in the crossbar
-through the reorder buffers and the enqueue stage back into the write reorder
-buffer. The failing top-level path is a combinational path from ``rst_n`` to
-``apb_pready``.
+The S3 kill path of the first synthesis (59 levels into the wait buffer's RAM
+address) is gone. The worst port paths run from the head of a per-bank queue
+through the store offer and the enqueue stage into the write reorder buffer and
+the AW split stage. The worst bank paths run from the fill path's active entry,
+through the data array's fill slot decision, into the S2 hold and S3 registers of
+``u_lookup``, and one net on that path drives 35 loads unbuffered (1,061 ps),
+which placement would buffer. The top-level path from ``rst_n`` to
+``apb_pready`` is the gate that keeps the APB port not ready in the cycle reset
+is asserted. These are the figures of the second attempt at the clock.
 
 Not run
 -------
@@ -341,14 +286,11 @@ Not run
 
    * - Item
      - Reason
-   * - ``make synth`` to a netlist at ``h_default``
-     - stops at the memory check above
    * - ``make pnr``
-     - not run. The flow's synthesis of the ``h_pnr`` build with
-       ``syn/pnr/config.mk`` and the memory limit raised gave 915,657 cells,
-       past the 40,000 cells above which a block is placed and routed at
-       reduced size or unit by unit. ``scripts/pnr.sh`` stops at the memory
-       check and at that cell count.
+     - not run. The layout build is 330,727 cells, past the 40,000 cells above
+       which a block is placed and routed at reduced size or unit by unit, and
+       no unit split has been chosen. ``scripts/pnr.sh`` stops at that cell
+       count.
    * - Timing at the fast corner
      - runs only inside ``make pnr``
    * - Gate-level simulation of the netlist

@@ -45,12 +45,17 @@ SystemVerilog for one clock at 533 MHz in the ASAP7 reference flow.
 - Seven-stage bank pipeline with tag compare, way select and ECC check in stages
   of their own; tree pseudo-LRU; secondary-miss merging; victim buffer that
   answers snoops.
+- Line data held once on its way: store data, wait, fill, victim and response
+  data in register-file macros, 256-bit response beats, no request queue in the
+  crossbar.
 - (39,32) SECDED on data words, two SECDED-protected tag copies, scrub, poison
   carried on every data path, error log and injection through APB.
 
-The stride prefetchers, pointer walkers, maintenance operations and the D build
-are specified in `doc/interface.rst` but not built yet; `doc/known_issues.rst`
-lists them with every other open item.
+The stride prefetch engines and pointer walkers (`sea_pf_stride`,
+`sea_pf_walker`), the maintenance sequencer (`sea_maint`) and the D build's
+device memory and bias units (`sea_devmem`, `sea_bias`) are written and pass
+their unit testbenches, but are not yet connected in `sea_top`.
+`doc/known_issues.rst` lists them with every other open item.
 
 ## Layout
 
@@ -89,17 +94,18 @@ figures a test checks make it fail below the target.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| random single-beat hits, 4 ports, default build | at least 2.6 a cycle | 3.62 a cycle | `make test`, `perf_hit_rate` at h_default |
-| host read-data channel busy, 4-port streaming misses, 160-cycle latency, default build | at least 90% | 95.9% | `make test`, `perf_stream_miss` at h_default |
+| random single-beat hits, 4 ports, default build | at least 2.6 a cycle | 3.41 a cycle | `make test`, `perf_hit_rate` at h_default |
+| host read-data channel busy, 4-port streaming misses, 160-cycle latency, default build | at least 90% | 99.96% | `make test`, `perf_stream_miss` at h_default |
 | streaming read data with 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_m8` at h_m8 |
 | streaming read data with 8 banks and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8m8` at h_b8m8 |
-| snoop answer, random suite, default build | at most 40 cycles | 21 cycles (938 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
-| MSHR reuse beyond the host latency, 8 MSHRs | at most 12 cycles | 9 cycles | `make test`, `perf_stream_m8` at h_m8 |
-| port share during a snoop flood | at least 1 in 4 cycles | 0.27 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
-| worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,369.7 ps | `make synth` with `SYNTH_MEMORY_MAX_BITS=32768` |
-| standard cells, default H build | none given | 1.86 million | `make synth` as above |
+| streaming read data with 8 banks, 8 ports and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8p8m8` at h_b8p8m8 |
+| snoop answer, random suite, default build | at most 40 cycles | 22 cycles (1,031 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
+| snoop answer, 8 snoops forwarding dirty lines of one bank, largest build | at most 40 cycles | 19 cycles | `make test`, `dir_snoop_dirty_burst` at h_large |
+| MSHR reuse beyond the host latency, 8 MSHRs | at most 12 cycles | 10 cycles | `make test`, `perf_stream_m8` at h_m8 |
+| port share during a snoop flood | at least 1 in 4 cycles | 0.34 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
+SYNTH_ROWS
 
-The snoop bound is missed by one cycle in one test at the largest corner, and the
-clock is missed by a wide margin. The synthesis figures were measured on the RTL
-before its timing passes. `doc/known_issues.rst` lists these with
-every feature not yet built, every failing test and every known weakness.
+The clock is missed and the bank and port cell budgets are exceeded.
+`doc/synthesis.rst` gives the per-unit figures and worst paths, and
+`doc/known_issues.rst` lists these with every feature not yet connected, every
+failing test and every known weakness.
