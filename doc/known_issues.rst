@@ -81,6 +81,9 @@ Targets missed or not measured
      - Not measured in the ASAP7 flow. A generic Yosys synthesis of
        ``sea_pf_stride`` at 32 engines gives 36,441 cells and a longest path of
        97 generic gates through the state stage, which is at risk at 533 MHz.
+   * - CI time
+     - ``.ci/run`` (lint, elab, test, mutants) took 12 minutes 40 seconds on a
+       clean clone on this eight-core machine, above the ten-minute aim.
    * - ``make coverage``, ``make formal``
      - Not written. Line, branch and cover-point coverage is not measured and no
        SymbiYosys proof has been run.
