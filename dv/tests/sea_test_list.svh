@@ -132,6 +132,26 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_link_credits t = new(env);
       test = t;
     end
+    "dir_maint_range": begin
+      sea_test_dir_maint_range t = new(env);
+      test = t;
+    end
+    "dir_maint_setway": begin
+      sea_test_dir_maint_setway t = new(env);
+      test = t;
+    end
+    "rnd_maint": begin
+      sea_test_rnd_maint t = new(env);
+      test = t;
+    end
+    "rnd_flush_atomics": begin
+      sea_test_rnd_flush_atomics t = new(env);
+      test = t;
+    end
+    "rnd_ecc": begin
+      sea_test_rnd_ecc t = new(env);
+      test = t;
+    end
     "perf_hit_rate": begin
       sea_test_perf_hit_rate t = new(env);
       test = t;

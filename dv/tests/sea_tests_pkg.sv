@@ -14,6 +14,9 @@ package sea_tests_pkg;
   `include "sea_test_rework.svh"
   `include "sea_test_planned.svh"
   `include "sea_test_fairness.svh"
+  `include "sea_maint_model.svh"
+  `include "sea_test_maint.svh"
+  `include "sea_test_ecc.svh"
   `include "sea_test_list.svh"
 
 endpackage

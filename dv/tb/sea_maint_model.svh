@@ -1,0 +1,99 @@
+// one invalidated line: the host's value when the command started and when it was done
+class sea_maint_drop;
+  logic [LINE_ADDR_W-1:0] line;
+  logic [LINE_W-1:0] start_value;
+  sea_mem_op at_start;
+  sea_mem_op at_done;
+endclass
+
+// maintenance outcomes in the reference model
+class sea_maint_model;
+  sea_ref_model model;
+  sea_host_env host;
+  longint unsigned lines_dropped;
+
+  function new(sea_ref_model model, sea_host_env host);
+    this.model = model;
+    this.host  = host;
+  endfunction
+
+  // what the host side holds now: the peer's modified copy, else home memory
+  function logic [LINE_W-1:0] host_value(logic [LINE_ADDR_W-1:0] line);
+    if (host.peer.state_of(line) == MESI_M && host.peer.data.exists(line)) begin
+      return host.peer.data[line];
+    end
+    return host.home.read_memory(line);
+  endfunction
+
+  // An invalidate drops the device copy at some instant of the command, so the line then holds
+  // the host's value. That value is taken at the start and again at the end of the command, and
+  // a load may return either. A set/way target is not known to the testbench, so its drops are
+  // optional: a line that was kept reads as before.
+  function sea_mem_op add_drop(logic [LINE_ADDR_W-1:0] line, logic [LINE_W-1:0] data,
+                               bit known, bit optional, longint start);
+    sea_mem_op op;
+    op = new(PORT_PEER, line, start);
+    op.accept_cycle = start;
+    op.is_write = 1'b1;
+    op.optional = optional;
+    op.value_known = known;
+    for (int unsigned i = 0; i < LINE_BYTES; i++) begin
+      model.add_write({line, 6'(i)}, known ? data[i*8+:8] : 8'h00, op);
+    end
+    return op;
+  endfunction
+
+  function void begin_invalidate(logic [LINE_ADDR_W-1:0] lines[$], bit optional, longint start,
+                                 ref sea_maint_drop drops[$]);
+    drops.delete();
+    foreach (lines[i]) begin
+      sea_maint_drop drop;
+      if (!model.line_known.exists(lines[i]) || host.home.read_poison(lines[i])) begin
+        continue;
+      end
+      drop = new();
+      drop.line = lines[i];
+      drop.start_value = host_value(lines[i]);
+      drop.at_start = add_drop(lines[i], drop.start_value, 1'b1, optional, start);
+      drop.at_done = add_drop(lines[i], '0, 1'b0, optional, start);
+      drops.push_back(drop);
+    end
+  endfunction
+
+  function void set_value(sea_mem_op op, logic [LINE_W-1:0] data);
+    foreach (op.addrs[n]) begin
+      foreach (model.history[op.addrs[n]].writes[i]) begin
+        if (model.history[op.addrs[n]].writes[i].op == op) begin
+          model.history[op.addrs[n]].writes[i].value = data[(op.addrs[n]%LINE_BYTES)*8+:8];
+        end
+      end
+    end
+    op.value_known = 1'b1;
+  endfunction
+
+  // each dropped value is a write of every word, for the atomicity count
+  function void count_words(logic [LINE_ADDR_W-1:0] line, logic [LINE_W-1:0] data);
+    for (int unsigned w = 0; w < LINE_BYTES; w += 4) begin
+      model.word_writes[model.word_key({line, 6'(w)}, 1'b0)][longint'(data[w*8+:32])]++;
+      if (w % 8 == 0) begin
+        model.word_writes[model.word_key({line, 6'(w)}, 1'b1)][longint'(data[w*8+:64])]++;
+      end
+    end
+  endfunction
+
+  function void end_invalidate(ref sea_maint_drop drops[$], input longint done);
+    foreach (drops[i]) begin
+      logic [LINE_W-1:0] data;
+      data = host_value(drops[i].line);
+      set_value(drops[i].at_done, data);
+      count_words(drops[i].line, data);
+      count_words(drops[i].line, drops[i].start_value);
+      drops[i].at_start.pending = 1'b0;
+      drops[i].at_start.complete_cycle = done;
+      drops[i].at_done.pending = 1'b0;
+      drops[i].at_done.complete_cycle = done;
+      lines_dropped++;
+    end
+    model.retry_deferred(1'b0);
+  endfunction
+endclass
