@@ -112,6 +112,17 @@ Failing tests
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.
+   * - ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint``,
+       ``rnd_flush_atomics``, every corner
+     - The maintenance sequencer is not connected (see Features not built).
+       MAINT_ADDR_LO, MAINT_LINES, MAINT_SETWAY and MAINT_CMD read 0 after a
+       write, MAINT_STATUS shows neither BUSY nor DONE after GO, and no
+       WbClean is sent, so the first command times out.
+   * - ``rnd_ecc``, every corner
+     - The range flushes that run during the injections never complete, for
+       the same reason, and the dirty double-bit error that a clean should find
+       is never found. The injections found by loads are corrected, logged and
+       counted as the test expects.
 
 Planned tests not written
 -------------------------
@@ -119,13 +130,15 @@ Planned tests not written
 The verification plan (``doc/verification.rst``) names these tests, which do not
 exist yet. The H-build ones are ``dir_write_merge``, ``dir_hints``,
 ``dir_error_log``, ``dir_retry`` and ``dir_upgrade_invalidated`` as directed
-top-level tests, ``rnd_stress`` and ``rnd_ecc``. ``dir_axi_bursts`` does not yet
+top-level tests, and ``rnd_stress``. ``dir_axi_bursts`` does not yet
 drive one snapshot per line, per-ID order or different IDs out of order, and
 ``dir_link_credits`` starves only the request channel. The others wait for their
-features: ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and
-``rnd_flush_atomics`` for maintenance, ``dir_prefetch_store_snoop``,
-``dir_walker_bounds``, ``dir_stride_engine`` and ``perf_prefetch`` for the
-prefetchers. The D-build tests are written but have not run (see D build above).
+features: ``dir_prefetch_store_snoop``, ``dir_walker_bounds``,
+``dir_stride_engine`` and ``perf_prefetch`` for the prefetchers. The maintenance
+tests (``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint``,
+``rnd_flush_atomics``) and ``rnd_ecc``, which runs flushes during its
+injections, are written and run, and fail until the maintenance sequencer is
+connected (see Failing tests). The D-build tests are written but have not run (see D build above).
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses

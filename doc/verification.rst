@@ -111,22 +111,24 @@ same binary when named, for example
    * - ``h_default``
      - default
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       8, perf_hit_rate and perf_stream_miss
+       8, perf_hit_rate and perf_stream_miss, rnd_maint and rnd_flush_atomics
+       on seeds 1 and 2, rnd_ecc
    * - ``h_small``
      - smallest
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       6
+       6, rnd_maint and rnd_flush_atomics on seeds 1 and 2, rnd_ecc
    * - ``h_large``
      - largest
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       4
+       4, rnd_maint and rnd_flush_atomics on seeds 1 and 2, rnd_ecc
    * - ``h_m8``
      - default with 8 MSHRs
-     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       3, perf_stream_m8
+     - every directed test but the maintenance ones, smoke on seeds 1 to 3,
+       rnd_coherence on seeds 1 to 3, perf_stream_m8, rnd_flush_atomics
    * - ``h_b8m8``
      - default with 8 banks and 8 MSHRs
-     - every directed test but dir_stale_grant_pending, smoke on seeds 1 to 3,
+     - every directed test but dir_stale_grant_pending and the maintenance
+       ones, smoke on seeds 1 to 3,
        rnd_coherence on seeds 1 to 3, perf_stream_b8m8. With one MSHR a bank,
        every new miss of the bank clears GrantPending at the home, so no stale
        GrantPending snoop can be set up.
@@ -394,11 +396,26 @@ Top-level tests
        flood loads complete. Each port takes the load in turn. Not run at
        h_small, which has one port.
    * - dir_maint_range
-     - Clean, invalidate and clean-invalidate by range, done status and
-       interrupt, refused commands. Not yet written.
+     - In a host window of 16 pages: clean, invalidate and clean-invalidate of
+       one line, of a range across the banks from an odd line with modified,
+       clean and absent lines, and of the whole window. BUSY right after GO,
+       DONE, IRQ_STATUS.MAINT and ``irq``, all cleared by W1C. A clean sends
+       one WbClean per modified line and leaves the line valid and E (a load
+       and a store send nothing), a clean-invalidate writes back and the line
+       misses afterwards (a request on the link and CNT_MISS), and an
+       invalidate sends no writeback and the line reads the memory value
+       again. Home memory equals the model. Registers rewritten while a
+       command runs do not change it. Operation 0, 0 lines, more than 2^24
+       lines and a command while one runs are refused with ERROR. A range
+       outside the windows completes and sends nothing.
    * - dir_maint_setway
-     - Set/way operations, including one on a line under atomics. Not yet
-       written.
+     - Set, way and bank beyond the build are refused. Every way of an empty
+       set completes without a link message. In a full set of modified lines,
+       each way's clean writes back exactly one line, every line once in all,
+       and clean-invalidate of every way writes back and drops every line. An
+       invalidate of every way loses a store. Fetch-adds from every port to
+       one line while its set's ways are cleaned and clean-invalidated at
+       random lose no increment (DR-08).
    * - dir_prefetch_store_snoop
      - A prefetched S line, a store and a snoop. The snoop is not held through
        the Upgrade. Not yet written (bank unit dir_grant_s_store_snoop covers
@@ -446,15 +463,32 @@ Top-level tests
      - As rnd_coherence with channel reordering and error injection. Not yet
        written.
    * - rnd_maint
-     - Range and set/way maintenance concurrent with traffic, snoops and
-       evicting misses. Not yet written.
+     - The rnd_coherence traffic and snoops on its pool, with random range and
+       set/way commands of all three operations one after another on pool
+       lines, conflict lines and spans over them. Every command completes, each
+       load and atomic matches the scoreboard and each snoop meets its bound.
+       The model lets a load see an invalidated line either kept or dropped,
+       because the instant of a drop is not known while evictions are in
+       flight.
    * - rnd_flush_atomics
-     - Range clean-invalidate concurrent with atomics to the same range. After a
-       final clean-invalidate host memory equals the model image. Not yet
-       written.
+     - Stores, partial stores and atomics (45%) on a pool with conflict lines,
+       and fetch-adds from every port to counter lines, while range clean and
+       clean-invalidate commands run one after another over the same lines.
+       After a final clean-invalidate of the whole span home memory equals the
+       model image, every counter equals its exact sum, the lines miss
+       afterwards, and every atomic's old value matched the model.
    * - rnd_ecc
-     - Random single and double injections under traffic. Each single error is
-       corrected and each double error logged. Not yet written.
+     - Episodes on fresh lines in sets the traffic does not use: with the
+       block quiet, one injection into the tag or data array of a bank (a data
+       and a tag injection per bank, and each of single-bit data, double-bit
+       on a clean and on a dirty line, single-bit tag, double-bit in the
+       first tag copy and in both, at least twice). The error is then found
+       while random traffic, snoops and a range flush of the pool run, or, for
+       every other dirty double-bit error, by a clean of the line. The error
+       log holds exactly that event (type, line, bank, data word, no
+       overflow), ERR_CE_COUNT and ERR_UE_COUNT equal the injected count
+       exactly, a dirty line's error reaches the home poisoned, and a second
+       read of a corrected line adds no event.
    * - rnd_bias (D)
      - Host and engine traffic to the same pages with a flip forced every 200 to
        500 cycles. No write is lost and no line is writable on both sides. Written (``dv/tests/sea_test_dbuild.svh``),
@@ -539,7 +573,7 @@ target is missed.
    * - injected errors
      - every single-bit error corrected, every double-bit error logged
      - dir_ecc_inject, dir_tag_dbe_dirty, dir_poison_reload,
-       dir_dirty_victim_dbe, rnd_ecc (not yet written)
+       dir_dirty_victim_dbe, rnd_ecc
      - ``make test``
    * - RTL coverage
      - 90% of lines and branches, every cover point hit

@@ -32,21 +32,22 @@ seeds() {
   done
 }
 all_directed=$(for t in $directed; do echo "$t:1"; done)
+maint="dir_maint_range:1 dir_maint_setway:1 $(seeds rnd_maint 2) $(seeds rnd_flush_atomics 2) rnd_ecc:1"
 
 case "$corner" in
   h_small)
     # one port leaves no other port for the fairness case to compete with
     tests="$(seeds smoke 3) $(seeds rnd_coherence 6) $(echo "$all_directed" |
-      grep -v dir_full_bank_fairness)"
+      grep -v dir_full_bank_fairness) $maint"
     ;;
   h_default)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 8) $all_directed perf_hit_rate:1 perf_stream_miss:1"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 8) $all_directed perf_hit_rate:1 perf_stream_miss:1 $maint"
     ;;
   h_large)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $all_directed"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $all_directed $maint"
     ;;
   h_m8)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $all_directed perf_stream_m8:1"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $all_directed perf_stream_m8:1 rnd_flush_atomics:1"
     ;;
   h_b8m8 | h_b8p8m8)
     # with one mshr a bank, every new miss of the bank clears the home's GrantPending, so no

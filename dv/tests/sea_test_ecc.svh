@@ -28,7 +28,9 @@ class sea_test_rnd_ecc extends sea_test_maint_base;
     home.fixed_latency = 1'b0;
     home.delay_max = '{120, 40, 120, 40};
     home.retry_percent = 5;
-    home.snoop_race_percent = 10;
+
+    // a raced snoop to a target line would drop it, and with it the injected error
+    home.snoop_race_percent = 0;
     home.grant_e_percent = 100;
     env.host.peer.issue_percent = 8;
     foreach (env.masters[p]) begin
@@ -58,10 +60,10 @@ class sea_test_rnd_ecc extends sea_test_maint_base;
     end
   endfunction
 
+  // the peer stays off until the injection is applied, so no snoop writes a tag meanwhile
   task settle();
     env.quiesce();
     env.wait_cycles(64);
-    env.host.peer.enabled = 1'b1;
   endtask
 
   // counts since reset against every error this test caused
@@ -143,6 +145,7 @@ class sea_test_rnd_ecc extends sea_test_maint_base;
       return;
     end
     injected[kind]++;
+    env.host.peer.enabled = 1'b1;
     poisoned_before = env.watch.poisoned_writeback_beats;
 
     // the error is found while traffic, snoops and a flush of the pool run
@@ -223,6 +226,7 @@ class sea_test_rnd_ecc extends sea_test_maint_base;
     end
 
     // corrected, scrubbed or refetched: the next read finds nothing
+    env.host.peer.enabled = 1'b1;
     load_line(port_of(index + 3), target, item);
     env.wait_cycles(8);
     check_totals({what, " on a second read"});

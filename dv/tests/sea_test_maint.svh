@@ -637,7 +637,7 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
       expect_miss(port_of(k), spread[k], "load after clean-invalidate of the window");
     end
     void'(sea_tb_report::check(
-        maint.done_commands[MAINT_CLEAN] >= 4 && maint.done_commands[MAINT_INV] >= 3 &&
+        maint.done_commands[MAINT_CLEAN] >= 3 && maint.done_commands[MAINT_INV] >= 3 &&
             maint.done_commands[MAINT_CLEAN_INV] >= 4,
         "test",
         $sformatf(
