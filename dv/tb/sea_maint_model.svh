@@ -25,10 +25,9 @@ class sea_maint_model;
     return host.home.read_memory(line);
   endfunction
 
-  // An invalidate drops the device copy at some instant of the command, so the line then holds
-  // the host's value. That value is taken at the start and again at the end of the command, and
-  // a load may return either. A set/way target is not known to the testbench, so its drops are
-  // optional: a line that was kept reads as before.
+  // the drop happens at an unknown instant of the command, so the host's value is taken at its
+  // start and at its end and a load may return either. a drop is optional where the testbench
+  // cannot tell whether the line was hit, and a kept line then reads as before
   function sea_mem_op add_drop(logic [LINE_ADDR_W-1:0] line, logic [LINE_W-1:0] data,
                                bit known, bit optional, longint start);
     sea_mem_op op;

@@ -262,7 +262,35 @@ virtual class sea_test_maint_base extends sea_test_base;
 
   // home memory against the model, with nothing in flight and no modified copy anywhere
   function void check_memory(logic [LINE_ADDR_W-1:0] line, string what);
-    env.model.check_image(line, env.host.home.read_memory(line), what);
+    logic [LINE_W-1:0] data;
+    sea_mem_op probe;
+    int unsigned differing;
+    int first;
+    env.model.init_line(line);
+    data = env.host.home.read_memory(line);
+    probe = new(PORT_PEER, line, longint'(sea_tb_report::cycle));
+    probe.complete_cycle = probe.issue_cycle;
+    probe.pending = 1'b0;
+    differing = 0;
+    first = -1;
+    for (int unsigned i = 0; i < LINE_BYTES; i++) begin
+      if (env.model.check_byte({line, 6'(i)}, data[i*8+:8], probe) != 1) begin
+        differing++;
+        if (first < 0) begin
+          first = i;
+        end
+      end
+    end
+    void'(sea_tb_report::check(
+        differing == 0,
+        "test",
+        $sformatf(
+            "%s: home memory of line 0x%0h differs from the model in %0d bytes, from byte %0d",
+            what,
+            line,
+            differing,
+            first)
+    ));
     void'(sea_tb_report::check(
         !env.host.home.read_poison(line), "test", $sformatf("%s: home memory poisoned", what)
     ));
