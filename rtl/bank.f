@@ -15,4 +15,6 @@ rtl/bank/sea_bank_lookup.sv
 rtl/bank/sea_bank_decide.sv
 rtl/bank/sea_bank_data.sv
 rtl/bank/sea_bank_arb.sv
+rtl/bank/sea_bank_ops.sv
+rtl/bank/sea_bank_op_arb.sv
 rtl/bank/sea_bank.sv

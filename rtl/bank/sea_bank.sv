@@ -18,7 +18,8 @@ module sea_bank
           sea_snp_if.bank       snp,
           sea_ldata_if.bank     snp_data,
           sea_ldata_if.bank     wb_data,
-          sea_bank_ctrl_if.bank ctrl
+          sea_bank_ctrl_if.bank ctrl,
+          sea_bank_op_if.bank   op
 );
 
   localparam int unsigned SETS = CAPACITY / LINE_BYTES / WAYS / BANKS;
@@ -349,6 +350,35 @@ module sea_bank
   logic         [                         3:0]                  port_in_flight;
   logic         [                         3:0]                  snoops_in_flight;
 
+  // line operations
+  logic                                                         op_claim;
+  logic                                                         op_block;
+  logic                                                         op_alloc;
+  req_op_e                                                      op_alloc_code;
+  logic         [             LINE_ADDR_W-1:0]                  op_alloc_line;
+  op_src_e                                                      op_alloc_source;
+  logic                                                         wait_alloc;
+  bank_req_t                                                    wait_alloc_req;
+  logic                                                         line_op_valid;
+  pipe_op_t                                                     line_op;
+  logic                                                         line_op_take;
+  logic                                                         victim_alloc_clean;
+  logic                                                         victim_alloc_op;
+  op_src_e                                                      victim_alloc_source;
+  logic                                                         victim_send_clean;
+  logic                                                         setway_found;
+  logic         [             LINE_ADDR_W-1:0]                  setway_line;
+  logic                                                         setway_retry;
+  logic                                                         setway_finish;
+  logic                                                         s6_op_done_valid;
+  op_done_t                                                     s6_op_done;
+  logic                                                         ack_op_done_valid;
+  op_done_t                                                     ack_op_done;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
+  logic         [ $clog2(OP_DONE_DEPTH+1)-1:0]                  op_done_count;
+  // verilator lint_on UNUSEDSIGNAL
+
   // injection
   logic                                                         inject_tag;
   logic                                                         inject_data;
@@ -492,6 +522,9 @@ module sea_bank
       .port_req       (arrival_req),
       .port_index     (arrival_index),
       .port_take      (port_take),
+      .line_op_valid  (line_op_valid),
+      .line_op        (line_op),
+      .line_op_take   (line_op_take),
       .s0_valid       (s0_valid),
       .s0_op          (s0_op),
       .ring_picked    (ring_picked),
@@ -503,8 +536,55 @@ module sea_bank
 
   // requests and snoops are taken into queues whose room is known at the start of the
   // cycle, so neither ready depends on the pipeline's stall or kill
-  assign req.ready   = sweep_done && wait_available && arrival_room;
+  assign req.ready   = sweep_done && wait_available && arrival_room && !op_claim && !op_block;
   assign port_accept = req.valid && req.ready;
+
+  sea_bank_ops #(
+      .BANK_INDEX(BANK_INDEX),
+      .BANKS     (BANKS),
+      .SETS      (SETS)
+  ) u_ops (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (sweep_done),
+      .op            (op),
+      .wait_available(wait_available),
+      .wait_index    (wait_index),
+      .port_valid    (req.valid),
+      .port_accept   (port_accept),
+      .port_queued   (arrival_valid),
+      .claim         (op_claim),
+      .port_block    (op_block),
+      .alloc_valid   (op_alloc),
+      .alloc_op      (op_alloc_code),
+      .alloc_line    (op_alloc_line),
+      .alloc_source  (op_alloc_source),
+      .s0_valid      (line_op_valid),
+      .s0_op         (line_op),
+      .s0_take       (line_op_take),
+      .setway_found  (setway_found),
+      .setway_line   (setway_line),
+      .setway_retry  (setway_retry),
+      .setway_finish (setway_finish),
+      .s6_done_valid (s6_op_done_valid),
+      .s6_done       (s6_op_done),
+      .ack_done_valid(ack_op_done_valid),
+      .ack_done      (ack_op_done),
+      .done_count    (op_done_count)
+  );
+
+  // an operation's wait entry holds its opcode, its line and its source in the port field; the
+  // data fields it writes are not read
+  always_comb begin
+    wait_alloc_req = req.req;
+    if (op_alloc) begin
+      wait_alloc_req.op   = op_alloc_code;
+      wait_alloc_req.line = op_alloc_line;
+      wait_alloc_req.port = PORT_IDX_W'(op_alloc_source);
+    end
+  end
+
+  assign wait_alloc = port_accept || op_alloc;
 
   // the arrival queue holds the request's line and its wait entry; the other fields are in the
   // wait buffer rams from the cycle of arrival
@@ -793,7 +873,14 @@ module sea_bank
       .event_hit             (event_hit),
       .event_miss            (event_miss),
       .err_valid             (s3_err_valid),
-      .err                   (s3_err)
+      .err                   (s3_err),
+      .victim_alloc_clean    (victim_alloc_clean),
+      .victim_alloc_op       (victim_alloc_op),
+      .victim_alloc_source   (victim_alloc_source),
+      .setway_found          (setway_found),
+      .setway_line           (setway_line),
+      .setway_retry          (setway_retry),
+      .setway_finish         (setway_finish)
   );
 
   sea_bank_data #(
@@ -859,7 +946,9 @@ module sea_bank
       .victim_alloc_available(victim_s6_available),
       .victim_alloc_index    (victim_s6_index),
       .victim_entry_poison   (victim_entry_poison),
-      .victim_entry_line     (victim_line)
+      .victim_entry_line     (victim_line),
+      .op_done_valid         (s6_op_done_valid),
+      .op_done               (s6_op_done)
   );
 
   // a replay of the line still queued, matched in s2; a fresh op reaching s3 cannot have
@@ -968,8 +1057,8 @@ module sea_bank
   ) u_wait (
       .clk               (clk),
       .rst_n             (rst_n),
-      .alloc_valid       (port_accept),
-      .alloc_req         (req.req),
+      .alloc_valid       (wait_alloc),
+      .alloc_req         (wait_alloc_req),
       .alloc_available   (wait_available),
       .alloc_index       (wait_index),
       .read_pipe         (read_pipe),
@@ -1158,7 +1247,13 @@ module sea_bank
       .entry_snooped       (victim_snooped),
       .entry_poison        (victim_entry_poison),
       .entry_released      (victim_released),
-      .entry_acked         (victim_acked)
+      .entry_acked         (victim_acked),
+      .alloc_s3_clean      (victim_alloc_clean),
+      .alloc_s3_op         (victim_alloc_op),
+      .alloc_s3_source     (victim_alloc_source),
+      .send_clean          (victim_send_clean),
+      .op_done_valid       (ack_op_done_valid),
+      .op_done             (ack_op_done)
   );
 
   sea_mshr_slice #(
@@ -1183,6 +1278,7 @@ module sea_bank
       .victim_send_index(victim_send_index),
       .victim_send_line (victim_send_line),
       .victim_send_taken(victim_send_taken),
+      .victim_send_clean(victim_send_clean),
       .victim_ack_valid (victim_ack),
       .victim_ack_index (victim_ack_index),
       .grant_valid      (grant_valid),

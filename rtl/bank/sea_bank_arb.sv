@@ -45,6 +45,10 @@ module sea_bank_arb
     input  logic      [WAIT_IDX_W-1:0] port_index,
     output logic                       port_take,
 
+    input  logic     line_op_valid,
+    input  pipe_op_t line_op,
+    output logic     line_op_take,
+
     // the op offered to s1: the held one first, else this cycle's pick
     output logic     ring_picked,
     output logic     s0_valid,
@@ -57,19 +61,21 @@ module sea_bank_arb
 
   logic       issue;
   logic       port_ready;
+  logic       other_ready;
   logic       priority_ready;
   logic       port_turn;
   logic [1:0] run_q;
 
-  typedef enum logic [2:0] {
-    PICK_NONE    = 3'd0,
-    PICK_PORT    = 3'd1,
-    PICK_RETRY   = 3'd2,
-    PICK_RELEASE = 3'd3,
-    PICK_SNOOP   = 3'd4,
-    PICK_RING    = 3'd5,
-    PICK_REENTRY = 3'd6,
-    PICK_SCRUB   = 3'd7
+  typedef enum logic [3:0] {
+    PICK_NONE    = 4'd0,
+    PICK_PORT    = 4'd1,
+    PICK_RETRY   = 4'd2,
+    PICK_RELEASE = 4'd3,
+    PICK_SNOOP   = 4'd4,
+    PICK_RING    = 4'd5,
+    PICK_REENTRY = 4'd6,
+    PICK_SCRUB   = 4'd7,
+    PICK_LINE_OP = 4'd8
   } pick_e;
 
   pick_e    pick;
@@ -83,19 +89,21 @@ module sea_bank_arb
 
   assign issue = enable && !held_valid_q && !hold;
   assign port_ready = port_valid && port_room;
+  assign other_ready = port_ready || line_op_valid;
 
   assign priority_ready = (snoop_room && (retry_valid || release_valid || snoop_valid))
                           || (port_room && ((ring_valid && !ring_blocked) || reentry_valid))
                           || scrub_valid;
 
-  // snoops, replays and scrubs take at most three slots in four while a port request waits
-  assign port_turn = port_ready && (!priority_ready || run_q == 2'd3);
+  // snoops, replays and scrubs take at most three slots in four while a port request or a line
+  // operation waits, and the operation goes first in the slot they leave
+  assign port_turn = other_ready && (!priority_ready || run_q == 2'd3);
 
   // the choice does not wait for the pipeline; only the take does, so the op fields are off
   // the stall path
   always_comb begin
     pick = PICK_NONE;
-    if (port_turn) pick = PICK_PORT;
+    if (port_turn) pick = line_op_valid ? PICK_LINE_OP : PICK_PORT;
     else if (snoop_room && retry_valid) pick = PICK_RETRY;
     else if (snoop_room && release_valid) pick = PICK_RELEASE;
     else if (snoop_room && snoop_valid) pick = PICK_SNOOP;
@@ -111,11 +119,12 @@ module sea_bank_arb
   assign ring_take    = issue && pick == PICK_RING;
   assign reentry_take = issue && pick == PICK_REENTRY;
   assign scrub_take   = issue && pick == PICK_SCRUB;
+  assign line_op_take = issue && pick == PICK_LINE_OP;
 
   always_ff @(posedge clk) begin
     if (!rst_n) run_q <= '0;
     else if (issue) begin
-      if (port_take || !port_ready) run_q <= '0;
+      if (port_take || line_op_take || !other_ready) run_q <= '0;
       else if (run_q != 2'd3) run_q <= run_q + 1'b1;
     end
   end
@@ -169,6 +178,7 @@ module sea_bank_arb
         pick_op.req.line  = scrub.line;
         pick_op.scrub_way = scrub.way;
       end
+      PICK_LINE_OP: pick_op = line_op;
       default: begin
         pick_op.kind       = OP_PORT;
         pick_op.source     = SRC_FRESH;

@@ -80,7 +80,11 @@ module sea_bank_data
     input  logic                                                victim_alloc_available,
     input  logic        [    VICTIM_IDX_W-1:0]                  victim_alloc_index,
     input  logic        [VICTIMS_PER_BANK-1:0]                  victim_entry_poison,
-    input  logic        [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_entry_line
+    input  logic        [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_entry_line,
+
+    // a line operation without writeback completes here
+    output logic     op_done_valid,
+    output op_done_t op_done
 );
 
   logic                                                s4_valid_q;
@@ -132,6 +136,8 @@ module sea_bank_data
   logic                                                s6_response_op;
   logic                                                ue_dirty;
   logic                                                ue_replay;
+  logic                                                s6_line_op;
+  logic                                                ue_clean_op;
 
   // s4, s5, s6 registers
   always_ff @(posedge clk) begin
@@ -388,7 +394,12 @@ module sea_bank_data
   assign victim_alloc_valid = ue_dirty && victim_alloc_available;
   assign victim_alloc_line = s6_q.op.req.line;
 
-  assign tag_write_valid = ue_replay || victim_alloc_valid;
+  // a clean that finds uncorrectable data has written it back poisoned, and drops the line it
+  // kept; the way is barred as a victim until then, so it still holds that line
+  assign s6_line_op = s6_valid_q && s6_q.op.kind == OP_PORT && is_line_op(s6_q.op.req.op);
+  assign ue_clean_op = s6_ue && s6_line_op && s6_q.op.req.op == REQ_CLEAN;
+
+  assign tag_write_valid = ue_replay || victim_alloc_valid || ue_clean_op;
   assign tag_write_set = s6_q.set[SET_W-1:0];
   assign tag_write_way = s6_q.way[WAY_W-1:0];
 
@@ -397,8 +408,13 @@ module sea_bank_data
   assign replay_line = s6_q.op.req.line;
 
   assign rsp_valid = s6_response_op && !ue_replay;
-  assign free_valid = rsp_valid;
+  assign free_valid = rsp_valid || s6_line_op;
   assign free_index = s6_q.op.wait_index;
+
+  assign op_done_valid = s6_valid_q && s6_q.dop == DOP_NONE
+                         && (s6_line_op || s6_q.op.kind == OP_SETWAY);
+  assign op_done.source = op_src_e'(s6_q.op.req.port[1:0]);
+  assign op_done.error = s6_q.poison;
 
   always_comb begin
     rsp      = '0;

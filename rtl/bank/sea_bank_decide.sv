@@ -130,7 +130,16 @@ module sea_bank_decide
     output logic        event_hit,
     output logic        event_miss,
     output logic        err_valid,
-    output err_report_t err
+    output err_report_t err,
+
+    // line operations: the victim entry of a writeback they cause, and a set/way tag read
+    output logic                      victim_alloc_clean,
+    output logic                      victim_alloc_op,
+    output op_src_e                   victim_alloc_source,
+    output logic                      setway_found,
+    output logic    [LINE_ADDR_W-1:0] setway_line,
+    output logic                      setway_retry,
+    output logic                      setway_finish
 );
 
   localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
@@ -203,6 +212,15 @@ module sea_bank_decide
   logic                               want_hit_event;
   logic                               want_miss_event;
   logic                               want_protocol_error;
+  logic                               line_op;
+  logic                               want_victim_clean;
+  logic                               want_setway_found;
+  logic                               want_setway_retry;
+  logic        [           WAY_W-1:0] setway_way;
+  // verilator lint_off UNUSEDSIGNAL
+  // a set/way read needs only the state and the tag
+  tag_entry_t                         setway_entry;
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [TAG_W-1:0] tag,
                                                      input logic [SET_W-1:0] set_index);
@@ -214,6 +232,13 @@ module sea_bank_decide
 
   assign line = s3_op.req.line;
   assign set  = line[BANK_W+:SET_W];
+
+  // line operations and the way a set/way one reads
+  always_comb begin
+    line_op      = s3_op.kind == OP_PORT && is_line_op(s3_op.req.op);
+    setway_way   = s3_op.scrub_way[WAY_W-1:0];
+    setway_entry = s3_entries[setway_way];
+  end
 
   // live owner matches, from s2 and the allocations of the cycle before
   always_comb begin
@@ -382,6 +407,9 @@ module sea_bank_decide
     want_hit_event         = 1'b0;
     want_miss_event        = 1'b0;
     want_protocol_error    = 1'b0;
+    want_victim_clean      = 1'b0;
+    want_setway_found      = 1'b0;
+    want_setway_retry      = 1'b0;
 
     want_cmd_fields.op     = s3_op;
     want_cmd_fields.set    = SET_IDX_W'(set);
@@ -403,9 +431,44 @@ module sea_bank_decide
           want_kill = 1'b1;
         end else if (owner_found) begin
           want_join       = 1'b1;
-          want_miss_event = s3_op.source != SRC_REENTRY;
+          want_miss_event = s3_op.source != SRC_REENTRY && !line_op;
         end else if (s3_error) begin
           want_kill = 1'b1;
+        end else if (line_op) begin
+          // performed here in the line's order; one without writeback is done from s6, one
+          // with it from the WbAck of its victim entry
+          want_cmd               = 1'b1;
+          want_cmd_fields.dop    = DOP_NONE;
+          want_cmd_fields.poison = 1'b0;
+          want_cmd_fields.dirty  = 1'b0;
+          if (hit && hit_entry.state == MESI_M && s3_op.req.op != REQ_INV) begin
+            if (!victim_available && !reuse_origin) begin
+              want_cmd      = 1'b0;
+              want_kill     = 1'b1;
+              want_resource = 1'b1;
+            end else begin
+              want_victim                  = 1'b1;
+              want_victim_clean            = s3_op.req.op == REQ_CLEAN;
+              want_reuse                   = !victim_available;
+              want_cmd_fields.dop          = DOP_VICTIM;
+              want_cmd_fields.array_read   = 1'b1;
+              want_cmd_fields.dirty        = 1'b1;
+              want_cmd_fields.poison       = hit_entry.poison;
+              want_cmd_fields.victim_index = victim_alloc_index;
+              want_tag                     = 1'b1;
+              want_tag_way                 = hit_way;
+              want_tag_entry               = '0;
+              if (s3_op.req.op == REQ_CLEAN) begin
+                want_tag_entry       = hit_entry;
+                want_tag_entry.state = MESI_E;
+              end
+            end
+          end else if (hit && s3_op.req.op != REQ_CLEAN) begin
+            want_cmd_fields.poison = hit_entry.poison;
+            want_tag               = 1'b1;
+            want_tag_way           = hit_way;
+            want_tag_entry         = '0;
+          end
         end else if (hit) begin
           want_hit_event = 1'b1;
           if (hit_entry.poison) begin
@@ -589,6 +652,19 @@ module sea_bank_decide
         end
       end
 
+      // a set/way op reads the way and goes back as an op on the line found there
+      OP_SETWAY: begin
+        if (s3_error) begin
+          want_setway_retry = 1'b1;
+        end else if (setway_entry.state == MESI_I) begin
+          want_cmd               = 1'b1;
+          want_cmd_fields.dop    = DOP_NONE;
+          want_cmd_fields.poison = 1'b0;
+        end else begin
+          want_setway_found = 1'b1;
+        end
+      end
+
       default: ;
     endcase
   end
@@ -632,7 +708,15 @@ module sea_bank_decide
   assign mshr_alloc_valid = act && want_mshr;
   assign mshr_alloc_op = want_mshr_op;
   assign victim_alloc_valid = act && want_victim;
-  assign victim_alloc_line = evicted_line;
+  assign victim_alloc_line = line_op ? line : evicted_line;
+  assign victim_alloc_clean = want_victim_clean;
+  assign victim_alloc_op = line_op;
+  assign victim_alloc_source = op_src_e'(s3_op.req.port[1:0]);
+
+  assign setway_found = act && s3_op.kind == OP_SETWAY && want_setway_found;
+  assign setway_line = line_of(setway_entry.tag[TAG_W-1:0], set);
+  assign setway_retry = act && s3_op.kind == OP_SETWAY && want_setway_retry;
+  assign setway_finish = act && s3_op.kind == OP_SETWAY;
 
   // waiters released by an acknowledged victim entry need a victim entry of their own when
   // their miss evicts a dirty line; with every entry held by such lists nothing would move,

@@ -15,6 +15,9 @@ package sea_bank_pkg;
   localparam int unsigned ERR_FIFO_DEPTH = 4;
   localparam int unsigned ARRIVAL_DEPTH = 2;
   localparam int unsigned SNOOP_IN_DEPTH = 2;
+  // line operation completions: one a cycle from s6 and one from a WbAck, against one a cycle
+  // out; at most an op per cycle passes s3 and eight victim entries can owe one, so twelve fit
+  localparam int unsigned OP_DONE_DEPTH = 16;
 
   // bank arrays above this size take register-file macros
   localparam int unsigned RAM_FLOP_BITS_MAX = 1024;
@@ -75,10 +78,13 @@ package sea_bank_pkg;
     return words;
   endfunction
 
+  // a line operation by line address is an OP_PORT op with a wait entry; one by set and way
+  // reads the tag as OP_SETWAY first
   typedef enum logic [1:0] {
-    OP_PORT  = 2'd0,
-    OP_SNOOP = 2'd1,
-    OP_SCRUB = 2'd2
+    OP_PORT   = 2'd0,
+    OP_SNOOP  = 2'd1,
+    OP_SCRUB  = 2'd2,
+    OP_SETWAY = 2'd3
   } op_kind_e;
 
   // fresh ops come from the port, replays from the replay queue,
@@ -278,5 +284,24 @@ package sea_bank_pkg;
     if (!amo_wide) operand[63:32] = '0;
     return operand;
   endfunction
+
+  // line operations ride in the request opcode and keep their source in the port field
+  function automatic logic is_line_op(req_op_e op);
+    return op inside {REQ_CLEAN, REQ_INV, REQ_CLEAN_INV};
+  endfunction
+
+  function automatic req_op_e line_op_code(maint_op_e kind);
+    unique case (kind)
+      MAINT_INV:       return REQ_INV;
+      MAINT_CLEAN_INV: return REQ_CLEAN_INV;
+      default:         return REQ_CLEAN;
+    endcase
+  endfunction
+
+  // a line operation's completion, from s6 or from the WbAck of its writeback
+  typedef struct packed {
+    op_src_e source;
+    logic    error;
+  } op_done_t;
 
 endpackage

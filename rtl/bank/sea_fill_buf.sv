@@ -306,8 +306,11 @@ module sea_fill_buf
 
   assign copy_busy = copy_q;
 
+  // a line operation is never performed here; it and the waiters behind it re-enter after the
+  // install and meet the line in the cache
   always_comb begin
     if (peek_req.op == REQ_LOAD) head_satisfied = active_state != MESI_I;
+    else if (is_line_op(peek_req.op)) head_satisfied = 1'b0;
     else head_satisfied = active_state == MESI_E || active_state == MESI_M;
   end
 

@@ -29,6 +29,8 @@ module sea_mshr_slice
     input  logic [VICTIM_IDX_W-1:0] victim_send_index,
     input  logic [ LINE_ADDR_W-1:0] victim_send_line,
     output logic                    victim_send_taken,
+    // the victim entry holds a maintenance clean
+    input  logic                    victim_send_clean,
     output logic                    victim_ack_valid,
     output logic [VICTIM_IDX_W-1:0] victim_ack_index,
 
@@ -219,7 +221,7 @@ module sea_mshr_slice
   always_comb begin
     fifo_in = '0;
     if (pick_victim) begin
-      fifo_in.op         = DREQ_DIRTY_EVICT;
+      fifo_in.op         = victim_send_clean ? DREQ_WB_CLEAN : DREQ_DIRTY_EVICT;
       fifo_in.tag.victim = 1'b1;
       fifo_in.tag.bank   = BANK_IDX_W'(BANK_INDEX);
       fifo_in.tag.index  = MSHR_IDX_W'(victim_send_index);

@@ -60,7 +60,16 @@ module sea_victim_buf
     output logic [VICTIMS_PER_BANK-1:0]                  entry_snooped,
     output logic [VICTIMS_PER_BANK-1:0]                  entry_poison,
     output logic                                         entry_released,
-    output logic [VICTIMS_PER_BANK-1:0]                  entry_acked
+    output logic [VICTIMS_PER_BANK-1:0]                  entry_acked,
+
+    // an entry made by a line operation: WbClean for a clean, and the operation's done at the
+    // WbAck
+    input  logic     alloc_s3_clean,
+    input  logic     alloc_s3_op,
+    input  op_src_e  alloc_s3_source,
+    output logic     send_clean,
+    output logic     op_done_valid,
+    output op_done_t op_done
 );
 
   localparam int unsigned V = VICTIMS_PER_BANK;
@@ -72,6 +81,9 @@ module sea_victim_buf
   logic      [           V-1:0]                  drain_q;
   logic      [           V-1:0]                  snooped_q;
   logic      [           V-1:0]                  poison_q;
+  logic      [           V-1:0]                  clean_q;
+  logic      [           V-1:0]                  op_q;
+  op_src_e                                       source_q              [V];
   logic      [           V-1:0][LINE_ADDR_W-1:0] line_q;
   logic      [      LINE_W-1:0]                  ram_data;
   logic                                          ram_read;
@@ -242,11 +254,15 @@ module sea_victim_buf
       drain_q   <= '0;
       snooped_q <= '0;
       poison_q  <= '0;
+      clean_q   <= '0;
+      op_q      <= '0;
     end else begin
       for (int unsigned v = 0; v < V; v++) begin
         if (release_now[v]) valid_q[v] <= 1'b0;
       end
       if (alloc_s6_valid) begin
+        clean_q[alloc_s6_index]   <= 1'b0;
+        op_q[alloc_s6_index]      <= 1'b0;
         valid_q[alloc_s6_index]   <= 1'b1;
         ready_q[alloc_s6_index]   <= 1'b0;
         sent_q[alloc_s6_index]    <= 1'b0;
@@ -255,6 +271,8 @@ module sea_victim_buf
         snooped_q[alloc_s6_index] <= 1'b0;
       end
       if (alloc_s3_valid) begin
+        clean_q[alloc_s3_target]   <= alloc_s3_clean;
+        op_q[alloc_s3_target]      <= alloc_s3_op;
         valid_q[alloc_s3_target]   <= 1'b1;
         ready_q[alloc_s3_target]   <= 1'b0;
         sent_q[alloc_s3_target]    <= 1'b0;
@@ -276,7 +294,15 @@ module sea_victim_buf
   always_ff @(posedge clk) begin
     if (alloc_s6_valid) line_q[alloc_s6_index] <= alloc_s6_line;
     if (alloc_s3_valid) line_q[alloc_s3_target] <= alloc_s3_line;
+    if (alloc_s3_valid) source_q[alloc_s3_target] <= alloc_s3_source;
   end
+
+  assign send_clean     = clean_q[send_index];
+
+  // the data is in the entry before its header can be sent, so the poison is final at the ack
+  assign op_done_valid  = ack_valid && op_q[ack_index];
+  assign op_done.source = source_q[ack_index];
+  assign op_done.error  = poison_q[ack_index];
 
   assign entry_valid    = valid_q;
   assign entry_line     = line_q;

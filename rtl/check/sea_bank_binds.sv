@@ -104,5 +104,20 @@ bind sea_bank sea_bank_checker #(
     .s6_replay             (s6_replay),
     .s6_replay_index       (s6_replay_index),
     .fill_free             (fill_free),
-    .fill_free_index       (fill_free_index)
+    .fill_free_index       (fill_free_index),
+    .wait_alloc            (wait_alloc),
+    .wait_alloc_req        (wait_alloc_req),
+    .op_valid              (op.valid),
+    .op_ready              (op.ready),
+    .op                    (op.op),
+    .op_done               (op.done),
+    .fill_draining         (fill_draining),
+    .victim_draining       (victim_draining),
+    .victim_alloc_op       (victim_alloc_op),
+    .victim_alloc_index    (victim_alloc_s3_index),
+    .victim_ack            (victim_ack),
+    .victim_ack_index      (victim_ack_index),
+    .ack_op_done_valid     (ack_op_done_valid),
+    .s6_op_done_valid      (s6_op_done_valid),
+    .op_done_count         (op_done_count)
 );

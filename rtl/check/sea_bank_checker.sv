@@ -111,7 +111,24 @@ module sea_bank_checker
     input logic                                             s6_replay,
     input logic     [      WAIT_IDX_W-1:0]                  s6_replay_index,
     input logic                                             fill_free,
-    input logic     [      WAIT_IDX_W-1:0]                  fill_free_index
+    input logic     [      WAIT_IDX_W-1:0]                  fill_free_index,
+
+    // line operations
+    input logic                                    wait_alloc,
+    input bank_req_t                               wait_alloc_req,
+    input logic                                    op_valid,
+    input logic                                    op_ready,
+    input line_op_t                                op,
+    input logic                                    op_done,
+    input logic      [                  FILLS-1:0] fill_draining,
+    input logic      [       VICTIMS_PER_BANK-1:0] victim_draining,
+    input logic                                    victim_alloc_op,
+    input logic      [           VICTIM_IDX_W-1:0] victim_alloc_index,
+    input logic                                    victim_ack,
+    input logic      [           VICTIM_IDX_W-1:0] victim_ack_index,
+    input logic                                    ack_op_done_valid,
+    input logic                                    s6_op_done_valid,
+    input logic      [$clog2(OP_DONE_DEPTH+1)-1:0] op_done_count
 );
 
   localparam int unsigned IDX_W = $clog2(WAITS);
@@ -297,7 +314,9 @@ module sea_bank_checker
   assert_victim_alloc_s6 :
   assert property (victim_alloc_s6 |-> victim_s6_available);
   assert_wait_alloc :
-  assert property (port_take |-> wait_available);
+  assert property (wait_alloc |-> wait_available);
+  assert_wait_alloc_one :
+  assert property (port_take |-> wait_alloc && wait_alloc_req == req);
   assert_snoop_retry_room :
   assert property (snoop_retry_push |-> snoop_retry_room);
 
@@ -346,7 +365,7 @@ module sea_bank_checker
       arrival_q <= '0;
       listed_q  <= '0;
     end else begin
-      if (port_take) begin
+      if (wait_alloc) begin
         arrival_q                      <= arrival_q + 1'b1;
         stamp_q[wait_index[IDX_W-1:0]] <= arrival_q;
       end
@@ -425,7 +444,10 @@ module sea_bank_checker
   assign s3_entry = s3_op.wait_index[IDX_W-1:0];
   assign fill_entry = fill_free_index[IDX_W-1:0];
   assign s3_performs = cmd_valid && s3_op.kind == OP_PORT
-                       && cmd_dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_RESPOND};
+                       && (cmd_dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_RESPOND}
+                           || is_line_op(
+      s3_op.req.op
+  ));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -436,10 +458,10 @@ module sea_bank_checker
       if (s6_replay) decided_q[s6_replay_index[IDX_W-1:0]] <= 1'b0;
       if (s6_free) pending_q[s6_free_index[IDX_W-1:0]] <= 1'b0;
       if (fill_free) pending_q[fill_entry] <= 1'b0;
-      if (port_take) begin
+      if (wait_alloc) begin
         pending_q[wait_index[IDX_W-1:0]] <= 1'b1;
         decided_q[wait_index[IDX_W-1:0]] <= 1'b0;
-        line_q[wait_index[IDX_W-1:0]]    <= req.line;
+        line_q[wait_index[IDX_W-1:0]]    <= wait_alloc_req.line;
       end
     end
   end
@@ -449,7 +471,7 @@ module sea_bank_checker
   pipe_req_t accepted_q[WAITS];
 
   always_ff @(posedge clk) begin
-    if (port_take) accepted_q[wait_index[IDX_W-1:0]] <= pipe_req_of(req);
+    if (wait_alloc) accepted_q[wait_index[IDX_W-1:0]] <= pipe_req_of(wait_alloc_req);
   end
 
   assert_s3_header :
@@ -478,5 +500,80 @@ module sea_bank_checker
   assert property (s3_performs |-> s3_in_order);
   assert_fill_line_order :
   assert property (fill_free |-> fill_in_order);
+
+  // line operations: one done per accepted operation, never more
+  localparam int unsigned OPS_W = 16;
+  logic [OPS_W-1:0] ops_open_q;
+  logic             op_accept;
+
+  assign op_accept = op_valid && op_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ops_open_q <= '0;
+    else ops_open_q <= ops_open_q + OPS_W'(op_accept) - OPS_W'(op_done);
+  end
+
+  assert_op_done_owed :
+  assert property (op_done |-> ops_open_q != '0 || op_accept);
+  assert_op_open_bound :
+  assert property (32'(ops_open_q) <= WAITS + OP_DONE_DEPTH + 1);
+  assert_op_kind :
+  assert property (op_valid |-> op.kind != MAINT_NONE);
+  assert_op_accept_sweep :
+  assert property (op_accept |-> sweep_done);
+
+  // completions go through a queue that never overflows
+  assert_op_done_room :
+  assert property (32'(op_done_count) + 32'(ack_op_done_valid) + 32'(s6_op_done_valid)
+                   <= OP_DONE_DEPTH + 32'(op_done_count != '0));
+
+  // a writeback's done comes with the WbAck of a victim entry that an operation made, and
+  // such an entry stays until that WbAck
+  logic [VICTIMS_PER_BANK-1:0] owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) owed_q <= '0;
+    else begin
+      if (victim_ack) owed_q[victim_ack_index] <= 1'b0;
+      if (victim_alloc_s3) owed_q[victim_alloc_index] <= victim_alloc_op;
+    end
+  end
+
+  assert_op_done_at_ack :
+  assert property (ack_op_done_valid |-> victim_ack && owed_q[victim_ack_index]);
+  assert_op_ack_done :
+  assert property (victim_ack && owed_q[victim_ack_index] |-> ack_op_done_valid);
+  assert_owed_entry_valid :
+  assert property ((owed_q & ~victim_valid) == '0);
+
+  // an operation is performed only with no older entry of its line: a fresh or replayed one
+  // meets no fill or victim entry of the line, a re-entered one only draining ones
+  logic op_performs;
+  logic owner_of_line;
+  logic live_owner_of_line;
+
+  assign op_performs = cmd_valid && s3_op.kind == OP_PORT && is_line_op(s3_op.req.op);
+
+  always_comb begin
+    owner_of_line      = 1'b0;
+    live_owner_of_line = 1'b0;
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      if (fill_valid[f] && fill_line[f] == s3_op.req.line) begin
+        owner_of_line = 1'b1;
+        if (!fill_draining[f]) live_owner_of_line = 1'b1;
+      end
+    end
+    for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
+      if (victim_valid[v] && victim_line[v] == s3_op.req.line) begin
+        owner_of_line = 1'b1;
+        if (!victim_draining[v]) live_owner_of_line = 1'b1;
+      end
+    end
+  end
+
+  assert_op_no_older_owner :
+  assert property (op_performs && s3_op.source != SRC_REENTRY |-> !owner_of_line);
+  assert_op_reentry_owner :
+  assert property (op_performs && s3_op.source == SRC_REENTRY |-> !live_owner_of_line);
 
 endmodule

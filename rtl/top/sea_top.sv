@@ -216,6 +216,8 @@ module sea_top
   sea_ldata_if snoop_data[BANKS] ();
   sea_ldata_if wb_data[BANKS] ();
   sea_bank_ctrl_if bank_ctrl[BANKS] ();
+  sea_bank_op_if maint_op[BANKS] ();
+  sea_bank_op_if bank_op[BANKS] ();
   sea_err_if agent_err ();
   sea_hostmem_if host_mem ();
 
@@ -309,10 +311,37 @@ module sea_top
         .snp      (snoop[b]),
         .snp_data (snoop_data[b]),
         .wb_data  (wb_data[b]),
-        .ctrl     (bank_ctrl[b])
+        .ctrl     (bank_ctrl[b]),
+        .op       (bank_op[b])
     );
 
     assign bank_sweep_done[b] = bank_ctrl[b].sweep_done;
+
+    // line operation sequencers of this bank: input i carries source i, so maintenance is
+    // input 0 and the two flip contexts are inputs 1 and 2
+    sea_bank_op_if op_in[3] ();
+
+    assign op_in[OP_SRC_MAINT].valid = maint_op[b].valid;
+    assign op_in[OP_SRC_MAINT].op = maint_op[b].op;
+    assign maint_op[b].ready = op_in[OP_SRC_MAINT].ready;
+    assign maint_op[b].done = op_in[OP_SRC_MAINT].done;
+    assign maint_op[b].done_source = op_in[OP_SRC_MAINT].done_source;
+    assign maint_op[b].done_error = op_in[OP_SRC_MAINT].done_error;
+
+    // the flip contexts have no unit behind them in the h build
+    assign op_in[OP_SRC_FLIP_SW].valid = 1'b0;
+    assign op_in[OP_SRC_FLIP_SW].op = '0;
+    assign op_in[OP_SRC_FLIP_HOST].valid = 1'b0;
+    assign op_in[OP_SRC_FLIP_HOST].op = '0;
+
+    sea_bank_op_arb #(
+        .INPUTS(3)
+    ) u_op_arb (
+        .clk  (clk),
+        .rst_n(rst_n_sync),
+        .seq  (op_in),
+        .bank (bank_op[b])
+    );
   end
 
   assign sweep_done = &bank_sweep_done;
@@ -390,15 +419,23 @@ module sea_top
     assign host_mem.acquire_line  = '0;
   end
 
-  // maintenance, flip and prefetch groups have no unit behind them yet
   sea_regs_maint_if regs_maint ();
+
+  sea_maint #(
+      .CAPACITY(CAPACITY),
+      .WAYS    (WAYS),
+      .BANKS   (BANKS)
+  ) u_maint (
+      .clk    (clk),
+      .rst_n  (rst_n_sync),
+      .regs   (regs_maint),
+      .bank_op(maint_op)
+  );
+
+  // flip and prefetch groups have no unit behind them yet
   sea_regs_flip_if regs_flip ();
   sea_regs_pf_if #(.BANKS(BANKS)) regs_pf ();
 
-  assign regs_maint.read_data = '0;
-  assign regs_maint.busy      = 1'b0;
-  assign regs_maint.done      = 1'b0;
-  assign regs_maint.refused   = 1'b0;
   assign regs_flip.busy       = 1'b0;
   assign regs_flip.done       = 1'b0;
   assign regs_pf.latency      = '0;

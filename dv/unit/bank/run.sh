@@ -19,14 +19,16 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   dir_snoop_stale_grant dir_retry dir_ecc_data dir_ecc_tag dir_same_line_replay
   dir_miss_after_snoop dir_upgrade_victim dir_grant_s_store_snoop dir_victim_waiters
   dir_victim_race dir_upgrade_race dir_stale_match dir_replay_after_grant_s dir_replay_ring_order
-  dir_parked_snoop_order
+  dir_parked_snoop_order dir_op_line dir_op_owner dir_op_setway dir_op_clean_snoop
+  dir_op_setway_atomic dir_op_poison rnd_op_flood
   rnd_bank:11 rnd_bank:12 rnd_bank:13:1 rnd_bank:14:1 rnd_bank:15:2 rnd_bank:53:3
   rnd_bank:216:1:grant_delay=20+no_retry
   rnd_bank:208:2:snoops=10+link_ready=75+grant_delay=100
   rnd_bank:304:2:snoops=10+link_ready=90+grant_delay=100+latency=0
   rnd_bank:306:1:snoops=30+link_ready=45+grant_delay=20+latency=20
   rnd_bank:405:1:snoops=20+link_ready=30+grant_delay=20+latency=10
-  rnd_bank:421:2:snoops=20+link_ready=45+grant_delay=100+latency=10)
+  rnd_bank:421:2:snoops=20+link_ready=45+grant_delay=100+latency=10
+  rnd_ops:31 rnd_ops:32:1 rnd_ops:33:3:ops=30+snoops=15)
 
 # cases that only fit the wait buffer of a bank with few mshrs
 few_mshr_tests=(dir_fill_livelock)
@@ -39,6 +41,7 @@ declare -A corners=(
 
 # the package and the interfaces of the h build
 mapfile -t sources < <(grep -E "^rtl/(pkg|if)/" rtl/sea_h.f)
+sources+=(rtl/if/sea_bank_op_if.sv)
 mapfile -t common < rtl/common.f
 mapfile -t bank < rtl/bank.f
 sources+=("${common[@]}" "${bank[@]}")

@@ -177,3 +177,101 @@ class sea_bank_rsp_monitor;
     model.respond(partial, cycle);
   endfunction
 endclass
+
+typedef struct {
+  line_op_t    op;
+  int unsigned serial;
+  longint      accept_cycle;
+} op_item_t;
+
+typedef struct {
+  op_src_e source;
+  logic    error;
+  longint  cycle;
+} op_done_event_t;
+
+// line operations into the bank and their done pulses; a done carries only its source, so the
+// driver keeps counts and the tests match pulses to operations they issued one at a time
+class sea_bank_op_driver;
+  virtual sea_bank_op_if vif;
+  op_item_t queue[$];
+  op_item_t current;
+  op_item_t accepted_items[$];
+  op_done_event_t done_events[$];
+  bit presenting;
+  int unsigned next_serial;
+  int unsigned accepted[3];
+  int unsigned done_count[3];
+  int unsigned idle_percent;
+  longint last_activity;
+
+  function new(virtual sea_bank_op_if vif);
+    this.vif = vif;
+    idle_percent = 0;
+  endfunction
+
+  function int unsigned submit(line_op_t op);
+    op_item_t item;
+    next_serial++;
+    item.op = op;
+    item.serial = next_serial;
+    queue.push_back(item);
+    return next_serial;
+  endfunction
+
+  function void reset();
+    vif.valid = 1'b0;
+    vif.op = '0;
+  endfunction
+
+  function void drive();
+    if (!presenting && queue.size() > 0 && $urandom_range(99) >= idle_percent) begin
+      current = queue.pop_front();
+      presenting = 1'b1;
+    end
+    vif.valid = presenting;
+    vif.op = presenting ? current.op : '0;
+  endfunction
+
+  function void sample (longint cycle);
+    if (vif.valid && vif.ready) begin
+      current.accept_cycle = cycle;
+      accepted_items.push_back(current);
+      accepted[int'(current.op.source)]++;
+      presenting = 1'b0;
+      last_activity = cycle;
+    end
+    if (vif.done) begin
+      op_done_event_t entry;
+      int unsigned source;
+      source = int'(vif.done_source);
+      entry.source = vif.done_source;
+      entry.error = vif.done_error;
+      entry.cycle = cycle;
+      done_events.push_back(entry);
+      last_activity = cycle;
+      if (source > 2) begin
+        sea_bank_log::error($sformatf("line operation done with source %0d", source));
+      end else begin
+        done_count[source]++;
+        if (done_count[source] > accepted[source]) begin
+          sea_bank_log::error(
+              $sformatf(
+              "line operation done for source %0d beyond the %0d accepted", source, accepted[source]
+              ));
+        end
+      end
+    end
+  endfunction
+
+  function int unsigned open_ops();
+    int unsigned total;
+    total = 0;
+    for (int s = 0; s < 3; s++) total += accepted[s] - done_count[s];
+    return total;
+  endfunction
+
+  function bit idle();
+    return !presenting && queue.size() == 0 && open_ops() == 0;
+  endfunction
+endclass

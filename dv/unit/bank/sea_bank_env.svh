@@ -13,6 +13,7 @@ class sea_bank_env;
   sea_bank_rsp_monitor monitor;
   sea_bank_home home;
   sea_bank_snooper snooper;
+  sea_bank_op_driver ops;
   longint cycle;
 
   // control interface
@@ -56,6 +57,7 @@ class sea_bank_env;
     home.wb_vif = wb_data_vif;
     home.snooper = snooper;
     inj = '0;
+    ops = null;
     max_cycles = 300000;
     stall_limit = 4000;
   endfunction
@@ -86,9 +88,11 @@ class sea_bank_env;
       snooper.vif.snp_valid = 1'b0;
       snooper.vif.rsp_ready = 1'b0;
       ctrl_vif.inj = '0;
+      if (ops != null) ops.reset();
       return;
     end
     driver.drive();
+    if (ops != null) ops.drive();
     monitor.drive();
     home.drive();
     snooper.drive();
@@ -109,6 +113,10 @@ class sea_bank_env;
     end
     driver.sample(cycle);
     monitor.sample(cycle);
+    if (ops != null) begin
+      ops.sample(cycle);
+      if (ops.last_activity > last_progress) last_progress = ops.last_activity;
+    end
     snooper.sample();
     home.sample();
     if (ctrl_vif.err_valid) begin
@@ -163,7 +171,8 @@ class sea_bank_env;
   endfunction
 
   function bit busy();
-    return !driver.idle_now() || model.expects.size() != 0 || !snooper.idle() || !home.idle();
+    return !driver.idle_now() || model.expects.size() != 0 || !snooper.idle() || !home.idle()
+        || (ops != null && !ops.idle());
   endfunction
 
   function void watchdog();
@@ -417,6 +426,13 @@ class sea_bank_env;
     end
     if (snooper.outstanding.size() != 0) begin
       sea_bank_log::error($sformatf("%0d snoops never answered", snooper.outstanding.size()));
+    end
+    if (ops != null && (ops.open_ops() != 0 || ops.queue.size() != 0 || ops.presenting)) begin
+      sea_bank_log::error($sformatf(
+                          "%0d line operations never done, %0d never accepted",
+                          ops.open_ops(),
+                          ops.queue.size() + int'(ops.presenting)
+                          ));
     end
     foreach (error_events[i]) begin
       sea_bank_log::error($sformatf(

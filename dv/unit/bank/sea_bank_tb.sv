@@ -17,6 +17,7 @@ module sea_bank_tb;
   sea_ldata_if snp_data ();
   sea_ldata_if wb_data ();
   sea_bank_ctrl_if ctrl ();
+  sea_bank_op_if op ();
 
   sea_bank #(
       .BANK_INDEX(BANK_INDEX),
@@ -35,12 +36,13 @@ module sea_bank_tb;
       .snp     (snp),
       .snp_data(snp_data),
       .wb_data (wb_data),
-      .ctrl    (ctrl)
+      .ctrl    (ctrl),
+      .op      (op)
   );
 
   sea_bank_settings settings;
   sea_bank_env env;
-  sea_bank_tests tests;
+  sea_bank_op_tests tests;
   string name;
 
   initial begin
@@ -74,6 +76,7 @@ module sea_bank_tb;
     void'($urandom(seed));
     settings = new(BANK_INDEX, CAPACITY, WAYS, BANKS, MSHRS);
     env = new(tb_if, req, rsp, lreq, lrsp, snp, snp_data, wb_data, ctrl, settings);
+    env.ops = new(op);
     tests = new(env);
     env.model.trace = $test$plusargs("trace");
     if (!tests.known(name)) begin

@@ -1,0 +1,184 @@
+module sea_bank_ops
+  import sea_pkg::*;
+  import sea_bank_pkg::*;
+#(
+    parameter  int unsigned BANK_INDEX = 0,
+    parameter  int unsigned BANKS      = 4,
+    parameter  int unsigned SETS       = 256,
+    localparam int unsigned SET_W      = $clog2(SETS),
+    localparam int unsigned BANK_W     = $clog2(BANKS),
+    localparam int unsigned COUNT_W    = $clog2(OP_DONE_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+
+    sea_bank_op_if.bank op,
+
+    // wait buffer allocation, shared with the port
+    input  logic                      wait_available,
+    input  logic    [ WAIT_IDX_W-1:0] wait_index,
+    input  logic                      port_valid,
+    input  logic                      port_accept,
+    input  logic                      port_queued,
+    output logic                      claim,
+    output logic                      port_block,
+    output logic                      alloc_valid,
+    output req_op_e                   alloc_op,
+    output logic    [LINE_ADDR_W-1:0] alloc_line,
+    output op_src_e                   alloc_source,
+
+    // s0
+    output logic     s0_valid,
+    output pipe_op_t s0_op,
+    input  logic     s0_take,
+
+    // set/way outcome in s3
+    input logic                   setway_found,
+    input logic [LINE_ADDR_W-1:0] setway_line,
+    input logic                   setway_retry,
+    input logic                   setway_finish,
+
+    // completions
+    input logic     s6_done_valid,
+    input op_done_t s6_done,
+    input logic     ack_done_valid,
+    input op_done_t ack_done,
+
+    output logic [COUNT_W-1:0] done_count
+);
+
+  typedef enum logic [1:0] {
+    SLOT_EMPTY  = 2'd0,
+    SLOT_ENTRY  = 2'd1,
+    SLOT_READY  = 2'd2,
+    SLOT_FLIGHT = 2'd3
+  } slot_e;
+
+  slot_e                      slot_q;
+  logic                       setway_q;
+  req_op_e                    code_q;
+  op_src_e                    source_q;
+  logic     [LINE_ADDR_W-1:0] line_q;
+  logic     [      SET_W-1:0] set_q;
+  logic     [  WAY_IDX_W-1:0] way_q;
+  logic     [ WAIT_IDX_W-1:0] index_q;
+  logic                       turn_q;
+  logic                       want_alloc;
+  logic                       accept;
+  logic                       entry_alloc;
+  logic     [            1:0] done_in_valid;
+  op_done_t [            1:0] done_in;
+  op_done_t                   done_head;
+
+  // the op and the port take the wait buffer's one allocation in turns while both want it. an
+  // op takes its entry only with no port request queued for s0, since it goes ahead of them
+  // there and the line order is the order of allocation
+  assign want_alloc = enable && wait_available
+                      && ((slot_q == SLOT_EMPTY && op.valid) || slot_q == SLOT_ENTRY);
+  assign claim = want_alloc && !port_queued && (turn_q || !port_valid);
+  assign port_block = want_alloc && turn_q;
+
+  assign op.ready = claim && slot_q == SLOT_EMPTY;
+  assign accept = op.valid && op.ready;
+  assign entry_alloc = claim && slot_q == SLOT_ENTRY;
+
+  assign alloc_valid = (accept && !op.op.by_setway) || entry_alloc;
+  assign alloc_op = accept ? line_op_code(op.op.kind) : code_q;
+  assign alloc_line = accept ? op.op.line : line_q;
+  assign alloc_source = accept ? op.op.source : source_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) turn_q <= 1'b0;
+    else if (claim) turn_q <= 1'b0;
+    else if (want_alloc && port_accept) turn_q <= 1'b1;
+  end
+
+  // one operation at a time; a set/way one stays until s3 has read its tag
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_q   <= SLOT_EMPTY;
+      setway_q <= 1'b0;
+    end else begin
+      unique case (slot_q)
+        SLOT_EMPTY: begin
+          if (accept) begin
+            slot_q   <= SLOT_READY;
+            setway_q <= op.op.by_setway;
+          end
+        end
+        SLOT_ENTRY: begin
+          if (entry_alloc) slot_q <= SLOT_READY;
+        end
+        SLOT_READY: begin
+          if (s0_take) slot_q <= setway_q ? SLOT_FLIGHT : SLOT_EMPTY;
+        end
+        SLOT_FLIGHT: begin
+          if (setway_found) begin
+            slot_q   <= SLOT_ENTRY;
+            setway_q <= 1'b0;
+          end else if (setway_retry) begin
+            slot_q <= SLOT_READY;
+          end else if (setway_finish) begin
+            slot_q <= SLOT_EMPTY;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      code_q   <= line_op_code(op.op.kind);
+      source_q <= op.op.source;
+      line_q   <= op.op.line;
+      set_q    <= op.op.set[SET_W-1:0];
+      way_q    <= op.op.way;
+    end
+    if (alloc_valid) index_q <= wait_index;
+    if (slot_q == SLOT_FLIGHT && setway_found) line_q <= setway_line;
+  end
+
+  // the op offered to s0: a set/way op carries its set in the line and its way in scrub_way
+  always_comb begin
+    s0_op = '0;
+    s0_op.req.op = code_q;
+    s0_op.req.port = PORT_IDX_W'(source_q);
+    if (setway_q) begin
+      s0_op.kind = OP_SETWAY;
+      s0_op.req.line = (LINE_ADDR_W'(set_q) << BANK_W) | LINE_ADDR_W'(BANK_INDEX);
+      s0_op.scrub_way = way_q;
+    end else begin
+      s0_op.kind = OP_PORT;
+      s0_op.source = SRC_FRESH;
+      s0_op.wait_index = index_q;
+      s0_op.req = line_only(line_q);
+    end
+  end
+
+  assign s0_valid = slot_q == SLOT_READY;
+
+  // done pulses, one a cycle
+  assign done_in_valid = {ack_done_valid, s6_done_valid};
+  assign done_in = {ack_done, s6_done};
+
+  sea_bank_merge_fifo #(
+      .T     (op_done_t),
+      .DEPTH (OP_DONE_DEPTH),
+      .INPUTS(2)
+  ) u_done (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (done_in_valid),
+      .in_data  (done_in),
+      .out_valid(op.done),
+      .out_ready(1'b1),
+      .out_data (done_head),
+      .count    (done_count)
+  );
+
+  assign op.done_source = done_head.source;
+  assign op.done_error  = done_head.error;
+
+endmodule
