@@ -329,6 +329,102 @@ Misses, fills, waits and victims
        that cycle is taken from S6 instead. DirtyEvict data streams from the RAM
        in the cycles the snoop reads leave free.
 
+Line operations
+~~~~~~~~~~~~~~~
+
+Maintenance and the two flip contexts send line operations to a bank on
+``sea_bank_op_if``. A per-bank ``sea_bank_op_arb`` in ``sea_top`` merges the
+sequencers of a bank round robin. Input ``i`` carries operations of source ``i``
+(``OP_SRC_MAINT``, ``OP_SRC_FLIP_SW``, ``OP_SRC_FLIP_HOST``) and gets back the
+``done`` pulses of that source. The pointer moves only when the bank takes an
+offer, and a sequencer holds its offer until it is taken.
+
+The bank takes one operation at a time into a one-entry slot (``sea_bank_ops``).
+An operation by line address takes a wait buffer entry as it is accepted. The
+entry holds the operation as the request opcode (CLEAN, INV or CLEAN_INV) and its
+source in the port field. The operation and the port share the wait buffer's one
+allocation in turns while both want it. An operation is allocated only while no
+port request waits in the bank's arrival queue, and port requests are held back
+while it waits, because it goes ahead of them at S0 and the order of allocation
+is the order of the line. A slot is freed when S0 takes its operation, so a bank
+accepts an operation every other cycle.
+
+At S0 an operation is a request of the class that snoops and replays leave one
+slot in four to, and it goes ahead of a port request there. From S0 on it is a
+port request without data. It is killed and replayed with the requests around
+it, joins the wait list of a fill or victim entry of its line in arrival order,
+and re-enters from that list after the fill or the WbAck. The fill path never
+performs an operation. It treats one as a waiter the grant does not satisfy, so
+the line is installed and the operation and everything behind it re-enter. An
+operation is performed in S3 only when no MSHR, fill or victim entry holds its
+line, and then acts on the line as the table gives. It takes no array slot
+except for a writeback, and its completion travels through S4 to S6 as a data
+command that frees its wait entry at S6.
+
+.. list-table:: Line operations in S3
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Operation
+     - Line in the cache
+     - Action, and when ``done`` is sent
+   * - any
+     - absent
+     - nothing, done from S6
+   * - CLEAN
+     - S or E
+     - nothing, done from S6
+   * - CLEAN
+     - M
+     - the line is copied into a new victim entry marked WbClean and the way is
+       written E, done at the entry's WbAck
+   * - INV
+     - S, E or M
+     - the way is written invalid, done from S6 with ``done_error`` if the line
+       was poisoned
+   * - CLEAN_INV
+     - S or E
+     - the way is written invalid, done from S6
+   * - CLEAN_INV
+     - M
+     - the line is copied into a new victim entry (DirtyEvict) and the way is
+       written invalid, done at the entry's WbAck
+
+A writeback takes a victim entry. Without a free one the operation is killed and
+replayed like a miss, and the head of a draining victim entry's list takes the
+entry it drains from. The copy reads the data array in S4 like an eviction. An
+uncorrectable error found there poisons the entry's data, is logged as
+ERR_DATA_UE, and a clean then writes the way invalid in S6, so the line is
+dropped as the error handling asks. The entry's poison at the WbAck gives
+``done_error``. A WbClean entry answers snoops with data and holds later
+requests to its line until its WbAck, which covers a clean followed by a silent
+eviction of the line it kept.
+
+A set/way operation enters S0 with its set in place of a line and no wait entry.
+S1 reads the set's tags. In S3 an invalid way completes it from S6, and a valid
+way sends the line address found back to the slot, which then takes a wait entry
+and issues it as an operation by line. A tag error in S3 sends the set/way
+operation back to be issued again after the repair. The slot holds the
+operation from its first issue until S3 has decided.
+
+Completions come from S6 and from the WbAck of a victim entry that an operation
+made, at most one each a cycle. They enter a 16-entry queue whose head drives
+``done``, ``done_source`` and ``done_error``, one pulse a cycle. At most one
+operation passes S3 a cycle and eight victim entries can owe a completion, so
+the queue never holds more than twelve.
+
+The additions hold no line data: the slot (line, set, way, opcode, source and
+wait index), three bits per victim entry, and the completion queue of three
+bits an entry.
+
+The bank checker stamps every wait entry at allocation, operations included, and
+checks that an operation is performed in S3 only when every older request to its
+line has been performed, and only when no fill or victim entry holds its line
+(or, for one that re-enters from a wait list, only draining ones). It counts
+accepted operations against ``done`` pulses, checks that a writeback's
+completion comes with the WbAck of a victim entry that an operation made and
+that every such WbAck gives one, and that the completion queue never overflows.
+
 Responses and link data
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -908,7 +1004,9 @@ left and whose offer is free or being taken, so a range leaves at one line a
 cycle and a bank that keeps ``ready`` low holds back only its own lines. A count of operations taken
 minus ``done`` pulses of source ``OP_SRC_MAINT`` ends the command once every
 line has been taken and every operation is done. A refused command changes
-nothing but MAINT_STATUS.ERROR.
+nothing but MAINT_STATUS.ERROR. The offers reach each bank through input 0 of
+the bank's ``sea_bank_op_arb``, and since a bank takes an operation every other
+cycle, a range on a one-bank build runs at half a line a cycle.
 
 .. list-table:: Register block interfaces
    :header-rows: 1

@@ -1004,6 +1004,22 @@ that the following table gives.
      - M
      - a master write, no link message
      - E
+   * - maintenance clean-invalidate, host memory
+     - M
+     - DirtyEvict with data
+     - I
+   * - maintenance clean-invalidate, device memory
+     - M
+     - a master write, no link message
+     - I
+   * - maintenance clean-invalidate or invalidate
+     - S, E
+     - nothing (silent)
+     - I
+   * - maintenance invalidate
+     - M
+     - nothing, the data is dropped
+     - I
 
 A store that waited on a read miss and is not satisfied by its grant (a store
 behind GrantS) is replayed with every later request to that line and sends an
