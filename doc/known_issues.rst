@@ -33,11 +33,13 @@ Features not built
        events, and the CNT_PF_* counters count nothing. The tag has no stream ID
        of a prefetched line, which an unused-eviction event needs.
    * - maintenance operations
-     - ``sea_maint`` is written and passes its unit testbench, and the
-       registers exist, but the sequencer is not connected to the banks. At the
-       top MAINT_* read 0 and a GO does nothing, the bank answers CLEAN, INV
-       and CLEAN_INV requests with SLVERR and never sends WbClean, and
-       IRQ_STATUS bits 0 and 2 never set.
+     - ``sea_maint`` drives the banks' line operations through
+       ``sea_bank_op_arb``, and the bank performs them (bank unit dir_op_line,
+       dir_op_owner, dir_op_setway, dir_op_clean_snoop, dir_op_setway_atomic,
+       dir_op_poison, rnd_op_flood and rnd_ops). No top-level test issues a
+       maintenance command yet. In the bank a clean of a device-memory line
+       sends WbClean like a host line, because the bank has no device victim
+       writes (see D build). IRQ_STATUS bit 2 never sets.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
@@ -121,9 +123,9 @@ exist yet. The H-build ones are ``dir_write_merge``, ``dir_hints``,
 ``dir_error_log``, ``dir_retry`` and ``dir_upgrade_invalidated`` as directed
 top-level tests, ``rnd_stress`` and ``rnd_ecc``. ``dir_axi_bursts`` does not yet
 drive one snapshot per line, per-ID order or different IDs out of order, and
-``dir_link_credits`` starves only the request channel. The others wait for their
-features: ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and
-``rnd_flush_atomics`` for maintenance, ``dir_prefetch_store_snoop``,
+``dir_link_credits`` starves only the request channel. ``dir_maint_range``,
+``dir_maint_setway``, ``rnd_maint`` and ``rnd_flush_atomics`` for maintenance are
+not written yet. The others wait for their features: ``dir_prefetch_store_snoop``,
 ``dir_walker_bounds``, ``dir_stride_engine`` and ``perf_prefetch`` for the
 prefetchers. The D-build tests are written but have not run (see D build above).
 The coverage collector is not written, so no cover point is collected.

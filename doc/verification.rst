@@ -175,7 +175,17 @@ Unit testbenches
        dir_ecc_tag, dir_same_line_replay, dir_miss_after_snoop,
        dir_upgrade_victim, dir_grant_s_store_snoop, dir_victim_waiters,
        dir_victim_race, dir_upgrade_race, dir_parked_snoop_order and rnd_bank
-       on fixed seeds, against a line-level model with a home stub.
+       on fixed seeds, against a line-level model with a home stub. Line
+       operations: dir_op_line (each operation on M, E, S and I lines),
+       dir_op_owner (an operation behind an MSHR and fill, and behind a victim
+       entry), dir_op_setway (every way of a set, valid and invalid),
+       dir_op_clean_snoop (snoops of a cleaned line before its WbAck),
+       dir_op_setway_atomic (set/way clean-invalidates racing atomics),
+       dir_op_poison (a clean of a line with a double-bit error), rnd_op_flood
+       (a snoop flood during 64 operations, with the snoop bound and the
+       operations' time checked) and rnd_ops (random traffic with operations
+       mixed in, ending with a clean-invalidate of every line and memory
+       compared with the model).
        dir_fill_livelock runs at the two-MSHR corner only, because its case
        fills the wait buffer of a bank with few MSHRs. Below, these are named
        "bank unit" followed by the test.
