@@ -36,8 +36,8 @@ Features not built
      - ``sea_maint`` drives the banks' line operations through
        ``sea_bank_op_arb``, and the bank performs them (bank unit dir_op_line,
        dir_op_owner, dir_op_setway, dir_op_clean_snoop, dir_op_setway_atomic,
-       dir_op_poison, rnd_op_flood and rnd_ops). No top-level test issues a
-       maintenance command yet. In the bank a clean of a device-memory line
+       dir_op_poison, rnd_op_flood and rnd_ops) and at the top level (see
+       Failing tests for the maintenance tests). In the bank a clean of a device-memory line
        sends WbClean like a host line, because the bank has no device victim
        writes (see D build). IRQ_STATUS bit 2 never sets.
    * - both tag copies uncorrectable on a dirty line

@@ -411,8 +411,9 @@ Top-level tests
        clean and absent lines, and of the whole window. BUSY right after GO,
        DONE, IRQ_STATUS.MAINT and ``irq``, all cleared by W1C. A clean sends
        one WbClean per modified line and leaves the line valid and E (a load
-       and a store send nothing), a clean-invalidate writes back and the line
-       misses afterwards (a request on the link and CNT_MISS), and an
+       and a store send nothing), a clean-invalidate sends one DirtyEvict per
+       modified line and the line misses afterwards (a granted request on the
+       link and CNT_MISS), and an
        invalidate sends no writeback and the line reads the memory value
        again. Home memory equals the model. Registers rewritten while a
        command runs do not change it. Operation 0, 0 lines, more than 2^24
@@ -421,8 +422,9 @@ Top-level tests
    * - dir_maint_setway
      - Set, way and bank beyond the build are refused. Every way of an empty
        set completes without a link message. In a full set of modified lines,
-       each way's clean writes back exactly one line, every line once in all,
-       and clean-invalidate of every way writes back and drops every line. An
+       each way's clean writes back exactly one line, every line once in all
+       with WbClean, and clean-invalidate of every way sends one DirtyEvict
+       per line and drops every line. An
        invalidate of every way loses a store. Fetch-adds from every port to
        one line while its set's ways are cleaned and clean-invalidated at
        random lose no increment (DR-08).

@@ -260,6 +260,20 @@ virtual class sea_test_maint_base extends sea_test_base;
         count_ops(line, since, DREQ_UPGRADE);
   endfunction
 
+  // a request answered Retry is sent again with its tag, so only the answered one counts
+  function int unsigned granted_fetches(logic [LINE_ADDR_W-1:0] line, longint since);
+    int unsigned count;
+    count = 0;
+    foreach (env.watch.requests[i]) begin
+      if (env.watch.requests[i].line == line && env.watch.requests[i].cycle >= since &&
+          env.watch.requests[i].op inside {DREQ_RD_SHARED, DREQ_RD_OWN, DREQ_UPGRADE} &&
+          env.watch.requests[i].answer != HRSP_RETRY) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   // home memory against the model, with nothing in flight and no modified copy anywhere
   function void check_memory(logic [LINE_ADDR_W-1:0] line, string what);
     logic [LINE_W-1:0] data;
@@ -319,13 +333,13 @@ virtual class sea_test_maint_base extends sea_test_base;
     env.wait_cycles(4);
     env.apb.read_ok(REG_CNT_MISS, misses_after);
     void'(sea_tb_report::check(
-        fetches(line, since) == 1,
+        granted_fetches(line, since) == 1,
         "test",
         $sformatf(
-            "%s: line 0x%0h sent %0d requests on reload, expected a miss",
+            "%s: line 0x%0h sent %0d granted requests on reload, expected a miss",
             what,
             line,
-            fetches(line, since))
+            granted_fetches(line, since))
     ));
     if (check_counter) begin
       void'(sea_tb_report::check(
@@ -484,10 +498,10 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     since = longint'(sea_tb_report::cycle);
     maint.run_range(MAINT_CLEAN_INV, line, 1, "clean-invalidate of one line", done);
     void'(sea_tb_report::check(
-        writebacks(line, since) == 1,
+        count_ops(line, since, DREQ_DIRTY_EVICT) == 1 && writebacks(line, since) == 1,
         "test",
         $sformatf(
-            "clean-invalidate of one line: %0d writebacks", writebacks(line, since))
+            "clean-invalidate of one line: %0d writebacks, expected one DirtyEvict", writebacks(line, since))
     ));
     void'(sea_tb_report::check(
         env.host.home.read_memory(line) == data,
@@ -540,7 +554,8 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     for (int unsigned i = 0; i < count; i++) begin
       line = first + LINE_ADDR_W'(i);
       void'(sea_tb_report::check(
-          writebacks(line, since) == (i % 3 == 0 ? 1 : 0),
+          count_ops(line, since, DREQ_WB_CLEAN) == (i % 3 == 0 ? 1 : 0) &&
+              writebacks(line, since) == (i % 3 == 0 ? 1 : 0),
           "test",
           $sformatf(
               "clean across the banks: line %0d sent %0d writebacks", i, writebacks(line, since))
@@ -654,7 +669,7 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
                     "clean-invalidate of the window", done);
     foreach (spread[k]) begin
       void'(sea_tb_report::check(
-          writebacks(spread[k], since) == 1,
+          count_ops(spread[k], since, DREQ_DIRTY_EVICT) == 1 && writebacks(spread[k], since) == 1,
           "test",
           $sformatf(
               "clean-invalidate of the window: line 0x%0h sent %0d writebacks",
@@ -753,7 +768,7 @@ class sea_test_dir_maint_setway extends sea_test_maint_base;
     end
     foreach (lines[i]) begin
       void'(sea_tb_report::check(
-          writebacks(lines[i], since) == 1,
+          count_ops(lines[i], since, DREQ_WB_CLEAN) == 1 && writebacks(lines[i], since) == 1,
           "test",
           $sformatf(
               "set/way clean of every way: line 0x%0h sent %0d writebacks",
@@ -782,7 +797,8 @@ class sea_test_dir_maint_setway extends sea_test_maint_base;
     all_ways(MAINT_CLEAN_INV, set, bank, "clean-invalidate");
     foreach (lines[i]) begin
       void'(sea_tb_report::check(
-          writebacks(lines[i], since) == 1,
+          count_ops(lines[i], since, DREQ_DIRTY_EVICT) == 1 &&
+              writebacks(lines[i], since) == 1,
           "test",
           $sformatf(
               "set/way clean-invalidate: line 0x%0h sent %0d writebacks",
