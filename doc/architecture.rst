@@ -339,15 +339,16 @@ sequencers of a bank round robin. Input ``i`` carries operations of source ``i``
 ``done`` pulses of that source. The pointer moves only when the bank takes an
 offer, and a sequencer holds its offer until it is taken.
 
-The bank takes one operation at a time into a one-entry slot (``sea_bank_ops``).
-An operation by line address takes a wait buffer entry as it is accepted. The
+The bank takes operations in ``sea_bank_ops``. An operation by line address takes
+a wait buffer entry as it is accepted and waits for S0 in a two-entry queue. The
 entry holds the operation as the request opcode (CLEAN, INV or CLEAN_INV) and its
 source in the port field. The operation and the port share the wait buffer's one
 allocation in turns while both want it. An operation is allocated only while no
 port request waits in the bank's arrival queue, and port requests are held back
 while it waits, because it goes ahead of them at S0 and the order of allocation
-is the order of the line. A slot is freed when S0 takes its operation, so a bank
-accepts an operation every other cycle.
+is the order of the line. The queue's count is registered, so the bank takes an
+operation a cycle while S0 takes them, and under the arbitration share at least
+one every four cycles.
 
 At S0 an operation is a request of the class that snoops and replays leave one
 slot in four to, and it goes ahead of a port request there. From S0 on it is a
@@ -400,12 +401,13 @@ dropped as the error handling asks. The entry's poison at the WbAck gives
 requests to its line until its WbAck, which covers a clean followed by a silent
 eviction of the line it kept.
 
-A set/way operation enters S0 with its set in place of a line and no wait entry.
-S1 reads the set's tags. In S3 an invalid way completes it from S6, and a valid
-way sends the line address found back to the slot, which then takes a wait entry
-and issues it as an operation by line. A tag error in S3 sends the set/way
-operation back to be issued again after the repair. The slot holds the
-operation from its first issue until S3 has decided.
+A set/way operation is held in a register of its own and enters S0 ahead of the
+queue, with its set in place of a line and no wait entry. S1 reads the set's
+tags. In S3 an invalid way completes it from S6, and a valid way sends the line
+address found back to the register, which then takes a wait entry and queues it
+as an operation by line. A tag error in S3 sends the set/way operation back to
+be issued again after the repair. No other operation is accepted while a set/way
+operation is held.
 
 Completions come from S6 and from the WbAck of a victim entry that an operation
 made, at most one each a cycle. They enter a 16-entry queue whose head drives
@@ -413,9 +415,10 @@ made, at most one each a cycle. They enter a 16-entry queue whose head drives
 operation passes S3 a cycle and eight victim entries can owe a completion, so
 the queue never holds more than twelve.
 
-The additions hold no line data: the slot (line, set, way, opcode, source and
-wait index), three bits per victim entry, and the completion queue of three
-bits an entry.
+The additions hold no line data: the queue (line and wait index), the set/way
+register (set, way, line found, opcode and source), three bits per victim entry,
+and the completion queue of three bits an entry, about 260 flops a bank against
+the 14,077 of the default build's bank (counted from the RTL, not synthesized).
 
 The bank checker stamps every wait entry at allocation, operations included, and
 checks that an operation is performed in S3 only when every older request to its
@@ -1005,8 +1008,7 @@ cycle and a bank that keeps ``ready`` low holds back only its own lines. A count
 minus ``done`` pulses of source ``OP_SRC_MAINT`` ends the command once every
 line has been taken and every operation is done. A refused command changes
 nothing but MAINT_STATUS.ERROR. The offers reach each bank through input 0 of
-the bank's ``sea_bank_op_arb``, and since a bank takes an operation every other
-cycle, a range on a one-bank build runs at half a line a cycle.
+the bank's ``sea_bank_op_arb``.
 
 .. list-table:: Register block interfaces
    :header-rows: 1

@@ -732,7 +732,9 @@ module sea_bank_decide
   assign victim_reuse_valid = act && want_victim && want_reuse;
   assign victim_alloc_index = (reuse_origin && !victim_available)
                               ? VICTIM_IDX_W'(s3_op.origin.index) : victim_index;
-  assign splice_valid = victim_reuse_valid;
+  // a line operation joins no list, so the rest of the list stays with the entry, which now
+  // holds the operation's own writeback of the same line
+  assign splice_valid = victim_reuse_valid && !line_op;
   assign splice_owner = (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(s3_op.origin.index);
 
   assign append_valid = act && want_join && !fill_reuse_valid;

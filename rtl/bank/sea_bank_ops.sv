@@ -48,44 +48,56 @@ module sea_bank_ops
     output logic [COUNT_W-1:0] done_count
 );
 
-  typedef enum logic [1:0] {
-    SLOT_EMPTY  = 2'd0,
-    SLOT_ENTRY  = 2'd1,
-    SLOT_READY  = 2'd2,
-    SLOT_FLIGHT = 2'd3
-  } slot_e;
+  localparam int unsigned QUEUE = 2;
 
-  slot_e                      slot_q;
-  logic                       setway_q;
-  req_op_e                    code_q;
-  op_src_e                    source_q;
-  logic     [LINE_ADDR_W-1:0] line_q;
-  logic     [      SET_W-1:0] set_q;
-  logic     [  WAY_IDX_W-1:0] way_q;
-  logic     [ WAIT_IDX_W-1:0] index_q;
-  logic                       turn_q;
-  logic                       want_alloc;
-  logic                       accept;
-  logic                       entry_alloc;
-  logic     [            1:0] done_in_valid;
-  op_done_t [            1:0] done_in;
-  op_done_t                   done_head;
+  typedef enum logic [1:0] {
+    SETWAY_IDLE   = 2'd0,
+    SETWAY_READY  = 2'd1,
+    SETWAY_FLIGHT = 2'd2,
+    SETWAY_ENTRY  = 2'd3
+  } setway_e;
+
+  // operations by line with their wait entries, in the order of allocation
+  logic     [            1:0]                  count_q;
+  logic     [      QUEUE-1:0][LINE_ADDR_W-1:0] line_q;
+  logic     [      QUEUE-1:0][ WAIT_IDX_W-1:0] index_q;
+  logic                                        push;
+  logic                                        pop;
+
+  // one set/way operation until s3 has read its way, then its line until it has an entry
+  setway_e                                     setway_q;
+  req_op_e                                     code_q;
+  op_src_e                                     source_q;
+  logic     [      SET_W-1:0]                  set_q;
+  logic     [  WAY_IDX_W-1:0]                  way_q;
+  logic     [LINE_ADDR_W-1:0]                  found_q;
+  logic                                        offer_setway;
+
+  logic                                        turn_q;
+  logic                                        room;
+  logic                                        want_alloc;
+  logic                                        accept;
+  logic                                        entry_alloc;
+  logic     [            1:0]                  done_in_valid;
+  op_done_t [            1:0]                  done_in;
+  op_done_t                                    done_head;
 
   // the op and the port take the wait buffer's one allocation in turns while both want it. an
   // op takes its entry only with no port request queued for s0, since it goes ahead of them
   // there and the line order is the order of allocation
-  assign want_alloc = enable && wait_available
-                      && ((slot_q == SLOT_EMPTY && op.valid) || slot_q == SLOT_ENTRY);
+  assign room = count_q < 2'(QUEUE);
+  assign want_alloc = enable && wait_available && room
+                      && ((setway_q == SETWAY_IDLE && op.valid) || setway_q == SETWAY_ENTRY);
   assign claim = want_alloc && !port_queued && (turn_q || !port_valid);
   assign port_block = want_alloc && turn_q;
 
-  assign op.ready = claim && slot_q == SLOT_EMPTY;
+  assign op.ready = claim && setway_q == SETWAY_IDLE;
   assign accept = op.valid && op.ready;
-  assign entry_alloc = claim && slot_q == SLOT_ENTRY;
+  assign entry_alloc = claim && setway_q == SETWAY_ENTRY;
 
   assign alloc_valid = (accept && !op.op.by_setway) || entry_alloc;
   assign alloc_op = accept ? line_op_code(op.op.kind) : code_q;
-  assign alloc_line = accept ? op.op.line : line_q;
+  assign alloc_line = accept ? op.op.line : found_q;
   assign alloc_source = accept ? op.op.source : source_q;
 
   always_ff @(posedge clk) begin
@@ -94,70 +106,75 @@ module sea_bank_ops
     else if (want_alloc && port_accept) turn_q <= 1'b1;
   end
 
-  // one operation at a time; a set/way one stays until s3 has read its tag
+  // queue of operations by line
+  assign offer_setway = setway_q == SETWAY_READY;
+  assign push = alloc_valid;
+  assign pop = s0_take && !offer_setway;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) count_q <= '0;
+    else count_q <= count_q + 2'(push) - 2'(pop);
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      line_q[0]  <= line_q[1];
+      index_q[0] <= index_q[1];
+    end
+    if (push) begin
+      line_q[count_q-2'(pop)]  <= alloc_line;
+      index_q[count_q-2'(pop)] <= wait_index;
+    end
+  end
+
+  // set/way operation
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_q   <= SLOT_EMPTY;
-      setway_q <= 1'b0;
+      setway_q <= SETWAY_IDLE;
     end else begin
-      unique case (slot_q)
-        SLOT_EMPTY: begin
-          if (accept) begin
-            slot_q   <= SLOT_READY;
-            setway_q <= op.op.by_setway;
-          end
+      unique case (setway_q)
+        SETWAY_IDLE: if (accept && op.op.by_setway) setway_q <= SETWAY_READY;
+        SETWAY_READY: if (s0_take) setway_q <= SETWAY_FLIGHT;
+        SETWAY_FLIGHT: begin
+          if (setway_found) setway_q <= SETWAY_ENTRY;
+          else if (setway_retry) setway_q <= SETWAY_READY;
+          else if (setway_finish) setway_q <= SETWAY_IDLE;
         end
-        SLOT_ENTRY: begin
-          if (entry_alloc) slot_q <= SLOT_READY;
-        end
-        SLOT_READY: begin
-          if (s0_take) slot_q <= setway_q ? SLOT_FLIGHT : SLOT_EMPTY;
-        end
-        SLOT_FLIGHT: begin
-          if (setway_found) begin
-            slot_q   <= SLOT_ENTRY;
-            setway_q <= 1'b0;
-          end else if (setway_retry) begin
-            slot_q <= SLOT_READY;
-          end else if (setway_finish) begin
-            slot_q <= SLOT_EMPTY;
-          end
-        end
+        SETWAY_ENTRY: if (entry_alloc) setway_q <= SETWAY_IDLE;
         default: ;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (accept && op.op.by_setway) begin
       code_q   <= line_op_code(op.op.kind);
       source_q <= op.op.source;
-      line_q   <= op.op.line;
       set_q    <= op.op.set[SET_W-1:0];
       way_q    <= op.op.way;
     end
-    if (alloc_valid) index_q <= wait_index;
-    if (slot_q == SLOT_FLIGHT && setway_found) line_q <= setway_line;
+    if (setway_q == SETWAY_FLIGHT && setway_found) found_q <= setway_line;
   end
 
-  // the op offered to s0: a set/way op carries its set in the line and its way in scrub_way
+  // the op offered to s0: a set/way op carries its set in the line and its way in scrub_way,
+  // and goes ahead of the queue
   always_comb begin
     s0_op = '0;
-    s0_op.req.op = code_q;
-    s0_op.req.port = PORT_IDX_W'(source_q);
-    if (setway_q) begin
+    if (offer_setway) begin
       s0_op.kind = OP_SETWAY;
+      s0_op.req.op = code_q;
+      s0_op.req.port = PORT_IDX_W'(source_q);
       s0_op.req.line = (LINE_ADDR_W'(set_q) << BANK_W) | LINE_ADDR_W'(BANK_INDEX);
       s0_op.scrub_way = way_q;
     end else begin
       s0_op.kind = OP_PORT;
       s0_op.source = SRC_FRESH;
-      s0_op.wait_index = index_q;
-      s0_op.req = line_only(line_q);
+      s0_op.wait_index = index_q[0];
+      s0_op.req = line_only(line_q[0]);
     end
   end
 
-  assign s0_valid = slot_q == SLOT_READY;
+  assign s0_valid = offer_setway || count_q != '0;
 
   // done pulses, one a cycle
   assign done_in_valid = {ack_done_valid, s6_done_valid};

@@ -308,7 +308,8 @@ module sea_bank_checker
   assert property (victim_alloc_s3 && !victim_reuse |-> victim_s3_available);
   // an entry is taken again only by the head of its own list, and only with none free
   assert_victim_reuse :
-  assert property (victim_reuse |-> victim_alloc_s3 && splice_valid && !victim_s3_available);
+  assert property (victim_reuse |-> victim_alloc_s3 && (splice_valid || victim_alloc_op)
+                                   && !victim_s3_available);
   assert_fill_reuse :
   assert property (fill_reuse |-> fill_alloc && !fill_available);
   assert_victim_alloc_s6 :

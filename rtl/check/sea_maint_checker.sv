@@ -81,13 +81,22 @@ module sea_maint_checker
   a_done_after_busy :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(busy));
 
-  // offers held until taken
+  // offers held until taken, and each bank's done pulses owed by operations it took
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [COUNT_W-1:0] bank_open;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) bank_open <= '0;
+      else bank_open <= bank_open + COUNT_W'(slot_taken[b]) - COUNT_W'(done_pulse[b]);
+    end
+
     a_valid_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         slot_valid[b] && !slot_taken[b] |=> slot_valid[b] && $stable(
         slot_line[b]
     ));
+    a_bank_done_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) done_pulse[b] |-> bank_open != '0);
   end
 
 endmodule

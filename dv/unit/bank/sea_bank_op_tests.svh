@@ -475,6 +475,8 @@ class sea_bank_op_tests extends sea_bank_tests;
     int unsigned count;
     longint start;
     longint elapsed;
+    longint gap;
+    int first;
     count = 64;
     for (int i = 0; i < int'(count); i++) begin
       lines.push_back(fresh_line());
@@ -486,6 +488,7 @@ class sea_bank_op_tests extends sea_bank_tests;
     snooper.ready_percent = 100;
     snooper.mutate_percent = 0;
     start = env.cycle;
+    first = ops.accepted_items.size();
     foreach (lines[i]) void'(ops.submit(by_line(MAINT_CLEAN_INV, lines[i])));
     fork
       begin
@@ -498,15 +501,23 @@ class sea_bank_op_tests extends sea_bank_tests;
       end
     join
     elapsed = env.cycle - start;
+    // the arbitration share gives the operations one slot in four, and the bank's two-entry
+    // queue takes the next one meanwhile, so one is taken at least every four cycles
+    gap = 0;
+    for (int i = first + 1; i < ops.accepted_items.size(); i++) begin
+      longint step;
+      step = ops.accepted_items[i].accept_cycle - ops.accepted_items[i-1].accept_cycle;
+      if (step > gap) gap = step;
+    end
     sea_bank_log::info($sformatf(
-                       "%0d operations under a snoop flood in %0d cycles, %0d snoops",
+                       "%0d operations under a snoop flood in %0d cycles, %0d snoops, widest gap %0d",
                        count,
                        elapsed,
-                       snooper.answers.size()
+                       snooper.answers.size(),
+                       gap
                        ));
-    // one slot in four goes to the operations, each taking two cycles to enter; eight of them
-    // write back through the home
-    check(elapsed <= longint'(count) * 8 + 400, $sformatf(
+    check(gap <= 4, $sformatf("operations accepted %0d cycles apart under the snoop flood", gap));
+    check(elapsed <= longint'(count) * 4 + 200, $sformatf(
           "%0d operations took %0d cycles under the snoop flood", count, elapsed));
     env.wait_idle();
     for (int i = 0; i < 8; i++) begin
