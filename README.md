@@ -50,11 +50,13 @@ SystemVerilog for one clock at 533 MHz in the ASAP7 reference flow.
   crossbar.
 - (39,32) SECDED on data words, two SECDED-protected tag copies, scrub, poison
   carried on every data path, error log and injection through APB.
+- Clean, invalidate and clean-invalidate by address range and by set and way
+  from APB, performed in the banks as line operations in each line's order.
 
 The stride prefetch engines and pointer walkers (`sea_pf_stride`,
-`sea_pf_walker`), the maintenance sequencer (`sea_maint`) and the D build's
-device memory and bias units (`sea_devmem`, `sea_bias`) are written and pass
-their unit testbenches, but are not yet connected in `sea_top`.
+`sea_pf_walker`) and the D build's device memory and bias units (`sea_devmem`,
+`sea_bias`) are written and pass their unit testbenches, but are not yet
+connected in `sea_top`.
 `doc/known_issues.rst` lists them with every other open item.
 
 ## Layout
