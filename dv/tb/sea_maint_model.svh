@@ -28,8 +28,8 @@ class sea_maint_model;
   // the drop happens at an unknown instant of the command, so the host's value is taken at its
   // start and at its end and a load may return either. a drop is optional where the testbench
   // cannot tell whether the line was hit, and a kept line then reads as before
-  function sea_mem_op add_drop(logic [LINE_ADDR_W-1:0] line, logic [LINE_W-1:0] data,
-                               bit known, bit optional, longint start);
+  function sea_mem_op add_drop(logic [LINE_ADDR_W-1:0] line, logic [LINE_W-1:0] data, bit known,
+                               bit optional, longint start);
     sea_mem_op op;
     op = new(PORT_PEER, line, start);
     op.accept_cycle = start;

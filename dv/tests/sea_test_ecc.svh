@@ -96,15 +96,9 @@ class sea_test_rnd_ecc extends sea_test_maint_base;
         (data_target ? DATA_CODE_W : 24);
     inject(data_target, !(kind inside {ECC_DATA_SINGLE, ECC_TAG_SINGLE}),
            kind == ECC_TAG_DOUBLE_BOTH, bit0, bit1, bank, word);
-    sea_tb_report::info("test", $sformatf(
-                        "%s: %s into bank %0d word %0d bits %0d %0d",
-                        what,
-                        kind.name(),
-                        bank,
-                        word,
-                        bit0,
-                        bit1
-                        ));
+    sea_tb_report::info(
+        "test", $sformatf(
+        "%s: %s into bank %0d word %0d bits %0d %0d", what, kind.name(), bank, word, bit0, bit1));
   endtask
 
   task episode(int unsigned index, int unsigned bank, ecc_kind_e kind, bit by_flush);
@@ -123,8 +117,8 @@ class sea_test_rnd_ecc extends sea_test_maint_base;
     sea_axi_item item;
 
     target = target_line(index, bank);
-    word = $urandom % WORDS_PER_LINE;
-    what = $sformatf("episode %0d", index);
+    word   = $urandom % WORDS_PER_LINE;
+    what   = $sformatf("episode %0d", index);
     env.model.init_line(target);
     settle();
     clear_error_log();
@@ -153,8 +147,8 @@ class sea_test_rnd_ecc extends sea_test_maint_base;
       traffic.run(operations_per_episode);
       begin
         if (!by_flush) begin
-          maint.run_range(index % 2 ? MAINT_CLEAN : MAINT_CLEAN_INV, env.contiguous_line(0), 8,
-                          {what, " pool flush"}, done);
+          maint.run_range(index % 2 ? MAINT_CLEAN : MAINT_CLEAN_INV, env.contiguous_line(0), 8, {
+                          what, " pool flush"}, done);
         end
       end
       begin
@@ -235,8 +229,8 @@ class sea_test_rnd_ecc extends sea_test_maint_base;
 
   virtual task body();
     int unsigned episodes;
-    ecc_kind_e data_kinds[3] = '{ECC_DATA_SINGLE, ECC_DATA_DOUBLE_CLEAN, ECC_DATA_DOUBLE_DIRTY};
-    ecc_kind_e tag_kinds[3] = '{ECC_TAG_SINGLE, ECC_TAG_DOUBLE_FIRST, ECC_TAG_DOUBLE_BOTH};
+    ecc_kind_e   data_kinds[3] = '{ECC_DATA_SINGLE, ECC_DATA_DOUBLE_CLEAN, ECC_DATA_DOUBLE_DIRTY};
+    ecc_kind_e   tag_kinds [3] = '{ECC_TAG_SINGLE, ECC_TAG_DOUBLE_FIRST, ECC_TAG_DOUBLE_BOTH};
     build_pool();
     env.host.peer.set_pool(traffic.lines);
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h3);

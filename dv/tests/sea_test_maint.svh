@@ -146,8 +146,8 @@ class sea_maint_driver;
     ));
   endtask
 
-  task run_range(maint_op_e op, logic [LINE_ADDR_W-1:0] first, longint unsigned count,
-                 string what, output bit done);
+  task run_range(maint_op_e op, logic [LINE_ADDR_W-1:0] first, longint unsigned count, string what,
+                 output bit done);
     logic [LINE_ADDR_W-1:0] lines[$];
     sea_maint_drop drops[$];
     program_range(first, count);
@@ -165,8 +165,8 @@ class sea_maint_driver;
     end
   endtask
 
-  task run_setway(maint_op_e op, int unsigned set, int unsigned way, int unsigned bank,
-                  string what, output bit done);
+  task run_setway(maint_op_e op, int unsigned set, int unsigned way, int unsigned bank, string what,
+                  output bit done);
     logic [LINE_ADDR_W-1:0] lines[$];
     sea_maint_drop drops[$];
     program_setway(set, way, bank);
@@ -211,10 +211,7 @@ class sea_maint_driver;
     env.apb.write_ok(REG_MAINT_STATUS, 32'h4);
     env.apb.read_ok(REG_MAINT_STATUS, status);
     void'(sea_tb_report::check(
-        status[2] == 1'b0,
-        "maint",
-        $sformatf(
-            "%s: ERROR still set after W1C (0x%0h)", what, status)
+        status[2] == 1'b0, "maint", $sformatf("%s: ERROR still set after W1C (0x%0h)", what, status)
     ));
   endtask
 endclass
@@ -237,8 +234,7 @@ virtual class sea_test_maint_base extends sea_test_base;
     return env.pool_base[AXI_ADDR_W-1:LINE_OFF_W] + LINE_ADDR_W'(index);
   endfunction
 
-  function int unsigned count_ops(logic [LINE_ADDR_W-1:0] line, longint since,
-                                  d2h_req_op_e op);
+  function int unsigned count_ops(logic [LINE_ADDR_W-1:0] line, longint since, d2h_req_op_e op);
     int unsigned count;
     count = 0;
     foreach (env.watch.requests[i]) begin
@@ -333,13 +329,17 @@ virtual class sea_test_maint_base extends sea_test_base;
     env.wait_cycles(4);
     env.apb.read_ok(REG_CNT_MISS, misses_after);
     void'(sea_tb_report::check(
-        granted_fetches(line, since) == 1,
+        granted_fetches(
+            line, since
+        ) == 1,
         "test",
         $sformatf(
             "%s: line 0x%0h sent %0d granted requests on reload, expected a miss",
             what,
             line,
-            granted_fetches(line, since))
+            granted_fetches(
+                line, since
+            ))
     ));
     if (check_counter) begin
       void'(sea_tb_report::check(
@@ -360,7 +360,9 @@ virtual class sea_test_maint_base extends sea_test_base;
     since = longint'(sea_tb_report::cycle);
     load_line(port, line, item);
     void'(sea_tb_report::check(
-        fetches(line, since) == 0,
+        fetches(
+            line, since
+        ) == 0,
         "test",
         $sformatf(
             "%s: line 0x%0h sent %0d requests, expected a hit", what, line, fetches(line, since))
@@ -461,15 +463,25 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     since = longint'(sea_tb_report::cycle);
     maint.run_range(MAINT_CLEAN, line, 1, "clean of one line", done);
     void'(sea_tb_report::check(
-        count_ops(line, since, DREQ_WB_CLEAN) == 1 && writebacks(line, since) == 1,
+        count_ops(
+            line, since, DREQ_WB_CLEAN
+        ) == 1 && writebacks(
+            line, since
+        ) == 1,
         "test",
         $sformatf(
             "clean of one line: %0d WbClean, %0d writebacks",
-            count_ops(line, since, DREQ_WB_CLEAN),
-            writebacks(line, since))
+            count_ops(
+                line, since, DREQ_WB_CLEAN
+            ),
+            writebacks(
+                line, since
+            ))
     ));
     void'(sea_tb_report::check(
-        env.host.home.read_memory(line) == data,
+        env.host.home.read_memory(
+            line
+        ) == data,
         "test",
         "clean of one line: home memory does not hold the stored line"
     ));
@@ -478,7 +490,9 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     since = longint'(sea_tb_report::cycle);
     maint.run_range(MAINT_CLEAN, line, 1, "second clean of one line", done);
     void'(sea_tb_report::check(
-        writebacks(line, since) == 0,
+        writebacks(
+            line, since
+        ) == 0,
         "test",
         $sformatf(
             "second clean of a clean line sent %0d writebacks", writebacks(line, since))
@@ -486,7 +500,9 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     since = longint'(sea_tb_report::cycle);
     store_data(port_of(2), line, data);
     void'(sea_tb_report::check(
-        fetches(line, since) == 0,
+        fetches(
+            line, since
+        ) == 0,
         "test",
         $sformatf(
             "store after clean sent %0d requests, the line must be held E", fetches(line, since))
@@ -498,13 +514,22 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     since = longint'(sea_tb_report::cycle);
     maint.run_range(MAINT_CLEAN_INV, line, 1, "clean-invalidate of one line", done);
     void'(sea_tb_report::check(
-        count_ops(line, since, DREQ_DIRTY_EVICT) == 1 && writebacks(line, since) == 1,
+        count_ops(
+            line, since, DREQ_DIRTY_EVICT
+        ) == 1 && writebacks(
+            line, since
+        ) == 1,
         "test",
         $sformatf(
-            "clean-invalidate of one line: %0d writebacks, expected one DirtyEvict", writebacks(line, since))
+            "clean-invalidate of one line: %0d writebacks, expected one DirtyEvict",
+            writebacks(
+                line, since
+            ))
     ));
     void'(sea_tb_report::check(
-        env.host.home.read_memory(line) == data,
+        env.host.home.read_memory(
+            line
+        ) == data,
         "test",
         "clean-invalidate of one line: home memory does not hold the stored line"
     ));
@@ -519,7 +544,9 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     since = longint'(sea_tb_report::cycle);
     maint.run_range(MAINT_INV, line, 1, "invalidate of one modified line", done);
     void'(sea_tb_report::check(
-        writebacks(line, since) == 0,
+        writebacks(
+            line, since
+        ) == 0,
         "test",
         $sformatf(
             "invalidate of one line: %0d writebacks", writebacks(line, since))
@@ -554,8 +581,11 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     for (int unsigned i = 0; i < count; i++) begin
       line = first + LINE_ADDR_W'(i);
       void'(sea_tb_report::check(
-          count_ops(line, since, DREQ_WB_CLEAN) == (i % 3 == 0 ? 1 : 0) &&
-              writebacks(line, since) == (i % 3 == 0 ? 1 : 0),
+          count_ops(
+              line, since, DREQ_WB_CLEAN
+          ) == (i % 3 == 0 ? 1 : 0) && writebacks(
+              line, since
+          ) == (i % 3 == 0 ? 1 : 0),
           "test",
           $sformatf(
               "clean across the banks: line %0d sent %0d writebacks", i, writebacks(line, since))
@@ -567,12 +597,16 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     for (int unsigned i = 0; i < count; i++) begin
       line = first + LINE_ADDR_W'(i);
       void'(sea_tb_report::check(
-          writebacks(line, since) == 0,
+          writebacks(
+              line, since
+          ) == 0,
           "test",
           $sformatf(
               "clean-invalidate of cleaned lines: line %0d sent %0d writebacks",
               i,
-              writebacks(line, since))
+              writebacks(
+                  line, since
+              ))
       ));
       if (i % 3 != 2) begin
         expect_miss(port_of(i), line, "load after clean-invalidate across the banks");
@@ -589,12 +623,16 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     for (int unsigned i = 0; i < count; i += 3) begin
       line = first + LINE_ADDR_W'(i);
       void'(sea_tb_report::check(
-          writebacks(line, since) == 0,
+          writebacks(
+              line, since
+          ) == 0,
           "test",
           $sformatf(
               "invalidate across the banks: line %0d sent %0d writebacks",
               i,
-              writebacks(line, since))
+              writebacks(
+                  line, since
+              ))
       ));
       expect_value(port_of(i + 1), line, kept[line], "load after invalidate across the banks");
     end
@@ -611,12 +649,20 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     env.apb.write_ok(REG_MAINT_SETWAY, 32'h0);
     maint.wait_done("clean with registers rewritten", 4000, done);
     void'(sea_tb_report::check(
-        writebacks(line, since) == 1 && writebacks(first, since) == 0,
+        writebacks(
+            line, since
+        ) == 1 && writebacks(
+            first, since
+        ) == 0,
         "test",
         $sformatf(
             "clean with registers rewritten: %0d writebacks in range, %0d outside",
-            writebacks(line, since),
-            writebacks(first, since))
+            writebacks(
+                line, since
+            ),
+            writebacks(
+                first, since
+            ))
     ));
     env.apb.read_ok(REG_MAINT_CMD, value);
     void'(sea_tb_report::check(
@@ -644,8 +690,7 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     // a range outside the windows is not checked: absent lines are skipped
     since = longint'(sea_tb_report::cycle);
     maint.run_range(MAINT_CLEAN_INV, LINE_ADDR_W'(env.window_limit) * LINES_PER_PAGE,
-                    2 * LINES_PER_PAGE,
-                    "clean-invalidate outside the windows", done);
+                    2 * LINES_PER_PAGE, "clean-invalidate outside the windows", done);
     count = 0;
     foreach (env.watch.requests[i]) begin
       if (env.watch.requests[i].cycle >= since) begin
@@ -669,12 +714,18 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
                     "clean-invalidate of the window", done);
     foreach (spread[k]) begin
       void'(sea_tb_report::check(
-          count_ops(spread[k], since, DREQ_DIRTY_EVICT) == 1 && writebacks(spread[k], since) == 1,
+          count_ops(
+              spread[k], since, DREQ_DIRTY_EVICT
+          ) == 1 && writebacks(
+              spread[k], since
+          ) == 1,
           "test",
           $sformatf(
               "clean-invalidate of the window: line 0x%0h sent %0d writebacks",
               spread[k],
-              writebacks(spread[k], since))
+              writebacks(
+                  spread[k], since
+              ))
       ));
       check_memory(spread[k], "clean-invalidate of the window");
       expect_miss(port_of(k), spread[k], "load after clean-invalidate of the window");
@@ -768,12 +819,18 @@ class sea_test_dir_maint_setway extends sea_test_maint_base;
     end
     foreach (lines[i]) begin
       void'(sea_tb_report::check(
-          count_ops(lines[i], since, DREQ_WB_CLEAN) == 1 && writebacks(lines[i], since) == 1,
+          count_ops(
+              lines[i], since, DREQ_WB_CLEAN
+          ) == 1 && writebacks(
+              lines[i], since
+          ) == 1,
           "test",
           $sformatf(
               "set/way clean of every way: line 0x%0h sent %0d writebacks",
               lines[i],
-              writebacks(lines[i], since))
+              writebacks(
+                  lines[i], since
+              ))
       ));
       check_memory(lines[i], "set/way clean");
     end
@@ -785,25 +842,34 @@ class sea_test_dir_maint_setway extends sea_test_maint_base;
     end
     foreach (lines[i]) begin
       void'(sea_tb_report::check(
-          fetches(lines[i], since) == 0,
+          fetches(
+              lines[i], since
+          ) == 0,
           "test",
           $sformatf(
               "store after set/way clean: line 0x%0h sent %0d requests",
               lines[i],
-              fetches(lines[i], since))
+              fetches(
+                  lines[i], since
+              ))
       ));
     end
     since = longint'(sea_tb_report::cycle);
     all_ways(MAINT_CLEAN_INV, set, bank, "clean-invalidate");
     foreach (lines[i]) begin
       void'(sea_tb_report::check(
-          count_ops(lines[i], since, DREQ_DIRTY_EVICT) == 1 &&
-              writebacks(lines[i], since) == 1,
+          count_ops(
+              lines[i], since, DREQ_DIRTY_EVICT
+          ) == 1 && writebacks(
+              lines[i], since
+          ) == 1,
           "test",
           $sformatf(
               "set/way clean-invalidate: line 0x%0h sent %0d writebacks",
               lines[i],
-              writebacks(lines[i], since))
+              writebacks(
+                  lines[i], since
+              ))
       ));
       check_memory(lines[i], "set/way clean-invalidate");
       expect_miss(port_of(i), lines[i], "load after set/way clean-invalidate");
@@ -818,7 +884,9 @@ class sea_test_dir_maint_setway extends sea_test_maint_base;
     since = longint'(sea_tb_report::cycle);
     all_ways(MAINT_INV, set, bank, "invalidate");
     void'(sea_tb_report::check(
-        writebacks(line, since) == 0,
+        writebacks(
+            line, since
+        ) == 0,
         "test",
         $sformatf(
             "set/way invalidate sent %0d writebacks", writebacks(line, since))
@@ -939,7 +1007,7 @@ class sea_test_rnd_maint extends sea_test_maint_base;
     maint_op_e op;
     bit done;
     string what;
-    op = maint_op_e'($urandom_range(1, 3));
+    op   = maint_op_e'($urandom_range(1, 3));
     what = $sformatf("command %0d %s", index, op.name());
     case ($urandom % 5)
       0, 1: begin
@@ -948,13 +1016,13 @@ class sea_test_rnd_maint extends sea_test_maint_base;
         maint.run_range(op, first, $urandom_range(1, 8), {what, " on pool lines"}, done);
       end
       2: begin
-        maint.run_range(op, env.conflict_line($urandom % (sea_tb_cfg::ways + 4)), 1,
-                        {what, " on a conflict line"}, done);
+        maint.run_range(op, env.conflict_line($urandom % (sea_tb_cfg::ways + 4)), 1, {
+                        what, " on a conflict line"}, done);
       end
       3: begin
-        maint.run_range(op, env.contiguous_line(0), LINE_ADDR_W'(3 * sea_tb_cfg::sets() *
-                                                                 sea_tb_cfg::banks + 1),
-                        {what, " over the first conflict lines"}, done);
+        maint.run_range(op, env.contiguous_line(0),
+                        LINE_ADDR_W'(3 * sea_tb_cfg::sets() * sea_tb_cfg::banks + 1), {
+                        what, " over the first conflict lines"}, done);
       end
       default: begin
         logic [LINE_ADDR_W-1:0] target;
@@ -1103,7 +1171,7 @@ class sea_test_rnd_flush_atomics extends sea_test_maint_base;
     build_pool();
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h1);
     first = env.contiguous_line(0);
-    last  = env.conflict_line(sea_tb_cfg::ways + 1);
+    last = env.conflict_line(sea_tb_cfg::ways + 1);
     traffic_done = 1'b0;
     finished = 0;
     fork
