@@ -114,17 +114,16 @@ Failing tests
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.
-   * - ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint``,
-       ``rnd_flush_atomics``, every corner
-     - The maintenance sequencer is not connected (see Features not built).
-       MAINT_ADDR_LO, MAINT_LINES, MAINT_SETWAY and MAINT_CMD read 0 after a
-       write, MAINT_STATUS shows neither BUSY nor DONE after GO, and no
-       WbClean is sent, so the first command times out.
-   * - ``rnd_ecc``, every corner
-     - The range flushes that run during the injections never complete, for
-       the same reason, and the dirty double-bit error that a clean should find
-       is never found. The injections found by loads are corrected, logged and
-       counted as the test expects.
+   * - ``rnd_ecc``, h_small and h_default seed 1
+     - A range clean sends WbClean for a modified pool line. Before the WbAck
+       arrives, a SnpShared of the second agent is answered RspSFwdM, as the
+       snoop answer table gives for E in the cache with a WbClean victim
+       entry, and the home records the device as S. A SnpInv that follows,
+       still before the WbAck, is answered RspIFwdM with data again. The
+       snoop answer table has no row for S in the cache with a WbClean victim
+       entry whose data has already been forwarded. Its S row gives RspI,
+       and the home model rejects a forwarding answer from a device it
+       records as S. The specification or the bank has to settle the case.
 
 Planned tests not written
 -------------------------

@@ -2,8 +2,11 @@
 class sea_maint_drop;
   logic [LINE_ADDR_W-1:0] line;
   logic [LINE_W-1:0] start_value;
+  logic [LINE_W-1:0] last_value;
   sea_mem_op at_start;
   sea_mem_op at_done;
+  sea_mem_op between[$];
+  logic [LINE_W-1:0] between_values[$];
 endclass
 
 // maintenance outcomes in the reference model
@@ -11,6 +14,9 @@ class sea_maint_model;
   sea_ref_model model;
   sea_host_env host;
   longint unsigned lines_dropped;
+  bit tracking;
+  sea_maint_drop tracked[$];
+  longint tracked_start;
 
   function new(sea_ref_model model, sea_host_env host);
     this.model = model;
@@ -53,11 +59,36 @@ class sea_maint_model;
       drop = new();
       drop.line = lines[i];
       drop.start_value = host_value(lines[i]);
+      drop.last_value = drop.start_value;
       drop.at_start = add_drop(lines[i], drop.start_value, 1'b1, optional, start);
       drop.at_done = add_drop(lines[i], '0, 1'b0, optional, start);
       drops.push_back(drop);
     end
+    tracked = drops;
+    tracked_start = start;
+    tracking = 1'b1;
   endfunction
+
+  // a writeback or a peer store in the command's time changes the value a drop reverts to, so
+  // every value the host side takes meanwhile is a candidate too
+  task track();
+    forever begin
+      @(posedge host.vif.clk);
+      if (!tracking) begin
+        continue;
+      end
+      foreach (tracked[i]) begin
+        logic [LINE_W-1:0] value;
+        value = host_value(tracked[i].line);
+        if (value != tracked[i].last_value) begin
+          tracked[i].last_value = value;
+          tracked[i].between.push_back(
+              add_drop(tracked[i].line, value, 1'b1, tracked[i].at_start.optional, tracked_start));
+          tracked[i].between_values.push_back(value);
+        end
+      end
+    end
+  endtask
 
   function void set_value(sea_mem_op op, logic [LINE_W-1:0] data);
     foreach (op.addrs[n]) begin
@@ -81,7 +112,14 @@ class sea_maint_model;
   endfunction
 
   function void end_invalidate(ref sea_maint_drop drops[$], input longint done);
+    tracking = 1'b0;
+    tracked.delete();
     foreach (drops[i]) begin
+      foreach (drops[i].between[k]) begin
+        drops[i].between[k].pending = 1'b0;
+        drops[i].between[k].complete_cycle = done;
+        count_words(drops[i].line, drops[i].between_values[k]);
+      end
       logic [LINE_W-1:0] data;
       data = host_value(drops[i].line);
       set_value(drops[i].at_done, data);

@@ -231,6 +231,7 @@ class sea_test_rnd_ecc extends sea_test_maint_base;
     int unsigned episodes;
     ecc_kind_e   data_kinds[3] = '{ECC_DATA_SINGLE, ECC_DATA_DOUBLE_CLEAN, ECC_DATA_DOUBLE_DIRTY};
     ecc_kind_e   tag_kinds [3] = '{ECC_TAG_SINGLE, ECC_TAG_DOUBLE_FIRST, ECC_TAG_DOUBLE_BOTH};
+    maint.start();
     build_pool();
     env.host.peer.set_pool(traffic.lines);
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h3);

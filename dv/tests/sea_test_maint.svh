@@ -11,11 +11,32 @@ class sea_maint_driver;
   int unsigned failed_commands;
   longint go_cycle;
   longint done_cycle;
+  bit running;
 
   function new(sea_tb_env env);
     this.env = env;
     outcome  = new(env.model, env.host);
   endfunction
+
+  task start();
+    fork
+      outcome.track();
+      widen_writeback_window();
+    join_none
+  endtask
+
+  // a clean's data can leave long after the clean took its place, and the line keeps taking
+  // stores meanwhile, so a writeback may carry any value since the command started
+  task widen_writeback_window();
+    forever begin
+      @(posedge env.ctrl.clk);
+      if (running) begin
+        env.model.writeback_window = longint'(sea_tb_report::cycle) - go_cycle + 64;
+      end else begin
+        env.model.writeback_window = 64;
+      end
+    end
+  endtask
 
   static function int unsigned set_of(logic [LINE_ADDR_W-1:0] line);
     return int'((line / sea_tb_cfg::banks) % sea_tb_cfg::sets());
@@ -55,6 +76,7 @@ class sea_maint_driver;
   // the status read right after GO
   task go(maint_op_e op, bit setway, output logic [31:0] status);
     go_cycle = longint'(sea_tb_report::cycle);
+    running  = 1'b1;
     env.apb.write_ok(REG_MAINT_CMD, {1'b1, 26'd0, setway, 2'd0, 2'(op)});
     env.apb.read_ok(REG_MAINT_STATUS, status);
   endtask
@@ -94,6 +116,7 @@ class sea_maint_driver;
       env.wait_cycles(4);
     end
     done_cycle = longint'(sea_tb_report::cycle);
+    running = 1'b0;
     if (!done) begin
       failed_commands++;
       sea_tb_report::error("maint", $sformatf(
@@ -199,6 +222,7 @@ class sea_maint_driver;
             other_running ? " and BUSY" : " without BUSY")
     ));
     if (!other_running) begin
+      running = 1'b0;
       env.wait_cycles(16);
       env.apb.read_ok(REG_MAINT_STATUS, status);
       void'(sea_tb_report::check(
@@ -454,6 +478,7 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     bit done;
     sea_axi_item item;
 
+    maint.start();
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h1);
     check_fields();
 
@@ -773,6 +798,7 @@ class sea_test_dir_maint_setway extends sea_test_maint_base;
     bit done;
     sea_axi_item item;
 
+    maint.start();
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h1);
     bank = sea_tb_cfg::banks - 1;
 
@@ -1036,6 +1062,7 @@ class sea_test_rnd_maint extends sea_test_maint_base;
   virtual task body();
     bit traffic_done;
     int unsigned index;
+    maint.start();
     build_pool();
     env.host.peer.set_pool(traffic.lines);
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h1);
@@ -1168,6 +1195,7 @@ class sea_test_rnd_flush_atomics extends sea_test_maint_base;
     logic [LINE_ADDR_W-1:0] last;
     longint since;
     logic [LINE_W-1:0] data;
+    maint.start();
     build_pool();
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h1);
     first = env.contiguous_line(0);
