@@ -115,12 +115,12 @@ class sea_maint_model;
     tracking = 1'b0;
     tracked.delete();
     foreach (drops[i]) begin
+      logic [LINE_W-1:0] data;
       foreach (drops[i].between[k]) begin
         drops[i].between[k].pending = 1'b0;
         drops[i].between[k].complete_cycle = done;
         count_words(drops[i].line, drops[i].between_values[k]);
       end
-      logic [LINE_W-1:0] data;
       data = host_value(drops[i].line);
       set_value(drops[i].at_done, data);
       count_words(drops[i].line, data);
