@@ -393,7 +393,12 @@ command that frees its wait entry at S6.
 
 A writeback takes a victim entry. Without a free one the operation is killed and
 replayed like a miss, and the head of a draining victim entry's list takes the
-entry it drains from. The copy reads the data array in S4 like an eviction. An
+entry it drains from. An operation at the head of a fill entry's list has no such
+entry to take, so while a replay waits for a resource the draining victim lists
+re-enter ahead of the fill lists, and an acknowledged victim entry is chosen to
+start draining round robin, past one whose line another owner still drains.
+Without both rules a fill list's operation re-entered for ever while the victim
+entries waited behind a blocked one. The copy reads the data array in S4 like an eviction. An
 uncorrectable error found there poisons the entry's data, is logged as
 ERR_DATA_UE, and a clean then writes the way invalid in S6, so the line is
 dropped as the error handling asks. The entry's poison at the WbAck gives

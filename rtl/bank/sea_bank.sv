@@ -432,8 +432,12 @@ module sea_bank
                            || (fill_snoop_waiting && s6_snoop_valid);
   end
 
-  // the draining owner whose head re-enters next, one at a time
+  // the draining owner whose head re-enters next, one at a time. fill lists go first, but
+  // while a replay waits for a resource the victim lists do: a fill list's head that needs a
+  // victim entry (a line operation's writeback) would otherwise re-enter for ever while the
+  // victim entries wait for their own lists to drain
   logic reentry_found;
+  logic victim_first;
 
   always_comb begin
     reentry_found  = 1'b0;
@@ -445,8 +449,9 @@ module sea_bank
         reentry_origin.index  = FILL_IDX_W'(v);
       end
     end
+    victim_first = reentry_found && replay_wait_q;
     for (int f = int'(FILLS) - 1; f >= 0; f--) begin
-      if (fill_draining[f] && owner_nonempty[f]) begin
+      if (fill_draining[f] && owner_nonempty[f] && !victim_first) begin
         reentry_found         = 1'b1;
         reentry_origin.victim = 1'b0;
         reentry_origin.index  = FILL_IDX_W'(f);

@@ -105,6 +105,7 @@ module sea_victim_buf
   logic      [VICTIM_IDX_W-1:0]                  drain_candidate;
   logic                                          drain_blocked;
   logic      [VICTIM_IDX_W-1:0]                  alloc_s3_target;
+  logic      [VICTIM_IDX_W-1:0]                  drain_from_q;
 
   always_comb begin
     alloc_s6_available = 1'b0;
@@ -218,14 +219,18 @@ module sea_victim_buf
 
   assign send_line = line_q[send_index];
 
-  // an acknowledged entry drains its waiters only while no other owner of the line drains
+  // an acknowledged entry drains its waiters only while no other owner of the line drains.
+  // the candidate is looked for from a pointer that moves past each one tried, so an entry
+  // blocked by its line does not keep the other entries from draining
   always_comb begin
     drain_candidate_valid = 1'b0;
     drain_candidate       = '0;
-    for (int v = int'(V) - 1; v >= 0; v--) begin
+    for (int k = int'(V) - 1; k >= 0; k--) begin
+      logic [VICTIM_IDX_W-1:0] v;
+      v = drain_from_q + VICTIM_IDX_W'(k);
       if (valid_q[v] && acked_q[v] && !drain_q[v]) begin
         drain_candidate_valid = 1'b1;
-        drain_candidate       = VICTIM_IDX_W'(v);
+        drain_candidate       = v;
       end
     end
     drain_blocked = fill_drain_start;
@@ -289,6 +294,11 @@ module sea_victim_buf
       if (snoop_inv_valid) snooped_q[snoop_inv_index] <= 1'b1;
       if (drain_candidate_valid && !drain_blocked) drain_q[drain_candidate] <= 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) drain_from_q <= '0;
+    else if (drain_candidate_valid) drain_from_q <= drain_candidate + 1'b1;
   end
 
   always_ff @(posedge clk) begin

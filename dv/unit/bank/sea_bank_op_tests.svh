@@ -466,6 +466,21 @@ class sea_bank_op_tests extends sea_bank_tests;
     env.wait_done(serial);
     env.expect_error_report(ERR_POISON, line, 1'b0);
     check(home.count_sent(line, DREQ_RD_SHARED) == 1, "line kept after a poisoned clean");
+
+    // a line granted M with poisoned data: the store gets SLVERR and the line is installed M
+    // and poisoned; a clean-invalidate writes it back poisoned with done_error
+    line = fresh_line();
+    home.poison_next_grant[line] = 1'b1;
+    home.force_choice(line, CHOICE_M);
+    serial = env.store(line, random_line(), '1, 0, -1, 1'b1);
+    env.wait_done(serial);
+    env.expect_error_report(ERR_POISON, line);
+    env.wait_idle();
+    run_op(by_line(MAINT_CLEAN_INV, line), done, accepted_at);
+    check(done.error, "clean-invalidate of a poisoned M line: done_error not set");
+    check(writeback_after(line, accepted_at, wb, ack_cycle
+          ) && wb.poison && wb.op == DREQ_DIRTY_EVICT,
+          "clean-invalidate of a poisoned M line: no poisoned DirtyEvict");
   endtask
 
   // a snoop flood to absent lines while a range of operations runs: the snoop bound holds
