@@ -114,7 +114,7 @@ Failing tests
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.
-   * - ``rnd_ecc``, h_small and h_default seed 1
+   * - ``rnd_ecc``, h_small, h_default and h_large seed 1
      - A range clean sends WbClean for a modified pool line. Before the WbAck
        arrives, a SnpShared of the second agent is answered RspSFwdM, as the
        snoop answer table gives for E in the cache with a WbClean victim
