@@ -1033,15 +1033,16 @@ class sea_test_rnd_maint extends sea_test_maint_base;
     maint_op_e op;
     bit done;
     string what;
-    op   = maint_op_e'($urandom_range(1, 3));
+    // kinds and operations rotate, so a short run still has every pair
+    op   = maint_op_e'(1 + (index + index / 5) % 3);
     what = $sformatf("command %0d %s", index, op.name());
-    case ($urandom % 5)
-      0, 1: begin
+    case ((index + $urandom % 2 * 5) % 10)
+      0, 1, 5: begin
         logic [LINE_ADDR_W-1:0] first;
         first = env.contiguous_line($urandom % 8);
         maint.run_range(op, first, $urandom_range(1, 8), {what, " on pool lines"}, done);
       end
-      2: begin
+      2, 6: begin
         maint.run_range(op, env.conflict_line($urandom % (sea_tb_cfg::ways + 4)), 1, {
                         what, " on a conflict line"}, done);
       end
@@ -1074,7 +1075,7 @@ class sea_test_rnd_maint extends sea_test_maint_base;
       end
     join_none
     index = 0;
-    while (!traffic_done) begin
+    while (!traffic_done || index < 12) begin
       random_command(index++);
       env.wait_cycles($urandom_range(0, 150));
     end
