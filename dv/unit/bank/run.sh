@@ -121,6 +121,28 @@ for corner in small default m8; do
   done
 done
 
+# the operation arbiter alone, three sequencers into one bank model
+dir=$build/op_arb
+if verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+  --top-module sea_bank_op_arb_tb --Mdir "$dir" -o sea_bank_op_arb_tb rtl/pkg/sea_pkg.sv \
+  rtl/if/sea_bank_op_if.sv rtl/common/sea_rr_arb.sv rtl/bank/sea_bank_op_arb.sv \
+  "$bench/sea_bank_op_arb_tb.sv" > "$build/build_op_arb.log" 2>&1; then
+  for seed in 1 2 3; do
+    log=$build/op_arb_$seed.log
+    timeout 300 "$dir/sea_bank_op_arb_tb" +seed="$seed" > "$log" 2>&1
+    if grep -q "^RESULT op_arb PASS" "$log"; then
+      record PASS arb "op_arb:$seed"
+    else
+      record FAIL arb "op_arb:$seed"
+      grep -E '^ERROR|%Error|RESULT' "$log" | head -6 | sed 's/^/    /'
+    fi
+  done
+else
+  failed=$((failed + 1))
+  echo "FAIL arb build"
+  grep -E '%Error' "$build/build_op_arb.log" | head -10
+fi
+
 [ $known -gt 0 ] && echo "$known known failures, listed in $bench/known_failures.txt"
 echo "bank: $passed passed, $failed failed"
 [ $failed -eq 0 ]
