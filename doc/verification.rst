@@ -185,7 +185,8 @@ Unit testbenches
        (a snoop flood during 64 operations, with the snoop bound and the
        operations' time checked) and rnd_ops (random traffic with operations
        mixed in, ending with a clean-invalidate of every line and memory
-       compared with the model).
+       compared with the model). ``sea_bank_op_arb`` runs alone with three
+       sequencers and a bank model on three seeds (op_arb).
        dir_fill_livelock runs at the two-MSHR corner only, because its case
        fills the wait buffer of a bank with few MSHRs. Below, these are named
        "bank unit" followed by the test.
