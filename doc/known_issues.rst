@@ -195,6 +195,20 @@ Known weaknesses
      - Done pulses carry no identity, so a bank that sent a maintenance done
        for an operation it never took would miscount the command. Only the
        checker would catch it.
+   * - line operations and port requests
+     - A bank allocates an operation's wait entry only while its arrival queue
+       is empty and holds port requests back meanwhile, so a maintenance range
+       slows the port requests of every bank it passes. The effect on the hit
+       rate has not been measured.
+   * - invalidate of a dirty line
+     - The home still records the device as holding the line in M. The
+       specification does not state how the home answers the device's next
+       request for that line. The bank unit's home grants it; the top-level
+       home model has not been run against this case.
+   * - line operation timing
+     - A bank's ``op.ready`` depends on the crossbar's ``valid`` for that bank
+       and reaches ``sea_maint`` through ``sea_bank_op_arb``. The path has not
+       been synthesized or timed.
    * - prefetch unit models
      - The transaction-level models of the stride and walker unit testbenches
        were written by the units' designer from the specification, not
