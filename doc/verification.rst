@@ -476,9 +476,10 @@ Top-level tests
      - As rnd_coherence with channel reordering and error injection. Not yet
        written.
    * - rnd_maint
-     - The rnd_coherence traffic and snoops on its pool, with random range and
-       set/way commands of all three operations one after another on pool
-       lines, conflict lines and spans over them. Every command completes, each
+     - The rnd_coherence traffic and snoops on its pool, with at least twelve
+       range and set/way commands one after another, their kinds and
+       operations in rotation, on pool lines, conflict lines and spans over
+       them. Every command completes, each
        load and atomic matches the scoreboard and each snoop meets its bound.
        The model lets a load see an invalidated line either kept or dropped,
        because the instant of a drop is not known while evictions are in
