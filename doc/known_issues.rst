@@ -114,7 +114,8 @@ Failing tests
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.
-   * - ``rnd_ecc``, h_small, h_default and h_large seed 1
+   * - ``rnd_ecc``, h_small seed 1 (also ``rnd_maint`` h_small seed 4, which
+       ``make test`` does not run)
      - A range clean sends WbClean for a modified pool line. Before the WbAck
        arrives, a SnpShared of the second agent is answered RspSFwdM, as the
        snoop answer table gives for E in the cache with a WbClean victim
