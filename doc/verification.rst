@@ -120,7 +120,7 @@ same binary when named, for example
    * - ``h_large``
      - largest
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       4, rnd_maint and rnd_flush_atomics on seeds 1 and 2, rnd_ecc
+       4, rnd_maint, rnd_flush_atomics and rnd_ecc
    * - ``h_m8``
      - default with 8 MSHRs
      - every directed test but the maintenance ones, smoke on seeds 1 to 3,

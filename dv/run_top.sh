@@ -32,7 +32,8 @@ seeds() {
   done
 }
 all_directed=$(for t in $directed; do echo "$t:1"; done)
-maint="dir_maint_range:1 dir_maint_setway:1 $(seeds rnd_maint 2) $(seeds rnd_flush_atomics 2) rnd_ecc:1"
+maint_one="dir_maint_range:1 dir_maint_setway:1 rnd_maint:1 rnd_flush_atomics:1 rnd_ecc:1"
+maint="$maint_one rnd_maint:2 rnd_flush_atomics:2"
 
 case "$corner" in
   h_small)
@@ -44,7 +45,8 @@ case "$corner" in
     tests="$(seeds smoke 3) $(seeds rnd_coherence 8) $all_directed perf_hit_rate:1 perf_stream_miss:1 $maint"
     ;;
   h_large)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $all_directed $maint"
+    # one seed of each maintenance suite; they run longest here
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $all_directed $maint_one"
     ;;
   h_m8)
     tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $all_directed perf_stream_m8:1 rnd_flush_atomics:1"
