@@ -36,8 +36,9 @@ Features not built
      - ``sea_maint`` drives the banks' line operations through
        ``sea_bank_op_arb``, and the bank performs them (bank unit dir_op_line,
        dir_op_owner, dir_op_setway, dir_op_clean_snoop, dir_op_setway_atomic,
-       dir_op_poison, rnd_op_flood and rnd_ops) and at the top level (see
-       Failing tests for the maintenance tests). In the bank a clean of a device-memory line
+       dir_op_poison, rnd_op_flood and rnd_ops) and at the top level
+       (dir_maint_range, dir_maint_setway, rnd_maint, rnd_flush_atomics and
+       the flushes of rnd_ecc). In the bank a clean of a device-memory line
        sends WbClean like a host line, because the bank has no device victim
        writes (see D build). IRQ_STATUS bit 2 never sets.
    * - both tag copies uncorrectable on a dirty line
@@ -219,6 +220,18 @@ Known weaknesses
      - A bank's ``op.ready`` depends on the crossbar's ``valid`` for that bank
        and reaches ``sea_maint`` through ``sea_bank_op_arb``. The path has not
        been synthesized or timed.
+   * - maintenance checks
+     - The testbench cannot tell which line a set/way command hits, or when
+       an invalidate under traffic drops its line, so there the model accepts
+       the line either kept or reverted to any value the host side held
+       during the command. Only the directed tests, run without other
+       traffic, check that an invalidate loses the device's stores. While a
+       command runs, writeback data is judged against every value since its
+       GO, because a WbClean leaves long after the line takes later stores.
+       rnd_ecc arms and triggers each injection with the block quiet, since
+       the injection applies to the next write of the bank, and finds the
+       error under traffic, and it turns raced snoops off because one could
+       drop a target line before its error is read.
    * - prefetch unit models
      - The transaction-level models of the stride and walker unit testbenches
        were written by the units' designer from the specification, not
