@@ -22,7 +22,17 @@ WORK = "build/mutants"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waived"]
 BANNER = ("# deliberate test bugs: each row is one planted fault, applied only to a copy of the "
           "tree by scripts/mutants.py run and never to the design itself")
-UNITS = ["common", "port", "xbar", "bank", "host", "regs"]
+UNITS = ["common", "port", "xbar", "bank", "host", "regs", "pf_stride", "pf_walker", "devmem",
+         "maint"]
+# units drawn from named files; every other unit is its folder under rtl/ less these files
+UNIT_FILES = {
+    "pf_stride": ["rtl/pf/sea_pf_pkg.sv", "rtl/pf/sea_pf_train_front.sv",
+                  "rtl/pf/sea_pf_min_tree.sv", "rtl/pf/sea_pf_stride_issue.sv",
+                  "rtl/pf/sea_pf_stride.sv"],
+    "pf_walker": ["rtl/pf/sea_pf_hint_queue.sv", "rtl/pf/sea_pf_walk.sv",
+                  "rtl/pf/sea_pf_walker.sv"],
+    "maint": ["rtl/regs/sea_maint.sv"],
+}
 SEED = "seaside-acc mutants"
 MAX_WAIVERS = 2
 COPIED = ["rtl", "dv", "scripts", "syn", "sw"]
@@ -34,6 +44,10 @@ UNIT_TESTS = {
     "port": "dv/run_top.sh h_small rnd_coherence:1",
     "xbar": "dv/run_top.sh h_small rnd_coherence:1",
     "regs": "dv/run_top.sh h_small rnd_coherence:1",
+    "pf_stride": "dv/unit/pf_stride/run.sh",
+    "pf_walker": "dv/unit/pf_walker/run.sh",
+    "devmem": "dv/unit/devmem/run.sh",
+    "maint": "dv/unit/maint/run.sh",
 }
 FILE_TESTS = {
     "rtl/port/sea_port_amo.sv": "dv/run_top.sh h_small dir_atomic_contention:1",
@@ -247,15 +261,19 @@ def mutations(code, offset, operators=OPERATORS):
 
 
 def unit_files(unit):
-    return sorted(glob.glob(os.path.join("rtl", unit, "*.sv")))
+    if unit in UNIT_FILES:
+        return sorted(UNIT_FILES[unit])
+    claimed = {path for paths in UNIT_FILES.values() for path in paths}
+    return sorted(set(glob.glob(os.path.join("rtl", unit, "*.sv"))) - claimed)
 
 
-def candidates():
+def candidates(units=UNITS):
     pool = []
-    logic_count = {unit: 0 for unit in UNITS}
-    for unit in UNITS:
-        packages = glob.glob(os.path.join("rtl", unit, "*_pkg.sv")) + ["rtl/pkg/sea_pkg.sv"]
+    logic_count = {unit: 0 for unit in units}
+    for unit in units:
         for path in unit_files(unit):
+            folder = os.path.dirname(path)
+            packages = glob.glob(os.path.join(folder, "*_pkg.sv")) + ["rtl/pkg/sea_pkg.sv"]
             dimensions = declared_dimensions(sorted(set(packages) - {path}) + [path])
             for number, kind, code, offset in logic_lines(path, dimensions):
                 logic_count[unit] += 1
@@ -281,9 +299,10 @@ def apportion(total, weights):
 
 def split_kinds(shares, count, available):
     # an odd share gives its extra line to the kind that keeps the draw at half each
-    split = {unit: {"control": shares[unit] // 2, "data": shares[unit] // 2} for unit in UNITS}
-    odd = [unit for unit in UNITS if shares[unit] % 2]
-    control_extras = count // 2 - sum(split[unit]["control"] for unit in UNITS)
+    units = list(shares)
+    split = {unit: {"control": shares[unit] // 2, "data": shares[unit] // 2} for unit in units}
+    odd = [unit for unit in units if shares[unit] % 2]
+    control_extras = count // 2 - sum(split[unit]["control"] for unit in units)
     odd.sort(key=lambda unit: (min(available[unit].values()) > split[unit]["data"],
                                UNITS.index(unit)))
     for unit in odd:
@@ -352,15 +371,16 @@ def draw(args):
         print("draw: %s already has %d rows; a later draw needs --add" % (TABLE, len(rows)))
         return 1
     taken = {(row["file"], row["old"]) for row in rows}
-    pool, logic_count = candidates()
+    units = args.units or UNITS
+    pool, logic_count = candidates(units)
     pool = [item for item in pool if (item[1], item[4].strip()) not in taken]
     shares = apportion(args.count, logic_count)
     available = {unit: {kind: sum(1 for item in pool if item[0] == unit and item[3] == kind)
-                        for kind in ("control", "data")} for unit in UNITS}
+                        for kind in ("control", "data")} for unit in units}
     quota = split_kinds(shares, args.count, available)
-    print("logic lines: " + ", ".join("%s %d" % (unit, logic_count[unit]) for unit in UNITS))
+    print("logic lines: " + ", ".join("%s %d" % (unit, logic_count[unit]) for unit in units))
     print("shares: " + ", ".join("%s %d+%d" % (unit, quota[unit]["control"], quota[unit]["data"])
-                                 for unit in UNITS))
+                                 for unit in units))
     added = []
     seen = set()
     for unit, path, number, kind, code, offset in shuffled(pool, args.seed):
@@ -373,7 +393,7 @@ def draw(args):
             "unit": unit, "file": path, "line": number, "kind": kind, "old": code.strip(),
             "new": new.strip(), "test": test_for(unit, path), "waived": "",
         })
-    short = {unit: left for unit in UNITS for left in [sum(quota[unit].values())] if left}
+    short = {unit: left for unit in units for left in [sum(quota[unit].values())] if left}
     if short:
         print("draw: too few candidate lines for %s" % short)
         return 1
@@ -650,6 +670,8 @@ def main():
     draw_parser.add_argument("--seed", default=SEED)
     draw_parser.add_argument("--dry-run", action="store_true", help="print the rows only")
     draw_parser.add_argument("--add", action="store_true", help="add rows to a table that has some")
+    draw_parser.add_argument("--units", nargs="+", choices=UNITS,
+                             help="draw from these units only, shared by their logic lines")
     survey_parser = sub.add_parser("survey", help="list candidate lines and their kinds")
     survey_parser.add_argument("--unit", choices=UNITS)
     run_parser = sub.add_parser("run", help="plant rows in copies and run their tests")
