@@ -487,6 +487,44 @@ def verdict_bank(work, output):
     return kills, builds, []
 
 
+def verdict_pf(work, output, unit):
+    kills, builds = [], []
+    for corner, entry in re.findall(r"^FAIL (\S+) (\S+)$", output, re.MULTILINE):
+        if entry.startswith("lint_"):
+            continue
+        if entry == "build":
+            builds.append(corner)
+            continue
+        test = entry.split(":")[0]
+        logs = glob.glob(os.path.join(work, "build", unit, "%s_%s_*.log" % (corner, test)))
+        if any(evidence_in(log) for log in logs):
+            kills.append("%s %s" % (corner, entry))
+    return kills, builds, []
+
+
+def verdict_devmem(work, output):
+    kills = re.findall(r"^(banks \d+(?: seed \d+)?): (?:TEST \S+ FAIL|ERROR)", output, re.MULTILINE)
+    for banks in re.findall(r"^FAIL run at BANKS=(\d+)", output, re.MULTILINE):
+        if evidence_in(os.path.join(work, "build/devmem/banks%s.run.txt" % banks)):
+            kills.append("run at BANKS=%s" % banks)
+    builds = re.findall(r"^FAIL build at BANKS=\d+", output, re.MULTILINE)
+    return kills, builds, []
+
+
+def verdict_maint(work, output):
+    kills, builds = [], []
+    for name in re.findall(r"^FAIL (\S+)", output, re.MULTILINE):
+        if name.startswith("lint_"):
+            continue
+        if name.startswith("build_"):
+            builds.append(name)
+            continue
+        corner = name.removeprefix("run_").split("_")[0]
+        if evidence_in(os.path.join(work, "build/maint/run_%s.log" % corner)):
+            kills.append(name)
+    return kills, builds, []
+
+
 def verdict_top(work, output, corner):
     kills, builds, timeouts = [], [], []
     if re.search(r"^top-\S+: build failed", output, re.MULTILINE):
@@ -509,6 +547,12 @@ def verdict(row, work, output):
         return verdict_host(work, output)
     if command[0] == "dv/unit/bank/run.sh":
         return verdict_bank(work, output)
+    if command[0] in ("dv/unit/pf_stride/run.sh", "dv/unit/pf_walker/run.sh"):
+        return verdict_pf(work, output, command[0].split("/")[2])
+    if command[0] == "dv/unit/devmem/run.sh":
+        return verdict_devmem(work, output)
+    if command[0] == "dv/unit/maint/run.sh":
+        return verdict_maint(work, output)
     if command[0] == "dv/run_top.sh":
         return verdict_top(work, output, command[1])
     raise ValueError("no verdict rule for test command %s" % row["test"])
@@ -587,8 +631,9 @@ def run_mutant(row, timeout):
     return row, "no check", "test failed with no check, assertion or watchdog failing (exit %s)" % code
 
 
-def run_baseline(command, index, timeout):
-    work = os.path.join(WORK, "baseline%d" % index)
+def run_baseline(command, timeout):
+    # named by the command, so that runs over other units can go on at the same time
+    work = os.path.join(WORK, "baseline_" + hashlib.sha256(command.encode()).hexdigest()[:8])
     make_copy(work)
     code, timed_out, output = execute(command, work, work + ".log", timeout)
     return command, (code == 0 and not timed_out), work + ".log"
@@ -631,8 +676,7 @@ def run(args):
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
     commands = sorted({row["test"] for row in selected}) if args.baseline else []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline_jobs = [pool.submit(run_baseline, command, index, args.timeout)
-                         for index, command in enumerate(commands)]
+        baseline_jobs = [pool.submit(run_baseline, command, args.timeout) for command in commands]
         mutant_jobs = [pool.submit(run_mutant, row, args.timeout) for row in selected]
         baselines = [job.result() for job in baseline_jobs]
         results = [job.result() for job in mutant_jobs]
