@@ -31,15 +31,16 @@ module sea_credit_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) count == expected_count);
 
   no_spend_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) spend && !load |-> count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !(spend && !load) || count != '0);
 
   no_give_at_max :
-  assert property (@(posedge clk) disable iff (!rst_n) give && !spend && !load |-> count != LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(give && !spend && !load) || count != LIMIT);
 
   // a limit of all ones cannot be exceeded
   if (MAX + 1 < 2 ** COUNT_W) begin : g_range
     load_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) load |-> load_value <= LIMIT);
+    assert property (@(posedge clk) disable iff (!rst_n) !load || load_value <= LIMIT);
 
     count_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) count <= LIMIT);

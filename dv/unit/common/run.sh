@@ -23,8 +23,8 @@ fail() {
 mapfile -t cells < rtl/common.f
 package=rtl/pkg/sea_pkg.sv
 checkers=(rtl/check/sea_fifo_checker.sv rtl/check/sea_credit_checker.sv
-  rtl/check/sea_handshake_checker.sv)
-binds=rtl/check/sea_common_binds.sv
+  rtl/check/sea_handshake_checker.sv rtl/check/sea_rr_arb_checker.sv)
+binds=(rtl/check/sea_common_binds.sv rtl/check/sea_rr_arb_bind.sv)
 macros=(syn/macros/*.v)
 
 # sea_pkg is shared by every unit, so its unused constants are waived here
@@ -70,9 +70,12 @@ lint handshake_checker "${checkers[@]}" --top-module sea_handshake_checker
 for max in 1 15 16; do
   lint "credit_checker_$max" -GMAX=$max "${checkers[@]}" --top-module sea_credit_checker
 done
+for n in 1 3 4; do
+  lint "rr_arb_checker_$n" -GN=$n "${checkers[@]}" --top-module sea_rr_arb_checker
+done
 
 # slang over the cells, checkers and binds
-if slang -q "$package" "${cells[@]}" "${checkers[@]}" "$binds" > "$build/slang.log" 2>&1; then
+if slang -q "$package" "${cells[@]}" "${checkers[@]}" "${binds[@]}" > "$build/slang.log" 2>&1; then
   pass slang
 else
   fail slang
@@ -140,11 +143,11 @@ simulate() {
 }
 
 simulate secded sea_secded_tb "$package" "${cells[@]}" dv/unit/common/sea_secded_tb.sv
-simulate fifo sea_fifo_tb "$package" "${cells[@]}" "${checkers[@]}" "$binds" \
+simulate fifo sea_fifo_tb "$package" "${cells[@]}" "${checkers[@]}" "${binds[@]}" \
   dv/unit/common/sea_fifo_tb.sv
-simulate rr_arb sea_rr_arb_tb "$package" "${cells[@]}" "${checkers[@]}" "$binds" \
+simulate rr_arb sea_rr_arb_tb "$package" "${cells[@]}" "${checkers[@]}" "${binds[@]}" \
   dv/unit/common/sea_rr_arb_tb.sv
-simulate credit sea_credit_counter_tb "$package" "${cells[@]}" "${checkers[@]}" "$binds" \
+simulate credit sea_credit_counter_tb "$package" "${cells[@]}" "${checkers[@]}" "${binds[@]}" \
   dv/unit/common/sea_credit_counter_tb.sv
 simulate ram sea_ram_tb "$package" "${cells[@]}" dv/unit/common/sea_ram_tb.sv
 simulate ram_macros sea_ram_tb -DSEA_ASAP7_MACROS "$package" "${cells[@]}" "${macros[@]}" \
@@ -160,7 +163,8 @@ if verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-lint -Wno-style
     fail checker_quiet
   fi
   for rule in valid_held payload_held no_push_when_full no_pop_when_empty count_matches \
-    head_held no_spend_at_zero no_give_at_max load_in_range; do
+    head_held head_in_order no_spend_at_zero no_give_at_max load_in_range grant_within_request \
+    grant_one_hot grant_valid_is_any_request grant_given grant_index_matches wait_bounded; do
     log=$build/run_checker_$rule.log
     if ! "$build/checker/sea_checker_tb" +scenario=$rule > "$log" 2>&1 &&
       grep -q "Assertion failed in .*\.$rule" "$log"; then

@@ -3,31 +3,40 @@ module sea_checker_tb;
 
   localparam int unsigned DEPTH = 3;
   localparam int unsigned MAX = 5;
+  localparam int unsigned N = 3;
 
-  logic       clk;
-  logic       rst_n;
+  logic         clk;
+  logic         rst_n;
 
   // handshake
-  logic       valid;
-  logic       ready;
-  logic [7:0] payload;
+  logic         valid;
+  logic         ready;
+  logic [  7:0] payload;
 
   // fifo ports as seen by its checker
-  logic       flush;
-  logic       in_valid;
-  logic       in_ready;
-  logic       out_valid;
-  logic       out_ready;
-  logic [7:0] out_data;
-  logic [1:0] fifo_count;
+  logic         flush;
+  logic         in_valid;
+  logic         in_ready;
+  logic [  7:0] in_data;
+  logic         out_valid;
+  logic         out_ready;
+  logic [  7:0] out_data;
+  logic [  1:0] fifo_count;
 
   // credit counter ports as seen by its checker
-  logic       load;
-  logic [2:0] load_value;
-  logic       spend;
-  logic       give;
-  logic [2:0] credit_count;
-  logic       available;
+  logic         load;
+  logic [  2:0] load_value;
+  logic         spend;
+  logic         give;
+  logic [  2:0] credit_count;
+  logic         available;
+
+  // arbiter ports as seen by its checker
+  logic [N-1:0] req;
+  logic         advance;
+  logic [N-1:0] grant;
+  logic [  1:0] grant_index;
+  logic         grant_valid;
 
   sea_handshake_checker #(
       .T(logic [7:0])
@@ -48,6 +57,7 @@ module sea_checker_tb;
       .flush    (flush),
       .in_valid (in_valid),
       .in_ready (in_ready),
+      .in_data  (in_data),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (out_data),
@@ -67,6 +77,18 @@ module sea_checker_tb;
       .available (available)
   );
 
+  sea_rr_arb_checker #(
+      .N(N)
+  ) u_rr_arb_checker (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (req),
+      .advance    (advance),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
+  );
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -78,6 +100,7 @@ module sea_checker_tb;
     flush = 1'b0;
     in_valid = 1'b0;
     in_ready = 1'b1;
+    in_data = '0;
     out_valid = 1'b0;
     out_ready = 1'b0;
     out_data = '0;
@@ -88,6 +111,21 @@ module sea_checker_tb;
     give = 1'b0;
     credit_count = '0;
     available = 1'b0;
+    req = '0;
+    advance = 1'b0;
+    grant = '0;
+    grant_index = '0;
+    grant_valid = 1'b0;
+  endtask
+
+  // requester 0 takes every grant while requester 2 waits
+  task automatic starve_two();
+    req = 3'b101;
+    grant = 3'b001;
+    grant_index = 2'd0;
+    grant_valid = 1'b1;
+    advance = 1'b1;
+    repeat (N + 1) @(negedge clk);
   endtask
 
   initial begin
@@ -134,6 +172,7 @@ module sea_checker_tb;
       end
       "head_held": begin
         in_valid = 1'b1;
+        in_data  = 8'h33;
         @(negedge clk);
         in_valid   = 1'b0;
         fifo_count = 2'd1;
@@ -141,6 +180,21 @@ module sea_checker_tb;
         out_data   = 8'h33;
         @(negedge clk);
         out_data = 8'h44;
+      end
+      "head_in_order": begin
+        // the head leaves with the second entry's data
+        in_valid = 1'b1;
+        in_data  = 8'h55;
+        @(negedge clk);
+        in_data    = 8'h66;
+        fifo_count = 2'd1;
+        out_valid  = 1'b1;
+        out_ready  = 1'b1;
+        out_data   = 8'h66;
+        @(negedge clk);
+        in_valid  = 1'b0;
+        out_ready = 1'b0;
+        out_data  = 8'h66;
       end
       "no_spend_at_zero": begin
         spend = 1'b1;
@@ -157,6 +211,33 @@ module sea_checker_tb;
       "load_in_range": begin
         load = 1'b1;
         load_value = 3'(MAX + 1);
+      end
+      "grant_within_request": begin
+        req = 3'b001;
+        grant = 3'b010;
+        grant_index = 2'd1;
+        grant_valid = 1'b1;
+      end
+      "grant_one_hot": begin
+        req = 3'b011;
+        grant = 3'b011;
+        grant_valid = 1'b1;
+      end
+      "grant_valid_is_any_request": begin
+        req = 3'b100;
+      end
+      "grant_given": begin
+        req = 3'b100;
+        grant_valid = 1'b1;
+      end
+      "grant_index_matches": begin
+        req = 3'b100;
+        grant = 3'b100;
+        grant_index = 2'd1;
+        grant_valid = 1'b1;
+      end
+      "wait_bounded": begin
+        starve_two();
       end
       default: begin
         $display("no scenario %s", scenario);
