@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth pnr mutants clean
+.PHONY: all lint test elab model synth synth-stride pnr mutants formal clean
 
 all: lint elab test
 
@@ -25,6 +25,12 @@ pnr:
 
 mutants:
 	scripts/mutants.py run --ci
+
+formal:
+	scripts/formal.sh
+
+synth-stride:
+	scripts/synth.sh --unit pf_stride h_large
 
 clean:
 	rm -rf build

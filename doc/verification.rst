@@ -616,41 +616,50 @@ order and deadlock. What each leaves out is written beside it.
 Formal
 ------
 
-``make formal`` runs SymbiYosys at small sizes. Each property is also a
-concurrent assertion in the bound checkers, so every simulation checks it too.
+``make formal`` runs ``scripts/formal.sh``, which proves every task of every
+SymbiYosys file in ``dv/formal`` with the ``abc pdr`` engine. A task passes only
+when the proof is complete. A failed, undecided or timed-out proof (900 s) fails
+the target. Each harness drives the cell's inputs freely, starts in reset and
+instantiates the cell with its bound checker, so the properties proved are the
+checker's own assertions that every simulation runs. Yosys reads only clocked
+assertions of one expression, so the checkers write each property that way over
+helper state. ``make formal`` is not in CI yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 34 30
+   :widths: 40 30 30
 
    * - Property
-     - Unit and size
+     - Cell and sizes
      - Proof
-   * - credit counter never spends at zero or exceeds its maximum
-     - ``sea_credit_counter``
-     - unbounded (induction)
-   * - FIFO loses, duplicates and reorders nothing
-     - ``sea_fifo``, depth 4
-     - unbounded (induction)
-   * - snoops and replays leave one slot in four
-     - bank arbiter
-     - unbounded (induction)
-   * - R and B leave in per-ID order
-     - ``sea_port``, 2 banks, 4 IDs
-     - bounded, depth 24
-   * - at most one MSHR, fill or victim entry per line
-     - ``sea_bank``, 2 sets, 2 ways, 2 MSHRs
-     - bounded, depth 24
-   * - same-line requests are performed in arrival order
-     - ``sea_bank``, as above
-     - bounded, depth 24
-   * - a snoop is held only for a matching sent request and answered within
-       the bound
-     - ``sea_bank``, as above
-     - bounded, depth 48
-   * - nothing but LinkReset leaves before LinkResetAck
-     - ``sea_host_agent``, 1 bank
-     - unbounded (induction)
+   * - count follows loads, spends and gives, stays within the limit, and every
+       credit is either in the counter or spent and not yet given back
+     - ``sea_credit_counter``, limit 5 and 7
+     - unbounded
+   * - a full FIFO takes nothing, an empty one gives nothing, and every entry
+       leaves once, in order and unchanged (``head_in_order``)
+     - ``sea_fifo``, depth 3 and 4, 2-bit entries, with flush
+     - unbounded
+   * - a grant goes to one requester that requests, and a held request is
+       granted before N − 1 grants to others are taken (``wait_bounded``)
+     - ``sea_rr_arb``, 3 and 4 requesters
+     - unbounded
+
+The credit counter harness assumes what the checker asserts of the counter's
+user: it spends only an available credit, gives back only a credit it spent and
+loads at most the limit. It counts the spent credits apart from the design and
+asserts that they and the count add up to the last load. The arbiter's bound is
+in grants taken, not cycles, because a grant that is not taken moves no one
+ahead.
+
+Each proof was checked to fail on a planted fault in a scratch copy: a FIFO read
+pointer that skips the wrap, an arbiter pointer that stays on its winner, a
+credit count that gives back two, and an arbiter bound of N − 2. These checks
+are not part of the target.
+
+Not proved yet, and checked only in simulation: per-ID order of R and B in the
+port, one MSHR, fill or victim entry per line in the bank, same-line order in
+the bank, the snoop hold rule and bound, and the host agent's link reset rule.
 
 Coverage
 --------
