@@ -585,34 +585,48 @@ def apply_row(row, work):
     return number
 
 
-def execute(command, work, log, timeout):
+def stop(process):
+    os.killpg(process.pid, signal.SIGTERM)
+    try:
+        process.wait(timeout=30)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+
+
+def execute(command, work, log, timeout, killed=None):
+    # killed, when given, is asked every few seconds whether the output so far holds a kill,
+    # and the test stops there
+    deadline = time.time() + timeout
     with open(log, "w") as handle:
         process = subprocess.Popen(shlex.split(command), cwd=work, stdout=handle,
                                    stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-            timed_out = False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGTERM)
+        code = timed_out = None
+        while code is None:
             try:
-                process.wait(timeout=30)
+                code = process.wait(timeout=10)
             except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-            code = None
-            timed_out = True
+                if time.time() > deadline:
+                    stop(process)
+                    timed_out = True
+                    break
+                with open(log, errors="replace") as output:
+                    if killed and killed(output.read()):
+                        stop(process)
+                        break
     with open(log, errors="replace") as handle:
-        return code, timed_out, handle.read()
+        return code, bool(timed_out), handle.read()
 
 
-def run_mutant(row, timeout):
+def run_mutant(row, timeout, full):
     work = os.path.join(WORK, row["id"])
     make_copy(work)
     landed = apply_row(row, work)
     if landed is None:
         return row, "line gone", ""
     start = time.time()
-    code, timed_out, output = execute(row["test"], work, work + ".log", timeout)
+    killed = None if full else (lambda output: bool(verdict(row, work, output)[0]))
+    code, timed_out, output = execute(row["test"], work, work + ".log", timeout, killed)
     seconds = time.time() - start
     if timed_out:
         return row, "timeout", "after %d s" % seconds
@@ -672,12 +686,15 @@ def run(args):
         print("run: no rows selected from %s" % TABLE)
         print("mutants: 0 passed, 1 failed")
         return 1
+    # a waived row survived a full run already, so CI does not spend a run on it
+    skipped = [row for row in selected if args.ci and row["waived"].strip()]
+    selected = [row for row in selected if row not in skipped]
     os.makedirs(WORK, exist_ok=True)
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
     commands = sorted({row["test"] for row in selected}) if args.baseline else []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         baseline_jobs = [pool.submit(run_baseline, command, args.timeout) for command in commands]
-        mutant_jobs = [pool.submit(run_mutant, row, args.timeout) for row in selected]
+        mutant_jobs = [pool.submit(run_mutant, row, args.timeout, args.full) for row in selected]
         baselines = [job.result() for job in baseline_jobs]
         results = [job.result() for job in mutant_jobs]
     broken = {command for command, passed, _ in baselines if not passed}
@@ -699,6 +716,10 @@ def run(args):
         else:
             failed += 1
         print(line)
+    for row in skipped:
+        waived += 1
+        print("%s %s %s:%s not run, waived: %s" % (row["id"], row["unit"], row["file"], row["line"],
+                                                 row["waived"].strip()))
     if waived:
         print("mutants: %d waived survivors" % waived)
     print("mutants: %d passed, %d failed" % (killed, failed))
@@ -724,6 +745,8 @@ def main():
     run_parser.add_argument("--ci", action="store_true", help="rows of the units in " + CI_UNITS)
     run_parser.add_argument("--jobs", type=int)
     run_parser.add_argument("--timeout", type=int, default=3600, help="seconds per test run")
+    run_parser.add_argument("--full", action="store_true",
+                            help="run a test to its end after a check has failed")
     run_parser.add_argument("--no-baseline", dest="baseline", action="store_false",
                             help="skip the runs without a mutant")
     args = parser.parse_args()
