@@ -30,7 +30,7 @@ formal:
 	scripts/formal.sh
 
 synth-stride:
-	scripts/synth.sh --unit pf_stride h_large
+	scripts/synth.sh --unit pf_stride h_large SYNTH_MEMORY_MAX_BITS=8192
 
 clean:
 	rm -rf build

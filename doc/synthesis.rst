@@ -277,6 +277,46 @@ which placement would buffer. The top-level path from ``rst_n`` to
 ``apb_pready`` is the gate that keeps the APB port not ready in the cycle reset
 is asserted. These are the figures of the second attempt at the clock.
 
+Stride unit
+-----------
+
+``sea_pf_stride`` is not yet instantiated in ``sea_top``, so it is synthesized
+alone at the largest build (``h_large``: 32 engines, 8 banks) by
+``make synth-stride``, which runs
+``scripts/synth.sh --unit pf_stride h_large SYNTH_MEMORY_MAX_BITS=8192``. The
+unit sits in a wrapper with flat ports (``syn/units/sea_pf_stride_syn.sv``) that
+synchronizes reset the way the top level does, and it is timed with the same
+constraints as the top level, so every unit port carries 30% of the cycle
+outside. The engine table (32 entries of 190 bits) is written at one index, and
+the state, stream and stride of every entry are read in the same cycle, so the
+table is kept in flops. Yosys infers it as one 6,080-bit memory, above the
+flow's 4,096-bit limit, so the run raises the limit for this unit only and the
+table is mapped to flops. Reports
+are in ``build/synth/pf_stride_h_large_custom/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 74,002 (9,866.9 um²), no macro
+   * - Worst setup slack
+     - +193.4 ps, 0 of 12,150 endpoints failing
+   * - Worst path
+     - ``ctrl_fields`` bit 175 (``stride_en``) to the issue stage's
+       ``u_issue/i2_bank``, 23 levels, 1,046 ps after the 562.8 ps input delay
+   * - Worst register-to-register slack
+     - +361.5 ps, ``t2_index`` to ``u_issue/issue_line``, 31 cells
+   * - Worst hold slack (ideal clock, before hold repair)
+     - −35.6 ps
+
+The unit meets 533 MHz at the slow corner after synthesis, with an ideal clock
+and no wires. At the default 16 engines the table is 3,040 bits and passes the
+flow's limit. A top-level synthesis of the largest build will stop on the
+32-engine table until the limit is raised for it too.
+
 Not run
 -------
 

@@ -10,8 +10,23 @@ fail() {
   exit 1
 }
 
+# a unit is synthesized alone through its wrapper in syn/units, at the parameters of a build
+unit=""
+if [ "${1:-}" = --unit ]; then
+  unit=${2:-}
+  shift 2 || fail "--unit needs a unit name"
+fi
 corner=${1:-h_default}
 shift || true
+top=sea_top
+file_list=rtl/sea_h.f
+name=$corner
+if [ -n "$unit" ]; then
+  top=sea_${unit}_syn
+  file_list=syn/units/$top.f
+  name=${unit}_$corner
+  [ -f "$file_list" ] || fail "no file list $file_list for unit $unit"
+fi
 overrides=("$@")
 [ -n "${SEA_CORNERS[$corner]:-}" ] || fail "unknown corner $corner"
 [ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not hold the openroad flow"
@@ -20,16 +35,16 @@ for tool in yosys sta openroad python3; do
 done
 
 root=$PWD
-out=$root/build/synth/$corner
+out=$root/build/synth/$name
 if [ "${#overrides[@]}" -gt 0 ]; then
   out+=_custom
 fi
 platform=$FLOW_HOME/platforms/asap7
-nickname=sea_top_$corner
+nickname=${top}_$corner
 rm -rf "$out"
 mkdir -p "$out"
 
-files=$(scripts/flist.sh rtl/sea_h.f | sed "s|^|$root/|" | tr '\n' ' ')
+files=$(scripts/flist.sh "$file_list" | sed "s|^|$root/|" | tr '\n' ' ')
 names=(CAPACITY WAYS BANKS PORTS MSHRS STRIDE_ENGINES WALKERS DEVICE_MEM)
 read -r -a values <<< "${SEA_CORNERS[$corner]}"
 params=""
@@ -43,8 +58,12 @@ macro_list=syn/macros.txt
 if [ -f "syn/macros.$corner.txt" ]; then
   macro_list=syn/macros.$corner.txt
 fi
-macros=$(sed -n 's/^macro: //p' "$macro_list" | sort | tr '\n' ' ')
-[ -n "$macros" ] || fail "$macro_list lists no macro"
+macros=$(sed -n 's/^macro: //p' "$macro_list" | sort | xargs)
+# the units synthesized alone hold no RAM
+if [ -n "$unit" ]; then
+  macros=""
+fi
+[ -n "$macros" ] || [ -n "$unit" ] || fail "$macro_list lists no macro"
 for macro in $macros; do
   [ -f "$platform/lef/$macro.lef" ] || fail "no LEF for $macro"
   [ -f "$platform/lib/NLDM/$macro.lib" ] || fail "no Liberty for $macro"
@@ -56,8 +75,8 @@ for lib in $all_macro_libs; do
 done
 elab="read_liberty -lib $all_macro_libs;"
 elab+=" read_slang -D SYNTHESIS -D SEA_ASAP7_MACROS --compat=vcs --ignore-assertions"
-elab+=" --top sea_top $(sea_corner_params "$corner") $blackboxes $files;"
-elab+=" hierarchy -top sea_top; tee -q -o $out/elab_stat.json stat -json -hierarchy -top sea_top"
+elab+=" --top $top $(sea_corner_params "$corner") $blackboxes $files;"
+elab+=" hierarchy -top $top; tee -q -o $out/elab_stat.json stat -json -hierarchy -top $top"
 yosys -q -l "$out/elab.log" -p "$elab" > /dev/null || fail "elaboration, see $out/elab.log"
 chosen=$(python3 - "$out/elab_stat.json" <<'EOF'
 import json, sys
@@ -65,7 +84,7 @@ cells = json.load(open(sys.argv[1]))["design"]["num_cells_by_type"]
 print(" ".join(sorted(name for name in cells if name.startswith("fake"))))
 EOF
 )
-if [ "$chosen " != "$macros" ]; then
+if [ "$chosen" != "$macros" ]; then
   fail "$macro_list lists '$macros' but $corner instantiates '$chosen'"
 fi
 
@@ -73,7 +92,8 @@ fi
 flow() {
   nice -n 5 make -C "$out" -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out" SEA_ROOT="$root" SEA_CORNER="$corner" \
-    SEA_VERILOG_FILES="$files" SEA_TOP_PARAMS="$params" SEA_MACROS="$macros" NUM_CORES=2 "${overrides[@]}" "$@"
+    SEA_TOP="$top" SEA_VERILOG_FILES="$files" SEA_TOP_PARAMS="$params" SEA_MACROS="$macros" \
+    NUM_CORES=2 "${overrides[@]}" "$@"
 }
 flow synth > "$out/flow.log" 2>&1 || fail "openroad flow synthesis, see $out/flow.log"
 
@@ -88,17 +108,17 @@ for lib in $libs; do
   liberty_args+="-liberty $lib "
 done
 yosys -q -l "$out/stat.log" -p "read_liberty -lib $libs; read_verilog $netlist;
-  hierarchy -top sea_top; tee -q -o $out/stat.json stat $liberty_args -json -hierarchy -top sea_top" \
+  hierarchy -top $top; tee -q -o $out/stat.json stat $liberty_args -json -hierarchy -top $top" \
   > /dev/null || fail "netlist statistics, see $out/stat.log"
 
 # static timing at the slow corner
-SEA_NETLIST="$netlist" SEA_LIBS="$libs" SEA_SDC="$root/syn/constraints.sdc" \
+SEA_TOP="$top" SEA_NETLIST="$netlist" SEA_LIBS="$libs" SEA_SDC="$root/syn/constraints.sdc" \
   SEA_REPORT="$out/timing.txt" SEA_PATHS="$out/paths.json" SEA_UNITS="$out/unit_paths.json" \
   sta -no_init -exit syn/timing.tcl > "$out/sta.log" 2>&1 || fail "static timing, see $out/sta.log"
 
-python3 - "$out" "$macros" "${overrides[*]}" <<'EOF' || fail "reports incomplete or unparsed"
+python3 - "$out" "$macros" "${overrides[*]}" "$top" <<'EOF' || fail "reports incomplete or unparsed"
 import json, re, sys
-out, macros, overrides = sys.argv[1], sys.argv[2].split(), sys.argv[3]
+out, macros, overrides, top = sys.argv[1], sys.argv[2].split(), sys.argv[3], sys.argv[4]
 
 
 def load(name):
@@ -130,8 +150,8 @@ def totals(entry):
 
 
 units = {}
-for module, count in modules["\\sea_top"]["num_submodules_by_type"].items():
-    instance, unit = unit_of(module.split("$sea_top.", 1)[1])
+for module, count in modules["\\" + top].get("num_submodules_by_type", {}).items():
+    instance, unit = unit_of(module.split(f"${top}.", 1)[1])
     entry = units.setdefault(unit, [set(), 0, 0.0, 0, 0.0])
     entry[0].add(instance)
     for index, value in enumerate(totals(modules["\\" + module.lstrip("\\")])):
@@ -227,4 +247,4 @@ for unit, entry in sorted(timing.items()):
         emit(describe(path))
 EOF
 
-echo "synth: $corner done, reports in $out"
+echo "synth: $name done, reports in $out"

@@ -1,5 +1,5 @@
-export DESIGN_NAME = sea_top
-export DESIGN_NICKNAME = sea_top_$(SEA_CORNER)
+export DESIGN_NAME = $(or $(SEA_TOP),sea_top)
+export DESIGN_NICKNAME = $(DESIGN_NAME)_$(SEA_CORNER)
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(SEA_VERILOG_FILES)

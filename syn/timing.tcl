@@ -2,7 +2,7 @@ foreach lib $::env(SEA_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(SEA_NETLIST)
-link_design sea_top
+link_design $::env(SEA_TOP)
 read_sdc $::env(SEA_SDC)
 
 # The synchronized reset is one unbuffered net to every reset flop until
