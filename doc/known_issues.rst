@@ -78,15 +78,23 @@ Targets missed or not measured
        been split unit by unit. Fast-corner timing and gate-level simulation are
        therefore not run.
    * - stride unit timing
-     - Not measured in the ASAP7 flow. A generic Yosys synthesis of
-       ``sea_pf_stride`` at 32 engines gives 36,441 cells and a longest path of
-       97 generic gates through the state stage, which is at risk at 533 MHz.
+     - ``sea_pf_stride`` at 32 engines meets 533 MHz after synthesis alone
+       (``make synth-stride``: 74,002 cells, worst slack +193.4 ps) with an
+       ideal clock and no wires, and has not been placed. Its 6,080-bit engine
+       table is above the flow's 4,096-bit memory limit, which that run raises
+       for the unit, so a top-level ``scripts/synth.sh h_large`` would stop on
+       it once the unit is instantiated.
    * - CI time
      - ``.ci/run`` (lint, elab, test, mutants) took 12 minutes 40 seconds on a
        clean clone on this eight-core machine, above the ten-minute aim.
-   * - ``make coverage``, ``make formal``
-     - Not written. Line, branch and cover-point coverage is not measured and no
-       SymbiYosys proof has been run.
+   * - ``make coverage``
+     - Not written. Line, branch and cover-point coverage is not measured.
+   * - ``make formal``
+     - Runs six unbounded SymbiYosys proofs of the credit counter, the FIFO and
+       the round-robin arbiter with their bound checkers, and all six pass. It
+       is not in CI. Per-ID order in the port, single entries per line,
+       same-line order and the snoop rule in the bank, and the host agent's
+       link reset rule are not proved.
    * - ``make mutants``
      - The table keeps 30 deliberate test bugs (``dv/mutants/``). Nine rows
        whose lines the rework removed (M03, M04, M08, M11, M13, M14, M17, M19,

@@ -511,16 +511,20 @@ def verdict_devmem(work, output):
     return kills, builds, []
 
 
-def verdict_maint(work, output):
+def verdict_regs_tb(work, output, folder):
+    # the register testbench runners name a failure <build>_<test> and log to run_<build>.log
     kills, builds = [], []
+    logs = glob.glob(os.path.join(work, "build", folder, "run_*.log"))
     for name in re.findall(r"^FAIL (\S+)", output, re.MULTILINE):
         if name.startswith("lint_"):
             continue
         if name.startswith("build_"):
             builds.append(name)
             continue
-        corner = name.removeprefix("run_").split("_")[0]
-        if evidence_in(os.path.join(work, "build/maint/run_%s.log" % corner)):
+        name_tail = name.removeprefix("run_")
+        owned = [log for log in logs
+                 if name_tail.startswith(os.path.basename(log)[len("run_"):-len(".log")])]
+        if any(evidence_in(log) for log in owned):
             kills.append(name)
     return kills, builds, []
 
@@ -551,8 +555,8 @@ def verdict(row, work, output):
         return verdict_pf(work, output, command[0].split("/")[2])
     if command[0] == "dv/unit/devmem/run.sh":
         return verdict_devmem(work, output)
-    if command[0] == "dv/unit/maint/run.sh":
-        return verdict_maint(work, output)
+    if command[0] in ("dv/unit/maint/run.sh", "dv/unit/regs/run.sh"):
+        return verdict_regs_tb(work, output, command[0].split("/")[2])
     if command[0] == "dv/run_top.sh":
         return verdict_top(work, output, command[1])
     raise ValueError("no verdict rule for test command %s" % row["test"])
