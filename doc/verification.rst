@@ -671,41 +671,24 @@ exclusion is listed with its reason.
 Mutants
 -------
 
-``make mutants`` applies 30 one-line RTL faults, one at a time, to a copy of the
-design and runs each against the test named for it. A script draws the lines once
-with ``shuf`` across the units, half of them in control logic, and picks each
-fault from a fixed operator list: invert a condition, swap ``&&`` and ``||``,
-replace a comparison, change a constant by one, drop a term of an expression,
-tie a signal to 0 or 1. The table (old text, new text, catching test) is
-committed before any run. A row leaves it only if it does not build or its line
-is gone, and later draws only add rows. A surviving mutant gets a new test or is
-shown equivalent with eqy or mcy. At most two are waived, each with a reason. A
-unit's share joins CI when the tests of the unit first pass.
+``make mutants`` plants one-line RTL faults, one at a time, in a copy of the
+tree and runs each against the test named for it. ``scripts/mutants.py`` draws
+the lines once with ``shuf`` on a fixed seed, shares the rows among the units by
+their logic lines, half in control and half in data lines, and picks each fault
+from a fixed list of operators (a swapped comparison, ``&&`` or ``||``,
+arithmetic or bitwise operator, an inverted constant or fill, a dropped ``!`` or
+``~``). The table of old text, new text and catching test
+(``dv/mutants/mutants.tsv``) is committed before any run. A row leaves it only
+if it does not build or its line is gone, and later draws only add rows. A row
+is killed when a check, an assertion or the testbench's cycle watchdog fails. A
+build error or a wall-clock time-out is not a kill. A surviving row gets a new
+test or is shown equivalent with eqy or mcy, and at most two rows are waived,
+each with its reason. A unit's rows join CI (``dv/mutants/units_in_ci.txt``)
+once its tests pass and every one of its rows is killed or waived.
+``dv/mutants/README.rst`` gives the draw, the operators, the verdicts and the
+waivers.
 
-The same target also applies deliberate testbench faults, each of which must
-make its test fail, so that no checker is unable to fail.
+``make mutants`` applies no testbench faults. The host model's self-test
+(``dv/tb/host/selftest``) has two of them, a home that grants M to the peer while
+the device holds M and a withheld DATA credit.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Testbench fault
-     - Test that must fail
-   * - reference model drops one store
-     - rnd_coherence
-   * - scoreboard inverts one bit of one expected beat
-     - smoke
-   * - reference model expects OKAY for a reserved opcode
-     - smoke
-   * - home model grants M to the second agent while the device holds M
-     - rnd_coherence (single writable copy)
-   * - snoop latency bound lowered to 5 cycles
-     - dir_snoop_burst
-   * - home model withholds one DATA credit for good
-     - dir_link_credits (watchdog, not yet written)
-   * - flip bound lowered by half
-     - perf_flip_bound (written, not yet run)
-   * - prefetch counters read from swapped offsets
-     - perf_prefetch (not yet written)
-   * - error log check expects no overflow
-     - dir_error_log (not yet written)

@@ -54,7 +54,8 @@ FILE_TESTS = {
     "rtl/port/sea_port_order.sv": "dv/run_top.sh h_small dir_port_order:1",
     "rtl/port/sea_port_order_table.sv": "dv/run_top.sh h_small dir_port_order:1",
     "rtl/regs/sea_regs.sv": "dv/run_top.sh h_small smoke:1",
-    "rtl/regs/sea_err_log.sv": "dv/run_top.sh h_small dir_ecc_inject:1",
+    "rtl/regs/sea_err_log.sv": "dv/unit/regs/run.sh",
+    "rtl/regs/sea_event_counters.sv": "dv/unit/regs/run.sh",
 }
 
 # fault operators: name, pattern, replacement
