@@ -96,17 +96,22 @@ Targets missed or not measured
        same-line order and the snoop rule in the bank, and the host agent's
        link reset rule are not proved.
    * - ``make mutants``
-     - The table keeps 30 deliberate test bugs (``dv/mutants/``). Nine rows
-       whose lines the rework removed (M03, M04, M08, M11, M13, M14, M17, M19,
-       M26) left it, and nine more (M31 to M39) were drawn and committed
-       before any run. ``make mutants`` runs the common and host rows in CI
-       (M01, M27, M31, M38), and all four are killed. M31 survived its first
-       run and was killed after the SECDED unit test gained the perfect-code
-       widths 26 and 57. The port, xbar, bank and regs rows have not been run
-       against the reworked RTL. The last run of every row, before the rework,
-       left twelve survivors (port rows against ``rnd_coherence``, four bank
-       rows and the two event-counter rows). The prefetch and device memory
-       units have no rows yet.
+     - The table holds 38 deliberate test bugs (``dv/mutants/``): 30 drawn
+       over the first units and eight more, two each, for the stride unit, the
+       walker unit, the device memory path and the maintenance sequencer. Of the
+       38, 28 are killed, M41 and M43 are waived as equivalent, and eight
+       survive: M05 and M33 (port), M12, M15, M18, M20 and M34 (bank) and M39
+       (regs). ``dv/mutants/README.rst`` gives each survivor's cause and the
+       test it needs. M12, M18 and M34 only delay work, so their tests must
+       bound a latency. M05 needs a device window longer than 64 GiB, and M39
+       sits in the D build's register logic, which no test builds yet. CI runs the common, host,
+       stride, walker, device memory and maintenance rows. ``scripts/mutants.py
+       run --ci --jobs 2`` took 826 s on this machine while other builds kept
+       its load near 24, well above the three-minute aim for the target. Most
+       of it is the unchanged-tree run of each unit test, which ``make test``
+       repeats. The port,
+       bank and regs rows stay out of CI until their survivors are killed, and
+       the crossbar has no row.
 
 Failing tests
 -------------

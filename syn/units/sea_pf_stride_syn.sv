@@ -1,4 +1,3 @@
-// flat ports around the stride unit, for its synthesis alone
 module sea_pf_stride_syn
   import sea_pkg::*;
   import sea_pf_pkg::*;
