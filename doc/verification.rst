@@ -664,41 +664,50 @@ order and deadlock. What each leaves out is written beside it.
 Formal
 ------
 
-``make formal`` runs SymbiYosys at small sizes. Each property is also a
-concurrent assertion in the bound checkers, so every simulation checks it too.
+``make formal`` runs ``scripts/formal.sh``, which proves every task of every
+SymbiYosys file in ``dv/formal`` with the ``abc pdr`` engine. A task passes only
+when the proof is complete. A failed, undecided or timed-out proof (900 s) fails
+the target. Each harness drives the cell's inputs freely, starts in reset and
+instantiates the cell with its bound checker, so the properties proved are the
+checker's own assertions that every simulation runs. Yosys reads only clocked
+assertions of one expression, so the checkers write each property that way over
+helper state. ``make formal`` is not in CI yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 34 30
+   :widths: 40 30 30
 
    * - Property
-     - Unit and size
+     - Cell and sizes
      - Proof
-   * - credit counter never spends at zero or exceeds its maximum
-     - ``sea_credit_counter``
-     - unbounded (induction)
-   * - FIFO loses, duplicates and reorders nothing
-     - ``sea_fifo``, depth 4
-     - unbounded (induction)
-   * - snoops and replays leave one slot in four
-     - bank arbiter
-     - unbounded (induction)
-   * - R and B leave in per-ID order
-     - ``sea_port``, 2 banks, 4 IDs
-     - bounded, depth 24
-   * - at most one MSHR, fill or victim entry per line
-     - ``sea_bank``, 2 sets, 2 ways, 2 MSHRs
-     - bounded, depth 24
-   * - same-line requests are performed in arrival order
-     - ``sea_bank``, as above
-     - bounded, depth 24
-   * - a snoop is held only for a matching sent request and answered within
-       the bound
-     - ``sea_bank``, as above
-     - bounded, depth 48
-   * - nothing but LinkReset leaves before LinkResetAck
-     - ``sea_host_agent``, 1 bank
-     - unbounded (induction)
+   * - count follows loads, spends and gives, stays within the limit, and every
+       credit is either in the counter or spent and not yet given back
+     - ``sea_credit_counter``, limit 5 and 7
+     - unbounded
+   * - a full FIFO takes nothing, an empty one gives nothing, and every entry
+       leaves once, in order and unchanged (``head_in_order``)
+     - ``sea_fifo``, depth 3 and 4, 2-bit entries, with flush
+     - unbounded
+   * - a grant goes to one requester that requests, and a held request is
+       granted before N − 1 grants to others are taken (``wait_bounded``)
+     - ``sea_rr_arb``, 3 and 4 requesters
+     - unbounded
+
+The credit counter harness assumes what the checker asserts of the counter's
+user: it spends only an available credit, gives back only a credit it spent and
+loads at most the limit. It counts the spent credits apart from the design and
+asserts that they and the count add up to the last load. The arbiter's bound is
+in grants taken, not cycles, because a grant that is not taken moves no one
+ahead.
+
+Each proof was checked to fail on a planted fault in a scratch copy: a FIFO read
+pointer that skips the wrap, an arbiter pointer that stays on its winner, a
+credit count that gives back two, and an arbiter bound of N − 2. These checks
+are not part of the target.
+
+Not proved yet, and checked only in simulation: per-ID order of R and B in the
+port, one MSHR, fill or victim entry per line in the bank, same-line order in
+the bank, the snoop hold rule and bound, and the host agent's link reset rule.
 
 Coverage
 --------
@@ -710,41 +719,24 @@ exclusion is listed with its reason.
 Mutants
 -------
 
-``make mutants`` applies 30 one-line RTL faults, one at a time, to a copy of the
-design and runs each against the test named for it. A script draws the lines once
-with ``shuf`` across the units, half of them in control logic, and picks each
-fault from a fixed operator list: invert a condition, swap ``&&`` and ``||``,
-replace a comparison, change a constant by one, drop a term of an expression,
-tie a signal to 0 or 1. The table (old text, new text, catching test) is
-committed before any run. A row leaves it only if it does not build or its line
-is gone, and later draws only add rows. A surviving mutant gets a new test or is
-shown equivalent with eqy or mcy. At most two are waived, each with a reason. A
-unit's share joins CI when the tests of the unit first pass.
+``make mutants`` plants one-line RTL faults, one at a time, in a copy of the
+tree and runs each against the test named for it. ``scripts/mutants.py`` draws
+the lines once with ``shuf`` on a fixed seed, shares the rows among the units by
+their logic lines, half in control and half in data lines, and picks each fault
+from a fixed list of operators (a swapped comparison, ``&&`` or ``||``,
+arithmetic or bitwise operator, an inverted constant or fill, a dropped ``!`` or
+``~``). The table of old text, new text and catching test
+(``dv/mutants/mutants.tsv``) is committed before any run. A row leaves it only
+if it does not build or its line is gone, and later draws only add rows. A row
+is killed when a check, an assertion or the testbench's cycle watchdog fails. A
+build error or a wall-clock time-out is not a kill. A surviving row gets a new
+test or is shown equivalent with eqy or mcy, and at most two rows are waived,
+each with its reason. A unit's rows join CI (``dv/mutants/units_in_ci.txt``)
+once its tests pass and every one of its rows is killed or waived.
+``dv/mutants/README.rst`` gives the draw, the operators, the verdicts and the
+waivers.
 
-The same target also applies deliberate testbench faults, each of which must
-make its test fail, so that no checker is unable to fail.
+``make mutants`` applies no testbench faults. The host model's self-test
+(``dv/tb/host/selftest``) has two of them, a home that grants M to the peer while
+the device holds M and a withheld DATA credit.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Testbench fault
-     - Test that must fail
-   * - reference model drops one store
-     - rnd_coherence
-   * - scoreboard inverts one bit of one expected beat
-     - smoke
-   * - reference model expects OKAY for a reserved opcode
-     - smoke
-   * - home model grants M to the second agent while the device holds M
-     - rnd_coherence (single writable copy)
-   * - snoop latency bound lowered to 5 cycles
-     - dir_snoop_burst
-   * - home model withholds one DATA credit for good
-     - dir_link_credits (watchdog, not yet written)
-   * - flip bound lowered by half
-     - perf_flip_bound (written, not yet run)
-   * - prefetch counters read from swapped offsets
-     - perf_prefetch (not yet written)
-   * - error log check expects no overflow
-     - dir_error_log (not yet written)

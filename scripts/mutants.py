@@ -22,7 +22,17 @@ WORK = "build/mutants"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waived"]
 BANNER = ("# deliberate test bugs: each row is one planted fault, applied only to a copy of the "
           "tree by scripts/mutants.py run and never to the design itself")
-UNITS = ["common", "port", "xbar", "bank", "host", "regs"]
+UNITS = ["common", "port", "xbar", "bank", "host", "regs", "pf_stride", "pf_walker", "devmem",
+         "maint"]
+# units drawn from named files; every other unit is its folder under rtl/ less these files
+UNIT_FILES = {
+    "pf_stride": ["rtl/pf/sea_pf_pkg.sv", "rtl/pf/sea_pf_train_front.sv",
+                  "rtl/pf/sea_pf_min_tree.sv", "rtl/pf/sea_pf_stride_issue.sv",
+                  "rtl/pf/sea_pf_stride.sv"],
+    "pf_walker": ["rtl/pf/sea_pf_hint_queue.sv", "rtl/pf/sea_pf_walk.sv",
+                  "rtl/pf/sea_pf_walker.sv"],
+    "maint": ["rtl/regs/sea_maint.sv"],
+}
 SEED = "seaside-acc mutants"
 MAX_WAIVERS = 2
 COPIED = ["rtl", "dv", "scripts", "syn", "sw"]
@@ -34,13 +44,18 @@ UNIT_TESTS = {
     "port": "dv/run_top.sh h_small rnd_coherence:1",
     "xbar": "dv/run_top.sh h_small rnd_coherence:1",
     "regs": "dv/run_top.sh h_small rnd_coherence:1",
+    "pf_stride": "dv/unit/pf_stride/run.sh",
+    "pf_walker": "dv/unit/pf_walker/run.sh",
+    "devmem": "dv/unit/devmem/run.sh",
+    "maint": "dv/unit/maint/run.sh",
 }
 FILE_TESTS = {
     "rtl/port/sea_port_amo.sv": "dv/run_top.sh h_small dir_atomic_contention:1",
     "rtl/port/sea_port_order.sv": "dv/run_top.sh h_small dir_port_order:1",
     "rtl/port/sea_port_order_table.sv": "dv/run_top.sh h_small dir_port_order:1",
     "rtl/regs/sea_regs.sv": "dv/run_top.sh h_small smoke:1",
-    "rtl/regs/sea_err_log.sv": "dv/run_top.sh h_small dir_ecc_inject:1",
+    "rtl/regs/sea_err_log.sv": "dv/unit/regs/run.sh",
+    "rtl/regs/sea_event_counters.sv": "dv/unit/regs/run.sh",
 }
 
 # fault operators: name, pattern, replacement
@@ -247,15 +262,19 @@ def mutations(code, offset, operators=OPERATORS):
 
 
 def unit_files(unit):
-    return sorted(glob.glob(os.path.join("rtl", unit, "*.sv")))
+    if unit in UNIT_FILES:
+        return sorted(UNIT_FILES[unit])
+    claimed = {path for paths in UNIT_FILES.values() for path in paths}
+    return sorted(set(glob.glob(os.path.join("rtl", unit, "*.sv"))) - claimed)
 
 
-def candidates():
+def candidates(units=UNITS):
     pool = []
-    logic_count = {unit: 0 for unit in UNITS}
-    for unit in UNITS:
-        packages = glob.glob(os.path.join("rtl", unit, "*_pkg.sv")) + ["rtl/pkg/sea_pkg.sv"]
+    logic_count = {unit: 0 for unit in units}
+    for unit in units:
         for path in unit_files(unit):
+            folder = os.path.dirname(path)
+            packages = glob.glob(os.path.join(folder, "*_pkg.sv")) + ["rtl/pkg/sea_pkg.sv"]
             dimensions = declared_dimensions(sorted(set(packages) - {path}) + [path])
             for number, kind, code, offset in logic_lines(path, dimensions):
                 logic_count[unit] += 1
@@ -281,9 +300,10 @@ def apportion(total, weights):
 
 def split_kinds(shares, count, available):
     # an odd share gives its extra line to the kind that keeps the draw at half each
-    split = {unit: {"control": shares[unit] // 2, "data": shares[unit] // 2} for unit in UNITS}
-    odd = [unit for unit in UNITS if shares[unit] % 2]
-    control_extras = count // 2 - sum(split[unit]["control"] for unit in UNITS)
+    units = list(shares)
+    split = {unit: {"control": shares[unit] // 2, "data": shares[unit] // 2} for unit in units}
+    odd = [unit for unit in units if shares[unit] % 2]
+    control_extras = count // 2 - sum(split[unit]["control"] for unit in units)
     odd.sort(key=lambda unit: (min(available[unit].values()) > split[unit]["data"],
                                UNITS.index(unit)))
     for unit in odd:
@@ -352,15 +372,16 @@ def draw(args):
         print("draw: %s already has %d rows; a later draw needs --add" % (TABLE, len(rows)))
         return 1
     taken = {(row["file"], row["old"]) for row in rows}
-    pool, logic_count = candidates()
+    units = args.units or UNITS
+    pool, logic_count = candidates(units)
     pool = [item for item in pool if (item[1], item[4].strip()) not in taken]
     shares = apportion(args.count, logic_count)
     available = {unit: {kind: sum(1 for item in pool if item[0] == unit and item[3] == kind)
-                        for kind in ("control", "data")} for unit in UNITS}
+                        for kind in ("control", "data")} for unit in units}
     quota = split_kinds(shares, args.count, available)
-    print("logic lines: " + ", ".join("%s %d" % (unit, logic_count[unit]) for unit in UNITS))
+    print("logic lines: " + ", ".join("%s %d" % (unit, logic_count[unit]) for unit in units))
     print("shares: " + ", ".join("%s %d+%d" % (unit, quota[unit]["control"], quota[unit]["data"])
-                                 for unit in UNITS))
+                                 for unit in units))
     added = []
     seen = set()
     for unit, path, number, kind, code, offset in shuffled(pool, args.seed):
@@ -373,7 +394,7 @@ def draw(args):
             "unit": unit, "file": path, "line": number, "kind": kind, "old": code.strip(),
             "new": new.strip(), "test": test_for(unit, path), "waived": "",
         })
-    short = {unit: left for unit in UNITS for left in [sum(quota[unit].values())] if left}
+    short = {unit: left for unit in units for left in [sum(quota[unit].values())] if left}
     if short:
         print("draw: too few candidate lines for %s" % short)
         return 1
@@ -467,6 +488,48 @@ def verdict_bank(work, output):
     return kills, builds, []
 
 
+def verdict_pf(work, output, unit):
+    kills, builds = [], []
+    for corner, entry in re.findall(r"^FAIL (\S+) (\S+)$", output, re.MULTILINE):
+        if entry.startswith("lint_"):
+            continue
+        if entry == "build":
+            builds.append(corner)
+            continue
+        test = entry.split(":")[0]
+        logs = glob.glob(os.path.join(work, "build", unit, "%s_%s_*.log" % (corner, test)))
+        if any(evidence_in(log) for log in logs):
+            kills.append("%s %s" % (corner, entry))
+    return kills, builds, []
+
+
+def verdict_devmem(work, output):
+    kills = re.findall(r"^(banks \d+(?: seed \d+)?): (?:TEST \S+ FAIL|ERROR)", output, re.MULTILINE)
+    for banks in re.findall(r"^FAIL run at BANKS=(\d+)", output, re.MULTILINE):
+        if evidence_in(os.path.join(work, "build/devmem/banks%s.run.txt" % banks)):
+            kills.append("run at BANKS=%s" % banks)
+    builds = re.findall(r"^FAIL build at BANKS=\d+", output, re.MULTILINE)
+    return kills, builds, []
+
+
+def verdict_regs_tb(work, output, folder):
+    # the register testbench runners name a failure <build>_<test> and log to run_<build>.log
+    kills, builds = [], []
+    logs = glob.glob(os.path.join(work, "build", folder, "run_*.log"))
+    for name in re.findall(r"^FAIL (\S+)", output, re.MULTILINE):
+        if name.startswith("lint_"):
+            continue
+        if name.startswith("build_"):
+            builds.append(name)
+            continue
+        name_tail = name.removeprefix("run_")
+        owned = [log for log in logs
+                 if name_tail.startswith(os.path.basename(log)[len("run_"):-len(".log")])]
+        if any(evidence_in(log) for log in owned):
+            kills.append(name)
+    return kills, builds, []
+
+
 def verdict_top(work, output, corner):
     kills, builds, timeouts = [], [], []
     if re.search(r"^top-\S+: build failed", output, re.MULTILINE):
@@ -489,6 +552,12 @@ def verdict(row, work, output):
         return verdict_host(work, output)
     if command[0] == "dv/unit/bank/run.sh":
         return verdict_bank(work, output)
+    if command[0] in ("dv/unit/pf_stride/run.sh", "dv/unit/pf_walker/run.sh"):
+        return verdict_pf(work, output, command[0].split("/")[2])
+    if command[0] == "dv/unit/devmem/run.sh":
+        return verdict_devmem(work, output)
+    if command[0] in ("dv/unit/maint/run.sh", "dv/unit/regs/run.sh"):
+        return verdict_regs_tb(work, output, command[0].split("/")[2])
     if command[0] == "dv/run_top.sh":
         return verdict_top(work, output, command[1])
     raise ValueError("no verdict rule for test command %s" % row["test"])
@@ -521,34 +590,48 @@ def apply_row(row, work):
     return number
 
 
-def execute(command, work, log, timeout):
+def stop(process):
+    os.killpg(process.pid, signal.SIGTERM)
+    try:
+        process.wait(timeout=30)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+
+
+def execute(command, work, log, timeout, killed=None):
+    # killed, when given, is asked every few seconds whether the output so far holds a kill,
+    # and the test stops there
+    deadline = time.time() + timeout
     with open(log, "w") as handle:
         process = subprocess.Popen(shlex.split(command), cwd=work, stdout=handle,
                                    stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-            timed_out = False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGTERM)
+        code = timed_out = None
+        while code is None:
             try:
-                process.wait(timeout=30)
+                code = process.wait(timeout=10)
             except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-            code = None
-            timed_out = True
+                if time.time() > deadline:
+                    stop(process)
+                    timed_out = True
+                    break
+                with open(log, errors="replace") as output:
+                    if killed and killed(output.read()):
+                        stop(process)
+                        break
     with open(log, errors="replace") as handle:
-        return code, timed_out, handle.read()
+        return code, bool(timed_out), handle.read()
 
 
-def run_mutant(row, timeout):
+def run_mutant(row, timeout, full):
     work = os.path.join(WORK, row["id"])
     make_copy(work)
     landed = apply_row(row, work)
     if landed is None:
         return row, "line gone", ""
     start = time.time()
-    code, timed_out, output = execute(row["test"], work, work + ".log", timeout)
+    killed = None if full else (lambda output: bool(verdict(row, work, output)[0]))
+    code, timed_out, output = execute(row["test"], work, work + ".log", timeout, killed)
     seconds = time.time() - start
     if timed_out:
         return row, "timeout", "after %d s" % seconds
@@ -567,8 +650,9 @@ def run_mutant(row, timeout):
     return row, "no check", "test failed with no check, assertion or watchdog failing (exit %s)" % code
 
 
-def run_baseline(command, index, timeout):
-    work = os.path.join(WORK, "baseline%d" % index)
+def run_baseline(command, timeout):
+    # named by the command, so that runs over other units can go on at the same time
+    work = os.path.join(WORK, "baseline_" + hashlib.sha256(command.encode()).hexdigest()[:8])
     make_copy(work)
     code, timed_out, output = execute(command, work, work + ".log", timeout)
     return command, (code == 0 and not timed_out), work + ".log"
@@ -607,13 +691,15 @@ def run(args):
         print("run: no rows selected from %s" % TABLE)
         print("mutants: 0 passed, 1 failed")
         return 1
+    # a waived row survived a full run already, so CI does not spend a run on it
+    skipped = [row for row in selected if args.ci and row["waived"].strip()]
+    selected = [row for row in selected if row not in skipped]
     os.makedirs(WORK, exist_ok=True)
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
     commands = sorted({row["test"] for row in selected}) if args.baseline else []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline_jobs = [pool.submit(run_baseline, command, index, args.timeout)
-                         for index, command in enumerate(commands)]
-        mutant_jobs = [pool.submit(run_mutant, row, args.timeout) for row in selected]
+        baseline_jobs = [pool.submit(run_baseline, command, args.timeout) for command in commands]
+        mutant_jobs = [pool.submit(run_mutant, row, args.timeout, args.full) for row in selected]
         baselines = [job.result() for job in baseline_jobs]
         results = [job.result() for job in mutant_jobs]
     broken = {command for command, passed, _ in baselines if not passed}
@@ -635,6 +721,10 @@ def run(args):
         else:
             failed += 1
         print(line)
+    for row in skipped:
+        waived += 1
+        print("%s %s %s:%s not run, waived: %s" % (row["id"], row["unit"], row["file"], row["line"],
+                                                 row["waived"].strip()))
     if waived:
         print("mutants: %d waived survivors" % waived)
     print("mutants: %d passed, %d failed" % (killed, failed))
@@ -650,6 +740,8 @@ def main():
     draw_parser.add_argument("--seed", default=SEED)
     draw_parser.add_argument("--dry-run", action="store_true", help="print the rows only")
     draw_parser.add_argument("--add", action="store_true", help="add rows to a table that has some")
+    draw_parser.add_argument("--units", nargs="+", choices=UNITS,
+                             help="draw from these units only, shared by their logic lines")
     survey_parser = sub.add_parser("survey", help="list candidate lines and their kinds")
     survey_parser.add_argument("--unit", choices=UNITS)
     run_parser = sub.add_parser("run", help="plant rows in copies and run their tests")
@@ -658,6 +750,8 @@ def main():
     run_parser.add_argument("--ci", action="store_true", help="rows of the units in " + CI_UNITS)
     run_parser.add_argument("--jobs", type=int)
     run_parser.add_argument("--timeout", type=int, default=3600, help="seconds per test run")
+    run_parser.add_argument("--full", action="store_true",
+                            help="run a test to its end after a check has failed")
     run_parser.add_argument("--no-baseline", dest="baseline", action="store_false",
                             help="skip the runs without a mutant")
     args = parser.parse_args()
