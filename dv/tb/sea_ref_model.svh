@@ -19,6 +19,8 @@ class sea_mem_op;
   bit pending;
   bit optional;
   bit value_known;
+  bit any_value;
+  bit allowed_bytes[longint unsigned][int unsigned];
   bit is_write;
   sea_axi_item item;
   longint unsigned addrs[$];
@@ -91,6 +93,7 @@ class sea_ref_model extends sea_mem_observer;
   longint unsigned atomics_checked;
   longint unsigned peer_loads_checked;
   longint unsigned writebacks_checked;
+  longint unsigned aborted_atomics;
   int unsigned completions_since_prune;
   longint writeback_window = 64;
   longint horizon_cache = -1;
@@ -176,7 +179,14 @@ class sea_ref_model extends sea_mem_observer;
       sea_mem_op write;
       bit superseded;
       write = entries.writes[i].op;
-      if (write.value_known && entries.writes[i].value != value) begin
+      if (write.value_known && !write.any_value && entries.writes[i].value != value) begin
+        continue;
+      end
+      if (write.any_value && write.allowed_bytes.exists(
+              addr
+          ) && !write.allowed_bytes[addr].exists(
+              int'(value)
+          )) begin
         continue;
       end
       if (write == load || precedes(load, write)) begin
@@ -204,6 +214,51 @@ class sea_ref_model extends sea_mem_observer;
       return 1;
     end
     return unknown ? 2 : 0;
+  endfunction
+
+  // values of the byte current at some instant of an operation; 1 when one of them is unknown
+  function bit visible_values(longint unsigned addr, sea_mem_op load, ref byte unsigned values[$]);
+    sea_byte_history entries;
+    values.delete();
+    if (!history.exists(addr)) begin
+      return 1'b1;
+    end
+    entries = history[addr];
+    foreach (entries.writes[i]) begin
+      sea_mem_op write;
+      bit superseded;
+      bit seen;
+      write = entries.writes[i].op;
+      if (write == load || precedes(load, write)) begin
+        continue;
+      end
+      superseded = 1'b0;
+      foreach (entries.writes[j]) begin
+        sea_mem_op later;
+        later = entries.writes[j].op;
+        if (j == i || later == load || later.optional) begin
+          continue;
+        end
+        if (precedes(write, later) && precedes(later, load)) begin
+          superseded = 1'b1;
+          break;
+        end
+      end
+      if (superseded) begin
+        continue;
+      end
+      if (!write.value_known || write.any_value) begin
+        return 1'b1;
+      end
+      seen = 1'b0;
+      foreach (values[v]) begin
+        seen |= values[v] == entries.writes[i].value;
+      end
+      if (!seen) begin
+        values.push_back(entries.writes[i].value);
+      end
+    end
+    return 1'b0;
   endfunction
 
   function string candidates(longint unsigned addr, sea_mem_op load);
@@ -494,10 +549,81 @@ class sea_ref_model extends sea_mem_observer;
     op.pending = 1'b0;
     op.complete_cycle = longint'(sea_tb_report::cycle);
     if (!op.value_known) begin
-      remove_op(op);
+      abort_atomic(item, op);
     end
     in_flight.delete(op.serial);
     op_of_item.delete(item.serial);
+    retry_deferred(1'b0);
+  endfunction
+
+  // the sums an aborted fetch-add can have written, byte by byte, from the old values it could
+  // have read; with too many combinations every value stays allowed
+  function void fetch_add_results(sea_axi_item item, sea_mem_op op, int unsigned bytes,
+                                  logic [63:0] operand);
+    byte unsigned options[8][$];
+    longint unsigned combinations;
+    logic [63:0] size_mask;
+    size_mask = bytes == 8 ? '1 : 64'h0000_0000_ffff_ffff;
+    combinations = 1;
+    for (int unsigned i = 0; i < bytes; i++) begin
+      if (visible_values(item.addr + i, op, options[i]) || options[i].size() == 0) begin
+        return;
+      end
+      combinations *= options[i].size();
+      if (combinations > 4096) begin
+        return;
+      end
+    end
+    for (longint unsigned n = 0; n < combinations; n++) begin
+      logic [63:0] old_value;
+      logic [63:0] sum;
+      longint unsigned rest;
+      rest = n;
+      old_value = '0;
+      for (int unsigned i = 0; i < bytes; i++) begin
+        old_value[i*8+:8] = options[i][rest%options[i].size()];
+        rest /= options[i].size();
+      end
+      sum = (old_value + operand) & size_mask;
+      for (int unsigned i = 0; i < bytes; i++) begin
+        op.allowed_bytes[item.addr+i][int'(sum[i*8+:8])] = 1'b1;
+      end
+    end
+  endfunction
+
+  // an atomic cut off by a reset may have been performed, and its line written back or
+  // forwarded before the reset: a swap or compare-swap may have written its operand, and a
+  // fetch-add one of its possible sums, until a later write supersedes it
+  function void abort_atomic(sea_axi_item item, sea_mem_op op);
+    int unsigned bytes;
+    int unsigned lane;
+    logic [63:0] operand;
+    longint unsigned key;
+    bytes = item.operand_bytes();
+    lane = int'(item.addr % BEAT_BYTES);
+    operand = '0;
+    for (int unsigned i = 0; i < bytes; i++) begin
+      operand[i*8+:8] = item.wdata[0][(lane+i)*8+:8];
+    end
+    key = word_key(item.addr, bytes == 8);
+    if (item.opcode == WOP_FETCH_ADD) begin
+      op.any_value = 1'b1;
+      word_mixed[key] = 1'b1;
+      fetch_add_results(item, op, bytes, operand);
+    end else begin
+      for (int unsigned i = 0; i < bytes; i++) begin
+        foreach (history[item.addr+i].writes[n]) begin
+          if (history[item.addr+i].writes[n].op == op) begin
+            history[item.addr+i].writes[n].value = operand[i*8+:8];
+          end
+        end
+      end
+      word_writes[key][longint'(operand&(bytes==8?'1 : 64'h0000_0000_ffff_ffff))]++;
+    end
+    op.value_known = 1'b1;
+    aborted_atomics++;
+    sea_tb_report::info("model", $sformatf(
+                        "reset cut off atomic %s; its write is optional", item.describe()));
   endfunction
 
   function void complete(sea_axi_item item);
