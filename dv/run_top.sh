@@ -20,6 +20,7 @@ dir_rmw_evict dir_scrub_evict dir_stale_grant_pending dir_tag_dbe_dirty"
 directed="$directed dir_grant_pending_retry dir_snoop_dirty_burst dir_parked_snoop_wait_list
 dir_read_pass dir_reset_first_access dir_axi_errors dir_atomics dir_axi_bursts dir_apb_regs rnd_reset
 dir_link_credits dir_full_bank_fairness"
+directed="$directed dir_write_merge dir_error_log dir_retry dir_upgrade_invalidated"
 
 # every corner runs the directed tests on seed 1 and the random suite on several seeds; runs
 # take seconds against minutes of compile, so seeds are cheap
@@ -36,14 +37,15 @@ all_directed=$(for t in $directed; do echo "$t:1"; done)
 case "$corner" in
   h_small)
     # one port leaves no other port for the fairness case to compete with
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 6) $(echo "$all_directed" |
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 6) $(seeds rnd_stress 2) $(echo "$all_directed" |
       grep -v dir_full_bank_fairness)"
     ;;
   h_default)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 8) $all_directed perf_hit_rate:1 perf_stream_miss:1"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 8) $(seeds rnd_stress 2) $all_directed perf_hit_rate:1
+      perf_stream_miss:1"
     ;;
   h_large)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $all_directed"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $(seeds rnd_stress 2) $all_directed"
     ;;
   h_m8)
     tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $all_directed perf_stream_m8:1"

@@ -132,6 +132,26 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_link_credits t = new(env);
       test = t;
     end
+    "rnd_stress": begin
+      sea_test_rnd_stress t = new(env);
+      test = t;
+    end
+    "dir_write_merge": begin
+      sea_test_dir_write_merge t = new(env);
+      test = t;
+    end
+    "dir_error_log": begin
+      sea_test_dir_error_log t = new(env);
+      test = t;
+    end
+    "dir_retry": begin
+      sea_test_dir_retry t = new(env);
+      test = t;
+    end
+    "dir_upgrade_invalidated": begin
+      sea_test_dir_upgrade_invalidated t = new(env);
+      test = t;
+    end
     "perf_hit_rate": begin
       sea_test_perf_hit_rate t = new(env);
       test = t;

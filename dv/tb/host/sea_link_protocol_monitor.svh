@@ -14,6 +14,7 @@ class sea_link_protocol_monitor;
   int unsigned            victims_per_bank                                      = VICTIMS_PER_BANK;
   bit                     device_memory;
   int unsigned            bias_acquires;
+  int unsigned            stray_responses_expected;
 
   longint unsigned        cycle;
   link_phase_e            phase;
@@ -444,6 +445,11 @@ class sea_link_protocol_monitor;
       end else begin
         bias_acquires--;
       end
+      return;
+    end
+    if (!requests.exists(response.tag) && stray_responses_expected != 0) begin
+      // a test sends it on purpose to see the device log a protocol error
+      stray_responses_expected--;
       return;
     end
     if (!requests.exists(response.tag)) begin
