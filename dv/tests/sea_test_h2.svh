@@ -1,3 +1,40 @@
+// transactions with a fixed id, for the order checks
+class sea_h2_items;
+  static function sea_axi_item write_item(logic [AXI_ADDR_W-1:0] addr, int unsigned beats,
+                                          int unsigned size, logic [AXI_ID_W-1:0] id,
+                                          bit random_strobes);
+    sea_axi_item item;
+    item = new();
+    item.kind = AXI_WRITE;
+    item.addr = addr;
+    item.len = 8'(beats - 1);
+    item.size = 3'(size);
+    item.id = id;
+    item.id_fixed = 1'b1;
+    for (int unsigned k = 0; k < beats; k++) begin
+      logic [AXI_DATA_W-1:0] data;
+      for (int unsigned w = 0; w < AXI_DATA_W / 32; w++) begin
+        data[w*32+:32] = $urandom;
+      end
+      item.wdata.push_back(data);
+      item.wstrb.push_back(random_strobes ? item.beat_lanes(k
+                           ) & AXI_STRB_W'({$urandom, $urandom}) : item.beat_lanes(k));
+    end
+    return item;
+  endfunction
+
+  static function sea_axi_item read_item(logic [LINE_ADDR_W-1:0] line, logic [AXI_ID_W-1:0] id);
+    sea_axi_item item;
+    item = new();
+    item.kind = AXI_READ;
+    item.addr = {line, 6'd0};
+    item.len = 8'd1;
+    item.id = id;
+    item.id_fixed = 1'b1;
+    return item;
+  endfunction
+endclass
+
 // shared steps of the tests below
 virtual class sea_test_h2_base extends sea_test_base;
   function new(sea_tb_env env);
@@ -26,28 +63,11 @@ virtual class sea_test_h2_base extends sea_test_base;
 
   function sea_axi_item write_item(logic [AXI_ADDR_W-1:0] addr, int unsigned beats,
                                    int unsigned size, logic [AXI_ID_W-1:0] id, bit random_strobes);
-    sea_axi_item item;
-    item = new();
-    item.kind = AXI_WRITE;
-    item.addr = addr;
-    item.len = 8'(beats - 1);
-    item.size = 3'(size);
-    item.id = id;
-    item.id_fixed = 1'b1;
-    for (int unsigned k = 0; k < beats; k++) begin
-      item.wdata.push_back(random_beat());
-      item.wstrb.push_back(random_strobes ? item.beat_lanes(k
-                           ) & AXI_STRB_W'({$urandom, $urandom}) : item.beat_lanes(k));
-    end
-    return item;
+    return sea_h2_items::write_item(addr, beats, size, id, random_strobes);
   endfunction
 
   function sea_axi_item read_item(logic [LINE_ADDR_W-1:0] line, logic [AXI_ID_W-1:0] id);
-    sea_axi_item item;
-    item = env.load_item({line, 6'd0}, 2);
-    item.id = id;
-    item.id_fixed = 1'b1;
-    return item;
+    return sea_h2_items::read_item(line, id);
   endfunction
 
   function logic [LINE_W-1:0] read_data(sea_axi_item item);
@@ -1023,5 +1043,424 @@ class sea_test_dir_upgrade_invalidated extends sea_test_h2_base;
       round(i);
     end
     env.final_readback(touched);
+  endtask
+endclass
+
+// bursts of every shape, then one snapshot per line under a concurrent writer, per-id order of
+// r and b, and reads of other ids passing a miss
+class sea_test_dir_axi_bursts_order extends sea_test_dir_axi_bursts;
+  int unsigned snapshots = 40;
+
+  function new(sea_tb_env env);
+    super.new(env);
+    budget = 400000;
+  endfunction
+
+  function bit seen_line(sea_axi_item item, logic [LINE_ADDR_W-1:0] line,
+                         output byte unsigned value, output bit mixed);
+    bit found;
+    found = 1'b0;
+    mixed = 1'b0;
+    value = 0;
+    for (int unsigned k = 0; k < item.rdata.size(); k++) begin
+      logic [AXI_ADDR_W-1:0] base;
+      logic [AXI_STRB_W-1:0] lanes;
+      base  = item.beat_addr(k) & ~AXI_ADDR_W'(BEAT_BYTES - 1);
+      lanes = item.beat_lanes(k);
+      if (base[AXI_ADDR_W-1:LINE_OFF_W] != line) begin
+        continue;
+      end
+      for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
+        if (!lanes[i]) begin
+          continue;
+        end
+        if (!found) begin
+          value = item.rdata[k][i*8+:8];
+          found = 1'b1;
+        end else if (item.rdata[k][i*8+:8] != value) begin
+          mixed = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  // one port writes two lines whole, every byte of a line with the same version, while another
+  // reads them with narrow, wrapping and line-crossing bursts
+  task snapshot_per_line();
+    sea_axi_item reads[$];
+    logic [LINE_ADDR_W-1:0] lines[2];
+    bit writing;
+    int unsigned torn;
+    int unsigned checked;
+    if (env.ports < 2) begin
+      sea_tb_report::info("test",
+                          "one snapshot per line needs a second port as the writer: not driven");
+      return;
+    end
+    lines[0] = fresh_line(8000, 0);
+    lines[1] = lines[0] + 1;
+    foreach (lines[i]) begin
+      env.model.init_line(lines[i]);
+      touch(lines[i]);
+    end
+    foreach (lines[i]) begin
+      sea_axi_item item;
+      store_line(1, lines[i], {LINE_BYTES{8'hff}}, item);
+    end
+    writing = 1'b1;
+    fork
+      begin
+        for (int unsigned v = 1; writing; v++) begin
+          sea_axi_item item;
+          item = new();
+          item.kind = AXI_WRITE;
+          item.addr = {lines[v%2], 6'd0};
+          item.len = 8'd1;
+          item.wdata.push_back({BEAT_BYTES{8'(v)}});
+          item.wdata.push_back({BEAT_BYTES{8'(v)}});
+          item.wstrb.push_back('1);
+          item.wstrb.push_back('1);
+          env.run_item(1, item);
+        end
+      end
+    join_none
+    for (int unsigned n = 0; n < snapshots; n++) begin
+      sea_axi_item item;
+      item = new();
+      item.kind = AXI_READ;
+      case (n % 4)
+        0: begin
+          item.addr = {lines[0], 6'd0};
+          item.size = 3'd2;
+          item.len  = 8'd15;
+        end
+        1: begin
+          item.addr  = {lines[1], 6'd48};
+          item.size  = 3'd4;
+          item.len   = 8'd3;
+          item.burst = 2'(AXI_BURST_WRAP);
+        end
+        2: begin
+          item.addr = {lines[0], 6'd32};
+          item.size = 3'd5;
+          item.len  = 8'd2;
+        end
+        default: begin
+          item.addr = {lines[0], 6'd8};
+          item.size = 3'd3;
+          item.len  = 8'd14;
+        end
+      endcase
+      env.masters[0].post(item);
+      reads.push_back(item);
+    end
+    foreach (reads[i]) begin
+      reads[i].wait_done();
+    end
+    writing = 1'b0;
+    env.wait_ports_idle();
+
+    torn = 0;
+    checked = 0;
+    foreach (reads[i]) begin
+      foreach (lines[l]) begin
+        byte unsigned value;
+        bit mixed;
+        if (!seen_line(reads[i], lines[l], value, mixed)) begin
+          continue;
+        end
+        checked++;
+        if (mixed) begin
+          torn++;
+          sea_tb_report::error(
+              "test", $sformatf(
+              "%s saw line 0x%0h torn between writes", reads[i].describe(), lines[l]));
+        end
+      end
+    end
+    void'(sea_tb_report::check(
+        checked >= snapshots, "test", $sformatf("%0d line snapshots checked", checked)
+    ));
+    figure("axi_bursts_line_snapshots", real'(checked), "snapshots");
+  endtask
+
+  // the grant of a line's first request, seen on the link
+  function longint grant_cycle(logic [LINE_ADDR_W-1:0] line, longint since);
+    foreach (env.watch.requests[r]) begin
+      if (env.watch.requests[r].line == line && env.watch.requests[r].cycle >= since &&
+          env.watch.requests[r].answered >= 0 &&
+          env.watch.requests[r].answer inside {HRSP_GRANT_S, HRSP_GRANT_E, HRSP_GRANT_M}) begin
+        return env.watch.requests[r].answered;
+      end
+    end
+    return -1;
+  endfunction
+
+  // one id: a miss, then hits, in order; other ids: hits that may pass the miss
+  task id_order(int unsigned round);
+    sea_axi_item miss_read;
+    sea_axi_item miss_write;
+    sea_axi_item same_id[$];
+    sea_axi_item other_id[$];
+    logic [LINE_ADDR_W-1:0] present[$];
+    logic [LINE_ADDR_W-1:0] absent_read;
+    logic [LINE_ADDR_W-1:0] absent_write;
+    int unsigned port;
+    int unsigned passed;
+    longint since;
+    longint granted;
+    port = port_of(round);
+    for (int unsigned i = 0; i < 6; i++) begin
+      sea_axi_item item;
+      present.push_back(fresh_line(8100 + round * 16 + i, i % sea_tb_cfg::banks));
+      env.model.init_line(present[i]);
+      touch(present[i]);
+      load_line(port, present[i], item);
+    end
+    absent_read  = fresh_line(8110 + round * 16, 0);
+    absent_write = fresh_line(8111 + round * 16, 0);
+    env.model.init_line(absent_read);
+    env.model.init_line(absent_write);
+    touch(absent_read);
+    touch(absent_write);
+    since = longint'(sea_tb_report::cycle);
+
+    miss_read = sea_h2_items::read_item(absent_read, 1);
+    env.masters[port].post(miss_read);
+    miss_write = sea_h2_items::write_item({absent_write, 6'd0}, 2, 5, 1, 1'b1);
+    env.masters[port].post(miss_write);
+    for (int unsigned i = 0; i < 3; i++) begin
+      sea_axi_item item;
+      item = sea_h2_items::read_item(present[i], 1);
+      env.masters[port].post(item);
+      same_id.push_back(item);
+      item = sea_h2_items::write_item({present[i], 6'd32}, 1, 5, 1, 1'b1);
+      env.masters[port].post(item);
+      same_id.push_back(item);
+    end
+    for (int unsigned i = 3; i < 6; i++) begin
+      sea_axi_item item;
+      item = sea_h2_items::read_item(present[i], AXI_ID_W'(2 + i));
+      env.masters[port].post(item);
+      other_id.push_back(item);
+    end
+    miss_read.wait_done();
+    miss_write.wait_done();
+    foreach (same_id[i]) begin
+      same_id[i].wait_done();
+    end
+    foreach (other_id[i]) begin
+      other_id[i].wait_done();
+    end
+
+    // r and b of one id in request order; a b only after its line was granted
+    foreach (same_id[i]) begin
+      sea_axi_item first;
+      first = same_id[i].kind == AXI_READ ? miss_read : miss_write;
+      void'(sea_tb_report::check(
+          same_id[i].complete_cycle > first.complete_cycle,
+          "test",
+          $sformatf(
+              "round %0d: %s done at %0d, before the earlier miss of its id at %0d",
+              round,
+              same_id[i].describe(),
+              same_id[i].complete_cycle,
+              first.complete_cycle)
+      ));
+    end
+    granted = grant_cycle(absent_write, since);
+    void'(sea_tb_report::check(
+        granted >= 0 && miss_write.complete_cycle > granted,
+        "test",
+        $sformatf(
+            "round %0d: b of the missing write at %0d, its line granted at %0d",
+            round,
+            miss_write.complete_cycle,
+            granted)
+    ));
+    passed = 0;
+    foreach (other_id[i]) begin
+      passed += other_id[i].complete_cycle < miss_read.complete_cycle;
+    end
+    figure($sformatf("axi_bursts_other_ids_passing_round%0d", round), real'(passed), "reads");
+  endtask
+
+  virtual task body();
+    snapshot_per_line();
+    for (int unsigned round = 0; round < 2; round++) begin
+      id_order(round);
+    end
+    super.body();
+  endtask
+endclass
+
+// credits withheld on the device's data and snoop answer channels, beyond the home's four-cycle
+// rule, with no other traffic that a bound depends on, then the request channel as before
+class sea_test_dir_link_credits_all extends sea_test_dir_link_credits;
+  int unsigned fewest_h2d[CHANNELS];
+  bit sampling;
+
+  function new(sea_tb_env env);
+    super.new(env);
+    budget = 200000;
+  endfunction
+
+  task sample_h2d();
+    while (sampling) begin
+      @(posedge env.ctrl.clk);
+      foreach (fewest_h2d[channel]) begin
+        if (env.host.home.h2d_credits[channel] < fewest_h2d[channel]) begin
+          fewest_h2d[channel] = env.host.home.h2d_credits[channel];
+        end
+      end
+    end
+  endtask
+
+  task starve(int channel);
+    env.host.home.starve_percent[channel] = 100;
+    env.host.home.starve_left[channel] = 1000000;
+    env.host.home.credit_return_limit = 1000000;
+    env.host.protocol.credit_return_limit = 1000000;
+  endtask
+
+  // the monitor's four-cycle rule comes back once the withheld credits are home
+  task give_back(int channel);
+    env.host.home.starve_percent[channel] = 0;
+    env.host.home.starve_left[channel] = 0;
+    env.host.home.credit_return_limit = 4;
+    repeat (2000) begin
+      if (env.host.home.d2h_owed[channel].size() == 0) begin
+        break;
+      end
+      @(posedge env.ctrl.clk);
+    end
+    env.wait_cycles(8);
+    env.host.protocol.credit_return_limit = 4;
+  endtask
+
+  // dirty evictions wait for data credits: at most the credits' worth of beats leave
+  task data_channel();
+    sea_axi_item items[$];
+    int unsigned banks;
+    int unsigned evictions;
+    longint unsigned beats_before;
+    longint unsigned beats;
+    banks = sea_tb_cfg::banks < 4 ? sea_tb_cfg::banks : 4;
+    wait_idle();
+    beats_before = env.counts.d2h_data_beats;
+    starve(D2H_DATA);
+    env.wait_cycles(2);
+    for (int unsigned b = 0; b < banks; b++) begin
+      for (int unsigned i = 0; i < sea_tb_cfg::ways + 6; i++) begin
+        sea_axi_item item;
+        logic [LINE_ADDR_W-1:0] line;
+        line = env.conflict_line(i, b, 50);
+        env.model.init_line(line);
+        touch(line);
+        item = env.store_item({line, 6'd0}, random_beat());
+        env.masters[port_of(i+b)].post(item);
+        items.push_back(item);
+      end
+    end
+    evictions = 6 * banks;
+    env.wait_cycles(1500);
+    beats = env.counts.d2h_data_beats - beats_before;
+    void'(sea_tb_report::check(
+        beats > 0 && beats <= D2H_DATA_CREDITS,
+        "test",
+        $sformatf(
+            "%0d data beats sent with %0d data credits and %0d dirty evictions waiting",
+            beats,
+            D2H_DATA_CREDITS,
+            evictions)
+    ));
+    figure("link_credits_data_beats_starved", real'(beats), "beats");
+    give_back(D2H_DATA);
+    foreach (items[i]) begin
+      items[i].wait_done();
+    end
+    wait_idle();
+    void'(sea_tb_report::check(
+        env.counts.d2h_data_beats - beats_before >= 2 * evictions,
+        "test",
+        $sformatf(
+            "%0d data beats for %0d dirty evictions after the data credits came back",
+            env.counts.d2h_data_beats - beats_before,
+            evictions)
+    ));
+  endtask
+
+  // snoops to modified lines wait for snoop answer credits: every snoop credit ends up held
+  task snoop_answer_channel();
+    logic [LINE_ADDR_W-1:0] lines[$];
+    int unsigned count;
+    int unsigned answers_before;
+    int unsigned answers;
+    count = D2H_SNPRSP_CREDITS + H2D_SNP_CREDITS + 4;
+    for (int unsigned i = 0; i < count; i++) begin
+      sea_axi_item item;
+      lines.push_back(fresh_line(9000 + i, i % sea_tb_cfg::banks));
+      env.model.init_line(lines[i]);
+      touch(lines[i]);
+      store_line(port_of(i), lines[i], random_line(), item);
+    end
+    wait_idle();
+    starve(D2H_SNPRSP);
+    env.host.snoop_latency.bound = 1000000;
+    env.wait_cycles(2);
+    answers_before = env.watch.snoops.size();
+    foreach (lines[i]) begin
+      env.host.peer.start(lines[i], PEER_STORE);
+    end
+    env.wait_cycles(1500);
+    answers = 0;
+    for (int unsigned s = answers_before; s < env.watch.snoops.size(); s++) begin
+      answers += env.watch.snoops[s].answered >= 0;
+    end
+    void'(sea_tb_report::check(
+        answers <= D2H_SNPRSP_CREDITS && env.host.home.h2d_credits[H2D_SNP] == 0,
+        "test",
+        $sformatf(
+            "%0d snoop answers with %0d answer credits, %0d of %0d snoop credits left at the home",
+            answers,
+            D2H_SNPRSP_CREDITS,
+            env.host.home.h2d_credits[H2D_SNP],
+            H2D_SNP_CREDITS)
+    ));
+    figure("link_credits_snoop_answers_starved", real'(answers), "answers");
+    give_back(D2H_SNPRSP);
+    repeat (5000) begin
+      if (env.host.peer.outstanding() == 0) begin
+        break;
+      end
+      @(posedge env.ctrl.clk);
+    end
+    void'(sea_tb_report::check(
+        env.host.peer.outstanding() == 0,
+        "test",
+        $sformatf(
+            "%0d peer stores still wait after the answer credits came back",
+            env.host.peer.outstanding())
+    ));
+    wait_idle();
+    env.host.snoop_latency.bound = SNOOP_BOUND_CYCLES;
+  endtask
+
+  virtual task body();
+    foreach (fewest_h2d[channel]) begin
+      fewest_h2d[channel] = H2D_INITIAL_CREDITS[channel];
+    end
+    sampling = 1'b1;
+    fork
+      sample_h2d();
+    join_none
+    data_channel();
+    snoop_answer_channel();
+    sampling = 1'b0;
+    figure("link_credits_fewest_h2d_rsp", real'(fewest_h2d[H2D_RSP]), "credits");
+    figure("link_credits_fewest_h2d_snp", real'(fewest_h2d[H2D_SNP]), "credits");
+    figure("link_credits_fewest_h2d_data", real'(fewest_h2d[H2D_DATA]), "credits");
+    super.body();
   endtask
 endclass

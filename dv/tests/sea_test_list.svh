@@ -117,7 +117,7 @@ task automatic run_test(string name, longint unsigned seed);
       test = t;
     end
     "dir_axi_bursts": begin
-      sea_test_dir_axi_bursts t = new(env);
+      sea_test_dir_axi_bursts_order t = new(env);
       test = t;
     end
     "dir_apb_regs": begin
@@ -129,7 +129,7 @@ task automatic run_test(string name, longint unsigned seed);
       test = t;
     end
     "dir_link_credits": begin
-      sea_test_dir_link_credits t = new(env);
+      sea_test_dir_link_credits_all t = new(env);
       test = t;
     end
     "rnd_stress": begin
