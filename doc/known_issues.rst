@@ -103,17 +103,32 @@ Targets missed or not measured
 Failing tests
 -------------
 
-No test is listed as failing.
+A failing test named here still runs and is reported as a known failure. The
+specification decides each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Reason
+   * - ``dir_error_log``, every corner
+     - A response that matches no request must be logged ERR_PROTOCOL and
+       ignored (interface specification, Errors, Handling). A WbAck whose tag
+       names an idle victim entry (victim 7 of bank 0, no writeback
+       outstanding) is not logged: ERR_STATUS stays 0 and ERR_UE_COUNT does
+       not move. A GrantS without data whose tag names an idle MSHR (the last
+       MSHR of bank 0, gen 3) reaches the bank, whose checker assertion
+       ``assert_grant_live`` stops the simulation. The test sends the stray
+       grant last, so every other check of the error log runs first and
+       passes.
 
 Planned tests not written
 -------------------------
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
-exist yet. The H-build ones are ``dir_write_merge``, ``dir_hints``,
-``dir_error_log``, ``dir_retry`` and ``dir_upgrade_invalidated`` as directed
-top-level tests, ``rnd_stress`` and ``rnd_ecc``. ``dir_axi_bursts`` does not yet
-drive one snapshot per line, per-ID order or different IDs out of order, and
-``dir_link_credits`` starves only the request channel. The others wait for their
+exist yet. The H-build ones are ``dir_hints`` as a directed top-level test and
+``rnd_ecc``. The others wait for their
 features: ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and
 ``rnd_flush_atomics`` for maintenance, ``dir_prefetch_store_snoop``,
 ``dir_walker_bounds``, ``dir_stride_engine`` and ``perf_prefetch`` for the

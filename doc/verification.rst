@@ -111,15 +111,15 @@ same binary when named, for example
    * - ``h_default``
      - default
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       8, perf_hit_rate and perf_stream_miss
+       8, rnd_stress on seeds 1 and 2, perf_hit_rate and perf_stream_miss
    * - ``h_small``
      - smallest
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       6
+       6, rnd_stress on seeds 1 and 2
    * - ``h_large``
      - largest
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       4
+       4, rnd_stress on seeds 1 and 2
    * - ``h_m8``
      - default with 8 MSHRs
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
@@ -248,8 +248,14 @@ Top-level tests
        unaligned, line-crossing and full 4 KiB bursts, each in a page of its
        own, written with random strobes and read back with the same shape.
        Every written byte reads back, every beat is OKAY and RLAST ends the
-       burst. One snapshot per line, per-ID order and different IDs out of
-       order are not yet driven.
+       burst. Before that, one port rewrites two lines whole, every byte of a
+       line with one version, while another reads them 40 times with narrow,
+       wrapping and line-crossing bursts, and no read sees a line torn (not
+       driven at one port). Two rounds post, with one ID, a read and a write
+       that miss and then reads and writes that hit, and reads with other IDs.
+       R and B of one ID come in request order, and the B of the missing write
+       comes after its line's grant. How many reads of other IDs pass the miss
+       is reported.
    * - dir_axi_errors
      - On every port: DECERR outside the window for reads, writes and atomics,
        and SLVERR for FIXED, 4 KiB crossing, unaligned and three- and 32-beat
@@ -258,8 +264,15 @@ Top-level tests
        malformed request outside the window gets SLVERR. Every beat carries the
        code and zero data, and the lines read back unchanged.
    * - dir_write_merge
-     - Merging within and across bursts and IDs, and no merge across a read.
-       Not yet written.
+     - Four rounds. Seven writes of one port to a missing line (a whole line, a
+       partial beat, three single bytes and two bursts, over three IDs) are
+       posted together. Each gets OKAY in per-ID order, the line reads back as
+       the writes laid over the initial image in order, one RdOwn is sent, and
+       after eviction exactly one DirtyEvict leaves the same image in home
+       memory. Then a write, a read of the whole line and a second write, and
+       a write, a fetch-add and a second write, each accepted after the one
+       before: the read and the fetch-add see the first write and not the
+       second, and the line ends with the second.
    * - dir_atomics
      - Fetch-add, swap, and compare-swap that succeeds and fails, at 32 and 64
        bits, on lines absent, S, E and M, at lane offsets across the line. The
@@ -335,13 +348,18 @@ Top-level tests
        finishes after the earlier read, and the overlapping read returns the
        written data.
    * - dir_upgrade_invalidated
-     - Upgrade whose S copy is snooped away. GrantM with data is installed.
-       Not yet written as a directed top-level test (bank unit
-       dir_upgrade_race, dir_snoop_burst).
+     - Six rounds. A line is held S, and a store or a fetch-add to it sends an
+       Upgrade while the second agent's SnpInv to the line waits on the snoop
+       channel. The home answers the Upgrade after the RspI, with GrantM and
+       data. The access gets OKAY, a fetch-add returns the granted word, and
+       the line reads back as the granted data with the access performed on
+       it.
    * - dir_retry
-     - Retry on RdShared, RdOwn and Upgrade, re-issued with the same tag and
-       gen. Not yet written as a directed top-level test (bank unit dir_retry,
-       random Retry in rnd_coherence).
+     - Four rounds of RdShared (a load), RdOwn (a partial store) and Upgrade (a
+       store or a fetch-add to a line held S), each refused with Retry once or
+       three times. The same request goes again with the same tag after each
+       Retry, the last one is granted, the access completes, and CNT_RETRY
+       counts every Retry.
    * - dir_atomic_contention
      - Fetch-adds from every port to one line at 32 and 64 bits while the
        second agent keeps taking the line. Every add completes, the old values
@@ -373,16 +391,35 @@ Top-level tests
        DirtyEvict beats carry poison, ERR_DATA_UE names the victim line, and a
        reload gets SLVERR.
    * - dir_error_log
-     - First error capture, overflow, saturation, clearing, interrupt. Not yet
-       written.
+     - One run through every error kind the H build produces. A tag CE fills
+       the record (type, line address, bank, set) with VALID and without UE. A
+       data CE and then a data UE on a clean line only set OVERFLOW and leave
+       the record, writing 0 to ERR_STATUS clears nothing, and the UE raises
+       IRQ_STATUS.UE and ``irq``, which follows IRQ_ENABLE and clears by W1C.
+       W1C of VALID clears the whole record. Then tag UE (both copies), data UE
+       on a dirty line (SLVERR) and the poison it leaves (SLVERR on reload,
+       ERR_POISON) each fill a cleared record with UE set. A load outside the
+       map logs nothing, and any write clears ERR_CE_COUNT and ERR_UE_COUNT.
+       Last, a WbAck for an idle victim entry and a GrantS for an idle MSHR must
+       each be logged ERR_PROTOCOL, and every h2d credit must come back.
+       ERR_DECODE needs the device memory master (D build). Saturation of the
+       counts and an event in the cycle of a clear are not driven. Known
+       failure (see the known issues).
    * - dir_link_credits
-     - Request credits withheld while 40 misses wait: the device sends exactly
-       its request credits (MSHRs free as grants return) and no more, and every
-       miss completes once credits return. Every response, snoop and data
-       credit of the host-to-device channels is back at the home after link up
-       and whenever the link is idle. One pulse a cycle and credit use are
-       checked on every test by the link monitors. Exhaustion of the other
-       channels and every snoop credit held are not yet driven.
+     - d2h DATA credits withheld while dirty evictions wait (six a bank in up
+       to four banks), then d2h SNPRSP credits withheld while the second agent
+       snoops 28 modified lines. Both withholdings break the home's four-cycle
+       rule on purpose, with no snoop bound or other test depending on them,
+       and the latency bound is lifted while answers wait. The device sends
+       at most its credits (data beats and answers are reported), every snoop
+       credit ends up held at the device, and everything completes once the
+       credits return. Then request credits withheld while 40 misses wait:
+       the device sends exactly its request credits (MSHRs free as grants
+       return) and no more, and every miss completes once credits return.
+       Every response, snoop and data credit of the host-to-device channels
+       is back at the home after link up and whenever the link is idle, and
+       the fewest h2d credits left are reported. One pulse a cycle and credit
+       use are checked on every test by the link monitors.
    * - dir_hot_bank
      - One port hits one bank every cycle while misses to that bank and another
        fill and the second agent snoops dirty lines. The misses complete, at
@@ -443,8 +480,17 @@ Top-level tests
        measured. A run has 1,200 operations a port up to four ports, and
        4,800 in all beyond four.
    * - rnd_stress
-     - As rnd_coherence with channel reordering and error injection. Not yet
-       written.
+     - As rnd_coherence at its heaviest: 1,500 operations a port up to four
+       ports (6,000 in all beyond four) with bursts, partial and narrow
+       stores, atomics, 16 IDs a port and early write data, random host
+       latency up to 300 cycles, Retry on 10% of requests, 30% of grants raced
+       by a snoop, data beats of a line swapped or interleaved, delayed
+       WbAck, starved credits on every d2h channel (the snoop answer and data
+       channels within the home's four-cycle rule) and random R and B
+       backpressure. A single-bit tag or data error is injected about every
+       400 cycles. Every load and atomic matches the scoreboard and no
+       uncorrectable error is logged. The injections and corrected events are
+       reported.
    * - rnd_maint
      - Range and set/way maintenance concurrent with traffic, snoops and
        evicting misses. Not yet written.
@@ -693,10 +739,10 @@ make its test fail, so that no checker is unable to fail.
    * - snoop latency bound lowered to 5 cycles
      - dir_snoop_burst
    * - home model withholds one DATA credit for good
-     - dir_link_credits (watchdog, not yet written)
+     - dir_link_credits (watchdog)
    * - flip bound lowered by half
      - perf_flip_bound (written, not yet run)
    * - prefetch counters read from swapped offsets
      - perf_prefetch (not yet written)
    * - error log check expects no overflow
-     - dir_error_log (not yet written)
+     - dir_error_log

@@ -1306,6 +1306,12 @@ class sea_test_dir_link_credits_all extends sea_test_dir_link_credits;
     budget = 200000;
   endfunction
 
+  // the deliberate testbench fault of the verification plan
+  virtual function void configure();
+    super.configure();
+    env.host.home.fault_withhold_data_credit = $test$plusargs("FAULT_WITHHOLD_DATA_CREDIT");
+  endfunction
+
   task sample_h2d();
     while (sampling) begin
       @(posedge env.ctrl.clk);
@@ -1367,7 +1373,7 @@ class sea_test_dir_link_credits_all extends sea_test_dir_link_credits;
     env.wait_cycles(1500);
     beats = env.counts.d2h_data_beats - beats_before;
     void'(sea_tb_report::check(
-        beats > 0 && beats <= D2H_DATA_CREDITS,
+        beats == (2 * evictions < D2H_DATA_CREDITS ? 2 * evictions : D2H_DATA_CREDITS),
         "test",
         $sformatf(
             "%0d data beats sent with %0d data credits and %0d dirty evictions waiting",
