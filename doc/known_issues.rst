@@ -128,11 +128,10 @@ Planned tests not written
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
 exist yet. The H-build ones are ``dir_hints`` as a directed top-level test and
-``rnd_ecc``. The others wait for their
-features: ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and
-``rnd_flush_atomics`` for maintenance, ``dir_prefetch_store_snoop``,
-``dir_walker_bounds``, ``dir_stride_engine`` and ``perf_prefetch`` for the
-prefetchers. The D-build tests are written but have not run (see D build above).
+``rnd_ecc``. The others wait for their features: ``dir_maint_range``,
+``dir_maint_setway``, ``rnd_maint`` and ``rnd_flush_atomics`` for maintenance,
+``dir_prefetch_store_snoop``, ``dir_walker_bounds``, ``dir_stride_engine`` and
+``perf_prefetch`` for the prefetchers. The D-build tests are written but have not run (see D build above).
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses
