@@ -1050,6 +1050,7 @@ endclass
 // r and b, and reads of other ids passing a miss
 class sea_test_dir_axi_bursts_order extends sea_test_dir_axi_bursts;
   int unsigned snapshots = 40;
+  bit writing;
 
   function new(sea_tb_env env);
     super.new(env);
@@ -1090,7 +1091,6 @@ class sea_test_dir_axi_bursts_order extends sea_test_dir_axi_bursts;
   task snapshot_per_line();
     sea_axi_item reads[$];
     logic [LINE_ADDR_W-1:0] lines[2];
-    bit writing;
     int unsigned torn;
     int unsigned checked;
     if (env.ports < 2) begin
