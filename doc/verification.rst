@@ -119,7 +119,7 @@ same binary when named, for example
    * - ``h_large``
      - largest
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       4, rnd_stress on seeds 1 and 2
+       4, rnd_stress on seed 1
    * - ``h_m8``
      - default with 8 MSHRs
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to

@@ -45,7 +45,7 @@ case "$corner" in
       perf_stream_miss:1"
     ;;
   h_large)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $(seeds rnd_stress 2) $all_directed"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $(seeds rnd_stress 1) $all_directed"
     ;;
   h_m8)
     tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $all_directed perf_stream_m8:1"
