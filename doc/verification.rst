@@ -739,7 +739,8 @@ make its test fail, so that no checker is unable to fail.
    * - snoop latency bound lowered to 5 cycles
      - dir_snoop_burst
    * - home model withholds one DATA credit for good
-     - dir_link_credits (watchdog)
+     - dir_link_credits with ``+FAULT_WITHHOLD_DATA_CREDIT`` (the link
+       monitor's four-cycle credit rule fails it)
    * - flip bound lowered by half
      - perf_flip_bound (written, not yet run)
    * - prefetch counters read from swapped offsets
