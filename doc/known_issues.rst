@@ -103,9 +103,6 @@ Targets missed or not measured
 Failing tests
 -------------
 
-A failing test named here still runs and is reported as a known failure. The
-specification decides each case.
-
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -131,8 +128,9 @@ exist yet. The H-build ones are ``dir_hints`` as a directed top-level test and
 ``rnd_ecc``. The others wait for their features: ``dir_maint_range``,
 ``dir_maint_setway``, ``rnd_maint`` and ``rnd_flush_atomics`` for maintenance,
 ``dir_prefetch_store_snoop``, ``dir_walker_bounds``, ``dir_stride_engine`` and
-``perf_prefetch`` for the prefetchers. The D-build tests are written but have not run (see D build above).
-The coverage collector is not written, so no cover point is collected.
+``perf_prefetch`` for the prefetchers. The D-build tests are written but have not
+run (see D build above). The coverage collector is not written, so no cover point
+is collected.
 
 Known weaknesses
 ----------------
@@ -206,6 +204,23 @@ Known weaknesses
        fetch-add may have written any sum of its operand and an old value the
        model allows, checked byte by byte, and any value when the old values
        have more than 4,096 combinations or one of them is unknown.
+   * - known failure list
+     - ``dv/run_top.sh`` matches a listed test by name and corner, for every
+       seed. A listing meant for one seed therefore hides failures of the
+       test's other seeds at that corner.
+   * - credit exhaustion
+     - The tests use up the device's d2h REQ credits, and its d2h SNPRSP and
+       DATA credits only while the home breaks its four-cycle return rule on
+       purpose (``dir_link_credits``). The home's h2d SNP credits run out, but
+       its h2d RSP and DATA credits never do (at least 5 of 8 and 13 of 16
+       stay), because the device returns them within a few cycles and the
+       home cannot hold its buffers.
+   * - rnd_stress
+     - It leaves out the slow snoop channel, where the home decides
+       GrantPending as it generates a snoop, because that mode can name a
+       grant that a later request of the MSHR has already answered. Its
+       injections are single-bit only, and double-bit errors under traffic
+       wait for ``rnd_ecc``.
    * - prefetch unit models
      - The transaction-level models of the stride and walker unit testbenches
        were written by the units' designer from the specification, not
