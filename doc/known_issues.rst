@@ -217,10 +217,9 @@ Known weaknesses
        home cannot hold its buffers.
    * - rnd_stress
      - It leaves out the slow snoop channel, where the home decides
-       GrantPending as it generates a snoop, because that mode can name a
-       grant that a later request of the MSHR has already answered. Its
-       injections are single-bit only, and double-bit errors under traffic
-       wait for ``rnd_ecc``.
+       GrantPending as it generates a snoop. Only the directed test
+       ``dir_grant_pending_retry`` uses that mode. Its injections are single-bit only, and double-bit errors under
+       traffic wait for ``rnd_ecc``.
    * - prefetch unit models
      - The transaction-level models of the stride and walker unit testbenches
        were written by the units' designer from the specification, not
