@@ -569,7 +569,7 @@ target is missed.
      - ``make test``
    * - snoop answer
      - 40 cycles from arrival or from the grant's arrival, every snoop
-     - every top-level test, with rnd_coherence, dir_snoop_burst,
+     - every top-level test, with rnd_coherence, rnd_stress, dir_snoop_burst,
        dir_snoop_dirty_burst, dir_parked_snoop_wait_list and dir_snoop_flood as
        the loads
      - ``make test``
@@ -585,7 +585,8 @@ target is missed.
    * - injected errors
      - every single-bit error corrected, every double-bit error logged
      - dir_ecc_inject, dir_tag_dbe_dirty, dir_poison_reload,
-       dir_dirty_victim_dbe, rnd_ecc (not yet written)
+       dir_dirty_victim_dbe, rnd_stress (single-bit errors under traffic),
+       rnd_ecc (not yet written)
      - ``make test``
    * - RTL coverage
      - 90% of lines and branches, every cover point hit
