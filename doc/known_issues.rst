@@ -125,9 +125,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``rnd_reset``, h_small seed 8
-     - A writeback after two resets 16 cycles apart carries data that no write
-       explains (not yet diagnosed). ``make test`` runs seed 1.
    * - ``rnd_ecc``, h_small seed 1 (also ``rnd_maint`` h_small seed 4, which
        ``make test`` does not run)
      - A range clean sends WbClean for a modified pool line. Before the WbAck
@@ -139,19 +136,25 @@ Failing tests
        entry whose data has already been forwarded. Its S row gives RspI,
        and the home model rejects a forwarding answer from a device it
        records as S. The specification or the bank has to settle the case.
+   * - ``dir_error_log``, every corner
+     - A response that matches no request must be logged ERR_PROTOCOL and
+       ignored (interface specification, Errors, Handling). A WbAck whose tag
+       names an idle victim entry (victim 7 of bank 0, no writeback
+       outstanding) is not logged: ERR_STATUS stays 0 and ERR_UE_COUNT does
+       not move. A GrantS without data whose tag names an idle MSHR (the last
+       MSHR of bank 0, gen 3) reaches the bank, whose checker assertion
+       ``assert_grant_live`` stops the simulation. The test sends the stray
+       grant last, so every other check of the error log runs first and
+       passes.
 
 Planned tests not written
 -------------------------
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
-exist yet. The H-build ones are ``dir_write_merge``, ``dir_hints``,
-``dir_error_log``, ``dir_retry`` and ``dir_upgrade_invalidated`` as directed
-top-level tests, and ``rnd_stress``. ``dir_axi_bursts`` does not yet
-drive one snapshot per line, per-ID order or different IDs out of order, and
-``dir_link_credits`` starves only the request channel. The others wait for their
-features: ``dir_prefetch_store_snoop``, ``dir_walker_bounds``,
-``dir_stride_engine`` and ``perf_prefetch`` for the prefetchers. The D-build tests
-are written but have not run (see D build above).
+exist yet. The H-build one is ``dir_hints``, a directed top-level test. The
+others wait for their features: ``dir_prefetch_store_snoop``,
+``dir_walker_bounds``, ``dir_stride_engine`` and ``perf_prefetch`` for the
+prefetchers. The D-build tests are written but have not run (see D build above).
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses
@@ -245,6 +248,29 @@ Known weaknesses
        the injection applies to the next write of the bank, and finds the
        error under traffic, and it turns raced snoops off because one could
        drop a target line before its error is read.
+   * - aborted atomics in the reference model
+     - An atomic that a reset cuts off may have been performed and its line
+       forwarded or written back before the reset, so the model keeps it as an
+       optional write. A swap or compare-swap may have written its operand. A
+       fetch-add may have written any sum of its operand and an old value the
+       model allows, checked byte by byte, and any value when the old values
+       have more than 4,096 combinations or one of them is unknown.
+   * - known failure list
+     - ``dv/run_top.sh`` matches a listed test by name and corner, for every
+       seed. A listing meant for one seed therefore hides failures of the
+       test's other seeds at that corner.
+   * - credit exhaustion
+     - The tests use up the device's d2h REQ credits, and its d2h SNPRSP and
+       DATA credits only while the home breaks its four-cycle return rule on
+       purpose (``dir_link_credits``). The home's h2d SNP credits run out, but
+       its h2d RSP and DATA credits never do (at least 5 of 8 and 13 of 16
+       stay), because the device returns them within a few cycles and the
+       home cannot hold its buffers.
+   * - rnd_stress
+     - It leaves out the slow snoop channel, where the home decides
+       GrantPending as it generates a snoop. Only the directed test
+       ``dir_grant_pending_retry`` uses that mode. Its injections are single-bit only, and double-bit errors under
+       traffic wait for ``rnd_ecc``.
    * - prefetch unit models
      - The transaction-level models of the stride and walker unit testbenches
        were written by the units' designer from the specification, not
