@@ -8,6 +8,7 @@ interface sea_regs_pf_if #(
   localparam int unsigned AFFINITY_W = 8;
   localparam int unsigned LATENCY_W = 16;
   localparam int unsigned DROP_SOURCES = BANKS + 2;
+  localparam int unsigned DROP_W = 4;
 
   // a group whose unit is not connected yet is left unread at the top
   // verilator lint_off UNUSEDSIGNAL
@@ -19,14 +20,14 @@ interface sea_regs_pf_if #(
   logic [  AFFINITY_W-1:0]                affinity;
   logic [   LATENCY_W-1:0]                latency;
 
-  // one pulse per bank and event a cycle, hidden adds its cycles; drops also come from the
-  // stride unit (element BANKS) and the walkers (element BANKS + 1)
+  // one pulse per bank and event a cycle, hidden adds its cycles; drops are counts a cycle from
+  // each bank, the stride unit (element BANKS) and the walkers (element BANKS + 1)
   logic [       BANKS-1:0]                issued;
   logic [       BANKS-1:0]                used;
   logic [       BANKS-1:0]                late;
   logic [       BANKS-1:0]                unused;
   logic [       BANKS-1:0]                demand_miss;
-  logic [DROP_SOURCES-1:0]                dropped;
+  logic [DROP_SOURCES-1:0][   DROP_W-1:0] dropped;
   logic [       BANKS-1:0][LATENCY_W-1:0] hidden;
 
   // verilator lint_on UNUSEDSIGNAL

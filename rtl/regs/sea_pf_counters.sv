@@ -10,7 +10,7 @@ module sea_pf_counters #(
     input  logic [  BANKS-1:0]                late,
     input  logic [  BANKS-1:0]                unused,
     input  logic [  BANKS-1:0]                demand_miss,
-    input  logic [  BANKS+1:0]                dropped,
+    input  logic [  BANKS+1:0][          3:0] dropped,
     input  logic [  BANKS-1:0][LATENCY_W-1:0] hidden,
     input  logic                              clear,
     output logic [COUNT_W-1:0]                count_issued,
@@ -25,13 +25,14 @@ module sea_pf_counters #(
   localparam int unsigned DROP_SOURCES = BANKS + 2;
   localparam int unsigned INCR_W = $clog2(DROP_SOURCES + 1);
   localparam int unsigned HIDDEN_SUM_W = LATENCY_W + INCR_W;
+  localparam int unsigned DROP_SUM_W = $clog2(DROP_SOURCES * 15 + 1);
 
   logic [      INCR_W-1:0] issued_sum;
   logic [      INCR_W-1:0] used_sum;
   logic [      INCR_W-1:0] late_sum;
   logic [      INCR_W-1:0] unused_sum;
   logic [      INCR_W-1:0] demand_miss_sum;
-  logic [      INCR_W-1:0] dropped_sum;
+  logic [  DROP_SUM_W-1:0] dropped_sum;
   logic [HIDDEN_SUM_W-1:0] hidden_sum;
 
   logic [      INCR_W-1:0] issued_incr;
@@ -39,7 +40,7 @@ module sea_pf_counters #(
   logic [      INCR_W-1:0] late_incr;
   logic [      INCR_W-1:0] unused_incr;
   logic [      INCR_W-1:0] demand_miss_incr;
-  logic [      INCR_W-1:0] dropped_incr;
+  logic [  DROP_SUM_W-1:0] dropped_incr;
   logic [HIDDEN_SUM_W-1:0] hidden_incr;
 
   // per-cycle sums over the banks and, for drops, the prefetch units
@@ -60,7 +61,7 @@ module sea_pf_counters #(
       hidden_sum      = hidden_sum + HIDDEN_SUM_W'(hidden[b]);
     end
     for (int s = 0; s < DROP_SOURCES; s++) begin
-      dropped_sum = dropped_sum + INCR_W'(dropped[s]);
+      dropped_sum = dropped_sum + DROP_SUM_W'(dropped[s]);
     end
   end
 

@@ -62,8 +62,10 @@ module sea_regs_tb
   assign pf.late              = tb.pf_late[BANKS-1:0];
   assign pf.unused            = tb.pf_unused[BANKS-1:0];
   assign pf.demand_miss       = tb.pf_demand_miss[BANKS-1:0];
-  assign pf.dropped           = tb.pf_dropped[BANKS+1:0];
   assign pf.hidden            = tb.pf_hidden[BANKS-1:0];
+  for (genvar s = 0; s < BANKS + 2; s++) begin : g_dropped
+    assign pf.dropped[s] = 4'(tb.pf_dropped[s]);
+  end
 
   sea_regs #(
       .CAPACITY      (CAPACITY),
