@@ -329,6 +329,84 @@ Misses, fills, waits and victims
        that cycle is taken from S6 instead. DirtyEvict data streams from the RAM
        in the cycles the snoop reads leave free.
 
+Prefetches and probes
+~~~~~~~~~~~~~~~~~~~~~
+
+Each bank takes one ``sea_pf_req_if`` from the stride unit, one from the walker
+unit and one ``sea_pf_probe_if`` from the walker unit. In a cycle without a port
+request, one of them (a probe first, then the walker's prefetch, then the
+stride unit's) takes a wait buffer entry and the arrival queue like a port
+request, and goes down the pipeline as a port request with operation PREFETCH
+or PROBE. A probe carries its tag in the port and transaction fields and its
+word index in the atomic offset. No intake is made while four or fewer wait
+entries are free (by a count one cycle old), so prefetches never take the last
+entries from port requests. A line outside both windows is dropped at intake,
+and a probe of it answers DROPPED.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - S3 finds
+     - PREFETCH
+     - PROBE
+   * - an MSHR, fill or victim entry
+     - discarded, not counted
+     - joins the wait list, answered when the entry serves it
+   * - a hit
+     - discarded, not counted
+     - array read, answered from S6 with the word, POISON on a poisoned line
+   * - a miss, more than ``PF_CTRL.RESERVE`` MSHRs free
+     - allocates like a load miss, asks RdShared
+     - allocates like a load miss, asks RdShared, answered by the fill
+   * - a miss, no MSHR beyond the reserve
+     - dropped and counted
+     - dropped and counted, answers DROPPED
+
+The reserve is compared with a registered count of free MSHRs less the
+allocation of the cycle before, so the test never passes on a stale count. A
+prefetch or probe waiter is satisfied by any grant, performs nothing on the
+line and leaves the fill state as it is. Neither produces a port response: S6
+and the fill path pass a probe's result to a four-entry answer queue and drop a
+prefetch's. A bank takes a probe only while fewer than four of its probes are
+unanswered, so the answer queue always has room.
+
+Each fill entry records whether a prefetch or probe allocated it, with the
+stream ID, source and allocation cycle, and whether a demand request has joined
+it. An entry allocated by a prefetch that no demand joined installs its line
+with the prefetched flag, source and stream ID in the tag entry (six bits more
+per way than without the stream ID). A demand hit on a flagged line clears the
+flag with a tag write in S3.
+
+Training events and counter pulses come from S3:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Cause
+   * - demand miss
+     - a load, store or atomic allocates an MSHR (Upgrades included). The
+       latency sample is the cycles from allocation to the last fill beat of a
+       demand-allocated entry.
+   * - demand merge
+     - a load, store or atomic joins a prefetch fill entry that no demand joined
+       before and that has not installed. Hidden cycles are those from the
+       prefetch's allocation to the demand's S3.
+   * - first use
+     - a load, store or atomic hits a flagged line. Hidden cycles are the bank's
+       average fill latency of prefetch entries (average of eight), not the
+       line's own.
+   * - unused
+     - S3 invalidates a flagged line, as a victim or under SnpInv.
+
+``issued`` pulses when a prefetch or probe allocates an MSHR. The pulses and
+hidden cycles go to the registers straight from S3, while the events pass a
+four-entry queue that sends one a cycle. At most two events arise in one cycle
+(a demand miss that evicts a flagged line), and an event that finds the queue
+full is dropped and counted with the bank's drops.
+
 Responses and link data
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -689,8 +767,10 @@ Interfaces
        line or an unused eviction of one. ``issued`` pulses when a prefetch or
        probe allocates an MSHR. ``hidden_valid`` and ``hidden_cycles`` give the
        latency hidden by a used or late line. ``latency_valid`` and
-       ``latency_cycles`` give the latency of a completed demand miss. No ready:
-       the unit queues or drops.
+       ``latency_cycles`` give the latency of a completed demand miss.
+       ``used``, ``late``, ``unused`` and ``demand_miss`` pulse for each event
+       before the bank's event queue, and ``dropped`` counts the bank's drops
+       of the cycle. No ready: the unit queues or drops.
    * - ``sea_pf_req_if``
      - stride unit or walker unit to bank, one a bank
      - ``valid``, ``ready`` and ``req`` (line, stream ID, source). A unit only
@@ -725,10 +805,18 @@ Interfaces
 ``count`` carries increments for CNT_PF_ISSUED, CNT_PF_USED, CNT_PF_LATE,
 CNT_PF_UNUSED, CNT_DEMAND_MISS, CNT_LAT_HIDDEN and CNT_PF_DROPPED. The stride
 unit derives the first five and the hidden latency from every training event
-and sample as it arrives, before its queue, so a dropped event is still counted.
-It adds its dropped training events to CNT_PF_DROPPED, and the walker unit adds
-its dropped hints, pointers and frontier nodes. The registers add both units'
-increments.
+and sample as it arrives, before its queue. It adds its dropped training events
+to CNT_PF_DROPPED, and the walker unit adds its dropped hints, pointers and
+frontier nodes.
+
+In ``sea_top`` the registers take the first six counts from the banks' pulses on
+``sea_train_if``, which are counted before any event queue, and the drops as a
+count a cycle from each bank and from both units' ``count.dropped``. The
+remaining fields of the units' ``count`` are not read. ``sea_top`` builds
+``pf_ctrl_t`` from the register fields and the windows and gives it to both
+units and to every bank. The ports pass well-formed hints to the walker unit on
+``sea_pf_hint_if``. A hint's W beat is held with its line, and the line, which
+completes with OKAY, leaves only after the handshake.
 
 Stride unit
 ~~~~~~~~~~~
@@ -977,7 +1065,7 @@ separate write enable is therefore placed in a separate macro column.
        in the layout build (512 lines a bank)
    * - tags
      - one ``sea_ram_1r1w`` per way and copy, ``sets`` deep, code width (at most
-       49 bits) wide
+       55 bits, 51 in the default build) wide
      - ``fakeregfile_64x64`` or ``fakeregfile_128x64``, stacked in depth. The
        layout build uses 16 ``fakeregfile_64x64`` a bank.
    * - PLRU

@@ -26,12 +26,12 @@ Features not built
        top-level tests in ``dv/tests/sea_test_dbuild.svh`` are written but not
        registered and have never run.
    * - stride prefetchers and pointer walkers
-     - ``sea_pf_stride`` and ``sea_pf_walker`` are written and pass their unit
-       testbenches, but are not connected to the banks, ports or registers.
-       At the top, well-formed hints are answered OKAY and dropped, the bank
-       answers PREFETCH and PROBE requests with SLVERR and sends no training
-       events, and the CNT_PF_* counters count nothing. The tag has no stream ID
-       of a prefetched line, which an unused-eviction event needs.
+     - Connected to the banks, ports and registers, and the bank's side passes
+       its unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
+       ``rnd_bank_pf``). PF_CTRL resets with both enables clear, so the
+       top-level tests run without prefetching, and no top-level test drives
+       prefetching yet. The acceptance figures (coverage and accuracy) are not
+       measured.
    * - maintenance operations
      - ``sea_maint`` is written and passes its unit testbench, and the
        registers exist, but the sequencer is not connected to the banks. At the
@@ -193,6 +193,15 @@ Known weaknesses
      - Done pulses carry no identity, so a bank that sent a maintenance done
        for an operation it never took would miscount the command. Only the
        checker would catch it.
+   * - hidden latency of a used line
+     - CNT_LAT_HIDDEN adds, for a first use, the bank's average fill latency of
+       prefetch entries rather than the fill latency of that line, because the
+       tag entry keeps no latency. Timeliness from the counters is therefore an
+       estimate.
+   * - unused prefetched lines
+     - A flagged line is reported unused when S3 evicts it or a snoop
+       invalidates it. One dropped by an uncorrectable data error in S6 is not
+       reported.
    * - prefetch unit models
      - The transaction-level models of the stride and walker unit testbenches
        were written by the units' designer from the specification, not

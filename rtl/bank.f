@@ -15,4 +15,5 @@ rtl/bank/sea_bank_lookup.sv
 rtl/bank/sea_bank_decide.sv
 rtl/bank/sea_bank_data.sv
 rtl/bank/sea_bank_arb.sv
+rtl/bank/sea_bank_pf.sv
 rtl/bank/sea_bank.sv

@@ -5,6 +5,7 @@ rtl/check/sea_maint_checker.sv
 rtl/check/sea_regs_binds.sv
 rtl/check/sea_host_binds.sv
 rtl/check/sea_bank_checker.sv
+rtl/check/sea_bank_pf_checker.sv
 rtl/check/sea_bank_binds.sv
 rtl/check/sea_port_checker.sv
 rtl/check/sea_port_answer_checker.sv

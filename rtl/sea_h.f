@@ -11,6 +11,7 @@ rtl/if/sea_err_if.sv
 -f rtl/common.f
 -f rtl/port.f
 -f rtl/xbar.f
+-f rtl/pf.f
 -f rtl/bank.f
 -f rtl/host.f
 -f rtl/regs.f

@@ -13,7 +13,7 @@ passed=0
 for corner in "${corners[@]}"; do
   params=$(sea_corner_params "$corner")
 
-  if verilator --lint-only -Wall --top-module sea_top $params rtl/sea_lint.vlt \
+  if verilator --lint-only -Wall --top-module sea_top $params rtl/sea_lint.vlt rtl/pf/sea_pf_lint.vlt \
       -f rtl/sea_h.f -f rtl/sea_check.f > "$out/verilator_$corner.txt" 2>&1; then
     echo "lint verilator $corner: clean"
     passed=$((passed + 1))

@@ -18,7 +18,15 @@ module sea_bank
           sea_snp_if.bank       snp,
           sea_ldata_if.bank     snp_data,
           sea_ldata_if.bank     wb_data,
-          sea_bank_ctrl_if.bank ctrl
+          sea_bank_ctrl_if.bank ctrl,
+
+    // prefetch units
+    input sea_pf_pkg::pf_ctrl_t pf_fields,
+          sea_pf_req_if.dst     stride_pf,
+          sea_pf_req_if.dst     walker_pf,
+          sea_pf_probe_if.dst   probe,
+          sea_pf_answer_if.src  answer,
+          sea_train_if.bank     train
 );
 
   localparam int unsigned SETS = CAPACITY / LINE_BYTES / WAYS / BANKS;
@@ -143,6 +151,28 @@ module sea_bank
   logic                                                         event_miss;
   logic                                                         s3_err_valid;
   err_report_t                                                  s3_err;
+
+  // prefetch
+  logic                                                         pf_room;
+  logic         [                   FILLS-1:0]                  fill_pf_open;
+  logic                                                         pf_issue;
+  logic                                                         pf_drop;
+  logic                                                         event_demand_miss;
+  logic                                                         event_merge;
+  logic         [                   FILLS-1:0]                  event_merge_fill;
+  logic                                                         event_use;
+  logic                                                         event_unused;
+  tag_entry_t                                                   event_entry;
+  logic         [             LINE_ADDR_W-1:0]                  event_line;
+  logic         [                   FILLS-1:0]                  fill_prefetch;
+  logic         [                   FILLS-1:0]                  fill_pf_src;
+  logic         [                   FILLS-1:0][STREAM_ID_W-1:0] fill_pf_stream;
+
+  logic                                                         pf_intake;
+  bank_req_t                                                    pf_intake_req;
+  logic                                                         wait_entry_valid;
+  bank_req_t                                                    wait_entry_req;
+  logic         [         $clog2(WAITS+1)-1:0]                  wait_free;
 
   // data stages
   logic         [                         2:0]                  stage_valid;
@@ -283,6 +313,8 @@ module sea_bank
   // verilator lint_on UNUSEDSIGNAL
   logic                                                         fill_released;
   logic                                                         fill_copy_busy;
+  logic                                                         s6_pf_op;
+  logic                                                         fill_pf_op;
   logic         [                FILL_IDX_W:0]                  fill_next_owner;
 
   // victim buffer
@@ -511,7 +543,7 @@ module sea_bank
   arrival_t arrival_in;
   arrival_t arrival_head;
 
-  assign arrival_in.line  = req.req.line;
+  assign arrival_in.line  = wait_entry_req.line;
   assign arrival_in.index = wait_index;
   assign arrival_req      = line_only(arrival_head.line);
   assign arrival_index    = arrival_head.index;
@@ -523,7 +555,7 @@ module sea_bank
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (port_accept),
+      .in_valid (wait_entry_valid),
       .in_ready (arrival_room),
       .in_data  (arrival_in),
       .out_valid(arrival_valid),
@@ -534,6 +566,11 @@ module sea_bank
       .count    ()
       // verilator lint_on PINCONNECTEMPTY
   );
+
+  // prefetches and probes take the wait buffer and the arrival queue in cycles without a port
+  // request, and go down the pipeline as port ops
+  assign wait_entry_valid = port_accept || pf_intake;
+  assign wait_entry_req   = port_accept ? req.req : pf_intake_req;
 
   logic     snoop_in_room;
   logic     snoop_queued;
@@ -793,7 +830,18 @@ module sea_bank
       .event_hit             (event_hit),
       .event_miss            (event_miss),
       .err_valid             (s3_err_valid),
-      .err                   (s3_err)
+      .err                   (s3_err),
+      .pf_room               (pf_room),
+      .fill_pf_open          (fill_pf_open),
+      .pf_issue              (pf_issue),
+      .pf_drop               (pf_drop),
+      .event_demand_miss     (event_demand_miss),
+      .event_merge           (event_merge),
+      .event_merge_fill      (event_merge_fill),
+      .event_use             (event_use),
+      .event_unused          (event_unused),
+      .event_entry           (event_entry),
+      .event_line            (event_line)
   );
 
   sea_bank_data #(
@@ -968,8 +1016,8 @@ module sea_bank
   ) u_wait (
       .clk               (clk),
       .rst_n             (rst_n),
-      .alloc_valid       (port_accept),
-      .alloc_req         (req.req),
+      .alloc_valid       (wait_entry_valid),
+      .alloc_req         (wait_entry_req),
       .alloc_available   (wait_available),
       .alloc_index       (wait_index),
       .read_pipe         (read_pipe),
@@ -1017,10 +1065,7 @@ module sea_bank
       .ring_pop          (ring_take),
       .check_line        (s2_op.req.line),
       .check_ring_match  (s2_ring_match),
-      // verilator lint_off PINCONNECTEMPTY
-      // free entries are seen through alloc_available
-      .free_count        ()
-      // verilator lint_on PINCONNECTEMPTY
+      .free_count        (wait_free)
   );
 
   sea_fill_buf #(
@@ -1109,7 +1154,10 @@ module sea_bank
       .entry_copy_lost  (fill_copy_lost),
       .entry_settled    (fill_settled),
       .entry_parked     (fill_parked),
-      .entry_released   (fill_released)
+      .entry_released   (fill_released),
+      .entry_prefetch   (fill_prefetch),
+      .entry_pf_src     (fill_pf_src),
+      .entry_pf_stream  (fill_pf_stream)
   );
 
   sea_victim_buf #(
@@ -1248,7 +1296,7 @@ module sea_bank
   ) u_rsp_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s6_rsp_valid || fill_rsp_valid),
+      .in_valid ((s6_rsp_valid && !s6_pf_op) || (fill_rsp_valid && !fill_pf_op)),
       .in_head  (s6_rsp_valid ? s6_rsp : fill_rsp),
       .in_data  (s6_rsp_valid ? s6_rsp_data : fill_rsp_data),
       .out_valid(rsp.valid),
@@ -1272,6 +1320,57 @@ module sea_bank
       .data_ready(snp_data.ready),
       .data      (snp_data.beat),
       .count     (snp_count)
+  );
+
+  // prefetch and probe intake, answers, reserve and training events
+  // a prefetch completes without a response, a probe answers the walker instead of a port
+  assign s6_pf_op   = stage_cmd[2].op.req.op inside {REQ_PREFETCH, REQ_PROBE};
+  assign fill_pf_op = peek_a_req.op inside {REQ_PREFETCH, REQ_PROBE};
+
+  sea_bank_pf #(
+      .MSHRS(MSHRS_PER_BANK),
+      .FILLS(FILLS),
+      .WAITS(WAITS)
+  ) u_pf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(pf_fields),
+      .stride_pf(stride_pf),
+      .walker_pf(walker_pf),
+      .probe(probe),
+      .answer(answer),
+      .train(train),
+      .intake_open(sweep_done && wait_available && arrival_room && !req.valid),
+      .wait_free(wait_free),
+      .intake_valid(pf_intake),
+      .intake_req(pf_intake_req),
+      .mshr_valid(mshr_valid),
+      .mshr_alloc(mshr_alloc),
+      .pf_room(pf_room),
+      .s3_op(s3_op),
+      .fill_alloc(fill_alloc),
+      .fill_alloc_upgrade(fill_alloc_upgrade),
+      .fill_alloc_index(fill_alloc_index),
+      .pf_issue(pf_issue),
+      .pf_drop(pf_drop),
+      .event_demand_miss(event_demand_miss),
+      .event_merge(event_merge),
+      .event_merge_fill(event_merge_fill),
+      .event_use(event_use),
+      .event_unused(event_unused),
+      .event_entry(event_entry),
+      .event_line(event_line),
+      .done_fills(done_fills),
+      .fill_settled(fill_settled),
+      .fill_pf_open(fill_pf_open),
+      .entry_prefetch(fill_prefetch),
+      .entry_pf_src(fill_pf_src),
+      .entry_pf_stream(fill_pf_stream),
+      .answer_in_valid   ((s6_rsp_valid && stage_cmd[2].op.req.op == REQ_PROBE)
+                          || (fill_rsp_valid && peek_a_req.op == REQ_PROBE)),
+      .answer_in_req(s6_rsp_valid ? stage_cmd[2].op.req : peek_a_req),
+      .answer_in_resp(s6_rsp_valid ? s6_rsp.resp : fill_rsp.resp),
+      .answer_in_line(s6_rsp_valid ? s6_rsp_data : fill_rsp_data)
   );
 
   // error reports beyond the queue's room are dropped

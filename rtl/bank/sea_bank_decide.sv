@@ -130,7 +130,21 @@ module sea_bank_decide
     output logic        event_hit,
     output logic        event_miss,
     output logic        err_valid,
-    output err_report_t err
+    output err_report_t err,
+
+    // prefetches and probes: more than the reserve of mshrs free, and the prefetch fill
+    // entries no demand has joined yet
+    input  logic                         pf_room,
+    input  logic       [      FILLS-1:0] fill_pf_open,
+    output logic                         pf_issue,
+    output logic                         pf_drop,
+    output logic                         event_demand_miss,
+    output logic                         event_merge,
+    output logic       [      FILLS-1:0] event_merge_fill,
+    output logic                         event_use,
+    output logic                         event_unused,
+    output tag_entry_t                   event_entry,
+    output logic       [LINE_ADDR_W-1:0] event_line
 );
 
   localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
@@ -203,6 +217,12 @@ module sea_bank_decide
   logic                               want_hit_event;
   logic                               want_miss_event;
   logic                               want_protocol_error;
+  logic                               want_pf_drop;
+  logic                               want_use;
+
+  logic                               is_prefetch;
+  logic                               is_probe;
+  logic                               is_demand;
 
   function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [TAG_W-1:0] tag,
                                                      input logic [SET_W-1:0] set_index);
@@ -213,7 +233,11 @@ module sea_bank_decide
   endfunction
 
   assign line = s3_op.req.line;
-  assign set  = line[BANK_W+:SET_W];
+  assign set = line[BANK_W+:SET_W];
+
+  assign is_prefetch = s3_op.req.op == REQ_PREFETCH;
+  assign is_probe = s3_op.req.op == REQ_PROBE;
+  assign is_demand = s3_op.req.op inside {REQ_LOAD, REQ_STORE, REQ_AMO};
 
   // live owner matches, from s2 and the allocations of the cycle before
   always_comb begin
@@ -382,6 +406,8 @@ module sea_bank_decide
     want_hit_event         = 1'b0;
     want_miss_event        = 1'b0;
     want_protocol_error    = 1'b0;
+    want_pf_drop           = 1'b0;
+    want_use               = 1'b0;
 
     want_cmd_fields.op     = s3_op;
     want_cmd_fields.set    = SET_IDX_W'(set);
@@ -401,18 +427,28 @@ module sea_bank_decide
       OP_PORT: begin
         if (order_blocked) begin
           want_kill = 1'b1;
+        end else if (owner_found && is_prefetch) begin
+          // a prefetch of a line already on its way is discarded uncounted
+          want_cmd             = 1'b1;
+          want_cmd_fields.dop  = DOP_RESPOND;
+          want_cmd_fields.resp = RESP_OKAY;
         end else if (owner_found) begin
           want_join       = 1'b1;
-          want_miss_event = s3_op.source != SRC_REENTRY;
+          want_miss_event = is_demand && s3_op.source != SRC_REENTRY;
         end else if (s3_error) begin
           want_kill = 1'b1;
+        end else if (hit && is_prefetch) begin
+          want_cmd             = 1'b1;
+          want_cmd_fields.dop  = DOP_RESPOND;
+          want_cmd_fields.resp = RESP_OKAY;
         end else if (hit) begin
-          want_hit_event = 1'b1;
+          want_hit_event = is_demand;
+          want_use       = is_demand && hit_entry.prefetched;
           if (hit_entry.poison) begin
             want_cmd             = 1'b1;
             want_cmd_fields.dop  = DOP_RESPOND;
             want_cmd_fields.resp = RESP_SLVERR;
-          end else if (s3_op.req.op == REQ_LOAD) begin
+          end else if (s3_op.req.op == REQ_LOAD || is_probe) begin
             want_cmd                   = 1'b1;
             want_cmd_fields.dop        = DOP_LOAD;
             want_cmd_fields.array_read = 1'b1;
@@ -459,27 +495,38 @@ module sea_bank_decide
               want_kill      = 1'b1;
               want_resource  = 1'b1;
               want_hit_event = 1'b0;
+              want_use       = 1'b0;
             end
           end else begin
             want_cmd             = 1'b1;
             want_cmd_fields.dop  = DOP_RESPOND;
             want_cmd_fields.resp = RESP_SLVERR;
           end
-        end else if (s3_op.req.op inside {REQ_LOAD, REQ_STORE, REQ_AMO}) begin
+        end else if (is_demand || is_prefetch || is_probe) begin
           if (!mshr_available || !fill_room || !way_available
-              || (victim_entry.state == MESI_M && !victim_available && !reuse_origin)) begin
-            want_kill     = 1'b1;
-            want_resource = 1'b1;
+              || (victim_entry.state == MESI_M && !victim_available && !reuse_origin)
+              || (!is_demand && !pf_room)) begin
+            if (is_demand) begin
+              want_kill     = 1'b1;
+              want_resource = 1'b1;
+            end else begin
+              // a prefetch or probe finding no mshr beyond the reserve is dropped, and a
+              // probe answers so
+              want_pf_drop         = 1'b1;
+              want_cmd             = 1'b1;
+              want_cmd_fields.dop  = DOP_RESPOND;
+              want_cmd_fields.resp = RESP_DECERR;
+            end
           end else begin
-            want_miss_event        = 1'b1;
-            want_fill              = 1'b1;
-            want_fill_way          = victim_way;
-            want_mshr              = 1'b1;
-            want_mshr_op           = s3_op.req.op == REQ_LOAD ? DREQ_RD_SHARED : DREQ_RD_OWN;
-            want_join              = 1'b1;
+            want_miss_event = is_demand;
+            want_fill = 1'b1;
+            want_fill_way = victim_way;
+            want_mshr = 1'b1;
+            want_mshr_op = s3_op.req.op inside {REQ_STORE, REQ_AMO} ? DREQ_RD_OWN : DREQ_RD_SHARED;
+            want_join = 1'b1;
             want_join_owner.victim = 1'b0;
-            want_join_owner.index  = fill_target;
-            want_plru              = 1'b1;
+            want_join_owner.index = fill_target;
+            want_plru = 1'b1;
             if (victim_entry.state != MESI_I) begin
               want_tag       = 1'b1;
               want_tag_way   = victim_way;
@@ -591,6 +638,16 @@ module sea_bank_decide
 
       default: ;
     endcase
+
+    // the first demand use of a prefetched line clears its flag
+    if (want_use) begin
+      if (!want_tag) begin
+        want_tag       = 1'b1;
+        want_tag_way   = hit_way;
+        want_tag_entry = hit_entry;
+      end
+      want_tag_entry.prefetched = 1'b0;
+    end
   end
 
   // an upgrade's shared copy goes to the fill buffer; one copy at a time is in flight
@@ -666,6 +723,22 @@ module sea_bank_decide
 
   assign event_hit = act && want_hit_event;
   assign event_miss = act && want_miss_event;
+
+  // prefetch outcomes and training events
+  assign pf_issue = act && want_mshr && s3_op.kind == OP_PORT && !is_demand;
+  assign pf_drop = act && want_pf_drop;
+  assign event_demand_miss = act && want_mshr && s3_op.kind == OP_PORT && is_demand;
+  assign event_merge = act && want_join && owner_found && s3_op.kind == OP_PORT && is_demand
+                       && !owner.victim && fill_pf_open[owner.index[FILL_W-1:0]];
+  assign event_merge_fill = FILLS'(1) << owner.index[FILL_W-1:0];
+  assign event_use = act && want_use;
+
+  // a prefetched line invalidated before any use, by eviction or by a snoop
+  assign event_unused = act && !s3_error && !want_use && want_tag && want_tag_entry.state == MESI_I
+                        && s3_entries[want_tag_way].state != MESI_I
+                        && s3_entries[want_tag_way].prefetched;
+  assign event_entry = want_use ? hit_entry : s3_entries[want_tag_way];
+  assign event_line = line_of(event_entry.tag[TAG_W-1:0], set);
 
   // killed group placement in original order
   always_comb begin

@@ -158,6 +158,7 @@ module sea_bank_lookup
     entry.poison     = bits[3];
     entry.prefetched = bits[4];
     entry.pf_src     = pf_src_e'(bits[5]);
+    entry.pf_stream  = bits[6+:STREAM_ID_W];
     entry.tag        = TAG_MAX_W'(bits[ENTRY_W-1:TAG_FLAGS_W]);
     return entry;
   endfunction

@@ -95,15 +95,16 @@ package sea_bank_pkg;
   } owner_t;
 
   typedef struct packed {
-    logic [TAG_MAX_W-1:0] tag;
-    pf_src_e              pf_src;
-    logic                 prefetched;
-    logic                 poison;
-    owner_e               owner;
-    mesi_e                state;
+    logic [TAG_MAX_W-1:0]   tag;
+    logic [STREAM_ID_W-1:0] pf_stream;
+    pf_src_e                pf_src;
+    logic                   prefetched;
+    logic                   poison;
+    owner_e                 owner;
+    mesi_e                  state;
   } tag_entry_t;
 
-  localparam int unsigned TAG_FLAGS_W = 6;
+  localparam int unsigned TAG_FLAGS_W = 6 + STREAM_ID_W;
 
   typedef struct packed {
     op_kind_e              kind;

@@ -114,7 +114,13 @@ module sea_fill_buf
     output logic [FILLS-1:0]                  entry_copy_lost,
     output logic [FILLS-1:0]                  entry_settled,
     output logic [FILLS-1:0]                  entry_parked,
-    output logic                              entry_released
+    output logic                              entry_released,
+
+    // an entry allocated by a prefetch or probe that no demand has joined installs its line
+    // marked prefetched
+    input logic [FILLS-1:0]                  entry_prefetch,
+    input logic [FILLS-1:0]                  entry_pf_src,
+    input logic [FILLS-1:0][STREAM_ID_W-1:0] entry_pf_stream
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -307,8 +313,11 @@ module sea_fill_buf
   assign copy_busy = copy_q;
 
   always_comb begin
-    if (peek_req.op == REQ_LOAD) head_satisfied = active_state != MESI_I;
-    else head_satisfied = active_state == MESI_E || active_state == MESI_M;
+    if (peek_req.op inside {REQ_LOAD, REQ_PREFETCH, REQ_PROBE}) begin
+      head_satisfied = active_state != MESI_I;
+    end else begin
+      head_satisfied = active_state == MESI_E || active_state == MESI_M;
+    end
   end
 
   sea_amo_alu u_alu (
@@ -428,13 +437,16 @@ module sea_fill_buf
   end
 
   always_ff @(posedge clk) begin
-    install_set          <= line_q[active_index_q][BANK_W+:SET_W];
-    install_way          <= way_q[active_index_q];
-    install_entry        <= '0;
-    install_entry.tag    <= TAG_MAX_W'(line_q[active_index_q] >> (SET_W + BANK_W));
-    install_entry.state  <= active_state;
-    install_entry.owner  <= OWNER_HOST;
-    install_entry.poison <= active_poison;
+    install_set              <= line_q[active_index_q][BANK_W+:SET_W];
+    install_way              <= way_q[active_index_q];
+    install_entry            <= '0;
+    install_entry.tag        <= TAG_MAX_W'(line_q[active_index_q] >> (SET_W + BANK_W));
+    install_entry.state      <= active_state;
+    install_entry.owner      <= OWNER_HOST;
+    install_entry.poison     <= active_poison;
+    install_entry.prefetched <= entry_prefetch[active_index_q];
+    install_entry.pf_src     <= pf_src_e'(entry_pf_src[active_index_q]);
+    install_entry.pf_stream  <= entry_pf_stream[active_index_q];
   end
 
   assign install_data = active_data;
@@ -451,7 +463,7 @@ module sea_fill_buf
     rsp.resp = active_poison ? RESP_SLVERR : RESP_OKAY;
     rsp_data = '0;
     unique case (peek_req.op)
-      REQ_LOAD: begin
+      REQ_LOAD, REQ_PROBE: begin
         rsp.kind = RSP_KIND_READ;
         rsp_data = active_data;
       end
@@ -611,7 +623,9 @@ module sea_fill_buf
         end
         if (do_perform) begin
           performed_q[active_index_q] <= 1'b1;
-          if (peek_req.op != REQ_LOAD && !active_poison) state_q[active_index_q] <= MESI_M;
+          if (peek_req.op inside {REQ_STORE, REQ_AMO} && !active_poison) begin
+            state_q[active_index_q] <= MESI_M;
+          end
         end
         if (do_unsatisfied) unsatisfied_q[active_index_q] <= 1'b1;
         if (do_finish) begin
@@ -642,7 +656,9 @@ module sea_fill_buf
     end
     if (active_q) begin
       work_q <= active_data;
-      if (do_perform && peek_req.op != REQ_LOAD && !active_poison) work_q <= alu_line;
+      if (do_perform && peek_req.op inside {REQ_STORE, REQ_AMO} && !active_poison) begin
+        work_q <= alu_line;
+      end
     end
   end
 

@@ -38,6 +38,7 @@ module sea_tag_array
 
   assign entry_bits = {
     write_entry.tag[TAG_W-1:0],
+    write_entry.pf_stream,
     write_entry.pf_src,
     write_entry.prefetched,
     write_entry.poison,

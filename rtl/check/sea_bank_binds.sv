@@ -63,7 +63,8 @@ bind sea_bank sea_bank_checker #(
     .victim_s3_available   (victim_s3_available),
     .victim_alloc_s6       (victim_alloc_s6),
     .victim_s6_available   (victim_s6_available),
-    .port_take             (port_accept),
+    .port_take             (wait_entry_valid),
+    .take_req              (wait_entry_req),
     .wait_available        (wait_available),
     .wait_index            (wait_index),
     .append_valid          (append_valid),
@@ -105,4 +106,24 @@ bind sea_bank sea_bank_checker #(
     .s6_replay_index       (s6_replay_index),
     .fill_free             (fill_free),
     .fill_free_index       (fill_free_index)
+);
+
+bind sea_bank sea_bank_pf_checker #(
+    .MSHRS(MSHRS_PER_BANK)
+) u_bank_pf_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .reserve      (pf_fields.reserve),
+    .mshr_valid   (mshr_valid),
+    .mshr_alloc   (mshr_alloc),
+    .mshr_alloc_op(mshr_alloc_op),
+    .pf_issue     (pf_issue),
+    .probe_valid  (probe.valid),
+    .probe_ready  (probe.ready),
+    .probe        (probe.probe),
+    .answer_valid (answer.valid),
+    .answer_ready (answer.ready),
+    .answer       (answer.answer),
+    .answer_push  (u_pf.answer_push),
+    .answer_count (u_pf.answer_count)
 );

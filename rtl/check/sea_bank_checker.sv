@@ -69,7 +69,9 @@ module sea_bank_checker
     input logic                                        victim_s3_available,
     input logic                                        victim_alloc_s6,
     input logic                                        victim_s6_available,
+    // a wait entry taken by a port request, a prefetch or a probe, and its request
     input logic                                        port_take,
+    input bank_req_t                                   take_req,
     input logic                                        wait_available,
     input logic      [                 WAIT_IDX_W-1:0] wait_index,
     input logic                                        append_valid,
@@ -439,7 +441,7 @@ module sea_bank_checker
       if (port_take) begin
         pending_q[wait_index[IDX_W-1:0]] <= 1'b1;
         decided_q[wait_index[IDX_W-1:0]] <= 1'b0;
-        line_q[wait_index[IDX_W-1:0]]    <= req.line;
+        line_q[wait_index[IDX_W-1:0]]    <= take_req.line;
       end
     end
   end
@@ -449,7 +451,7 @@ module sea_bank_checker
   pipe_req_t accepted_q[WAITS];
 
   always_ff @(posedge clk) begin
-    if (port_take) accepted_q[wait_index[IDX_W-1:0]] <= pipe_req_of(req);
+    if (port_take) accepted_q[wait_index[IDX_W-1:0]] <= pipe_req_of(take_req);
   end
 
   assert_s3_header :
@@ -475,7 +477,8 @@ module sea_bank_checker
   assign fill_in_order = !older_waiting(pending_q, decided_q, fill_entry);
 
   assert_s3_line_order :
-  assert property (s3_performs |-> s3_in_order);
+  // a prefetch discarded at s3 changes nothing and answers nobody, so it may pass a waiter
+  assert property (s3_performs && s3_op.req.op != REQ_PREFETCH |-> s3_in_order);
   assert_fill_line_order :
   assert property (fill_free |-> fill_in_order);
 

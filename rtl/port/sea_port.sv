@@ -55,7 +55,10 @@ module sea_port
 
     sea_req_if.src bank_req  [BANKS],
     sea_rsp_if.dst rsp,
-    sea_rsp_if.dst rsp_second
+    sea_rsp_if.dst rsp_second,
+
+    // walker hints
+    sea_pf_hint_if.src hint
 );
 
   localparam int unsigned SLOT_W = (READ_SLOTS > 1) ? $clog2(READ_SLOTS) : 1;
@@ -296,7 +299,11 @@ module sea_port
       .line_ready     (write_line_ready),
       .line_out       (write_line),
       .line_mask      (write_line_mask),
-      .line_data      (write_line_data)
+      .line_data      (write_line_data),
+      .hint_valid     (hint.valid),
+      .hint_ready     (hint.ready),
+      .hint_descriptor(hint.descriptor),
+      .hint_stream    (hint.stream)
   );
 
   sea_port_enq #(

@@ -48,7 +48,13 @@ module sea_port_aw
     input  logic                         line_ready,
     output write_line_t                  line_out,
     output logic        [LINE_BYTES-1:0] line_mask,
-    output logic        [    LINE_W-1:0] line_data
+    output logic        [    LINE_W-1:0] line_data,
+
+    // a well-formed walker hint, offered before its line completes
+    output logic                   hint_valid,
+    input  logic                   hint_ready,
+    output logic [ AXI_DATA_W-1:0] hint_descriptor,
+    output logic [STREAM_ID_W-1:0] hint_stream
 );
 
   localparam int unsigned AMO_COUNT_W = $clog2(AMO_SLOTS + 1);
@@ -80,6 +86,7 @@ module sea_port_aw
     logic                   drop;
     axi_resp_e              drop_resp;
     logic                   need_read_beat;
+    logic                   hint;
   } info_t;
 
   address_t                       in_address;
@@ -135,6 +142,10 @@ module sea_port_aw
   logic                           room;
   write_line_t                    emit;
   write_line_t                    finished;
+  logic                           finished_hint;
+  logic                           hint_sent;
+  logic                           line_leave;
+  logic                           hint_held;
 
   // verilator lint_off UNUSEDSIGNAL
   // fifo occupancy not needed
@@ -240,6 +251,7 @@ module sea_port_aw
   assign address_info.drop = drop;
   assign address_info.drop_resp = (opcode == WOP_HINT && hint_ok) ? RESP_OKAY : RESP_SLVERR;
   assign address_info.need_read_beat = is_atomic;
+  assign address_info.hint = opcode == WOP_HINT && hint_ok;
 
   assign decode = address_valid && alloc_ready && split_in_ready && (amo_room || !is_atomic);
   assign alloc_valid = decode;
@@ -294,7 +306,8 @@ module sea_port_aw
 
   // the build register takes a beat while it is not holding a finished line, or while that
   // line leaves
-  assign room = !complete || line_ready;
+  assign line_leave = line_valid && line_ready;
+  assign room = !complete || line_leave;
   assign record_end = (beat_count + 1'b1) == split_line.beats;
   assign step = split_valid && beat_valid && room;
   assign split_ready = step && record_end;
@@ -312,7 +325,7 @@ module sea_port_aw
       end
       if (step && record_end) begin
         complete <= 1'b1;
-      end else if (line_ready) begin
+      end else if (line_leave) begin
         complete <= 1'b0;
       end
     end
@@ -326,6 +339,19 @@ module sea_port_aw
     end
     if (step && record_end) begin
       finished <= emit;
+    end
+    if (step && split_info.hint) hint_descriptor <= beat.data;
+  end
+
+  // a hint line completes once the walker unit has taken the hint
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finished_hint <= 1'b0;
+      hint_sent     <= 1'b0;
+    end else begin
+      if (step && record_end) finished_hint <= split_info.hint;
+      if (line_leave) hint_sent <= 1'b0;
+      else if (hint_valid && hint_ready) hint_sent <= 1'b1;
     end
   end
 
@@ -358,9 +384,14 @@ module sea_port_aw
     end
   end
 
-  assign line_valid = complete;
-  assign line_out   = finished;
-  assign line_mask  = build_mask;
-  assign line_data  = build_data;
+  assign line_valid = complete && !hint_held;
+  assign line_out = finished;
+  assign line_mask = build_mask;
+  assign line_data = build_data;
+
+  // hint towards the walker unit
+  assign hint_held = finished_hint && !hint_sent;
+  assign hint_valid = complete && hint_held;
+  assign hint_stream = finished.stream;
 
 endmodule

@@ -221,6 +221,84 @@ module sea_top
 
   logic [BANKS-1:0] bank_sweep_done;
 
+  // prefetch: stride and walker units, their bank and port interfaces, and the register group
+  sea_pf_req_if stride_pf[BANKS] ();
+  sea_pf_req_if walker_pf[BANKS] ();
+  sea_pf_probe_if pf_probe[BANKS] ();
+  sea_pf_answer_if pf_answer[BANKS] ();
+  sea_train_if pf_train[BANKS] ();
+  sea_pf_hint_if pf_hint[PORTS] ();
+  sea_pf_use_if pf_use ();
+  sea_pf_ctrl_if stride_ctrl ();
+  sea_pf_ctrl_if walker_ctrl ();
+  sea_regs_pf_if #(.BANKS(BANKS)) regs_pf ();
+
+  sea_pf_pkg::pf_ctrl_t pf_fields;
+
+  assign pf_fields.stride_en    = regs_pf.stride_enable;
+  assign pf_fields.walk_en      = regs_pf.walk_enable;
+  assign pf_fields.reserve      = regs_pf.reserve;
+  assign pf_fields.walk_timeout = regs_pf.walk_timeout;
+  assign pf_fields.distance_max = regs_pf.distance_max;
+  assign pf_fields.affinity     = regs_pf.affinity;
+  assign pf_fields.host_window  = host_window;
+  assign pf_fields.dev_window   = dev_window;
+  assign stride_ctrl.fields     = pf_fields;
+  assign walker_ctrl.fields     = pf_fields;
+
+  sea_pf_stride #(
+      .BANKS         (BANKS),
+      .STRIDE_ENGINES(STRIDE_ENGINES)
+  ) u_pf_stride (
+      .clk    (clk),
+      .rst_n  (rst_n_sync),
+      .train  (pf_train),
+      .pf     (stride_pf),
+      .use_out(pf_use),
+      .ctrl   (stride_ctrl)
+  );
+
+  sea_pf_walker #(
+      .PORTS  (PORTS),
+      .BANKS  (BANKS),
+      .WALKERS(WALKERS)
+  ) u_pf_walker (
+      .clk   (clk),
+      .rst_n (rst_n_sync),
+      .hint  (pf_hint),
+      .probe (pf_probe),
+      .answer(pf_answer),
+      .pf    (walker_pf),
+      .use_in(pf_use),
+      .ctrl  (walker_ctrl)
+  );
+
+  // counters take the banks' pulses, which count events before the training queues; the units'
+  // own increments add only their drops
+  // verilator lint_off UNUSEDSIGNAL
+  sea_pf_pkg::pf_count_t stride_count;
+  sea_pf_pkg::pf_count_t walker_count;
+  logic [sea_pf_pkg::LATENCY_W-1:0] walker_latency;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign stride_count = stride_ctrl.count;
+  assign walker_count = walker_ctrl.count;
+  assign walker_latency = walker_ctrl.latency;
+  assign regs_pf.latency = stride_ctrl.latency;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_pf_counts
+    assign regs_pf.issued[b]      = pf_train[b].issued;
+    assign regs_pf.used[b]        = pf_train[b].used;
+    assign regs_pf.late[b]        = pf_train[b].late;
+    assign regs_pf.unused[b]      = pf_train[b].unused;
+    assign regs_pf.demand_miss[b] = pf_train[b].demand_miss;
+    assign regs_pf.hidden[b]      = pf_train[b].hidden_valid ? pf_train[b].hidden_cycles : '0;
+    assign regs_pf.dropped[b]     = 4'(pf_train[b].dropped);
+  end
+
+  assign regs_pf.dropped[BANKS]   = stride_count.dropped;
+  assign regs_pf.dropped[BANKS+1] = walker_count.dropped;
+
   sea_rst_sync u_rst_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
@@ -274,7 +352,8 @@ module sea_top
         .s_axi_rlast  (s_axi_rlast[p]),
         .bank_req     (port_req[p*BANKS+:BANKS]),
         .rsp          (port_rsp[p]),
-        .rsp_second   (port_rsp_second[p])
+        .rsp_second   (port_rsp_second[p]),
+        .hint         (pf_hint[p])
     );
   end
 
@@ -309,7 +388,13 @@ module sea_top
         .snp      (snoop[b]),
         .snp_data (snoop_data[b]),
         .wb_data  (wb_data[b]),
-        .ctrl     (bank_ctrl[b])
+        .ctrl     (bank_ctrl[b]),
+        .pf_fields(pf_fields),
+        .stride_pf(stride_pf[b]),
+        .walker_pf(walker_pf[b]),
+        .probe    (pf_probe[b]),
+        .answer   (pf_answer[b]),
+        .train    (pf_train[b])
     );
 
     assign bank_sweep_done[b] = bank_ctrl[b].sweep_done;
@@ -390,10 +475,9 @@ module sea_top
     assign host_mem.acquire_line  = '0;
   end
 
-  // maintenance, flip and prefetch groups have no unit behind them yet
+  // maintenance and flip groups have no unit behind them yet
   sea_regs_maint_if regs_maint ();
   sea_regs_flip_if regs_flip ();
-  sea_regs_pf_if #(.BANKS(BANKS)) regs_pf ();
 
   assign regs_maint.read_data = '0;
   assign regs_maint.busy      = 1'b0;
@@ -401,14 +485,6 @@ module sea_top
   assign regs_maint.refused   = 1'b0;
   assign regs_flip.busy       = 1'b0;
   assign regs_flip.done       = 1'b0;
-  assign regs_pf.latency      = '0;
-  assign regs_pf.issued       = '0;
-  assign regs_pf.used         = '0;
-  assign regs_pf.late         = '0;
-  assign regs_pf.unused       = '0;
-  assign regs_pf.demand_miss  = '0;
-  assign regs_pf.dropped      = '0;
-  assign regs_pf.hidden       = '0;
 
   sea_regs #(
       .CAPACITY      (CAPACITY),

@@ -20,6 +20,8 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   dir_miss_after_snoop dir_upgrade_victim dir_grant_s_store_snoop dir_victim_waiters
   dir_victim_race dir_upgrade_race dir_stale_match dir_replay_after_grant_s dir_replay_ring_order
   dir_parked_snoop_order
+  dir_pf_miss_use dir_pf_hit_drop dir_pf_reserve dir_pf_merge_load dir_pf_merge_store dir_probe
+  dir_pf_unused rnd_bank_pf:31 rnd_bank_pf:32:1 rnd_bank_pf:33:2:snoops=20+grant_delay=100
   rnd_bank:11 rnd_bank:12 rnd_bank:13:1 rnd_bank:14:1 rnd_bank:15:2 rnd_bank:53:3
   rnd_bank:216:1:grant_delay=20+no_retry
   rnd_bank:208:2:snoops=10+link_ready=75+grant_delay=100
@@ -39,6 +41,8 @@ declare -A corners=(
 
 # the package and the interfaces of the h build
 mapfile -t sources < <(grep -E "^rtl/(pkg|if)/" rtl/sea_h.f)
+mapfile -t pf < <(grep -E "^rtl/(pf/sea_pf_pkg|if/)" rtl/pf.f)
+sources+=("${pf[@]}")
 mapfile -t common < rtl/common.f
 mapfile -t bank < rtl/bank.f
 sources+=("${common[@]}" "${bank[@]}")

@@ -17,6 +17,11 @@ module sea_bank_tb;
   sea_ldata_if snp_data ();
   sea_ldata_if wb_data ();
   sea_bank_ctrl_if ctrl ();
+  sea_pf_req_if stride_pf ();
+  sea_pf_req_if walker_pf ();
+  sea_pf_probe_if probe ();
+  sea_pf_answer_if answer ();
+  sea_train_if train ();
 
   sea_bank #(
       .BANK_INDEX(BANK_INDEX),
@@ -26,21 +31,29 @@ module sea_bank_tb;
       .MSHRS     (MSHRS),
       .DEVICE_MEM(0)
   ) dut (
-      .clk     (tb_if.clk),
-      .rst_n   (tb_if.rst_n),
-      .req     (req),
-      .rsp     (rsp),
-      .lreq    (lreq),
-      .lrsp    (lrsp),
-      .snp     (snp),
-      .snp_data(snp_data),
-      .wb_data (wb_data),
-      .ctrl    (ctrl)
+      .clk      (tb_if.clk),
+      .rst_n    (tb_if.rst_n),
+      .req      (req),
+      .rsp      (rsp),
+      .lreq     (lreq),
+      .lrsp     (lrsp),
+      .snp      (snp),
+      .snp_data (snp_data),
+      .wb_data  (wb_data),
+      .ctrl     (ctrl),
+      .pf_fields(tb_if.pf_fields),
+      .stride_pf(stride_pf),
+      .walker_pf(walker_pf),
+      .probe    (probe),
+      .answer   (answer),
+      .train    (train)
   );
 
   sea_bank_settings settings;
   sea_bank_env env;
   sea_bank_tests tests;
+  sea_bank_pf_agent pf_agent;
+  sea_bank_pf_tests pf_tests;
   string name;
 
   initial begin
@@ -75,8 +88,10 @@ module sea_bank_tb;
     settings = new(BANK_INDEX, CAPACITY, WAYS, BANKS, MSHRS);
     env = new(tb_if, req, rsp, lreq, lrsp, snp, snp_data, wb_data, ctrl, settings);
     tests = new(env);
+    pf_agent = new(tb_if, stride_pf, walker_pf, probe, answer, train);
+    pf_tests = new(env, pf_agent);
     env.model.trace = $test$plusargs("trace");
-    if (!tests.known(name)) begin
+    if (!tests.known(name) && !pf_tests.known(name)) begin
       $display("RESULT %s FAIL (no such test)", name);
       $fatal(1, "no test named %s", name);
     end
@@ -85,11 +100,13 @@ module sea_bank_tb;
     tb_if.rst_n = 1'b0;
     fork
       env.run_ticks();
+      pf_agent.run();
     join_none
     repeat (8) @(negedge tb_if.clk);
     #2 tb_if.rst_n = 1'b1;
     fork
-      tests.run(name);
+      if (pf_tests.known(name)) pf_tests.run(name);
+      else tests.run(name);
       begin
         while (!env.stopped) begin
           @(posedge tb_if.clk);

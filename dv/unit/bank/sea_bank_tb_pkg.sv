@@ -1,5 +1,6 @@
 package sea_bank_tb_pkg;
   import sea_pkg::*;
+  import sea_pf_pkg::*;
 
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
   typedef logic [LINE_W-1:0] line_data_t;
@@ -104,5 +105,6 @@ package sea_bank_tb_pkg;
   `include "sea_bank_snooper.svh"
   `include "sea_bank_env.svh"
   `include "sea_bank_tests.svh"
+  `include "sea_bank_pf_tests.svh"
 
 endpackage

@@ -30,6 +30,13 @@ module sea_port_tb;
     report::cycle <= report::cycle + 1;
   end
 
+  // the walker unit takes every hint at once
+  sea_pf_hint_if hint[PORTS] ();
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_hint
+    assign hint[p].ready = 1'b1;
+  end
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     sea_port #(
         .PORT_INDEX(p),
@@ -73,7 +80,8 @@ module sea_port_tb;
         .s_axi_rlast  (axi[p].rlast),
         .bank_req     (port_req[p*BANKS+:BANKS]),
         .rsp          (port_rsp[p]),
-        .rsp_second   (port_rsp_second[p])
+        .rsp_second   (port_rsp_second[p]),
+        .hint         (hint[p])
     );
   end
 
