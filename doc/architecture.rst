@@ -367,8 +367,8 @@ The reserve is compared with a registered count of free MSHRs less the
 allocation of the cycle before, so the test never passes on a stale count. A
 prefetch or probe waiter is satisfied by any grant, performs nothing on the
 line and leaves the fill state as it is. Neither produces a port response: S6
-and the fill path pass a probe's result to a four-entry answer queue and drop a
-prefetch's. A bank takes a probe only while fewer than four of its probes are
+and the fill path pass a probe's result to an eight-entry answer queue and drop a
+prefetch's. A bank takes a probe only while fewer than eight of its probes are
 unanswered, so the answer queue always has room.
 
 Each fill entry records whether a prefetch or probe allocated it, with the

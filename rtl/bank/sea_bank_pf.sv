@@ -67,7 +67,7 @@ module sea_bank_pf
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned ANSWER_DEPTH = 4;
+  localparam int unsigned ANSWER_DEPTH = PROBE_ANSWER_DEPTH;
   localparam int unsigned ANSWER_COUNT_W = $clog2(ANSWER_DEPTH + 1);
   localparam int unsigned TRAIN_DEPTH = 4;
   localparam int unsigned TRAIN_COUNT_W = $clog2(TRAIN_DEPTH + 1);

@@ -15,6 +15,7 @@ package sea_bank_pkg;
   localparam int unsigned ERR_FIFO_DEPTH = 4;
   localparam int unsigned ARRIVAL_DEPTH = 2;
   localparam int unsigned SNOOP_IN_DEPTH = 2;
+  localparam int unsigned PROBE_ANSWER_DEPTH = 8;
 
   // bank arrays above this size take register-file macros
   localparam int unsigned RAM_FLOP_BITS_MAX = 1024;

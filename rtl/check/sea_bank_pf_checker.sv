@@ -1,6 +1,7 @@
 module sea_bank_pf_checker
   import sea_pkg::*;
   import sea_pf_pkg::*;
+  import sea_bank_pkg::*;
 #(
     parameter int unsigned MSHRS = 8
 ) (
@@ -13,18 +14,18 @@ module sea_bank_pf_checker
     input d2h_req_op_e             mshr_alloc_op,
     input logic                    pf_issue,
 
-    input logic          probe_valid,
-    input logic          probe_ready,
-    input probe_t        probe,
-    input logic          answer_valid,
-    input logic          answer_ready,
-    input answer_t       answer,
-    input logic    [1:0] answer_push,
-    input logic    [2:0] answer_count
+    input logic                                       probe_valid,
+    input logic                                       probe_ready,
+    input probe_t                                     probe,
+    input logic                                       answer_valid,
+    input logic                                       answer_ready,
+    input answer_t                                    answer,
+    input logic    [                             1:0] answer_push,
+    input logic    [$clog2(PROBE_ANSWER_DEPTH+1)-1:0] answer_count
 );
 
   localparam int unsigned TAGS = 1 << $bits(probe_tag_t);
-  localparam int unsigned ANSWER_DEPTH = 4;
+  localparam int unsigned ANSWER_DEPTH = PROBE_ANSWER_DEPTH;
 
   logic [$clog2(MSHRS+1)-1:0] free;
   logic [                2:0] asked_q     [TAGS];

@@ -218,15 +218,16 @@ class sea_bank_pf_tests;
   sea_bank_pf_agent agent;
   int unsigned next_tag;
   int unsigned checked;
-  logic [63:0] held_words[int unsigned][$];
+  bit held_words[int unsigned][logic [63:0]];
 
-  // the word a probe reads, in every image the model keeps of its line
+  // the word a probe reads, in every image the model keeps of its line; called every cycle the
+  // probe is outstanding, since another agent's write replaces the model's images
   function void remember_words(int unsigned key, line_addr_t line, int unsigned word);
     line_data_t image;
     model.touch(line);
     for (int unsigned i = model.base[line]; i <= model.count[line]; i++) begin
       image = model.image_after(line, i);
-      held_words[key].push_back(image[word*64+:64]);
+      held_words[key][image[word*64+:64]] = 1'b1;
     end
   endfunction
 
@@ -249,7 +250,14 @@ class sea_bank_pf_tests;
     endcase
   endfunction
 
+  // the specification's reset value of the reserve, lowered where a bank has so few MSHRs that no
+  // prefetch could ever allocate
+  function int unsigned usual_reserve();
+    return settings.mshrs_per_bank > 4 ? 4 : settings.mshrs_per_bank - 1;
+  endfunction
+
   task run(string name);
+    agent.set_fields(usual_reserve());
     env.wait_sweep();
     case (name)
       "dir_pf_miss_use": dir_pf_miss_use();
@@ -490,7 +498,7 @@ class sea_bank_pf_tests;
     foreach (held_lines[i]) home.hold_line[held_lines[i]] = 1'b0;
     foreach (serials[i]) env.wait_done(serials[i]);
     settle();
-    agent.set_fields(4);
+    agent.set_fields(usual_reserve());
   endtask
 
   // a demand load joining a prefetch mshr is served by its fill and reported once as late
@@ -615,7 +623,8 @@ class sea_bank_pf_tests;
     // a page outside the map: the probe answers DROPPED, the prefetch goes, both counted
     mapped_line = fresh_line();
     line = fresh_line();
-    agent.set_fields(4, mapped_line[LINE_ADDR_W-1:6], mapped_line[LINE_ADDR_W-1:6] + 1);
+    agent.set_fields(usual_reserve(), mapped_line[LINE_ADDR_W-1:6],
+                     mapped_line[LINE_ADDR_W-1:6] + 1);
     if (line[LINE_ADDR_W-1:6] == mapped_line[LINE_ADDR_W-1:6]) line = line + (1 << 12);
     begin
       int unsigned drops_before;
@@ -627,7 +636,7 @@ class sea_bank_pf_tests;
       expect_count("link messages of the unmapped line", home.count_line(line), 0);
       expect_count("drops of the unmapped probe and prefetch", agent.dropped - drops_before, 2);
     end
-    agent.set_fields(4);
+    agent.set_fields(usual_reserve());
   endtask
 
   // prefetched lines evicted or snooped away before use are each reported once; a line
@@ -642,8 +651,8 @@ class sea_bank_pf_tests;
       line = fresh_line(set);
       prefetched.push_back(line);
       agent.stride(line, 10 + w);
+      settle();
     end
-    settle();
     expect_count("prefetches issued", agent.issued, settings.ways);
     for (int unsigned i = 0; i < 4 * settings.ways; i++) begin
       env.wait_done(load_stream(fresh_line(set), 1));
@@ -714,6 +723,10 @@ class sea_bank_pf_tests;
               end
             endcase
           end
+          foreach (agent.outstanding[key]) begin
+            remember_words(key, agent.outstanding[key].line, agent.outstanding[key].word);
+          end
+
           // every answer's word is one its line held while the probe was outstanding
           while (agent.answers.size() > checked) begin
             answer_seen_t found;
@@ -722,10 +735,7 @@ class sea_bank_pf_tests;
             if (found.answer.status == ANSWER_OK) begin
               bit match;
               remember_words(int'(found.answer.tag), found.probe.line, found.probe.word);
-              match = 1'b0;
-              foreach (held_words[int'(found.answer.tag)][k]) begin
-                if (held_words[int'(found.answer.tag)][k] == found.answer.word) match = 1'b1;
-              end
+              match = held_words[int'(found.answer.tag)].exists(found.answer.word);
               held_words.delete(int'(found.answer.tag));
               check(match, $sformatf(
                     "probe of line %h word %0d returned %h, never held there",
