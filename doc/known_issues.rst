@@ -123,9 +123,9 @@ top-level tests, ``rnd_stress`` and ``rnd_ecc``. ``dir_axi_bursts`` does not yet
 drive one snapshot per line, per-ID order or different IDs out of order, and
 ``dir_link_credits`` starves only the request channel. The others wait for their
 features: ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and
-``rnd_flush_atomics`` for maintenance, ``dir_prefetch_store_snoop``,
-``dir_walker_bounds``, ``dir_stride_engine`` and ``perf_prefetch`` for the
-prefetchers. The D-build tests are written but have not run (see D build above).
+``rnd_flush_atomics`` for maintenance. ``dir_prefetch_store_snoop``,
+``dir_walker_bounds``, ``dir_stride_engine`` and ``perf_prefetch`` are not
+written, although the prefetchers are now connected. The D-build tests are written but have not run (see D build above).
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses
@@ -202,6 +202,15 @@ Known weaknesses
      - A flagged line is reported unused when S3 evicts it or a snoop
        invalidates it. One dropped by an uncorrectable data error in S6 is not
        reported.
+   * - late and used for one line
+     - A demand request that joins a prefetch fill entry after the entry has
+       installed its line but before it settles counts as late, and on its
+       re-entry it hits the flagged line and counts as used as well. The window
+       is the one or two cycles between install and settle.
+   * - prefetch intake timing
+     - The map check of a prefetch or probe and the test for a port request sit
+       on the wait buffer allocation path in the same cycle. The path has not
+       been through synthesis.
    * - prefetch unit models
      - The transaction-level models of the stride and walker unit testbenches
        were written by the units' designer from the specification, not
