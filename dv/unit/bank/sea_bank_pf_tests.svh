@@ -220,12 +220,13 @@ class sea_bank_pf_tests;
   int unsigned checked;
   bit held_words[int unsigned][logic [63:0]];
 
-  // the word a probe reads, in every image the model keeps of its line; called every cycle the
-  // probe is outstanding, since another agent's write replaces the model's images
+  // the word a probe reads, in every image its line can hold now (after some prefix of the
+  // accepted requests that covers the answered ones); called every cycle the probe is
+  // outstanding
   function void remember_words(int unsigned key, line_addr_t line, int unsigned word);
     line_data_t image;
     model.touch(line);
-    for (int unsigned i = model.base[line]; i <= model.count[line]; i++) begin
+    for (int unsigned i = model.done_max[line]; i <= model.count[line]; i++) begin
       image = model.image_after(line, i);
       held_words[key][image[word*64+:64]] = 1'b1;
     end
@@ -708,7 +709,11 @@ class sea_bank_pf_tests;
           if (env.req_vif.valid && env.req_vif.ready && seen.size() < 64) begin
             seen.push_back(env.req_vif.req.line);
           end
-          if (seen.size() > 0 && $urandom_range(99) < 6) begin
+          // a bank with few MSHRs takes prefetches slowly, so the inputs are kept short
+          if (seen.size() > 0 && $urandom_range(
+                  99
+              ) < 6 && agent.stride_queue.size() < 4 && agent.walker_queue.size() < 4 &&
+                  agent.probe_queue.size() < 4) begin
             line_addr_t line;
             line = seen[$urandom_range(seen.size()-1)];
             case ($urandom_range(
