@@ -26,12 +26,12 @@ Features not built
        top-level tests in ``dv/tests/sea_test_dbuild.svh`` are written but not
        registered and have never run.
    * - stride prefetchers and pointer walkers
-     - ``sea_pf_stride`` and ``sea_pf_walker`` are written and pass their unit
-       testbenches, but are not connected to the banks, ports or registers.
-       At the top, well-formed hints are answered OKAY and dropped, the bank
-       answers PREFETCH and PROBE requests with SLVERR and sends no training
-       events, and the CNT_PF_* counters count nothing. The tag has no stream ID
-       of a prefetched line, which an unused-eviction event needs.
+     - Connected to the banks, ports and registers, and the bank's side passes
+       its unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
+       ``rnd_bank_pf``). PF_CTRL resets with both enables clear, so the
+       top-level tests run without prefetching, and no top-level test drives
+       prefetching yet. The acceptance figures (coverage and accuracy) are not
+       measured.
    * - maintenance operations
      - ``sea_maint`` drives the banks' line operations through
        ``sea_bank_op_arb``, and the bank performs them (bank unit dir_op_line,
@@ -151,10 +151,10 @@ Planned tests not written
 -------------------------
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
-exist yet. The H-build one is ``dir_hints``, a directed top-level test. The
-others wait for their features: ``dir_prefetch_store_snoop``,
-``dir_walker_bounds``, ``dir_stride_engine`` and ``perf_prefetch`` for the
-prefetchers. The D-build tests are written but have not run (see D build above).
+exist yet. The H-build one is ``dir_hints``, a directed top-level test.
+``dir_prefetch_store_snoop``, ``dir_walker_bounds``, ``dir_stride_engine`` and
+``perf_prefetch`` are not written, although the prefetchers are now connected.
+The D-build tests are written but have not run (see D build above).
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses
@@ -271,6 +271,24 @@ Known weaknesses
        GrantPending as it generates a snoop. Only the directed test
        ``dir_grant_pending_retry`` uses that mode. Its injections are single-bit only, and double-bit errors under
        traffic wait for ``rnd_ecc``.
+   * - hidden latency of a used line
+     - CNT_LAT_HIDDEN adds, for a first use, the bank's average fill latency of
+       prefetch entries rather than the fill latency of that line, because the
+       tag entry keeps no latency. Timeliness from the counters is therefore an
+       estimate.
+   * - unused prefetched lines
+     - A flagged line is reported unused when S3 evicts it or a snoop
+       invalidates it. One dropped by an uncorrectable data error in S6 is not
+       reported.
+   * - late and used for one line
+     - A demand request that joins a prefetch fill entry after the entry has
+       installed its line but before it settles counts as late, and on its
+       re-entry it hits the flagged line and counts as used as well. The window
+       is the one or two cycles between install and settle.
+   * - prefetch intake timing
+     - The map check of a prefetch or probe and the test for a port request sit
+       on the wait buffer allocation path in the same cycle. The path has not
+       been through synthesis.
    * - prefetch unit models
      - The transaction-level models of the stride and walker unit testbenches
        were written by the units' designer from the specification, not

@@ -17,4 +17,5 @@ rtl/bank/sea_bank_data.sv
 rtl/bank/sea_bank_arb.sv
 rtl/bank/sea_bank_ops.sv
 rtl/bank/sea_bank_op_arb.sv
+rtl/bank/sea_bank_pf.sv
 rtl/bank/sea_bank.sv

@@ -18,6 +18,7 @@ package sea_bank_pkg;
   // line operation completions: one a cycle from s6 and one from a WbAck, against one a cycle
   // out; at most an op per cycle passes s3 and eight victim entries can owe one, so twelve fit
   localparam int unsigned OP_DONE_DEPTH = 16;
+  localparam int unsigned PROBE_ANSWER_DEPTH = 8;
 
   // bank arrays above this size take register-file macros
   localparam int unsigned RAM_FLOP_BITS_MAX = 1024;
@@ -101,15 +102,16 @@ package sea_bank_pkg;
   } owner_t;
 
   typedef struct packed {
-    logic [TAG_MAX_W-1:0] tag;
-    pf_src_e              pf_src;
-    logic                 prefetched;
-    logic                 poison;
-    owner_e               owner;
-    mesi_e                state;
+    logic [TAG_MAX_W-1:0]   tag;
+    logic [STREAM_ID_W-1:0] pf_stream;
+    pf_src_e                pf_src;
+    logic                   prefetched;
+    logic                   poison;
+    owner_e                 owner;
+    mesi_e                  state;
   } tag_entry_t;
 
-  localparam int unsigned TAG_FLAGS_W = 6;
+  localparam int unsigned TAG_FLAGS_W = 6 + STREAM_ID_W;
 
   typedef struct packed {
     op_kind_e              kind;

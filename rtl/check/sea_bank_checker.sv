@@ -69,7 +69,9 @@ module sea_bank_checker
     input logic                                        victim_s3_available,
     input logic                                        victim_alloc_s6,
     input logic                                        victim_s6_available,
+    // a wait entry taken by a port request, a prefetch or a probe, and its request
     input logic                                        port_take,
+    input bank_req_t                                   take_req,
     input logic                                        wait_available,
     input logic      [                 WAIT_IDX_W-1:0] wait_index,
     input logic                                        append_valid,
@@ -317,7 +319,7 @@ module sea_bank_checker
   assert_wait_alloc :
   assert property (wait_alloc |-> wait_available);
   assert_wait_alloc_one :
-  assert property (port_take |-> wait_alloc && wait_alloc_req == req);
+  assert property (port_take |-> wait_alloc && wait_alloc_req == take_req);
   assert_snoop_retry_room :
   assert property (snoop_retry_push |-> snoop_retry_room);
 
@@ -498,7 +500,8 @@ module sea_bank_checker
   assign fill_in_order = !older_waiting(pending_q, decided_q, fill_entry);
 
   assert_s3_line_order :
-  assert property (s3_performs |-> s3_in_order);
+  // a prefetch discarded at s3 changes nothing and answers nobody, so it may pass a waiter
+  assert property (s3_performs && s3_op.req.op != REQ_PREFETCH |-> s3_in_order);
   assert_fill_line_order :
   assert property (fill_free |-> fill_in_order);
 
