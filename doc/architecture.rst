@@ -329,6 +329,40 @@ Misses, fills, waits and victims
        that cycle is taken from S6 instead. DirtyEvict data streams from the RAM
        in the cycles the snoop reads leave free.
 
+Device memory lines (D build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line whose page is in the device window (``DEV_BASE`` to ``DEV_LIMIT``) is a
+device memory line. The bank compares the line with the window when an MSHR or a
+victim entry is allocated and keeps the result with the entry.
+
+An MSHR of a device memory line starts without a bias. Before it can be sent it
+asks ``sea_bias`` (``sea_bias_bank_if``), one lookup in flight per MSHR and one
+new lookup a cycle per bank. A host-bias answer sends the request to the home as
+for host memory. A device-bias answer reads the line over ``sea_devmem_bank_if``
+instead. Its two beats enter the fill buffer through the port the grant data
+uses, and the first beat counts as a grant of E with data, so the fill path
+installs E, or M after a store or atomic, with the owner bit set to device. A
+device beat is taken only in a cycle in which no link grant or data beat enters
+the bank, and ``fill_ready`` holds it in ``sea_devmem`` otherwise.
+
+Every fill buffer entry is compared each cycle with the two pages that the flip
+contexts mark. An MSHR whose entry matches is not sent to either memory and does
+not look up. If it is not yet sent, it also drops the bias it had, and asks again
+once the mark is gone. An answer to a lookup that was dropped in this way is
+ignored, so no miss leaves under a bias that a flip has changed. A lookup or a
+read that has been offered is held until it is taken, except that a mark on its
+page withdraws it.
+
+A dirty victim of a device memory line, in either bias, is written to device
+memory. The victim buffer reads the line from its RAM once per beat, in cycles
+that snoop answers and the DirtyEvict stream leave free, and offers the two beats
+on ``wr_*`` from one beat register. The entry then waits for ``wr_done`` as a
+host victim waits for WbAck. If a SnpInv answer takes the data of an entry
+whose second beat has been taken, the bank sends ``cancel`` for it, unless the
+write's done has already arrived. A snoop that finds a device-bias line in the
+cache is logged as a protocol error and answered RspI, and the line is kept.
+
 Responses and link data
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -475,8 +509,9 @@ at its acceptance, and the head waits while any queued or in-flight write to its
 line has an older stamp. ``READ_SLOTS`` (32) slots hold the reads in flight, and
 the slot number is the ARID. Read data enters a one-line stage that sends a fill
 as two beats to its bank, host read data as two d2h DATA beats, or the table line
-to ``sea_bias``. A fill or a host read holds the stage for two cycles, so reads
-return at most a line every two cycles. ``m_axi_ruser[0]`` or an error response
+to ``sea_bias``. A fill or a host read holds the stage for two cycles, or longer
+while the bank or the d2h DATA channel is not ready, so reads return at most a
+line every two cycles. ``m_axi_ruser[0]`` or an error response
 poisons the beats, and an error response is logged as ERR_DECODE before the first
 beat leaves.
 
@@ -558,10 +593,11 @@ are link line addresses. Valid/ready pairs follow the AXI handshake rules.
      - bank
      - 42, 7
      - the line and the MSHR that waits for it
-   * - ``fill_valid``
-     - dev
-     - 1
-     - one fill beat, sunk every cycle, beat 0 in one cycle and beat 1 in the next
+   * - ``fill_valid``, ``fill_ready``
+     - dev, bank
+     - 1, 1
+     - one fill beat, beat 0 then beat 1, taken in a cycle without a link data
+       beat or grant for the bank
    * - ``fill_beat``, ``fill_mshr``, ``fill_poison``, ``fill_data``
      - dev
      - 1, 7, 1, 256
@@ -606,6 +642,10 @@ are link line addresses. Valid/ready pairs follow the AXI handshake rules.
      - bias
      - 1, 7, 1
      - the answer, sunk every cycle, tagged by MSHR, 1 for device bias
+   * - ``dev_window``
+     - bias
+     - 72
+     - the device window, which decides whether a line is device memory
    * - ``mark_valid``, ``mark_page``
      - bias
      - 2, 2 x 36

@@ -16,15 +16,17 @@ Features not built
    * - Item
      - Status
    * - D build
-     - ``sea_devmem`` and ``sea_bias`` are written and pass their unit
-       testbench (``dv/unit/devmem``), and the testbench has a device memory
-       model and the home's device side with their self-tests. They are not yet
-       connected to the bank, the host agent, the registers or ``sea_top``, and
-       the bank has no owner bit, device-memory fills or device victim writes.
-       ``DEVICE_MEM=1`` therefore still stops elaboration of ``sea_top`` with an
-       error message, lint and elab of the D build cannot run, and the D-build
-       top-level tests in ``dv/tests/sea_test_dbuild.svh`` are written but not
-       registered and have never run.
+     - ``sea_devmem`` and ``sea_bias`` are connected to the banks, the host
+       agent, the registers and the master ports of ``sea_top``, and
+       ``DEVICE_MEM=1`` builds. Misses to the device window look up bias, device
+       bias reads and fills from device memory, and dirty device memory victims
+       are written to device memory. The flip contexts' clean-invalidates do not
+       reach the banks, so a flip that must flush a page never ends, and with it
+       a host request to a device-bias page, a software flip of a page whose bias
+       differs and every test that needs either. No bias cache hit or miss
+       counter has a register. ``dv/run_top.sh d_small smoke:1`` passes, and
+       the D-build tests of ``dv/tests/sea_test_dbuild.svh`` are not registered
+       in this branch.
    * - stride prefetchers and pointer walkers
      - ``sea_pf_stride`` and ``sea_pf_walker`` are written and pass their unit
        testbenches, but are not connected to the banks, ports or registers.
@@ -174,9 +176,23 @@ Known weaknesses
      - The ports answer SLVERR to AxSIZE above 5 and to AxBURST 3, which the
        specification's list of malformed bursts does not name.
    * - host agent checks
-     - A BiasGrant is passed on without checking that a BiasAcquire is
-       outstanding, host write data tag bits above [5:0] are not checked, and
-       the H build ignores an h2d REQ instead of logging it.
+     - Host write data tag bits above [5:0] are not checked, and the H build
+       ignores an h2d REQ instead of logging it.
+   * - device memory fills
+     - A bank takes one fill beat a cycle, and a device memory beat enters only
+       in a cycle without a link grant or data beat for that bank. A long run of
+       link data into one bank therefore holds the read data stage of
+       ``sea_devmem``, and with it device fills and host reads for every bank.
+       No bound on that wait is derived.
+   * - device-bias snoops in buffers
+     - A snoop to a device-bias line is answered as a protocol error only when
+       the line is in the cache. A victim or fill buffer entry of such a line
+       answers the snoop as it would for a host-bias line. The home never
+       snoops device-bias lines, so only a faulty home reaches this case.
+   * - withdrawn bank offers
+     - A bias lookup or device memory read offered by a bank and not yet taken
+       is withdrawn when a flip marks its page, which departs from the AXI
+       rule that a valid is held until its ready.
    * - device memory unit
      - A write-queue head waiting on a same-line write blocks the whole queue
        for up to a write latency, flip writebacks included, and the read queue
@@ -184,8 +200,8 @@ Known weaknesses
        bias-cache miss stalls all lookups for a table read. A host request
        waiting for a busy host flip context has no derived bound. A table read
        error during a flip to device bias ends the flip without a table write
-       and without an error in FLIP_STATUS. Unsolicited BiasGrant and host
-       write data are ignored rather than logged.
+       and without an error in FLIP_STATUS. Unsolicited host write data are
+       ignored rather than logged.
    * - flip bound conditions
      - ``T_flip`` assumes that victim entries held by host-memory DirtyEvicts
        free within one write latency, while they wait for the home's WbAck.

@@ -5,8 +5,16 @@ rtl/check/sea_maint_checker.sv
 rtl/check/sea_regs_binds.sv
 rtl/check/sea_host_binds.sv
 rtl/check/sea_bank_checker.sv
+rtl/check/sea_mshr_bias_checker.sv
+rtl/check/sea_victim_device_checker.sv
 rtl/check/sea_bank_binds.sv
 rtl/check/sea_port_checker.sv
 rtl/check/sea_port_answer_checker.sv
 rtl/check/sea_xbar_checker.sv
 rtl/check/sea_port_binds.sv
+rtl/check/sea_devmem_checker.sv
+rtl/check/sea_devmem_read_checker.sv
+rtl/check/sea_devmem_host_checker.sv
+rtl/check/sea_bias_checker.sv
+rtl/check/sea_bias_flip_checker.sv
+rtl/check/sea_devmem_binds.sv

@@ -7,7 +7,7 @@ export TMPDIR=/tmp
 
 out=build/elab
 mkdir -p "$out"
-corners=(h_small h_default)
+corners=(h_small h_default d_small d_default)
 failed=0
 passed=0
 

@@ -6,14 +6,14 @@ source scripts/corners.sh
 
 out=build/lint
 mkdir -p "$out"
-corners=(h_small h_default h_large)
+corners=(h_small h_default h_large d_small d_default d_large)
 failed=0
 passed=0
 
 for corner in "${corners[@]}"; do
   params=$(sea_corner_params "$corner")
 
-  if verilator --lint-only -Wall --top-module sea_top $params rtl/sea_lint.vlt \
+  if verilator --lint-only -Wall --top-module sea_top $params rtl/sea_lint.vlt rtl/devmem/sea_devmem_lint.vlt \
       -f rtl/sea_h.f -f rtl/sea_check.f > "$out/verilator_$corner.txt" 2>&1; then
     echo "lint verilator $corner: clean"
     passed=$((passed + 1))

@@ -9,16 +9,18 @@ module sea_bank
     parameter int unsigned MSHRS      = 96,
     parameter bit          DEVICE_MEM = 1'b1
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-          sea_req_if.dst        req,
-          sea_rsp_if.src        rsp,
-          sea_lreq_if.bank      lreq,
-          sea_lrsp_if.bank      lrsp,
-          sea_snp_if.bank       snp,
-          sea_ldata_if.bank     snp_data,
-          sea_ldata_if.bank     wb_data,
-          sea_bank_ctrl_if.bank ctrl
+    input logic                   clk,
+    input logic                   rst_n,
+          sea_req_if.dst          req,
+          sea_rsp_if.src          rsp,
+          sea_lreq_if.bank        lreq,
+          sea_lrsp_if.bank        lrsp,
+          sea_snp_if.bank         snp,
+          sea_ldata_if.bank       snp_data,
+          sea_ldata_if.bank       wb_data,
+          sea_bank_ctrl_if.bank   ctrl,
+          sea_devmem_bank_if.bank devmem,
+          sea_bias_bank_if.bank   bias
 );
 
   localparam int unsigned SETS = CAPACITY / LINE_BYTES / WAYS / BANKS;
@@ -349,11 +351,51 @@ module sea_bank
   logic         [                         3:0]                  port_in_flight;
   logic         [                         3:0]                  snoops_in_flight;
 
+  // device memory and bias (d build)
+  logic                                                         alloc_device;
+  logic                                                         victim_s3_device;
+  logic                                                         victim_s6_device;
+  logic         [                   FILLS-1:0]                  fill_marked;
+  owner_e                                                       grant_owner;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
+  logic         [          MSHRS_PER_BANK-1:0]                  mshr_device;
+  logic         [        VICTIMS_PER_BANK-1:0]                  victim_device;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                         device_write_sent;
+
   // injection
   logic                                                         inject_tag;
   logic                                                         inject_data;
   logic                                                         tag_inject_applied;
   logic                                                         data_inject_applied;
+
+  // device window lines and the fill entries whose page a flip holds
+  function automatic logic in_device_window(window_t window, logic [PAGE_W-1:0] page);
+    return page >= window.base && page < window.limit;
+  endfunction
+
+  assign alloc_device = DEVICE_MEM && in_device_window(
+      bias.dev_window, s3_op.req.line[LINE_ADDR_W-1:LINE_ADDR_W-PAGE_W]
+  );
+  assign victim_s3_device = DEVICE_MEM && in_device_window(
+      bias.dev_window, victim_alloc_s3_line[LINE_ADDR_W-1:LINE_ADDR_W-PAGE_W]
+  );
+  assign victim_s6_device = DEVICE_MEM && in_device_window(
+      bias.dev_window, victim_alloc_s6_line[LINE_ADDR_W-1:LINE_ADDR_W-PAGE_W]
+  );
+
+  always_comb begin
+    fill_marked = '0;
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      for (int unsigned c = 0; c < sea_devmem_pkg::FLIP_CONTEXTS; c++) begin
+        if (DEVICE_MEM && bias.mark_valid[c]
+            && bias.mark_page[c] == fill_line[f][LINE_ADDR_W-1:LINE_ADDR_W-PAGE_W]) begin
+          fill_marked[f] = 1'b1;
+        end
+      end
+    end
+  end
 
   sea_bank_sweep #(
       .SETS(SETS)
@@ -1109,12 +1151,14 @@ module sea_bank
       .entry_copy_lost  (fill_copy_lost),
       .entry_settled    (fill_settled),
       .entry_parked     (fill_parked),
-      .entry_released   (fill_released)
+      .entry_released   (fill_released),
+      .grant_owner      (grant_owner)
   );
 
   sea_victim_buf #(
       .BANK_INDEX(BANK_INDEX),
-      .FILLS     (FILLS)
+      .FILLS     (FILLS),
+      .DEVICE_MEM(DEVICE_MEM)
   ) u_victim (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -1158,13 +1202,29 @@ module sea_bank
       .entry_snooped       (victim_snooped),
       .entry_poison        (victim_entry_poison),
       .entry_released      (victim_released),
-      .entry_acked         (victim_acked)
+      .entry_acked         (victim_acked),
+      .alloc_s6_device     (victim_s6_device),
+      .alloc_s3_device     (victim_s3_device),
+      .write_valid         (devmem.wr_valid),
+      .write_ready         (devmem.wr_ready),
+      .write_line          (devmem.wr_line),
+      .write_victim        (devmem.wr_victim),
+      .write_beat          (devmem.wr_beat),
+      .write_poison        (devmem.wr_poison),
+      .write_data          (devmem.wr_data),
+      .cancel_valid        (devmem.cancel_valid),
+      .cancel_victim       (devmem.cancel_victim),
+      .write_done          (devmem.wr_done),
+      .write_done_victim   (devmem.wr_done_victim),
+      .write_sent          (device_write_sent),
+      .entry_device        (victim_device)
   );
 
   sea_mshr_slice #(
       .BANK_INDEX(BANK_INDEX),
       .ENTRIES   (MSHRS_PER_BANK),
-      .FILLS     (FILLS)
+      .FILLS     (FILLS),
+      .DEVICE_MEM(DEVICE_MEM)
   ) u_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -1200,7 +1260,28 @@ module sea_bank
       .event_writeback  (event_writeback),
       .event_retry      (event_retry),
       .lreq             (lreq),
-      .lrsp             (lrsp)
+      .lrsp             (lrsp),
+      .alloc_device     (alloc_device),
+      .fill_marked      (fill_marked),
+      .lookup_valid     (bias.lookup_valid),
+      .lookup_ready     (bias.lookup_ready),
+      .lookup_line      (bias.lookup_line),
+      .lookup_mshr      (bias.lookup_mshr),
+      .answer_valid     (bias.answer_valid),
+      .answer_mshr      (bias.answer_mshr),
+      .answer_device    (bias.answer_device),
+      .read_valid       (devmem.rd_valid),
+      .read_ready       (devmem.rd_ready),
+      .read_line        (devmem.rd_line),
+      .read_mshr        (devmem.rd_mshr),
+      .read_beat_valid  (devmem.fill_valid),
+      .read_beat_ready  (devmem.fill_ready),
+      .read_beat_index  (devmem.fill_beat),
+      .read_beat_mshr   (devmem.fill_mshr),
+      .read_beat_poison (devmem.fill_poison),
+      .read_beat_data   (devmem.fill_data),
+      .grant_owner      (grant_owner),
+      .entry_device     (mshr_device)
   );
 
   // snoops to retry after a tag repair
@@ -1313,7 +1394,7 @@ module sea_bank
   assign ctrl.events.hit       = event_hit;
   assign ctrl.events.miss      = event_miss;
   assign ctrl.events.snoop     = snp.snp_valid && snp.snp_ready;
-  assign ctrl.events.writeback = event_writeback;
+  assign ctrl.events.writeback = event_writeback || device_write_sent;
   assign ctrl.events.retry     = event_retry;
 
 endmodule

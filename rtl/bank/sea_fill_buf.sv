@@ -114,8 +114,11 @@ module sea_fill_buf
     output logic [FILLS-1:0]                  entry_copy_lost,
     output logic [FILLS-1:0]                  entry_settled,
     output logic [FILLS-1:0]                  entry_parked,
-    output logic                              entry_released
+    output logic                              entry_released,
     // verilator lint_on UNUSEDSIGNAL
+
+    // owner of the line a grant brings, device for device memory fills
+    input owner_e grant_owner
 );
 
   typedef enum logic [1:0] {
@@ -143,6 +146,7 @@ module sea_fill_buf
   logic          [      F-1:0]                  copy_lost_q;
   logic          [      F-1:0]                  granted_q;
   mesi_e                                        state_q           [F];
+  owner_e                                       owner_q           [F];
   logic          [      F-1:0][            1:0] poison_q;
   logic          [        1:0][     BEAT_W-1:0] ram_data;
   logic          [        1:0]                  ram_write;
@@ -433,7 +437,7 @@ module sea_fill_buf
     install_entry        <= '0;
     install_entry.tag    <= TAG_MAX_W'(line_q[active_index_q] >> (SET_W + BANK_W));
     install_entry.state  <= active_state;
-    install_entry.owner  <= OWNER_HOST;
+    install_entry.owner  <= owner_q[active_index_q];
     install_entry.poison <= active_poison;
   end
 
@@ -539,6 +543,7 @@ module sea_fill_buf
       for (int unsigned f = 0; f < F; f++) begin
         phase_q[f] <= FILL_WAIT;
         state_q[f] <= MESI_I;
+        owner_q[f] <= OWNER_HOST;
       end
     end else begin
       for (int unsigned f = 0; f < F; f++) begin
@@ -556,6 +561,7 @@ module sea_fill_buf
         parked_q[alloc_target[INDEX_W-1:0]]      <= 1'b0;
         release_q[alloc_target[INDEX_W-1:0]]     <= 1'b0;
         state_q[alloc_target[INDEX_W-1:0]]       <= alloc_upgrade ? MESI_S : MESI_I;
+        owner_q[alloc_target[INDEX_W-1:0]]       <= OWNER_HOST;
       end
 
       if (copy_q && (copy_left_q & ~copy_write) == '0) begin
@@ -568,6 +574,7 @@ module sea_fill_buf
       if (grant_valid) begin
         granted_q[grant_fill[INDEX_W-1:0]] <= 1'b1;
         state_q[grant_fill[INDEX_W-1:0]]   <= grant_state;
+        owner_q[grant_fill[INDEX_W-1:0]]   <= grant_owner;
       end
       // a snoop meeting any part of a grant waits for the rest of it
       if (beat_valid) granted_q[beat_fill[INDEX_W-1:0]] <= 1'b1;

@@ -4,7 +4,8 @@ module sea_mshr_slice
 #(
     parameter int unsigned BANK_INDEX = 0,
     parameter int unsigned ENTRIES    = 8,
-    parameter int unsigned FILLS      = 10
+    parameter int unsigned FILLS      = 10,
+    parameter bit          DEVICE_MEM = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,7 +51,36 @@ module sea_mshr_slice
     output logic event_retry,
 
     sea_lreq_if.bank lreq,
-    sea_lrsp_if.bank lrsp
+    sea_lrsp_if.bank lrsp,
+
+    // d build: the new entry's line is in the device window, and the fill entries whose page a
+    // flip holds
+    input logic             alloc_device,
+    input logic [FILLS-1:0] fill_marked,
+
+    // d build: bias lookups and their answers
+    output logic                   lookup_valid,
+    input  logic                   lookup_ready,
+    output logic [LINE_ADDR_W-1:0] lookup_line,
+    output logic [ MSHR_IDX_W-1:0] lookup_mshr,
+    input  logic                   answer_valid,
+    input  logic [ MSHR_IDX_W-1:0] answer_mshr,
+    input  logic                   answer_device,
+
+    // d build: device memory reads and their beats
+    output logic                   read_valid,
+    input  logic                   read_ready,
+    output logic [LINE_ADDR_W-1:0] read_line,
+    output logic [ MSHR_IDX_W-1:0] read_mshr,
+    input  logic                   read_beat_valid,
+    output logic                   read_beat_ready,
+    input  logic                   read_beat_index,
+    input  logic [ MSHR_IDX_W-1:0] read_beat_mshr,
+    input  logic                   read_beat_poison,
+    input  logic [     BEAT_W-1:0] read_beat_data,
+
+    output owner_e               grant_owner,
+    output logic   [ENTRIES-1:0] entry_device
 );
 
   localparam int unsigned M = ENTRIES;
@@ -83,6 +113,44 @@ module sea_mshr_slice
 
   logic        [INDEX_W-1:0]                 alloc_index;
 
+  // bias of each entry's line: host memory and host-bias lines go to the home, device-bias
+  // lines to device memory
+  typedef enum logic [1:0] {
+    BIAS_UNKNOWN = 2'd0,
+    BIAS_ASKED   = 2'd1,
+    BIAS_HOST    = 2'd2,
+    BIAS_DEVICE  = 2'd3
+  } bias_state_e;
+
+  bias_state_e               bias_q              [M];
+  logic        [      M-1:0] owed_q;
+  logic        [      M-1:0] window_q;
+  logic        [      M-1:0] marked;
+  logic                      lookup_found;
+  logic        [INDEX_W-1:0] lookup_index;
+  logic                      answer_hit;
+  logic        [INDEX_W-1:0] answer_index;
+  logic                      read_found;
+  logic        [      M-1:0] lookup_want;
+  logic        [      M-1:0] read_want;
+  logic                      lookup_held_q;
+  logic        [INDEX_W-1:0] lookup_held_index_q;
+  logic                      read_held_q;
+  logic        [INDEX_W-1:0] read_held_index_q;
+  logic        [INDEX_W-1:0] read_index;
+  logic                      read_take;
+  logic        [INDEX_W-1:0] read_beat_entry;
+  logic                      link_beat;
+  logic                      device_grant;
+
+  // grants and beats of either source
+  logic                      grant_hit;
+  logic        [INDEX_W-1:0] grant_index;
+  logic                      grant_with_data;
+  logic                      any_beat;
+  logic        [INDEX_W-1:0] any_beat_index;
+  logic                      any_beat_number;
+
   always_comb begin
     alloc_available = 1'b0;
     alloc_index     = '0;
@@ -109,25 +177,44 @@ module sea_mshr_slice
   assign victim_ack_valid = lrsp.rsp_valid && lrsp.rsp.tag.victim && lrsp.rsp.op == HRSP_WB_ACK;
   assign victim_ack_index = lrsp.rsp.tag.index[VICTIM_IDX_W-1:0];
 
-  assign grant_valid = rsp_hit && is_grant;
-  assign grant_fill = fill_q[rsp_index];
+  // a device memory beat enters only in a cycle without a link grant or beat for the bank;
+  // its beat 0 is the entry's grant, E with data
+  assign link_beat = data_hit;
+  assign read_beat_entry = read_beat_mshr[INDEX_W-1:0];
+  assign read_take = DEVICE_MEM && read_beat_valid && !data_hit && !rsp_hit;
+  assign read_beat_ready = DEVICE_MEM && !data_hit && !rsp_hit;
+  assign device_grant = read_take && !read_beat_index;
+
+  assign grant_hit = (rsp_hit && is_grant) || device_grant;
+  assign grant_index = device_grant ? read_beat_entry : rsp_index;
+  assign grant_with_data = device_grant || lrsp.rsp.with_data;
+  assign any_beat = link_beat || read_take;
+  assign any_beat_index = read_take ? read_beat_entry : data_index;
+  assign any_beat_number = read_take ? read_beat_index : lrsp.data_beat;
+
+  assign grant_valid = grant_hit;
+  assign grant_fill = fill_q[grant_index];
+  assign grant_owner = device_grant ? OWNER_DEVICE : OWNER_HOST;
   always_comb begin
-    unique case (lrsp.rsp.op)
-      HRSP_GRANT_S: grant_state = MESI_S;
-      HRSP_GRANT_E: grant_state = MESI_E;
-      default:      grant_state = MESI_M;
-    endcase
+    if (device_grant) grant_state = MESI_E;
+    else begin
+      unique case (lrsp.rsp.op)
+        HRSP_GRANT_S: grant_state = MESI_S;
+        HRSP_GRANT_E: grant_state = MESI_E;
+        default:      grant_state = MESI_M;
+      endcase
+    end
   end
 
   assign retry_valid = rsp_hit && lrsp.rsp.op == HRSP_RETRY;
   assign retry_fill  = fill_q[rsp_index];
   assign event_retry = retry_valid;
 
-  assign beat_valid  = data_hit;
-  assign beat_fill   = fill_q[data_index];
-  assign beat_index  = lrsp.data_beat;
-  assign beat_data   = lrsp.data;
-  assign beat_poison = lrsp.data_poison;
+  assign beat_valid  = any_beat;
+  assign beat_fill   = fill_q[any_beat_index];
+  assign beat_index  = any_beat_number;
+  assign beat_data   = read_take ? read_beat_data : lrsp.data;
+  assign beat_poison = read_take ? read_beat_poison : lrsp.data_poison;
 
   // the entry frees once the grant and every beat it brings are in
   always_comb begin
@@ -138,11 +225,11 @@ module sea_mshr_slice
       granted   = granted_q[m];
       with_data = with_data_q[m];
       beats     = beats_q[m];
-      if (grant_valid && rsp_index == INDEX_W'(m)) begin
+      if (grant_hit && grant_index == INDEX_W'(m)) begin
         granted   = 1'b1;
-        with_data = lrsp.rsp.with_data;
+        with_data = grant_with_data;
       end
-      if (data_hit && data_index == INDEX_W'(m)) beats[lrsp.data_beat] = 1'b1;
+      if (any_beat && any_beat_index == INDEX_W'(m)) beats[any_beat_number] = 1'b1;
       done_now[m] = valid_q[m] && granted && (!with_data || beats == 2'b11);
     end
   end
@@ -166,13 +253,14 @@ module sea_mshr_slice
       beats_q     <= '0;
       gen_q       <= '0;
     end else begin
-      if (grant_valid) begin
-        granted_q[rsp_index]   <= 1'b1;
-        with_data_q[rsp_index] <= lrsp.rsp.with_data;
+      if (grant_hit) begin
+        granted_q[grant_index]   <= 1'b1;
+        with_data_q[grant_index] <= grant_with_data;
       end
       if (retry_valid) sent_q[rsp_index] <= 1'b0;
-      if (data_hit) beats_q[data_index][lrsp.data_beat] <= 1'b1;
+      if (any_beat) beats_q[any_beat_index][any_beat_number] <= 1'b1;
       if (fifo_push && !pick_victim) sent_q[mshr_send_index] <= 1'b1;
+      if (read_valid && read_ready) sent_q[read_index] <= 1'b1;
       for (int unsigned m = 0; m < M; m++) begin
         if (done_now[m]) valid_q[m] <= 1'b0;
       end
@@ -205,7 +293,7 @@ module sea_mshr_slice
     mshr_send_valid = 1'b0;
     mshr_send_index = '0;
     for (int m = int'(M) - 1; m >= 0; m--) begin
-      if (valid_q[m] && !sent_q[m] && !granted_q[m]
+      if (valid_q[m] && !sent_q[m] && !granted_q[m] && bias_q[m] == BIAS_HOST && !marked[m]
           && (op_q[m] != DREQ_UPGRADE || fill_local_ready[fill_q[m][FILL_W-1:0]])) begin
         mshr_send_valid = 1'b1;
         mshr_send_index = INDEX_W'(m);
@@ -241,6 +329,102 @@ module sea_mshr_slice
   always_ff @(posedge clk) begin
     if (!rst_n) prefer_victim_q <= 1'b0;
     else if (fifo_push) prefer_victim_q <= !pick_victim;
+  end
+
+  // bias lookups, one outstanding per entry. an unsent entry whose page a flip marks forgets
+  // its bias and asks again once the mark is gone, so no miss leaves under a bias the flip
+  // has changed; an answer that arrives for a forgotten lookup is dropped
+  for (genvar m = 0; m < M; m++) begin : g_marked
+    assign marked[m] = DEVICE_MEM && fill_marked[fill_q[m][FILL_W-1:0]];
+  end
+
+  // a lookup or read offered and not yet taken keeps its entry, unless a mark on its page
+  // withdraws it
+  always_comb begin
+    lookup_found = 1'b0;
+    lookup_index = '0;
+    read_found   = 1'b0;
+    read_index   = '0;
+    for (int m = int'(M) - 1; m >= 0; m--) begin
+      if (lookup_want[m]) begin
+        lookup_found = 1'b1;
+        lookup_index = INDEX_W'(m);
+      end
+      if (read_want[m]) begin
+        read_found = 1'b1;
+        read_index = INDEX_W'(m);
+      end
+    end
+    if (lookup_held_q && lookup_want[lookup_held_index_q]) lookup_index = lookup_held_index_q;
+    if (read_held_q && read_want[read_held_index_q]) read_index = read_held_index_q;
+  end
+
+  for (genvar m = 0; m < M; m++) begin : g_want
+    assign lookup_want[m] = valid_q[m] && bias_q[m] == BIAS_UNKNOWN && !owed_q[m] && !marked[m];
+    assign read_want[m] = valid_q[m] && !sent_q[m] && !granted_q[m] && bias_q[m] == BIAS_DEVICE
+                          && !marked[m]
+                          && (op_q[m] != DREQ_UPGRADE || fill_local_ready[fill_q[m][FILL_W-1:0]]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_held_q <= 1'b0;
+      read_held_q   <= 1'b0;
+    end else begin
+      lookup_held_q <= lookup_valid && !lookup_ready;
+      read_held_q   <= read_valid && !read_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_held_index_q <= lookup_index;
+    read_held_index_q   <= read_index;
+  end
+
+  assign lookup_valid = DEVICE_MEM && lookup_found;
+  assign lookup_line  = fill_lines[fill_q[lookup_index][FILL_W-1:0]];
+  assign lookup_mshr  = MSHR_IDX_W'(lookup_index);
+  assign answer_index = answer_mshr[INDEX_W-1:0];
+  assign answer_hit   = DEVICE_MEM && answer_valid && owed_q[answer_index];
+
+  assign read_valid   = DEVICE_MEM && read_found;
+  assign read_line    = fill_lines[fill_q[read_index][FILL_W-1:0]];
+  assign read_mshr    = MSHR_IDX_W'(read_index);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q   <= '0;
+      window_q <= '0;
+      for (int unsigned m = 0; m < M; m++) bias_q[m] <= BIAS_HOST;
+    end else begin
+      if (lookup_valid && lookup_ready) begin
+        owed_q[lookup_index] <= 1'b1;
+        bias_q[lookup_index] <= BIAS_ASKED;
+      end
+      if (answer_hit) begin
+        owed_q[answer_index] <= 1'b0;
+        if (bias_q[answer_index] == BIAS_ASKED) begin
+          bias_q[answer_index] <= answer_device ? BIAS_DEVICE : BIAS_HOST;
+        end
+      end
+      for (int unsigned m = 0; m < M; m++) begin
+        if (valid_q[m] && window_q[m] && marked[m] && !sent_q[m]) bias_q[m] <= BIAS_UNKNOWN;
+      end
+      if (alloc_valid) begin
+        window_q[alloc_index] <= DEVICE_MEM && alloc_device;
+        bias_q[alloc_index]   <= (DEVICE_MEM && alloc_device) ? BIAS_UNKNOWN : BIAS_HOST;
+      end
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
+  logic [M-1:0] bias_host;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar m = 0; m < M; m++) begin : g_device
+    assign entry_device[m] = bias_q[m] == BIAS_DEVICE;
+    assign bias_host[m]    = bias_q[m] == BIAS_HOST;
   end
 
   sea_fifo #(

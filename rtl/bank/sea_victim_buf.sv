@@ -3,7 +3,8 @@ module sea_victim_buf
   import sea_bank_pkg::*;
 #(
     parameter int unsigned BANK_INDEX = 0,
-    parameter int unsigned FILLS      = 8
+    parameter int unsigned FILLS      = 8,
+    parameter bit          DEVICE_MEM = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,7 +61,25 @@ module sea_victim_buf
     output logic [VICTIMS_PER_BANK-1:0]                  entry_snooped,
     output logic [VICTIMS_PER_BANK-1:0]                  entry_poison,
     output logic                                         entry_released,
-    output logic [VICTIMS_PER_BANK-1:0]                  entry_acked
+    output logic [VICTIMS_PER_BANK-1:0]                  entry_acked,
+
+    // d build: entries of device window lines are written to device memory, two beats from the
+    // ram, and stay until the write's done
+    input  logic                        alloc_s6_device,
+    input  logic                        alloc_s3_device,
+    output logic                        write_valid,
+    input  logic                        write_ready,
+    output logic [     LINE_ADDR_W-1:0] write_line,
+    output logic [    VICTIM_IDX_W-1:0] write_victim,
+    output logic                        write_beat,
+    output logic                        write_poison,
+    output logic [          BEAT_W-1:0] write_data,
+    output logic                        cancel_valid,
+    output logic [    VICTIM_IDX_W-1:0] cancel_victim,
+    input  logic                        write_done,
+    input  logic [    VICTIM_IDX_W-1:0] write_done_victim,
+    output logic                        write_sent,
+    output logic [VICTIMS_PER_BANK-1:0] entry_device
 );
 
   localparam int unsigned V = VICTIMS_PER_BANK;
@@ -94,6 +113,26 @@ module sea_victim_buf
   logic                                          drain_blocked;
   logic      [VICTIM_IDX_W-1:0]                  alloc_s3_target;
 
+  // device memory writes, one entry at a time
+  logic      [           V-1:0]                  device_q;
+  logic      [           V-1:0]                  written_q;
+  logic      [           V-1:0]                  cancel_q;
+  logic                                          device_found;
+  logic      [VICTIM_IDX_W-1:0]                  device_candidate;
+  logic                                          device_start;
+  logic                                          device_active_q;
+  logic      [VICTIM_IDX_W-1:0]                  device_index_q;
+  logic                                          device_issue;
+  logic                                          device_read_q;
+  logic                                          device_pending_q;
+  logic                                          write_valid_q;
+  logic                                          write_beat_q;
+  logic      [      LINE_W-1:0]                  write_line_q;
+  logic                                          write_take;
+  logic                                          write_last;
+  logic                                          cancel_found;
+  logic      [VICTIM_IDX_W-1:0]                  cancel_index;
+
   always_comb begin
     alloc_s6_available = 1'b0;
     alloc_s6_index     = '0;
@@ -120,7 +159,7 @@ module sea_victim_buf
     send_valid = 1'b0;
     send_index = '0;
     for (int v = int'(V) - 1; v >= 0; v--) begin
-      if (valid_q[v] && ready_q[v] && !sent_q[v]) begin
+      if (valid_q[v] && ready_q[v] && !sent_q[v] && !device_q[v]) begin
         send_valid = stream_room;
         send_index = VICTIM_IDX_W'(v);
       end
@@ -129,8 +168,12 @@ module sea_victim_buf
 
   // lines in the ram; a snoop answer's read comes first, the writeback stream takes the
   // cycles it leaves
-  assign ram_read       = snoop_read_valid || stream_issue;
-  assign ram_read_index = snoop_read_valid ? snoop_read_index : stream_index;
+  assign ram_read = snoop_read_valid || stream_issue || device_issue;
+  always_comb begin
+    if (snoop_read_valid) ram_read_index = snoop_read_index;
+    else if (stream_issue) ram_read_index = stream_index;
+    else ram_read_index = device_index_q;
+  end
 
   sea_ram_1r1w #(
       .DEPTH(V),
@@ -267,7 +310,9 @@ module sea_victim_buf
         poison_q[data_index] <= data_poison;
       end
       if (send_taken) sent_q[send_index] <= 1'b1;
+      if (device_start) sent_q[device_candidate] <= 1'b1;
       if (ack_valid) acked_q[ack_index] <= 1'b1;
+      if (DEVICE_MEM && write_done) acked_q[write_done_victim] <= 1'b1;
       if (snoop_inv_valid) snooped_q[snoop_inv_index] <= 1'b1;
       if (drain_candidate_valid && !drain_blocked) drain_q[drain_candidate] <= 1'b1;
     end
@@ -277,6 +322,116 @@ module sea_victim_buf
     if (alloc_s6_valid) line_q[alloc_s6_index] <= alloc_s6_line;
     if (alloc_s3_valid) line_q[alloc_s3_target] <= alloc_s3_line;
   end
+
+  // device memory writes: the entry's line is read once, in a cycle the snoop answers and the
+  // writeback stream leave free, and waits in a register for the master
+  always_comb begin
+    device_found     = 1'b0;
+    device_candidate = '0;
+    for (int v = int'(V) - 1; v >= 0; v--) begin
+      if (valid_q[v] && ready_q[v] && !sent_q[v] && device_q[v]) begin
+        device_found     = 1'b1;
+        device_candidate = VICTIM_IDX_W'(v);
+      end
+    end
+  end
+
+  assign device_start = DEVICE_MEM && device_found && !device_active_q;
+  assign write_take   = write_valid_q && write_ready;
+  assign write_last   = write_take && write_beat_q;
+  assign device_issue = device_active_q && !device_read_q && !snoop_read_valid && !stream_issue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      device_active_q  <= 1'b0;
+      device_read_q    <= 1'b0;
+      device_pending_q <= 1'b0;
+      write_valid_q    <= 1'b0;
+      write_beat_q     <= 1'b0;
+    end else begin
+      device_pending_q <= device_issue;
+      if (device_start) begin
+        device_active_q <= 1'b1;
+        device_read_q   <= 1'b0;
+      end else begin
+        if (device_issue) device_read_q <= 1'b1;
+        if (write_last) device_active_q <= 1'b0;
+      end
+      if (device_pending_q) begin
+        write_valid_q <= 1'b1;
+        write_beat_q  <= 1'b0;
+      end else if (write_take) begin
+        write_valid_q <= !write_beat_q;
+        write_beat_q  <= 1'b1;
+      end
+    end
+  end
+
+  // the line is read once and held for its two beats, so beat 1 follows beat 0 at once
+  always_ff @(posedge clk) begin
+    if (device_start) device_index_q <= device_candidate;
+    if (device_pending_q) write_line_q <= ram_data;
+  end
+
+  assign write_valid  = write_valid_q;
+  assign write_line   = line_q[device_index_q];
+  assign write_victim = device_index_q;
+  assign write_beat   = write_beat_q;
+  assign write_poison = poison_q[device_index_q];
+  assign write_data   = write_beat_q ? write_line_q[BEAT_W+:BEAT_W] : write_line_q[0+:BEAT_W];
+  assign write_sent   = write_last;
+
+  // a snoop took the data of an entry whose write the master side holds: cancel the write so
+  // that it does not land after a later host write of the line. a write still streaming is
+  // cancelled once its second beat is taken, and a write already done needs no cancel
+  always_comb begin
+    cancel_found = 1'b0;
+    cancel_index = '0;
+    for (int v = int'(V) - 1; v >= 0; v--) begin
+      if (cancel_q[v]) begin
+        cancel_found = 1'b1;
+        cancel_index = VICTIM_IDX_W'(v);
+      end
+    end
+  end
+
+  assign cancel_valid  = DEVICE_MEM && cancel_found;
+  assign cancel_victim = cancel_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      device_q  <= '0;
+      written_q <= '0;
+      cancel_q  <= '0;
+    end else begin
+      if (cancel_found) cancel_q[cancel_index] <= 1'b0;
+      if (write_last) begin
+        written_q[device_index_q] <= 1'b1;
+        if (snooped_q[device_index_q]
+            || (snoop_inv_valid && snoop_inv_index == device_index_q)) begin
+          cancel_q[device_index_q] <= 1'b1;
+        end
+      end
+      if (snoop_inv_valid && device_q[snoop_inv_index] && written_q[snoop_inv_index]
+          && !acked_q[snoop_inv_index]
+          && !(write_done && write_done_victim == snoop_inv_index)) begin
+        cancel_q[snoop_inv_index] <= 1'b1;
+      end
+      if (write_done) cancel_q[write_done_victim] <= 1'b0;
+      if (alloc_s6_valid) begin
+        device_q[alloc_s6_index]  <= DEVICE_MEM && alloc_s6_device;
+        written_q[alloc_s6_index] <= 1'b0;
+        cancel_q[alloc_s6_index]  <= 1'b0;
+      end
+      if (alloc_s3_valid) begin
+        device_q[alloc_s3_target]  <= DEVICE_MEM && alloc_s3_device;
+        written_q[alloc_s3_target] <= 1'b0;
+        cancel_q[alloc_s3_target]  <= 1'b0;
+      end
+    end
+  end
+
+  assign entry_device   = device_q;
 
   assign entry_valid    = valid_q;
   assign entry_line     = line_q;

@@ -106,3 +106,47 @@ bind sea_bank sea_bank_checker #(
     .fill_free             (fill_free),
     .fill_free_index       (fill_free_index)
 );
+
+bind sea_mshr_slice sea_mshr_bias_checker #(
+    .ENTRIES(ENTRIES)
+) u_mshr_bias_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fifo_push      (fifo_push),
+    .pick_victim    (pick_victim),
+    .mshr_send_index(mshr_send_index),
+    .bias_host      (bias_host),
+    .entry_device   (entry_device),
+    .window         (window_q),
+    .marked         (marked),
+    .read_valid     (read_valid),
+    .read_ready     (read_ready),
+    .read_index     (read_index),
+    .lookup_valid   (lookup_valid),
+    .lookup_ready   (lookup_ready),
+    .lookup_index   (lookup_index)
+);
+
+bind sea_victim_buf sea_victim_device_checker #(
+    .V(V)
+) u_victim_device_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .valid            (valid_q),
+    .acked            (acked_q),
+    .device           (device_q),
+    .release_now      (release_now),
+    .send_taken       (send_taken),
+    .send_index       (send_index),
+    .ack_valid        (ack_valid),
+    .ack_index        (ack_index),
+    .write_valid      (write_valid),
+    .write_ready      (write_ready),
+    .write_beat       (write_beat),
+    .write_victim     (write_victim),
+    .write_data       (write_data),
+    .write_done       (write_done),
+    .write_done_victim(write_done_victim),
+    .cancel_valid     (cancel_valid),
+    .cancel_victim    (cancel_victim)
+);

@@ -17,7 +17,7 @@ module sea_bias_flip_checker
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
   dones_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) done_count <= LINES_PER_PAGE);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(done_count) <= LINES_PER_PAGE);
 
   ops_only_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid != '0 |-> busy);

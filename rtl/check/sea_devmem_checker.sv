@@ -59,7 +59,7 @@ module sea_devmem_checker
       m_axi_bvalid |-> int'(m_axi_bid) < WRITE_SLOTS && flight_valid[m_axi_bid]);
 
   queue_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= QUEUE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= QUEUE_DEPTH);
 
   // one write in flight per line
   for (genvar i = 0; i < WRITE_SLOTS; i++) begin : g_first

@@ -28,7 +28,7 @@ module sea_devmem_host_checker
   end
 
   within_credits :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= HOST_SLOTS);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) <= HOST_SLOTS);
 
   no_free_without_request :
   assert property (@(posedge clk) disable iff (!rst_n) req_free |-> outstanding != '0 || req_valid);

@@ -35,7 +35,9 @@ module sea_devmem_read_checker
 
   r_known_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_rvalid |-> int'(m_axi_rid) < READ_SLOTS && flight_valid[m_axi_rid]);
+      m_axi_rvalid |-> int'(m_axi_rid) < READ_SLOTS && flight_valid[m_axi_rid[$clog2(
+      READ_SLOTS
+  )-1:0]]);
 
   host_data_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -44,7 +46,7 @@ module sea_devmem_read_checker
   ));
 
   queue_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= QUEUE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= QUEUE_DEPTH);
 
   read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !head_hazard);

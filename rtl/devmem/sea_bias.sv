@@ -81,6 +81,7 @@ module sea_bias
         answer.bank == BANK_IDX_W'(b);
     assign lookup[b].answer_mshr = answer.id;
     assign lookup[b].answer_device = answer_device;
+    assign lookup[b].dev_window = regs.dev_window;
     assign lookup[b].mark_valid = mark_valid;
     assign lookup[b].mark_page = mark_page;
   end

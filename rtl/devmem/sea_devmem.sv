@@ -61,6 +61,7 @@ module sea_devmem
   logic [BANKS-1:0][LINE_ADDR_W-1:0] fill_read_line;
   logic [BANKS-1:0][MSHR_IDX_W-1:0] fill_read_mshr;
   logic [BANKS-1:0] fill_valid;
+  logic [BANKS-1:0] fill_ready;
   logic fill_beat;
   logic [MSHR_IDX_W-1:0] fill_mshr;
   logic fill_poison;
@@ -121,6 +122,7 @@ module sea_devmem
     assign fill_read_line[b]         = bank[b].rd_line - base_line;
     assign fill_read_mshr[b]         = bank[b].rd_mshr;
     assign bank[b].fill_valid        = fill_valid[b];
+    assign fill_ready[b]             = bank[b].fill_ready;
     assign bank[b].fill_beat         = fill_beat;
     assign bank[b].fill_mshr         = fill_mshr;
     assign bank[b].fill_poison       = fill_poison;
@@ -214,6 +216,7 @@ module sea_devmem
       .fill_read_line     (fill_read_line),
       .fill_read_mshr     (fill_read_mshr),
       .fill_valid         (fill_valid),
+      .fill_ready         (fill_ready),
       .fill_beat          (fill_beat),
       .fill_mshr          (fill_mshr),
       .fill_poison        (fill_poison),

@@ -16,6 +16,7 @@ module sea_devmem_read
     input  logic [     BANKS-1:0][LINE_ADDR_W-1:0] fill_read_line,
     input  logic [     BANKS-1:0][ MSHR_IDX_W-1:0] fill_read_mshr,
     output logic [     BANKS-1:0]                  fill_valid,
+    input  logic [     BANKS-1:0]                  fill_ready,
     output logic                                   fill_beat,
     output logic [MSHR_IDX_W-1:0]                  fill_mshr,
     output logic                                   fill_poison,
@@ -276,7 +277,7 @@ module sea_devmem_read
     unique case (stage_entry.source)
       RSRC_TABLE: stage_last = 1'b1;
       RSRC_HOST:  stage_last = stage_beat && host_data_ready;
-      default:    stage_last = stage_beat;
+      default:    stage_last = stage_beat && fill_ready[stage_entry.bank];
     endcase
   end
   // an error response is logged before any beat leaves
@@ -318,7 +319,8 @@ module sea_devmem_read
       if (err_taken) begin
         stage_reported <= 1'b1;
       end
-      if (stage_go && (stage_entry.source == RSRC_FILL || host_data_ready)) begin
+      if (stage_go && (stage_entry.source == RSRC_FILL ? fill_ready[stage_entry.bank]
+                                                        : host_data_ready)) begin
         stage_beat <= 1'b1;
       end
     end

@@ -158,6 +158,7 @@ module sea_host_agent
   // verilator lint_on UNUSEDSIGNAL
 
   logic                                       rsp_error;
+  logic                                       grant_unexpected;
   logic         [ BANK_IDX_W-1:0]             rsp_error_bank;
   logic                                       data_error;
   logic         [ BANK_IDX_W-1:0]             data_error_bank;
@@ -213,7 +214,18 @@ module sea_host_agent
     assign acquire_valid     = dev.acquire_valid;
     assign acquire_line      = dev.acquire_line;
     assign dev.acquire_ready = acquire_ready;
-    assign dev.bias_grant    = bias_grant;
+
+    // a BiasGrant with no BiasAcquire outstanding is dropped and logged
+    logic acquire_outstanding_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) acquire_outstanding_q <= 1'b0;
+      else if (acquire_valid && acquire_ready) acquire_outstanding_q <= 1'b1;
+      else if (bias_grant) acquire_outstanding_q <= 1'b0;
+    end
+
+    assign dev.bias_grant   = bias_grant && acquire_outstanding_q;
+    assign grant_unexpected = bias_grant && !acquire_outstanding_q;
   end else begin : g_no_device_memory
     // the h build has no device memory unit
     // verilator lint_off UNUSEDSIGNAL
@@ -242,6 +254,7 @@ module sea_host_agent
     assign acquire_line = '0;
     assign dev.acquire_ready = 1'b0;
     assign dev.bias_grant = 1'b0;
+    assign grant_unexpected = 1'b0;
   end
 
   sea_link_reset u_link_reset (
@@ -404,7 +417,7 @@ module sea_host_agent
   ) u_err_merge (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rsp_error       (rsp_error),
+      .rsp_error       (rsp_error || grant_unexpected),
       .rsp_error_bank  (rsp_error_bank),
       .data_error      (data_error),
       .data_error_bank (data_error_bank),

@@ -4,19 +4,22 @@ interface sea_bias_bank_if;
   import sea_pkg::*;
   import sea_devmem_pkg::*;
 
-  logic                                 lookup_valid;
-  logic                                 lookup_ready;
-  logic [  LINE_ADDR_W-1:0]             lookup_line;
-  logic [   MSHR_IDX_W-1:0]             lookup_mshr;
+  logic                                    lookup_valid;
+  logic                                    lookup_ready;
+  logic    [  LINE_ADDR_W-1:0]             lookup_line;
+  logic    [   MSHR_IDX_W-1:0]             lookup_mshr;
 
   // sunk every cycle by the bank
-  logic                                 answer_valid;
-  logic [   MSHR_IDX_W-1:0]             answer_mshr;
-  logic                                 answer_device;
+  logic                                    answer_valid;
+  logic    [   MSHR_IDX_W-1:0]             answer_mshr;
+  logic                                    answer_device;
+
+  // device window, for the bank's choice of a line's memory
+  window_t                                 dev_window;
 
   // misses to a marked page wait in their MSHRs
-  logic [FLIP_CONTEXTS-1:0]             mark_valid;
-  logic [FLIP_CONTEXTS-1:0][PAGE_W-1:0] mark_page;
+  logic    [FLIP_CONTEXTS-1:0]             mark_valid;
+  logic    [FLIP_CONTEXTS-1:0][PAGE_W-1:0] mark_page;
 
   modport bank(
       output lookup_valid,
@@ -26,6 +29,7 @@ interface sea_bias_bank_if;
       input answer_valid,
       input answer_mshr,
       input answer_device,
+      input dev_window,
       input mark_valid,
       input mark_page
   );
@@ -37,6 +41,7 @@ interface sea_bias_bank_if;
       output answer_valid,
       output answer_mshr,
       output answer_device,
+      output dev_window,
       output mark_valid,
       output mark_page
   );
@@ -48,6 +53,7 @@ interface sea_bias_bank_if;
       input answer_valid,
       input answer_mshr,
       input answer_device,
+      input dev_window,
       input mark_valid,
       input mark_page
   );

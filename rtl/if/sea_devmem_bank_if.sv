@@ -9,8 +9,10 @@ interface sea_devmem_bank_if;
   logic [ LINE_ADDR_W-1:0] rd_line;
   logic [  MSHR_IDX_W-1:0] rd_mshr;
 
-  // fill beats, sunk every cycle by the bank, beat 0 then beat 1 of one line
+  // fill beats, beat 0 then beat 1 of one line; the bank takes a beat in a cycle in which no
+  // link data beat enters it
   logic                    fill_valid;
+  logic                    fill_ready;
   logic                    fill_beat;
   logic [  MSHR_IDX_W-1:0] fill_mshr;
   logic                    fill_poison;
@@ -40,6 +42,7 @@ interface sea_devmem_bank_if;
       output rd_line,
       output rd_mshr,
       input fill_valid,
+      output fill_ready,
       input fill_beat,
       input fill_mshr,
       input fill_poison,
@@ -63,6 +66,7 @@ interface sea_devmem_bank_if;
       input rd_line,
       input rd_mshr,
       output fill_valid,
+      input fill_ready,
       output fill_beat,
       output fill_mshr,
       output fill_poison,
@@ -86,6 +90,7 @@ interface sea_devmem_bank_if;
       input rd_line,
       input rd_mshr,
       input fill_valid,
+      input fill_ready,
       input fill_beat,
       input fill_mshr,
       input fill_poison,

@@ -193,10 +193,6 @@ module sea_top
   if (WALKERS < 1 || WALKERS > MAX_WALKERS) begin : g_bad_walkers
     $error("sea_top: WALKERS must be 1 to 8");
   end
-  if (DEVICE_MEM) begin : g_no_dbuild
-    $error("sea_top: the D build (DEVICE_MEM=1) is not available yet, build with DEVICE_MEM=0");
-  end
-
   logic    rst_n_delayed;
   logic    regs_pready;
   logic    rst_n_sync;
@@ -217,7 +213,10 @@ module sea_top
   sea_ldata_if wb_data[BANKS] ();
   sea_bank_ctrl_if bank_ctrl[BANKS] ();
   sea_err_if agent_err ();
+  sea_err_if link_err ();
   sea_hostmem_if host_mem ();
+  sea_devmem_bank_if bank_devmem[BANKS] ();
+  sea_bias_bank_if bank_bias[BANKS] ();
 
   logic [BANKS-1:0] bank_sweep_done;
 
@@ -300,16 +299,18 @@ module sea_top
         .MSHRS     (MSHRS),
         .DEVICE_MEM(DEVICE_MEM)
     ) u_bank (
-        .clk  (clk),
-        .rst_n(rst_n_sync),
-        .req  (bank_req[b]),
-        .rsp  (bank_rsp[b]),
-        .lreq (lreq[b]),
-        .lrsp (lrsp[b]),
-        .snp      (snoop[b]),
-        .snp_data (snoop_data[b]),
-        .wb_data  (wb_data[b]),
-        .ctrl     (bank_ctrl[b])
+        .clk     (clk),
+        .rst_n   (rst_n_sync),
+        .req     (bank_req[b]),
+        .rsp     (bank_rsp[b]),
+        .lreq    (lreq[b]),
+        .lrsp    (lrsp[b]),
+        .snp     (snoop[b]),
+        .snp_data(snoop_data[b]),
+        .wb_data (wb_data[b]),
+        .ctrl    (bank_ctrl[b]),
+        .devmem  (bank_devmem[b]),
+        .bias    (bank_bias[b])
     );
 
     assign bank_sweep_done[b] = bank_ctrl[b].sweep_done;
@@ -330,7 +331,7 @@ module sea_top
       .snp                  (snoop),
       .snp_data             (snoop_data),
       .wb_data              (wb_data),
-      .err                  (agent_err),
+      .err                  (link_err),
       .dev                  (host_mem),
       .d2h_req_valid        (d2h_req_valid),
       .d2h_req_opcode       (d2h_req_opcode),
@@ -379,18 +380,7 @@ module sea_top
       .h2d_req_credit       (h2d_req_credit)
   );
 
-  // the h build has no device memory unit behind the host agent
-  if (!DEVICE_MEM) begin : g_no_host_mem
-    assign host_mem.req_free      = 1'b0;
-    assign host_mem.rsp_valid     = 1'b0;
-    assign host_mem.rsp           = '0;
-    assign host_mem.rdata_valid   = 1'b0;
-    assign host_mem.rdata         = '0;
-    assign host_mem.acquire_valid = 1'b0;
-    assign host_mem.acquire_line  = '0;
-  end
-
-  // maintenance, flip and prefetch groups have no unit behind them yet
+  // maintenance and prefetch groups have no unit behind them yet
   sea_regs_maint_if regs_maint ();
   sea_regs_flip_if regs_flip ();
   sea_regs_pf_if #(.BANKS(BANKS)) regs_pf ();
@@ -399,8 +389,6 @@ module sea_top
   assign regs_maint.busy      = 1'b0;
   assign regs_maint.done      = 1'b0;
   assign regs_maint.refused   = 1'b0;
-  assign regs_flip.busy       = 1'b0;
-  assign regs_flip.done       = 1'b0;
   assign regs_pf.latency      = '0;
   assign regs_pf.issued       = '0;
   assign regs_pf.used         = '0;
@@ -409,6 +397,162 @@ module sea_top
   assign regs_pf.demand_miss  = '0;
   assign regs_pf.dropped      = '0;
   assign regs_pf.hidden       = '0;
+
+  if (DEVICE_MEM) begin : g_device_memory
+    sea_bias_regs_if bias_regs ();
+    sea_bias_devmem_if bias_devmem ();
+    sea_bank_op_if flip_ops[BANKS] ();
+    sea_err_if devmem_err ();
+    sea_err_if bias_err ();
+
+    // registers to the bias unit
+    assign bias_regs.dev_window   = dev_window;
+    assign bias_regs.bias_base    = {regs_flip.bias_base, 3'b000};
+    assign bias_regs.config_write = regs_flip.config_write;
+    assign bias_regs.flip_go      = regs_flip.start;
+    assign bias_regs.flip_page    = regs_flip.page;
+    assign bias_regs.flip_target  = regs_flip.target;
+    assign regs_flip.busy         = bias_regs.flip_active;
+    assign regs_flip.done         = bias_regs.flip_done;
+
+    sea_devmem #(
+        .BANKS(BANKS)
+    ) u_devmem (
+        .clk          (clk),
+        .rst_n        (rst_n_sync),
+        .bank         (bank_devmem),
+        .host         (host_mem),
+        .bias         (bias_devmem),
+        .regs         (bias_regs),
+        .errors       (devmem_err),
+        .m_axi_awvalid(m_axi_awvalid),
+        .m_axi_awready(m_axi_awready),
+        .m_axi_awid   (m_axi_awid),
+        .m_axi_awaddr (m_axi_awaddr),
+        .m_axi_awlen  (m_axi_awlen),
+        .m_axi_awsize (m_axi_awsize),
+        .m_axi_awburst(m_axi_awburst),
+        .m_axi_wvalid (m_axi_wvalid),
+        .m_axi_wready (m_axi_wready),
+        .m_axi_wdata  (m_axi_wdata),
+        .m_axi_wstrb  (m_axi_wstrb),
+        .m_axi_wlast  (m_axi_wlast),
+        .m_axi_wuser  (m_axi_wuser),
+        .m_axi_bvalid (m_axi_bvalid),
+        .m_axi_bready (m_axi_bready),
+        .m_axi_bid    (m_axi_bid),
+        .m_axi_bresp  (axi_resp_e'(m_axi_bresp)),
+        .m_axi_arvalid(m_axi_arvalid),
+        .m_axi_arready(m_axi_arready),
+        .m_axi_arid   (m_axi_arid),
+        .m_axi_araddr (m_axi_araddr),
+        .m_axi_arlen  (m_axi_arlen),
+        .m_axi_arsize (m_axi_arsize),
+        .m_axi_arburst(m_axi_arburst),
+        .m_axi_rvalid (m_axi_rvalid),
+        .m_axi_rready (m_axi_rready),
+        .m_axi_rid    (m_axi_rid),
+        .m_axi_rdata  (m_axi_rdata),
+        .m_axi_rresp  (axi_resp_e'(m_axi_rresp)),
+        .m_axi_rlast  (m_axi_rlast),
+        .m_axi_ruser  (m_axi_ruser)
+    );
+
+    sea_bias #(
+        .BANKS(BANKS)
+    ) u_bias (
+        .clk   (clk),
+        .rst_n (rst_n_sync),
+        .lookup(bank_bias),
+        .ops   (flip_ops),
+        .devmem(bias_devmem),
+        .regs  (bias_regs),
+        .errors(bias_err)
+    );
+
+    // the banks take no line operation yet, so a flip that must flush never ends
+    for (genvar b = 0; b < BANKS; b++) begin : g_flip_ops
+      assign flip_ops[b].ready       = 1'b0;
+      assign flip_ops[b].done        = 1'b0;
+      assign flip_ops[b].done_source = OP_SRC_MAINT;
+      assign flip_ops[b].done_error  = 1'b0;
+    end
+
+    // link, device memory and bias errors share the log's agent input
+    sea_top_err_merge u_err_merge (
+        .clk       (clk),
+        .rst_n     (rst_n_sync),
+        .link_err  (link_err),
+        .devmem_err(devmem_err),
+        .bias_err  (bias_err),
+        .merged    (agent_err)
+    );
+  end else begin : g_host_memory_only
+    // no device memory unit behind the host agent or the banks
+    assign host_mem.req_free      = 1'b0;
+    assign host_mem.rsp_valid     = 1'b0;
+    assign host_mem.rsp           = '0;
+    assign host_mem.rdata_valid   = 1'b0;
+    assign host_mem.rdata         = '0;
+    assign host_mem.acquire_valid = 1'b0;
+    assign host_mem.acquire_line  = '0;
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank_tie
+      assign bank_devmem[b].rd_ready          = 1'b0;
+      assign bank_devmem[b].fill_valid        = 1'b0;
+      assign bank_devmem[b].fill_beat         = 1'b0;
+      assign bank_devmem[b].fill_mshr         = '0;
+      assign bank_devmem[b].fill_poison       = 1'b0;
+      assign bank_devmem[b].fill_data         = '0;
+      assign bank_devmem[b].wr_ready          = 1'b0;
+      assign bank_devmem[b].wr_done           = 1'b0;
+      assign bank_devmem[b].wr_done_victim    = '0;
+      assign bank_devmem[b].wr_done_cancelled = 1'b0;
+      assign bank_bias[b].lookup_ready        = 1'b0;
+      assign bank_bias[b].answer_valid        = 1'b0;
+      assign bank_bias[b].answer_mshr         = '0;
+      assign bank_bias[b].answer_device       = 1'b0;
+      assign bank_bias[b].dev_window          = '0;
+      assign bank_bias[b].mark_valid          = '0;
+      assign bank_bias[b].mark_page           = '0;
+
+      // the bank keeps these idle in the h build
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_bank_device;
+      assign unused_bank_device = ^{bank_devmem[b].rd_valid, bank_devmem[b].rd_line,
+          bank_devmem[b].rd_mshr, bank_devmem[b].fill_ready, bank_devmem[b].wr_valid,
+          bank_devmem[b].wr_line, bank_devmem[b].wr_victim, bank_devmem[b].wr_beat,
+          bank_devmem[b].wr_poison, bank_devmem[b].wr_data, bank_devmem[b].cancel_valid,
+          bank_devmem[b].cancel_victim, bank_bias[b].lookup_valid, bank_bias[b].lookup_line,
+          bank_bias[b].lookup_mshr};
+      // verilator lint_on UNUSEDSIGNAL
+    end
+
+    assign agent_err.valid = link_err.valid;
+    assign agent_err.err   = link_err.err;
+    assign regs_flip.busy  = 1'b0;
+    assign regs_flip.done  = 1'b0;
+
+    assign m_axi_awvalid   = 1'b0;
+    assign m_axi_awid      = '0;
+    assign m_axi_awaddr    = '0;
+    assign m_axi_awlen     = '0;
+    assign m_axi_awsize    = '0;
+    assign m_axi_awburst   = '0;
+    assign m_axi_wvalid    = 1'b0;
+    assign m_axi_wdata     = '0;
+    assign m_axi_wstrb     = '0;
+    assign m_axi_wlast     = 1'b0;
+    assign m_axi_wuser     = '0;
+    assign m_axi_bready    = 1'b0;
+    assign m_axi_arvalid   = 1'b0;
+    assign m_axi_arid      = '0;
+    assign m_axi_araddr    = '0;
+    assign m_axi_arlen     = '0;
+    assign m_axi_arsize    = '0;
+    assign m_axi_arburst   = '0;
+    assign m_axi_rready    = 1'b0;
+  end
 
   sea_regs #(
       .CAPACITY      (CAPACITY),
@@ -445,26 +589,5 @@ module sea_top
 
   // the pin gates pready so the reset tree stays out of the port path
   assign apb_pready = regs_pready && rst_n;
-
-  // device memory master is d build only
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_awid    = '0;
-  assign m_axi_awaddr  = '0;
-  assign m_axi_awlen   = '0;
-  assign m_axi_awsize  = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_wdata   = '0;
-  assign m_axi_wstrb   = '0;
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_wuser   = '0;
-  assign m_axi_bready  = 1'b0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_arid    = '0;
-  assign m_axi_araddr  = '0;
-  assign m_axi_arlen   = '0;
-  assign m_axi_arsize  = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_rready  = 1'b0;
 
 endmodule
