@@ -159,9 +159,10 @@ module sea_host_agent_checker
   assert property (@(posedge clk) disable iff (!rst_n) d2h_rsp_valid |-> rsp_mirror != '0);
   a_rsp_mirror_max :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_mirror <= MIRROR_W'(D2H_RSP_CREDITS));
-  a_h_build_rsp_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !DEVICE_MEM |-> !d2h_rsp_valid &&
-      !h2d_req_credit);
+  if (!DEVICE_MEM) begin : g_h_build
+    a_h_build_rsp_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) !d2h_rsp_valid && !h2d_req_credit);
+  end
 
   // counters agree with the wire
   a_req_counter :
