@@ -37,8 +37,8 @@ declare -A corners=(
   [m8]="-GBANK_INDEX=1 -GCAPACITY=524288 -GWAYS=8 -GBANKS=4 -GMSHRS=8"
 )
 
-# the package and the interfaces of the h build
-mapfile -t sources < <(grep -E "^rtl/(pkg|if)/" rtl/sea_h.f)
+# the packages and the interfaces of the top file list
+mapfile -t sources < <(grep -E "^rtl/(pkg|if)/|^rtl/devmem/sea_devmem_pkg.sv" rtl/sea_h.f)
 mapfile -t common < rtl/common.f
 mapfile -t bank < rtl/bank.f
 sources+=("${common[@]}" "${bank[@]}")

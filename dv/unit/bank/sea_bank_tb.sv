@@ -17,6 +17,26 @@ module sea_bank_tb;
   sea_ldata_if snp_data ();
   sea_ldata_if wb_data ();
   sea_bank_ctrl_if ctrl ();
+  sea_devmem_bank_if devmem ();
+  sea_bias_bank_if bias ();
+
+  // the bench builds the h bank, whose device memory and bias ports are idle
+  assign devmem.rd_ready          = 1'b0;
+  assign devmem.fill_valid        = 1'b0;
+  assign devmem.fill_beat         = 1'b0;
+  assign devmem.fill_mshr         = '0;
+  assign devmem.fill_poison       = 1'b0;
+  assign devmem.fill_data         = '0;
+  assign devmem.wr_ready          = 1'b0;
+  assign devmem.wr_done           = 1'b0;
+  assign devmem.wr_done_victim    = '0;
+  assign devmem.wr_done_cancelled = 1'b0;
+  assign bias.lookup_ready        = 1'b0;
+  assign bias.answer_valid        = 1'b0;
+  assign bias.answer_mshr         = '0;
+  assign bias.answer_device       = 1'b0;
+  assign bias.mark_valid          = '0;
+  assign bias.mark_page           = '0;
 
   sea_bank #(
       .BANK_INDEX(BANK_INDEX),
@@ -35,7 +55,9 @@ module sea_bank_tb;
       .snp     (snp),
       .snp_data(snp_data),
       .wb_data (wb_data),
-      .ctrl    (ctrl)
+      .ctrl    (ctrl),
+      .devmem  (devmem),
+      .bias    (bias)
   );
 
   sea_bank_settings settings;
