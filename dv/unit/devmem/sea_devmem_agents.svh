@@ -251,6 +251,7 @@ class sea_devmem_bank_stub;
   line_data_t fill_data[int];
   bit fill_poison[int];
   int fill_beats[int];
+  int unsigned fill_ready_percent = 100;
 
   // victim writes
   victim_write_t writes[$];
@@ -346,6 +347,7 @@ class sea_devmem_bank_stub;
 
   task run();
     dev.rd_valid = 0;
+    dev.fill_ready = 0;
     dev.wr_valid = 0;
     dev.cancel_valid = 0;
     ops.ready = 0;
@@ -356,6 +358,7 @@ class sea_devmem_bank_stub;
       cycle++;
       if (!tb.rst_n) begin
         dev.rd_valid = 0;
+        dev.fill_ready = 0;
         dev.wr_valid = 0;
         dev.cancel_valid = 0;
         ops.ready = 0;
@@ -370,6 +373,9 @@ class sea_devmem_bank_stub;
   endtask
 
   function void drive();
+    // fill beats
+    dev.fill_ready = $urandom_range(99) < fill_ready_percent;
+
     // miss reads
     dev.rd_valid = reads.size() != 0;
     if (reads.size() != 0) begin
@@ -443,7 +449,7 @@ class sea_devmem_bank_stub;
       if (!victim_for_op[v]) victim_busy[v] = 0;
     end
 
-    if (dev.fill_valid) begin
+    if (dev.fill_valid && dev.fill_ready) begin
       int m = int'(dev.fill_mshr);
       if (!fill_beats.exists(m)) fill_beats[m] = 0;
       if (!fill_data.exists(m)) fill_data[m] = '0;
