@@ -4,7 +4,7 @@ set -u
 
 corner=${1:-}
 if [ -z "$corner" ]; then
-  echo "usage: $0 <h_small|h_default|h_large|h_m8|h_b8m8|h_b8p8m8> [test[:seed] ...]" >&2
+  echo "usage: $0 <h_small|h_default|h_large|h_m8|h_b8m8|h_b8p8m8|d_small|d_default|d_large> [test[:seed] ...]" >&2
   exit 2
 fi
 shift
@@ -53,6 +53,9 @@ case "$corner" in
     # stale GrantPending snoop can be set up
     tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $(echo "$all_directed" |
       grep -v dir_stale_grant_pending) perf_stream_${corner#h_}:1"
+    ;;
+  d_small | d_default | d_large)
+    tests="$(seeds smoke 3)"
     ;;
   *)
     echo "unknown corner $corner" >&2

@@ -254,7 +254,7 @@ module sea_tb_top
 
   // the h build has no device memory, so its master must stay silent
   always @(negedge clk) begin
-    if (rst_n === 1'b1 && (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 ||
+    if (!DEVICE_MEM && rst_n === 1'b1 && (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 ||
                            m_axi_arvalid !== 1'b0 || link.d2h_rsp_valid !== 1'b0)) begin
       sea_tb_report::error("top", "device memory master or d2h rsp active in the h build");
     end
