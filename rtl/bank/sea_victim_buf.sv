@@ -63,6 +63,15 @@ module sea_victim_buf
     output logic                                         entry_released,
     output logic [VICTIMS_PER_BANK-1:0]                  entry_acked,
 
+    // an entry made by a line operation: WbClean for a clean, and the operation's done at the
+    // WbAck
+    input  logic     alloc_s3_clean,
+    input  logic     alloc_s3_op,
+    input  op_src_e  alloc_s3_source,
+    output logic     send_clean,
+    output logic     op_done_valid,
+    output op_done_t op_done,
+
     // d build: entries of device window lines are written to device memory, two beats from the
     // ram, and stay until the write's done
     input  logic                        alloc_s6_device,
@@ -91,6 +100,9 @@ module sea_victim_buf
   logic      [           V-1:0]                  drain_q;
   logic      [           V-1:0]                  snooped_q;
   logic      [           V-1:0]                  poison_q;
+  logic      [           V-1:0]                  clean_q;
+  logic      [           V-1:0]                  op_q;
+  op_src_e                                       source_q              [V];
   logic      [           V-1:0][LINE_ADDR_W-1:0] line_q;
   logic      [      LINE_W-1:0]                  ram_data;
   logic                                          ram_read;
@@ -123,6 +135,11 @@ module sea_victim_buf
   logic                                          device_active_q;
   logic      [VICTIM_IDX_W-1:0]                  device_index_q;
   logic                                          device_issue;
+  logic                                          host_op_done;
+  logic      [           V-1:0]                  owed_q;
+  logic                                          owed_found;
+  logic      [VICTIM_IDX_W-1:0]                  owed_index;
+  logic      [VICTIM_IDX_W-1:0]                  op_done_index;
   logic                                          device_read_q;
   logic                                          device_pending_q;
   logic                                          write_valid_q;
@@ -270,7 +287,7 @@ module sea_victim_buf
 
   always_comb begin
     for (int unsigned v = 0; v < V; v++) begin
-      release_now[v] = valid_q[v] && drain_q[v] && !list_nonempty[v]
+      release_now[v] = valid_q[v] && drain_q[v] && !list_nonempty[v] && !owed_q[v]
                        && !(reentry_busy && reentry_origin.victim
                             && reentry_origin.index == FILL_IDX_W'(v));
     end
@@ -285,11 +302,15 @@ module sea_victim_buf
       drain_q   <= '0;
       snooped_q <= '0;
       poison_q  <= '0;
+      clean_q   <= '0;
+      op_q      <= '0;
     end else begin
       for (int unsigned v = 0; v < V; v++) begin
         if (release_now[v]) valid_q[v] <= 1'b0;
       end
       if (alloc_s6_valid) begin
+        clean_q[alloc_s6_index]   <= 1'b0;
+        op_q[alloc_s6_index]      <= 1'b0;
         valid_q[alloc_s6_index]   <= 1'b1;
         ready_q[alloc_s6_index]   <= 1'b0;
         sent_q[alloc_s6_index]    <= 1'b0;
@@ -298,6 +319,8 @@ module sea_victim_buf
         snooped_q[alloc_s6_index] <= 1'b0;
       end
       if (alloc_s3_valid) begin
+        clean_q[alloc_s3_target]   <= alloc_s3_clean;
+        op_q[alloc_s3_target]      <= alloc_s3_op;
         valid_q[alloc_s3_target]   <= 1'b1;
         ready_q[alloc_s3_target]   <= 1'b0;
         sent_q[alloc_s3_target]    <= 1'b0;
@@ -321,6 +344,38 @@ module sea_victim_buf
   always_ff @(posedge clk) begin
     if (alloc_s6_valid) line_q[alloc_s6_index] <= alloc_s6_line;
     if (alloc_s3_valid) line_q[alloc_s3_target] <= alloc_s3_line;
+    if (alloc_s3_valid) source_q[alloc_s3_target] <= alloc_s3_source;
+  end
+
+  assign send_clean     = clean_q[send_index];
+
+  // the data is in the entry before its header can be sent, so the poison is final at the ack.
+  // a device memory write's done takes the output in a cycle without a WbAck of an operation,
+  // and waits in its entry otherwise
+  assign host_op_done   = ack_valid && op_q[ack_index];
+  assign op_done_valid  = host_op_done || owed_found;
+  assign op_done_index  = host_op_done ? ack_index : owed_index;
+  assign op_done.source = source_q[op_done_index];
+  assign op_done.error  = poison_q[op_done_index];
+
+  always_comb begin
+    owed_found = 1'b0;
+    owed_index = '0;
+    for (int v = int'(V) - 1; v >= 0; v--) begin
+      if (owed_q[v]) begin
+        owed_found = 1'b1;
+        owed_index = VICTIM_IDX_W'(v);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      if (owed_found && !host_op_done) owed_q[owed_index] <= 1'b0;
+      if (DEVICE_MEM && write_done && op_q[write_done_victim]) owed_q[write_done_victim] <= 1'b1;
+    end
   end
 
   // device memory writes: the entry's line is read once, in a cycle the snoop answers and the

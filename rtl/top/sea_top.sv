@@ -212,6 +212,9 @@ module sea_top
   sea_ldata_if snoop_data[BANKS] ();
   sea_ldata_if wb_data[BANKS] ();
   sea_bank_ctrl_if bank_ctrl[BANKS] ();
+  sea_bank_op_if maint_op[BANKS] ();
+  sea_bank_op_if bank_op[BANKS] ();
+  sea_bank_op_if flip_ops[BANKS] ();
   sea_err_if agent_err ();
   sea_err_if link_err ();
   sea_hostmem_if host_mem ();
@@ -309,11 +312,45 @@ module sea_top
         .snp_data(snoop_data[b]),
         .wb_data (wb_data[b]),
         .ctrl    (bank_ctrl[b]),
+        .op      (bank_op[b]),
         .devmem  (bank_devmem[b]),
         .bias    (bank_bias[b])
     );
 
     assign bank_sweep_done[b] = bank_ctrl[b].sweep_done;
+
+    // line operation sequencers of this bank: input i carries source i, so maintenance is
+    // input 0 and the two flip contexts are inputs 1 and 2
+    sea_bank_op_if op_in[3] ();
+
+    assign op_in[OP_SRC_MAINT].valid = maint_op[b].valid;
+    assign op_in[OP_SRC_MAINT].op = maint_op[b].op;
+    assign maint_op[b].ready = op_in[OP_SRC_MAINT].ready;
+    assign maint_op[b].done = op_in[OP_SRC_MAINT].done;
+    assign maint_op[b].done_source = op_in[OP_SRC_MAINT].done_source;
+    assign maint_op[b].done_error = op_in[OP_SRC_MAINT].done_error;
+
+    // the bias unit offers both flip contexts' operations on one interface a bank; each goes
+    // to the input of its source, which also routes back its done
+    assign op_in[OP_SRC_FLIP_SW].valid = flip_ops[b].valid
+        && flip_ops[b].op.source == OP_SRC_FLIP_SW;
+    assign op_in[OP_SRC_FLIP_SW].op = flip_ops[b].op;
+    assign op_in[OP_SRC_FLIP_HOST].valid = flip_ops[b].valid
+        && flip_ops[b].op.source == OP_SRC_FLIP_HOST;
+    assign op_in[OP_SRC_FLIP_HOST].op = flip_ops[b].op;
+    assign flip_ops[b].ready = op_in[OP_SRC_FLIP_SW].ready || op_in[OP_SRC_FLIP_HOST].ready;
+    assign flip_ops[b].done = op_in[OP_SRC_FLIP_SW].done || op_in[OP_SRC_FLIP_HOST].done;
+    assign flip_ops[b].done_source = bank_op[b].done_source;
+    assign flip_ops[b].done_error = bank_op[b].done_error;
+
+    sea_bank_op_arb #(
+        .INPUTS(3)
+    ) u_op_arb (
+        .clk  (clk),
+        .rst_n(rst_n_sync),
+        .seq  (op_in),
+        .bank (bank_op[b])
+    );
   end
 
   assign sweep_done = &bank_sweep_done;
@@ -380,28 +417,35 @@ module sea_top
       .h2d_req_credit       (h2d_req_credit)
   );
 
-  // maintenance and prefetch groups have no unit behind them yet
   sea_regs_maint_if regs_maint ();
+
+  sea_maint #(
+      .CAPACITY(CAPACITY),
+      .WAYS    (WAYS),
+      .BANKS   (BANKS)
+  ) u_maint (
+      .clk    (clk),
+      .rst_n  (rst_n_sync),
+      .regs   (regs_maint),
+      .bank_op(maint_op)
+  );
+
+  // the prefetch group has no unit behind it yet
   sea_regs_flip_if regs_flip ();
   sea_regs_pf_if #(.BANKS(BANKS)) regs_pf ();
 
-  assign regs_maint.read_data = '0;
-  assign regs_maint.busy      = 1'b0;
-  assign regs_maint.done      = 1'b0;
-  assign regs_maint.refused   = 1'b0;
-  assign regs_pf.latency      = '0;
-  assign regs_pf.issued       = '0;
-  assign regs_pf.used         = '0;
-  assign regs_pf.late         = '0;
-  assign regs_pf.unused       = '0;
-  assign regs_pf.demand_miss  = '0;
-  assign regs_pf.dropped      = '0;
-  assign regs_pf.hidden       = '0;
+  assign regs_pf.latency     = '0;
+  assign regs_pf.issued      = '0;
+  assign regs_pf.used        = '0;
+  assign regs_pf.late        = '0;
+  assign regs_pf.unused      = '0;
+  assign regs_pf.demand_miss = '0;
+  assign regs_pf.dropped     = '0;
+  assign regs_pf.hidden      = '0;
 
   if (DEVICE_MEM) begin : g_device_memory
     sea_bias_regs_if bias_regs ();
     sea_bias_devmem_if bias_devmem ();
-    sea_bank_op_if flip_ops[BANKS] ();
     sea_err_if devmem_err ();
     sea_err_if bias_err ();
 
@@ -470,14 +514,6 @@ module sea_top
         .errors(bias_err)
     );
 
-    // the banks take no line operation yet, so a flip that must flush never ends
-    for (genvar b = 0; b < BANKS; b++) begin : g_flip_ops
-      assign flip_ops[b].ready       = 1'b0;
-      assign flip_ops[b].done        = 1'b0;
-      assign flip_ops[b].done_source = OP_SRC_MAINT;
-      assign flip_ops[b].done_error  = 1'b0;
-    end
-
     // link, device memory and bias errors share the log's agent input
     sea_top_err_merge u_err_merge (
         .clk       (clk),
@@ -498,6 +534,8 @@ module sea_top
     assign host_mem.acquire_line  = '0;
 
     for (genvar b = 0; b < BANKS; b++) begin : g_bank_tie
+      assign flip_ops[b].valid                = 1'b0;
+      assign flip_ops[b].op                   = '0;
       assign bank_devmem[b].rd_ready          = 1'b0;
       assign bank_devmem[b].fill_valid        = 1'b0;
       assign bank_devmem[b].fill_beat         = 1'b0;
