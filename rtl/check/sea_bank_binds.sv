@@ -119,7 +119,10 @@ bind sea_bank sea_bank_checker #(
     .victim_ack_index      (victim_ack_index),
     .ack_op_done_valid     (ack_op_done_valid),
     .s6_op_done_valid      (s6_op_done_valid),
-    .op_done_count         (op_done_count)
+    .op_done_count         (op_done_count),
+    .device_done           (devmem.wr_done),
+    .device_done_victim    (devmem.wr_done_victim),
+    .fill_held             (fill_held)
 );
 
 bind sea_mshr_slice sea_mshr_bias_checker #(

@@ -128,7 +128,12 @@ module sea_bank_checker
     input logic      [           VICTIM_IDX_W-1:0] victim_ack_index,
     input logic                                    ack_op_done_valid,
     input logic                                    s6_op_done_valid,
-    input logic      [$clog2(OP_DONE_DEPTH+1)-1:0] op_done_count
+    input logic      [$clog2(OP_DONE_DEPTH+1)-1:0] op_done_count,
+
+    // d build: device memory write dones and the fill entries a flip's mark holds
+    input logic                    device_done,
+    input logic [VICTIM_IDX_W-1:0] device_done_victim,
+    input logic [       FILLS-1:0] fill_held
 );
 
   localparam int unsigned IDX_W = $clog2(WAITS);
@@ -532,16 +537,41 @@ module sea_bank_checker
   // such an entry stays until that WbAck
   logic [VICTIMS_PER_BANK-1:0] owed_q;
 
+  // an operation's entry of a device memory line is done by its write's done instead, and
+  // its done leaves at the first cycle without an operation's WbAck
+  logic [VICTIMS_PER_BANK-1:0] device_owed_q;
+  logic                        host_op_ack;
+
+  assign host_op_ack = victim_ack && owed_q[victim_ack_index];
+
   always_ff @(posedge clk) begin
     if (!rst_n) owed_q <= '0;
     else begin
       if (victim_ack) owed_q[victim_ack_index] <= 1'b0;
+      if (device_done) owed_q[device_done_victim] <= 1'b0;
       if (victim_alloc_s3) owed_q[victim_alloc_index] <= victim_alloc_op;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) device_owed_q <= '0;
+    else begin
+      if (ack_op_done_valid && !host_op_ack) begin
+        for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
+          if (device_owed_q[v]) begin
+            device_owed_q[v] <= 1'b0;
+            break;
+          end
+        end
+      end
+      if (device_done && owed_q[device_done_victim]) device_owed_q[device_done_victim] <= 1'b1;
+    end
+  end
+
   assert_op_done_at_ack :
-  assert property (ack_op_done_valid |-> victim_ack && owed_q[victim_ack_index]);
+  assert property (ack_op_done_valid |-> host_op_ack || device_owed_q != '0);
+  assert_device_op_done :
+  assert property (device_owed_q != '0 && !host_op_ack |-> ack_op_done_valid);
   assert_op_ack_done :
   assert property (victim_ack && owed_q[victim_ack_index] |-> ack_op_done_valid);
   assert_owed_entry_valid :
@@ -572,8 +602,21 @@ module sea_bank_checker
     end
   end
 
+  // except that a flip's operation passes a miss of its line that the flip's mark holds
+  logic held_owner_of_line;
+
+  always_comb begin
+    held_owner_of_line = 1'b0;
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      if (fill_valid[f] && fill_held[f] && fill_line[f] == s3_op.req.line) begin
+        held_owner_of_line = 1'b1;
+      end
+    end
+  end
+
   assert_op_no_older_owner :
-  assert property (op_performs && s3_op.source != SRC_REENTRY |-> !owner_of_line);
+  assert property (op_performs && s3_op.source != SRC_REENTRY |-> !owner_of_line
+                   || (held_owner_of_line && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT));
   assert_op_reentry_owner :
   assert property (op_performs && s3_op.source == SRC_REENTRY |-> !live_owner_of_line);
 
