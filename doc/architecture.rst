@@ -565,7 +565,9 @@ unit, which sinks them every cycle and returns one ``req_free`` pulse per freed
 entry as an h2d REQ credit. Responses, grant data and host write data return
 their credits as they are delivered. A response or grant beat that names no bank,
 a BiasGrant with another tag, and host write data or BiasGrant in the H build
-are dropped and reported as protocol errors. The H build ignores h2d REQ.
+are dropped and reported as protocol errors. In the D build a BiasGrant is passed
+on only while a BiasAcquire sent by the device has no BiasGrant yet, and is
+otherwise dropped and reported in the same way. The H build ignores h2d REQ.
 
 Snoops are routed by line to their bank through a snoop buffer of
 ``H2D_SNP_CREDITS`` (8) entries, with one index queue per bank so that a busy
@@ -583,6 +585,15 @@ memory. ``sea_bias`` keeps the bias cache and runs the two flip sequencers. The
 banks reach both units through one interface each per bank, the host agent reaches
 ``sea_devmem`` through ``sea_hostmem_if``, and ``sea_regs`` reaches both through
 ``sea_bias_regs_if``. ``sea_bias`` uses the master only through ``sea_devmem``.
+In ``sea_top`` the registers' flip group drives ``sea_bias_regs_if`` (FLIP_CMD
+with GO, FLIP_PAGE, the target, ``BIAS_BASE_*``), and STATUS.FLIP_BUSY shows
+``flip_active``. ``sea_bias`` offers the line operations of both flip contexts
+on one ``sea_bank_op_if`` per bank, and ``sea_top`` passes each to input 1
+(OP_SRC_FLIP_SW) or 2 (OP_SRC_FLIP_HOST) of the bank's ``sea_bank_op_arb`` by its
+source. The error reports of ``sea_devmem`` and ``sea_bias`` join those of the
+host agent in ``sea_top_err_merge``, one report a cycle, on the error log's
+agent input. A second report from one source while its first still waits is
+dropped.
 
 Device memory unit
 ~~~~~~~~~~~~~~~~~~

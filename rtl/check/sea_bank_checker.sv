@@ -144,6 +144,23 @@ module sea_bank_checker
   endclocking
   default disable iff (!rst_n);
 
+  // a flip's line operation that meets a miss of its line which the flip's mark holds
+  logic held_owner_of_line;
+  logic flip_pass_of_line;
+
+  always_comb begin
+    held_owner_of_line = 1'b0;
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      if (fill_valid[f] && fill_held[f] && fill_line[f] == s3_op.req.line) begin
+        held_owner_of_line = 1'b1;
+      end
+    end
+  end
+
+  assign flip_pass_of_line = held_owner_of_line && s3_op.kind == OP_PORT && is_line_op(
+      s3_op.req.op
+  ) && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT;
+
   // handshakes: a valid stays up with its payload until taken
   assert_req_stable :
   assert property (req_valid && !req_ready |=> req_valid && $stable(req));
@@ -502,8 +519,9 @@ module sea_bank_checker
   assign s3_in_order   = !older_waiting(pending_q, decided_q, s3_entry);
   assign fill_in_order = !older_waiting(pending_q, decided_q, fill_entry);
 
+  // a flip's operation that passes a miss its mark holds goes ahead of that miss's waiters
   assert_s3_line_order :
-  assert property (s3_performs |-> s3_in_order);
+  assert property (s3_performs |-> s3_in_order || flip_pass_of_line);
   assert_fill_line_order :
   assert property (fill_free |-> fill_in_order);
 
@@ -603,20 +621,10 @@ module sea_bank_checker
   end
 
   // except that a flip's operation passes a miss of its line that the flip's mark holds
-  logic held_owner_of_line;
-
-  always_comb begin
-    held_owner_of_line = 1'b0;
-    for (int unsigned f = 0; f < FILLS; f++) begin
-      if (fill_valid[f] && fill_held[f] && fill_line[f] == s3_op.req.line) begin
-        held_owner_of_line = 1'b1;
-      end
-    end
-  end
 
   assert_op_no_older_owner :
   assert property (op_performs && s3_op.source != SRC_REENTRY |-> !owner_of_line
-                   || (held_owner_of_line && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT));
+                   || flip_pass_of_line);
   assert_op_reentry_owner :
   assert property (op_performs && s3_op.source == SRC_REENTRY |-> !live_owner_of_line);
 

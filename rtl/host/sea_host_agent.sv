@@ -216,16 +216,23 @@ module sea_host_agent
     assign dev.acquire_ready = acquire_ready;
 
     // a BiasGrant with no BiasAcquire outstanding is dropped and logged
-    logic acquire_outstanding_q;
+    localparam int unsigned ACQUIRES_W = 4;
+
+    logic [ACQUIRES_W-1:0] acquires_q;
+    logic                  acquire_sent;
+    logic                  grant_taken;
+
+    assign acquire_sent = acquire_valid && acquire_ready;
+    assign grant_taken  = bias_grant && acquires_q != '0;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) acquire_outstanding_q <= 1'b0;
-      else if (acquire_valid && acquire_ready) acquire_outstanding_q <= 1'b1;
-      else if (bias_grant) acquire_outstanding_q <= 1'b0;
+      if (!rst_n) acquires_q <= '0;
+      else if (acquire_sent && !grant_taken && acquires_q != '1) acquires_q <= acquires_q + 1'b1;
+      else if (grant_taken && !acquire_sent) acquires_q <= acquires_q - 1'b1;
     end
 
-    assign dev.bias_grant   = bias_grant && acquire_outstanding_q;
-    assign grant_unexpected = bias_grant && !acquire_outstanding_q;
+    assign dev.bias_grant   = grant_taken;
+    assign grant_unexpected = bias_grant && acquires_q == '0;
   end else begin : g_no_device_memory
     // the h build has no device memory unit
     // verilator lint_off UNUSEDSIGNAL
