@@ -17,16 +17,17 @@ Features not built
      - Status
    * - D build
      - ``sea_devmem`` and ``sea_bias`` are connected to the banks, the host
-       agent, the registers and the master ports of ``sea_top``, and
-       ``DEVICE_MEM=1`` builds. Misses to the device window look up bias, device
-       bias reads and fills from device memory, and dirty device memory victims
-       are written to device memory. The flip contexts' clean-invalidates do not
-       reach the banks, so a flip that must flush a page never ends, and with it
-       a host request to a device-bias page, a software flip of a page whose bias
-       differs and every test that needs either. No bias cache hit or miss
-       counter has a register. ``dv/run_top.sh d_small smoke:1`` passes, and
-       the D-build tests of ``dv/tests/sea_test_dbuild.svh`` are not registered
-       in this branch.
+       agent, the registers, the operation arbiters and the master ports of
+       ``sea_top``, and ``DEVICE_MEM=1`` builds and passes ``make lint`` at
+       d_small, d_default and d_large. ``make elab`` lists d_small and
+       d_default. The only top-level test registered for the D corners is
+       ``smoke``, which touches no device window line. The D-build tests of
+       ``dv/tests/sea_test_dbuild.svh`` are not registered, so the bank's
+       device memory paths, flips at the top and host requests have no
+       passing top-level test here. The bank unit testbench builds the H bank
+       only. No bias cache hit or miss counter has a register, and
+       ``flip_refused`` is not used because the registers refuse a busy or
+       outside command themselves.
    * - stride prefetchers and pointer walkers
      - ``sea_pf_stride`` and ``sea_pf_walker`` are written and pass their unit
        testbenches, but are not connected to the banks, ports or registers.
