@@ -355,7 +355,10 @@ read that has been offered is held until it is taken, except that a mark on its
 page withdraws it. A flip's clean-invalidate that meets a miss of its line
 which the mark holds unsent completes at once without touching it, since that
 miss would otherwise wait for the flip. One that meets a miss already sent to
-either memory waits for its fill, as maintenance does.
+either memory waits for its fill, as maintenance does. A flip's operation is also
+not held behind requests of its line that wait in the replay ring, because they
+may wait for an MSHR that only the end of the flip frees. Those requests are
+performed after the flip, under the new bias.
 
 A dirty victim of a device memory line, in either bias, is written to device
 memory, and so is the victim entry of a clean or clean-invalidate of such a line.

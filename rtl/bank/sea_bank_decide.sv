@@ -217,6 +217,7 @@ module sea_bank_decide
   logic                               want_protocol_error;
   logic                               line_op;
   logic                               flip_passes;
+  logic                               flip_op;
   logic                               want_victim_clean;
   logic                               want_setway_found;
   logic                               want_setway_retry;
@@ -369,7 +370,10 @@ module sea_bank_decide
                     < (WQ_COUNT_W + 1)'(WRITE_QUEUE_DEPTH);
 
   // a fresh op never passes a replay of its line
-  assign order_blocked = s3_op.source == SRC_FRESH
+  // a flip's operation is not held behind requests of its line waiting to replay: they may wait
+  // for an MSHR that only the end of the flip frees, and they are performed after the flip
+  assign flip_op = DEVICE_MEM && line_op && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT;
+  assign order_blocked = s3_op.source == SRC_FRESH && !flip_op
                          && (ring_match
                              || (s2_valid && s2_op.kind == OP_PORT && s2_op.source == SRC_REPLAY
                                  && s2_op.req.line == line)

@@ -147,6 +147,7 @@ module sea_bank_checker
   // a flip's line operation that meets a miss of its line which the flip's mark holds
   logic held_owner_of_line;
   logic flip_pass_of_line;
+  logic flip_op_in_s3;
 
   always_comb begin
     held_owner_of_line = 1'b0;
@@ -157,9 +158,10 @@ module sea_bank_checker
     end
   end
 
-  assign flip_pass_of_line = held_owner_of_line && s3_op.kind == OP_PORT && is_line_op(
+  assign flip_op_in_s3 = s3_op.kind == OP_PORT && is_line_op(
       s3_op.req.op
   ) && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT;
+  assign flip_pass_of_line = held_owner_of_line && flip_op_in_s3;
 
   // handshakes: a valid stays up with its payload until taken
   assert_req_stable :
@@ -519,9 +521,10 @@ module sea_bank_checker
   assign s3_in_order   = !older_waiting(pending_q, decided_q, s3_entry);
   assign fill_in_order = !older_waiting(pending_q, decided_q, fill_entry);
 
-  // a flip's operation that passes a miss its mark holds goes ahead of that miss's waiters
+  // a flip's operation goes ahead of waiters of its line that the flip holds or that wait to
+  // replay
   assert_s3_line_order :
-  assert property (s3_performs |-> s3_in_order || flip_pass_of_line);
+  assert property (s3_performs |-> s3_in_order || flip_op_in_s3);
   assert_fill_line_order :
   assert property (fill_free |-> fill_in_order);
 
