@@ -26,19 +26,17 @@ Features not built
        device memory paths, flips at the top and host requests have no
        passing top-level test here. Built at d_small together with those tests
        and their testbench, smoke, rnd_coherence, rnd_dmix (seeds 1 to 3),
-       dir_host_bias_grant, dir_flip_device_recall, dir_flip_parking,
-       dir_victim_hostwr, dr03 and dr06 passed. dir_flip_host_misses (a
-       software flip to host bias of a page with twelve device memory misses in
-       flight at 200-cycle read latency) and rnd_bias seed 3 hang with port
-       requests to the flipped page never answered, and the cause is not found.
-       rnd_bias seeds 1 and 2 stopped on a bank checker rule that was then
-       corrected, and have not run again. dr04, dir_devmem_errors, dr12 and
-       perf_flip_bound failed on testbench checks (a coherence check that saw
-       no line, reference model responses for injected device memory errors,
-       more than 64 host requests queued in the home model). The bank unit
-       testbench builds the H bank only. No bias cache hit or miss counter has a register, and
-       ``flip_refused`` is not used because the registers refuse a busy or
-       outside command themselves.
+       rnd_bias seed 2, dir_host_bias_grant, dir_flip_device_recall,
+       dir_flip_host_misses, dir_flip_parking, dir_victim_hostwr, dr03 and
+       dr06 passed. rnd_bias seeds 1 and 3 hang with port requests to a
+       device window page never answered, and the cause is not found. dr04,
+       dir_devmem_errors, dr12 and perf_flip_bound failed on testbench checks
+       (a coherence check that saw no line, reference model responses for
+       injected device memory errors, more than 64 host requests queued in the
+       home model), and not all of them ran again after the last bank change.
+       The bank unit testbench builds the H bank only. No bias cache hit or
+       miss counter has a register, and ``flip_refused`` is not used because
+       the registers refuse a busy or outside command themselves.
    * - stride prefetchers and pointer walkers
      - ``sea_pf_stride`` and ``sea_pf_walker`` are written and pass their unit
        testbenches, but are not connected to the banks, ports or registers.
