@@ -29,7 +29,14 @@ Features not built
        rnd_bias seed 2, dir_host_bias_grant, dir_flip_device_recall,
        dir_flip_host_misses, dir_flip_parking, dir_victim_hostwr, dr03 and
        dr06 passed. rnd_bias seeds 1 and 3 hang with port requests to a
-       device window page never answered, and the cause is not found. dr04,
+       device window page never answered. In seed 1 a host-triggered flip to
+       host bias starts and never ends while new misses to its page wait in
+       their MSHRs. A likely cause, found by reasoning and not confirmed, is a
+       flip's clean-invalidate killed for want of a victim entry: it joins the
+       replay ring behind port requests that wait for an MSHR, and with every
+       MSHR held by the flip or busy, the request at the ring's head is killed
+       and put back at the front each time, so the flip's operation is never
+       issued. dr04,
        dir_devmem_errors, dr12 and perf_flip_bound failed on testbench checks
        (a coherence check that saw no line, reference model responses for
        injected device memory errors, more than 64 host requests queued in the
