@@ -16,15 +16,34 @@ Features not built
    * - Item
      - Status
    * - D build
-     - ``sea_devmem`` and ``sea_bias`` are written and pass their unit
-       testbench (``dv/unit/devmem``), and the testbench has a device memory
-       model and the home's device side with their self-tests. They are not yet
-       connected to the bank, the host agent, the registers or ``sea_top``, and
-       the bank has no owner bit, device-memory fills or device victim writes.
-       ``DEVICE_MEM=1`` therefore still stops elaboration of ``sea_top`` with an
-       error message, lint and elab of the D build cannot run, and the D-build
-       top-level tests in ``dv/tests/sea_test_dbuild.svh`` are written but not
-       registered and have never run.
+     - ``sea_devmem`` and ``sea_bias`` are connected to the banks, the host
+       agent, the registers, the operation arbiters and the master ports of
+       ``sea_top``, and ``DEVICE_MEM=1`` builds and passes ``make lint`` at
+       d_small, d_default and d_large. ``make elab`` lists d_small and
+       d_default. The only top-level test registered for the D corners is
+       ``smoke``, which touches no device window line. The D-build tests of
+       ``dv/tests/sea_test_dbuild.svh`` are not registered, so the bank's
+       device memory paths, flips at the top and host requests have no
+       passing top-level test here. Built at d_small together with those tests
+       and their testbench, smoke, rnd_coherence, rnd_dmix (seeds 1 to 3),
+       rnd_bias seed 2, dir_host_bias_grant, dir_flip_device_recall,
+       dir_flip_host_misses, dir_flip_parking, dir_victim_hostwr, dr03 and
+       dr06 passed. rnd_bias seeds 1 and 3 hang with port requests to a
+       device window page never answered. In seed 1 a host-triggered flip to
+       host bias starts and never ends while new misses to its page wait in
+       their MSHRs. A likely cause, found by reasoning and not confirmed, is a
+       flip's clean-invalidate killed for want of a victim entry: it joins the
+       replay ring behind port requests that wait for an MSHR, and with every
+       MSHR held by the flip or busy, the request at the ring's head is killed
+       and put back at the front each time, so the flip's operation is never
+       issued. dr04,
+       dir_devmem_errors, dr12 and perf_flip_bound failed on testbench checks
+       (a coherence check that saw no line, reference model responses for
+       injected device memory errors, more than 64 host requests queued in the
+       home model), and not all of them ran again after the last bank change.
+       The bank unit testbench builds the H bank only. No bias cache hit or
+       miss counter has a register, and ``flip_refused`` is not used because
+       the registers refuse a busy or outside command themselves.
    * - stride prefetchers and pointer walkers
      - Connected to the banks, ports and registers, and the bank's side passes
        its unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
@@ -38,9 +57,9 @@ Features not built
        dir_op_owner, dir_op_setway, dir_op_clean_snoop, dir_op_setway_atomic,
        dir_op_poison, rnd_op_flood and rnd_ops) and at the top level
        (dir_maint_range, dir_maint_setway, rnd_maint, rnd_flush_atomics and
-       the flushes of rnd_ecc). In the bank a clean of a device-memory line
-       sends WbClean like a host line, because the bank has no device victim
-       writes (see D build). IRQ_STATUS bit 2 never sets.
+       the flushes of rnd_ecc). A clean of a device-memory line is written to
+       device memory in the D build, which no bank unit test covers because the
+       bank bench builds the H bank.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
@@ -203,9 +222,23 @@ Known weaknesses
      - The ports answer SLVERR to AxSIZE above 5 and to AxBURST 3, which the
        specification's list of malformed bursts does not name.
    * - host agent checks
-     - A BiasGrant is passed on without checking that a BiasAcquire is
-       outstanding, host write data tag bits above [5:0] are not checked, and
-       the H build ignores an h2d REQ instead of logging it.
+     - Host write data tag bits above [5:0] are not checked, and the H build
+       ignores an h2d REQ instead of logging it.
+   * - device memory fills
+     - A bank takes one fill beat a cycle, and a device memory beat enters only
+       in a cycle without a link grant or data beat for that bank. A long run of
+       link data into one bank therefore holds the read data stage of
+       ``sea_devmem``, and with it device fills and host reads for every bank.
+       No bound on that wait is derived.
+   * - device-bias snoops in buffers
+     - A snoop to a device-bias line is answered as a protocol error only when
+       the line is in the cache. A victim or fill buffer entry of such a line
+       answers the snoop as it would for a host-bias line. The home never
+       snoops device-bias lines, so only a faulty home reaches this case.
+   * - withdrawn bank offers
+     - A bias lookup or device memory read offered by a bank and not yet taken
+       is withdrawn when a flip marks its page, which departs from the AXI
+       rule that a valid is held until its ready.
    * - device memory unit
      - A write-queue head waiting on a same-line write blocks the whole queue
        for up to a write latency, flip writebacks included, and the read queue
@@ -213,8 +246,8 @@ Known weaknesses
        bias-cache miss stalls all lookups for a table read. A host request
        waiting for a busy host flip context has no derived bound. A table read
        error during a flip to device bias ends the flip without a table write
-       and without an error in FLIP_STATUS. Unsolicited BiasGrant and host
-       write data are ignored rather than logged.
+       and without an error in FLIP_STATUS. Unsolicited host write data are
+       ignored rather than logged.
    * - flip bound conditions
      - ``T_flip`` assumes that victim entries held by host-memory DirtyEvicts
        free within one write latency, while they wait for the home's WbAck.

@@ -152,7 +152,10 @@ module sea_bank_decide
     output logic                         event_use,
     output logic                         event_unused,
     output tag_entry_t                   event_entry,
-    output logic       [LINE_ADDR_W-1:0] event_line
+    output logic       [LINE_ADDR_W-1:0] event_line,
+
+    // d build: fill entries whose miss a flip's mark holds unsent
+    input logic [FILLS-1:0] fill_held
 );
 
   localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
@@ -226,6 +229,8 @@ module sea_bank_decide
   logic                               want_miss_event;
   logic                               want_protocol_error;
   logic                               line_op;
+  logic                               flip_passes;
+  logic                               flip_op;
   logic                               want_victim_clean;
   logic                               want_setway_found;
   logic                               want_setway_retry;
@@ -255,6 +260,10 @@ module sea_bank_decide
   assign is_prefetch = s3_op.req.op == REQ_PREFETCH;
   assign is_probe = s3_op.req.op == REQ_PROBE;
   assign is_demand = s3_op.req.op inside {REQ_LOAD, REQ_STORE, REQ_AMO};
+  // a flip's flush passes a miss that the flip's mark holds unsent, which would otherwise wait
+  // for the flip; it waits for one already sent
+  assign flip_passes = DEVICE_MEM && line_op && !owner.victim && fill_held[owner.index[FILL_W-1:0]]
+                       && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT && !hit;
 
   // line operations and the way a set/way one reads
   always_comb begin
@@ -383,7 +392,10 @@ module sea_bank_decide
                     < (WQ_COUNT_W + 1)'(WRITE_QUEUE_DEPTH);
 
   // a fresh op never passes a replay of its line
-  assign order_blocked = s3_op.source == SRC_FRESH
+  // a flip's operation is not held behind requests of its line waiting to replay: they may wait
+  // for an MSHR that only the end of the flip frees, and they are performed after the flip
+  assign flip_op = DEVICE_MEM && line_op && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT;
+  assign order_blocked = s3_op.source == SRC_FRESH && !flip_op
                          && (ring_match
                              || (s2_valid && s2_op.kind == OP_PORT && s2_op.source == SRC_REPLAY
                                  && s2_op.req.line == line)
@@ -459,7 +471,7 @@ module sea_bank_decide
           want_cmd             = 1'b1;
           want_cmd_fields.dop  = DOP_RESPOND;
           want_cmd_fields.resp = RESP_OKAY;
-        end else if (owner_found) begin
+        end else if (owner_found && !flip_passes) begin
           want_join       = 1'b1;
           want_miss_event = is_demand && s3_op.source != SRC_REENTRY;
         end else if (s3_error) begin

@@ -120,8 +120,11 @@ module sea_fill_buf
     // marked prefetched
     input logic [FILLS-1:0]                  entry_prefetch,
     input logic [FILLS-1:0]                  entry_pf_src,
-    input logic [FILLS-1:0][STREAM_ID_W-1:0] entry_pf_stream
+    input logic [FILLS-1:0][STREAM_ID_W-1:0] entry_pf_stream,
     // verilator lint_on UNUSEDSIGNAL
+
+    // owner of the line a grant brings, device for device memory fills
+    input owner_e grant_owner
 );
 
   typedef enum logic [1:0] {
@@ -149,6 +152,7 @@ module sea_fill_buf
   logic          [      F-1:0]                  copy_lost_q;
   logic          [      F-1:0]                  granted_q;
   mesi_e                                        state_q           [F];
+  owner_e                                       owner_q           [F];
   logic          [      F-1:0][            1:0] poison_q;
   logic          [        1:0][     BEAT_W-1:0] ram_data;
   logic          [        1:0]                  ram_write;
@@ -446,7 +450,7 @@ module sea_fill_buf
     install_entry            <= '0;
     install_entry.tag        <= TAG_MAX_W'(line_q[active_index_q] >> (SET_W + BANK_W));
     install_entry.state      <= active_state;
-    install_entry.owner      <= OWNER_HOST;
+    install_entry.owner      <= owner_q[active_index_q];
     install_entry.poison     <= active_poison;
     install_entry.prefetched <= entry_prefetch[active_index_q];
     install_entry.pf_src     <= pf_src_e'(entry_pf_src[active_index_q]);
@@ -555,6 +559,7 @@ module sea_fill_buf
       for (int unsigned f = 0; f < F; f++) begin
         phase_q[f] <= FILL_WAIT;
         state_q[f] <= MESI_I;
+        owner_q[f] <= OWNER_HOST;
       end
     end else begin
       for (int unsigned f = 0; f < F; f++) begin
@@ -572,6 +577,7 @@ module sea_fill_buf
         parked_q[alloc_target[INDEX_W-1:0]]      <= 1'b0;
         release_q[alloc_target[INDEX_W-1:0]]     <= 1'b0;
         state_q[alloc_target[INDEX_W-1:0]]       <= alloc_upgrade ? MESI_S : MESI_I;
+        owner_q[alloc_target[INDEX_W-1:0]]       <= OWNER_HOST;
       end
 
       if (copy_q && (copy_left_q & ~copy_write) == '0) begin
@@ -584,6 +590,7 @@ module sea_fill_buf
       if (grant_valid) begin
         granted_q[grant_fill[INDEX_W-1:0]] <= 1'b1;
         state_q[grant_fill[INDEX_W-1:0]]   <= grant_state;
+        owner_q[grant_fill[INDEX_W-1:0]]   <= grant_owner;
       end
       // a snoop meeting any part of a grant waits for the rest of it
       if (beat_valid) granted_q[beat_fill[INDEX_W-1:0]] <= 1'b1;

@@ -158,6 +158,7 @@ module sea_host_agent
   // verilator lint_on UNUSEDSIGNAL
 
   logic                                       rsp_error;
+  logic                                       grant_unexpected;
   logic         [ BANK_IDX_W-1:0]             rsp_error_bank;
   logic                                       data_error;
   logic         [ BANK_IDX_W-1:0]             data_error_bank;
@@ -213,7 +214,25 @@ module sea_host_agent
     assign acquire_valid     = dev.acquire_valid;
     assign acquire_line      = dev.acquire_line;
     assign dev.acquire_ready = acquire_ready;
-    assign dev.bias_grant    = bias_grant;
+
+    // a BiasGrant with no BiasAcquire outstanding is dropped and logged
+    localparam int unsigned ACQUIRES_W = 4;
+
+    logic [ACQUIRES_W-1:0] acquires_q;
+    logic                  acquire_sent;
+    logic                  grant_taken;
+
+    assign acquire_sent = acquire_valid && acquire_ready;
+    assign grant_taken  = bias_grant && acquires_q != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) acquires_q <= '0;
+      else if (acquire_sent && !grant_taken && acquires_q != '1) acquires_q <= acquires_q + 1'b1;
+      else if (grant_taken && !acquire_sent) acquires_q <= acquires_q - 1'b1;
+    end
+
+    assign dev.bias_grant   = grant_taken;
+    assign grant_unexpected = bias_grant && acquires_q == '0;
   end else begin : g_no_device_memory
     // the h build has no device memory unit
     // verilator lint_off UNUSEDSIGNAL
@@ -242,6 +261,7 @@ module sea_host_agent
     assign acquire_line = '0;
     assign dev.acquire_ready = 1'b0;
     assign dev.bias_grant = 1'b0;
+    assign grant_unexpected = 1'b0;
   end
 
   sea_link_reset u_link_reset (
@@ -404,7 +424,7 @@ module sea_host_agent
   ) u_err_merge (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rsp_error       (rsp_error),
+      .rsp_error       (rsp_error || grant_unexpected),
       .rsp_error_bank  (rsp_error_bank),
       .data_error      (data_error),
       .data_error_bank (data_error_bank),

@@ -23,6 +23,27 @@ module sea_bank_tb;
   sea_pf_probe_if probe ();
   sea_pf_answer_if answer ();
   sea_train_if train ();
+  sea_devmem_bank_if devmem ();
+  sea_bias_bank_if bias ();
+
+  // the bench builds the h bank, whose device memory and bias ports are idle
+  assign devmem.rd_ready          = 1'b0;
+  assign devmem.fill_valid        = 1'b0;
+  assign devmem.fill_beat         = 1'b0;
+  assign devmem.fill_mshr         = '0;
+  assign devmem.fill_poison       = 1'b0;
+  assign devmem.fill_data         = '0;
+  assign devmem.wr_ready          = 1'b0;
+  assign devmem.wr_done           = 1'b0;
+  assign devmem.wr_done_victim    = '0;
+  assign devmem.wr_done_cancelled = 1'b0;
+  assign bias.lookup_ready        = 1'b0;
+  assign bias.answer_valid        = 1'b0;
+  assign bias.answer_mshr         = '0;
+  assign bias.answer_device       = 1'b0;
+  assign bias.dev_window          = '0;
+  assign bias.mark_valid          = '0;
+  assign bias.mark_page           = '0;
 
   sea_bank #(
       .BANK_INDEX(BANK_INDEX),
@@ -48,7 +69,9 @@ module sea_bank_tb;
       .probe    (probe),
       .answer   (answer),
       .train    (train),
-      .op       (op)
+      .op       (op),
+      .devmem   (devmem),
+      .bias     (bias)
   );
 
   sea_bank_settings settings;
