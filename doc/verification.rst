@@ -77,11 +77,13 @@ Testbench
      - Compares every R beat, atomic old value and response code with the
        reference model, and the final memory images with the model's image.
    * - invariant checkers
-     - Single writable copy across the device and the second agent (from the
-       home directory and the device's messages, and in the D build from the
-       bias the table writes and bias messages show: the second agent holds no
-       line of a device-bias page), snoop answer latency, MSHR reuse, flip
-       time, per-ID response order.
+     - Single writable copy across the device and the second agent, checked
+       every cycle. The device's level of a line comes from the home directory
+       and the device's link messages, and in the D build also from its own
+       master reads and writes of device-bias lines, which count as writable
+       copies until the table write that ends the page's flip to host bias.
+       The second agent holds no line of a device-bias page. Also snoop answer
+       latency, MSHR reuse, flip time, per-ID response order.
    * - watchdog
      - Fails a test when any AXI transaction, snoop, host request or flip
        outlives its bound, or when nothing completes for 20,000 cycles.
@@ -97,7 +99,8 @@ Builds and corners
 
 ``dv/run_top.sh`` builds one corner of the H build once and runs its tests on
 that binary. The seed also sets the random initial state of the design. The D
-build is not built yet, so none of its tests runs. Further seeds run on the
+corners open an eight-page device window and place the bias table in device
+memory before their traffic starts. Further seeds run on the
 same binary when named, for example
 ``dv/run_top.sh h_b8p8m8 $(seq -f rnd_coherence:%g 1 10)``.
 
@@ -133,6 +136,10 @@ same binary when named, for example
    * - ``h_b8p8m8``
      - default with 8 banks, 8 ports and 8 MSHRs
      - as ``h_b8m8``, with perf_stream_b8p8m8
+   * - ``d_small``, ``d_default``, ``d_large``
+     - smallest, default and largest, ``DEVICE_MEM=1``
+     - every D test on seed 1, smoke and rnd_coherence on seeds 1 and 2,
+       rnd_dmix and rnd_bias on seeds 1 to 3
    * - layout (64 KiB, 2 banks)
      - layout
      - one top-level test on the synthesized netlist
@@ -405,29 +412,39 @@ Top-level tests
        a demand load in place of the prefetch).
    * - dir_host_bias_grant (D)
      - A snoop right behind a grant of a host-bias line. The grant carries data.
-       Written (``dv/tests/sea_test_dbuild.svh``), not yet
-       run.
+       Runs in the D corners.
    * - dir_flip_device_recall (D)
      - Flip to device bias with delayed recall HostWr and an outstanding
        host-bias miss whose grant needs HostRd. There is no hang and no stale
-       data, and BiasGrantAck follows. Written (``dv/tests/sea_test_dbuild.svh``), not yet
-       run.
+       data, and BiasGrantAck follows. Runs in the D corners.
    * - dir_flip_host_misses (D)
-     - Flip to host bias while the page has misses outstanding. Written (``dv/tests/sea_test_dbuild.svh``), not
-       yet run.
+     - Flip to host bias while the page has misses outstanding. Runs in the D corners.
    * - dir_flip_parking (D)
      - A software flip to device bias waits while host accesses to other
-       device-bias pages trigger flips and proceed. Written (``dv/tests/sea_test_dbuild.svh``), not yet
-       run.
+       device-bias pages trigger flips and proceed. Runs in the D corners.
    * - dir_victim_hostwr (D)
      - A SnpInv takes the data of a victim. The unsent victim write is cancelled
        and a sent one holds HostWr until its response, with the memory model
-       reordering writes. Written (``dv/tests/sea_test_dbuild.svh``), not yet
-       run.
+       reordering writes. Runs in the D corners.
    * - dir_devmem_errors (D)
      - Master read and write error responses, poisoned read data, bias table
-       read error. Written (``dv/tests/sea_test_dbuild.svh``), not yet
-       run.
+       read error. Runs in the D corners.
+   * - dr03 (D)
+     - Design review DR-03. Loads of host-bias lines granted E, each with a
+       snoop sent right behind the grant. Every grant carries data read by
+       HostRd, and every snoop is answered within its bound.
+   * - dr04 (D)
+     - Design review DR-04. Flip to device bias of a page the second agent
+       holds modified, with recall writes answered late and out of order. The
+       engines then read and store every recalled line, and device memory ends
+       equal to the model image.
+   * - dr06 (D)
+     - Design review DR-06. A software flip to device bias waits for its
+       recall writes while random host accesses to other device-bias pages
+       trigger host flips. Every host access finishes before BiasGrant.
+   * - dr12 (D)
+     - Design review DR-12. A flood of snoops into one bank during flips to
+       host bias, each flip timed against ``T_flip``.
    * - dir_walker_bounds
      - Walker pointers that are null, unmapped, into a host-bias page (D), and a
        new hint for the same stream, and reserve drops. Not yet written.
@@ -457,8 +474,12 @@ Top-level tests
        corrected and each double error logged. Not yet written.
    * - rnd_bias (D)
      - Host and engine traffic to the same pages with a flip forced every 200 to
-       500 cycles. No write is lost and no line is writable on both sides. Written (``dv/tests/sea_test_dbuild.svh``),
-       not yet run.
+       500 cycles on pages of the pool, in both directions. Every load matches
+       the scoreboard, device memory ends equal to the model image, and the
+       single-writable-copy check holds every cycle.
+   * - rnd_dmix (D)
+     - The rnd_coherence mix on a pool of host lines and device memory lines
+       of both biases, without flips.
    * - rnd_reset
      - Five resets of 1 to 20 cycles at random points of random single-line
        traffic from all ports and the second agent, with random Retry and
@@ -482,9 +503,11 @@ Top-level tests
    * - perf_stream_b8p8m8
      - As perf_stream_b8m8 with 8 ports.
    * - perf_flip_bound (D)
-     - Flips with a snoop flood into all banks, with the flip time checked
-       against ``T_flip``. Written (``dv/tests/sea_test_dbuild.svh``), not yet
-       run.
+     - Flips to host bias of pages with every line dirty and no misses in
+       flight, three alone and three under a snoop flood into all banks, with
+       ``L_r = L_w = 40`` and an always-ready memory. The time runs from the
+       FLIP_CMD write to the first FLIP_STATUS read that shows DONE, and each
+       flip must end within ``T_flip``.
    * - perf_prefetch
      - Coverage and accuracy on the prefetch workload, counters against the
        scoreboard count. Not yet written.
@@ -529,7 +552,7 @@ target is missed.
      - ``make test``
    * - flip of a page with no misses in flight
      - ``T_flip`` of the interface specification
-     - perf_flip_bound (written, not yet run)
+     - perf_flip_bound, dr12
      - ``make test``
    * - prefetch, default build
      - coverage at least 50% and accuracy at least 70%, with the counters within
@@ -695,7 +718,7 @@ make its test fail, so that no checker is unable to fail.
    * - home model withholds one DATA credit for good
      - dir_link_credits (watchdog, not yet written)
    * - flip bound lowered by half
-     - perf_flip_bound (written, not yet run)
+     - perf_flip_bound (the fault is not yet applied)
    * - prefetch counters read from swapped offsets
      - perf_prefetch (not yet written)
    * - error log check expects no overflow

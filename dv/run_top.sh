@@ -4,7 +4,7 @@ set -u
 
 corner=${1:-}
 if [ -z "$corner" ]; then
-  echo "usage: $0 <h_small|h_default|h_large|h_m8|h_b8m8|h_b8p8m8> [test[:seed] ...]" >&2
+  echo "usage: $0 <h_small|h_default|h_large|h_m8|h_b8m8|h_b8p8m8|d_small|d_default|d_large> [test[:seed] ...]" >&2
   exit 2
 fi
 shift
@@ -32,6 +32,9 @@ seeds() {
   done
 }
 all_directed=$(for t in $directed; do echo "$t:1"; done)
+dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip_parking
+dir_victim_hostwr dir_devmem_errors dr03 dr04 dr06 dr12 perf_flip_bound"
+all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
 
 case "$corner" in
   h_small)
@@ -54,6 +57,10 @@ case "$corner" in
     tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $(echo "$all_directed" |
       grep -v dir_stale_grant_pending) perf_stream_${corner#h_}:1"
     ;;
+  d_small | d_default | d_large)
+    tests="$(seeds smoke 2) $(seeds rnd_coherence 2) $(seeds rnd_dmix 3) $(seeds rnd_bias 3)
+$all_dbuild"
+    ;;
   *)
     echo "unknown corner $corner" >&2
     exit 2
@@ -65,6 +72,9 @@ fi
 read -r -a params <<< "$(sea_corner_params "$corner")"
 
 filelist=rtl/sea_h.f
+if [ "${corner#d_}" != "$corner" ] && [ -f rtl/sea_d.f ]; then
+  filelist=rtl/sea_d.f
+fi
 if [ ! -f "$filelist" ]; then
   echo "top-$corner: $filelist missing, nothing can run"
   echo "top-$corner: 0 passed, 1 failed"
@@ -105,9 +115,10 @@ elif ! verilator --binary --timing --assert -Wno-fatal \
     --timescale 1ns/1ps --top-module sea_tb_top --build-jobs 2 \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     "${params[@]}" \
-    +incdir+dv/tb +incdir+dv/tb/host +incdir+dv/tests \
+    +incdir+dv/tb +incdir+dv/tb/host +incdir+dv/tb/devmem +incdir+dv/tests \
     -f "$filelist" "${checkers[@]}" \
     dv/tb/sea_tb_report_pkg.sv dv/tb/sea_link_tb_if.sv dv/tb/host/sea_host_tb_pkg.sv \
+    dv/tb/devmem/sea_devmem_tb_if.sv dv/tb/devmem/sea_devmem_tb_pkg.sv \
     dv/tb/sea_axi_tb_if.sv dv/tb/sea_apb_tb_if.sv dv/tb/sea_ctrl_tb_if.sv \
     dv/tb/sea_tb_pkg.sv dv/tests/sea_tests_pkg.sv dv/tb/sea_tb_top.sv \
     -Mdir "$build/obj" > "$build/build.log" 2>&1; then

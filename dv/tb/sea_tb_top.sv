@@ -13,6 +13,7 @@ module sea_tb_top
   import sea_tb_report_pkg::*;
   import sea_tb_pkg::*;
   import sea_tests_pkg::*;
+  import sea_devmem_tb_pkg::*;
 
   localparam int unsigned HALF_PERIOD = 5;
 
@@ -26,6 +27,10 @@ module sea_tb_top
     .rst_n(rst_n)
   );
   sea_axi_tb_if axi[PORTS] (.clk(clk));
+  sea_devmem_tb_if devmem (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
 
   // flat accelerator port signals
   logic [         PORTS-1:0]                 s_axi_awvalid;
@@ -80,6 +85,52 @@ module sea_tb_top
   logic [               2:0]                 m_axi_arsize;
   logic [               1:0]                 m_axi_arburst;
   logic                                      m_axi_rready;
+
+  logic                                      m_axi_awready;
+  logic                                      m_axi_wready;
+  logic                                      m_axi_bvalid;
+  logic [  DEV_AXI_ID_W-1:0]                 m_axi_bid;
+  logic [               1:0]                 m_axi_bresp;
+  logic                                      m_axi_arready;
+  logic                                      m_axi_rvalid;
+  logic [  DEV_AXI_ID_W-1:0]                 m_axi_rid;
+  logic [DEV_AXI_DATA_W-1:0]                 m_axi_rdata;
+  logic [               1:0]                 m_axi_rresp;
+  logic                                      m_axi_rlast;
+  logic [DEV_AXI_USER_W-1:0]                 m_axi_ruser;
+
+  // the device memory model answers the master in the d build; the h build's inputs stay low
+  assign devmem.awvalid = m_axi_awvalid;
+  assign devmem.awid    = m_axi_awid;
+  assign devmem.awaddr  = m_axi_awaddr;
+  assign devmem.awlen   = m_axi_awlen;
+  assign devmem.awsize  = m_axi_awsize;
+  assign devmem.awburst = m_axi_awburst;
+  assign devmem.wvalid  = m_axi_wvalid;
+  assign devmem.wdata   = m_axi_wdata;
+  assign devmem.wstrb   = m_axi_wstrb;
+  assign devmem.wlast   = m_axi_wlast;
+  assign devmem.wuser   = m_axi_wuser;
+  assign devmem.bready  = m_axi_bready;
+  assign devmem.arvalid = m_axi_arvalid;
+  assign devmem.arid    = m_axi_arid;
+  assign devmem.araddr  = m_axi_araddr;
+  assign devmem.arlen   = m_axi_arlen;
+  assign devmem.arsize  = m_axi_arsize;
+  assign devmem.arburst = m_axi_arburst;
+  assign devmem.rready  = m_axi_rready;
+  assign m_axi_awready  = DEVICE_MEM ? devmem.awready : 1'b0;
+  assign m_axi_wready   = DEVICE_MEM ? devmem.wready : 1'b0;
+  assign m_axi_bvalid   = DEVICE_MEM ? devmem.bvalid : 1'b0;
+  assign m_axi_bid      = DEVICE_MEM ? devmem.bid : '0;
+  assign m_axi_bresp    = DEVICE_MEM ? devmem.bresp : '0;
+  assign m_axi_arready  = DEVICE_MEM ? devmem.arready : 1'b0;
+  assign m_axi_rvalid   = DEVICE_MEM ? devmem.rvalid : 1'b0;
+  assign m_axi_rid      = DEVICE_MEM ? devmem.rid : '0;
+  assign m_axi_rdata    = DEVICE_MEM ? devmem.rdata : '0;
+  assign m_axi_rresp    = DEVICE_MEM ? devmem.rresp : '0;
+  assign m_axi_rlast    = DEVICE_MEM ? devmem.rlast : 1'b0;
+  assign m_axi_ruser    = DEVICE_MEM ? devmem.ruser : '0;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign s_axi_awvalid[p] = axi[p].awvalid;
@@ -220,47 +271,48 @@ module sea_tb_top
     .h2d_req_line         (link.h2d_req_line),
     .h2d_req_credit       (link.h2d_req_credit),
     .m_axi_awvalid        (m_axi_awvalid),
-    .m_axi_awready        (1'b0),
+    .m_axi_awready        (m_axi_awready),
     .m_axi_awid           (m_axi_awid),
     .m_axi_awaddr         (m_axi_awaddr),
     .m_axi_awlen          (m_axi_awlen),
     .m_axi_awsize         (m_axi_awsize),
     .m_axi_awburst        (m_axi_awburst),
     .m_axi_wvalid         (m_axi_wvalid),
-    .m_axi_wready         (1'b0),
+    .m_axi_wready         (m_axi_wready),
     .m_axi_wdata          (m_axi_wdata),
     .m_axi_wstrb          (m_axi_wstrb),
     .m_axi_wlast          (m_axi_wlast),
     .m_axi_wuser          (m_axi_wuser),
-    .m_axi_bvalid         (1'b0),
+    .m_axi_bvalid         (m_axi_bvalid),
     .m_axi_bready         (m_axi_bready),
-    .m_axi_bid            ('0),
-    .m_axi_bresp          ('0),
+    .m_axi_bid            (m_axi_bid),
+    .m_axi_bresp          (m_axi_bresp),
     .m_axi_arvalid        (m_axi_arvalid),
-    .m_axi_arready        (1'b0),
+    .m_axi_arready        (m_axi_arready),
     .m_axi_arid           (m_axi_arid),
     .m_axi_araddr         (m_axi_araddr),
     .m_axi_arlen          (m_axi_arlen),
     .m_axi_arsize         (m_axi_arsize),
     .m_axi_arburst        (m_axi_arburst),
-    .m_axi_rvalid         (1'b0),
+    .m_axi_rvalid         (m_axi_rvalid),
     .m_axi_rready         (m_axi_rready),
-    .m_axi_rid            ('0),
-    .m_axi_rdata          ('0),
-    .m_axi_rresp          ('0),
-    .m_axi_rlast          (1'b0),
-    .m_axi_ruser          ('0)
+    .m_axi_rid            (m_axi_rid),
+    .m_axi_rdata          (m_axi_rdata),
+    .m_axi_rresp          (m_axi_rresp),
+    .m_axi_rlast          (m_axi_rlast),
+    .m_axi_ruser          (m_axi_ruser)
   );
 
   // the h build has no device memory, so its master must stay silent
   always @(negedge clk) begin
-    if (rst_n === 1'b1 && (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 ||
+    if (!DEVICE_MEM && rst_n === 1'b1 && (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 ||
                            m_axi_arvalid !== 1'b0 || link.d2h_rsp_valid !== 1'b0)) begin
       sea_tb_report::error("top", "device memory master or d2h rsp active in the h build");
     end
   end
 
-  // outputs held quiet in reset and in the two resynchronization cycles after it
+  // outputs held quiet in reset and in the two resynchronization cycles after it; the d build
+  // adds the device memory master and the host request side of the link
   int unsigned reset_low_cycles;
   int unsigned reset_high_cycles;
   bit reset_seen;
@@ -288,7 +340,10 @@ module sea_tb_top
           s_axi_awready !== '0 || s_axi_wready !== '0 || s_axi_rvalid !== '0 ||
           s_axi_bvalid !== '0 || link.d2h_req_valid !== 1'b0 || link.d2h_snprsp_valid !== 1'b0 ||
           link.d2h_data_valid !== 1'b0 || link.h2d_rsp_credit !== 1'b0 ||
-          link.h2d_snp_credit !== 1'b0 || link.h2d_data_credit !== 1'b0)) begin
+          link.h2d_snp_credit !== 1'b0 || link.h2d_data_credit !== 1'b0 ||
+          (DEVICE_MEM && (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 ||
+          m_axi_arvalid !== 1'b0 || link.d2h_rsp_valid !== 1'b0 ||
+          link.h2d_req_credit !== 1'b0)))) begin
         reset_reported = 1'b1;
         sea_tb_report::error("top", $sformatf(
                              "output active in reset (first cycle shown): pready %b irq %b arready %b awready %b wready %b rvalid %b bvalid %b link %b%b%b credits %b%b%b",
@@ -326,6 +381,7 @@ module sea_tb_top
     sea_tb_vifs::apb = apb;
     sea_tb_vifs::link = link;
     sea_tb_vifs::ctrl = ctrl;
+    sea_devmem_vifs::devmem = devmem;
     sea_tb_cfg::capacity = CAPACITY;
     sea_tb_cfg::ways = WAYS;
     sea_tb_cfg::banks = BANKS;

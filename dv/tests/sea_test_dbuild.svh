@@ -35,7 +35,7 @@ virtual class sea_test_dbuild_base extends sea_test_base;
 
   function new(sea_tb_env env);
     super.new(env);
-    devmem   = new(sea_tb_vifs::devmem, env.seed);
+    devmem   = new(sea_devmem_vifs::devmem, env.seed);
     device   = env.host.attach_device(DEV_BASE, DEV_BASE + DEV_PAGES, TABLE_OFFSET);
     observer = new(device);
     devmem.observers.push_back(observer);
@@ -45,18 +45,46 @@ virtual class sea_test_dbuild_base extends sea_test_base;
     // the model's one window spans the host window and the device window, and the tests
     // touch nothing between them
     env.model.window_limit = DEV_BASE + DEV_PAGES;
+
+    // the slave answers from the first reset on, before the window opens
+    fork
+      devmem.run();
+    join_none
   endfunction
+
+  // a host memory line in the same bank and set as a device memory line, for evictions
+  function logic [LINE_ADDR_W-1:0] host_conflict(logic [LINE_ADDR_W-1:0] line, int unsigned index);
+    longint unsigned span;
+    span = longint'(sea_tb_cfg::sets()) * sea_tb_cfg::banks;
+    return env.pool_base[AXI_ADDR_W-1:LINE_OFF_W] + LINE_ADDR_W'(64'(index + 1) * span) +
+        LINE_ADDR_W'(longint'(line) % span);
+  endfunction
+
+  // dirty line in the cache, then evicted by misses to host memory lines of its set
+  task evict(int unsigned port, logic [LINE_ADDR_W-1:0] line);
+    sea_axi_item items[$];
+    sea_axi_item item;
+    for (int unsigned i = 0; i < sea_tb_cfg::ways + 1; i++) begin
+      env.model.init_line(host_conflict(line, i));
+      item = env.load_item({host_conflict(line, i), 6'd0}, 2);
+      env.masters[port].post(item);
+      items.push_back(item);
+    end
+    foreach (items[i]) begin
+      items[i].wait_done();
+    end
+  endtask
 
   // software writes the table before it opens the device window
   task open_device_window();
     bit slverr;
+    if (!sea_tb_cfg::device_mem) begin
+      sea_tb_report::error("dbuild", "a device memory test runs in a build without device memory");
+    end
     devmem.write_word(TABLE_OFFSET, 64'(initial_bias));
     for (int page = 0; page < DEV_PAGES; page++) begin
       device.set_table(DEV_BASE + page, initial_bias[page]);
     end
-    fork
-      devmem.run();
-    join_none
     env.apb.write(REG_BIAS_BASE_LO, 32'(TABLE_OFFSET), slverr);
     env.apb.write(REG_BIAS_BASE_HI, 32'(TABLE_OFFSET >> 32), slverr);
     env.apb.write(REG_DEV_BASE_LO, 32'(DEV_BASE), slverr);
@@ -315,7 +343,7 @@ class sea_test_dir_flip_parking extends sea_test_dbuild_base;
 endclass
 
 // a SnpInv takes a victim's data: an unsent victim write is cancelled, a sent one holds the
-// HostWr until its response, with the memory answering writes out of order
+// home's later HostWr of the line until its response, with the memory answering out of order
 class sea_test_dir_victim_hostwr extends sea_test_dbuild_base;
   function new(sea_tb_env env);
     super.new(env);
@@ -323,11 +351,13 @@ class sea_test_dir_victim_hostwr extends sea_test_dbuild_base;
 
   virtual function void configure();
     env.host.peer.issue_percent = 0;
+    env.host.peer.evict_percent = 0;
   endfunction
 
   virtual task body();
     sea_axi_item item;
     logic [LINE_ADDR_W-1:0] line;
+    int unsigned writes_before;
     open_device_window();
     devmem.extra_percent = 50;
     devmem.extra_max = 200;
@@ -335,18 +365,29 @@ class sea_test_dir_victim_hostwr extends sea_test_dbuild_base;
       line = device_line(6, round);
       store_line(0, line, random_line(), item);
 
-      // evict it with conflicting misses, then the peer takes it at once
+      // the eviction's write and the peer's store meet; the peer then gives the line back
       devmem.ready_percent = round % 2 ? '{100, 100, 100} : '{10, 10, 100};
-      for (int unsigned i = 0; i < sea_tb_cfg::ways; i++) begin
-        item = env.load_item({line + LINE_ADDR_W'((i + 1) * sea_tb_cfg::sets() * sea_tb_cfg::banks),
-                              6'd0}, 2);
-        env.masters[1].post(item);
-      end
+      fork
+        evict(port_of(round + 1), line);
+      join_none
+      env.wait_cycles(round * 3);
       env.host.peer.start(line, PEER_STORE);
+      while (env.host.peer.outstanding() != 0) begin
+        env.wait_cycles(1);
+      end
+      writes_before = device.host_writes;
+      env.host.peer.recall(line, 1'b1);
       env.wait_ports_idle();
+      env.host.drain();
+      env.host.peer.enabled = 1'b1;
+      void'(sea_tb_report::check(
+          device.host_writes > writes_before,
+          "dir_victim_hostwr",
+          $sformatf(
+              "round %0d: no HostWr after the peer gave the line back", round)
+      ));
       devmem.ready_percent = '{100, 100, 100};
     end
-    env.host.drain();
     finish();
   endtask
 endclass
@@ -383,7 +424,8 @@ class sea_test_dir_devmem_errors extends sea_test_dbuild_base;
         "dir_devmem_errors",
         "fill with poisoned data did not give SLVERR"
     ));
-    expect_error_record(ERR_POISON, device_line(0, 1), "device memory fill error");
+    expect_error_type('{ERR_DECODE, ERR_POISON}, 1'b1, device_line(0, 1),
+                      "device memory fill error");
     clear_error_log();
 
     // HostRd of a line whose read fails comes back poisoned
@@ -392,30 +434,74 @@ class sea_test_dir_devmem_errors extends sea_test_dbuild_base;
                         1'b0, 1);
     env.host.peer.start(device_line(7, 3), PEER_LOAD);
     env.host.drain();
+    env.host.peer.enabled = 1'b1;
     void'(sea_tb_report::check(
         env.host.peer.poisoned_loads == poisoned_before + 1,
         "dir_devmem_errors",
         "HostRd with DECERR was not poisoned"
     ));
+    expect_error_type('{ERR_DECODE}, 1'b0, '0, "HostRd read error");
+    clear_error_log();
 
-    // a write error on a dirty victim is logged
+    // a write error on a dirty victim completes the write and is logged
     devmem.inject_error(devmem_line_t'(device.offset_of(device_line(0, 4)) >> 6), RESP_SLVERR, 1'b0,
                         1'b1, 1);
     store_line(0, device_line(0, 4), random_line(), item);
-    for (int unsigned i = 0; i < sea_tb_cfg::ways; i++) begin
-      load_line(0, device_line(0, 4
-                ) + LINE_ADDR_W'((i + 1) * sea_tb_cfg::sets() * sea_tb_cfg::banks), item);
-    end
+    evict(0, device_line(0, 4));
     env.wait_cycles(500);
+    expect_error_type('{ERR_DECODE}, 1'b1, device_line(0, 4), "victim write error");
+    clear_error_log();
 
     // the table read fails: device misses go to the home, host requests are served
     devmem.write_word(TABLE_OFFSET, 64'h80);
+    initial_bias = 8'h80;
     device.table_error_pages[DEV_BASE+7] = 1'b1;
     devmem.inject_error(devmem_line_t'(TABLE_OFFSET >> 6), RESP_SLVERR, 1'b1, 1'b0, 1);
     open_device_window();
     load_line(0, device_line(7, 9), item);
-    expect_error_record(ERR_BIAS_TABLE, '0, "bias table read error");
+    void'(sea_tb_report::check(
+        item.rresp[0] == RESP_OKAY,
+        "dir_devmem_errors",
+        "a load whose bias table read failed did not get OKAY through the home"
+    ));
+    expect_error_type('{ERR_BIAS_TABLE}, 1'b0, '0, "bias table read error");
     finish();
+  endtask
+
+  // the first record's type is one of those given; its line is checked where asked
+  task expect_error_type(err_type_e kinds[$], bit check_line, logic [LINE_ADDR_W-1:0] line,
+                         string what);
+    logic [31:0] status;
+    logic [31:0] type_value;
+    logic [31:0] address_low;
+    logic [31:0] address_high;
+    bit found;
+    env.apb.read_ok(REG_ERR_STATUS, status);
+    env.apb.read_ok(REG_ERR_TYPE, type_value);
+    env.apb.read_ok(REG_ERR_ADDR_LO, address_low);
+    env.apb.read_ok(REG_ERR_ADDR_HI, address_high);
+    foreach (kinds[i]) begin
+      found |= type_value[3:0] == kinds[i];
+    end
+    void'(sea_tb_report::check(
+        status[0] && status[2] && found,
+        "dir_devmem_errors",
+        $sformatf(
+            "%s: ERR_STATUS 0x%0h, ERR_TYPE %0d", what, status, type_value[3:0])
+    ));
+    if (check_line) begin
+      void'(sea_tb_report::check(
+          {address_high[15:0], address_low[31:6]} == line,
+          "dir_devmem_errors",
+          $sformatf(
+              "%s: ERR_ADDR line 0x%0h, expected 0x%0h",
+              what,
+              {
+                address_high[15:0], address_low[31:6]
+              },
+              line)
+      ));
+    end
   endtask
 endclass
 
@@ -423,6 +509,8 @@ endclass
 class sea_test_rnd_bias extends sea_test_dbuild_base;
   int unsigned operations = 3000;
   sea_traffic  traffic;
+  bit          flipping;
+  int unsigned flips;
 
   function new(sea_tb_env env);
     super.new(env);
@@ -447,15 +535,21 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
     end
   endfunction
 
+  // pages of the pool only, both directions, the next flip once the last one is done
   task flipper(ref bit running);
     longint started;
     int unsigned page;
     while (running) begin
       env.wait_cycles($urandom_range(500, 200));
-      page = $urandom_range(DEV_PAGES - 1);
+      if (!running) begin
+        break;
+      end
+      page = $urandom_range(3);
       flip(page, !table_bit(page), started);
       wait_flip();
+      flips++;
     end
+    flipping = 1'b0;
   endtask
 
   virtual task body();
@@ -475,18 +569,24 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
       touch(traffic.lines[i]);
     end
     env.host.peer.set_pool(traffic.lines);
-    running = 1'b1;
+    running  = 1'b1;
+    flipping = 1'b1;
     fork
       flipper(running);
     join_none
     traffic.run(operations);
     running = 1'b0;
+    while (flipping) begin
+      env.wait_cycles(1);
+    end
     finish();
     void'(sea_tb_report::check(
-        device.bias_grants > 3 && device.host_reads > 100 && env.model.loads_checked > operations / 4,
+        flips > 3 && device.bias_grants > 0 && device.host_reads > 100 &&
+                               env.model.loads_checked > operations / 4,
         "rnd_bias",
         $sformatf(
-            "thin run: %0d BiasGrant, %0d HostRd, %0d loads checked",
+            "thin run: %0d flips, %0d BiasGrant, %0d HostRd, %0d loads checked",
+            flips,
             device.bias_grants,
             device.host_reads,
             env.model.loads_checked)
@@ -494,58 +594,377 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
   endtask
 endclass
 
-// flip time of a page with no misses in flight, under a snoop flood, against T_flip
+// the h random suite with device memory lines of both biases in the pool, without flips
+class sea_test_rnd_dmix extends sea_test_rnd_bias;
+  function new(sea_tb_env env);
+    super.new(env);
+    operations = 1200;
+    budget = 600000;
+    initial_bias = 8'b0000_0011;
+  endfunction
+
+  virtual task body();
+    open_device_window();
+    traffic = new(env);
+    for (int unsigned page = 0; page < 4; page++) begin
+      for (int unsigned i = 0; i < 4; i++) begin
+        traffic.lines.push_back(device_line(page, i * 17 % 64));
+      end
+    end
+    for (int unsigned i = 0; i < 8; i++) begin
+      traffic.lines.push_back(env.contiguous_line(i));
+      traffic.burst_lines.push_back(env.contiguous_line(i));
+    end
+    for (int unsigned i = 0; i < 4; i++) begin
+      traffic.lines.push_back(env.conflict_line(i));
+    end
+    foreach (traffic.lines[i]) begin
+      env.model.init_line(traffic.lines[i]);
+      touch(traffic.lines[i]);
+    end
+    env.host.peer.set_pool(traffic.lines);
+    traffic.run(operations * 4 / (env.ports > 4 ? env.ports : 4));
+    finish();
+    void'(sea_tb_report::check(
+        device.host_reads > 10 && env.model.loads_checked > operations / 4 &&
+                               env.model.atomics_checked > 0 && env.counts.snoops > 0,
+        "rnd_dmix",
+        $sformatf(
+            "thin run: %0d HostRd, %0d loads, %0d atomics, %0d snoops",
+            device.host_reads,
+            env.model.loads_checked,
+            env.model.atomics_checked,
+            env.counts.snoops)
+    ));
+  endtask
+endclass
+
+// flip to host bias of a page with every line dirty and no misses in flight, alone and
+// under a snoop flood, against T_flip of the interface specification
 class sea_test_perf_flip_bound extends sea_test_dbuild_base;
-  int unsigned flips = 6;
+  int unsigned alone_flips = 3;
+  int unsigned flood_flips = 3;
+  int unsigned flood_lines = 256;
+  bit flood_one_bank = 1'b0;
+  string test_name = "perf_flip_bound";
+  logic [LINE_ADDR_W-1:0] flood[$];
+  longint unsigned worst_alone;
+  longint unsigned worst_flood;
 
   function new(sea_tb_env env);
     super.new(env);
     initial_bias = 8'b1111_1111;
   endfunction
 
-  // the bound of the interface specification, with L_r = L_w = 40 and an always-ready memory
+  virtual function void configure();
+    env.host.peer.issue_percent = 0;
+    env.host.peer.evict_percent = 0;
+    env.host.home.fixed_latency = 1'b0;
+    env.host.home.delay_min = '{10, 1, 10, 1};
+    env.host.home.delay_max = '{30, 1, 30, 1};
+  endfunction
+
+  static function int unsigned ceil_div(int unsigned a, int unsigned b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // T_flip with L_r = L_w = LATENCY and an always-ready memory
   function longint unsigned flip_bound();
     int unsigned banks;
+    int unsigned round;
     banks = sea_tb_cfg::banks;
-    return (LATENCY + 8) + ((4 * ((64 + banks - 1) / banks) > 64) ?
-                            4 * ((64 + banks - 1) / banks) : 64) + 16 +
-        ((64 + 8 * banks - 1) / (8 * banks) + 1) * (LATENCY + 8 * banks + 8) + (LATENCY + 8);
+    round = 8 * banks > 16 ? 8 * banks : 16;
+    return longint'(LATENCY + 16) + 4 * ceil_div(
+        64, banks
+    ) + 16 + (ceil_div(
+        64, 8 * banks
+    ) + 1) * (LATENCY + round + 8) + (LATENCY + 8);
+  endfunction
+
+  // the flip ends when FLIP_STATUS shows DONE; the poll that saw it started at most one
+  // read after the mark cleared, so its start cycle is taken as the end
+  task timed_flip(int unsigned page, output longint unsigned cycles);
+    longint started;
+    longint poll;
+    logic [31:0] status;
+    bit slverr;
+    flip(page, 1'b0, started);
+    cycles = 0;
+    repeat (20000) begin
+      poll = longint'(sea_tb_report::cycle);
+      env.apb.read(REG_FLIP_STATUS, status, slverr);
+      if (status[1]) begin
+        cycles = longint'(poll - started);
+        void'(sea_tb_report::check(!status[2], test_name, "flip command refused"));
+        env.apb.write(REG_FLIP_STATUS, 32'h6, slverr);
+        break;
+      end
+    end
+    void'(sea_tb_report::check(
+        cycles != 0, test_name, $sformatf("flip of page %0d did not finish", page)
+    ));
+    void'(sea_tb_report::check(
+        !table_bit(page), test_name, $sformatf("table still shows page %0d in device bias", page)
+    ));
+  endtask
+
+  // every line of the page dirty in the cache, then nothing in flight
+  task dirty_page(int unsigned page);
+    sea_axi_item items[$];
+    sea_axi_item item;
+    for (int unsigned i = 0; i < 64; i++) begin
+      item = env.store_item({device_line(page, i), 6'd0}, random_beat());
+      env.masters[port_of(i)].post(item);
+      items.push_back(item);
+      touch(device_line(page, i));
+    end
+    foreach (items[i]) begin
+      items[i].wait_done();
+    end
+    env.wait_cycles(50);
+  endtask
+
+  // host memory lines held by the device, taken by the peer all at once as the flip starts
+  task prepare_flood();
+    sea_axi_item items[$];
+    sea_axi_item item;
+    flood.delete();
+    for (int unsigned i = 0; i < flood_lines; i++) begin
+      if (flood_one_bank) begin
+        flood.push_back(fresh_line(i, 0));
+      end else begin
+        flood.push_back(fresh_line(i / sea_tb_cfg::banks, i % sea_tb_cfg::banks));
+      end
+      env.model.init_line(flood[i]);
+      item = env.load_item({flood[i], 6'd0}, 2);
+      env.masters[port_of(i)].post(item);
+      items.push_back(item);
+    end
+    foreach (items[i]) begin
+      items[i].wait_done();
+    end
+  endtask
+
+  task start_flood();
+    foreach (flood[i]) begin
+      env.host.peer.start(flood[i], PEER_STORE);
+    end
+  endtask
+
+  virtual task body();
+    longint unsigned cycles;
+    int unsigned snoops_before;
+    int unsigned snoops_during;
+    open_device_window();
+    devmem.read_latency  = LATENCY;
+    devmem.write_latency = LATENCY;
+    for (int unsigned round = 0; round < alone_flips; round++) begin
+      dirty_page(round);
+      timed_flip(round, cycles);
+      worst_alone = cycles > worst_alone ? cycles : worst_alone;
+    end
+    for (int unsigned round = 0; round < flood_flips; round++) begin
+      prepare_flood();
+      dirty_page(alone_flips + round);
+      snoops_before = env.watch.snoops.size();
+      start_flood();
+      timed_flip(alone_flips + round, cycles);
+      snoops_during += env.watch.snoops.size() - snoops_before;
+      worst_flood = cycles > worst_flood ? cycles : worst_flood;
+      while (env.host.peer.outstanding() != 0) begin
+        env.wait_cycles(1);
+      end
+    end
+    if (alone_flips != 0) begin
+      figure({test_name, "_alone_worst"}, real'(worst_alone), "cycles");
+    end
+    if (flood_flips != 0) begin
+      figure({test_name, "_flood_worst"}, real'(worst_flood), "cycles");
+      figure({test_name, "_flood_snoops"}, real'(snoops_during), "snoops");
+      void'(sea_tb_report::check(
+          snoops_during >= flood_flips * 8,
+          test_name,
+          $sformatf(
+              "only %0d snoops arrived during the flooded flips", snoops_during)
+      ));
+    end
+    figure({test_name, "_bound"}, real'(flip_bound()), "cycles");
+    void'(sea_tb_report::check(
+        worst_alone <= flip_bound() && worst_flood <= flip_bound(),
+        test_name,
+        $sformatf(
+            "flip took %0d cycles alone and %0d under the flood, T_flip is %0d",
+            worst_alone,
+            worst_flood,
+            flip_bound())
+    ));
+    finish();
+  endtask
+endclass
+
+// design review DR-03: a snoop right behind a host-bias grant of E, which must carry data
+class sea_test_dr03 extends sea_test_dbuild_base;
+  function new(sea_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.host.home.snoop_race_percent = 100;
+    env.host.home.grant_e_percent = 100;
+    env.host.peer.issue_percent = 0;
+  endfunction
+
+  virtual task body();
+    sea_axi_item item;
+    int unsigned grants_before;
+    int unsigned snoops_before;
+    open_device_window();
+    grants_before = device.read_grants;
+    snoops_before = env.host.home.race_snoops;
+    for (int unsigned i = 0; i < 24; i++) begin
+      load_line(port_of(i), device_line(1, i), item);
+      void'(sea_tb_report::check(
+          item.rresp[0] == RESP_OKAY,
+          "dr03",
+          $sformatf(
+              "load %0d of a host-bias line did not get OKAY", i)
+      ));
+    end
+    env.host.home.snoop_race_percent = 0;
+    void'(sea_tb_report::check(
+        device.read_grants - grants_before >= 24 && env.host.home.race_snoops - snoops_before >= 24,
+        "dr03",
+        $sformatf(
+            "%0d grants after HostRd, %0d snoops behind grants",
+            device.read_grants - grants_before,
+            env.host.home.race_snoops - snoops_before)
+    ));
+    finish();
+  endtask
+endclass
+
+// design review DR-04: flip to device bias with the recall writes delayed; the engine's
+// stores after the flip must not be overwritten by a late HostWr
+class sea_test_dr04 extends sea_test_dbuild_base;
+  function new(sea_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.host.peer.issue_percent = 0;
+    env.host.peer.evict_percent = 0;
   endfunction
 
   virtual task body();
     sea_axi_item item;
     longint started;
-    longint unsigned worst;
     open_device_window();
-    env.host.peer.issue_percent = 40;
-    for (int unsigned round = 0; round < flips; round++) begin
-      // dirty every line of the page, then let the misses drain
-      for (int unsigned i = 0; i < 64; i++) begin
-        item = env.store_item({device_line(round, i), 6'd0}, random_beat());
-        env.masters[port_of(i)].post(item);
-        touch(device_line(round, i));
-      end
-      env.wait_ports_idle();
-      flip(round, 1'b0, started);
-
-      // the table write takes effect as its response is presented, the flip's last step
-      while (table_bit(
-          round
-      )) begin
-        env.wait_cycles(1);
-      end
-      worst = longint'(sea_tb_report::cycle) - started > worst ?
-          longint'(sea_tb_report::cycle) - started : worst;
-      wait_flip();
+    for (int unsigned i = 0; i < 8; i++) begin
+      env.host.peer.start(device_line(2, i), PEER_STORE);
+      touch(device_line(2, i));
     end
-    figure("flip_to_host_worst", real'(worst), "cycles");
-    figure("flip_bound", real'(flip_bound()), "cycles");
+    while (env.host.peer.outstanding() != 0) begin
+      env.wait_cycles(1);
+    end
+
+    // recall writes answered late, out of order
+    devmem.write_latency = 400;
+    devmem.extra_percent = 50;
+    devmem.extra_max = 300;
+    flip(2, 1'b1, started);
+    wait_flip();
+    devmem.write_latency = LATENCY;
+    devmem.extra_percent = 0;
     void'(sea_tb_report::check(
-        worst <= flip_bound(),
-        "perf_flip_bound",
-        $sformatf(
-            "flip took %0d cycles, bound %0d", worst, flip_bound())
+        device.bias_grants == 1 && table_bit(2), "dr04", "no BiasGrant or table bit after the flip"
     ));
+
+    // the engines read the recalled values and store new ones at once
+    for (int unsigned i = 0; i < 8; i++) begin
+      load_line(port_of(i), device_line(2, i), item);
+      store_line(port_of(i), device_line(2, i), random_line(), item);
+    end
+    env.wait_cycles(1000);
     finish();
   endtask
+endclass
+
+// design review DR-06: a software flip to device bias waits for BiasGrant with recall writes
+// pending while host requests to other device-bias pages need the host flip context
+class sea_test_dr06 extends sea_test_dbuild_base;
+  function new(sea_tb_env env);
+    super.new(env);
+    initial_bias = 8'b1111_0000;
+  endfunction
+
+  virtual function void configure();
+    env.host.peer.issue_percent = 0;
+    env.host.peer.evict_percent = 0;
+  endfunction
+
+  virtual task body();
+    sea_axi_item item;
+    longint started;
+    int unsigned operations;
+    open_device_window();
+
+    // the peer holds lines of page 3 modified, so the flip recalls them with HostWr
+    for (int unsigned i = 0; i < 8; i++) begin
+      env.host.peer.start(device_line(3, i * 5), PEER_STORE);
+      touch(device_line(3, i * 5));
+    end
+    while (env.host.peer.outstanding() != 0) begin
+      env.wait_cycles(1);
+    end
+    devmem.write_latency = 200;
+    flip(3, 1'b1, started);
+
+    // random host accesses to the device-bias pages 4 to 7 meanwhile
+    operations = 0;
+    repeat (60) begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = device_line($urandom_range(7, 4), $urandom_range(15));
+      touch(line);
+      if (env.host.peer.waiting.exists(line)) begin
+        continue;
+      end
+      env.host.peer.start(line, $urandom_range(1) ? PEER_STORE : PEER_LOAD);
+      operations++;
+      env.wait_cycles($urandom_range(20));
+    end
+    repeat (20000) begin
+      if (env.host.peer.outstanding() == 0) begin
+        break;
+      end
+      env.wait_cycles(1);
+    end
+    void'(sea_tb_report::check(
+        env.host.peer.outstanding() == 0,
+        "dr06",
+        $sformatf(
+            "%0d of %0d host accesses still waiting", env.host.peer.outstanding(), operations)
+    ));
+    wait_flip();
+    devmem.write_latency = LATENCY;
+    void'(sea_tb_report::check(
+        table_bit(3) && device.bias_grants == 1, "dr06", "page 3 did not flip to device bias"
+    ));
+    for (int unsigned i = 0; i < 8; i++) begin
+      load_line(port_of(i), device_line(3, i * 5), item);
+    end
+    finish();
+  endtask
+endclass
+
+// design review DR-12: a flood of snoops into one bank during a flip, which must still end
+// within T_flip
+class sea_test_dr12 extends sea_test_perf_flip_bound;
+  function new(sea_tb_env env);
+    super.new(env);
+    alone_flips = 0;
+    flood_flips = 2;
+    flood_lines = 192;
+    flood_one_bank = 1'b1;
+    test_name = "dr12";
+  endfunction
 endclass

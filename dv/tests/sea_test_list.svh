@@ -141,6 +141,58 @@ task automatic run_test(string name, longint unsigned seed);
       t.figure_name = name.substr(5, name.len() - 1);
       test = t;
     end
+    "dir_host_bias_grant": begin
+      sea_test_dir_host_bias_grant t = new(env);
+      test = t;
+    end
+    "dir_flip_device_recall": begin
+      sea_test_dir_flip_device_recall t = new(env);
+      test = t;
+    end
+    "dir_flip_host_misses": begin
+      sea_test_dir_flip_host_misses t = new(env);
+      test = t;
+    end
+    "dir_flip_parking": begin
+      sea_test_dir_flip_parking t = new(env);
+      test = t;
+    end
+    "dir_victim_hostwr": begin
+      sea_test_dir_victim_hostwr t = new(env);
+      test = t;
+    end
+    "dir_devmem_errors": begin
+      sea_test_dir_devmem_errors t = new(env);
+      test = t;
+    end
+    "dr03": begin
+      sea_test_dr03 t = new(env);
+      test = t;
+    end
+    "dr04": begin
+      sea_test_dr04 t = new(env);
+      test = t;
+    end
+    "dr06": begin
+      sea_test_dr06 t = new(env);
+      test = t;
+    end
+    "dr12": begin
+      sea_test_dr12 t = new(env);
+      test = t;
+    end
+    "rnd_bias": begin
+      sea_test_rnd_bias t = new(env);
+      test = t;
+    end
+    "rnd_dmix": begin
+      sea_test_rnd_dmix t = new(env);
+      test = t;
+    end
+    "perf_flip_bound": begin
+      sea_test_perf_flip_bound t = new(env);
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;

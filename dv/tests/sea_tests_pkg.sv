@@ -3,6 +3,7 @@ package sea_tests_pkg;
   import sea_tb_report_pkg::*;
   import sea_host_tb_pkg::*;
   import sea_tb_pkg::*;
+  import sea_devmem_tb_pkg::*;
 
   `include "sea_test_base.svh"
   `include "sea_test_smoke.svh"
@@ -14,6 +15,7 @@ package sea_tests_pkg;
   `include "sea_test_rework.svh"
   `include "sea_test_planned.svh"
   `include "sea_test_fairness.svh"
+  `include "sea_test_dbuild.svh"
   `include "sea_test_list.svh"
 
 endpackage

@@ -68,9 +68,12 @@ class sea_home_device;
   line_t acquire_held[$];
   link_tag_t grant_tags[link_tag_t];
 
-  // checker state
+  // checker state; direct holds the lines the device took from device memory itself, which
+  // it may hold writable until the page's flip to host bias ends
   int unsigned violations;
   bit failing[line_t];
+  bit direct[line_t];
+  int unsigned direct_max;
 
   // statistics
   int unsigned host_reads;
@@ -620,14 +623,39 @@ class sea_home_device;
     check();
   endfunction
 
-  // no line is held by the peer in a device page, nor by the device on the home's record
+  // the device's level of a device memory line: link grants for host bias, its own reads
+  // and writes for device bias
+  function int unsigned device_level(line_t line);
+    int unsigned level;
+    level = coherence != null ? coherence.device_level(line) : 0;
+    if (direct.exists(line)) begin
+      level = 2;
+    end
+    return level;
+  endfunction
+
+  // no line of device memory is valid on both sides with either copy writable, checked every
+  // cycle; a peer copy in a page that is the device's is a violation on its own
   function void check();
+    int unsigned device;
+    int unsigned peer;
     foreach (home.peer.state[line]) begin
       if (!owns(line) || home.peer.state[line] == MESI_I) begin
         continue;
       end
       line_checks++;
-      if (device_side(page_of(line))) begin
+      device = device_level(line);
+      peer   = state_level(home.peer.state[line]);
+      if ((device == 2 && peer != 0) || (peer == 2 && device != 0)) begin
+        violation(line, $sformatf(
+                  "line 0x%0h valid on both sides: device level %0d, peer holds %s",
+                  line,
+                  device,
+                  state_name(
+                      home.peer.state[line]
+                  )
+                  ));
+      end else if (device_side(page_of(line))) begin
         violation(line, $sformatf(
                   "peer holds line 0x%0h in %s while page 0x%0h is the device's",
                   line,
@@ -665,9 +693,19 @@ class sea_home_device;
       for (int bit_index = 0; bit_index < 8; bit_index++) begin
         page = window_base + line_t'(word_offset * 8 + bit_index);
         if (page < window_limit) begin
+          if (!data[byte_index*8+bit_index]) begin
+            drop_direct(page);
+          end
           table_device[page] = data[byte_index*8+bit_index];
         end
       end
+    end
+  endfunction
+
+  // the flip to host bias has flushed every line of the page before its table write
+  function void drop_direct(line_t page);
+    for (int index = 0; index < 64; index++) begin
+      direct.delete((page << 6) + line_t'(index));
     end
   endfunction
 
@@ -684,7 +722,8 @@ class sea_home_device;
       return;
     end
     line = line_of_offset(offset);
-    if (device_side(page_of(line)) || table_error_pages.exists(page_of(line))) begin
+    if (device_side(page_of(line))) begin
+      note_direct(line);
       return;
     end
     foreach (requests[tag]) begin
@@ -692,7 +731,17 @@ class sea_home_device;
         return;
       end
     end
+    if (table_error_pages.exists(page_of(line))) begin
+      return;
+    end
     error($sformatf("device read host-bias line 0x%0h itself, with no HostRd for it", line));
+  endfunction
+
+  function void note_direct(line_t line);
+    direct[line] = 1'b1;
+    if (direct.size() > direct_max) begin
+      direct_max = direct.size();
+    end
   endfunction
 
   // a device write to a line the peer holds modified must be a HostWr of the home's
@@ -702,6 +751,9 @@ class sea_home_device;
       return;
     end
     line = line_of_offset(offset);
+    if (device_side(page_of(line))) begin
+      note_direct(line);
+    end
     if (home.peer.state_of(line) != MESI_M) begin
       return;
     end
@@ -762,7 +814,8 @@ class sea_home_device;
         {
           "HostRd %0d (%0d for grants, %0d for the peer, %0d poisoned), HostWr %0d ",
           "(%0d empty), acquisitions %0d (%0d recalls, %0d held), BiasGrant %0d, ",
-          "peer operations held %0d, longest acquisition %0d cycles, %0d line checks"
+          "peer operations held %0d, longest acquisition %0d cycles, %0d line checks, ",
+          "%0d lines held from device memory at most"
         },
         host_reads,
         read_grants,
@@ -776,7 +829,8 @@ class sea_home_device;
         bias_grants,
         peer_holds,
         acquire_max,
-        line_checks
+        line_checks,
+        direct_max
     );
   endfunction
 
