@@ -13,7 +13,7 @@ for script in dv/unit/*/run.sh; do
 done
 runners+=("dv/tb/host/selftest/run.sh")
 runners+=("dv/tb/devmem/selftest/run.sh")
-for corner in h_small h_default h_large h_m8 h_b8m8 h_b8p8m8; do
+for corner in h_small h_default h_large h_m8 h_b8m8 h_b8p8m8 d_small d_default d_large; do
   runners+=("dv/run_top.sh $corner")
 done
 
