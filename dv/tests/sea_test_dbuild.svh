@@ -644,12 +644,14 @@ endclass
 class sea_test_perf_flip_bound extends sea_test_dbuild_base;
   int unsigned alone_flips = 3;
   int unsigned flood_flips = 3;
+  int unsigned host_flips = 2;
   int unsigned flood_lines = 256;
   bit flood_one_bank = 1'b0;
   string test_name = "perf_flip_bound";
   logic [LINE_ADDR_W-1:0] flood[$];
   longint unsigned worst_alone;
   longint unsigned worst_flood;
+  longint unsigned worst_host;
 
   function new(sea_tb_env env);
     super.new(env);
@@ -705,6 +707,58 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
     ));
     void'(sea_tb_report::check(
         !table_bit(page), test_name, $sformatf("table still shows page %0d in device bias", page)
+    ));
+  endtask
+
+  // a load of the second agent triggers the flip; it runs from the cycle the home sends the
+  // HostRd, one before it arrives, until STATUS.FLIP_BUSY reads clear
+  task host_timed_flip(int unsigned page, output longint unsigned cycles);
+    longint started;
+    longint poll;
+    logic [31:0] status;
+    bit seen;
+    bit sent;
+    env.host.peer.start(device_line(page, 0), PEER_LOAD);
+    repeat (1000) begin
+      foreach (device.requests[tag]) begin
+        if (device.requests[tag].sent && device.requests[tag].line == device_line(page, 0)) begin
+          started = longint'(device.requests[tag].issued);
+          sent = 1'b1;
+        end
+      end
+      if (sent) begin
+        break;
+      end
+      env.wait_cycles(1);
+    end
+    void'(sea_tb_report::check(sent, test_name, "the home sent no HostRd for the second agent"));
+    cycles = 0;
+    repeat (20000) begin
+      poll = longint'(sea_tb_report::cycle);
+      env.apb.read_ok(REG_STATUS, status);
+      if (status[3]) begin
+        seen = 1'b1;
+      end else if (seen) begin
+        cycles = longint'(poll - started);
+        break;
+      end
+    end
+    void'(sea_tb_report::check(
+        cycles != 0,
+        test_name,
+        $sformatf(
+            "host-triggered flip of page %0d not seen to finish", page)
+    ));
+    while (env.host.peer.outstanding() != 0) begin
+      env.wait_cycles(1);
+    end
+    void'(sea_tb_report::check(
+        !table_bit(
+            page
+        ),
+        test_name,
+        $sformatf(
+            "table still shows page %0d in device bias after a host access", page)
     ));
   endtask
 
@@ -775,8 +829,16 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
         env.wait_cycles(1);
       end
     end
+    for (int unsigned round = 0; round < host_flips; round++) begin
+      dirty_page(alone_flips + flood_flips + round);
+      host_timed_flip(alone_flips + flood_flips + round, cycles);
+      worst_host = cycles > worst_host ? cycles : worst_host;
+    end
     if (alone_flips != 0) begin
       figure({test_name, "_alone_worst"}, real'(worst_alone), "cycles");
+    end
+    if (host_flips != 0) begin
+      figure({test_name, "_host_triggered_worst"}, real'(worst_host), "cycles");
     end
     if (flood_flips != 0) begin
       figure({test_name, "_flood_worst"}, real'(worst_flood), "cycles");
@@ -790,12 +852,13 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
     end
     figure({test_name, "_bound"}, real'(flip_bound()), "cycles");
     void'(sea_tb_report::check(
-        worst_alone <= flip_bound() && worst_flood <= flip_bound(),
+        worst_alone <= flip_bound() && worst_flood <= flip_bound() && worst_host <= flip_bound(),
         test_name,
         $sformatf(
-            "flip took %0d cycles alone and %0d under the flood, T_flip is %0d",
+            "flip took %0d cycles alone, %0d under the flood and %0d on a host access, T_flip is %0d",
             worst_alone,
             worst_flood,
+            worst_host,
             flip_bound())
     ));
     finish();
@@ -962,6 +1025,7 @@ class sea_test_dr12 extends sea_test_perf_flip_bound;
   function new(sea_tb_env env);
     super.new(env);
     alone_flips = 0;
+    host_flips = 0;
     flood_flips = 2;
     flood_lines = 192;
     flood_one_bank = 1'b1;
