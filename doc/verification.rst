@@ -441,7 +441,7 @@ Top-level tests
    * - dr06 (D)
      - Design review DR-06. A software flip to device bias waits for its
        recall writes while random host accesses to other device-bias pages
-       trigger host flips. Every host access finishes before BiasGrant.
+       trigger host flips. Every host access and the flip finish.
    * - dr12 (D)
      - Design review DR-12. A flood of snoops into one bank during flips to
        host bias, each flip timed against ``T_flip``.
@@ -479,7 +479,7 @@ Top-level tests
        single-writable-copy check holds every cycle.
    * - rnd_dmix (D)
      - The rnd_coherence mix on a pool of host lines and device memory lines
-       of both biases, without flips.
+       of both biases, without software flips.
    * - rnd_reset
      - Five resets of 1 to 20 cycles at random points of random single-line
        traffic from all ports and the second agent, with random Retry and

@@ -535,7 +535,21 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
     end
   endfunction
 
-  // pages of the pool only, both directions, the next flip once the last one is done
+  // a host request to the page is in the device, so a host-triggered flip may run on it
+  function bit host_busy(int unsigned page);
+    foreach (device.requests[tag]) begin
+      if (device.requests[tag].sent && device.page_of(
+              device.requests[tag].line
+          ) == DEV_BASE + page) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // pages of the pool only, both directions, the next flip once the last one is done; the
+  // specification leaves a software flip of a page under a host-triggered flip open, so a
+  // page with a host request in the device is passed over
   task flipper(ref bit running);
     longint started;
     int unsigned page;
@@ -545,6 +559,9 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
         break;
       end
       page = $urandom_range(3);
+      for (int unsigned tries = 0; tries < 4 && host_busy(page); tries++) begin
+        page = (page + 1) % 4;
+      end
       flip(page, !table_bit(page), started);
       wait_flip();
       flips++;
