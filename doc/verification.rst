@@ -717,6 +717,8 @@ make its test fail, so that no checker is unable to fail.
      - dir_snoop_burst
    * - home model withholds one DATA credit for good
      - dir_link_credits (watchdog, not yet written)
+   * - home sends BiasGrant without recalling the second agent's copies
+     - host model self-test, fault_dmem_skip_recall (single writable copy)
    * - flip bound lowered by half
      - perf_flip_bound (the fault is not yet applied)
    * - prefetch counters read from swapped offsets

@@ -49,6 +49,9 @@ class sea_home_device;
   int unsigned acquire_bound = 4000;
   int unsigned bias_grant_delay = 0;
 
+  // deliberate fault: BiasGrant leaves the second agent's copies in place
+  bit fault_skip_recall = 1'b0;
+
   string name = "home_device";
   sea_home_model home;
   sea_coherence_checker coherence;
@@ -314,7 +317,7 @@ class sea_home_device;
         end
       end else if (home.peer.waiting.exists(line)) begin
         quiet = 1'b0;
-      end else if (home.peer.state_of(line) != MESI_I) begin
+      end else if (home.peer.state_of(line) != MESI_I && !fault_skip_recall) begin
         acquire_recalls++;
         home.peer.recall(line, 1'b1);
       end
