@@ -42,7 +42,8 @@ for fault in exceed_credit slow_answer bad_tag double_request peer_over_device \
   run "fault_$fault" "SELFTEST PASSED" +mode=random +fault=$fault
 done
 run fault_early_answer "SELFTEST PASSED" +mode=race +fault=early_answer
-for fault in dmem_early_ack dmem_serve_device_bias dmem_ack_without_table dmem_reorder; do
+for fault in dmem_early_ack dmem_serve_device_bias dmem_ack_without_table dmem_reorder \
+  dmem_skip_recall; do
   run "fault_$fault" "SELFTEST PASSED" +mode=dmem +fault=$fault
 done
 

@@ -178,6 +178,7 @@ module sea_host_selftest;
       "dmem_serve_device_bias": dmem.fault = DMEM_FAULT_SERVE_DEVICE_BIAS;
       "dmem_ack_without_table": dmem.fault = DMEM_FAULT_ACK_WITHOUT_TABLE;
       "dmem_reorder": driver.fault = DRIVER_REORDER;
+      "dmem_skip_recall": home_device.fault_skip_recall = 1'b1;
       default: sea_tb_report::error("selftest", {"unknown fault ", fault});
     endcase
     if (errors_expected) begin
