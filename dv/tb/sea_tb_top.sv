@@ -381,7 +381,6 @@ module sea_tb_top
     sea_tb_vifs::apb = apb;
     sea_tb_vifs::link = link;
     sea_tb_vifs::ctrl = ctrl;
-    sea_devmem_vifs::devmem = devmem;
     sea_tb_cfg::capacity = CAPACITY;
     sea_tb_cfg::ways = WAYS;
     sea_tb_cfg::banks = BANKS;
@@ -401,6 +400,21 @@ module sea_tb_top
           ));
       sea_tb_report::summary();
       $finish;
+    end
+  end
+
+  // the device memory slave answers from the first cycle, whatever the test
+  initial begin
+    longint unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    sea_devmem_vifs::devmem = devmem;
+    if (DEVICE_MEM) begin
+      sea_devmem_vifs::model = new(devmem, seed);
+      fork
+        sea_devmem_vifs::model.run();
+      join_none
     end
   end
 

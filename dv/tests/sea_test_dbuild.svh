@@ -35,7 +35,11 @@ virtual class sea_test_dbuild_base extends sea_test_base;
 
   function new(sea_tb_env env);
     super.new(env);
-    devmem   = new(sea_devmem_vifs::devmem, env.seed);
+    devmem = sea_devmem_vifs::model;
+    if (devmem == null) begin
+      sea_tb_report::error("dbuild", "a device memory test runs in a build without device memory");
+      devmem = new(sea_devmem_vifs::devmem, env.seed);
+    end
     device   = env.host.attach_device(DEV_BASE, DEV_BASE + DEV_PAGES, TABLE_OFFSET);
     observer = new(device);
     devmem.observers.push_back(observer);
@@ -45,11 +49,6 @@ virtual class sea_test_dbuild_base extends sea_test_base;
     // the model's one window spans the host window and the device window, and the tests
     // touch nothing between them
     env.model.window_limit = DEV_BASE + DEV_PAGES;
-
-    // the slave answers from the first reset on, before the window opens
-    fork
-      devmem.run();
-    join_none
   endfunction
 
   // a host memory line in the same bank and set as a device memory line, for evictions
