@@ -129,6 +129,14 @@ virtual class sea_test_dbuild_base extends sea_test_base;
   // every device window line the test touched, in device memory, against the model
   task check_device_image();
     env.quiesce();
+
+    // the second agent writes its modified copies back, so device memory holds every write
+    foreach (touched[i]) begin
+      if (device.owns(touched[i]) && env.host.peer.state_of(touched[i]) == MESI_M) begin
+        env.host.peer.recall(touched[i], 1'b0);
+      end
+    end
+    env.quiesce();
     foreach (touched[i]) begin
       if (device.owns(
               touched[i]
