@@ -125,7 +125,8 @@ drive one snapshot per line, per-ID order or different IDs out of order, and
 features: ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and
 ``rnd_flush_atomics`` for maintenance, ``dir_prefetch_store_snoop``,
 ``dir_walker_bounds``, ``dir_stride_engine`` and ``perf_prefetch`` for the
-prefetchers. The D-build tests are written but have not run (see D build above).
+prefetchers. The D-build tests are registered and run in the d_small, d_default
+and d_large corners, which build only once the D build is wired into ``sea_top``.
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses
@@ -203,7 +204,14 @@ Known weaknesses
      - LinkReset asks the home to poison lines the device owned "in its
        memory", which device-memory lines do not have. The specification does
        not say what happens to a host-bias grant in flight when BiasGrant
-       arrives.
+       arrives. It also leaves open a software flip of a page that a
+       host-triggered flip is flipping, so rnd_bias passes over a page with a
+       host request in the device. A master error response is logged
+       ERR_DECODE, while the fill it poisons is consumed as ERR_POISON, and
+       which one an access records first is not stated, so dir_devmem_errors
+       accepts either. The flip time ends at the clearing of a mark that is
+       not visible at the ports, so perf_flip_bound reads FLIP_STATUS.DONE or
+       STATUS.FLIP_BUSY and counts up to one register read beyond it.
    * - protocol models
      - The message model leaves out credits, LinkReset, poison and timing; the
        pipeline model runs with at most two requests in flight. Progress is
