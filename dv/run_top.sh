@@ -72,9 +72,6 @@ fi
 read -r -a params <<< "$(sea_corner_params "$corner")"
 
 filelist=rtl/sea_h.f
-if [ "${corner#d_}" != "$corner" ] && [ -f rtl/sea_d.f ]; then
-  filelist=rtl/sea_d.f
-fi
 if [ ! -f "$filelist" ]; then
   echo "top-$corner: $filelist missing, nothing can run"
   echo "top-$corner: 0 passed, 1 failed"
