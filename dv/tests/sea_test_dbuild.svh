@@ -18,6 +18,30 @@ class sea_dbuild_source extends sea_mem_source;
   endfunction
 endclass
 
+// a line read back poisoned or with an error response, or written poisoned, may be poisoned
+// in the cache from then on
+class sea_devmem_poison_observer extends sea_devmem_observer;
+  sea_ref_model   model;
+  sea_home_device device;
+
+  function new(sea_ref_model model, sea_home_device device);
+    this.model  = model;
+    this.device = device;
+  endfunction
+
+  virtual function void devmem_event(devmem_event_t item);
+    longint unsigned offset;
+    offset = longint'(item.line) << 6;
+    if (device.table_line(offset)) begin
+      return;
+    end
+    if ((item.kind == DEVMEM_READ_DONE && (item.poison || item.response != RESP_OKAY)) ||
+        (item.kind == DEVMEM_WRITE_ISSUED && item.poison)) begin
+      model.line_poisoned[device.line_of_offset(offset)] = 1'b1;
+    end
+  endfunction
+endclass
+
 // device window, bias table, flips and the device memory model for the D build
 virtual class sea_test_dbuild_base extends sea_test_base;
 
@@ -30,6 +54,7 @@ virtual class sea_test_dbuild_base extends sea_test_base;
   sea_devmem_model devmem;
   sea_home_device device;
   sea_devmem_bias_observer observer;
+  sea_devmem_poison_observer poison_observer;
   sea_dbuild_source dbuild_source;
   bit [DEV_PAGES-1:0] initial_bias;
 
@@ -43,6 +68,8 @@ virtual class sea_test_dbuild_base extends sea_test_base;
     device   = env.host.attach_device(DEV_BASE, DEV_BASE + DEV_PAGES, TABLE_OFFSET);
     observer = new(device);
     devmem.observers.push_back(observer);
+    poison_observer = new(env.model, device);
+    devmem.observers.push_back(poison_observer);
     dbuild_source = new(env.host.home, device, devmem);
     env.model.source = dbuild_source;
 
