@@ -352,16 +352,120 @@ not look up. If it is not yet sent, it also drops the bias it had, and asks agai
 once the mark is gone. An answer to a lookup that was dropped in this way is
 ignored, so no miss leaves under a bias that a flip has changed. A lookup or a
 read that has been offered is held until it is taken, except that a mark on its
-page withdraws it.
+page withdraws it. A flip's clean-invalidate that meets a miss of its line
+which the mark holds unsent completes at once without touching it, since that
+miss would otherwise wait for the flip. One that meets a miss already sent to
+either memory waits for its fill, as maintenance does.
 
 A dirty victim of a device memory line, in either bias, is written to device
-memory. The victim buffer reads the line from its RAM once per beat, in cycles
-that snoop answers and the DirtyEvict stream leave free, and offers the two beats
-on ``wr_*`` from one beat register. The entry then waits for ``wr_done`` as a
-host victim waits for WbAck. If a SnpInv answer takes the data of an entry
+memory, and so is the victim entry of a clean or clean-invalidate of such a line.
+The victim buffer reads the line from its RAM once, in a cycle that snoop answers
+and the DirtyEvict stream leave free, holds it in a register and offers beat 0
+and then beat 1 on ``wr_*``. The entry then waits for ``wr_done`` as a host
+victim waits for WbAck, and a line operation's done follows ``wr_done`` by a
+cycle, or more while WbAcks of operations take the done output. If a SnpInv answer takes the data of an entry
 whose second beat has been taken, the bank sends ``cancel`` for it, unless the
 write's done has already arrived. A snoop that finds a device-bias line in the
 cache is logged as a protocol error and answered RspI, and the line is kept.
+
+Line operations
+~~~~~~~~~~~~~~~
+
+Maintenance and the two flip contexts send line operations to a bank on
+``sea_bank_op_if``. A per-bank ``sea_bank_op_arb`` in ``sea_top`` merges the
+sequencers of a bank round robin. Input ``i`` carries operations of source ``i``
+(``OP_SRC_MAINT``, ``OP_SRC_FLIP_SW``, ``OP_SRC_FLIP_HOST``) and gets back the
+``done`` pulses of that source. The pointer moves only when the bank takes an
+offer, and a sequencer holds its offer until it is taken.
+
+The bank takes operations in ``sea_bank_ops``. An operation by line address takes
+a wait buffer entry as it is accepted and waits for S0 in a two-entry queue. The
+entry holds the operation as the request opcode (CLEAN, INV or CLEAN_INV) and its
+source in the port field. The operation and the port share the wait buffer's one
+allocation in turns while both want it. An operation is allocated only while no
+port request waits in the bank's arrival queue, and port requests are held back
+while it waits, because it goes ahead of them at S0 and the order of allocation
+is the order of the line. The queue's count is registered, so the bank takes an
+operation a cycle while S0 takes them, and under the arbitration share at least
+one every four cycles.
+
+At S0 an operation is a request of the class that snoops and replays leave one
+slot in four to, and it goes ahead of a port request there. From S0 on it is a
+port request without data. It is killed and replayed with the requests around
+it, joins the wait list of a fill or victim entry of its line in arrival order,
+and re-enters from that list after the fill or the WbAck. The fill path never
+performs an operation. It treats one as a waiter the grant does not satisfy, so
+the line is installed and the operation and everything behind it re-enter. An
+operation is performed in S3 only when no MSHR, fill or victim entry holds its
+line, and then acts on the line as the table gives. It takes no array slot
+except for a writeback, and its completion travels through S4 to S6 as a data
+command that frees its wait entry at S6.
+
+.. list-table:: Line operations in S3
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Operation
+     - Line in the cache
+     - Action, and when ``done`` is sent
+   * - any
+     - absent
+     - nothing, done from S6
+   * - CLEAN
+     - S or E
+     - nothing, done from S6
+   * - CLEAN
+     - M
+     - the line is copied into a new victim entry marked WbClean and the way is
+       written E, done at the entry's WbAck
+   * - INV
+     - S, E or M
+     - the way is written invalid, done from S6 with ``done_error`` if the line
+       was poisoned
+   * - CLEAN_INV
+     - S or E
+     - the way is written invalid, done from S6
+   * - CLEAN_INV
+     - M
+     - the line is copied into a new victim entry (DirtyEvict) and the way is
+       written invalid, done at the entry's WbAck
+
+A writeback takes a victim entry. Without a free one the operation is killed and
+replayed like a miss, and the head of a draining victim entry's list takes the
+entry it drains from. The copy reads the data array in S4 like an eviction. An
+uncorrectable error found there poisons the entry's data, is logged as
+ERR_DATA_UE, and a clean then writes the way invalid in S6, so the line is
+dropped as the error handling asks. The entry's poison at the WbAck gives
+``done_error``. A WbClean entry answers snoops with data and holds later
+requests to its line until its WbAck, which covers a clean followed by a silent
+eviction of the line it kept.
+
+A set/way operation is held in a register of its own and enters S0 ahead of the
+queue, with its set in place of a line and no wait entry. S1 reads the set's
+tags. In S3 an invalid way completes it from S6, and a valid way sends the line
+address found back to the register, which then takes a wait entry and queues it
+as an operation by line. A tag error in S3 sends the set/way operation back to
+be issued again after the repair. No other operation is accepted while a set/way
+operation is held.
+
+Completions come from S6 and from the WbAck of a victim entry that an operation
+made, at most one each a cycle. They enter a 16-entry queue whose head drives
+``done``, ``done_source`` and ``done_error``, one pulse a cycle. At most one
+operation passes S3 a cycle and eight victim entries can owe a completion, so
+the queue never holds more than twelve.
+
+The additions hold no line data: the queue (line and wait index), the set/way
+register (set, way, line found, opcode and source), three bits per victim entry,
+and the completion queue of three bits an entry, about 260 flops a bank against
+the 14,077 of the default build's bank (counted from the RTL, not synthesized).
+
+The bank checker stamps every wait entry at allocation, operations included, and
+checks that an operation is performed in S3 only when every older request to its
+line has been performed, and only when no fill or victim entry holds its line
+(or, for one that re-enters from a wait list, only draining ones). It counts
+accepted operations against ``done`` pulses, checks that a writeback's
+completion comes with the WbAck of a victim entry that an operation made and
+that every such WbAck gives one, and that the completion queue never overflows.
 
 Responses and link data
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -948,7 +1052,8 @@ left and whose offer is free or being taken, so a range leaves at one line a
 cycle and a bank that keeps ``ready`` low holds back only its own lines. A count of operations taken
 minus ``done`` pulses of source ``OP_SRC_MAINT`` ends the command once every
 line has been taken and every operation is done. A refused command changes
-nothing but MAINT_STATUS.ERROR.
+nothing but MAINT_STATUS.ERROR. The offers reach each bank through input 0 of
+the bank's ``sea_bank_op_arb``.
 
 .. list-table:: Register block interfaces
    :header-rows: 1

@@ -17,6 +17,7 @@ module sea_bank_tb;
   sea_ldata_if snp_data ();
   sea_ldata_if wb_data ();
   sea_bank_ctrl_if ctrl ();
+  sea_bank_op_if op ();
   sea_devmem_bank_if devmem ();
   sea_bias_bank_if bias ();
 
@@ -35,6 +36,7 @@ module sea_bank_tb;
   assign bias.answer_valid        = 1'b0;
   assign bias.answer_mshr         = '0;
   assign bias.answer_device       = 1'b0;
+  assign bias.dev_window          = '0;
   assign bias.mark_valid          = '0;
   assign bias.mark_page           = '0;
 
@@ -56,13 +58,14 @@ module sea_bank_tb;
       .snp_data(snp_data),
       .wb_data (wb_data),
       .ctrl    (ctrl),
+      .op      (op),
       .devmem  (devmem),
       .bias    (bias)
   );
 
   sea_bank_settings settings;
   sea_bank_env env;
-  sea_bank_tests tests;
+  sea_bank_op_tests tests;
   string name;
 
   initial begin
@@ -96,6 +99,7 @@ module sea_bank_tb;
     void'($urandom(seed));
     settings = new(BANK_INDEX, CAPACITY, WAYS, BANKS, MSHRS);
     env = new(tb_if, req, rsp, lreq, lrsp, snp, snp_data, wb_data, ctrl, settings);
+    env.ops = new(op);
     tests = new(env);
     env.model.trace = $test$plusargs("trace");
     if (!tests.known(name)) begin
