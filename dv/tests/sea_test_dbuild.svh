@@ -486,13 +486,12 @@ class sea_test_dir_devmem_errors extends sea_test_dbuild_base;
     expect_error_type('{ERR_DECODE}, 1'b1, device_line(0, 4), "victim write error");
     clear_error_log();
 
-    // the table read fails: device misses go to the home, host requests are served
-    devmem.write_word(TABLE_OFFSET, 64'h80);
-    initial_bias = 8'h80;
-    device.table_error_pages[DEV_BASE+7] = 1'b1;
+    // the table read fails: a device miss to device-bias page 0 goes to the home as host bias;
+    // rewriting the window base empties the bias cache
+    device.table_error_pages[DEV_BASE+0] = 1'b1;
     devmem.inject_error(devmem_line_t'(TABLE_OFFSET >> 6), RESP_SLVERR, 1'b1, 1'b0, 1);
-    open_device_window();
-    load_line(0, device_line(7, 9), item);
+    env.apb.write_ok(REG_DEV_BASE_LO, 32'(DEV_BASE));
+    load_line(0, device_line(0, 9), item);
     void'(sea_tb_report::check(
         item.rresp[0] == RESP_OKAY,
         "dir_devmem_errors",
@@ -972,7 +971,12 @@ class sea_test_dr04 extends sea_test_dbuild_base;
   virtual task body();
     sea_axi_item item;
     longint started;
+    logic [LINE_ADDR_W-1:0] lines[$];
     open_device_window();
+    for (int unsigned i = 0; i < 8; i++) begin
+      lines.push_back(device_line(2, i));
+    end
+    env.host.peer.set_pool(lines);
     for (int unsigned i = 0; i < 8; i++) begin
       env.host.peer.start(device_line(2, i), PEER_STORE);
       touch(device_line(2, i));

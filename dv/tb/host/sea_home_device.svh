@@ -66,6 +66,7 @@ class sea_home_device;
   // host requests and their queue
   home_host_request_t requests[int unsigned];
   int unsigned send_queue[$];
+  home_host_request_t backlog[$];
   bit known[line_t];
   home_peer_wait_t peer_held[$];
   line_t acquire_held[$];
@@ -134,7 +135,7 @@ class sea_home_device;
   endfunction
 
   function bit busy();
-    return requests.size() != 0 || peer_held.size() != 0 || acquire_state.size() != 0;
+    return requests.size() != 0 || backlog.size() != 0 || peer_held.size() != 0 || acquire_state.size() != 0;
   endfunction
 
   // home hooks
@@ -152,6 +153,8 @@ class sea_home_device;
             ),
             request.line
             ));
+    end else if (table_error_pages.exists(page_of(request.line))) begin
+      return;
     end else if (device_side(
             page_of(request.line)
         ) || (acquire_state.exists(
@@ -261,6 +264,7 @@ class sea_home_device;
     known[line] = 1'b1;
   endfunction
 
+  // a request waits in the backlog while all 64 host tags are outstanding
   local function void queue(home_host_request_t item);
     int unsigned tag;
     for (tag = 0; tag < (1 << HOST_TAG_W); tag++) begin
@@ -268,12 +272,21 @@ class sea_home_device;
         break;
       end
     end
-    if (tag == (1 << HOST_TAG_W)) begin
-      error("more than 64 host requests outstanding");
+    if (tag == (1 << HOST_TAG_W) || backlog.size() != 0) begin
+      backlog.push_back(item);
       return;
     end
     requests[tag] = item;
     send_queue.push_back(tag);
+  endfunction
+
+  local function void drain_backlog();
+    for (int unsigned tag = 0; tag < (1 << HOST_TAG_W) && backlog.size() != 0; tag++) begin
+      if (!requests.exists(tag)) begin
+        requests[tag] = backlog.pop_front();
+        send_queue.push_back(tag);
+      end
+    end
   endfunction
 
   // BiasAcquire for the page whose first line the request names
@@ -333,6 +346,11 @@ class sea_home_device;
         quiet = 1'b0;
       end
     end
+    foreach (backlog[index]) begin
+      if (page_of(backlog[index].line) == page) begin
+        quiet = 1'b0;
+      end
+    end
     foreach (home.rsp_queue[index]) begin
       if (page_of(home.rsp_queue[index].line) == page) begin
         quiet = 1'b0;
@@ -385,6 +403,11 @@ class sea_home_device;
       tags.push_back(tag);
     end
     send_queue.delete();
+    for (int index = backlog.size() - 1; index >= 0; index--) begin
+      if (backlog[index].purpose == HOST_FOR_GRANT) begin
+        backlog.delete(index);
+      end
+    end
     foreach (tags[index]) begin
       if (requests[tags[index]].purpose == HOST_FOR_GRANT) begin
         requests.delete(tags[index]);
@@ -603,6 +626,7 @@ class sea_home_device;
   // each cycle, after the home has acted
   function void step();
     line_t pages[$];
+    drain_backlog();
     foreach (acquire_state[page]) begin
       if (acquire_state[page] == PAGE_ACQUIRING) begin
         pages.push_back(page);
