@@ -20,11 +20,9 @@ Features not built
        agent, the registers, the operation arbiters and the master ports of
        ``sea_top``, and ``DEVICE_MEM=1`` builds and passes ``make lint`` at
        d_small, d_default and d_large. ``make elab`` lists d_small and
-       d_default. The only top-level test registered for the D corners is
-       ``smoke``, which touches no device window line. The D-build tests of
-       ``dv/tests/sea_test_dbuild.svh`` are not registered, so the bank's
-       device memory paths, flips at the top and host requests have no
-       passing top-level test here. The bank unit testbench builds the H bank
+       d_default. The D corners run smoke, rnd_coherence and the D-build
+       tests of ``dv/tests/sea_test_dbuild.svh``, and those that fail are
+       listed under Failing tests. The bank unit testbench builds the H bank
        only. No bias cache hit or miss counter has a register, and
        ``flip_refused`` is not used because the registers refuse a busy or
        outside command themselves.
