@@ -115,14 +115,16 @@ Failing tests
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.
-   * - ``dir_flip_host_misses``, ``dir_flip_device_recall``, ``rnd_bias``,
-       ``rnd_dmix``, D corners
-     - A flip whose page has misses in flight makes the bank checker's
-       ``assert_s3_line_order`` fail. In d_small the first case is a flip to
-       host bias 20 cycles after 12 device-bias misses to the page, with a read
-       latency of 200, and it fails about 80 cycles into the flip. rnd_dmix
-       flips only through host requests and fails the same way, except seed 1
-       at d_default.
+   * - ``rnd_bias``, D corners
+     - Engine accesses to the pool stop getting responses for 20,000 cycles
+       after the first flips. At d_small seed 1 the first one is a load of
+       line 33 of page 3 issued at cycle 8,487.
+   * - ``dir_flip_host_misses``, d_small
+     - A flip to host bias 20 cycles after 4 stores and 8 loads to lines of its
+       device-bias page, with a read latency of 200. None of the 12 accesses
+       gets a response within 20,000 cycles, while the specification has the
+       flush wait for their fills and the held misses proceed after the flip.
+       The test passes at d_default.
    * - ``dir_devmem_errors``, D corners
      - After a bias table read error, a load of a device-bias page is sent to
        the home as host bias, as the specification asks. Its RdShared is never
