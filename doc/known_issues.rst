@@ -118,7 +118,8 @@ Failing tests
    * - ``rnd_bias``, D corners
      - Engine accesses to the pool stop getting responses for 20,000 cycles
        after the first flips. At d_small seed 1 the first one is a load of
-       line 33 of page 3 issued at cycle 8,487.
+       line 33 of page 3 issued at cycle 8,487, and after cycle 9,401 the link
+       carries only the data of two HostWr.
    * - ``dir_flip_host_misses``, d_small
      - A flip to host bias 20 cycles after 4 stores and 8 loads to lines of its
        device-bias page, with a read latency of 200. None of the 12 accesses
