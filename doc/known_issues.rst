@@ -20,30 +20,12 @@ Features not built
        agent, the registers, the operation arbiters and the master ports of
        ``sea_top``, and ``DEVICE_MEM=1`` builds and passes ``make lint`` at
        d_small, d_default and d_large. ``make elab`` lists d_small and
-       d_default. The only top-level test registered for the D corners is
-       ``smoke``, which touches no device window line. The D-build tests of
-       ``dv/tests/sea_test_dbuild.svh`` are not registered, so the bank's
-       device memory paths, flips at the top and host requests have no
-       passing top-level test here. Built at d_small together with those tests
-       and their testbench, smoke, rnd_coherence, rnd_dmix (seeds 1 to 3),
-       rnd_bias seed 2, dir_host_bias_grant, dir_flip_device_recall,
-       dir_flip_host_misses, dir_flip_parking, dir_victim_hostwr, dr03 and
-       dr06 passed. rnd_bias seeds 1 and 3 hang with port requests to a
-       device window page never answered. In seed 1 a host-triggered flip to
-       host bias starts and never ends while new misses to its page wait in
-       their MSHRs. A likely cause, found by reasoning and not confirmed, is a
-       flip's clean-invalidate killed for want of a victim entry: it joins the
-       replay ring behind port requests that wait for an MSHR, and with every
-       MSHR held by the flip or busy, the request at the ring's head is killed
-       and put back at the front each time, so the flip's operation is never
-       issued. dr04,
-       dir_devmem_errors, dr12 and perf_flip_bound failed on testbench checks
-       (a coherence check that saw no line, reference model responses for
-       injected device memory errors, more than 64 host requests queued in the
-       home model), and not all of them ran again after the last bank change.
-       The bank unit testbench builds the H bank only. No bias cache hit or
-       miss counter has a register, and ``flip_refused`` is not used because
-       the registers refuse a busy or outside command themselves.
+       d_default. The D corners run smoke, rnd_coherence and the D-build
+       tests of ``dv/tests/sea_test_dbuild.svh``, and those that fail are
+       listed under Failing tests. The bank unit testbench builds the H bank
+       only. No bias cache hit or miss counter has a register, and
+       ``flip_refused`` is not used because the registers refuse a busy or
+       outside command themselves.
    * - stride prefetchers and pointer walkers
      - Connected to the banks, ports and registers, and the bank's side passes
        its unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
@@ -165,6 +147,23 @@ Failing tests
        ``assert_grant_live`` stops the simulation. The test sends the stray
        grant last, so every other check of the error log runs first and
        passes.
+   * - ``rnd_bias``, D corners
+     - Engine accesses to the pool stop getting responses for 20,000 cycles
+       after the first flips. At d_small seed 1 the first one is a load of
+       line 33 of page 3 issued at cycle 8,487, and after cycle 9,401 the link
+       carries only the data of two HostWr.
+   * - ``dir_flip_host_misses``, d_small
+     - A flip to host bias 20 cycles after 4 stores and 8 loads to lines of its
+       device-bias page, with a read latency of 200. None of the 12 accesses
+       gets a response within 20,000 cycles, while the specification has the
+       flush wait for their fills and the held misses proceed after the flip.
+       The test passes at d_default.
+   * - ``dir_devmem_errors``, D corners
+     - After a bias table read error, a load of a device-bias page is sent to
+       the home as host bias, as the specification asks. Its RdShared is never
+       granted, because the home's HostRd for the grant needs a host flip of
+       the same page while the miss is open. The specification does not say
+       how a flip treats a link miss of its own page.
 
 Planned tests not written
 -------------------------
@@ -173,7 +172,7 @@ The verification plan (``doc/verification.rst``) names these tests, which do not
 exist yet. The H-build one is ``dir_hints``, a directed top-level test.
 ``dir_prefetch_store_snoop``, ``dir_walker_bounds``, ``dir_stride_engine`` and
 ``perf_prefetch`` are not written, although the prefetchers are now connected.
-The D-build tests are written but have not run (see D build above).
+The D-build tests run in the d_small, d_default and d_large corners.
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses
@@ -332,7 +331,14 @@ Known weaknesses
      - LinkReset asks the home to poison lines the device owned "in its
        memory", which device-memory lines do not have. The specification does
        not say what happens to a host-bias grant in flight when BiasGrant
-       arrives.
+       arrives. It also leaves open a software flip of a page that a
+       host-triggered flip is flipping, so rnd_bias passes over a page with a
+       host request in the device. A master error response is logged
+       ERR_DECODE, while the fill it poisons is consumed as ERR_POISON, and
+       which one an access records first is not stated, so dir_devmem_errors
+       accepts either. The flip time ends at the clearing of a mark that is
+       not visible at the ports, so perf_flip_bound reads FLIP_STATUS.DONE or
+       STATUS.FLIP_BUSY and counts up to one register read beyond it.
    * - protocol models
      - The message model leaves out credits, LinkReset, poison and timing; the
        pipeline model runs with at most two requests in flight. Progress is

@@ -35,6 +35,9 @@ seeds() {
 all_directed=$(for t in $directed; do echo "$t:1"; done)
 maint_one="dir_maint_range:1 dir_maint_setway:1 rnd_maint:1 rnd_flush_atomics:1 rnd_ecc:1"
 maint="$maint_one rnd_maint:2 rnd_flush_atomics:2"
+dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip_parking
+dir_victim_hostwr dir_devmem_errors dr03 dr04 dr06 dr12 perf_flip_bound"
+all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
 
 case "$corner" in
   h_small)
@@ -60,7 +63,8 @@ case "$corner" in
       grep -v dir_stale_grant_pending) perf_stream_${corner#h_}:1"
     ;;
   d_small | d_default | d_large)
-    tests="$(seeds smoke 3)"
+    tests="$(seeds smoke 2) $(seeds rnd_coherence 2) $(seeds rnd_dmix 3) $(seeds rnd_bias 3)
+$all_dbuild"
     ;;
   *)
     echo "unknown corner $corner" >&2
@@ -113,9 +117,10 @@ elif ! verilator --binary --timing --assert -Wno-fatal \
     --timescale 1ns/1ps --top-module sea_tb_top --build-jobs 2 \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     "${params[@]}" \
-    +incdir+dv/tb +incdir+dv/tb/host +incdir+dv/tests \
+    +incdir+dv/tb +incdir+dv/tb/host +incdir+dv/tb/devmem +incdir+dv/tests \
     -f "$filelist" "${checkers[@]}" \
     dv/tb/sea_tb_report_pkg.sv dv/tb/sea_link_tb_if.sv dv/tb/host/sea_host_tb_pkg.sv \
+    dv/tb/devmem/sea_devmem_tb_if.sv dv/tb/devmem/sea_devmem_tb_pkg.sv \
     dv/tb/sea_axi_tb_if.sv dv/tb/sea_apb_tb_if.sv dv/tb/sea_ctrl_tb_if.sv \
     dv/tb/sea_tb_pkg.sv dv/tests/sea_tests_pkg.sv dv/tb/sea_tb_top.sv \
     -Mdir "$build/obj" > "$build/build.log" 2>&1; then

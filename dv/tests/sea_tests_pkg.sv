@@ -3,6 +3,7 @@ package sea_tests_pkg;
   import sea_tb_report_pkg::*;
   import sea_host_tb_pkg::*;
   import sea_tb_pkg::*;
+  import sea_devmem_tb_pkg::*;
 
   `include "sea_test_base.svh"
   `include "sea_test_smoke.svh"
@@ -18,6 +19,7 @@ package sea_tests_pkg;
   `include "sea_test_maint.svh"
   `include "sea_test_ecc.svh"
   `include "sea_test_h2.svh"
+  `include "sea_test_dbuild.svh"
   `include "sea_test_list.svh"
 
 endpackage
