@@ -58,22 +58,30 @@ Targets missed or not measured
      - Status
    * - 533 MHz at the slow corner
      - Missed after the second attempt. ``make synth`` gives a worst setup
-       slack of -1,074.4 ps with 30,596 of 128,148 endpoints failing (the
-       first attempt gave -1,369.7 ps). The worst paths run in the port from a
-       per-bank queue head through the store offer and enqueue stage into the
-       write reorder buffer (54 levels), and in the bank from the fill path's
-       active entry through the data array's fill slot decision into the S2
-       and S3 registers (33 levels, with one unbuffered net of 35 loads). The
-       path from ``rst_n`` to ``apb_pready`` misses by 154.6 ps before
-       placement. ``doc/synthesis.rst`` has the figures.
+       slack of -1,037.4 ps with 30,597 of 128,139 endpoints failing (the
+       first attempt gave -1,369.7 ps). The worst paths run in the bank from
+       the fill path's active entry through the data array's fill slot
+       decision into the S2 and S3 registers (36 levels), and in the port from
+       a per-bank queue head through the store offer and enqueue stage into
+       the write reorder buffer (54 levels). The path from ``rst_n`` to
+       ``apb_pready`` misses by 179.1 ps before placement.
+       ``doc/synthesis.rst`` has the figures.
    * - cell budgets
      - Missed for the bank and the port. ``make synth`` at ``h_default`` gives
-       152,360 standard cells a bank (budget 80,000) and 53,520 a port (budget
-       40,000). The crossbar (18,690), host agent (12,913) and registers
+       150,955 standard cells a bank (budget 80,000) and 53,829 a port (budget
+       40,000). The crossbar (17,703), host agent (12,913) and registers
        (5,744) are within theirs. The bank's fill buffer state and wait-buffer
        lists and replay ring are still in flops, after a second attempt that
        moved the MSHR lines and the wait-buffer request fields into RAM. The
        port grew by a two-beat answer queue for the hit-rate target.
+   * - synthesis of the hooked bank
+     - The bank's line operations, prefetch and probe intake, training events
+       and D-build device paths, the prefetch units, ``sea_maint``,
+       ``sea_devmem`` and ``sea_bias`` at the top have not been through
+       ``make synth``. Their cells and slack are not known, and the figures
+       above are those of the bank without them. A top-level synthesis of the
+       largest build will stop on the stride unit's 6,080-bit engine table,
+       which the flow's memory limit refuses.
    * - ``make pnr``
      - Not run. The default build now maps the bank's wait-buffer request
        fields onto ``fakeregfile_32x46``, which the layout build does not use,

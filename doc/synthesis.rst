@@ -129,19 +129,19 @@ Results
 -------
 
 ``make synth`` runs to a netlist at ``h_default`` with the flow's memory limit
-unchanged. The figures below come from ``make synth`` on the tree after the
-line datapath and pipeline rework, the bank area step and the second response
-lane. The crossbar fairness fix that followed changes three lines of
-``sea_xbar`` and was not synthesized again. The layout build's figure comes from
-``scripts/synth.sh h_pnr`` on the final tree.
+unchanged. The figures below come from ``make synth`` on the tree before the
+bank's line operations, prefetch and device memory paths were added, so they
+show the H build's datapath and pipeline without those hooks. The tree with
+them has not been synthesized (see ``doc/known_issues.rst``). The layout
+build's figure comes from ``scripts/synth.sh h_pnr`` on an earlier tree of the
+same datapath.
 
 Cells and area
 ~~~~~~~~~~~~~~
 
 Standard cells and macros are counted apart. Area is the Liberty cell area.
-Flops are counted in the unit and every module below it. Logic that the flow
-flattened into the top (the reset stretcher and glue) is counted under top
-level.
+Logic that the flow flattened into the top (the reset stretcher and glue) is
+counted under top level.
 
 .. list-table::
    :header-rows: 1
@@ -150,42 +150,36 @@ level.
      - Instances
      - Cells each
      - Budget each
-     - Flops each
      - Macros each
      - Cell area, all (um²)
    * - ``sea_bank``
      - 4
-     - 152,360
+     - 150,955
      - 80,000
-     - 14,077
      - 94
-     - 75,530.2
+     - 75,113.9
    * - ``sea_port``
      - 4
-     - 53,520
+     - 53,829
      - 40,000
-     - 7,411
      - 14
-     - 28,572.6
+     - 28,575.0
    * - ``sea_xbar``
      - 1
-     - 18,690
+     - 17,703
      - 20,000
-     - 72
      - 0
-     - 2,002.2
+     - 1,904.1
    * - ``sea_host_agent``
      - 1
      - 12,913
      - 30,000
-     - 1,821
      - 0
      - 1,787.3
    * - ``sea_regs``
      - 1
      - 5,744
      - 6,000
-     - 761
      - 0
      - 795.4
    * - top level
@@ -193,15 +187,13 @@ level.
      - 938
      -
      -
-     -
      - 84.0
    * - total
      -
-     - 861,803
-     -
+     - 856,433
      -
      - 432
-     - 108,771.8
+     - 108,259.8
 
 The netlist holds 64 ``fakeram7_2048x39``, 136 ``fakeregfile_128x64``,
 8 ``fakeregfile_32x46`` and 224 ``fakeregfile_64x64`` (304,100.3 um² of macro
@@ -225,11 +217,11 @@ Timing
    * - Figure
      - Value
    * - Worst setup slack
-     - −1,074.4 ps
+     - −1,037.4 ps
    * - Total negative setup slack
-     - −13,844,830.4 ps
+     - −10,816,484.1 ps
    * - Failing endpoints
-     - 30,596 of 128,148
+     - 30,597 of 128,139
    * - Worst hold slack (ideal clock, before hold repair)
      - −29.7 ps
 
@@ -241,41 +233,50 @@ Timing
      - Levels
      - Start
      - End
-   * - ``sea_port``
-     - −1,074.0
-     - 54
-     - ``u_enq`` per-bank queue head
-     - ``u_wrob`` entry state
    * - ``sea_bank``
-     - −972.6
-     - 33
+     - −1,037.0
+     - 36
      - ``u_fill/active_index_q``
      - ``u_lookup/s3_entries``
    * - ``sea_bank``
-     - −590.0
-     - 56
+     - −544.0
+     - 54
      - ``u_victim/entry_valid``
      - ``u_wait/ring_q``
+   * - ``sea_port``
+     - −1,011.0
+     - 54
+     - ``u_enq`` per-bank queue head
+     - ``u_wrob`` entry state
+   * - ``sea_regs``
+     - −66.4
+     - 29
+     - bank ``u_fill/active_index_q``
+     - ``u_regs/inject``
    * - ``sea_host_agent``
-     - 63.7
+     - 95.0
      - 6
      - ``rst_n``
      - ``u_snoop_buffer``
+   * - ``sea_xbar``
+     - 200.3
+     - 4
+     - ``rst_n``
+     - ``priority_mask``
    * - top level
-     - −154.6
+     - −179.1
      - 3
      - ``rst_n``
      - ``apb_pready``
 
-The S3 kill path of the first synthesis (59 levels into the wait buffer's RAM
-address) is gone. The worst port paths run from the head of a per-bank queue
-through the store offer and the enqueue stage into the write reorder buffer and
-the AW split stage. The worst bank paths run from the fill path's active entry,
-through the data array's fill slot decision, into the S2 hold and S3 registers of
-``u_lookup``, and one net on that path drives 35 loads unbuffered (1,061 ps),
-which placement would buffer. The top-level path from ``rst_n`` to
-``apb_pready`` is the gate that keeps the APB port not ready in the cycle reset
-is asserted. These are the figures of the second attempt at the clock.
+The worst bank paths run from the fill path's active entry, through the data
+array's fill slot decision, into the S2 hold and S3 registers of ``u_lookup``,
+and the injection path into the registers starts there too. The worst port paths
+run from the head of a per-bank queue through the store offer and the enqueue
+stage into the write reorder buffer and the AW split stage. The top-level path
+from ``rst_n`` to ``apb_pready`` is the gate that keeps the APB port not ready
+in the cycle reset is asserted, and the raw ``rst_n`` net is unbuffered before
+placement.
 
 Stride unit
 -----------
