@@ -1,7 +1,7 @@
 // maintenance commands through the registers, with their status, interrupt and model outcome
 class sea_maint_driver;
   sea_tb_env env;
-  sea_maint_model outcome;
+  sea_maint_outcome outcome;
 
   // a drop the testbench cannot place exactly is optional in the model
   bit exact_drops = 1'b1;

@@ -15,7 +15,7 @@ package sea_tests_pkg;
   `include "sea_test_rework.svh"
   `include "sea_test_planned.svh"
   `include "sea_test_fairness.svh"
-  `include "sea_maint_model.svh"
+  `include "sea_maint_outcome.svh"
   `include "sea_test_maint.svh"
   `include "sea_test_ecc.svh"
   `include "sea_test_h2.svh"

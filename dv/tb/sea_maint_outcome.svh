@@ -10,7 +10,7 @@ class sea_maint_drop;
 endclass
 
 // maintenance outcomes in the reference model
-class sea_maint_model;
+class sea_maint_outcome;
   sea_ref_model model;
   sea_host_env host;
   longint unsigned lines_dropped;
