@@ -9,29 +9,30 @@ SystemVerilog for one clock at 533 MHz in the ASAP7 reference flow.
 ```
            AXI4 slaves (256-bit), one per port
       port 0     port 1    ...    port P-1
-        |          |                 |
-   +----v----------v-----------------v----+
-   |  sea_port: burst split, merging,     |      APB4
-   |  atomics, per-bank queues, ROBs      |        |
-   +------------------+-------------------+   +----v-----+
-                      |                       | sea_regs | --> irq
-               +------v------+                +----^-----+
-               |  sea_xbar   |                     | errors, events,
-               +--+--+--+--+-+                     | injection
-                  |  |  |  |                       |
-   +--------------v--v--v--v-------------------------+----+
-   |  sea_bank x BANKS: S0..S6 tag pipeline, SECDED      |
-   |  tag and data arrays, MSHRs, fill, wait and victim  |
-   |  buffers, held snoops, scrub and poison             |
-   +-------------------------+----------------------------+
-                             |
-                    +--------v--------+
-                    | sea_host_agent  |  credits, link reset,
-                    +--------+--------+  egress and ingress
-                             |
-     d2h REQ, SNPRSP, DATA   |   h2d RSP, SNP, DATA
-                             v
-                     host home agent
+        |          |                 |        hints
+   +----v----------v-----------------v----+ ------------+
+   |  sea_port: burst split, merging,     |             |
+   |  atomics, per-bank queues, ROBs      |       +-----v---------+
+   +------------------+-------------------+       | sea_pf_walker |
+                      |                           | sea_pf_stride |
+               +------v------+                    +-----^---------+
+               |  sea_xbar   |      prefetches, probes, | training
+               +--+--+--+--+-+      answers             | events
+                  |  |  |  |  <---------------------------+
+   +--------------v--v--v--v-----------------------------+     APB4
+   |  sea_bank x BANKS: S0..S6 tag pipeline, SECDED      |       |
+   |  tag and data arrays, MSHRs, fill, wait and victim  |  +----v-----+
+   |  buffers, held snoops, scrub, poison, line ops      |<-| sea_regs | --> irq
+   +-----------+-----------------------------+-----------+  | sea_maint|
+               |                             |              +----------+
+      +--------v--------+          +---------v--------+
+      | sea_host_agent  |<-------->| sea_devmem       |  D build: 512-bit
+      +--------+--------+  host    | sea_bias         |  AXI4 master to
+               |         requests  +---------+--------+  device memory
+     d2h REQ, RSP, SNPRSP, DATA              |
+     h2d RSP, SNP, DATA, REQ                 v
+               v                       device memory
+       host home agent
 ```
 
 ## Features
@@ -52,12 +53,18 @@ SystemVerilog for one clock at 533 MHz in the ASAP7 reference flow.
   carried on every data path, error log and injection through APB.
 - Clean, invalidate and clean-invalidate by address range and by set and way
   from APB, performed in the banks as line operations in each line's order.
+- Stride prefetch engines keyed by stream ID with the confidence state machine,
+  density and affinity of the prefetching dissertation (chapter 2, section 2.3),
+  pointer walkers driven by AXI hints, prefetches that ask for shared lines only
+  and yield MSHRs to demand misses, and coverage, accuracy and timeliness
+  counters.
+- D build: device memory behind a 512-bit AXI4 master, a bias table in device
+  memory behind a 1,024-entry bias cache, flips to host and to device bias with
+  separate software and host-triggered contexts, and host reads and writes of
+  device memory over the link.
 
-The stride prefetch engines and pointer walkers (`sea_pf_stride`,
-`sea_pf_walker`) and the D build's device memory and bias units (`sea_devmem`,
-`sea_bias`) are written and pass their unit testbenches, but are not yet
-connected in `sea_top`.
-`doc/known_issues.rst` lists them with every other open item.
+`doc/known_issues.rst` lists every open item: failing tests, missed targets and
+known weaknesses.
 
 ## Layout
 
@@ -76,17 +83,19 @@ The test command is
 
     make lint elab test
 
-`make lint` runs Verilator `-Wall` and slang on the H build at the smallest,
+`make lint` runs Verilator `-Wall` and slang on both builds at the smallest,
 default and largest corners. `make elab` reads the design into Yosys and fails on
 a latch, a combinational loop, or an undriven or multiply driven net. `make test`
 runs the unit testbenches and the top-level tests on fixed seeds at every corner.
 `make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` one
 at a time to copies of the tree and runs the test named for each. `make model`
-runs the rumur models, `make synth` synthesizes the default H build and times it
-at the slow corner, and `make pnr` takes the 64 KiB two-bank build through the
-OpenROAD flow. These three do not run in CI.
+runs the rumur models, `make formal` runs the SymbiYosys proofs, `make synth`
+synthesizes the default H build and times it at the slow corner, `make
+synth-stride` does the same for the stride unit alone at 32 engines, and `make
+pnr` takes the 64 KiB two-bank build through the OpenROAD flow. These do not run
+in CI.
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, rumur (installed by
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (installed by
 `make model`), and the OpenROAD flow for `make synth`.
 
 ## Measured results
