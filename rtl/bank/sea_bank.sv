@@ -302,6 +302,9 @@ module sea_bank
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_draining;
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_snooped;
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_acked;
+  logic         [        VICTIMS_PER_BANK-1:0]                  victim_unacked;
+  logic                                                         stray_rsp;
+  logic                                                         stray_data;
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_entry_poison;
   logic                                                         victim_released;
 
@@ -1253,6 +1256,7 @@ module sea_bank
       .entry_poison        (victim_entry_poison),
       .entry_released      (victim_released),
       .entry_acked         (victim_acked),
+      .entry_unacked       (victim_unacked),
       .alloc_s3_clean      (victim_alloc_clean),
       .alloc_s3_op         (victim_alloc_op),
       .alloc_s3_source     (victim_alloc_source),
@@ -1284,6 +1288,7 @@ module sea_bank
       .victim_send_line (victim_send_line),
       .victim_send_taken(victim_send_taken),
       .victim_send_clean(victim_send_clean),
+      .victim_unacked   (victim_unacked),
       .victim_ack_valid (victim_ack),
       .victim_ack_index (victim_ack_index),
       .grant_valid      (grant_valid),
@@ -1300,6 +1305,8 @@ module sea_bank
       .retry_fill       (retry_fill),
       .event_writeback  (event_writeback),
       .event_retry      (event_retry),
+      .stray_rsp        (stray_rsp),
+      .stray_data       (stray_data),
       .lreq             (lreq),
       .lrsp             (lrsp)
   );
@@ -1376,16 +1383,27 @@ module sea_bank
   );
 
   // error reports beyond the queue's room are dropped
-  logic        [2:0] err_in_valid;
-  logic        [2:0] err_room;
-  err_report_t [2:0] err_in;
+  localparam int unsigned ERR_SOURCES = 5;
+
+  logic        [ERR_SOURCES-1:0] err_in_valid;
+  logic        [ERR_SOURCES-1:0] err_room;
+  err_report_t [ERR_SOURCES-1:0] err_in;
+  err_report_t                   stray_err;
+
+  always_comb begin
+    stray_err      = '0;
+    stray_err.kind = ERR_PROTOCOL;
+    stray_err.bank = BANK_IDX_W'(BANK_INDEX);
+  end
 
   always_comb begin
     err_room = '0;
-    for (int unsigned i = 0; i < 3; i++) err_room[i] = 32'(err_count) + i + 1 <= ERR_FIFO_DEPTH;
-    err_in_valid = {fill_err_valid, s3_err_valid, s6_err_valid};
-    err_in       = {fill_err, s3_err, s6_err};
-    for (int unsigned i = 0; i < 3; i++) begin
+    for (int unsigned i = 0; i < ERR_SOURCES; i++) begin
+      err_room[i] = 32'(err_count) + i + 1 <= ERR_FIFO_DEPTH;
+    end
+    err_in_valid = {stray_data, stray_rsp, fill_err_valid, s3_err_valid, s6_err_valid};
+    err_in       = {stray_err, stray_err, fill_err, s3_err, s6_err};
+    for (int unsigned i = 0; i < ERR_SOURCES; i++) begin
       int unsigned earlier;
       earlier = 0;
       for (int unsigned j = 0; j < i; j++) earlier += int'(err_in_valid[j]);
@@ -1396,7 +1414,7 @@ module sea_bank
   sea_bank_merge_fifo #(
       .T     (err_report_t),
       .DEPTH (ERR_FIFO_DEPTH),
-      .INPUTS(3)
+      .INPUTS(ERR_SOURCES)
   ) u_err_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

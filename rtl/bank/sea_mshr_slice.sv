@@ -51,6 +51,13 @@ module sea_mshr_slice
     output logic event_writeback,
     output logic event_retry,
 
+    // victim entries whose writeback is out without its WbAck
+    input logic [VICTIMS_PER_BANK-1:0] victim_unacked,
+
+    // responses and grant beats that match no outstanding request, dropped
+    output logic stray_rsp,
+    output logic stray_data,
+
     sea_lreq_if.bank lreq,
     sea_lrsp_if.bank lrsp
 );
@@ -70,8 +77,11 @@ module sea_mshr_slice
 
   logic                                      rsp_hit;
   logic        [INDEX_W-1:0]                 rsp_index;
+  logic                                      rsp_waiting;
+  logic                                      rsp_fits;
   logic                                      data_hit;
   logic        [INDEX_W-1:0]                 data_index;
+  logic                                      data_waiting;
   logic                                      is_grant;
   logic        [      M-1:0]                 done_now;
 
@@ -96,20 +106,35 @@ module sea_mshr_slice
     end
   end
 
-  // incoming responses and grant data, matched on index and generation
+  // incoming responses and grant data, matched on index and generation. a response counts
+  // only while its request is out with no answer, and a beat only while its grant can still
+  // bring it; anything else is dropped without touching an entry
   assign rsp_index = lrsp.rsp.tag.index[INDEX_W-1:0];
   assign data_index = lrsp.data_tag.index[INDEX_W-1:0];
-  assign rsp_hit    = lrsp.rsp_valid && !lrsp.rsp.tag.victim
-                      && lrsp.rsp.tag.bank == BANK_IDX_W'(BANK_INDEX) && valid_q[rsp_index]
-                      && gen_q[rsp_index] == lrsp.rsp.tag.gen;
-  assign data_hit   = lrsp.data_valid && !lrsp.data_tag.victim
-                      && lrsp.data_tag.bank == BANK_IDX_W'(BANK_INDEX) && valid_q[data_index]
-                      && gen_q[data_index] == lrsp.data_tag.gen;
-  assign is_grant   = lrsp.rsp.op == HRSP_GRANT_S || lrsp.rsp.op == HRSP_GRANT_E
-                      || lrsp.rsp.op == HRSP_GRANT_M;
+  assign rsp_waiting = 32'(lrsp.rsp.tag.index) < M && valid_q[rsp_index]
+                       && gen_q[rsp_index] == lrsp.rsp.tag.gen && sent_q[rsp_index]
+                       && !granted_q[rsp_index];
+  assign rsp_fits = !is_grant || lrsp.rsp.with_data || op_q[rsp_index] == DREQ_UPGRADE;
+  assign rsp_hit = lrsp.rsp_valid && !lrsp.rsp.tag.victim
+                   && lrsp.rsp.tag.bank == BANK_IDX_W'(BANK_INDEX) && rsp_waiting && rsp_fits;
+  assign data_waiting = 32'(lrsp.data_tag.index) < M && valid_q[data_index]
+                        && gen_q[data_index] == lrsp.data_tag.gen && sent_q[data_index]
+                        && !beats_q[data_index][lrsp.data_beat]
+                        && !(granted_q[data_index] && !with_data_q[data_index])
+                        && !(grant_valid && rsp_index == data_index && !lrsp.rsp.with_data);
+  assign data_hit = lrsp.data_valid && !lrsp.data_tag.victim
+                    && lrsp.data_tag.bank == BANK_IDX_W'(BANK_INDEX) && data_waiting;
+  assign is_grant = lrsp.rsp.op == HRSP_GRANT_S || lrsp.rsp.op == HRSP_GRANT_E
+                    || lrsp.rsp.op == HRSP_GRANT_M;
 
-  assign victim_ack_valid = lrsp.rsp_valid && lrsp.rsp.tag.victim && lrsp.rsp.op == HRSP_WB_ACK;
   assign victim_ack_index = lrsp.rsp.tag.index[VICTIM_IDX_W-1:0];
+  assign victim_ack_valid = lrsp.rsp_valid && lrsp.rsp.tag.victim && lrsp.rsp.op == HRSP_WB_ACK
+                            && lrsp.rsp.tag.bank == BANK_IDX_W'(BANK_INDEX)
+                            && 32'(lrsp.rsp.tag.index) < VICTIMS_PER_BANK
+                            && lrsp.rsp.tag.gen == '0 && victim_unacked[victim_ack_index];
+
+  assign stray_rsp = lrsp.rsp_valid && !grant_valid && !retry_valid && !victim_ack_valid;
+  assign stray_data = lrsp.data_valid && !data_hit;
 
   assign grant_valid = rsp_hit && is_grant;
   assign grant_fill = fill_q[rsp_index];

@@ -61,6 +61,7 @@ module sea_victim_buf
     output logic [VICTIMS_PER_BANK-1:0]                  entry_poison,
     output logic                                         entry_released,
     output logic [VICTIMS_PER_BANK-1:0]                  entry_acked,
+    output logic [VICTIMS_PER_BANK-1:0]                  entry_unacked,
 
     // an entry made by a line operation: WbClean for a clean, and the operation's done at the
     // WbAck
@@ -321,5 +322,6 @@ module sea_victim_buf
   assign entry_poison   = poison_q;
   assign entry_released = release_now != '0;
   assign entry_acked    = valid_q & acked_q;
+  assign entry_unacked  = valid_q & sent_q & ~acked_q;
 
 endmodule

@@ -36,6 +36,8 @@ module sea_bank_checker
     input d2h_data_t    wb_data,
     input logic         lrsp_valid,
     input h2d_rsp_t     lrsp,
+    input logic         lrsp_data_valid,
+    input link_tag_t    lrsp_data_tag,
     input logic         sweep_done,
 
     input logic                                                   s3_valid,
@@ -50,6 +52,13 @@ module sea_bank_checker
     input logic         [            MSHRS-1:0]                   mshr_valid,
     input logic         [            MSHRS-1:0][  FILL_IDX_W-1:0] mshr_fill,
     input logic         [            MSHRS-1:0][  MSHR_GEN_W-1:0] mshr_gen,
+    input logic         [            MSHRS-1:0]                   mshr_sent,
+    input logic         [            MSHRS-1:0]                   mshr_granted,
+    input logic                                                   grant_valid,
+    input logic                                                   retry_valid,
+    input logic                                                   beat_valid,
+    input logic                                                   stray_rsp,
+    input logic                                                   stray_data,
     input logic         [            FILLS-1:0]                   fill_valid,
     input logic         [            FILLS-1:0]                   fill_settled,
     input logic         [            FILLS-1:0]                   fill_parked,
@@ -220,12 +229,73 @@ module sea_bank_checker
   assert_sweep_first :
   assert property (!sweep_done |-> !req_ready && !snp_ready);
 
-  // a grant or retry names a live mshr of the right generation
-  assert_grant_live :
-  assert property (
-      lrsp_valid && !lrsp.tag.victim && lrsp.op inside {HRSP_GRANT_S, HRSP_GRANT_E, HRSP_GRANT_M,
-                                                         HRSP_RETRY}
-      |-> 32'(lrsp.tag.index) < MSHRS && mshr_valid[lrsp.tag.index[MSHR_W-1:0]] && mshr_gen[lrsp.tag.index[MSHR_W-1:0]] == lrsp.tag.gen);
+  // a grant or retry is taken only by a live mshr of its generation whose request is out and
+  // unanswered; any other response is dropped, changes no mshr and is reported
+  logic                        rsp_names_waiting;
+  logic                        data_names_sent;
+  logic [          MSHR_W-1:0] rsp_mshr;
+  logic [          MSHR_W-1:0] data_mshr;
+  logic [VICTIMS_PER_BANK-1:0] writeback_out_q;
+
+  assign rsp_mshr = lrsp.tag.index[MSHR_W-1:0];
+  assign data_mshr = lrsp_data_tag.index[MSHR_W-1:0];
+  assign rsp_names_waiting = !lrsp.tag.victim && 32'(lrsp.tag.index) < MSHRS
+                             && mshr_valid[rsp_mshr] && mshr_gen[rsp_mshr] == lrsp.tag.gen
+                             && mshr_sent[rsp_mshr] && !mshr_granted[rsp_mshr];
+  assign data_names_sent = !lrsp_data_tag.victim && 32'(lrsp_data_tag.index) < MSHRS
+                           && mshr_valid[data_mshr] && mshr_gen[data_mshr] == lrsp_data_tag.gen
+                           && mshr_sent[data_mshr];
+
+  assert_grant_matched :
+  assert property (grant_valid || retry_valid |-> lrsp_valid && rsp_names_waiting);
+  assert_grant_unmatched :
+  assert property (lrsp_valid && !lrsp.tag.victim && !rsp_names_waiting
+                   |-> stray_rsp && !grant_valid && !retry_valid);
+  assert_stray_rsp_inert :
+  assert property (stray_rsp |-> lrsp_valid && !grant_valid && !retry_valid && !victim_ack);
+  assert_beat_unmatched :
+  assert property (lrsp_data_valid && !data_names_sent |-> stray_data && !beat_valid);
+  assert_stray_beat_inert :
+  assert property (stray_data |-> lrsp_data_valid && !beat_valid);
+  // the mshr a stray response names keeps its generation and grant state
+  logic                  stray_named_q;
+  logic [    MSHR_W-1:0] stray_mshr_q;
+  logic [MSHR_GEN_W-1:0] stray_gen_q;
+  logic                  stray_granted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stray_named_q <= 1'b0;
+    else begin
+      stray_named_q <= stray_rsp && !lrsp.tag.victim && 32'(lrsp.tag.index) < MSHRS
+                       && mshr_valid[rsp_mshr];
+    end
+    stray_mshr_q    <= rsp_mshr;
+    stray_gen_q     <= mshr_gen[rsp_mshr];
+    stray_granted_q <= mshr_granted[rsp_mshr];
+  end
+
+  assert_stray_rsp_kept :
+  assert property (stray_named_q |-> mshr_gen[stray_mshr_q] == stray_gen_q
+                   && mshr_granted[stray_mshr_q] == stray_granted_q);
+
+  // a WbAck is taken only for a writeback whose header has left the bank and has no ack yet
+  always_ff @(posedge clk) begin
+    if (!rst_n) writeback_out_q <= '0;
+    else begin
+      if (victim_ack) writeback_out_q[victim_ack_index] <= 1'b0;
+      if (lreq_valid && lreq_ready && lreq.tag.victim) begin
+        writeback_out_q[lreq.tag.index[VICTIM_IDX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  assert_ack_outstanding :
+  assert property (victim_ack |-> writeback_out_q[victim_ack_index]);
+  assert_ack_unmatched :
+  assert property (lrsp_valid && lrsp.tag.victim && (lrsp.op != HRSP_WB_ACK
+                   || 32'(lrsp.tag.index) >= VICTIMS_PER_BANK
+                   || !victim_valid[lrsp.tag.index[VICTIM_IDX_W-1:0]])
+                   |-> stray_rsp && !victim_ack);
 
   // at most one mshr, and one fill entry still to install, per line
   function automatic logic mshr_duplicate(input logic [MSHRS-1:0] valid,

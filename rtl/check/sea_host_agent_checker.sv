@@ -65,6 +65,7 @@ module sea_host_agent_checker
     input logic                     host_rsp_ready,
     input logic                     acquire_valid,
     input logic                     acquire_ready,
+    input logic                     bias_grant,
 
     input logic [ REQ_CNT_W-1:0]             req_credits,
     input logic [SRSP_CNT_W-1:0]             snprsp_credits,
@@ -379,6 +380,21 @@ module sea_host_agent_checker
   a_acquire_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       acquire_valid && !acquire_ready |=> acquire_valid);
+
+  // a BiasGrant reaches the device memory unit only for a BiasAcquire that is out, and the
+  // ingress count of acquires out never wraps
+  logic [2:0] acquires_out_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) acquires_out_q <= '0;
+    else acquires_out_q <= acquires_out_q + 3'(acquire_valid && acquire_ready) - 3'(bias_grant);
+  end
+
+  a_bias_grant_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) bias_grant |-> acquires_out_q != '0);
+  a_acquires_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acquire_valid && acquire_ready |-> acquires_out_q < 3'd3);
 
   // one beat a cycle, snoop data first
   logic beat_taken;

@@ -334,6 +334,7 @@ module sea_host_agent
       .awaiting_ack     (awaiting_ack),
       .ingress_open     (link_up),
       .reset_ack        (reset_ack),
+      .acquire_sent     (acquire_valid && acquire_ready),
       .h2d_rsp_valid    (h2d_rsp_valid),
       .h2d_rsp_opcode   (h2d_rsp_opcode),
       .h2d_rsp_with_data(h2d_rsp_with_data),

@@ -12,6 +12,9 @@ module sea_host_ingress
     input  logic ingress_open,
     output logic reset_ack,
 
+    // BiasAcquire sent, d build
+    input logic acquire_sent,
+
     // link, host to device responses
     input  logic                    h2d_rsp_valid,
     input  logic [RSP_OPCODE_W-1:0] h2d_rsp_opcode,
@@ -80,6 +83,10 @@ module sea_host_ingress
   logic                        data_accept;
   logic                        write_accept;
 
+  // the flip sequencer has one BiasAcquire out at a time; the count leaves room for more
+  localparam int unsigned ACQUIRE_CNT_W = 2;
+  logic [ACQUIRE_CNT_W-1:0] acquires_out;
+
   // input registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -115,7 +122,7 @@ module sea_host_ingress
       end
       HRSP_BIAS_GRANT: begin
         rsp_to_bank = 1'b0;
-        rsp_to_bias = DEVICE_MEM && (rsp_in.tag == '1);
+        rsp_to_bias = DEVICE_MEM && (rsp_in.tag == '1) && (acquires_out != '0);
       end
       default: begin
         rsp_to_bank = 1'b0;
@@ -133,6 +140,12 @@ module sea_host_ingress
   assign bias_accept = rsp_in_valid && link_established && rsp_to_bias;
   assign rsp_error = rsp_in_valid && link_established && !rsp_to_bank && !rsp_to_bias;
   assign rsp_error_bank = rsp_in.tag.bank;
+
+  // BiasAcquires out without their BiasGrant
+  always_ff @(posedge clk) begin
+    if (!rst_n) acquires_out <= '0;
+    else acquires_out <= acquires_out + ACQUIRE_CNT_W'(acquire_sent) - ACQUIRE_CNT_W'(bias_accept);
+  end
 
   // data decode, host writes are a d build message
   assign data_to_bank = (data_in_kind == HDATA_GRANT) && (32'(data_in_tag.bank) < BANKS);
