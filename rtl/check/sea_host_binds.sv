@@ -52,6 +52,7 @@ bind sea_host_agent sea_host_agent_checker #(
     .host_rsp_ready      (host_rsp_ready),
     .acquire_valid       (acquire_valid),
     .acquire_ready       (acquire_ready),
+    .bias_grant          (bias_grant),
     .req_credits         (req_credits),
     .snprsp_credits      (snprsp_credits),
     .data_credits        (data_credits),
