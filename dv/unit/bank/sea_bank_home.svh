@@ -111,6 +111,11 @@ class sea_bank_home;
   delivery_t delivered[$];
   longint last_activity;
 
+  // messages that answer nothing, driven in cycles that carry no message of the home's own
+  h2d_rsp_t stray_rsps[$];
+  beat_item_t stray_beats[$];
+  int unsigned strays_driven;
+
   function new(virtual sea_lreq_if lreq_vif, virtual sea_lrsp_if lrsp_vif,
                sea_bank_settings settings, sea_bank_model model);
     this.lreq_vif = lreq_vif;
@@ -592,12 +597,26 @@ class sea_bank_home;
       lrsp_vif.rsp = rsp_queue[rsp_index].rsp;
       on_rsp_delivered(rsp_queue[rsp_index].rsp);
       rsp_queue.delete(rsp_index);
+    end else if (stray_rsps.size() != 0) begin
+      lrsp_vif.rsp_valid = 1'b1;
+      lrsp_vif.rsp = stray_rsps.pop_front();
+      strays_driven++;
     end
     lrsp_vif.data_valid = beat_index >= 0;
     lrsp_vif.data_tag = '0;
     lrsp_vif.data_beat = 1'b0;
     lrsp_vif.data_poison = 1'b0;
     lrsp_vif.data = '0;
+    if (beat_index < 0 && stray_beats.size() != 0) begin
+      beat_item_t beat;
+      beat = stray_beats.pop_front();
+      lrsp_vif.data_valid = 1'b1;
+      lrsp_vif.data_tag = beat.tag;
+      lrsp_vif.data_beat = beat.beat;
+      lrsp_vif.data_poison = beat.poison;
+      lrsp_vif.data = beat.data;
+      strays_driven++;
+    end
     if (beat_index >= 0) begin
       beat_item_t beat;
       beat = beat_queue[beat_index];

@@ -613,6 +613,10 @@ task automatic test_protocol_errors();
   push_rsp(h2d_rsp_op_e'(4'd9), random_tag(0), 1'b0, 1'b1);
   expected++;
   tick(10);
+  // a BiasGrant with its own tag but no BiasAcquire out
+  push_rsp(HRSP_BIAS_GRANT, '1, 1'b0, 1'b1);
+  expected++;
+  tick(10);
   home_rsp_q.push_back('{'{HRSP_LINK_RESET_ACK, 1'b0, '0}, 1'b1, 1'b1});
   expected++;
   tick(10);
