@@ -31,8 +31,9 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   rnd_bank:421:2:snoops=20+link_ready=45+grant_delay=100+latency=10
   rnd_ops:31 rnd_ops:32:1 rnd_ops:33:3:ops=30+snoops=15)
 
-# cases that only fit the wait buffer of a bank with few mshrs
-few_mshr_tests=(dir_fill_livelock)
+# cases that only fit the wait buffer of a bank with few mshrs; dir_fill_livelock builds its case
+# only with the request timing of some seeds, so it keeps the seed it was written with
+few_mshr_tests=(dir_fill_livelock:47)
 
 declare -A corners=(
   [small]="-GBANK_INDEX=0 -GCAPACITY=65536 -GWAYS=4 -GBANKS=1 -GMSHRS=8"
