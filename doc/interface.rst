@@ -1029,6 +1029,29 @@ carry poison installs the line poisoned. Upgrade is answered GrantM without data
 when the device still holds S in the home's records, and GrantM with data when
 the S copy was invalidated meanwhile. The device then installs the granted data.
 
+A response or a grant data beat is taken only when it matches a request that
+waits for it. Every other one is a link protocol error. It is dropped, changes
+no state, has its credit returned, and is logged as one ERR_PROTOCOL event with
+the bank of its tag and a zero line address, set and way. The rules for a match
+are these:
+
+- A grant or Retry matches when its tag names an MSHR of the bank that is
+  allocated with the same gen, has sent its request and has received neither a
+  grant nor a Retry since. A tag whose gen differs matches nothing, even while
+  the MSHR with that index is in use.
+- A grant without data matches only an Upgrade.
+- A grant data beat matches an MSHR as a grant does, except that it may arrive
+  before or after its grant. A beat index that has already arrived, or any beat
+  after a grant without data, does not match. An unmatched beat writes no fill
+  entry.
+- A WbAck matches when its tag is a writeback tag with gen 0 that names a
+  victim entry whose DirtyEvict or WbClean has been sent and not yet
+  acknowledged.
+- In the D build, BiasGrant matches while a BiasAcquire is outstanding.
+
+A response whose opcode does not fit its tag (a WbAck with an MSHR tag, or a
+grant or Retry with a writeback tag) matches nothing.
+
 Snoops
 ~~~~~~
 
@@ -1332,9 +1355,11 @@ Handling
      - A demand access to a poisoned line, or one satisfied by a poisoned fill,
        gets SLVERR and changes nothing. Logged ERR_POISON.
    * - link protocol error
-     - An unexpected message (a snoop to a device-bias line, a response with no
-       matching request, a host request outside the device window). Logged
-       ERR_PROTOCOL.
+     - An unexpected message (a snoop to a device-bias line, a response or grant
+       data beat that matches no request under the rules of Requests and
+       grants, a host request outside the device window). The message changes
+       nothing and its credit is returned. Logged ERR_PROTOCOL, once for each
+       message.
    * - master error response
      - Read data is treated as poisoned, and a write is complete. Logged
        ERR_DECODE.

@@ -203,9 +203,10 @@ Known weaknesses
      - The ports answer SLVERR to AxSIZE above 5 and to AxBURST 3, which the
        specification's list of malformed bursts does not name.
    * - host agent checks
-     - A BiasGrant is passed on without checking that a BiasAcquire is
-       outstanding, host write data tag bits above [5:0] are not checked, and
-       the H build ignores an h2d REQ instead of logging it.
+     - Host write data tag bits above [5:0] are not checked, and the H build
+       ignores an h2d REQ instead of logging it. The BiasGrant check against an
+       outstanding BiasAcquire runs only in the host agent unit testbench,
+       because the D build does not yet elaborate at the top.
    * - device memory unit
      - A write-queue head waiting on a same-line write blocks the whole queue
        for up to a write latency, flip writebacks included, and the read queue
@@ -282,6 +283,18 @@ Known weaknesses
        memory", which device-memory lines do not have. The specification does
        not say what happens to a host-bias grant in flight when BiasGrant
        arrives.
+   * - stray responses
+     - An MSHR counts as having sent its request once the request enters the
+       bank's two-entry link request queue, so a stray grant or Retry that
+       names it in the few cycles before the request reaches the link is taken
+       as its answer. A Retry is taken even after grant beats of the MSHR
+       have arrived, which a home that keeps its obligations never does. The
+       beats stay, and the beats of the grant that follows the re-issue are
+       then reported as strays. A grant's state is not checked against the
+       request (a GrantS for RdOwn is taken). The bank's error queue drains
+       one report a cycle and drops reports beyond its four entries, so a home
+       that sends a stray response and a stray beat in every cycle loses
+       reports. Found by reasoning, not tested.
    * - protocol models
      - The message model leaves out credits, LinkReset, poison and timing; the
        pipeline model runs with at most two requests in flight. Progress is
