@@ -136,16 +136,6 @@ Failing tests
        entry whose data has already been forwarded. Its S row gives RspI,
        and the home model rejects a forwarding answer from a device it
        records as S. The specification or the bank has to settle the case.
-   * - ``dir_error_log``, every corner
-     - A response that matches no request must be logged ERR_PROTOCOL and
-       ignored (interface specification, Errors, Handling). A WbAck whose tag
-       names an idle victim entry (victim 7 of bank 0, no writeback
-       outstanding) is not logged: ERR_STATUS stays 0 and ERR_UE_COUNT does
-       not move. A GrantS without data whose tag names an idle MSHR (the last
-       MSHR of bank 0, gen 3) reaches the bank, whose checker assertion
-       ``assert_grant_live`` stops the simulation. The test sends the stray
-       grant last, so every other check of the error log runs first and
-       passes.
 
 Planned tests not written
 -------------------------
