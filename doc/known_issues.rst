@@ -145,16 +145,6 @@ Failing tests
        entry whose data has already been forwarded. Its S row gives RspI,
        and the home model rejects a forwarding answer from a device it
        records as S. The specification or the bank has to settle the case.
-   * - ``dir_error_log``, every corner
-     - A response that matches no request must be logged ERR_PROTOCOL and
-       ignored (interface specification, Errors, Handling). A WbAck whose tag
-       names an idle victim entry (victim 7 of bank 0, no writeback
-       outstanding) is not logged: ERR_STATUS stays 0 and ERR_UE_COUNT does
-       not move. A GrantS without data whose tag names an idle MSHR (the last
-       MSHR of bank 0, gen 3) reaches the bank, whose checker assertion
-       ``assert_grant_live`` stops the simulation. The test sends the stray
-       grant last, so every other check of the error log runs first and
-       passes.
    * - ``rnd_bias``, D corners
      - Engine accesses to the pool stop getting responses for 20,000 cycles
        after the first flips. At d_small seed 1 the first one is a load of
@@ -347,6 +337,19 @@ Known weaknesses
        accepts either. The flip time ends at the clearing of a mark that is
        not visible at the ports, so perf_flip_bound reads FLIP_STATUS.DONE or
        STATUS.FLIP_BUSY and counts up to one register read beyond it.
+       arrives.
+   * - stray responses
+     - An MSHR counts as having sent its request once the request enters the
+       bank's two-entry link request queue, so a stray grant or Retry that
+       names it in the few cycles before the request reaches the link is taken
+       as its answer. A Retry is taken even after grant beats of the MSHR
+       have arrived, which a home that keeps its obligations never does. The
+       beats stay, and the beats of the grant that follows the re-issue are
+       then reported as strays. A grant's state is not checked against the
+       request (a GrantS for RdOwn is taken). The bank's error queue drains
+       one report a cycle and drops reports beyond its four entries, so a home
+       that sends a stray response and a stray beat in every cycle loses
+       reports. Found by reasoning, not tested.
    * - protocol models
      - The message model leaves out credits, LinkReset, poison and timing; the
        pipeline model runs with at most two requests in flight. Progress is

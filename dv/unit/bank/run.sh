@@ -23,6 +23,7 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   dir_op_setway_atomic dir_op_poison rnd_op_flood
   dir_pf_miss_use dir_pf_hit_drop dir_pf_reserve dir_pf_merge_load dir_pf_merge_store dir_probe
   dir_pf_unused rnd_bank_pf:31 rnd_bank_pf:32:1 rnd_bank_pf:33:2:snoops=20+grant_delay=100
+  dir_stray_idle dir_stray_live dir_stray_victim
   rnd_bank:11 rnd_bank:12 rnd_bank:13:1 rnd_bank:14:1 rnd_bank:15:2 rnd_bank:53:3
   rnd_bank:216:1:grant_delay=20+no_retry
   rnd_bank:208:2:snoops=10+link_ready=75+grant_delay=100
@@ -32,8 +33,9 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   rnd_bank:421:2:snoops=20+link_ready=45+grant_delay=100+latency=10
   rnd_ops:31 rnd_ops:32:1 rnd_ops:33:3:ops=30+snoops=15)
 
-# cases that only fit the wait buffer of a bank with few mshrs
-few_mshr_tests=(dir_fill_livelock)
+# cases that only fit the wait buffer of a bank with few mshrs; dir_fill_livelock builds its case
+# only with the request timing of some seeds, so it keeps the seed it was written with
+few_mshr_tests=(dir_fill_livelock:47)
 
 declare -A corners=(
   [small]="-GBANK_INDEX=0 -GCAPACITY=65536 -GWAYS=4 -GBANKS=1 -GMSHRS=8"
