@@ -14,6 +14,9 @@ known=0
 
 tests=(fsm_table density affinity distance random:1 random:2 random:3 random_pem:4 random_pem:5
   drops disable reset counters)
+# against the independent model
+tests+=(indep_random:1 indep_random:2 indep_crowded:3 indep_crowded:4 indep_backpressure:5
+  indep_distance:1 indep_enable:1)
 
 declare -A corners=(
   [small]="-GBANKS=1 -GENGINES=4"
@@ -27,7 +30,7 @@ rtl=(rtl/pkg/sea_pkg.sv "${common[@]}" "${pf[@]}")
 checkers=(rtl/check/sea_fifo_checker.sv rtl/check/sea_credit_checker.sv
   rtl/check/sea_pf_stride_checker.sv rtl/check/sea_common_binds.sv rtl/check/sea_pf_binds.sv)
 bench_files=("$bench/sea_pf_stride_tb_if.sv" "$bench/sea_pf_stride_tb_pkg.sv"
-  "$bench/sea_pf_stride_tb.sv")
+  "$bench/sea_pf_stride_ref_pkg.sv" "$bench/sea_pf_stride_tb.sv")
 
 # a unit linted alone has its interface ports open
 waiver=$build/unit_top.vlt

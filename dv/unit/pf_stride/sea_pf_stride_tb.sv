@@ -65,15 +65,29 @@ module sea_pf_stride_tb;
     if (!$value$plusargs("test=%s", name)) name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    env = new(tb_if, BANKS, ENGINES);
-    $display("INFO test %s seed %0d banks %0d engines %0d", name, seed, BANKS, ENGINES);
-    env.run(name);
-    if (env.errors == 0 && env.checks > 0) begin
-      $display("RESULT %s PASS (%0d checks)", name, env.checks);
-      $finish;
+    // tests against the independent model
+    if (name.substr(0, 5) == "indep_") begin
+      sea_pf_stride_ref_pkg::sea_stride_check check = new(tb_if, BANKS, ENGINES);
+      $display("INFO test %s seed %0d banks %0d engines %0d", name, seed, BANKS, ENGINES);
+      check.run(name);
+      if (check.errors == 0 && check.checks > 0) begin
+        $display("RESULT %s PASS (%0d checks)", name, check.checks);
+        $finish;
+      end else begin
+        $display("RESULT %s FAIL (%0d errors, %0d checks)", name, check.errors, check.checks);
+        $fatal(1, "test %s failed", name);
+      end
     end else begin
-      $display("RESULT %s FAIL (%0d errors, %0d checks)", name, env.errors, env.checks);
-      $fatal(1, "test %s failed", name);
+      env = new(tb_if, BANKS, ENGINES);
+      $display("INFO test %s seed %0d banks %0d engines %0d", name, seed, BANKS, ENGINES);
+      env.run(name);
+      if (env.errors == 0 && env.checks > 0) begin
+        $display("RESULT %s PASS (%0d checks)", name, env.checks);
+        $finish;
+      end else begin
+        $display("RESULT %s FAIL (%0d errors, %0d checks)", name, env.errors, env.checks);
+        $fatal(1, "test %s failed", name);
+      end
     end
   end
 
