@@ -112,6 +112,13 @@ Failing tests
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.
+   * - ``dir_hints``, ``dir_stride_engine``, ``dir_walker_bounds``,
+       ``dir_prefetch_store_snoop``, ``dir_prefetch_yield``,
+       ``rnd_coherence_pf``, ``perf_prefetch``, every corner
+     - The prefetchers are not connected at the top (see Features not built),
+       so hints are dropped, nothing is prefetched or probed and the CNT_PF_*
+       counters stay at zero. The coverage and accuracy targets are therefore
+       not measured.
 
 Planned tests not written
 -------------------------
@@ -123,9 +130,9 @@ top-level tests, ``rnd_stress`` and ``rnd_ecc``. ``dir_axi_bursts`` does not yet
 drive one snapshot per line, per-ID order or different IDs out of order, and
 ``dir_link_credits`` starves only the request channel. The others wait for their
 features: ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and
-``rnd_flush_atomics`` for maintenance, ``dir_prefetch_store_snoop``,
-``dir_walker_bounds``, ``dir_stride_engine`` and ``perf_prefetch`` for the
-prefetchers. The D-build tests are written but have not run (see D build above).
+``rnd_flush_atomics`` for maintenance. The prefetch tests are written and fail
+until the prefetchers are connected (Failing tests above), and
+``dir_walker_bounds`` does not yet drive a pointer into a host-bias page (D). The D-build tests are written but have not run (see D build above).
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses
@@ -194,11 +201,20 @@ Known weaknesses
        for an operation it never took would miscount the command. Only the
        checker would catch it.
    * - prefetch unit models
-     - The transaction-level models of the stride and walker unit testbenches
-       were written by the units' designer from the specification, not
-       independently. The walker matches uses only against its last 16
-       prefetched lines, so a wide tree can stall at its depth limit until the
-       timeout.
+     - The stride unit testbench also has an independent model, written from
+       the specifications without the unit's code or its designer's model, and
+       its indep tests agree with the unit. They send one event at a time and
+       hold the miss latency long, so the queues under load and a distance
+       between the cap and 6 that changes as the averages move are checked
+       only by the designer's model. The walker unit testbench's model is
+       still the designer's alone. The walker matches uses only against its
+       last 16 prefetched lines, so a wide tree can stall at its depth limit
+       until the timeout.
+   * - prefetch scoreboard
+     - The top-level scoreboard sees demand accesses at the ports, not at the
+       banks. A demand access accepted within a few cycles of a prefetch's
+       RdShared, or of its grant, can be counted on the other side of it than
+       the bank counts it.
    * - specification gaps found by the testbench
      - LinkReset asks the home to poison lines the device owned "in its
        memory", which device-memory lines do not have. The specification does

@@ -111,19 +111,21 @@ same binary when named, for example
    * - ``h_default``
      - default
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       8, perf_hit_rate and perf_stream_miss
+       8, rnd_coherence_pf on seeds 1 and 2, perf_hit_rate, perf_stream_miss
+       and perf_prefetch
    * - ``h_small``
      - smallest
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       6
+       6, rnd_coherence_pf on seeds 1 and 2, perf_prefetch (figures only)
    * - ``h_large``
      - largest
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       4
+       4, perf_prefetch (figures only)
    * - ``h_m8``
      - default with 8 MSHRs
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       3, perf_stream_m8
+       3, rnd_coherence_pf on seeds 1 and 2, perf_stream_m8,
+       dir_prefetch_yield
    * - ``h_b8m8``
      - default with 8 banks and 8 MSHRs
      - every directed test but dir_stale_grant_pending, smoke on seeds 1 to 3,
@@ -179,6 +181,19 @@ Unit testbenches
        dir_fill_livelock runs at the two-MSHR corner only, because its case
        fills the wait buffer of a bank with few MSHRs. Below, these are named
        "bank unit" followed by the test.
+   * - stride unit (``dv/unit/pf_stride``)
+     - At 1 bank with 4 engines, 4 with 16 and 8 with 32, besides the
+       designer's tests: indep_random, indep_crowded (more streams than
+       engines), indep_backpressure (60% ready), indep_distance and
+       indep_enable against a transaction-level model written from the
+       specifications alone. Random streams of misses, uses, merges, unused
+       evictions, jumps of the same stride and one-off misses are sent one
+       event at a time, and each stream's prefetched lines are compared in
+       order with the model's, with the walker uses, counter increments and
+       PF_DISTANCE.LATENCY. The miss latency is held long, so the distance is
+       the state's cap, and indep_distance checks distances 1 to 6 from fixed
+       access intervals. The random runs must reach an affinity rebase and,
+       when crowded, PEM in TC and in HC4 or HC6.
    * - host agent (``dv/unit/host_agent``)
      - At 1, 4 and 8 banks, in the H and D builds: link_reset, routing_by_tag,
        routing_by_address, credit_starvation, data_credit_starvation,
@@ -267,8 +282,10 @@ Top-level tests
        afterwards match values computed in the test from the initial image.
        R and B in either order are accepted but not forced.
    * - dir_hints
-     - Descriptor decoding, OKAY with walkers off, queue full and bad
-       descriptor drops, SLVERR on a malformed hint. Not yet written.
+     - OKAY with the walkers off and nothing read or counted, SLVERR for a
+       two-beat, 16-byte and WRAP hint, OKAY and one CNT_PF_DROPPED count for
+       each of six out-of-range descriptors, one read of a good hint's node
+       base, and OKAY for every hint of a burst of 24 that overflows the queue.
    * - dir_port_order
      - A read accepted after a write to the same line of its port, while the
        write data is still arriving, returns the written data.
@@ -400,9 +417,16 @@ Top-level tests
      - Set/way operations, including one on a line under atomics. Not yet
        written.
    * - dir_prefetch_store_snoop
-     - A prefetched S line, a store and a snoop. The snoop is not held through
-       the Upgrade. Not yet written (bank unit dir_grant_s_store_snoop covers
-       a demand load in place of the prefetch).
+     - A walker probe's RdShared, a store that joins its MSHR, GrantS, and the
+       second agent taking the line around the grant, in six rounds. The store
+       completes OKAY, each snoop meets the bound (the snoop is not held
+       through the Upgrade), CNT_PF_LATE counts the merged stores and the lines
+       read back as the model says.
+   * - dir_prefetch_yield
+     - At ``h_m8`` with ``PF_CTRL.RESERVE`` 1: bursts of demand misses from
+       every port but one while a stride stream and hinted lists ask for
+       prefetches. At each prefetch read, the bank's other reads on the link
+       leave more than the reserve free, and every demand miss completes.
    * - dir_host_bias_grant (D)
      - A snoop right behind a grant of a host-bias line. The grant carries data.
        Written (``dv/tests/sea_test_dbuild.svh``), not yet
@@ -429,12 +453,19 @@ Top-level tests
        read error. Written (``dv/tests/sea_test_dbuild.svh``), not yet
        run.
    * - dir_walker_bounds
-     - Walker pointers that are null, unmapped, into a host-bias page (D), and a
-       new hint for the same stream, and reserve drops. Not yet written.
+     - A null pointer ends a list after its three nodes, an unmapped pointer
+       is never read and adds one to CNT_PF_DROPPED, depth 3 without uses
+       reads at most levels 0 to 3 and uses move the limit on, a 64-cycle idle
+       timeout stops a walk that a 1,024-cycle one finishes, and a new hint
+       with the same stream ID ends the old walk. Pointers into a host-bias
+       page (D) are not yet driven.
    * - dir_stride_engine
-     - Confidence transitions, predicted addresses, distance cap, density
-       selection with more streams than engines, affinity rebase. Not yet
-       written.
+     - A stream of stride 3 lines, then two streams at once (strides 2 and
+       -5) on two ports, 40 loads each with the host latency at 160 cycles. At
+       least 30 of each stream's loads find their line fetched, CNT_PF_USED
+       counts them, and with STRIDE_EN clear the same kind of stream fetches
+       nothing ahead. The state machine, density and affinity are checked in
+       the stride unit testbench.
    * - rnd_coherence
      - Loads, stores, partial stores, bursts, atomics and snoops from all ports
        and the second agent on a small pool, with random Retry, credit
@@ -442,6 +473,11 @@ Top-level tests
        scoreboard, a single writable copy holds, and each snoop latency is
        measured. A run has 1,200 operations a port up to four ports, and
        4,800 in all beyond four.
+   * - rnd_coherence_pf
+     - rnd_coherence with both prefetchers on and a hint over the pool every
+       100 to 300 cycles. Every load still matches the scoreboard and every
+       snoop meets the bound, and the prefetchers issue at least one
+       prefetch.
    * - rnd_stress
      - As rnd_coherence with channel reordering and error injection. Not yet
        written.
@@ -486,8 +522,11 @@ Top-level tests
        against ``T_flip``. Written (``dv/tests/sea_test_dbuild.svh``), not yet
        run.
    * - perf_prefetch
-     - Coverage and accuracy on the prefetch workload, counters against the
-       scoreboard count. Not yet written.
+     - Coverage and accuracy on the prefetch workload (ten structures a port),
+       from the counters, with CNT_PF_ISSUED, CNT_PF_USED plus CNT_PF_LATE and
+       CNT_DEMAND_MISS equal to the scoreboard's count. The targets are
+       checked in the default build, and the figures are printed at
+       ``h_small`` and ``h_large`` too.
 
 Each counterexample of the protocol models becomes a directed test of its own.
 
@@ -532,9 +571,9 @@ target is missed.
      - perf_flip_bound (written, not yet run)
      - ``make test``
    * - prefetch, default build
-     - coverage at least 50% and accuracy at least 70%, with the counters within
-       2 percentage points of the scoreboard count
-     - perf_prefetch (not yet written)
+     - coverage at least 50% and accuracy at least 70%, with the counters equal
+       to the scoreboard count
+     - perf_prefetch
      - ``make test``
    * - injected errors
      - every single-bit error corrected, every double-bit error logged
@@ -554,10 +593,16 @@ The prefetch workload is fixed before the first measurement. Its 64-byte nodes
 are scattered over 64 MiB, and the host latency is 160 cycles. Engines walk
 independent lists of 8 to 64 nodes and full depth-first traversals of binary
 trees of depth 5 to 8. They do 48 cycles of work per node and hint each
-structure three structures ahead. The
+structure three structures ahead. Each structure has a stream ID of its own,
+which its hint and its loads carry, and each hint has depth 15. A tree of depth
+``D`` has levels 0 to ``D - 1``. The
 scoreboard counts a line read (on the link or the master) that no outstanding
 demand access to its line explains as a prefetch, a later first demand access to
-its line as a use, and one that arrives before its grant as late.
+its line as a use, and one that arrives before its grant as late. A first
+access that sends a read of its own finds the prefetched copy gone and is no
+use. CNT_PF_USED may differ from the scoreboard only by the uses accepted
+within 8 cycles of the grant, which the ports cannot place on either side of
+it.
 
 Cover points
 ------------
@@ -697,6 +742,6 @@ make its test fail, so that no checker is unable to fail.
    * - flip bound lowered by half
      - perf_flip_bound (written, not yet run)
    * - prefetch counters read from swapped offsets
-     - perf_prefetch (not yet written)
+     - perf_prefetch
    * - error log check expects no overflow
      - dir_error_log (not yet written)

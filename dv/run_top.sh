@@ -20,6 +20,7 @@ dir_rmw_evict dir_scrub_evict dir_stale_grant_pending dir_tag_dbe_dirty"
 directed="$directed dir_grant_pending_retry dir_snoop_dirty_burst dir_parked_snoop_wait_list
 dir_read_pass dir_reset_first_access dir_axi_errors dir_atomics dir_axi_bursts dir_apb_regs rnd_reset
 dir_link_credits dir_full_bank_fairness"
+directed="$directed dir_hints dir_stride_engine dir_walker_bounds dir_prefetch_store_snoop"
 
 # every corner runs the directed tests on seed 1 and the random suite on several seeds; runs
 # take seconds against minutes of compile, so seeds are cheap
@@ -38,15 +39,18 @@ case "$corner" in
     # one port leaves no other port for the fairness case to compete with
     tests="$(seeds smoke 3) $(seeds rnd_coherence 6) $(echo "$all_directed" |
       grep -v dir_full_bank_fairness)"
+    tests="$tests $(seeds rnd_coherence_pf 2) perf_prefetch:1"
     ;;
   h_default)
     tests="$(seeds smoke 3) $(seeds rnd_coherence 8) $all_directed perf_hit_rate:1 perf_stream_miss:1"
+    tests="$tests $(seeds rnd_coherence_pf 2) perf_prefetch:1"
     ;;
   h_large)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $all_directed"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $all_directed perf_prefetch:1"
     ;;
   h_m8)
     tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $all_directed perf_stream_m8:1"
+    tests="$tests $(seeds rnd_coherence_pf 2) dir_prefetch_yield:1"
     ;;
   h_b8m8 | h_b8p8m8)
     # with one mshr a bank, every new miss of the bank clears the home's GrantPending, so no

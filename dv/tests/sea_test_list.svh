@@ -12,6 +12,34 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_rnd_coherence t = new(env);
       test = t;
     end
+    "perf_prefetch": begin
+      sea_test_perf_prefetch t = new(env);
+      test = t;
+    end
+    "rnd_coherence_pf": begin
+      sea_test_rnd_coherence_pf t = new(env);
+      test = t;
+    end
+    "dir_hints": begin
+      sea_test_dir_hints t = new(env);
+      test = t;
+    end
+    "dir_stride_engine": begin
+      sea_test_dir_stride_engine t = new(env);
+      test = t;
+    end
+    "dir_walker_bounds": begin
+      sea_test_dir_walker_bounds t = new(env);
+      test = t;
+    end
+    "dir_prefetch_store_snoop": begin
+      sea_test_dir_prefetch_store_snoop t = new(env);
+      test = t;
+    end
+    "dir_prefetch_yield": begin
+      sea_test_dir_prefetch_yield t = new(env);
+      test = t;
+    end
     "dir_snoop_before_grant": begin
       sea_test_dir_snoop_before_grant t = new(env);
       test = t;

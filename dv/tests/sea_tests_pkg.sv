@@ -14,6 +14,7 @@ package sea_tests_pkg;
   `include "sea_test_rework.svh"
   `include "sea_test_planned.svh"
   `include "sea_test_fairness.svh"
+  `include "sea_test_prefetch.svh"
   `include "sea_test_list.svh"
 
 endpackage
