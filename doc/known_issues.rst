@@ -206,10 +206,12 @@ Known weaknesses
        its indep tests agree with the unit. They send one event at a time and
        hold the miss latency long, so the queues under load and a distance
        between the cap and 6 that changes as the averages move are checked
-       only by the designer's model. The walker unit testbench's model is
-       still the designer's alone. The walker matches uses only against its
-       last 16 prefetched lines, so a wide tree can stall at its depth limit
-       until the timeout.
+       only by the designer's model. The walker unit testbench has an
+       independent model too, which walks one hint at a time and never fills
+       a frontier, so frontier overflow, the hint queue and walks that share
+       the walkers are checked only by the designer's model. The walker
+       matches uses only against its last 16 prefetched lines, so a wide tree
+       can stall at its depth limit until the timeout.
    * - prefetch scoreboard
      - The top-level scoreboard sees demand accesses at the ports, not at the
        banks. A demand access accepted within a few cycles of a prefetch's

@@ -194,6 +194,17 @@ Unit testbenches
        the state's cap, and indep_distance checks distances 1 to 6 from fixed
        access intervals. The random runs must reach an affinity rebase and,
        when crowded, PEM in TC and in HC4 or HC6.
+   * - walker unit (``dv/unit/pf_walker``)
+     - At 1, 4 and 8 ports, banks and walkers, besides the designer's tests:
+       indep_walk, indep_uses and indep_backpressure (50% ready) against an
+       independent breadth-first model. Sixty hinted lists, binary and
+       ternary trees a run, with one to four offsets, depth 1 to 15, null,
+       out-of-map and payload words, and probes the bank stand-in answers
+       DROPPED, each walked alone with probes answered out of order. The probe
+       and prefetch multisets, the bank of each request and the dropped
+       pointer count must equal the model's, and in indep_uses each use of a
+       list node moves the depth limit on. The structures never fill a
+       frontier, and an unused walker starts at level 0.
    * - host agent (``dv/unit/host_agent``)
      - At 1, 4 and 8 banks, in the H and D builds: link_reset, routing_by_tag,
        routing_by_address, credit_starvation, data_credit_starvation,
@@ -522,11 +533,11 @@ Top-level tests
        against ``T_flip``. Written (``dv/tests/sea_test_dbuild.svh``), not yet
        run.
    * - perf_prefetch
-     - Coverage and accuracy on the prefetch workload (ten structures a port),
-       from the counters, with CNT_PF_ISSUED, CNT_PF_USED plus CNT_PF_LATE and
-       CNT_DEMAND_MISS equal to the scoreboard's count. The targets are
-       checked in the default build, and the figures are printed at
-       ``h_small`` and ``h_large`` too.
+     - Coverage and accuracy on the prefetch workload (six structures a port
+       at the default corner), from the counters, with CNT_PF_ISSUED,
+       CNT_PF_USED plus CNT_PF_LATE and CNT_DEMAND_MISS equal to the
+       scoreboard's count. The targets are checked in the default build, and
+       the figures are printed at ``h_small`` and ``h_large`` too.
 
 Each counterexample of the protocol models becomes a directed test of its own.
 

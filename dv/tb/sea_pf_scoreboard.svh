@@ -16,8 +16,8 @@ typedef struct {
 // and a use accepted before the grant arrived a late one
 class sea_pf_scoreboard;
   sea_link_watch watch;
-  pf_demand_t    demands      [$];
-  pf_read_t      prefetches   [$];
+  pf_demand_t    demands       [$];
+  pf_read_t      prefetches    [$];
   longint        start_cycle;
 
   int unsigned   issued;
@@ -118,7 +118,9 @@ class sea_pf_scoreboard;
       end else begin
         sea_tb_report::error("pf_scoreboard", $sformatf(
                              "RdOwn for line 0x%0h at %0d with no store or atomic outstanding",
-                             request.line, request.cycle));
+                             request.line,
+                             request.cycle
+                             ));
       end
     end
     issued = prefetches.size();
@@ -165,7 +167,9 @@ class sea_pf_scoreboard;
     foreach (watch.requests[r]) begin
       if (watch.requests[r].line == entry.line && watch.requests[r].cycle > after &&
           watch.requests[r].op inside {DREQ_RD_SHARED, DREQ_RD_OWN} &&
-          explains(entry, entry.line, watch.requests[r].cycle)) begin
+          explains(
+              entry, entry.line, watch.requests[r].cycle
+          )) begin
         return 1'b1;
       end
     end
@@ -175,6 +179,15 @@ class sea_pf_scoreboard;
   function string summary();
     return $sformatf(
         "issued %0d used %0d late %0d unused %0d lost %0d demand misses %0d (near issue %0d, near grant %0d, margin %0d)",
-        issued, used, late, unused, lost, demand_misses, near_issue, near_grant, margin);
+        issued,
+        used,
+        late,
+        unused,
+        lost,
+        demand_misses,
+        near_issue,
+        near_grant,
+        margin
+    );
   endfunction
 endclass

@@ -5,7 +5,7 @@ typedef struct {
   bit                     tree;
   int unsigned            depth;
   logic [LINE_ADDR_W-1:0] nodes[$];
-  int                     left [$];
+  int                     left[$];
   int                     right[$];
 } pf_structure_t;
 
@@ -22,8 +22,7 @@ virtual class sea_test_prefetch_base extends sea_test_base;
     scoreboard = new(env.watch);
   endfunction
 
-  task set_pf_ctrl(bit stride_en, bit walk_en, int unsigned reserve = 4,
-                   int unsigned timeout = 64);
+  task set_pf_ctrl(bit stride_en, bit walk_en, int unsigned reserve = 4, int unsigned timeout = 64);
     logic [31:0] value;
     value = '0;
     value[0] = stride_en;
@@ -49,7 +48,9 @@ virtual class sea_test_prefetch_base extends sea_test_base;
     logic [LINE_ADDR_W-1:0] line;
     do begin
       line = region_base + LINE_ADDR_W'($urandom_range(region_lines - 1));
-    end while (used_lines.exists(line));
+    end while (used_lines.exists(
+        line
+    ));
     used_lines[line] = 1'b1;
     return line;
   endfunction
@@ -70,8 +71,8 @@ virtual class sea_test_prefetch_base extends sea_test_base;
   function pf_structure_t make_list(int unsigned stream, int unsigned length);
     pf_structure_t s;
     s.stream = stream;
-    s.tree = 1'b0;
-    s.depth = length;
+    s.tree   = 1'b0;
+    s.depth  = length;
     for (int unsigned i = 0; i < length; i++) begin
       s.nodes.push_back(scattered_line());
       s.left.push_back(i + 1 < length ? int'(i + 1) : -1);
@@ -83,10 +84,10 @@ virtual class sea_test_prefetch_base extends sea_test_base;
   // full binary tree with levels 0 to depth-1, children of node i at 2i+1 and 2i+2
   function pf_structure_t make_tree(int unsigned stream, int unsigned depth);
     pf_structure_t s;
-    int unsigned count = (1 << depth) - 1;
+    int unsigned   count = (1 << depth) - 1;
     s.stream = stream;
-    s.tree = 1'b1;
-    s.depth = depth;
+    s.tree   = 1'b1;
+    s.depth  = depth;
     for (int unsigned i = 0; i < count; i++) begin
       s.nodes.push_back(scattered_line());
       s.left.push_back(2 * i + 1 < count ? int'(2 * i + 1) : -1);
@@ -99,7 +100,7 @@ virtual class sea_test_prefetch_base extends sea_test_base;
     foreach (s.nodes[i]) begin
       logic [63:0] first;
       logic [63:0] second;
-      first = s.left[i] >= 0 ? pointer_of(s.nodes[s.left[i]]) : 64'd0;
+      first  = s.left[i] >= 0 ? pointer_of(s.nodes[s.left[i]]) : 64'd0;
       second = s.right[i] >= 0 ? pointer_of(s.nodes[s.right[i]]) : 64'd0;
       write_node(s.nodes[i], first, second);
     end
@@ -143,8 +144,12 @@ virtual class sea_test_prefetch_base extends sea_test_base;
     if (s.tree) offsets.push_back(16'd8);
     item = hint_item(pointer_of(s.nodes[0]), offsets, 15, s.stream);
     env.run_item(port, item);
-    void'(sea_tb_report::check(item.bresp == 2'(RESP_OKAY), "test", $sformatf(
-                               "hint on port %0d answered %0d", port, item.bresp)));
+    void'(sea_tb_report::check(
+        item.bresp == 2'(RESP_OKAY),
+        "test",
+        $sformatf(
+            "hint on port %0d answered %0d", port, item.bresp)
+    ));
   endtask
 
   // one node load with the structure's stream ID, recorded for the scoreboard
@@ -181,7 +186,7 @@ endclass
 
 // the acceptance workload: hinted lists and tree traversals over scattered 64-byte nodes
 class sea_test_perf_prefetch extends sea_test_prefetch_base;
-  int unsigned structures = 10;
+  int unsigned structures = 6;
   real coverage_target = 0.5;
   real accuracy_target = 0.7;
   int unsigned work_cycles = 48;
@@ -201,6 +206,9 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
       env.masters[p].rready_pct = 100;
       env.masters[p].bready_pct = 100;
     end
+    // about the same number of nodes at every corner
+    if (env.ports > 4) structures = 3;
+    if (env.ports == 1) structures = 12;
     void'($value$plusargs("PF_STRUCTURES=%d", structures));
   endfunction
 
@@ -219,6 +227,8 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
         load_node(port, plan[port][k].nodes[order[i]], plan[port][k].stream, item);
         env.wait_cycles(work_cycles);
       end
+      sea_tb_report::info("perf_prefetch", $sformatf(
+                          "port %0d: structure %0d of %0d done", port, k + 1, plan[port].size()));
     end
   endtask
 
@@ -234,7 +244,7 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
     for (int unsigned p = 0; p < env.ports; p++) begin
       for (int unsigned k = 0; k < structures; k++) begin
         pf_structure_t s;
-        int unsigned stream = (p * 16 + k % 16) % 64;
+        int unsigned   stream = (p * 16 + k % 16) % 64;
         if ($urandom_range(1) == 0) s = make_list(stream, $urandom_range(8, 64));
         else s = make_tree(stream, $urandom_range(5, 8));
         store_structure(s);
@@ -242,8 +252,9 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
         plan[p].push_back(s);
       end
     end
-    sea_tb_report::info("perf_prefetch", $sformatf("%0d structures, %0d nodes on %0d ports",
-                                                   structures * env.ports, nodes, env.ports));
+    sea_tb_report::info(
+        "perf_prefetch", $sformatf(
+        "%0d structures, %0d nodes on %0d ports", structures * env.ports, nodes, env.ports));
 
     set_pf_ctrl(1'b1, 1'b1);
     clear_counters();
@@ -268,8 +279,14 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
     scoreboard.count();
     sea_tb_report::info("perf_prefetch", $sformatf(
                         "counters: issued %0d used %0d late %0d unused %0d demand misses %0d dropped %0d hidden %0d",
-                        counter["issued"], counter["used"], counter["late"], counter["unused"],
-                        counter["demand_miss"], counter["dropped"], counter["hidden"]));
+                        counter["issued"],
+                        counter["used"],
+                        counter["late"],
+                        counter["unused"],
+                        counter["demand_miss"],
+                        counter["dropped"],
+                        counter["hidden"]
+                        ));
     sea_tb_report::info("perf_prefetch", {"scoreboard: ", scoreboard.summary()});
 
     // the dissertation's metrics from the counters
@@ -289,34 +306,53 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
     figure("perf_prefetch scoreboard_accuracy", sb_accuracy * 100.0, "%");
 
     // the counters against the scoreboard's own count
-    void'(sea_tb_report::check(counter["issued"] == longint'(scoreboard.issued), "perf_prefetch",
-                               $sformatf("CNT_PF_ISSUED %0d, scoreboard %0d", counter["issued"],
-                                         scoreboard.issued)));
+    void'(sea_tb_report::check(
+        counter["issued"] == longint'(scoreboard.issued),
+        "perf_prefetch",
+        $sformatf(
+            "CNT_PF_ISSUED %0d, scoreboard %0d", counter["issued"], scoreboard.issued)
+    ));
     void'(sea_tb_report::check(
         counter["used"] + counter["late"] == longint'(scoreboard.used + scoreboard.late),
-        "perf_prefetch", $sformatf("CNT_PF_USED + CNT_PF_LATE %0d, scoreboard %0d",
-                                   counter["used"] + counter["late"],
-                                   scoreboard.used + scoreboard.late)));
+        "perf_prefetch",
+        $sformatf(
+            "CNT_PF_USED + CNT_PF_LATE %0d, scoreboard %0d",
+            counter["used"] + counter["late"],
+            scoreboard.used + scoreboard.late)
+    ));
     void'(sea_tb_report::check(
         counter["used"] == longint'(scoreboard.used) ||
         (counter["used"] - longint'(scoreboard.used) <= scoreboard.near_grant &&
          longint'(scoreboard.used) - counter["used"] <= scoreboard.near_grant),
-        "perf_prefetch", $sformatf("CNT_PF_USED %0d, scoreboard %0d (%0d near the grant)",
-                                   counter["used"], scoreboard.used, scoreboard.near_grant)));
-    void'(sea_tb_report::check(counter["demand_miss"] == longint'(scoreboard.demand_misses),
-                               "perf_prefetch", $sformatf(
-                               "CNT_DEMAND_MISS %0d, scoreboard %0d", counter["demand_miss"],
-                               scoreboard.demand_misses)));
+        "perf_prefetch",
+        $sformatf(
+            "CNT_PF_USED %0d, scoreboard %0d (%0d near the grant)",
+            counter["used"],
+            scoreboard.used,
+            scoreboard.near_grant)
+    ));
+    void'(sea_tb_report::check(
+        counter["demand_miss"] == longint'(scoreboard.demand_misses),
+        "perf_prefetch",
+        $sformatf(
+            "CNT_DEMAND_MISS %0d, scoreboard %0d", counter["demand_miss"], scoreboard.demand_misses)
+    ));
 
     // the targets, in the default build
     if (sea_tb_cfg::capacity == 512 * 1024 && sea_tb_cfg::ports == 4 &&
         sea_tb_cfg::mshrs == 96) begin
-      void'(sea_tb_report::check(coverage >= coverage_target, "perf_prefetch", $sformatf(
-                                 "coverage %0.1f%%, target %0.0f%%", coverage * 100.0,
-                                 coverage_target * 100.0)));
-      void'(sea_tb_report::check(accuracy >= accuracy_target, "perf_prefetch", $sformatf(
-                                 "accuracy %0.1f%%, target %0.0f%%", accuracy * 100.0,
-                                 accuracy_target * 100.0)));
+      void'(sea_tb_report::check(
+          coverage >= coverage_target,
+          "perf_prefetch",
+          $sformatf(
+              "coverage %0.1f%%, target %0.0f%%", coverage * 100.0, coverage_target * 100.0)
+      ));
+      void'(sea_tb_report::check(
+          accuracy >= accuracy_target,
+          "perf_prefetch",
+          $sformatf(
+              "accuracy %0.1f%%, target %0.0f%%", accuracy * 100.0, accuracy_target * 100.0)
+      ));
     end
     env.final_readback(touched);
   endtask
@@ -338,7 +374,7 @@ class sea_test_rnd_coherence_pf extends sea_test_rnd_coherence;
       logic [LINE_ADDR_W-1:0] line;
       env.wait_cycles($urandom_range(100, 300));
       if (!hinting) break;
-      line = traffic.lines[$urandom_range(traffic.lines.size() - 1)];
+      line = traffic.lines[$urandom_range(traffic.lines.size()-1)];
       item = new();
       item.kind = AXI_HINT;
       item.opcode = WOP_HINT;
@@ -354,8 +390,12 @@ class sea_test_rnd_coherence_pf extends sea_test_rnd_coherence;
       item.wdata.push_back(data);
       item.wstrb.push_back('1);
       env.run_item($urandom_range(env.ports - 1), item);
-      void'(sea_tb_report::check(item.bresp == 2'(RESP_OKAY), "rnd_coherence_pf", $sformatf(
-                                 "hint answered %0d", item.bresp)));
+      void'(sea_tb_report::check(
+          item.bresp == 2'(RESP_OKAY),
+          "rnd_coherence_pf",
+          $sformatf(
+              "hint answered %0d", item.bresp)
+      ));
       hints_sent++;
     end
   endtask
@@ -376,12 +416,17 @@ class sea_test_rnd_coherence_pf extends sea_test_rnd_coherence;
     env.wait_cycles(400);
     env.final_readback(touched);
     env.apb.read_ok(REG_CNT_PF_ISSUED, issued);
-    sea_tb_report::info("rnd_coherence_pf", $sformatf("%0d hints, CNT_PF_ISSUED %0d", hints_sent,
-                                                      issued));
+    sea_tb_report::info("rnd_coherence_pf", $sformatf(
+                        "%0d hints, CNT_PF_ISSUED %0d", hints_sent, issued));
     void'(sea_tb_report::check(
         env.model.loads_checked > operations / 4 && env.counts.snoops > 0 && issued > 0,
-        "rnd_coherence_pf", $sformatf("thin run: %0d loads, %0d snoops, %0d prefetches",
-                                      env.model.loads_checked, env.counts.snoops, issued)));
+        "rnd_coherence_pf",
+        $sformatf(
+            "thin run: %0d loads, %0d snoops, %0d prefetches",
+            env.model.loads_checked,
+            env.counts.snoops,
+            issued)
+    ));
   endtask
 endclass
 
@@ -393,10 +438,18 @@ class sea_test_dir_hints extends sea_test_prefetch_base;
 
   task expect_hint(sea_axi_item item, axi_resp_e code, string what);
     env.run_item(0, item);
-    void'(sea_tb_report::check(item.bresp == 2'(code), "dir_hints", $sformatf(
-                               "%s: BRESP %0d, expected %0d", what, item.bresp, code)));
-    void'(sea_tb_report::check(item.rdata.size() == 0, "dir_hints", $sformatf(
-                               "%s: %0d R beats for a hint", what, item.rdata.size())));
+    void'(sea_tb_report::check(
+        item.bresp == 2'(code),
+        "dir_hints",
+        $sformatf(
+            "%s: BRESP %0d, expected %0d", what, item.bresp, code)
+    ));
+    void'(sea_tb_report::check(
+        item.rdata.size() == 0,
+        "dir_hints",
+        $sformatf(
+            "%s: %0d R beats for a hint", what, item.rdata.size())
+    ));
   endtask
 
   virtual task body();
@@ -409,9 +462,9 @@ class sea_test_dir_hints extends sea_test_prefetch_base;
     longint dropped_after;
     longint since;
     sea_axi_item item;
-    one = '{16'd0};
+    one  = '{16'd0};
     five = '{16'd0, 16'd8, 16'd16, 16'd24, 16'd32};
-    odd = '{16'd4};
+    odd  = '{16'd4};
     line = scattered_line();
     write_node(line, 64'd0, 64'd0);
     env.model.init_line(line);
@@ -425,10 +478,15 @@ class sea_test_dir_hints extends sea_test_prefetch_base;
     expect_hint(hint_item(pointer_of(line), none, 2, 3), RESP_OKAY, "no offsets, walkers off");
     env.wait_cycles(300);
     read_counter(REG_CNT_PF_DROPPED, dropped_after);
-    void'(sea_tb_report::check(dropped_after == 0, "dir_hints", $sformatf(
-                               "%0d drops counted with the walkers off", dropped_after)));
-    void'(sea_tb_report::check(link_reads(line, since) == 0, "dir_hints", $sformatf(
-                               "node base read with the walkers off")));
+    void'(sea_tb_report::check(
+        dropped_after == 0,
+        "dir_hints",
+        $sformatf(
+            "%0d drops counted with the walkers off", dropped_after)
+    ));
+    void'(sea_tb_report::check(
+        link_reads(line, since) == 0, "dir_hints", $sformatf("node base read with the walkers off")
+    ));
 
     // malformed hints get SLVERR whatever the walker enable
     item = hint_item(pointer_of(line), one, 2, 3);
@@ -458,16 +516,25 @@ class sea_test_dir_hints extends sea_test_prefetch_base;
     expect_hint(hint_item(pointer_of(line), one, 2, 3, 64'h1), RESP_OKAY, "non-zero fourth word");
     env.wait_cycles(20);
     read_counter(REG_CNT_PF_DROPPED, dropped_after);
-    void'(sea_tb_report::check(dropped_after - dropped_before == 6, "dir_hints", $sformatf(
-                               "six bad descriptors counted %0d drops",
-                               dropped_after - dropped_before)));
+    void'(sea_tb_report::check(
+        dropped_after - dropped_before == 6,
+        "dir_hints",
+        $sformatf(
+            "six bad descriptors counted %0d drops", dropped_after - dropped_before)
+    ));
 
     // a good hint is walked: its node base is read
     since = longint'(sea_tb_report::cycle);
     expect_hint(hint_item(pointer_of(line), one, 2, 3), RESP_OKAY, "good hint");
     env.wait_cycles(400);
-    void'(sea_tb_report::check(link_reads(line, since) == 1, "dir_hints", $sformatf(
-                               "node base of a good hint read %0d times", link_reads(line, since))));
+    void'(sea_tb_report::check(
+        link_reads(
+            line, since
+        ) == 1,
+        "dir_hints",
+        $sformatf(
+            "node base of a good hint read %0d times", link_reads(line, since))
+    ));
 
     // a burst of hints from every port overflows the four-entry queue: all OKAY
     read_counter(REG_CNT_PF_DROPPED, dropped_before);
@@ -482,16 +549,24 @@ class sea_test_dir_hints extends sea_test_prefetch_base;
       end
       foreach (items[i]) begin
         items[i].wait_done();
-        void'(sea_tb_report::check(items[i].bresp == 2'(RESP_OKAY), "dir_hints", $sformatf(
-                                   "hint %0d of the burst answered %0d", i, items[i].bresp)));
+        void'(sea_tb_report::check(
+            items[i].bresp == 2'(RESP_OKAY),
+            "dir_hints",
+            $sformatf(
+                "hint %0d of the burst answered %0d", i, items[i].bresp)
+        ));
       end
     end
     env.wait_cycles(20);
     read_counter(REG_CNT_PF_DROPPED, dropped_after);
-    sea_tb_report::info("dir_hints", $sformatf("burst of 24 hints: %0d dropped",
-                                               dropped_after - dropped_before));
-    void'(sea_tb_report::check(dropped_after <= dropped_before + 24, "dir_hints", $sformatf(
-                               "%0d drops for 24 hints", dropped_after - dropped_before)));
+    sea_tb_report::info("dir_hints", $sformatf(
+                        "burst of 24 hints: %0d dropped", dropped_after - dropped_before));
+    void'(sea_tb_report::check(
+        dropped_after <= dropped_before + 24,
+        "dir_hints",
+        $sformatf(
+            "%0d drops for 24 hints", dropped_after - dropped_before)
+    ));
     env.wait_cycles(2000);
     env.final_readback(touched);
   endtask
@@ -518,7 +593,7 @@ class sea_test_dir_stride_engine extends sea_test_prefetch_base;
       sea_axi_item item;
       logic [LINE_ADDR_W-1:0] line;
       longint start;
-      line = base + LINE_ADDR_W'(longint'(k) * stride);
+      line  = base + LINE_ADDR_W'(longint'(k) * stride);
       start = longint'(sea_tb_report::cycle);
       load_node(port, line, id, item);
       if (link_reads(line, start) == 0) covered++;
@@ -541,22 +616,33 @@ class sea_test_dir_stride_engine extends sea_test_prefetch_base;
     // one stream of stride 3 lines: after training, most loads find their line fetched
     stream(0, 5, base_a, 3, 40, 200, covered);
     sea_tb_report::info("dir_stride_engine", $sformatf("stream A: %0d of 40 covered", covered));
-    void'(sea_tb_report::check(covered >= 30, "dir_stride_engine", $sformatf(
-                               "stride 3 stream: %0d of 40 loads found their line fetched",
-                               covered)));
+    void'(sea_tb_report::check(
+        covered >= 30,
+        "dir_stride_engine",
+        $sformatf(
+            "stride 3 stream: %0d of 40 loads found their line fetched", covered)
+    ));
 
     // two streams at once on different ports, one descending
     fork
       stream(0, 6, base_a + LINE_ADDR_W'(20'h1000), 2, 40, 150, covered);
       stream(env.ports - 1, 7, base_b, -5, 40, 150, covered_b);
     join
-    sea_tb_report::info("dir_stride_engine", $sformatf("streams B and C: %0d and %0d covered",
-                                                       covered, covered_b));
-    void'(sea_tb_report::check(covered >= 30 && covered_b >= 30, "dir_stride_engine", $sformatf(
-                               "two streams: %0d and %0d of 40 covered", covered, covered_b)));
+    sea_tb_report::info("dir_stride_engine", $sformatf(
+                        "streams B and C: %0d and %0d covered", covered, covered_b));
+    void'(sea_tb_report::check(
+        covered >= 30 && covered_b >= 30,
+        "dir_stride_engine",
+        $sformatf(
+            "two streams: %0d and %0d of 40 covered", covered, covered_b)
+    ));
     read_counter(REG_CNT_PF_USED, used);
-    void'(sea_tb_report::check(used >= 90, "dir_stride_engine", $sformatf(
-                               "CNT_PF_USED %0d after three trained streams", used)));
+    void'(sea_tb_report::check(
+        used >= 90,
+        "dir_stride_engine",
+        $sformatf(
+            "CNT_PF_USED %0d after three trained streams", used)
+    ));
 
     // STRIDE_EN off: the same kind of stream fetches nothing ahead
     set_pf_ctrl(1'b0, 1'b0);
@@ -568,10 +654,12 @@ class sea_test_dir_stride_engine extends sea_test_prefetch_base;
       foreach (scoreboard.prefetches[p]) begin
         if (scoreboard.prefetches[p].sent > since) late_prefetches++;
       end
-      void'(sea_tb_report::check(late_prefetches == 0 && covered == 0, "dir_stride_engine",
-                                 $sformatf(
-                                 "STRIDE_EN off: %0d prefetches, %0d loads covered",
-                                 late_prefetches, covered)));
+      void'(sea_tb_report::check(
+          late_prefetches == 0 && covered == 0,
+          "dir_stride_engine",
+          $sformatf(
+              "STRIDE_EN off: %0d prefetches, %0d loads covered", late_prefetches, covered)
+      ));
     end
     env.final_readback(touched);
   endtask
@@ -604,8 +692,9 @@ class sea_test_dir_walker_bounds extends sea_test_prefetch_base;
     sea_axi_item item;
     item = hint_item(pointer_of(s.nodes[0]), next_only, depth, s.stream);
     env.run_item(0, item);
-    void'(sea_tb_report::check(item.bresp == 2'(RESP_OKAY), "dir_walker_bounds", $sformatf(
-                               "hint answered %0d", item.bresp)));
+    void'(sea_tb_report::check(
+        item.bresp == 2'(RESP_OKAY), "dir_walker_bounds", $sformatf("hint answered %0d", item.bresp)
+    ));
   endtask
 
   virtual task body();
@@ -627,8 +716,12 @@ class sea_test_dir_walker_bounds extends sea_test_prefetch_base;
     hint(s, 15);
     env.wait_cycles(1500);
     count = reads_of(s, 0, 2, since);
-    void'(sea_tb_report::check(count == 3, "dir_walker_bounds", $sformatf(
-                               "three-node list with a null end: %0d node reads", count)));
+    void'(sea_tb_report::check(
+        count == 3,
+        "dir_walker_bounds",
+        $sformatf(
+            "three-node list with a null end: %0d node reads", count)
+    ));
 
     // an unmapped pointer ends the walk and is counted as dropped, and is never read
     s = make_list(2, 2);
@@ -641,12 +734,24 @@ class sea_test_dir_walker_bounds extends sea_test_prefetch_base;
     env.wait_cycles(1500);
     read_counter(REG_CNT_PF_DROPPED, dropped_after);
     count = reads_of(s, 0, 1, since);
-    void'(sea_tb_report::check(count == 2 && link_reads(outside, since) == 0, "dir_walker_bounds",
-                               $sformatf("unmapped pointer: %0d node reads, %0d reads outside",
-                                         count, link_reads(outside, since))));
-    void'(sea_tb_report::check(dropped_after == dropped_before + 1, "dir_walker_bounds",
-                               $sformatf("unmapped pointer: CNT_PF_DROPPED went %0d to %0d",
-                                         dropped_before, dropped_after)));
+    void'(sea_tb_report::check(
+        count == 2 && link_reads(
+            outside, since
+        ) == 0,
+        "dir_walker_bounds",
+        $sformatf(
+            "unmapped pointer: %0d node reads, %0d reads outside",
+            count,
+            link_reads(
+                outside, since
+            ))
+    ));
+    void'(sea_tb_report::check(
+        dropped_after == dropped_before + 1,
+        "dir_walker_bounds",
+        $sformatf(
+            "unmapped pointer: CNT_PF_DROPPED went %0d to %0d", dropped_before, dropped_after)
+    ));
 
     // depth 3 with no use: at most levels 0 to 3 of a twelve-node list
     s = make_list(3, 12);
@@ -655,10 +760,18 @@ class sea_test_dir_walker_bounds extends sea_test_prefetch_base;
     hint(s, 3);
     env.wait_cycles(2000);
     count = reads_of(s, 0, 11, since);
-    void'(sea_tb_report::check(count >= 2 && count <= 4 && reads_of(s, 4, 11, since) == 0,
-                               "dir_walker_bounds", $sformatf(
-                               "depth 3 without uses: %0d node reads, %0d beyond level 3", count,
-                               reads_of(s, 4, 11, since))));
+    void'(sea_tb_report::check(
+        count >= 2 && count <= 4 && reads_of(
+            s, 4, 11, since
+        ) == 0,
+        "dir_walker_bounds",
+        $sformatf(
+            "depth 3 without uses: %0d node reads, %0d beyond level 3",
+            count,
+            reads_of(
+                s, 4, 11, since
+            ))
+    ));
 
     // uses move the depth limit on: each use of node k lets the walk reach k + 3
     for (int k = 0; k < 4; k++) begin
@@ -667,9 +780,18 @@ class sea_test_dir_walker_bounds extends sea_test_prefetch_base;
       env.wait_cycles(400);
     end
     count = reads_of(s, 4, 11, since);
-    void'(sea_tb_report::check(count >= 2 && reads_of(s, 8, 11, since) == 0, "dir_walker_bounds",
-                               $sformatf("depth 3 after uses of nodes 0 to 3: %0d reads of nodes 4 to 11, %0d beyond node 7",
-                                         count, reads_of(s, 8, 11, since))));
+    void'(sea_tb_report::check(
+        count >= 2 && reads_of(
+            s, 8, 11, since
+        ) == 0,
+        "dir_walker_bounds",
+        $sformatf(
+            "depth 3 after uses of nodes 0 to 3: %0d reads of nodes 4 to 11, %0d beyond node 7",
+            count,
+            reads_of(
+                s, 8, 11, since
+            ))
+    ));
 
     // idle timeout of 64 cycles stops the walk before the first answer returns
     set_pf_ctrl(1'b0, 1'b1, 4, 4);
@@ -679,8 +801,12 @@ class sea_test_dir_walker_bounds extends sea_test_prefetch_base;
     hint(s, 15);
     env.wait_cycles(3000);
     count = reads_of(s, 0, 11, since);
-    void'(sea_tb_report::check(count <= 2, "dir_walker_bounds", $sformatf(
-                               "timeout of 64 cycles: %0d of 12 nodes read", count)));
+    void'(sea_tb_report::check(
+        count <= 2,
+        "dir_walker_bounds",
+        $sformatf(
+            "timeout of 64 cycles: %0d of 12 nodes read", count)
+    ));
     set_pf_ctrl(1'b0, 1'b1, 4, 64);
 
     // the same list shape with the long timeout is walked to its end
@@ -690,8 +816,12 @@ class sea_test_dir_walker_bounds extends sea_test_prefetch_base;
     hint(s, 15);
     env.wait_cycles(3500);
     count = reads_of(s, 0, 11, since);
-    void'(sea_tb_report::check(count == 12, "dir_walker_bounds", $sformatf(
-                               "timeout of 1,024 cycles: %0d of 12 nodes read", count)));
+    void'(sea_tb_report::check(
+        count == 12,
+        "dir_walker_bounds",
+        $sformatf(
+            "timeout of 1,024 cycles: %0d of 12 nodes read", count)
+    ));
 
     // a new hint with the same stream ID replaces the walk
     s = make_list(6, 40);
@@ -712,11 +842,16 @@ class sea_test_dir_walker_bounds extends sea_test_prefetch_base;
       env.wait_cycles(300);
     end
     count = reads_of(b, 0, 4, since - 8);
-    void'(sea_tb_report::check(count == 5, "dir_walker_bounds", $sformatf(
-                               "replacing hint: %0d of its 5 nodes read", count)));
+    void'(sea_tb_report::check(
+        count == 5, "dir_walker_bounds", $sformatf("replacing hint: %0d of its 5 nodes read", count)
+    ));
     count = reads_of(s, 8, 39, since);
-    void'(sea_tb_report::check(count == 0, "dir_walker_bounds", $sformatf(
-                               "replaced walk: %0d reads of nodes 8 on after the new hint", count)));
+    void'(sea_tb_report::check(
+        count == 0,
+        "dir_walker_bounds",
+        $sformatf(
+            "replaced walk: %0d reads of nodes 8 on after the new hint", count)
+    ));
     env.final_readback(touched);
   endtask
 endclass
@@ -753,7 +888,7 @@ class sea_test_dir_prefetch_store_snoop extends sea_test_prefetch_base;
       env.model.init_line(line);
       touch(line);
       since = longint'(sea_tb_report::cycle);
-      hint = hint_item(pointer_of(line), next_only, 1, 20 + round);
+      hint  = hint_item(pointer_of(line), next_only, 1, 20 + round);
       env.run_item(0, hint);
 
       // the probe's RdShared, then a store that joins its MSHR
@@ -765,8 +900,12 @@ class sea_test_dir_prefetch_store_snoop extends sea_test_prefetch_base;
         end
         if (seen < 0) env.wait_cycles(1);
       end
-      if (!sea_tb_report::check(seen >= 0, "dir_prefetch_store_snoop", $sformatf(
-                                "round %0d: no probe read of the hinted line", round))) begin
+      if (!sea_tb_report::check(
+              seen >= 0,
+              "dir_prefetch_store_snoop",
+              $sformatf(
+                  "round %0d: no probe read of the hinted line", round)
+          )) begin
         continue;
       end
       store = env.store_item({line, 6'd0}, random_beat());
@@ -778,14 +917,21 @@ class sea_test_dir_prefetch_store_snoop extends sea_test_prefetch_base;
       env.host.peer.start(line_t'(line), (round % 2 == 0) ? PEER_STORE : PEER_LOAD);
       store.wait_done();
       scoreboard.demand(store);
-      void'(sea_tb_report::check(store.bresp == 2'(RESP_OKAY), "dir_prefetch_store_snoop",
-                                 $sformatf("round %0d: store answered %0d", round, store.bresp)));
+      void'(sea_tb_report::check(
+          store.bresp == 2'(RESP_OKAY),
+          "dir_prefetch_store_snoop",
+          $sformatf(
+              "round %0d: store answered %0d", round, store.bresp)
+      ));
       env.quiesce();
     end
     read_counter(REG_CNT_PF_LATE, late);
-    void'(sea_tb_report::check(late >= rounds / 2, "dir_prefetch_store_snoop", $sformatf(
-                               "CNT_PF_LATE %0d after %0d stores merged into probe MSHRs", late,
-                               rounds)));
+    void'(sea_tb_report::check(
+        late >= rounds / 2,
+        "dir_prefetch_store_snoop",
+        $sformatf(
+            "CNT_PF_LATE %0d after %0d stores merged into probe MSHRs", late, rounds)
+    ));
     env.final_readback(touched);
   endtask
 endclass
@@ -884,18 +1030,30 @@ class sea_test_dir_prefetch_yield extends sea_test_prefetch_base;
         if (violations <= 5) begin
           sea_tb_report::error("dir_prefetch_yield", $sformatf(
                                "prefetch of line 0x%0h at %0d while %0d of bank %0d's %0d MSHRs were busy (reserve %0d)",
-                               scoreboard.prefetches[p].line, scoreboard.prefetches[p].sent, busy,
-                               bank, per_bank, reserve));
+                               scoreboard.prefetches[p].line,
+                               scoreboard.prefetches[p].sent,
+                               busy,
+                               bank,
+                               per_bank,
+                               reserve
+                               ));
         end
       end
     end
     read_counter(REG_CNT_PF_ISSUED, issued);
     sea_tb_report::info("dir_prefetch_yield", {"scoreboard: ", scoreboard.summary()});
-    void'(sea_tb_report::check(scoreboard.issued >= 5 && issued >= 5, "dir_prefetch_yield",
-                               $sformatf("only %0d prefetches seen, CNT_PF_ISSUED %0d",
-                                         scoreboard.issued, issued)));
-    void'(sea_tb_report::check(scoreboard.demand_misses >= 100, "dir_prefetch_yield", $sformatf(
-                               "only %0d demand misses", scoreboard.demand_misses)));
+    void'(sea_tb_report::check(
+        scoreboard.issued >= 5 && issued >= 5,
+        "dir_prefetch_yield",
+        $sformatf(
+            "only %0d prefetches seen, CNT_PF_ISSUED %0d", scoreboard.issued, issued)
+    ));
+    void'(sea_tb_report::check(
+        scoreboard.demand_misses >= 100,
+        "dir_prefetch_yield",
+        $sformatf(
+            "only %0d demand misses", scoreboard.demand_misses)
+    ));
     env.final_readback(touched);
   endtask
 endclass

@@ -12,18 +12,18 @@ class sea_stride_check;
   int unsigned                max_errors;
 
   // prefetches seen, per stream and bank in handshake order
-  longint                     seen            [int unsigned][$];
-  longint                     seen_uses       [$];
-  int unsigned                seen_streams    [$];
-  longint                     count_sum       [string];
+  longint                     seen[int unsigned]              [$];
+  longint                     seen_uses                   [$];
+  int unsigned                seen_streams                [$];
+  longint                     count_sum[string];
   int unsigned                wrong_bank;
   int unsigned                wrong_source;
 
   // generator state of each stream
-  longint                     position        [int unsigned];
-  longint                     stride          [int unsigned];
-  longint                     present         [int unsigned][$];
-  int unsigned                issued_so_far   [int unsigned];
+  longint                     position[int unsigned];
+  longint                     stride[int unsigned];
+  longint                     present[int unsigned]           [$];
+  int unsigned                issued_so_far[int unsigned];
 
   function new(virtual sea_pf_stride_tb_if vif, int unsigned banks, int unsigned engines);
     this.vif = vif;
@@ -117,11 +117,11 @@ class sea_stride_check;
                       pf_src_e source = PF_SRC_STRIDE, int unsigned spacing = 0);
     int unsigned b = bank_of(line);
     int unsigned quiet = 0;
-    vif.train_valid[b] <= 1'b1;
-    vif.train[b].kind <= kind;
+    vif.train_valid[b]  <= 1'b1;
+    vif.train[b].kind   <= kind;
     vif.train[b].source <= source;
     vif.train[b].stream <= STREAM_ID_W'(stream);
-    vif.train[b].line <= LINE_ADDR_W'(line);
+    vif.train[b].line   <= LINE_ADDR_W'(line);
     model.take(kind, source, stream, line, cycle);
     model.issue();
     if ($urandom_range(3) == 0) begin
@@ -163,8 +163,13 @@ class sea_stride_check;
       end
       if (expected != observed) begin
         if (seen.exists(stream)) observed = seen[stream];
-        error($sformatf("stream %0d prefetched %p, model %p (after an event of stream %0d)",
-                        stream, observed, expected, touched));
+        error($sformatf(
+              "stream %0d prefetched %p, model %p (after an event of stream %0d)",
+              stream,
+              observed,
+              expected,
+              touched
+              ));
         model.dump_history(stream);
         model.expected[stream] = observed;
       end
@@ -182,7 +187,7 @@ class sea_stride_check;
   task automatic latency_samples(int unsigned value, int unsigned samples);
     repeat (samples) begin
       int unsigned b = $urandom_range(banks - 1);
-      vif.latency_valid[b] <= 1'b1;
+      vif.latency_valid[b]  <= 1'b1;
       vif.latency_cycles[b] <= LATENCY_W'(value);
       model.latency_sample(value);
       @(posedge vif.clk);
@@ -194,7 +199,7 @@ class sea_stride_check;
   endtask
 
   // next access of a stream: a use of a line its engine prefetched, else a miss
-  task automatic access(int unsigned stream);
+  task automatic access (int unsigned stream);
     longint line = position[stream] + stride[stream];
     int index[$] = present[stream].find_first_index(x) with (x == line);
     position[stream] = line;
@@ -209,7 +214,9 @@ class sea_stride_check;
   // lines the model expects prefetched become present for the generator
   function void collect_present();
     foreach (model.expected[stream]) begin
-      while (model.expected[stream].size() > present_count(stream)) begin
+      while (model.expected[stream].size() > present_count(
+          stream
+      )) begin
         present[stream].push_back(model.expected[stream][present_count(stream)]);
         issued_so_far[stream]++;
       end
@@ -246,14 +253,14 @@ class sea_stride_check;
       if (stream == 0) stream = 1;
       collect_present();
       if (choice < 70) begin
-        access(stream);
+        access (stream);
       end else if (choice < 78) begin
         // jump to a new place with the same stride: a short affine stream
         position[stream] += stride[stream] * $urandom_range(50, 400);
-        access(stream);
+        access (stream);
       end else if (choice < 83) begin
         new_stream(stream);
-        access(stream);
+        access (stream);
       end else if (choice < 90 && present[stream].size() > 0) begin
         // an unused prefetched line is evicted
         int unsigned k = $urandom_range(present[stream].size() - 1);
@@ -271,8 +278,8 @@ class sea_stride_check;
       end
     end
     finish_checks();
-    $display("INFO %0d events, %0d prefetches expected, %0d walker uses", events,
-             expected_total(), walker_uses);
+    $display("INFO %0d events, %0d prefetches expected, %0d walker uses", events, expected_total(),
+             walker_uses);
     foreach (model.seen_case[name]) $display("INFO case %s: %0d", name, model.seen_case[name]);
     // the stream mix must reach the density and affinity paths
     check(model.seen_case.exists("affinity rebase"), "no affinity rebase was driven");
@@ -290,25 +297,47 @@ class sea_stride_check;
   endfunction
 
   function void finish_checks();
-    check(seen_uses == model.expected_uses && seen_streams == model.expected_streams,
-          $sformatf("walker uses %0d lines %p streams %p, model %0d lines", seen_uses.size(),
-                    seen_uses, seen_streams, model.expected_uses.size()));
+    check(seen_uses == model.expected_uses && seen_streams == model.expected_streams, $sformatf(
+          "walker uses %0d lines %p streams %p, model %0d lines",
+          seen_uses.size(),
+          seen_uses,
+          seen_streams,
+          model.expected_uses.size()
+          ));
     check(wrong_bank == 0, $sformatf("%0d prefetches on the wrong bank", wrong_bank));
     check(wrong_source == 0, $sformatf("%0d prefetches without the stride source", wrong_source));
     foreach (model.count_sum[name]) begin
       longint got = count_sum.exists(name) ? count_sum[name] : 0;
-      check(got == model.count_sum[name], $sformatf("counter %s %0d, model %0d", name, got,
-                                                    model.count_sum[name]));
+      check(got == model.count_sum[name], $sformatf(
+            "counter %s %0d, model %0d", name, got, model.count_sum[name]));
     end
-    check(count_sum["dropped"] == 0, $sformatf("%0d dropped with one event in flight",
-                                               count_sum["dropped"]));
+    check(count_sum["dropped"] == 0, $sformatf(
+          "%0d dropped with one event in flight", count_sum["dropped"]));
   endfunction
 
   // one stream climbs to HC6 with accesses exactly spacing cycles apart
   task automatic test_distance();
     // spacing, latency and PF_DISTANCE.MAX: distances 5, 4, 2 (3 capped), 6, 3 and 1
-    int unsigned cases[$] = '{20, 90, 16, 30, 100, 16, 25, 60, 2, 40, 500, 16, 50, 120, 16,
-                              64, 64, 16};
+    int unsigned cases[$] = '{
+        20,
+        90,
+        16,
+        30,
+        100,
+        16,
+        25,
+        60,
+        2,
+        40,
+        500,
+        16,
+        50,
+        120,
+        16,
+        64,
+        64,
+        16
+    };
     int unsigned stream = 1;
     for (int c = 0; c < cases.size(); c += 3) begin
       int unsigned spacing = cases[c];
@@ -328,8 +357,8 @@ class sea_stride_check;
       compare(stream);
       begin
         int e = model.find(stream);
-        $display("INFO spacing %0d latency %0d max %0d: %s, distance %0d, %0d prefetches",
-                 spacing, latency, cases[c+2], model.engine[e].state.name(), model.distance(e),
+        $display("INFO spacing %0d latency %0d max %0d: %s, distance %0d, %0d prefetches", spacing,
+                 latency, cases[c+2], model.engine[e].state.name(), model.distance(e),
                  model.expected[stream].size());
       end
     end

@@ -26,7 +26,7 @@ endclass
 
 class sea_stride_ref;
   int unsigned          engines;
-  sea_stride_ref_engine engine          [];
+  sea_stride_ref_engine engine                [];
   longint               now;
   bit                   enabled;
   int unsigned          distance_max;
@@ -37,14 +37,14 @@ class sea_stride_ref;
   longint               latency;
 
   // expected outputs
-  longint               expected        [int unsigned][$];
-  longint               expected_uses   [$];
-  int unsigned          expected_streams[$];
-  longint               count_sum       [string];
+  longint               expected[int unsigned]     [$];
+  longint               expected_uses         [$ ];
+  int unsigned          expected_streams      [$ ];
+  longint               count_sum[string];
 
   // last events per stream, for failure reports
-  string                history         [int unsigned][$];
-  int unsigned          seen_case       [string];
+  string                history[int unsigned]      [$];
+  int unsigned          seen_case[string];
 
   function new(int unsigned engines);
     this.engines = engines;
@@ -235,14 +235,27 @@ class sea_stride_ref;
         return;
       end
       e = lowest_density();
-      note(stream, $sformatf("t%0d MISS %0h: PEM to engine %0d (stream %0d, %s, density %0d)",
-                             now, line, e, engine[e].stream, engine[e].state.name(),
-                             engine[e].density));
+      note(stream, $sformatf(
+           "t%0d MISS %0h: PEM to engine %0d (stream %0d, %s, density %0d)",
+           now,
+           line,
+           e,
+           engine[e].stream,
+           engine[e].state.name(),
+           engine[e].density
+           ));
       pem(e);
       return;
     end
-    what = $sformatf("t%0d %s %0h in %s (last %0h stride %0d)", now, kind.name(), line,
-                     engine[e].state.name(), engine[e].last, engine[e].stride);
+    what = $sformatf(
+        "t%0d %s %0h in %s (last %0h stride %0d)",
+        now,
+        kind.name(),
+        line,
+        engine[e].state.name(),
+        engine[e].last,
+        engine[e].stride
+    );
     case (kind)
       TRAIN_MISS: miss(e, line, cycle);
       TRAIN_MERGE, TRAIN_USE: used(e, line, cycle);
@@ -265,7 +278,7 @@ class sea_stride_ref;
 
   function void miss(int e, longint line, longint cycle);
     bit predicted = (line == engine[e].last + engine[e].stride);
-    seen_case[$sformatf("%s in %s", predicted ? "MP" : "MU", engine[e].state.name())]++;
+    seen_case[$sformatf("%s in %s", predicted?"MP" : "MU", engine[e].state.name())]++;
     case (engine[e].state)
       ENGINE_SD, ENGINE_TC: begin
         if (predicted) begin
@@ -285,11 +298,11 @@ class sea_stride_ref;
       ENGINE_AFD: begin
         if (now - engine[e].death <= affinity) begin
           seen_case["affinity rebase"]++;
-          engine[e].state = ENGINE_HC1;
-          engine[e].birth = now;
-          engine[e].death = now;
+          engine[e].state  = ENGINE_HC1;
+          engine[e].birth  = now;
+          engine[e].death  = now;
           engine[e].length = 1;
-          engine[e].last = line;
+          engine[e].last   = line;
           restart_window(e, line);
         end else begin
           allocate(e, engine[e].stream, line, cycle);
@@ -309,7 +322,7 @@ class sea_stride_ref;
   function void advance(int e, longint line, longint cycle);
     engine[e].length++;
     engine[e].death = now;
-    engine[e].last = line;
+    engine[e].last  = line;
     interval_sample(e, cycle);
   endfunction
 
@@ -335,7 +348,9 @@ class sea_stride_ref;
   function void issue();
     foreach (engine[e]) begin
       if (!enabled || !active(engine[e].state)) continue;
-      while (engine[e].ahead < int'(distance(e))) begin
+      while (engine[e].ahead < int'(distance(
+          e
+      ))) begin
         expected[engine[e].stream].push_back(engine[e].next_line);
         note(engine[e].stream, $sformatf("   prefetch %0h", engine[e].next_line));
         engine[e].next_line += engine[e].stride;

@@ -67,7 +67,8 @@ module sea_pf_stride_tb;
     void'($urandom(seed));
     // tests against the independent model
     if (name.substr(0, 5) == "indep_") begin
-      sea_pf_stride_ref_pkg::sea_stride_check check = new(tb_if, BANKS, ENGINES);
+      sea_pf_stride_ref_pkg::sea_stride_check check;
+      check = new(tb_if, BANKS, ENGINES);
       $display("INFO test %s seed %0d banks %0d engines %0d", name, seed, BANKS, ENGINES);
       check.run(name);
       if (check.errors == 0 && check.checks > 0) begin

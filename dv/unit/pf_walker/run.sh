@@ -15,6 +15,8 @@ known=0
 tests=(list:1 list:2 tree:3 tree:4 null_unmapped:5 null_unmapped:6 null_unmapped:7 answer_errors
   depth timeout replace overflow:12 overflow:13 hint_drops random:15 random:16 random:17 random:18
   reset:19 reset:20)
+# against the independent model
+tests+=(indep_walk:21 indep_walk:22 indep_uses:23 indep_uses:24 indep_backpressure:25)
 
 declare -A corners=(
   [small]="-GPORTS=1 -GBANKS=1 -GWALKERS=1"
@@ -29,7 +31,7 @@ checkers=(rtl/check/sea_fifo_checker.sv rtl/check/sea_credit_checker.sv
   rtl/check/sea_pf_stride_checker.sv rtl/check/sea_pf_walker_checker.sv
   rtl/check/sea_common_binds.sv rtl/check/sea_pf_binds.sv)
 bench_files=("$bench/sea_pf_walker_tb_if.sv" "$bench/sea_pf_walker_tb_pkg.sv"
-  "$bench/sea_pf_walker_tb.sv")
+  "$bench/sea_pf_walker_ref_pkg.sv" "$bench/sea_pf_walker_tb.sv")
 
 # a unit linted alone has its interface ports open
 waiver=$build/unit_top.vlt

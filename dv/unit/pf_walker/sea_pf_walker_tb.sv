@@ -67,16 +67,32 @@ module sea_pf_walker_tb;
     if (!$value$plusargs("test=%s", name)) name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    env = new(tb_if, PORTS, BANKS, WALKERS);
-    $display("INFO test %s seed %0d ports %0d banks %0d walkers %0d", name, seed, PORTS, BANKS,
-             WALKERS);
-    env.run(name);
-    if (env.errors == 0 && env.checks > 0) begin
-      $display("RESULT %s PASS (%0d checks)", name, env.checks);
-      $finish;
+    // tests against the independent model
+    if (name.substr(0, 5) == "indep_") begin
+      sea_pf_walker_ref_pkg::sea_walker_check check;
+      check = new(tb_if, PORTS, BANKS, WALKERS);
+      $display("INFO test %s seed %0d ports %0d banks %0d walkers %0d", name, seed, PORTS, BANKS,
+               WALKERS);
+      check.run(name);
+      if (check.errors == 0 && check.checks > 0) begin
+        $display("RESULT %s PASS (%0d checks)", name, check.checks);
+        $finish;
+      end else begin
+        $display("RESULT %s FAIL (%0d errors, %0d checks)", name, check.errors, check.checks);
+        $fatal(1, "test %s failed", name);
+      end
     end else begin
-      $display("RESULT %s FAIL (%0d errors, %0d checks)", name, env.errors, env.checks);
-      $fatal(1, "test %s failed", name);
+      env = new(tb_if, PORTS, BANKS, WALKERS);
+      $display("INFO test %s seed %0d ports %0d banks %0d walkers %0d", name, seed, PORTS, BANKS,
+               WALKERS);
+      env.run(name);
+      if (env.errors == 0 && env.checks > 0) begin
+        $display("RESULT %s PASS (%0d checks)", name, env.checks);
+        $finish;
+      end else begin
+        $display("RESULT %s FAIL (%0d errors, %0d checks)", name, env.errors, env.checks);
+        $fatal(1, "test %s failed", name);
+      end
     end
   end
 
