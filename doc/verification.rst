@@ -467,7 +467,7 @@ Top-level tests
      - A null pointer ends a list after its three nodes, an unmapped pointer
        is never read and adds one to CNT_PF_DROPPED, depth 3 without uses
        reads at most levels 0 to 3 and uses move the limit on, a 64-cycle idle
-       timeout stops a walk that a 1,024-cycle one finishes, and a new hint
+       timeout stops a walk that a 4,080-cycle one finishes, and a new hint
        with the same stream ID ends the old walk. Pointers into a host-bias
        page (D) are not yet driven.
    * - dir_stride_engine
@@ -605,7 +605,9 @@ are scattered over 64 MiB, and the host latency is 160 cycles. Engines walk
 independent lists of 8 to 64 nodes and full depth-first traversals of binary
 trees of depth 5 to 8. They do 48 cycles of work per node and hint each
 structure three structures ahead. Each structure has a stream ID of its own,
-which its hint and its loads carry, and each hint has depth 15. A tree of depth
+which its hint and its loads carry, and each hint has depth 15. The test
+sets ``PF_CTRL.WALK_TIMEOUT`` to 255 and leaves the other prefetch fields at
+their reset values. A tree of depth
 ``D`` has levels 0 to ``D - 1``. The
 scoreboard counts a line read (on the link or the master) that no outstanding
 demand access to its line explains as a prefetch, a later first demand access to

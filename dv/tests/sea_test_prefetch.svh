@@ -256,7 +256,8 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
         "perf_prefetch", $sformatf(
         "%0d structures, %0d nodes on %0d ports", structures * env.ports, nodes, env.ports));
 
-    set_pf_ctrl(1'b1, 1'b1);
+    // the longest idle timeout, because a structure is hinted well before its first use
+    set_pf_ctrl(1'b1, 1'b1, 4, 255);
     clear_counters();
     for (int unsigned p = 0; p < env.ports; p++) begin
       automatic int unsigned port = p;
@@ -607,6 +608,8 @@ class sea_test_dir_stride_engine extends sea_test_prefetch_base;
     logic [LINE_ADDR_W-1:0] base_a;
     logic [LINE_ADDR_W-1:0] base_b;
     longint used;
+    longint late;
+    longint issued;
     longint since;
     base_a = region_base + LINE_ADDR_W'(20'h1_0000);
     base_b = region_base + LINE_ADDR_W'(20'h8_0000);
@@ -637,6 +640,12 @@ class sea_test_dir_stride_engine extends sea_test_prefetch_base;
             "two streams: %0d and %0d of 40 covered", covered, covered_b)
     ));
     read_counter(REG_CNT_PF_USED, used);
+    read_counter(REG_CNT_PF_LATE, late);
+    read_counter(REG_CNT_PF_ISSUED, issued);
+    scoreboard.count();
+    sea_tb_report::info("dir_stride_engine", $sformatf(
+                        "counters: issued %0d used %0d late %0d; scoreboard: %s", issued, used,
+                        late, scoreboard.summary()));
     void'(sea_tb_report::check(
         used >= 90,
         "dir_stride_engine",
@@ -706,7 +715,8 @@ class sea_test_dir_walker_bounds extends sea_test_prefetch_base;
     logic [LINE_ADDR_W-1:0] outside;
     int unsigned count;
     next_only = '{16'd0};
-    set_pf_ctrl(1'b0, 1'b1, 4, 64);
+    // the longest idle timeout, so that walks without uses run to their limit
+    set_pf_ctrl(1'b0, 1'b1, 4, 255);
     clear_counters();
 
     // a null pointer ends the walk: exactly the three nodes are read
@@ -807,9 +817,9 @@ class sea_test_dir_walker_bounds extends sea_test_prefetch_base;
         $sformatf(
             "timeout of 64 cycles: %0d of 12 nodes read", count)
     ));
-    set_pf_ctrl(1'b0, 1'b1, 4, 64);
+    set_pf_ctrl(1'b0, 1'b1, 4, 255);
 
-    // the same list shape with the long timeout is walked to its end
+    // the same list shape with a timeout of 4,080 cycles is walked to its end
     s = make_list(5, 12);
     store_structure(s);
     since = longint'(sea_tb_report::cycle);
@@ -820,7 +830,7 @@ class sea_test_dir_walker_bounds extends sea_test_prefetch_base;
         count == 12,
         "dir_walker_bounds",
         $sformatf(
-            "timeout of 1,024 cycles: %0d of 12 nodes read", count)
+            "timeout of 4,080 cycles: %0d of 12 nodes read", count)
     ));
 
     // a new hint with the same stream ID replaces the walk
