@@ -473,10 +473,14 @@ Top-level tests
    * - dir_stride_engine
      - A stream of stride 3 lines, then two streams at once (strides 2 and
        -5) on two ports, 40 loads each with the host latency at 160 cycles. At
-       least 30 of each stream's loads find their line fetched, CNT_PF_USED
-       counts them, and with STRIDE_EN clear the same kind of stream fetches
-       nothing ahead. The state machine, density and affinity are checked in
-       the stride unit testbench.
+       least 30 of the first stream's loads and 20 of each of the other two
+       find their line fetched (the two share the banks' MSHRs under the
+       reserve). CNT_PF_USED and CNT_PF_LATE count at least 70 of them (loads
+       150 cycles apart meet their prefetch in flight), CNT_PF_ISSUED,
+       CNT_PF_USED and CNT_PF_LATE equal the scoreboard's count, and with
+       STRIDE_EN clear the same kind of stream fetches nothing ahead. The
+       state machine, density and affinity are checked in the stride unit
+       testbench.
    * - rnd_coherence
      - Loads, stores, partial stores, bursts, atomics and snoops from all ports
        and the second agent on a small pool, with random Retry, credit
@@ -615,7 +619,9 @@ its line as a use, and one that arrives before its grant as late. A first
 access that sends a read of its own finds the prefetched copy gone and is no
 use. CNT_PF_USED may differ from the scoreboard only by the uses accepted
 within 8 cycles of the grant, which the ports cannot place on either side of
-it.
+it. Where a bank has four MSHRs or fewer (``h_m8``, ``h_b8m8``), the prefetch
+tests set ``PF_CTRL.RESERVE`` to one less than the bank's MSHRs, because the
+reset value 4 would refuse every prefetch and probe.
 
 Cover points
 ------------
