@@ -29,9 +29,8 @@ Features not built
      - Connected to the banks, ports and registers, and the bank's side passes
        its unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
        ``rnd_bank_pf``). PF_CTRL resets with both enables clear, so the
-       top-level tests run without prefetching, and no top-level test drives
-       prefetching yet. The acceptance figures (coverage and accuracy) are not
-       measured.
+       top-level tests run without prefetching except the prefetch tests
+       (``dv/tests/sea_test_prefetch.svh``), which set it.
    * - maintenance operations
      - ``sea_maint`` is written and passes its unit testbench, and the
        registers exist, but the sequencer is not connected to the banks. At the
@@ -52,6 +51,12 @@ Targets missed or not measured
 
    * - Item
      - Status
+   * - prefetch coverage
+     - Missed. ``perf_prefetch`` at ``h_default`` (``make test``) measures
+       38.0% coverage against 50% and 100% accuracy against 70%, from
+       CNT_PF_USED 509, CNT_PF_LATE 177, CNT_DEMAND_MISS 653 and CNT_PF_ISSUED
+       686, which equal the scoreboard's count. CNT_PF_DROPPED reads 136. At
+       ``h_small`` the same workload gives 27.1% and 98.8%.
    * - 533 MHz at the slow corner
      - Missed after the second attempt. ``make synth`` gives a worst setup
        slack of -1,074.4 ps with 30,596 of 128,148 endpoints failing (the
@@ -112,27 +117,23 @@ Failing tests
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.
-   * - ``dir_hints``, ``dir_stride_engine``, ``dir_walker_bounds``,
-       ``dir_prefetch_store_snoop``, ``dir_prefetch_yield``,
-       ``rnd_coherence_pf``, ``perf_prefetch``, every corner
-     - The prefetchers are not connected at the top (see Features not built),
-       so hints are dropped, nothing is prefetched or probed and the CNT_PF_*
-       counters stay at zero. The coverage and accuracy targets are therefore
-       not measured.
+   * - ``perf_prefetch``, h_default seed 1
+     - Coverage 38.0% against the 50% target (prefetch coverage below).
+   * - ``dir_stride_engine``, h_small seed 1
+     - CNT_PF_USED and CNT_PF_LATE read 70 and 42 where the scoreboard counts
+       68 and 43, so their sum is one above the scoreboard's. CNT_PF_ISSUED
+       (115) agrees. Not yet diagnosed.
 
 Planned tests not written
 -------------------------
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
-exist yet. The H-build ones are ``dir_write_merge``, ``dir_hints``,
-``dir_error_log``, ``dir_retry`` and ``dir_upgrade_invalidated`` as directed
+exist yet. The H-build ones are ``dir_write_merge``, ``dir_error_log``, ``dir_retry`` and ``dir_upgrade_invalidated`` as directed
 top-level tests, ``rnd_stress`` and ``rnd_ecc``. ``dir_axi_bursts`` does not yet
 drive one snapshot per line, per-ID order or different IDs out of order, and
 ``dir_link_credits`` starves only the request channel. The others wait for their
 features: ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and
-``rnd_flush_atomics`` for maintenance. The prefetch tests are written and fail
-until the prefetchers are connected (Failing tests above), and
-``dir_walker_bounds`` does not yet drive a pointer into a host-bias page (D). The D-build tests are written but have not run (see D build above).
+``rnd_flush_atomics`` for maintenance. ``dir_walker_bounds`` does not yet drive a pointer into a host-bias page (D). The D-build tests are written but have not run (see D build above).
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses
