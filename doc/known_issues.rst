@@ -121,19 +121,24 @@ Failing tests
      - Coverage 38.0% against the 50% target (prefetch coverage below).
    * - ``dir_stride_engine``, h_small seed 1
      - CNT_PF_USED and CNT_PF_LATE read 70 and 42 where the scoreboard counts
-       68 and 43, so their sum is one above the scoreboard's. CNT_PF_ISSUED
-       (115) agrees. Not yet diagnosed.
+       68 and 43, so their sum is one above the scoreboard's while
+       CNT_PF_ISSUED (115) agrees. The likely cause is the known weakness
+       "late and used for one line": one first demand access counted twice,
+       where the specification counts it once.
 
 Planned tests not written
 -------------------------
 
 The verification plan (``doc/verification.rst``) names these tests, which do not
-exist yet. The H-build ones are ``dir_write_merge``, ``dir_error_log``, ``dir_retry`` and ``dir_upgrade_invalidated`` as directed
-top-level tests, ``rnd_stress`` and ``rnd_ecc``. ``dir_axi_bursts`` does not yet
-drive one snapshot per line, per-ID order or different IDs out of order, and
+exist yet. The H-build ones are ``dir_write_merge``, ``dir_error_log``,
+``dir_retry`` and ``dir_upgrade_invalidated`` as directed top-level tests,
+``rnd_stress`` and ``rnd_ecc``. ``dir_axi_bursts`` does not yet drive one
+snapshot per line, per-ID order or different IDs out of order, and
 ``dir_link_credits`` starves only the request channel. The others wait for their
 features: ``dir_maint_range``, ``dir_maint_setway``, ``rnd_maint`` and
-``rnd_flush_atomics`` for maintenance. ``dir_walker_bounds`` does not yet drive a pointer into a host-bias page (D). The D-build tests are written but have not run (see D build above).
+``rnd_flush_atomics`` for maintenance. ``dir_walker_bounds`` does not yet drive
+a pointer into a host-bias page (D). The D-build tests are written but have not
+run (see D build above).
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses
@@ -210,6 +215,15 @@ Known weaknesses
      - A flagged line is reported unused when S3 evicts it or a snoop
        invalidates it. One dropped by an uncorrectable data error in S6 is not
        reported.
+   * - late and used for one line
+     - A demand request that joins a prefetch fill entry after the entry has
+       installed its line but before it settles counts as late, and on its
+       re-entry it hits the flagged line and counts as used as well. The window
+       is the one or two cycles between install and settle.
+   * - prefetch intake timing
+     - The map check of a prefetch or probe and the test for a port request sit
+       on the wait buffer allocation path in the same cycle. The path has not
+       been through synthesis.
    * - prefetch unit models
      - The stride unit testbench also has an independent model, written from
        the specifications without the unit's code or its designer's model, and
