@@ -56,7 +56,8 @@ Targets missed or not measured
        38.0% coverage against 50% and 100% accuracy against 70%, from
        CNT_PF_USED 509, CNT_PF_LATE 177, CNT_DEMAND_MISS 653 and CNT_PF_ISSUED
        686, which equal the scoreboard's count. CNT_PF_DROPPED reads 136. At
-       ``h_small`` the same workload gives 27.1% and 98.8%.
+       ``h_small`` the same workload gives 27.1% and 98.8%, and at ``h_large``
+       33.4% and 100%.
    * - 533 MHz at the slow corner
      - Missed after the second attempt. ``make synth`` gives a worst setup
        slack of -1,074.4 ps with 30,596 of 128,148 endpoints failing (the
