@@ -119,13 +119,15 @@ Failing tests
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.
    * - ``perf_prefetch``, h_default seed 1
-     - Coverage 38.0% against the 50% target (prefetch coverage below).
-   * - ``dir_stride_engine``, h_small seed 1
-     - CNT_PF_USED and CNT_PF_LATE read 70 and 42 where the scoreboard counts
-       68 and 43, so their sum is one above the scoreboard's while
-       CNT_PF_ISSUED (115) agrees. The likely cause is the known weakness
-       "late and used for one line": one first demand access counted twice,
-       where the specification counts it once.
+     - Coverage 38.0% against the 50% target (see prefetch coverage under
+       Targets missed or not measured).
+   * - ``dir_stride_engine``, h_small, h_b8m8 and h_b8p8m8, seed 1
+     - CNT_PF_USED plus CNT_PF_LATE is above the scoreboard's count while
+       CNT_PF_ISSUED agrees: 70 and 42 against 68 and 43 at h_small, 62 and
+       42 against 55 and 46 at h_b8m8. The likely cause is the known weakness
+       "late and used for one line": a first demand access counted twice,
+       where the specification counts it once. The test has not been run at
+       h_b8p8m8, which has the banks of h_b8m8.
 
 Planned tests not written
 -------------------------
