@@ -121,13 +121,12 @@ Failing tests
    * - ``perf_prefetch``, h_default seed 1
      - Coverage 38.0% against the 50% target (see prefetch coverage under
        Targets missed or not measured).
-   * - ``dir_stride_engine``, h_small, h_b8m8 and h_b8p8m8, seed 1
+   * - ``dir_stride_engine``, h_small and h_b8m8, seed 1
      - CNT_PF_USED plus CNT_PF_LATE is above the scoreboard's count while
        CNT_PF_ISSUED agrees: 70 and 42 against 68 and 43 at h_small, 62 and
        42 against 55 and 46 at h_b8m8. The likely cause is the known weakness
        "late and used for one line": a first demand access counted twice,
-       where the specification counts it once. The test has not been run at
-       h_b8p8m8, which has the banks of h_b8m8.
+       where the specification counts it once.
 
 Planned tests not written
 -------------------------

@@ -333,8 +333,8 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
     ));
     void'(sea_tb_report::check(
         counter["used"] == longint'(scoreboard.used) ||
-        (counter["used"] - longint'(scoreboard.used) <= scoreboard.near_grant &&
-         longint'(scoreboard.used) - counter["used"] <= scoreboard.near_grant),
+        (counter["used"] - longint'(scoreboard.used) <= longint'(scoreboard.near_grant) &&
+         longint'(scoreboard.used) - counter["used"] <= longint'(scoreboard.near_grant)),
         "perf_prefetch",
         $sformatf(
             "CNT_PF_USED %0d, scoreboard %0d (%0d near the grant)",
@@ -668,8 +668,8 @@ class sea_test_dir_stride_engine extends sea_test_prefetch_base;
     void'(sea_tb_report::check(
         issued == longint'(scoreboard.issued) &&
         used + late == longint'(scoreboard.used + scoreboard.late) &&
-        used - longint'(scoreboard.used) <= scoreboard.near_grant &&
-        longint'(scoreboard.used) - used <= scoreboard.near_grant, "dir_stride_engine", $sformatf(
+        used - longint'(scoreboard.used) <= longint'(scoreboard.near_grant) &&
+        longint'(scoreboard.used) - used <= longint'(scoreboard.near_grant), "dir_stride_engine", $sformatf(
         "counters issued %0d used %0d late %0d against the scoreboard's %0d %0d %0d", issued, used,
         late, scoreboard.issued, scoreboard.used, scoreboard.late)));
 
