@@ -30,9 +30,8 @@ Features not built
      - Connected to the banks, ports and registers, and the bank's side passes
        its unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
        ``rnd_bank_pf``). PF_CTRL resets with both enables clear, so the
-       top-level tests run without prefetching, and no top-level test drives
-       prefetching yet. The acceptance figures (coverage and accuracy) are not
-       measured.
+       top-level tests run without prefetching except the prefetch tests
+       (``dv/tests/sea_test_prefetch.svh``), which set it.
    * - maintenance operations
      - ``sea_maint`` drives the banks' line operations through
        ``sea_bank_op_arb``, and the bank performs them (bank unit dir_op_line,
@@ -56,6 +55,13 @@ Targets missed or not measured
 
    * - Item
      - Status
+   * - prefetch coverage
+     - Missed. ``perf_prefetch`` at ``h_default`` (``make test``) measures
+       38.0% coverage against 50% and 100% accuracy against 70%, from
+       CNT_PF_USED 509, CNT_PF_LATE 177, CNT_DEMAND_MISS 653 and CNT_PF_ISSUED
+       686, which equal the scoreboard's count. CNT_PF_DROPPED reads 136. At
+       ``h_small`` the same workload gives 27.1% and 98.8%, and at ``h_large``
+       33.4% and 100%.
    * - 533 MHz at the slow corner
      - Missed after the second attempt. ``make synth`` gives a worst setup
        slack of -1,037.4 ps with 30,597 of 128,139 endpoints failing (the
@@ -162,15 +168,22 @@ Failing tests
        granted, because the home's HostRd for the grant needs a host flip of
        the same page while the miss is open. The specification does not say
        how a flip treats a link miss of its own page.
+   * - ``perf_prefetch``, h_default seed 1
+     - Coverage 38.0% against the 50% target (see prefetch coverage under
+       Targets missed or not measured).
+   * - ``dir_stride_engine``, h_small and h_b8m8, seed 1
+     - CNT_PF_USED plus CNT_PF_LATE is above the scoreboard's count while
+       CNT_PF_ISSUED agrees: 70 and 42 against 68 and 43 at h_small, 62 and
+       42 against 55 and 46 at h_b8m8. The likely cause is the known weakness
+       "late and used for one line": a first demand access counted twice,
+       where the specification counts it once.
 
 Planned tests not written
 -------------------------
 
-The verification plan (``doc/verification.rst``) names these tests, which do not
-exist yet. The H-build one is ``dir_hints``, a directed top-level test.
-``dir_prefetch_store_snoop``, ``dir_walker_bounds``, ``dir_stride_engine`` and
-``perf_prefetch`` are not written, although the prefetchers are now connected.
-The D-build tests run in the d_small, d_default and d_large corners.
+Every test the verification plan (``doc/verification.rst``) names exists.
+``dir_walker_bounds`` does not yet drive a pointer into a host-bias page (D
+build).
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses
@@ -320,11 +333,22 @@ Known weaknesses
        on the wait buffer allocation path in the same cycle. The path has not
        been through synthesis.
    * - prefetch unit models
-     - The transaction-level models of the stride and walker unit testbenches
-       were written by the units' designer from the specification, not
-       independently. The walker matches uses only against its last 16
-       prefetched lines, so a wide tree can stall at its depth limit until the
-       timeout.
+     - The stride unit testbench also has an independent model, written from
+       the specifications without the unit's code or its designer's model, and
+       its indep tests agree with the unit. They send one event at a time and
+       hold the miss latency long, so the queues under load and a distance
+       between the cap and 6 that changes as the averages move are checked
+       only by the designer's model. The walker unit testbench has an
+       independent model too, which walks one hint at a time and never fills
+       a frontier, so frontier overflow, the hint queue and walks that share
+       the walkers are checked only by the designer's model. The walker
+       matches uses only against its last 16 prefetched lines, so a wide tree
+       can stall at its depth limit until the timeout.
+   * - prefetch scoreboard
+     - The top-level scoreboard sees demand accesses at the ports, not at the
+       banks. A demand access accepted within a few cycles of a prefetch's
+       RdShared, or of its grant, can be counted on the other side of it than
+       the bank counts it.
    * - specification gaps found by the testbench
      - LinkReset asks the home to poison lines the device owned "in its
        memory", which device-memory lines do not have. The specification does

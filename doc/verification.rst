@@ -114,21 +114,25 @@ same binary when named, for example
    * - ``h_default``
      - default
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       8, rnd_stress on seeds 1 and 2, perf_hit_rate and perf_stream_miss,
-       rnd_maint and rnd_flush_atomics on seeds 1 and 2, rnd_ecc
+       8, rnd_stress on seeds 1 and 2, rnd_coherence_pf on seeds 1 and 2,
+       perf_hit_rate, perf_stream_miss and perf_prefetch, rnd_maint and
+       rnd_flush_atomics on seeds 1 and 2, rnd_ecc
    * - ``h_small``
      - smallest
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       6, rnd_stress on seeds 1 and 2, rnd_maint and rnd_flush_atomics on seeds
+       6, rnd_stress on seeds 1 and 2, rnd_coherence_pf on seeds 1 and 2,
+       perf_prefetch (figures only), rnd_maint and rnd_flush_atomics on seeds
        1 and 2, rnd_ecc
    * - ``h_large``
      - largest
      - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       4, rnd_stress on seed 1, rnd_maint, rnd_flush_atomics and rnd_ecc
+       4, rnd_stress on seed 1, perf_prefetch (figures only), rnd_maint,
+       rnd_flush_atomics and rnd_ecc
    * - ``h_m8``
      - default with 8 MSHRs
      - every directed test but the maintenance ones, smoke on seeds 1 to 3,
-       rnd_coherence on seeds 1 to 3, perf_stream_m8, rnd_flush_atomics
+       rnd_coherence on seeds 1 to 3, rnd_coherence_pf on seeds 1 and 2,
+       perf_stream_m8, dir_prefetch_yield, rnd_flush_atomics
    * - ``h_b8m8``
      - default with 8 banks and 8 MSHRs
      - every directed test but dir_stale_grant_pending and the maintenance
@@ -200,6 +204,30 @@ Unit testbenches
        dir_fill_livelock runs at the two-MSHR corner only, because its case
        fills the wait buffer of a bank with few MSHRs. Below, these are named
        "bank unit" followed by the test.
+   * - stride unit (``dv/unit/pf_stride``)
+     - At 1 bank with 4 engines, 4 with 16 and 8 with 32, besides the
+       designer's tests: indep_random, indep_crowded (more streams than
+       engines), indep_backpressure (60% ready), indep_distance and
+       indep_enable against a transaction-level model written from the
+       specifications alone. Random streams of misses, uses, merges, unused
+       evictions, jumps of the same stride and one-off misses are sent one
+       event at a time, and each stream's prefetched lines are compared in
+       order with the model's, with the walker uses, counter increments and
+       PF_DISTANCE.LATENCY. The miss latency is held long, so the distance is
+       the state's cap, and indep_distance checks distances 1 to 6 from fixed
+       access intervals. The random runs must reach an affinity rebase and,
+       when crowded, PEM in TC and in HC4 or HC6.
+   * - walker unit (``dv/unit/pf_walker``)
+     - At 1, 4 and 8 ports, banks and walkers, besides the designer's tests:
+       indep_walk, indep_uses and indep_backpressure (50% ready) against an
+       independent breadth-first model. Sixty hinted lists, binary and
+       ternary trees a run, with one to four offsets, depth 1 to 15, null,
+       out-of-map and payload words, and probes the bank stand-in answers
+       DROPPED, each walked alone with probes answered out of order. The probe
+       and prefetch multisets, the bank of each request and the dropped
+       pointer count must equal the model's, and in indep_uses each use of a
+       list node moves the depth limit on. The structures never fill a
+       frontier, and an unused walker starts at level 0.
    * - host agent (``dv/unit/host_agent``)
      - At 1, 4 and 8 banks, in the H and D builds: link_reset, routing_by_tag,
        routing_by_address, credit_starvation, data_credit_starvation,
@@ -301,8 +329,10 @@ Top-level tests
        afterwards match values computed in the test from the initial image.
        R and B in either order are accepted but not forced.
    * - dir_hints
-     - Descriptor decoding, OKAY with walkers off, queue full and bad
-       descriptor drops, SLVERR on a malformed hint. Not yet written.
+     - OKAY with the walkers off and nothing read or counted, SLVERR for a
+       two-beat, 16-byte and WRAP hint, OKAY and one CNT_PF_DROPPED count for
+       each of six out-of-range descriptors, one read of a good hint's node
+       base, and OKAY for every hint of a burst of 24 that overflows the queue.
    * - dir_port_order
      - A read accepted after a write to the same line of its port, while the
        write data is still arriving, returns the written data.
@@ -475,9 +505,16 @@ Top-level tests
        one line while its set's ways are cleaned and clean-invalidated at
        random lose no increment (DR-08).
    * - dir_prefetch_store_snoop
-     - A prefetched S line, a store and a snoop. The snoop is not held through
-       the Upgrade. Not yet written (bank unit dir_grant_s_store_snoop covers
-       a demand load in place of the prefetch).
+     - A walker probe's RdShared, a store that joins its MSHR, GrantS, and the
+       second agent taking the line around the grant, in six rounds. The store
+       completes OKAY, each snoop meets the bound (the snoop is not held
+       through the Upgrade), CNT_PF_LATE counts the merged stores and the lines
+       read back as the model says.
+   * - dir_prefetch_yield
+     - At ``h_m8`` with ``PF_CTRL.RESERVE`` 1: bursts of demand misses from
+       every port but one while a stride stream and hinted lists ask for
+       prefetches. At each prefetch read, the bank's other reads on the link
+       leave more than the reserve free, and every demand miss completes.
    * - dir_host_bias_grant (D)
      - A snoop right behind a grant of a host-bias line. The grant carries data.
        Runs in the D corners.
@@ -514,12 +551,23 @@ Top-level tests
      - Design review DR-12. A flood of snoops into one bank during flips to
        host bias, each flip timed against ``T_flip``.
    * - dir_walker_bounds
-     - Walker pointers that are null, unmapped, into a host-bias page (D), and a
-       new hint for the same stream, and reserve drops. Not yet written.
+     - A null pointer ends a list after its three nodes, an unmapped pointer
+       is never read and adds one to CNT_PF_DROPPED, depth 3 without uses
+       reads at most levels 0 to 3 and uses move the limit on, a 64-cycle idle
+       timeout stops a walk that a 4,080-cycle one finishes, and a new hint
+       with the same stream ID ends the old walk. Pointers into a host-bias
+       page (D) are not yet driven.
    * - dir_stride_engine
-     - Confidence transitions, predicted addresses, distance cap, density
-       selection with more streams than engines, affinity rebase. Not yet
-       written.
+     - A stream of stride 3 lines, then two streams at once (strides 2 and
+       -5) on two ports, 40 loads each with the host latency at 160 cycles. At
+       least 30 of the first stream's loads and 20 of each of the other two
+       find their line fetched (the two share the banks' MSHRs under the
+       reserve). CNT_PF_USED and CNT_PF_LATE count at least 70 of them (loads
+       150 cycles apart meet their prefetch in flight), CNT_PF_ISSUED,
+       CNT_PF_USED and CNT_PF_LATE equal the scoreboard's count, and with
+       STRIDE_EN clear the same kind of stream fetches nothing ahead. The
+       state machine, density and affinity are checked in the stride unit
+       testbench.
    * - rnd_coherence
      - Loads, stores, partial stores, bursts, atomics and snoops from all ports
        and the second agent on a small pool, with random Retry, credit
@@ -527,6 +575,11 @@ Top-level tests
        scoreboard, a single writable copy holds, and each snoop latency is
        measured. A run has 1,200 operations a port up to four ports, and
        4,800 in all beyond four.
+   * - rnd_coherence_pf
+     - rnd_coherence with both prefetchers on and a hint over the pool every
+       100 to 300 cycles. Every load still matches the scoreboard and every
+       snoop meets the bound, and the prefetchers issue at least one
+       prefetch.
    * - rnd_stress
      - As rnd_coherence at its heaviest: 1,500 operations a port up to four
        ports (6,000 in all beyond four) with bursts, partial and narrow
@@ -604,8 +657,11 @@ Top-level tests
        FLIP_CMD write to the first FLIP_STATUS read that shows DONE, and each
        flip must end within ``T_flip``.
    * - perf_prefetch
-     - Coverage and accuracy on the prefetch workload, counters against the
-       scoreboard count. Not yet written.
+     - Coverage and accuracy on the prefetch workload (six structures a port
+       at the default corner), from the counters, with CNT_PF_ISSUED,
+       CNT_PF_USED plus CNT_PF_LATE and CNT_DEMAND_MISS equal to the
+       scoreboard's count. The targets are checked in the default build, and
+       the figures are printed at ``h_small`` and ``h_large`` too.
 
 Each counterexample of the protocol models becomes a directed test of its own.
 
@@ -650,9 +706,9 @@ target is missed.
      - perf_flip_bound, dr12
      - ``make test``
    * - prefetch, default build
-     - coverage at least 50% and accuracy at least 70%, with the counters within
-       2 percentage points of the scoreboard count
-     - perf_prefetch (not yet written)
+     - coverage at least 50% and accuracy at least 70%, with the counters equal
+       to the scoreboard count
+     - perf_prefetch
      - ``make test``
    * - injected errors
      - every single-bit error corrected, every double-bit error logged
@@ -673,10 +729,20 @@ The prefetch workload is fixed before the first measurement. Its 64-byte nodes
 are scattered over 64 MiB, and the host latency is 160 cycles. Engines walk
 independent lists of 8 to 64 nodes and full depth-first traversals of binary
 trees of depth 5 to 8. They do 48 cycles of work per node and hint each
-structure three structures ahead. The
+structure three structures ahead. Each structure has a stream ID of its own,
+which its hint and its loads carry, and each hint has depth 15. The test
+sets ``PF_CTRL.WALK_TIMEOUT`` to 255 and leaves the other prefetch fields at
+their reset values. A tree of depth
+``D`` has levels 0 to ``D - 1``. The
 scoreboard counts a line read (on the link or the master) that no outstanding
 demand access to its line explains as a prefetch, a later first demand access to
-its line as a use, and one that arrives before its grant as late.
+its line as a use, and one that arrives before its grant as late. A first
+access that sends a read of its own finds the prefetched copy gone and is no
+use. CNT_PF_USED may differ from the scoreboard only by the uses accepted
+within 8 cycles of the grant, which the ports cannot place on either side of
+it. Where a bank has four MSHRs or fewer (``h_m8``, ``h_b8m8``), the prefetch
+tests set ``PF_CTRL.RESERVE`` to one less than the bank's MSHRs, because the
+reset value 4 would refuse every prefetch and probe.
 
 Cover points
 ------------
@@ -835,6 +901,6 @@ the device holds M and a withheld DATA credit.
    * - flip bound lowered by half
      - perf_flip_bound (the fault is not yet applied)
    * - prefetch counters read from swapped offsets
-     - perf_prefetch (not yet written)
+     - perf_prefetch
    * - error log check expects no overflow
      - dir_error_log
