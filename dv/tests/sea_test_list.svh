@@ -161,6 +161,30 @@ task automatic run_test(string name, longint unsigned seed);
       t.figure_name = name.substr(5, name.len() - 1);
       test = t;
     end
+    "dir_snoop_poison": begin
+      sea_test_dir_snoop_poison t = new(env);
+      test = t;
+    end
+    "dir_tag_syndrome": begin
+      sea_test_dir_tag_syndrome t = new(env);
+      test = t;
+    end
+    "dir_atomic_decerr_stall": begin
+      sea_test_dir_atomic_decerr_stall t = new(env);
+      test = t;
+    end
+    "dir_upgrade_no_mshr": begin
+      sea_test_dir_upgrade_no_mshr t = new(env);
+      test = t;
+    end
+    "dir_fill_store_stream": begin
+      sea_test_dir_fill_store_stream t = new(env);
+      test = t;
+    end
+    "dir_snoop_answer_hold": begin
+      sea_test_dir_snoop_answer_hold t = new(env);
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;

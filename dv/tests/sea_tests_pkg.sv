@@ -17,6 +17,7 @@ package sea_tests_pkg;
   `include "sea_maint_model.svh"
   `include "sea_test_maint.svh"
   `include "sea_test_ecc.svh"
+  `include "sea_test_mutant_kills.svh"
   `include "sea_test_list.svh"
 
 endpackage

@@ -1,0 +1,648 @@
+// a double-bit error in a dirty line reaches the host as poisoned snoop data
+class sea_test_dir_snoop_poison extends sea_test_error_base;
+  int unsigned snoop_beats[int unsigned];
+  int unsigned snoop_poisoned[int unsigned];
+
+  function new(sea_tb_env env);
+    super.new(env);
+  endfunction
+
+  // snoop data beats by snoop id, read from the link
+  task watch_snoop_data();
+    forever begin
+      @(negedge env.ctrl.clk);
+      if (env.link.rst_n === 1'b1 && env.link.d2h_data_valid === 1'b1 &&
+          env.link.d2h_data_kind == DDATA_SNOOP) begin
+        int unsigned id;
+        id = int'(env.link.d2h_data_tag[SNP_ID_W-1:0]);
+        if (!snoop_beats.exists(id)) begin
+          snoop_beats[id] = 0;
+          snoop_poisoned[id] = 0;
+        end
+        snoop_beats[id]++;
+        if (env.link.d2h_data_poison === 1'b1) begin
+          snoop_poisoned[id]++;
+        end
+      end
+    end
+  endtask
+
+  virtual task body();
+    sea_axi_item item;
+    logic [31:0] ce;
+    logic [31:0] ue;
+    logic [LINE_ADDR_W-1:0] line;
+    int unsigned bank;
+    int unsigned word;
+    int snoop;
+    longint since;
+    string what;
+    fork
+      watch_snoop_data();
+    join_none
+    for (int unsigned k = 0; k < 4; k++) begin
+      bank = k % sea_tb_cfg::banks;
+      word = (k * 5 + 3) % WORDS_PER_LINE;
+      line = fresh_line(40 + k, bank);
+      what = $sformatf("snoop poison %0d", k);
+
+      // dirty, then rewritten with two flipped bits in one word
+      env.model.init_line(line);
+      store_line(port_of(k), line, random_line(), item);
+      clear_error_log();
+      error_counts(ce, ue);
+      inject(1'b1, 1'b1, 1'b0, k + 2, k + 20, bank, word);
+      store_line(port_of(k + 1), line, random_line(), item);
+      expect_applied(what);
+
+      // the peer's store invalidates the device copy
+      snoop_beats.delete();
+      snoop_poisoned.delete();
+      since = longint'(sea_tb_report::cycle);
+      env.host.peer.start(line, PEER_STORE);
+      sea_test_steps::wait_snoop(env, line, since, 2000, snoop);
+      if (!sea_tb_report::check(
+              snoop >= 0, "test", $sformatf("%s: no snoop answered for line 0x%0h", what, line)
+          )) begin
+        continue;
+      end
+      void'(sea_tb_report::check(
+          env.watch.snoops[snoop].op == SNP_INV &&
+              env.watch.snoops[snoop].answer == SRSP_I_FWD_M,
+          "test",
+          $sformatf(
+              "%s: %s to the dirty line answered %s, expected SnpInv answered RspIFwdM",
+              what,
+              snoop_name(
+                  env.watch.snoops[snoop].op
+              ),
+              snoop_response_name(
+                  env.watch.snoops[snoop].answer
+              ))
+      ));
+      env.quiesce();
+      void'(sea_tb_report::check(
+          snoop_beats.exists(
+              env.watch.snoops[snoop].id
+          ) && snoop_beats[env.watch.snoops[snoop].id] == 2 &&
+              snoop_poisoned[env.watch.snoops[snoop].id] == 2,
+          "test",
+          $sformatf(
+              "%s: snoop id %0d sent %0d data beats, %0d poisoned, expected 2 poisoned",
+              what,
+              env.watch.snoops[snoop].id,
+              snoop_beats.exists(
+                  env.watch.snoops[snoop].id
+              ) ? snoop_beats[env.watch.snoops[snoop].id] : 0,
+              snoop_poisoned.exists(
+                  env.watch.snoops[snoop].id
+              ) ? snoop_poisoned[env.watch.snoops[snoop].id] : 0)
+      ));
+      expect_counts(ce, ue, 0, 1, what);
+      expect_error_record(ERR_DATA_UE, line, what);
+    end
+  endtask
+endclass
+
+// the logged syndrome of a single tag error against the testbench's own code
+class sea_test_dir_tag_syndrome extends sea_test_error_base;
+  function new(sea_tb_env env);
+    super.new(env);
+  endfunction
+
+  function int unsigned log2(int unsigned value);
+    int unsigned bits;
+    bits = 0;
+    while ((1 << bits) < value) begin
+      bits++;
+    end
+    return bits;
+  endfunction
+
+  // data bits of a tag entry: tag, state, owner, poison, prefetched and source
+  function int unsigned entry_bits();
+    return LINE_ADDR_W - log2(sea_tb_cfg::banks) - log2(sea_tb_cfg::sets()) + 6;
+  endfunction
+
+  function int unsigned hamming_bits(int unsigned data_bits);
+    int unsigned bits;
+    bits = 1;
+    while ((1 << bits) < data_bits + bits + 1) begin
+      bits++;
+    end
+    return bits;
+  endfunction
+
+  // extended hamming code position of data bit index
+  function int unsigned data_position(int unsigned index);
+    int unsigned position;
+    int unsigned count;
+    position = 2;
+    count = 0;
+    forever begin
+      position++;
+      if ((position & (position - 1)) != 0) begin
+        if (count == index) begin
+          return position;
+        end
+        count++;
+      end
+    end
+  endfunction
+
+  // syndrome of one flipped code bit, code bits ordered {parity, hamming, data}
+  function int unsigned single_syndrome(int unsigned code_bit);
+    int unsigned data_bits;
+    int unsigned check_bits;
+    data_bits  = entry_bits();
+    check_bits = hamming_bits(data_bits);
+    if (code_bit < data_bits) begin
+      return (1 << check_bits) | data_position(code_bit);
+    end else if (code_bit < data_bits + check_bits) begin
+      return (1 << check_bits) | (1 << (code_bit - data_bits));
+    end
+    return 1 << check_bits;
+  endfunction
+
+  virtual task body();
+    sea_axi_item item;
+    logic [31:0] ce;
+    logic [31:0] ue;
+    logic [31:0] syndrome;
+    logic [LINE_ADDR_W-1:0] line;
+    int unsigned bank;
+    int unsigned code_bits[$];
+    string what;
+
+    // tag bits, state bits, a hamming bit and the parity bit
+    code_bits.push_back(0);
+    code_bits.push_back(5);
+    code_bits.push_back(entry_bits() - 6);
+    code_bits.push_back(entry_bits() - 5);
+    code_bits.push_back(entry_bits() + 2);
+    code_bits.push_back(entry_bits() + hamming_bits(entry_bits()));
+    sea_tb_report::info("test", $sformatf(
+                        "tag entry %0d data bits and %0d hamming bits",
+                        entry_bits(),
+                        hamming_bits(
+                            entry_bits()
+                        )));
+    foreach (code_bits[k]) begin
+      bank = k % sea_tb_cfg::banks;
+      line = fresh_line(50 + k, bank);
+      what = $sformatf("tag single bit %0d", code_bits[k]);
+      env.model.init_line(line);
+      clear_error_log();
+      error_counts(ce, ue);
+      inject(1'b0, 1'b0, 1'b0, code_bits[k], 0, bank, 0);
+      load_line(port_of(k), line, item);
+      expect_applied(what);
+      load_line(port_of(k + 1), line, item);
+      expect_counts(ce, ue, 1, 0, what);
+      expect_error_record(ERR_TAG_CE, line, what);
+      env.apb.read_ok(REG_ERR_SYNDROME, syndrome);
+      void'(sea_tb_report::check(
+          syndrome[7:0] == 8'(single_syndrome(
+              code_bits[k]
+          )),
+          "test",
+          $sformatf(
+              "%s: ERR_SYNDROME 0x%02h, expected 0x%02h",
+              what,
+              syndrome[7:0],
+              single_syndrome(
+                  code_bits[k]
+              ))
+      ));
+    end
+    env.final_readback(touched);
+  endtask
+endclass
+
+// atomics outside the map back to back while the read channel is held
+class sea_test_dir_atomic_decerr_stall extends sea_test_base;
+  logic [AXI_ADDR_W-1:0] outside = 48'h0000_0000_2000;
+  longint unsigned r_beats;
+  longint unsigned b_beats;
+
+  function new(sea_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.host.peer.issue_percent = 0;
+  endfunction
+
+  task count_responses(int unsigned port);
+    forever begin
+      @(negedge env.ctrl.clk);
+      if (sea_tb_vifs::axi[port].rvalid === 1'b1 && sea_tb_vifs::axi[port].rready === 1'b1) begin
+        r_beats++;
+      end
+      if (sea_tb_vifs::axi[port].bvalid === 1'b1 && sea_tb_vifs::axi[port].bready === 1'b1) begin
+        b_beats++;
+      end
+    end
+  endtask
+
+  virtual task body();
+    for (int unsigned p = 0; p < env.ports; p++) begin
+      sea_axi_item items[$];
+      sea_axi_master master;
+      int unsigned count;
+      master  = env.masters[p];
+      r_beats = 0;
+      b_beats = 0;
+      fork
+        count_responses(p);
+      join_none
+      for (int unsigned round = 0; round < 3; round++) begin
+        longint unsigned r_before;
+        longint unsigned b_before;
+        string what;
+        what = $sformatf("port %0d round %0d", p, round);
+        count = 4 + 2 * round;
+        r_before = r_beats;
+        b_before = b_beats;
+        master.rready_pct = 0;
+        master.aw_gap_pct = 0;
+        master.w_gap_pct = 0;
+        master.bready_pct = round == 1 ? 0 : 100;
+        for (int unsigned i = 0; i < count; i++) begin
+          sea_axi_item item;
+          if (i % 2 == 0) begin
+            item = env.atomic_item(WOP_FETCH_ADD, outside + AXI_ADDR_W'(i * 64 + 8), 1'b1, 64'(i));
+          end else begin
+            item = env.atomic_item(WOP_CMP_SWAP, outside + AXI_ADDR_W'(i * 64 + 4), 1'b0, 64'(i),
+                                   64'(i + 1));
+          end
+          item.allowed_resp.push_back(2'(RESP_DECERR));
+          master.post(item);
+          items.push_back(item);
+        end
+        env.wait_cycles(200);
+        master.rready_pct = 100;
+        master.bready_pct = 100;
+        foreach (items[i]) begin
+          fork
+            begin
+              items[i].wait_done();
+            end
+            begin
+              env.wait_cycles(2000);
+            end
+          join_any
+          disable fork;
+        end
+        foreach (items[i]) begin
+          void'(sea_tb_report::check(
+              items[i].done && items[i].rresp.size() == 1 && items[i].rresp[0] == 2'(RESP_DECERR) &&
+                  items[i].bresp == 2'(RESP_DECERR),
+              "test",
+              $sformatf(
+                  "%s atomic %0d: done %0d, %0d r beats, rresp %0d, bresp %0d, expected one r and one b, both DECERR",
+                  what,
+                  i,
+                  items[i].done,
+                  items[i].rresp.size(),
+                  items[i].rresp.size() != 0 ? items[i].rresp[0] : 0,
+                  items[i].bresp)
+          ));
+        end
+        env.wait_cycles(50);
+        void'(sea_tb_report::check(
+            r_beats - r_before == count && b_beats - b_before == count,
+            "test",
+            $sformatf(
+                "%s: %0d r beats and %0d b for %0d atomics",
+                what,
+                r_beats - r_before,
+                b_beats - b_before,
+                count)
+        ));
+        items.delete();
+      end
+      master.rready_pct = 80;
+      master.bready_pct = 80;
+      master.aw_gap_pct = 30;
+      master.w_gap_pct = 20;
+    end
+    env.quiesce();
+  endtask
+endclass
+
+// a store to a shared line while every mshr waits on a slow home
+class sea_test_dir_upgrade_no_mshr extends sea_test_base;
+  function new(sea_tb_env env);
+    super.new(env);
+    budget = 400000;
+  endfunction
+
+  virtual function void configure();
+    env.host.peer.issue_percent = 0;
+    env.host.home.grant_e_percent = 0;
+  endfunction
+
+  virtual task body();
+    sea_axi_item item;
+    sea_axi_item loads[$];
+    sea_axi_item stores[$];
+    logic [LINE_ADDR_W-1:0] shared;
+    logic [AXI_DATA_W-1:0] values[2];
+    int unsigned bank;
+    int unsigned per_bank;
+    longint since;
+    per_bank = sea_tb_cfg::mshrs / sea_tb_cfg::banks;
+    for (int unsigned round = 0; round < 4; round++) begin
+      string what;
+      what   = $sformatf("round %0d", round);
+      bank   = round % sea_tb_cfg::banks;
+      shared = fresh_line(200 + round, bank);
+      env.model.init_line(shared);
+      env.host.home.latency = 160;
+      load_line(port_of(round), shared, item);
+
+      // every mshr of the bank waits on a slow home
+      env.host.home.latency = 1500;
+      for (int unsigned i = 0; i < per_bank + 2; i++) begin
+        logic [LINE_ADDR_W-1:0] line;
+        line = fresh_line(300 + round * 64 + i, bank);
+        env.model.init_line(line);
+        item = env.load_item({line, 6'd0}, 2);
+        env.masters[port_of(i)].post(item);
+        loads.push_back(item);
+        touch(line);
+      end
+      env.wait_cycles(100);
+
+      // two stores in order to the shared line, then a load of it
+      since = longint'(sea_tb_report::cycle);
+      foreach (values[v]) begin
+        values[v] = random_beat();
+        item = env.store_item({shared, 6'd0}, values[v]);
+        item.id = 3'd5;
+        item.id_fixed = 1'b1;
+        env.masters[port_of(round)].post(item);
+        stores.push_back(item);
+      end
+      foreach (stores[i]) begin
+        stores[i].wait_done();
+      end
+      foreach (loads[i]) begin
+        loads[i].wait_done();
+      end
+      env.host.home.latency = 160;
+      item = env.load_item({shared, 6'd0}, 1);
+      env.run_item(port_of(round + 1), item);
+      void'(sea_tb_report::check(
+          stores[0].complete_cycle <= stores[1].complete_cycle &&
+              item.rdata.size() == 1 && item.rdata[0] == values[1],
+          "test",
+          $sformatf(
+              "%s: stores done at %0d and %0d, line reads 0x%0h, expected the second store 0x%0h",
+              what,
+              stores[0].complete_cycle,
+              stores[1].complete_cycle,
+              item.rdata.size() != 0 ? item.rdata[0] : '0,
+              values[1])
+      ));
+      void'(sea_tb_report::check(
+          env.watch.count_requests(
+              shared, since
+          ) == 1,
+          "test",
+          $sformatf(
+              "%s: %0d requests for the shared line, expected one upgrade",
+              what,
+              env.watch.count_requests(
+                  shared, since
+              ))
+      ));
+      touch(shared);
+      loads.delete();
+      stores.delete();
+    end
+    env.final_readback(touched);
+  endtask
+endclass
+
+// store misses every cycle while fills return; a fill's data reaches its port within a bound
+class sea_test_dir_fill_store_stream extends sea_test_base;
+  // fill data to the read port: the data stages and the port, with the store stream ahead
+  int unsigned fill_bound = 120;
+
+  function new(sea_tb_env env);
+    super.new(env);
+    budget = 400000;
+  endfunction
+
+  virtual function void configure();
+    env.host.peer.issue_percent = 0;
+    env.host.home.grant_e_percent = 100;
+    foreach (env.masters[p]) begin
+      env.masters[p].rready_pct = 100;
+      env.masters[p].bready_pct = 100;
+      env.masters[p].ar_gap_pct = 0;
+      env.masters[p].aw_gap_pct = 0;
+      env.masters[p].w_gap_pct = 0;
+    end
+  endfunction
+
+  virtual task body();
+    sea_axi_item loads[$];
+    sea_axi_item stores[$];
+    int unsigned late;
+    int unsigned measured;
+    int unsigned worst;
+    for (int unsigned round = 0; round < 4; round++) begin
+      int unsigned bank;
+      bank = round % sea_tb_cfg::banks;
+
+      // loads first, then a store miss every cycle to other lines of the bank
+      for (int unsigned i = 0; i < 4; i++) begin
+        logic [LINE_ADDR_W-1:0] line;
+        sea_axi_item item;
+        line = fresh_line(600 + round * 256 + i, bank);
+        env.model.init_line(line);
+        item = env.load_item({line, 6'd0}, 2);
+        env.masters[port_of(i)].post(item);
+        loads.push_back(item);
+        touch(line);
+      end
+      for (int unsigned i = 0; i < 48; i++) begin
+        logic [LINE_ADDR_W-1:0] line;
+        sea_axi_item item;
+        line = fresh_line(600 + round * 256 + 8 + i % 12, bank);
+        env.model.init_line(line);
+        item = env.store_item({line, 6'(32 * (i % 2))}, random_beat());
+        env.masters[port_of(i)].post(item);
+        stores.push_back(item);
+        touch(line);
+      end
+      foreach (loads[i]) begin
+        loads[i].wait_done();
+      end
+      foreach (stores[i]) begin
+        stores[i].wait_done();
+      end
+
+      // from the grant that closed the load's request to the load's last beat
+      foreach (loads[i]) begin
+        longint answered;
+        answered = -1;
+        foreach (env.watch.requests[r]) begin
+          if (env.watch.requests[r].line == loads[i].addr[AXI_ADDR_W-1:LINE_OFF_W] &&
+              env.watch.requests[r].op inside {DREQ_RD_SHARED, DREQ_RD_OWN}) begin
+            answered = env.watch.requests[r].answered;
+          end
+        end
+        if (answered < 0) begin
+          continue;
+        end
+        measured++;
+        if (longint'(loads[i].complete_cycle) - answered > longint'(worst)) begin
+          worst = int'(longint'(loads[i].complete_cycle) - answered);
+        end
+        if (longint'(loads[i].complete_cycle) - answered > longint'(fill_bound)) begin
+          late++;
+          sea_tb_report::error("test", $sformatf(
+                               "round %0d: load of line 0x%0h done %0d cycles after its grant",
+                               round,
+                               loads[i].addr[AXI_ADDR_W-1:LINE_OFF_W],
+                               longint'(loads[i].complete_cycle) - answered
+                               ));
+        end
+      end
+      loads.delete();
+      stores.delete();
+    end
+    void'(sea_tb_report::check(
+        measured >= 8, "test", $sformatf("only %0d loads had a fill to measure", measured)
+    ));
+    figure("dir_fill_store_stream_worst_fill", real'(worst), "cycles");
+    env.final_readback(touched);
+  endtask
+endclass
+
+// snoop answers held at the device while hits stream through the bank, then released
+class sea_test_dir_snoop_answer_hold extends sea_test_base;
+  int unsigned snoop_lines = 24;
+  int unsigned hold_cycles = 400;
+  bit hammering;
+
+  function new(sea_tb_env env);
+    super.new(env);
+    budget = 400000;
+  endfunction
+
+  virtual function void configure();
+    env.host.peer.issue_percent = 0;
+    env.host.home.grant_e_percent = 100;
+    foreach (env.masters[p]) begin
+      env.masters[p].ar_gap_pct = 0;
+      env.masters[p].rready_pct = 100;
+      env.masters[p].max_reads  = 16;
+      env.masters[p].id_count   = 16;
+    end
+  endfunction
+
+  task hammer(int unsigned port, logic [LINE_ADDR_W-1:0] hot[$]);
+    while (hammering) begin
+      sea_axi_item item;
+      item = env.load_item({hot[$urandom%hot.size()], 6'($urandom % 2 * 32)});
+      env.masters[port].post(item);
+    end
+  endtask
+
+  virtual task body();
+    logic [LINE_ADDR_W-1:0] lines[$];
+    logic [LINE_ADDR_W-1:0] hot[$];
+    sea_axi_item items[$];
+    sea_axi_item item;
+    int unsigned first_snoop;
+    int unsigned late;
+    int unsigned worst;
+    longint release;
+    sea_home_model home;
+    home = env.host.home;
+
+    // the device holds the snoop lines and the hot lines, all in bank 0
+    for (int unsigned i = 0; i < snoop_lines; i++) begin
+      lines.push_back(fresh_line(1200 + i, 0));
+      env.model.init_line(lines[i]);
+      item = env.load_item({lines[i], 6'd0}, 2);
+      env.masters[port_of(i)].post(item);
+      items.push_back(item);
+      touch(lines[i]);
+    end
+    for (int unsigned i = 0; i < 8; i++) begin
+      hot.push_back(fresh_line(1400 + i, 0));
+      env.model.init_line(hot[i]);
+      item = env.load_item({hot[i], 6'd0}, 2);
+      env.masters[port_of(i)].post(item);
+      items.push_back(item);
+      touch(hot[i]);
+    end
+    foreach (items[i]) begin
+      items[i].wait_done();
+    end
+    env.quiesce();
+
+    // the home keeps every snoop answer credit, so the device's answers wait behind its credits
+    env.host.snoop_latency.bound = 1000000;
+    home.credit_return_limit = 1000000;
+    home.credit_delay[D2H_SNPRSP] = 1000000;
+    hammering = 1'b1;
+    for (int unsigned p = 0; p < env.ports; p++) begin
+      automatic int unsigned port = p;
+      fork
+        hammer(port, hot);
+      join_none
+    end
+    first_snoop = env.watch.snoops.size();
+    foreach (lines[i]) begin
+      env.host.peer.start(lines[i], PEER_LOAD);
+    end
+    env.wait_cycles(hold_cycles);
+
+    // released while hits still stream
+    release = longint'(sea_tb_report::cycle);
+    home.credit_delay[D2H_SNPRSP] = 0;
+    home.credit_return_limit = 4;
+    env.wait_cycles(400);
+    hammering = 1'b0;
+    env.wait_ports_idle();
+    env.quiesce();
+    env.host.snoop_latency.bound = SNOOP_BOUND_CYCLES;
+
+    // once credits flow, every snoop keeps its bound, counted from its arrival or the release
+    void'(sea_tb_report::check(
+        env.watch.snoops.size() - first_snoop == snoop_lines,
+        "test",
+        $sformatf(
+            "%0d snoops for %0d lines", env.watch.snoops.size() - first_snoop, snoop_lines)
+    ));
+    for (int unsigned i = first_snoop; i < env.watch.snoops.size(); i++) begin
+      longint start;
+      longint answered;
+      start = env.watch.snoops[i].arrival > release ? env.watch.snoops[i].arrival : release;
+      answered = env.watch.snoops[i].answered;
+      if (answered >= 0 && answered - start > longint'(worst)) begin
+        worst = int'(answered - start);
+      end
+      if (answered < 0 || answered - start > longint'(SNOOP_BOUND_CYCLES)) begin
+        late++;
+        sea_tb_report::error("test", $sformatf(
+                             "snoop id %0d line 0x%0h arrived %0d, released %0d, answered %0d",
+                             env.watch.snoops[i].id,
+                             env.watch.snoops[i].line,
+                             env.watch.snoops[i].arrival,
+                             release,
+                             answered
+                             ));
+      end
+    end
+    figure("dir_snoop_answer_hold_worst", real'(worst), "cycles after release or arrival");
+    env.final_readback(touched);
+  endtask
+endclass
