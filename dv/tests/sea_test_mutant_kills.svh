@@ -246,6 +246,8 @@ class sea_test_dir_atomic_decerr_stall extends sea_test_base;
   endtask
 
   virtual task body();
+    logic [LINE_ADDR_W-1:0] line;
+    sea_axi_item item;
     for (int unsigned p = 0; p < env.ports; p++) begin
       sea_axi_item items[$];
       sea_axi_master master;
@@ -269,7 +271,6 @@ class sea_test_dir_atomic_decerr_stall extends sea_test_base;
         master.w_gap_pct = 0;
         master.bready_pct = round == 1 ? 0 : 100;
         for (int unsigned i = 0; i < count; i++) begin
-          sea_axi_item item;
           if (i % 2 == 0) begin
             item = env.atomic_item(WOP_FETCH_ADD, outside + AXI_ADDR_W'(i * 64 + 8), 1'b1, 64'(i));
           end else begin
@@ -283,16 +284,16 @@ class sea_test_dir_atomic_decerr_stall extends sea_test_base;
         env.wait_cycles(200);
         master.rready_pct = 100;
         master.bready_pct = 100;
-        foreach (items[i]) begin
-          fork
-            begin
-              items[i].wait_done();
-            end
-            begin
-              env.wait_cycles(2000);
-            end
-          join_any
-          disable fork;
+        for (int unsigned wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+          bit all_done;
+          all_done = 1'b1;
+          foreach (items[i]) begin
+            all_done &= items[i].done;
+          end
+          if (all_done) begin
+            break;
+          end
+          @(posedge env.ctrl.clk);
         end
         foreach (items[i]) begin
           void'(sea_tb_report::check(
@@ -327,7 +328,12 @@ class sea_test_dir_atomic_decerr_stall extends sea_test_base;
       master.aw_gap_pct = 30;
       master.w_gap_pct = 20;
     end
-    env.quiesce();
+
+    // a line inside the window still works after the errors
+    line = fresh_line(0, 0);
+    env.model.init_line(line);
+    store_line(0, line, random_line(), item);
+    env.final_readback(touched);
   endtask
 endclass
 
@@ -562,7 +568,7 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     int unsigned first_snoop;
     int unsigned late;
     int unsigned worst;
-    longint release;
+    longint released_at;
     sea_home_model home;
     home = env.host.home;
 
@@ -589,7 +595,9 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     env.quiesce();
 
     // the home keeps every snoop answer credit, so the device's answers wait behind its credits
+    // the hold is longer than the home's credit return limit, which the monitor then waives
     env.host.snoop_latency.bound = 1000000;
+    env.host.protocol.credit_return_limit = 1000000;
     home.credit_return_limit = 1000000;
     home.credit_delay[D2H_SNPRSP] = 1000000;
     hammering = 1'b1;
@@ -606,7 +614,7 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     env.wait_cycles(hold_cycles);
 
     // released while hits still stream
-    release = longint'(sea_tb_report::cycle);
+    released_at = longint'(sea_tb_report::cycle);
     home.credit_delay[D2H_SNPRSP] = 0;
     home.credit_return_limit = 4;
     env.wait_cycles(400);
@@ -614,6 +622,7 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     env.wait_ports_idle();
     env.quiesce();
     env.host.snoop_latency.bound = SNOOP_BOUND_CYCLES;
+    env.host.protocol.credit_return_limit = 4;
 
     // once credits flow, every snoop keeps its bound, counted from its arrival or the release
     void'(sea_tb_report::check(
@@ -625,7 +634,8 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     for (int unsigned i = first_snoop; i < env.watch.snoops.size(); i++) begin
       longint start;
       longint answered;
-      start = env.watch.snoops[i].arrival > release ? env.watch.snoops[i].arrival : release;
+      start = env.watch.snoops[i].arrival > released_at ?
+          env.watch.snoops[i].arrival : released_at;
       answered = env.watch.snoops[i].answered;
       if (answered >= 0 && answered - start > longint'(worst)) begin
         worst = int'(answered - start);
@@ -637,7 +647,7 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
                              env.watch.snoops[i].id,
                              env.watch.snoops[i].line,
                              env.watch.snoops[i].arrival,
-                             release,
+                             released_at,
                              answered
                              ));
       end
