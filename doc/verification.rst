@@ -385,6 +385,31 @@ Top-level tests
      - A double-bit error on a dirty line that a miss then evicts. Both
        DirtyEvict beats carry poison, ERR_DATA_UE names the victim line, and a
        reload gets SLVERR.
+   * - dir_snoop_poison
+     - A double-bit error injected into a dirty line, then the second agent's
+       store. The SnpInv is answered RspIFwdM, both snoop data beats carry
+       poison, and ERR_DATA_UE names the line.
+   * - dir_tag_syndrome
+     - Single-bit errors injected into the first tag copy at tag, state,
+       Hamming and parity bits. ERR_SYNDROME equals the syndrome of the
+       testbench's own SECDED code of the tag entry for the flipped bit.
+   * - dir_atomic_decerr_stall
+     - Four to eight atomics outside both windows back to back on each port
+       while RREADY is held low for 200 cycles (BREADY too in one round).
+       Each gets exactly one R beat and one B, both DECERR.
+   * - dir_upgrade_no_mshr
+     - Stores to a shared line while every MSHR of its bank waits on a home
+       of 1,500 cycles. The line gets one Upgrade, the two stores complete in
+       order and a load returns the second.
+   * - dir_fill_store_stream
+     - Four loads, then 48 stores to twelve other lines of the bank with no
+       gaps. Each load completes within 120 cycles of the grant of its fill.
+       The longest is reported.
+   * - dir_snoop_answer_hold
+     - The home keeps every snoop answer credit for 400 cycles while the
+       second agent reads 24 lines the device holds and the ports hit 8 other
+       lines of the bank. After the credits return, every snoop is answered
+       within 40 cycles of its arrival or of the return, whichever is later.
    * - dir_error_log
      - First error capture, overflow, saturation, clearing, interrupt. Not yet
        written.

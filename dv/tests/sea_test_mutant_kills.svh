@@ -358,6 +358,10 @@ class sea_test_dir_upgrade_no_mshr extends sea_test_base;
     int unsigned bank;
     int unsigned per_bank;
     longint since;
+    logic [31:0] hits_before;
+    logic [31:0] misses_before;
+    logic [31:0] hits_after;
+    logic [31:0] misses_after;
     per_bank = sea_tb_cfg::mshrs / sea_tb_cfg::banks;
     for (int unsigned round = 0; round < 4; round++) begin
       string what;
@@ -370,7 +374,7 @@ class sea_test_dir_upgrade_no_mshr extends sea_test_base;
 
       // every mshr of the bank waits on a slow home
       env.host.home.latency = 1500;
-      for (int unsigned i = 0; i < per_bank + 2; i++) begin
+      for (int unsigned i = 0; i < per_bank; i++) begin
         logic [LINE_ADDR_W-1:0] line;
         line = fresh_line(300 + round * 64 + i, bank);
         env.model.init_line(line);
@@ -382,6 +386,8 @@ class sea_test_dir_upgrade_no_mshr extends sea_test_base;
       env.wait_cycles(100);
 
       // two stores in order to the shared line, then a load of it
+      env.apb.read_ok(REG_CNT_HIT, hits_before);
+      env.apb.read_ok(REG_CNT_MISS, misses_before);
       since = longint'(sea_tb_report::cycle);
       foreach (values[v]) begin
         values[v] = random_beat();
@@ -397,7 +403,21 @@ class sea_test_dir_upgrade_no_mshr extends sea_test_base;
       foreach (loads[i]) begin
         loads[i].wait_done();
       end
+      env.apb.read_ok(REG_CNT_HIT, hits_after);
+      env.apb.read_ok(REG_CNT_MISS, misses_after);
       env.host.home.latency = 160;
+
+      // each port line request counts once, as a hit or a miss, however often it replays
+      void'(sea_tb_report::check(
+          hits_after - hits_before + misses_after - misses_before == 2 &&
+              misses_after != misses_before,
+          "test",
+          $sformatf(
+              "%s: CNT_HIT rose by %0d and CNT_MISS by %0d for two stores, expected 2 in all with a miss",
+              what,
+              hits_after - hits_before,
+              misses_after - misses_before)
+      ));
       item = env.load_item({shared, 6'd0}, 1);
       env.run_item(port_of(round + 1), item);
       void'(sea_tb_report::check(
@@ -532,9 +552,12 @@ endclass
 
 // snoop answers held at the device while hits stream through the bank, then released
 class sea_test_dir_snoop_answer_hold extends sea_test_base;
-  int unsigned snoop_lines = 24;
-  int unsigned hold_cycles = 400;
+  int unsigned snoop_lines = 32;
+  int unsigned hold_cycles = 600;
   bit hammering;
+  longint arrivals[$];
+  longint data_done[$];
+  int open_index[int unsigned];
 
   function new(sea_tb_env env);
     super.new(env);
@@ -552,6 +575,28 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     end
   endfunction
 
+  // arrival and last data beat of each snoop; an id is not reused before both are on the link
+  task watch_snoops();
+    forever begin
+      @(negedge env.ctrl.clk);
+      if (env.link.rst_n !== 1'b1) begin
+        continue;
+      end
+      if (env.link.h2d_snp_valid === 1'b1) begin
+        arrivals.push_back(longint'(sea_tb_report::cycle) + 1);
+        data_done.push_back(-1);
+        open_index[int'(env.link.h2d_snp_id)] = arrivals.size() - 1;
+      end
+      if (env.link.d2h_data_valid === 1'b1 && env.link.d2h_data_kind == DDATA_SNOOP &&
+          env.link.d2h_data_beat === 1'b1 &&
+          open_index.exists(int'(env.link.d2h_data_tag[SNP_ID_W-1:0]))) begin
+        data_done[open_index[int'(env.link.d2h_data_tag[SNP_ID_W-1:0])]] =
+            longint'(sea_tb_report::cycle) + 1;
+        open_index.delete(int'(env.link.d2h_data_tag[SNP_ID_W-1:0]));
+      end
+    end
+  endtask
+
   task hammer(int unsigned port, logic [LINE_ADDR_W-1:0] hot[$]);
     while (hammering) begin
       sea_axi_item item;
@@ -567,16 +612,18 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     sea_axi_item item;
     int unsigned first_snoop;
     int unsigned late;
+    int unsigned data_late;
     int unsigned worst;
+    int unsigned data_worst;
     longint released_at;
     sea_home_model home;
     home = env.host.home;
 
-    // the device holds the snoop lines and the hot lines, all in bank 0
+    // the device holds the snoop lines modified and the hot lines clean, all in bank 0
     for (int unsigned i = 0; i < snoop_lines; i++) begin
       lines.push_back(fresh_line(1200 + i, 0));
       env.model.init_line(lines[i]);
-      item = env.load_item({lines[i], 6'd0}, 2);
+      item = env.store_item({lines[i], 6'd0}, random_beat());
       env.masters[port_of(i)].post(item);
       items.push_back(item);
       touch(lines[i]);
@@ -594,12 +641,16 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     end
     env.quiesce();
 
-    // the home keeps every snoop answer credit, so the device's answers wait behind its credits
-    // the hold is longer than the home's credit return limit, which the monitor then waives
+    // the home keeps every snoop answer credit, so answer headers wait once the device's
+    // credits are spent; the hold is longer than the home's credit return limit, which the
+    // monitor then waives
     env.host.snoop_latency.bound = 1000000;
     env.host.protocol.credit_return_limit = 1000000;
     home.credit_return_limit = 1000000;
     home.credit_delay[D2H_SNPRSP] = 1000000;
+    fork
+      watch_snoops();
+    join_none
     hammering = 1'b1;
     for (int unsigned p = 0; p < env.ports; p++) begin
       automatic int unsigned port = p;
@@ -609,7 +660,7 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     end
     first_snoop = env.watch.snoops.size();
     foreach (lines[i]) begin
-      env.host.peer.start(lines[i], PEER_LOAD);
+      env.host.peer.start(lines[i], PEER_STORE);
     end
     env.wait_cycles(hold_cycles);
 
@@ -624,7 +675,31 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     env.host.snoop_latency.bound = SNOOP_BOUND_CYCLES;
     env.host.protocol.credit_return_limit = 4;
 
-    // once credits flow, every snoop keeps its bound, counted from its arrival or the release
+    // the bank queues eight answers with their lines and the device holds at most eight
+    // snoops, so forwarded data never waits for a held header
+    void'(sea_tb_report::check(
+        arrivals.size() == snoop_lines,
+        "test",
+        $sformatf(
+            "%0d snoops seen for %0d lines", arrivals.size(), snoop_lines)
+    ));
+    foreach (arrivals[i]) begin
+      if (data_done[i] >= 0 && data_done[i] - arrivals[i] > longint'(data_worst)) begin
+        data_worst = int'(data_done[i] - arrivals[i]);
+      end
+      if (data_done[i] < 0 || data_done[i] - arrivals[i] > longint'(SNOOP_BOUND_CYCLES)) begin
+        data_late++;
+        sea_tb_report::error("test", $sformatf(
+                             "snoop %0d arrived %0d, last data beat %0d, released %0d",
+                             i,
+                             arrivals[i],
+                             data_done[i],
+                             released_at
+                             ));
+      end
+    end
+
+    // once credits flow, every header keeps the bound, counted from its arrival or the release
     void'(sea_tb_report::check(
         env.watch.snoops.size() - first_snoop == snoop_lines,
         "test",
@@ -652,6 +727,7 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
                              ));
       end
     end
+    figure("dir_snoop_answer_hold_data_worst", real'(data_worst), "cycles after arrival");
     figure("dir_snoop_answer_hold_worst", real'(worst), "cycles after release or arrival");
     env.final_readback(touched);
   endtask
