@@ -102,12 +102,13 @@ Targets missed or not measured
      - The table holds 38 deliberate test bugs (``dv/mutants/``): 30 drawn
        over the first units and eight more, two each, for the stride unit, the
        walker unit, the device memory path and the maintenance sequencer. Of the
-       38, 28 are killed, M41 and M43 are waived as equivalent, and eight
-       survive: M05 and M33 (port), M12, M15, M18, M20 and M34 (bank) and M39
-       (regs). ``dv/mutants/README.rst`` gives each survivor's cause and the
-       test it needs. M12, M18 and M34 only delay work, so their tests must
-       bound a latency. M05 needs a device window longer than 64 GiB, and M39
-       sits in the D build's register logic, which no test builds yet. CI runs the common, host,
+       38, 31 are killed, M41 and M43 are waived as equivalent, four survive
+       (M05 in the port, M12 and M18 in the bank, M39 in the registers), and
+       M34 has no verdict because its test fails without any fault.
+       ``dv/mutants/README.rst`` gives each survivor's cause and the tests it
+       survived. M12 and M18 only delay work that the link and the counters do
+       not show. M05 needs a device window longer than 64 GiB, and M39 sits in
+       the D build's register logic, which no top-level corner builds yet. CI runs the common, host,
        stride, walker, device memory and maintenance rows. ``scripts/mutants.py
        run --ci --jobs 2`` took 826 s on this machine while other builds kept
        its load near 24, well above the three-minute aim for the target. Most
@@ -125,6 +126,12 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``dir_fill_store_stream``, h_small seed 1
+     - Stores with no gaps, two to each of 640 fresh lines, against a fixed
+       160-cycle home. Each of the 79 times the full bank freed an MSHR, its
+       next request left 13 to 21 cycles after the fill's last data beat,
+       over the MSHR reuse bound of 12. Not yet diagnosed. The stores that
+       wait may not all have reached the bank's arbiter when the MSHR frees.
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.

@@ -402,14 +402,18 @@ Top-level tests
        of 1,500 cycles. The line gets one Upgrade, the two stores complete in
        order and a load returns the second.
    * - dir_fill_store_stream
-     - Four loads, then 48 stores to twelve other lines of the bank with no
-       gaps. Each load completes within 120 cycles of the grant of its fill.
-       The longest is reported.
+     - Stores with no gaps to 640 fresh lines of distinct sets, two to each
+       line, against a fixed 160-cycle home, so every fill merges a waiting
+       store. Whenever a bank whose every MSHR is busy frees one, its next
+       request leaves within the MSHR reuse bound. The largest gap is
+       reported.
    * - dir_snoop_answer_hold
-     - The home keeps every snoop answer credit for 400 cycles while the
-       second agent reads 24 lines the device holds and the ports hit 8 other
-       lines of the bank. After the credits return, every snoop is answered
-       within 40 cycles of its arrival or of the return, whichever is later.
+     - The home keeps every snoop answer credit for 600 cycles, beyond its
+       credit return limit, while the second agent stores to 32 lines the
+       device holds modified and the ports hit 8 other lines of the bank.
+       Every snoop forwards its data, and after the credits return every
+       answer comes within 40 cycles of its snoop's arrival or of the return,
+       whichever is later.
    * - dir_error_log
      - First error capture, overflow, saturation, clearing, interrupt. Not yet
        written.

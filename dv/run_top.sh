@@ -34,12 +34,14 @@ seeds() {
 all_directed=$(for t in $directed; do echo "$t:1"; done)
 maint_one="dir_maint_range:1 dir_maint_setway:1 rnd_maint:1 rnd_flush_atomics:1 rnd_ecc:1"
 maint="$maint_one rnd_maint:2 rnd_flush_atomics:2"
+mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
+dir_fill_store_stream:1 dir_snoop_answer_hold:1"
 
 case "$corner" in
   h_small)
     # one port leaves no other port for the fairness case to compete with
     tests="$(seeds smoke 3) $(seeds rnd_coherence 6) $(echo "$all_directed" |
-      grep -v dir_full_bank_fairness) $maint"
+      grep -v dir_full_bank_fairness) $maint $mutant_kills"
     ;;
   h_default)
     tests="$(seeds smoke 3) $(seeds rnd_coherence 8) $all_directed perf_hit_rate:1 perf_stream_miss:1 $maint"

@@ -452,10 +452,10 @@ class sea_test_dir_upgrade_no_mshr extends sea_test_base;
   endtask
 endclass
 
-// store misses every cycle while fills return; a fill's data reaches its port within a bound
-class sea_test_dir_fill_store_stream extends sea_test_base;
-  // fill data to the read port: the data stages and the port, with the store stream ahead
-  int unsigned fill_bound = 120;
+// store misses without gaps, two to each line, so every fill merges a waiting store; a bank
+// whose every mshr is busy when one frees sends its next request within the reuse bound
+class sea_test_dir_fill_store_stream extends sea_test_perf_stream;
+  int unsigned stream_lines = 640;
 
   function new(sea_tb_env env);
     super.new(env);
@@ -463,89 +463,80 @@ class sea_test_dir_fill_store_stream extends sea_test_base;
   endfunction
 
   virtual function void configure();
-    env.host.peer.issue_percent = 0;
+    super.configure();
     env.host.home.grant_e_percent = 100;
     foreach (env.masters[p]) begin
-      env.masters[p].rready_pct = 100;
-      env.masters[p].bready_pct = 100;
-      env.masters[p].ar_gap_pct = 0;
       env.masters[p].aw_gap_pct = 0;
-      env.masters[p].w_gap_pct = 0;
+      env.masters[p].w_gap_pct  = 0;
+      env.masters[p].bready_pct = 100;
+      env.masters[p].id_count   = 16;
+      env.masters[p].max_writes = 24;
     end
   endfunction
 
-  virtual task body();
-    sea_axi_item loads[$];
-    sea_axi_item stores[$];
-    int unsigned late;
-    int unsigned measured;
-    int unsigned worst;
-    for (int unsigned round = 0; round < 4; round++) begin
-      int unsigned bank;
-      bank = round % sea_tb_cfg::banks;
-
-      // loads first, then a store miss every cycle to other lines of the bank
-      for (int unsigned i = 0; i < 4; i++) begin
-        logic [LINE_ADDR_W-1:0] line;
+  // lines in distinct sets of a fresh region, so nothing is evicted
+  task store_loop(int unsigned port, int unsigned count);
+    for (int unsigned i = 0; i < count; i++) begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = env.pool_base[AXI_ADDR_W-1:LINE_OFF_W] + LINE_ADDR_W'(48'h20_0000) +
+          LINE_ADDR_W'(port * count + i);
+      env.model.init_line(line);
+      for (int unsigned half = 0; half < 2; half++) begin
         sea_axi_item item;
-        line = fresh_line(600 + round * 256 + i, bank);
-        env.model.init_line(line);
-        item = env.load_item({line, 6'd0}, 2);
-        env.masters[port_of(i)].post(item);
-        loads.push_back(item);
+        item = env.store_item({line, 6'(32 * half)}, random_beat());
+        env.masters[port].post(item);
+      end
+      if (i % 16 == 0) begin
         touch(line);
       end
-      for (int unsigned i = 0; i < 48; i++) begin
-        logic [LINE_ADDR_W-1:0] line;
-        sea_axi_item item;
-        line = fresh_line(600 + round * 256 + 8 + i % 12, bank);
-        env.model.init_line(line);
-        item = env.store_item({line, 6'(32 * (i % 2))}, random_beat());
-        env.masters[port_of(i)].post(item);
-        stores.push_back(item);
-        touch(line);
-      end
-      foreach (loads[i]) begin
-        loads[i].wait_done();
-      end
-      foreach (stores[i]) begin
-        stores[i].wait_done();
-      end
-
-      // from the grant that closed the load's request to the load's last beat
-      foreach (loads[i]) begin
-        longint answered;
-        answered = -1;
-        foreach (env.watch.requests[r]) begin
-          if (env.watch.requests[r].line == loads[i].addr[AXI_ADDR_W-1:LINE_OFF_W] &&
-              env.watch.requests[r].op inside {DREQ_RD_SHARED, DREQ_RD_OWN}) begin
-            answered = env.watch.requests[r].answered;
-          end
-        end
-        if (answered < 0) begin
-          continue;
-        end
-        measured++;
-        if (longint'(loads[i].complete_cycle) - answered > longint'(worst)) begin
-          worst = int'(longint'(loads[i].complete_cycle) - answered);
-        end
-        if (longint'(loads[i].complete_cycle) - answered > longint'(fill_bound)) begin
-          late++;
-          sea_tb_report::error("test", $sformatf(
-                               "round %0d: load of line 0x%0h done %0d cycles after its grant",
-                               round,
-                               loads[i].addr[AXI_ADDR_W-1:LINE_OFF_W],
-                               longint'(loads[i].complete_cycle) - answered
-                               ));
-        end
-      end
-      loads.delete();
-      stores.delete();
     end
+  endtask
+
+  virtual task body();
+    int unsigned per_port;
+    int unsigned unserved;
+    per_port = stream_lines / env.ports;
+    watching = 1'b1;
+    fork
+      watch_reuse();
+    join_none
+    measuring = 1'b1;
+    for (int unsigned p = 0; p < env.ports; p++) begin
+      automatic int unsigned port = p;
+      fork
+        store_loop(port, per_port);
+      join_none
+    end
+    env.wait_cycles(200);
+    env.wait_ports_idle();
+    measuring = 1'b0;
+    env.wait_cycles(MSHR_REUSE_OVERHEAD_CYCLES + 1);
+    unserved = 0;
+    for (int unsigned b = 0; b < sea_tb_cfg::banks; b++) begin
+      unserved += freed[b].size();
+    end
+    watching = 1'b0;
+    figure("dir_fill_store_stream_reuse_max", real'(reuse_max), "cycles");
+    figure("dir_fill_store_stream_reuse_events", real'(reuse_count), "reuses");
     void'(sea_tb_report::check(
-        measured >= 8, "test", $sformatf("only %0d loads had a fill to measure", measured)
+        reuse_count >= 16,
+        "test",
+        $sformatf(
+            "only %0d mshr reuses in a full bank for %0d lines", reuse_count, stream_lines)
     ));
-    figure("dir_fill_store_stream_worst_fill", real'(worst), "cycles");
+
+    // the last fills of the stream free mshrs with nothing left to send
+    void'(sea_tb_report::check(
+        reuse_late == 0,
+        "test",
+        $sformatf(
+            "%0d of %0d mshr reuses in a full bank took over %0d cycles (max %0d), %0d never came",
+            reuse_late,
+            reuse_count,
+            MSHR_REUSE_OVERHEAD_CYCLES,
+            reuse_max,
+            unserved)
+    ));
     env.final_readback(touched);
   endtask
 endclass
@@ -612,7 +603,6 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     sea_axi_item item;
     int unsigned first_snoop;
     int unsigned late;
-    int unsigned data_late;
     int unsigned worst;
     int unsigned data_worst;
     longint released_at;
@@ -675,8 +665,7 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     env.host.snoop_latency.bound = SNOOP_BOUND_CYCLES;
     env.host.protocol.credit_return_limit = 4;
 
-    // the bank queues eight answers with their lines and the device holds at most eight
-    // snoops, so forwarded data never waits for a held header
+    // the device may hold forwarded data until its header goes, so only the count is checked
     void'(sea_tb_report::check(
         arrivals.size() == snoop_lines,
         "test",
@@ -687,16 +676,9 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
       if (data_done[i] >= 0 && data_done[i] - arrivals[i] > longint'(data_worst)) begin
         data_worst = int'(data_done[i] - arrivals[i]);
       end
-      if (data_done[i] < 0 || data_done[i] - arrivals[i] > longint'(SNOOP_BOUND_CYCLES)) begin
-        data_late++;
-        sea_tb_report::error("test", $sformatf(
-                             "snoop %0d arrived %0d, last data beat %0d, released %0d",
-                             i,
-                             arrivals[i],
-                             data_done[i],
-                             released_at
-                             ));
-      end
+      void'(sea_tb_report::check(
+          data_done[i] >= 0, "test", $sformatf("snoop %0d forwarded no data", i)
+      ));
     end
 
     // once credits flow, every header keeps the bound, counted from its arrival or the release
