@@ -130,8 +130,10 @@ Failing tests
      - Stores with no gaps, two to each of 640 fresh lines, against a fixed
        160-cycle home. Each of the 79 times the full bank freed an MSHR, its
        next request left 13 to 21 cycles after the fill's last data beat,
-       over the MSHR reuse bound of 12. Not yet diagnosed. The stores that
-       wait may not all have reached the bank's arbiter when the MSHR frees.
+       over the MSHR reuse bound of 12. At least 18 stores were outstanding
+       at the port throughout, two more than the eight lines in MSHRs hold,
+       so a store was waiting in the block. Not yet diagnosed. The waiting
+       store may not have reached the bank's arbiter when the MSHR freed.
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.

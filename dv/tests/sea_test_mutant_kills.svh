@@ -67,8 +67,7 @@ class sea_test_dir_snoop_poison extends sea_test_error_base;
         continue;
       end
       void'(sea_tb_report::check(
-          env.watch.snoops[snoop].op == SNP_INV &&
-              env.watch.snoops[snoop].answer == SRSP_I_FWD_M,
+          env.watch.snoops[snoop].op == SNP_INV && env.watch.snoops[snoop].answer == SRSP_I_FWD_M,
           "test",
           $sformatf(
               "%s: %s to the dirty line answered %s, expected SnpInv answered RspIFwdM",
@@ -181,12 +180,9 @@ class sea_test_dir_tag_syndrome extends sea_test_error_base;
     code_bits.push_back(entry_bits() - 5);
     code_bits.push_back(entry_bits() + 2);
     code_bits.push_back(entry_bits() + hamming_bits(entry_bits()));
-    sea_tb_report::info("test", $sformatf(
-                        "tag entry %0d data bits and %0d hamming bits",
-                        entry_bits(),
-                        hamming_bits(
-                            entry_bits()
-                        )));
+    sea_tb_report::info(
+        "test", $sformatf(
+        "tag entry %0d data bits and %0d hamming bits", entry_bits(), hamming_bits(entry_bits())));
     foreach (code_bits[k]) begin
       bank = k % sea_tb_cfg::banks;
       line = fresh_line(50 + k, bank);
@@ -249,9 +245,9 @@ class sea_test_dir_atomic_decerr_stall extends sea_test_base;
     logic [LINE_ADDR_W-1:0] line;
     sea_axi_item item;
     for (int unsigned p = 0; p < env.ports; p++) begin
-      sea_axi_item items[$];
+      sea_axi_item   items  [$];
       sea_axi_master master;
-      int unsigned count;
+      int unsigned   count;
       master  = env.masters[p];
       r_beats = 0;
       b_beats = 0;
@@ -326,7 +322,7 @@ class sea_test_dir_atomic_decerr_stall extends sea_test_base;
       master.rready_pct = 80;
       master.bready_pct = 80;
       master.aw_gap_pct = 30;
-      master.w_gap_pct = 20;
+      master.w_gap_pct  = 20;
     end
 
     // a line inside the window still works after the errors
@@ -345,7 +341,7 @@ class sea_test_dir_upgrade_no_mshr extends sea_test_base;
   endfunction
 
   virtual function void configure();
-    env.host.peer.issue_percent = 0;
+    env.host.peer.issue_percent   = 0;
     env.host.home.grant_e_percent = 0;
   endfunction
 
@@ -492,6 +488,26 @@ class sea_test_dir_fill_store_stream extends sea_test_perf_stream;
     end
   endtask
 
+  // fewest stores outstanding at the ports while the stream runs, to show a backlog
+  int unsigned fewest_writes = 1000;
+
+  task sample_backlog(int unsigned until_posted);
+    while (measuring) begin
+      int unsigned outstanding;
+      int unsigned posted_total;
+      @(posedge env.ctrl.clk);
+      outstanding  = 0;
+      posted_total = 0;
+      foreach (env.masters[p]) begin
+        outstanding += env.masters[p].writes_out;
+        posted_total += int'(env.masters[p].completed_writes) + env.masters[p].writes_out;
+      end
+      if (posted_total < until_posted && reuse_count != 0 && outstanding < fewest_writes) begin
+        fewest_writes = outstanding;
+      end
+    end
+  endtask
+
   virtual task body();
     int unsigned per_port;
     int unsigned unserved;
@@ -501,6 +517,9 @@ class sea_test_dir_fill_store_stream extends sea_test_perf_stream;
       watch_reuse();
     join_none
     measuring = 1'b1;
+    fork
+      sample_backlog(2 * per_port * env.ports);
+    join_none
     for (int unsigned p = 0; p < env.ports; p++) begin
       automatic int unsigned port = p;
       fork
@@ -518,6 +537,7 @@ class sea_test_dir_fill_store_stream extends sea_test_perf_stream;
     watching = 1'b0;
     figure("dir_fill_store_stream_reuse_max", real'(reuse_max), "cycles");
     figure("dir_fill_store_stream_reuse_events", real'(reuse_count), "reuses");
+    figure("dir_fill_store_stream_fewest_stores_out", real'(fewest_writes), "stores");
     void'(sea_tb_report::check(
         reuse_count >= 16,
         "test",
@@ -556,7 +576,7 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
   endfunction
 
   virtual function void configure();
-    env.host.peer.issue_percent = 0;
+    env.host.peer.issue_percent   = 0;
     env.host.home.grant_e_percent = 100;
     foreach (env.masters[p]) begin
       env.masters[p].ar_gap_pct = 0;
@@ -580,7 +600,9 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
       end
       if (env.link.d2h_data_valid === 1'b1 && env.link.d2h_data_kind == DDATA_SNOOP &&
           env.link.d2h_data_beat === 1'b1 &&
-          open_index.exists(int'(env.link.d2h_data_tag[SNP_ID_W-1:0]))) begin
+          open_index.exists(
+              int'(env.link.d2h_data_tag[SNP_ID_W-1:0])
+          )) begin
         data_done[open_index[int'(env.link.d2h_data_tag[SNP_ID_W-1:0])]] =
             longint'(sea_tb_report::cycle) + 1;
         open_index.delete(int'(env.link.d2h_data_tag[SNP_ID_W-1:0]));
@@ -691,8 +713,7 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     for (int unsigned i = first_snoop; i < env.watch.snoops.size(); i++) begin
       longint start;
       longint answered;
-      start = env.watch.snoops[i].arrival > released_at ?
-          env.watch.snoops[i].arrival : released_at;
+      start = env.watch.snoops[i].arrival > released_at ? env.watch.snoops[i].arrival : released_at;
       answered = env.watch.snoops[i].answered;
       if (answered >= 0 && answered - start > longint'(worst)) begin
         worst = int'(answered - start);
