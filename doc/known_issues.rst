@@ -132,8 +132,10 @@ Failing tests
        next request left 13 to 21 cycles after the fill's last data beat,
        over the MSHR reuse bound of 12. At least 18 stores were outstanding
        at the port throughout, two more than the eight lines in MSHRs hold,
-       so a store was waiting in the block. Not yet diagnosed. The waiting
-       store may not have reached the bank's arbiter when the MSHR freed.
+       so a store was waiting in the block. With one store to each line
+       (``dir_store_stream_reuse``) the same stream keeps the bound, at 10
+       cycles at most, so the delay comes with the waiting store that the
+       fill merges. Not yet diagnosed.
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.

@@ -407,6 +407,9 @@ Top-level tests
        store. Whenever a bank whose every MSHR is busy frees one, its next
        request leaves within the MSHR reuse bound. The largest gap is
        reported.
+   * - dir_store_stream_reuse
+     - As dir_fill_store_stream with one store to each line, so no store waits
+       on a fill.
    * - dir_snoop_answer_hold
      - The home keeps every snoop answer credit for 600 cycles, beyond its
        credit return limit, while the second agent stores to 32 lines the

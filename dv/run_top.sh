@@ -35,7 +35,7 @@ all_directed=$(for t in $directed; do echo "$t:1"; done)
 maint_one="dir_maint_range:1 dir_maint_setway:1 rnd_maint:1 rnd_flush_atomics:1 rnd_ecc:1"
 maint="$maint_one rnd_maint:2 rnd_flush_atomics:2"
 mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
-dir_fill_store_stream:1 dir_snoop_answer_hold:1"
+dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
 
 case "$corner" in
   h_small)

@@ -185,6 +185,12 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_snoop_answer_hold t = new(env);
       test = t;
     end
+    "dir_store_stream_reuse": begin
+      sea_test_dir_fill_store_stream t = new(env);
+      t.stores_per_line = 1;
+      t.test_name = name;
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;

@@ -452,6 +452,8 @@ endclass
 // whose every mshr is busy when one frees sends its next request within the reuse bound
 class sea_test_dir_fill_store_stream extends sea_test_perf_stream;
   int unsigned stream_lines = 640;
+  int unsigned stores_per_line = 2;
+  string test_name = "dir_fill_store_stream";
 
   function new(sea_tb_env env);
     super.new(env);
@@ -477,7 +479,7 @@ class sea_test_dir_fill_store_stream extends sea_test_perf_stream;
       line = env.pool_base[AXI_ADDR_W-1:LINE_OFF_W] + LINE_ADDR_W'(48'h20_0000) +
           LINE_ADDR_W'(port * count + i);
       env.model.init_line(line);
-      for (int unsigned half = 0; half < 2; half++) begin
+      for (int unsigned half = 0; half < stores_per_line; half++) begin
         sea_axi_item item;
         item = env.store_item({line, 6'(32 * half)}, random_beat());
         env.masters[port].post(item);
@@ -518,7 +520,7 @@ class sea_test_dir_fill_store_stream extends sea_test_perf_stream;
     join_none
     measuring = 1'b1;
     fork
-      sample_backlog(2 * per_port * env.ports);
+      sample_backlog(stores_per_line * per_port * env.ports);
     join_none
     for (int unsigned p = 0; p < env.ports; p++) begin
       automatic int unsigned port = p;
@@ -535,9 +537,9 @@ class sea_test_dir_fill_store_stream extends sea_test_perf_stream;
       unserved += freed[b].size();
     end
     watching = 1'b0;
-    figure("dir_fill_store_stream_reuse_max", real'(reuse_max), "cycles");
-    figure("dir_fill_store_stream_reuse_events", real'(reuse_count), "reuses");
-    figure("dir_fill_store_stream_fewest_stores_out", real'(fewest_writes), "stores");
+    figure({test_name, "_reuse_max"}, real'(reuse_max), "cycles");
+    figure({test_name, "_reuse_events"}, real'(reuse_count), "reuses");
+    figure({test_name, "_fewest_stores_out"}, real'(fewest_writes), "stores");
     void'(sea_tb_report::check(
         reuse_count >= 16,
         "test",
