@@ -102,12 +102,11 @@ Targets missed or not measured
      - The table holds 38 deliberate test bugs (``dv/mutants/``): 30 drawn
        over the first units and eight more, two each, for the stride unit, the
        walker unit, the device memory path and the maintenance sequencer. Of the
-       38, 31 are killed, M41 and M43 are waived as equivalent, four survive
-       (M05 in the port, M12 and M18 in the bank, M39 in the registers), and
-       M34 has no verdict because its test fails without any fault.
+       38, 31 are killed, M41 and M43 are waived as equivalent, and five
+       survive: M05 (port), M12, M18 and M34 (bank) and M39 (regs).
        ``dv/mutants/README.rst`` gives each survivor's cause and the tests it
-       survived. M12 and M18 only delay work that the link and the counters do
-       not show. M05 needs a device window longer than 64 GiB, and M39 sits in
+       survived. M12, M18 and M34 only delay work, and the directed tests
+       written for them see no delay on the link or in the counters. M05 needs a device window longer than 64 GiB, and M39 sits in
        the D build's register logic, which no top-level corner builds yet. CI runs the common, host,
        stride, walker, device memory and maintenance rows. ``scripts/mutants.py
        run --ci --jobs 2`` took 826 s on this machine while other builds kept
