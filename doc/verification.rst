@@ -441,6 +441,38 @@ Top-level tests
      - A double-bit error on a dirty line that a miss then evicts. Both
        DirtyEvict beats carry poison, ERR_DATA_UE names the victim line, and a
        reload gets SLVERR.
+   * - dir_snoop_poison
+     - A double-bit error injected into a dirty line, then the second agent's
+       store. The SnpInv is answered RspIFwdM, both snoop data beats carry
+       poison, and ERR_DATA_UE names the line.
+   * - dir_tag_syndrome
+     - Single-bit errors injected into the first tag copy at tag, state,
+       Hamming and parity bits. ERR_SYNDROME equals the syndrome of the
+       testbench's own SECDED code of the tag entry for the flipped bit.
+   * - dir_atomic_decerr_stall
+     - Four to eight atomics outside both windows back to back on each port
+       while RREADY is held low for 200 cycles (BREADY too in one round).
+       Each gets exactly one R beat and one B, both DECERR.
+   * - dir_upgrade_no_mshr
+     - Stores to a shared line while every MSHR of its bank waits on a home
+       of 1,500 cycles. The line gets one Upgrade, the two stores complete in
+       order and a load returns the second.
+   * - dir_fill_store_stream
+     - Stores with no gaps to 640 fresh lines of distinct sets, two to each
+       line, against a fixed 160-cycle home, so every fill merges a waiting
+       store. Whenever a bank whose every MSHR is busy frees one, its next
+       request leaves within the MSHR reuse bound. The largest gap is
+       reported.
+   * - dir_store_stream_reuse
+     - As dir_fill_store_stream with one store to each line, so no store waits
+       on a fill.
+   * - dir_snoop_answer_hold
+     - The home keeps every snoop answer credit for 600 cycles, beyond its
+       credit return limit, while the second agent stores to 32 lines the
+       device holds modified and the ports hit 8 other lines of the bank.
+       Every snoop forwards its data, and after the credits return every
+       answer comes within 40 cycles of its snoop's arrival or of the return,
+       whichever is later.
    * - dir_error_log
      - One run through every error kind the H build produces. A tag CE fills
        the record (type, line address, bank, set) with VALID and without UE. A

@@ -39,12 +39,14 @@ maint="$maint_one rnd_maint:2 rnd_flush_atomics:2"
 dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip_parking
 dir_victim_hostwr dir_devmem_errors dr03 dr04 dr06 dr12 perf_flip_bound"
 all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
+mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
+dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
 
 case "$corner" in
   h_small)
     # one port leaves no other port for the fairness case to compete with
     tests="$(seeds smoke 3) $(seeds rnd_coherence 6) $(seeds rnd_stress 2) $(echo "$all_directed" |
-      grep -v dir_full_bank_fairness) $maint"
+      grep -v dir_full_bank_fairness) $maint $mutant_kills"
     tests="$tests $(seeds rnd_coherence_pf 2) perf_prefetch:1"
     ;;
   h_default)

@@ -261,6 +261,36 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_perf_flip_bound t = new(env);
       test = t;
     end
+    "dir_snoop_poison": begin
+      sea_test_dir_snoop_poison t = new(env);
+      test = t;
+    end
+    "dir_tag_syndrome": begin
+      sea_test_dir_tag_syndrome t = new(env);
+      test = t;
+    end
+    "dir_atomic_decerr_stall": begin
+      sea_test_dir_atomic_decerr_stall t = new(env);
+      test = t;
+    end
+    "dir_upgrade_no_mshr": begin
+      sea_test_dir_upgrade_no_mshr t = new(env);
+      test = t;
+    end
+    "dir_fill_store_stream": begin
+      sea_test_dir_fill_store_stream t = new(env);
+      test = t;
+    end
+    "dir_snoop_answer_hold": begin
+      sea_test_dir_snoop_answer_hold t = new(env);
+      test = t;
+    end
+    "dir_store_stream_reuse": begin
+      sea_test_dir_fill_store_stream t = new(env);
+      t.stores_per_line = 1;
+      t.test_name = name;
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;
