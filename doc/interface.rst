@@ -1061,8 +1061,13 @@ victim entry (a writeback or device memory write not yet acknowledged).
    * - E in the cache and a WbClean victim entry
      - RspIFwdM, I
      - RspSFwdM, S
+   * - a victim entry whose data a snoop has forwarded, and S or nothing in the cache
+     - RspI, I
+     - RspS, S if the cache holds S, otherwise RspI, I
 
 A victim entry that answers a snoop still waits for its WbAck or write response.
+It forwards its data once. The home holds the data after that answer, so later
+snoops to the line are answered from the cache alone, without data.
 
 Forwarded data is the line's current value, with poison on both beats if the line
 is poisoned or an uncorrectable error is found while reading it. A snoop to a

@@ -115,17 +115,6 @@ Failing tests
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.
-   * - ``rnd_ecc``, h_small seed 1 (also ``rnd_maint`` h_small seed 4, which
-       ``make test`` does not run)
-     - A range clean sends WbClean for a modified pool line. Before the WbAck
-       arrives, a SnpShared of the second agent is answered RspSFwdM, as the
-       snoop answer table gives for E in the cache with a WbClean victim
-       entry, and the home records the device as S. A SnpInv that follows,
-       still before the WbAck, is answered RspIFwdM with data again. The
-       snoop answer table has no row for S in the cache with a WbClean victim
-       entry whose data has already been forwarded. Its S row gives RspI,
-       and the home model rejects a forwarding answer from a device it
-       records as S. The specification or the bank has to settle the case.
 
 Planned tests not written
 -------------------------

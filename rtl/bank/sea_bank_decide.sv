@@ -583,27 +583,26 @@ module sea_bank_decide
             if (s3_op.snp.op == SNP_INV) want_lost = 1'b1;
             else want_cmd_fields.snoop_answer = SRSP_S;
           end
-        end else if (victim_found) begin
+        end else if (victim_found && !victim_snooped[victim_found_index]) begin
           // a dirty victim gives its data up to either snoop; only a line the cache still
-          // holds (after a clean) stays shared
-          if (!victim_snooped[victim_found_index]) begin
-            want_cmd_fields.snoop_data        = 1'b1;
-            want_cmd_fields.snoop_from_victim = 1'b1;
-            want_cmd_fields.victim_index      = victim_found_index;
-            if (s3_op.snp.op == SNP_SHARED && hit && !s3_error) begin
-              want_cmd_fields.snoop_answer = SRSP_S_FWD_M;
-              want_tag                     = 1'b1;
-              want_tag_way                 = hit_way;
-              want_tag_entry               = hit_entry;
-              want_tag_entry.state         = MESI_S;
-            end else begin
-              want_cmd_fields.snoop_answer = SRSP_I_FWD_M;
-              want_victim_snooped          = 1'b1;
-              if (hit && !s3_error) begin
-                want_tag       = 1'b1;
-                want_tag_way   = hit_way;
-                want_tag_entry = '0;
-              end
+          // holds (after a clean) stays shared. the home holds the data after either answer,
+          // so later snoops are answered from the cache state below, without data
+          want_cmd_fields.snoop_data        = 1'b1;
+          want_cmd_fields.snoop_from_victim = 1'b1;
+          want_cmd_fields.victim_index      = victim_found_index;
+          want_victim_snooped               = 1'b1;
+          if (s3_op.snp.op == SNP_SHARED && hit && !s3_error) begin
+            want_cmd_fields.snoop_answer = SRSP_S_FWD_M;
+            want_tag                     = 1'b1;
+            want_tag_way                 = hit_way;
+            want_tag_entry               = hit_entry;
+            want_tag_entry.state         = MESI_S;
+          end else begin
+            want_cmd_fields.snoop_answer = SRSP_I_FWD_M;
+            if (hit && !s3_error) begin
+              want_tag       = 1'b1;
+              want_tag_way   = hit_way;
+              want_tag_entry = '0;
             end
           end
         end else if (s3_error) begin

@@ -20,7 +20,7 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   dir_miss_after_snoop dir_upgrade_victim dir_grant_s_store_snoop dir_victim_waiters
   dir_victim_race dir_upgrade_race dir_stale_match dir_replay_after_grant_s dir_replay_ring_order
   dir_parked_snoop_order dir_op_line dir_op_owner dir_op_setway dir_op_clean_snoop
-  dir_op_setway_atomic dir_op_poison rnd_op_flood
+  dir_op_setway_atomic dir_op_poison rnd_op_flood dir_victim_forward_once
   rnd_bank:11 rnd_bank:12 rnd_bank:13:1 rnd_bank:14:1 rnd_bank:15:2 rnd_bank:53:3
   rnd_bank:216:1:grant_delay=20+no_retry
   rnd_bank:208:2:snoops=10+link_ready=75+grant_delay=100

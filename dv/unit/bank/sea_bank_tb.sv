@@ -42,7 +42,7 @@ module sea_bank_tb;
 
   sea_bank_settings settings;
   sea_bank_env env;
-  sea_bank_op_tests tests;
+  sea_bank_snoop_tests tests;
   string name;
 
   initial begin

@@ -105,5 +105,6 @@ package sea_bank_tb_pkg;
   `include "sea_bank_env.svh"
   `include "sea_bank_tests.svh"
   `include "sea_bank_op_tests.svh"
+  `include "sea_bank_snoop_tests.svh"
 
 endpackage
