@@ -6,7 +6,7 @@ package sea_regs_tb_pkg;
 
   `include "sea_apb_driver.svh"
   `include "sea_maint_bank.svh"
-  `include "sea_maint_model.svh"
+  `include "sea_maint_unit_model.svh"
   `include "sea_regs_map.svh"
   `include "sea_maint_tests.svh"
   `include "sea_regs_tests.svh"
