@@ -1485,7 +1485,7 @@ Maintenance
 One maintenance command runs at a time. A range command applies its operation to
 ``MAINT_LINES`` consecutive lines from ``MAINT_ADDR``, issuing one line a cycle
 over the banks. A set/way command applies it to the line held in one way.
-Windows are not checked and absent lines are skipped. Each line operation obeys
+Absent lines are skipped. Each line operation obeys
 the per-line order. Clean on an M line sends WbClean (host memory) or writes
 device memory, and leaves the line E. Invalidate drops the line without
 writeback. Clean-invalidate cleans and then drops. The command is done when all
@@ -1493,15 +1493,15 @@ line operations are performed and all writebacks they caused are acknowledged.
 Then ``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT`` are set.
 
 A command written while one runs, with operation 0, with a range of 0 or more
-than 2^24 lines, or with a set, way or bank beyond the build, sets
-``MAINT_STATUS.ERROR`` and is ignored.
+than 2^24 lines, with a range whose lines do not all lie in the host window or
+all in the device window (D build), or with a set, way or bank beyond the build,
+sets ``MAINT_STATUS.ERROR`` and is ignored.
 
 A command takes its operation from the MAINT_CMD write that carries GO and the
 other fields from the registers as they stand. The registers can be rewritten
 while a command runs, and the running command keeps the values it started with.
 A read of MAINT_STATUS after the GO write shows BUSY or ERROR. DONE and ERROR
-stay set until software clears them. A range that passes the highest line
-address continues at line 0.
+stay set until software clears them.
 
 Registers
 ---------

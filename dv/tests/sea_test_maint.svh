@@ -712,10 +712,11 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     check_memory(line, "clean of the window");
     expect_hit(port_of(1), line, "load after the first command");
 
-    // a range outside the windows is not checked: absent lines are skipped
+    // a range outside the windows is refused and sends nothing
     since = longint'(sea_tb_report::cycle);
-    maint.run_range(MAINT_CLEAN_INV, LINE_ADDR_W'(env.window_limit) * LINES_PER_PAGE,
-                    2 * LINES_PER_PAGE, "clean-invalidate outside the windows", done);
+    maint.program_range(LINE_ADDR_W'(env.window_limit) * LINES_PER_PAGE, 2 * LINES_PER_PAGE);
+    maint.expect_refused(MAINT_CLEAN_INV, 1'b0, 1'b0, "clean-invalidate outside the windows");
+    env.wait_cycles(40);
     count = 0;
     foreach (env.watch.requests[i]) begin
       if (env.watch.requests[i].cycle >= since) begin
@@ -757,7 +758,7 @@ class sea_test_dir_maint_range extends sea_test_maint_base;
     end
     void'(sea_tb_report::check(
         maint.done_commands[MAINT_CLEAN] >= 3 && maint.done_commands[MAINT_INV] >= 3 &&
-            maint.done_commands[MAINT_CLEAN_INV] >= 4,
+            maint.done_commands[MAINT_CLEAN_INV] >= 3,
         "test",
         $sformatf(
             "commands done: %0d clean, %0d invalidate, %0d clean-invalidate",

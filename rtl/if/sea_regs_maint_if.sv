@@ -7,20 +7,24 @@ interface sea_regs_maint_if;
 
   // a group whose unit is not connected yet is left unread at the top
   // verilator lint_off UNUSEDSIGNAL
-  logic                  write;
-  logic [  OFFSET_W-1:0] offset;
-  logic [APB_DATA_W-1:0] data;
-  logic [APB_DATA_W-1:0] read_data;
+  logic                     write;
+  logic    [  OFFSET_W-1:0] offset;
+  logic    [APB_DATA_W-1:0] data;
+  logic    [APB_DATA_W-1:0] read_data;
+  window_t                  host_window;
+  window_t                  dev_window;
 
-  logic                  busy;
-  logic                  done;
-  logic                  refused;
+  logic                     busy;
+  logic                     done;
+  logic                     refused;
   // verilator lint_on UNUSEDSIGNAL
 
   modport regs(
       output write,
       output offset,
       output data,
+      output host_window,
+      output dev_window,
       input read_data,
       input busy,
       input done,
@@ -30,6 +34,8 @@ interface sea_regs_maint_if;
       input write,
       input offset,
       input data,
+      input host_window,
+      input dev_window,
       output read_data,
       output busy,
       output done,

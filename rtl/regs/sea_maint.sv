@@ -34,6 +34,7 @@ module sea_maint
   localparam int unsigned BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned DONE_SUM_W = $clog2(BANKS + 1);
   localparam logic [LINE_ADDR_W-1:0] BANK_MASK = LINE_ADDR_W'(BANKS - 1);
+  localparam int unsigned PAGE_LINE_W = PAGE_OFF_W - LINE_OFF_W;
 
   maint_op_e                                    cmd_op;
   logic                                         cmd_setway;
@@ -53,6 +54,10 @@ module sea_maint
   logic      [  WAY_IDX_W-1:0]                  way;
 
   logic                                         legal;
+  logic      [  LINE_ADDR_W:0]                  range_end;
+  logic                                         in_host;
+  logic                                         in_device;
+  logic                                         range_inside;
   logic                                         accept;
   logic      [LINE_ADDR_W-1:0]                  start_round;
   logic      [LINE_ADDR_W-1:0]                  next_round;
@@ -134,13 +139,33 @@ module sea_maint
   assign go_op     = maint_op_e'(regs.data[OP_W-1:0]);
   assign go_setway = regs.data[SETWAY_BIT];
 
+  // range against the windows
+  always_comb begin
+    range_end = {1'b0, cmd_line} + (LINE_ADDR_W + 1)'(cmd_lines);
+    in_host = (cmd_line[LINE_ADDR_W-1:PAGE_LINE_W] >= regs.host_window.base)
+        && (range_end <= {1'b0, regs.host_window.limit, PAGE_LINE_W'(0)});
+    in_device = (cmd_line[LINE_ADDR_W-1:PAGE_LINE_W] >= regs.dev_window.base)
+        && (range_end <= {1'b0, regs.dev_window.limit, PAGE_LINE_W'(0)});
+  end
+
+  // the flag is registered to keep the window compares off the GO path. it is current at GO,
+  // because an APB transfer has a setup cycle between the write of a register and the GO of the
+  // next transfer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      range_inside <= 1'b0;
+    end else begin
+      range_inside <= in_host || in_device;
+    end
+  end
+
   // command checks
   always_comb begin
     legal = (go_op != MAINT_NONE);
     if (go_setway) begin
       legal &= (32'(cmd_set) < SETS) && (32'(cmd_way) < WAYS) && (32'(cmd_bank) < BANKS);
     end else begin
-      legal &= (cmd_lines != '0) && (32'(cmd_lines) <= LINES_MAX);
+      legal &= (cmd_lines != '0) && (32'(cmd_lines) <= LINES_MAX) && range_inside;
     end
   end
 

@@ -419,6 +419,8 @@ module sea_regs
   assign maint.write        = write_enable && maint_block;
   assign maint.offset       = apb_paddr[MAINT_OFFSET_LSB+:MAINT_OFFSET_W];
   assign maint.data         = written;
+  assign maint.host_window  = host_window;
+  assign maint.dev_window   = dev_window;
 
   // maintenance status, a new event beats a clear
   assign maint_status_write = write_enable && (apb_paddr == REG_MAINT_STATUS) && apb_pstrb[0];

@@ -5,15 +5,42 @@ class sea_maint_tests;
 
   function new(sea_regs_env env);
     this.env = env;
-    model = new(env.capacity, env.ways, env.banks);
+    model = new(env.capacity, env.ways, env.banks, env.device_mem);
   endfunction
 
+  // a host window of 2^19 to 2^20 pages and the device window right above it; the H build
+  // ignores the device window writes
+  task open_windows();
+    longint unsigned host_pages;
+    longint unsigned dev_pages;
+    model.host_base  = {$urandom_range(1 << 30, 1), 4'($urandom())};
+    host_pages       = $urandom_range(1 << 20, 1 << 19);
+    model.host_limit = model.host_base + host_pages;
+    dev_pages        = $urandom_range(1 << 20, 1 << 19);
+    model.dev_base   = model.host_limit;
+    model.dev_limit  = model.dev_base + dev_pages;
+    env.apb.set_host_window(PAGE_W'(model.host_base), PAGE_W'(model.host_limit));
+    env.apb.write_ok(REG_DEV_BASE_LO, model.dev_base[31:0]);
+    env.apb.write_ok(REG_DEV_BASE_HI, 32'(model.dev_base[PAGE_W-1:32]));
+    env.apb.write_ok(REG_DEV_LIMIT_LO, model.dev_limit[31:0]);
+    env.apb.write_ok(REG_DEV_LIMIT_HI, 32'(model.dev_limit[PAGE_W-1:32]));
+  endtask
+
+  // a range in the host window, or in the D build in either window
   function sea_maint_cmd random_range(int unsigned max_lines);
     sea_maint_cmd cmd = new();
+    longint unsigned base;
+    longint unsigned limit;
+    longint unsigned span;
+    bit device;
+    device        = model.device_mem && $urandom_range(1) == 1;
+    base          = device ? model.dev_base : model.host_base;
+    limit         = device ? model.dev_limit : model.host_limit;
+    span          = (limit - base) * 64 - max_lines;
     cmd.op        = maint_op_e'($urandom_range(3, 1));
     cmd.by_setway = 1'b0;
-    cmd.line      = {$urandom(), $urandom()};
     cmd.lines     = $urandom_range(max_lines, 1);
+    cmd.line      = LINE_ADDR_W'(base * 64 + ({$urandom(), $urandom()} % span));
     return cmd;
   endfunction
 
@@ -123,13 +150,14 @@ class sea_maint_tests;
     for (int b = 0; b < env.banks; b++) env.bank[b].clear();
   endfunction
 
-  function void bank_setup(int unsigned ready_percent, int unsigned max_delay);
+  task bank_setup(int unsigned ready_percent, int unsigned max_delay);
     for (int b = 0; b < env.banks; b++) begin
       env.bank[b].ready_percent = ready_percent;
       env.bank[b].max_delay     = max_delay;
       env.bank[b].stalled       = 1'b0;
     end
-  endfunction
+    open_windows();
+  endtask
 
   // one command from write to completion, then its operations, status and interrupt
   task run_command(sea_maint_cmd cmd, string what, int unsigned timeout = 20000);
@@ -156,10 +184,16 @@ class sea_maint_tests;
     bank_setup(60, 16);
     for (int k = 0; k < 12; k++) begin
       sea_maint_cmd cmd = random_range(k < 6 ? 3 * env.banks : 200);
-      // the first range runs past the highest line address
+      // ranges on the window edges
       if (k == 0) begin
-        cmd.line  = '1 - LINE_ADDR_W'(5);
+        cmd.line  = LINE_ADDR_W'(model.host_limit * 64 - 20);
         cmd.lines = 20;
+      end else if (k == 1) begin
+        cmd.line  = LINE_ADDR_W'(model.host_base * 64);
+        cmd.lines = 7;
+      end else if (k == 2 && model.device_mem) begin
+        cmd.line  = LINE_ADDR_W'(model.dev_limit * 64 - 9);
+        cmd.lines = 9;
       end
       run_command(cmd, $sformatf("range %0d", k));
     end
@@ -329,10 +363,13 @@ class sea_maint_tests;
       cmd.bank = model.banks;
       refused_case(cmd, "bank beyond the build");
     end
+    window_rules();
+
     // the largest legal range is accepted; reset ends it
     begin
       logic [31:0] status;
       cmd = random_range(8);
+      cmd.line = LINE_ADDR_W'(model.host_base * 64);
       cmd.lines = 1 << 24;
       write_command(cmd);
       read_status(status);
@@ -344,6 +381,86 @@ class sea_maint_tests;
       ));
       env.reset();
     end
+  endtask
+
+  // ranges not all in the host window or all in the device window are refused
+  task window_rules();
+    sea_maint_cmd cmd;
+    logic [31:0] status;
+    cmd = random_range(8);
+    cmd.line = LINE_ADDR_W'(model.host_base * 64 - 1);
+    cmd.lines = 2;
+    refused_case(cmd, "range from the line below the host window");
+    cmd = random_range(8);
+    cmd.line = LINE_ADDR_W'(model.host_base * 64 - 64);
+    cmd.lines = 64;
+    refused_case(cmd, "range of the page below the host window");
+    cmd = random_range(8);
+    cmd.line = LINE_ADDR_W'(model.host_limit * 64 - 3);
+    cmd.lines = model.device_mem ? 4 : 3 + $urandom_range(64, 1);
+    refused_case(cmd, "range across the host window limit");
+    cmd = random_range(8);
+    cmd.line = '1 - LINE_ADDR_W'(5);
+    cmd.lines = 20;
+    refused_case(cmd, "range past the highest line address");
+    cmd = random_range(8);
+    cmd.lines = (1 << 24) - 1;
+    cmd.line = LINE_ADDR_W'(model.host_limit * 64 - 100);
+    refused_case(cmd, "range of 2^24 - 1 lines from near the host window limit");
+    if (model.device_mem) begin
+      cmd = random_range(8);
+      cmd.line = LINE_ADDR_W'(model.dev_limit * 64 - 1);
+      cmd.lines = 2;
+      refused_case(cmd, "range across the device window limit");
+    end else begin
+      // the device window registers ignore writes, so the window stays empty
+      cmd = random_range(8);
+      cmd.line = LINE_ADDR_W'(model.dev_base * 64 + 70);
+      cmd.lines = 3;
+      refused_case(cmd, "range above the host window in the H build");
+    end
+
+    // a window write between the range and the GO write counts
+    cmd = random_range(8);
+    cmd.line = LINE_ADDR_W'(model.host_limit * 64 - 64);
+    cmd.lines = 1;
+    clear_banks();
+    env.apb.write_ok(REG_MAINT_ADDR_LO, {cmd.line[25:0], 6'b0});
+    env.apb.write_ok(REG_MAINT_ADDR_HI, 32'(cmd.line[LINE_ADDR_W-1:26]));
+    env.apb.write_ok(REG_MAINT_LINES, cmd.lines);
+    model.host_limit = model.host_limit - 1;
+    env.apb.write_ok(REG_HOST_LIMIT_LO, model.host_limit[31:0]);
+    env.apb.write_ok(REG_HOST_LIMIT_HI, 32'(model.host_limit[PAGE_W-1:32]));
+    env.apb.write_ok(REG_MAINT_CMD, 32'h8000_0000 | 32'(cmd.op));
+    read_status(status);
+    void'(sea_tb_report::check(
+        model.refused(cmd, 1'b0) && status[2:0] == 3'b100,
+        "maint",
+        $sformatf(
+            "window shrunk just before GO: MAINT_STATUS 0x%0h, expected ERROR only", status)
+    ));
+    repeat (20) @(posedge env.tb.clk);
+    for (int b = 0; b < env.banks; b++) begin
+      void'(sea_tb_report::check(
+          env.bank[b].received.size() == 0,
+          "maint",
+          $sformatf(
+              "window shrunk just before GO: bank %0d got an operation", b)
+      ));
+    end
+    env.apb.write_ok(REG_MAINT_STATUS, 32'h4);
+
+    // and the same range is accepted once the window is grown back just before GO
+    model.host_limit = model.host_limit + 1;
+    env.apb.write_ok(REG_HOST_LIMIT_LO, model.host_limit[31:0]);
+    env.apb.write_ok(REG_HOST_LIMIT_HI, 32'(model.host_limit[PAGE_W-1:32]));
+    env.apb.write_ok(REG_MAINT_CMD, 32'h8000_0000 | 32'(cmd.op));
+    begin
+      bit reached;
+      wait_done(2000, "window grown just before GO", reached);
+      if (reached) check_ops(cmd, "window grown just before GO");
+    end
+    clear_status();
   endtask
 
   // a command written while one runs is refused and the first completes alone
@@ -470,6 +587,7 @@ class sea_maint_tests;
               "bank %0d got an operation after reset", b)
       ));
     end
+    open_windows();
     run_command(random_range(30), "after reset");
 
     // a GO in the first cycle out of reset starts a set/way command on the reset registers

@@ -18,19 +18,37 @@ class sea_maint_model;
   int unsigned sets;
   int unsigned ways;
   int unsigned banks;
+  bit device_mem;
+  // windows in pages as last written, base inclusive, limit exclusive
+  longint unsigned host_base;
+  longint unsigned host_limit;
+  longint unsigned dev_base;
+  longint unsigned dev_limit;
 
-  function new(int unsigned capacity, int unsigned ways, int unsigned banks);
-    this.ways  = ways;
-    this.banks = banks;
-    this.sets  = capacity / 64 / ways / banks;
+  function new(int unsigned capacity, int unsigned ways, int unsigned banks, bit device_mem);
+    this.ways       = ways;
+    this.banks      = banks;
+    this.sets       = capacity / 64 / ways / banks;
+    this.device_mem = device_mem;
   endfunction
 
-  // refused: while one runs, operation 0, range of 0 or more than 2^24 lines, set, way or bank
-  // beyond the build
+  // every line of the range in one window; lines are 42 bits, so no sum below overflows
+  function bit in_window(sea_maint_cmd cmd, longint unsigned base, longint unsigned limit);
+    longint unsigned first;
+    longint unsigned last;
+    first = longint'(cmd.line);
+    last  = first + longint'(cmd.lines) - 1;
+    return (first >> 6) >= base && (last >> 6) < limit;
+  endfunction
+
+  // refused: while one runs, operation 0, range of 0 or more than 2^24 lines, a range not all in
+  // the host window or all in the device window (D build), set, way or bank beyond the build
   function bit refused(sea_maint_cmd cmd, bit busy);
     if (busy || cmd.op == MAINT_NONE) return 1'b1;
     if (cmd.by_setway) return cmd.set >= sets || cmd.way >= ways || cmd.bank >= banks;
-    return cmd.lines == 0 || cmd.lines > (1 << 24);
+    if (cmd.lines == 0 || cmd.lines > (1 << 24)) return 1'b1;
+    return !(in_window(cmd, host_base, host_limit) ||
+             (device_mem && in_window(cmd, dev_base, dev_limit)));
   endfunction
 
   // line operations each bank must receive, bank = low line-address bits
