@@ -1012,7 +1012,13 @@ left and whose offer is free or being taken, so a range leaves at one line a
 cycle and a bank that keeps ``ready`` low holds back only its own lines. A count of operations taken
 minus ``done`` pulses of source ``OP_SRC_MAINT`` ends the command once every
 line has been taken and every operation is done. A refused command changes
-nothing but MAINT_STATUS.ERROR. The offers reach each bank through input 0 of
+nothing but MAINT_STATUS.ERROR.
+
+Whether a range lies in a window is computed every cycle from the command and
+window registers and registered, so the GO path sees one flag and no 43-bit
+compare. The flag is current at GO because the APB write that carries GO has a
+setup cycle after the last register write. In the H build ``sea_regs`` drives an
+empty device window, which no range lies in. The offers reach each bank through input 0 of
 the bank's ``sea_bank_op_arb``.
 
 .. list-table:: Register block interfaces
@@ -1028,6 +1034,9 @@ the bank's ``sea_bank_op_arb``.
    * - ``sea_regs_maint_if.offset``, ``data``
      - to sequencer
      - word offset from MAINT_CMD and the written image of the register
+   * - ``sea_regs_maint_if.host_window``, ``dev_window``
+     - to sequencer
+     - the window registers, for the range check
    * - ``sea_regs_maint_if.read_data``
      - to registers
      - value of the register at ``offset``

@@ -418,8 +418,8 @@ Top-level tests
        invalidate sends no writeback and the line reads the memory value
        again. Home memory equals the model. Registers rewritten while a
        command runs do not change it. Operation 0, 0 lines, more than 2^24
-       lines and a command while one runs are refused with ERROR. A range
-       outside the windows completes and sends nothing.
+       lines, a command while one runs and a range outside the windows are
+       refused with ERROR, and the refused range sends nothing.
    * - dir_maint_setway
      - Set, way and bank beyond the build are refused. Every way of an empty
        set completes without a link message. In a full set of modified lines,
