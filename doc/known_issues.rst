@@ -115,6 +115,16 @@ Failing tests
    * - ``rnd_reset``, h_small seed 8
      - A writeback after two resets 16 cycles apart carries data that no write
        explains (not yet diagnosed). ``make test`` runs seed 1.
+   * - ``dir_reset_midtraffic``, h_large seed 1
+     - A fetch-add on line 0x400002 waits on an Upgrade. GrantM arrives, the
+       fill performs the add (0xcb + 0x24 = 0xef in byte 0) and a held
+       SnpShared forwards the line to the home with RspSFwdM, in the cycle
+       the test asserts reset. The reset aborts the atomic before its AXI
+       response. The reference model removes an aborted write whose value it
+       cannot know, so later loads and writebacks of 0xef fail the check.
+       The RTL performed the atomic before the reset, which the interface
+       specification (section Reset) allows. The model has to keep an
+       aborted atomic's result as a possible value.
 
 Planned tests not written
 -------------------------
