@@ -150,17 +150,6 @@ Failing tests
        (``dir_store_stream_reuse``) the same stream keeps the bound, at 10
        cycles at most, so the delay comes with the waiting store that the
        fill merges. Not yet diagnosed.
-   * - ``rnd_ecc``, h_small seed 1 (also ``rnd_maint`` h_small seed 4, which
-       ``make test`` does not run)
-     - A range clean sends WbClean for a modified pool line. Before the WbAck
-       arrives, a SnpShared of the second agent is answered RspSFwdM, as the
-       snoop answer table gives for E in the cache with a WbClean victim
-       entry, and the home records the device as S. A SnpInv that follows,
-       still before the WbAck, is answered RspIFwdM with data again. The
-       snoop answer table has no row for S in the cache with a WbClean victim
-       entry whose data has already been forwarded. Its S row gives RspI,
-       and the home model rejects a forwarding answer from a device it
-       records as S. The specification or the bank has to settle the case.
    * - ``rnd_bias``, D corners
      - Engine accesses to the pool stop getting responses for 20,000 cycles
        after the first flips. At d_small seed 1 the first one is a load of
@@ -187,6 +176,17 @@ Failing tests
        42 against 55 and 46 at h_b8m8. The likely cause is the known weakness
        "late and used for one line": a first demand access counted twice,
        where the specification counts it once.
+   * - ``dir_reset_midtraffic``, h_large seed 1
+     - A fetch-add on line 0x400002 waits on an Upgrade. GrantM arrives, the
+       fill performs the add (0xcb + 0x24 = 0xef in byte 0) and a held
+       SnpShared forwards the line to the home with RspSFwdM, in the cycle
+       the test asserts reset. The reset aborts the atomic before its AXI
+       response. The reference model removes an aborted write whose value it
+       cannot know, so later loads and writebacks of 0xef fail the check.
+       The RTL performed the atomic before the reset, which the interface
+       specification (section Reset) allows. The reference model now keeps an
+       atomic cut off by a reset as an optional write, and the test has not
+       been run again at h_large since that change.
 
 Planned tests not written
 -------------------------
