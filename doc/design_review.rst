@@ -280,3 +280,54 @@ more faults in it. Both changed the crossbar's behaviour, so they are kept here.
      - While a grant is held only that port is offered, and when the bank takes
        it the pointer moves past that port.
      - dir_full_bank_fairness, rnd_coherence at h_b8m8 and h_b8p8m8
+
+Connecting the line operations, the link response checks and the D build to the
+reworked bank showed these faults. Each changed what the bank does at its
+interfaces, so they are kept here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 35 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-21
+     - high
+     - A line operation is allocated while a port request to its line waits in
+       the bank's arrival queue. The operation goes ahead of it at S0 and is
+       performed before an older store to the line.
+     - An operation takes its wait entry only while the arrival queue is
+       empty, and port requests are held back while it waits.
+     - bank unit dir_op_setway_atomic and rnd_ops, the bank checker's line
+       order assertion
+   * - DR-22
+     - high
+     - An operation at the head of a fill entry's wait list needs a victim
+       entry for its writeback. Every victim entry waits behind one whose line
+       another owner still drains, so the operation re-enters for ever.
+     - While a replay waits for a resource, draining victim lists re-enter
+       ahead of fill lists, and acknowledged victim entries start draining
+       round robin.
+     - bank unit rnd_ops (default corner, seeds 33 and 34)
+   * - DR-23
+     - high
+     - A range clean sends WbClean for an M line. Before the WbAck a SnpShared
+       is answered RspSFwdM and the home records the device as S. A SnpInv
+       that follows is answered RspIFwdM with data again, a forward from a
+       device the home holds as S.
+     - A victim entry forwards its data to one snoop only. Later snoops are
+       answered from the cache state without data.
+     - bank unit dir_victim_forward_once, rnd_ecc and rnd_maint at h_small
+   * - DR-24
+     - medium
+     - A grant whose tag names an idle MSHR reaches the bank and is taken as
+       the answer of whatever request that MSHR holds next. A WbAck for an idle
+       victim entry is taken silently.
+     - A grant, Retry or WbAck is taken only when its tag names an entry that
+       waits for it, with the same generation. Any other is logged
+       ERR_PROTOCOL and changes no state.
+     - dir_error_log, bank unit dir_stray_idle, dir_stray_live and
+       dir_stray_victim

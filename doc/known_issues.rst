@@ -155,12 +155,6 @@ Failing tests
        after the first flips. At d_small seed 1 the first one is a load of
        line 33 of page 3 issued at cycle 8,487, and after cycle 9,401 the link
        carries only the data of two HostWr.
-   * - ``dir_flip_host_misses``, d_small
-     - A flip to host bias 20 cycles after 4 stores and 8 loads to lines of its
-       device-bias page, with a read latency of 200. None of the 12 accesses
-       gets a response within 20,000 cycles, while the specification has the
-       flush wait for their fills and the held misses proceed after the flip.
-       The test passes at d_default.
    * - ``dir_devmem_errors``, D corners
      - After a bias table read error, a load of a device-bias page is sent to
        the home as host bias, as the specification asks. Its RdShared is never
