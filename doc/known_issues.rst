@@ -18,29 +18,33 @@ Features not built
    * - D build
      - ``sea_devmem`` and ``sea_bias`` are connected to the banks, the host
        agent, the registers, the operation arbiters and the master ports of
-       ``sea_top``, and ``DEVICE_MEM=1`` builds and passes ``make lint`` at
-       d_small, d_default and d_large. ``make elab`` lists d_small and
-       d_default. The D corners run smoke, rnd_coherence and the D-build
-       tests of ``dv/tests/sea_test_dbuild.svh``, and those that fail are
-       listed under Failing tests. The bank unit testbench builds the H bank
-       only. No bias cache hit or miss counter has a register, and
+       ``sea_top``, and ``DEVICE_MEM=1`` passes ``make lint`` at d_small,
+       d_default and d_large and ``make elab`` at d_small and d_default. It is
+       not finished: rnd_bias hangs on two of its three seeds and
+       dir_devmem_errors fails (see Failing tests). The bank unit testbench
+       builds the H bank only, so the bank's device paths are tested only at
+       the top. No bias cache hit or miss counter has a register, and
        ``flip_refused`` is not used because the registers refuse a busy or
        outside command themselves.
    * - stride prefetchers and pointer walkers
-     - Connected to the banks, ports and registers, and the bank's side passes
-       its unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
-       ``rnd_bank_pf``). PF_CTRL resets with both enables clear, so the
-       top-level tests run without prefetching except the prefetch tests
-       (``dv/tests/sea_test_prefetch.svh``), which set it.
+     - Connected to the banks, ports and registers. The bank's side passes its
+       unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
+       ``rnd_bank_pf``) and the top-level prefetch tests run at every H
+       corner. perf_prefetch misses its coverage target and dir_stride_engine
+       miscounts uses at h_small and h_b8m8 (see Failing tests). No test
+       drives a walker pointer into a host-bias page. PF_CTRL resets with both
+       enables clear, so the top-level tests run without prefetching except
+       the prefetch tests (``dv/tests/sea_test_prefetch.svh``), which set it.
    * - maintenance operations
      - ``sea_maint`` drives the banks' line operations through
        ``sea_bank_op_arb``, and the bank performs them (bank unit dir_op_line,
        dir_op_owner, dir_op_setway, dir_op_clean_snoop, dir_op_setway_atomic,
-       dir_op_poison, rnd_op_flood and rnd_ops) and at the top level
-       (dir_maint_range, dir_maint_setway, rnd_maint, rnd_flush_atomics and
-       the flushes of rnd_ecc). A clean of a device-memory line is written to
-       device memory in the D build, which no bank unit test covers because the
-       bank bench builds the H bank.
+       dir_op_poison, rnd_op_flood and rnd_ops). The top-level maintenance
+       tests (dir_maint_range, dir_maint_setway, rnd_maint, rnd_flush_atomics
+       and rnd_ecc) run at h_small, h_default and h_large, and
+       rnd_flush_atomics also at h_m8. They do not run at h_b8m8, h_b8p8m8 or
+       the D corners. A clean of a device-memory line is written to device
+       memory in the D build, which no test checks directly.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
