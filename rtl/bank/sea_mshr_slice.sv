@@ -154,6 +154,7 @@ module sea_mshr_slice
   logic        [INDEX_W-1:0] read_beat_entry;
   logic                      link_beat;
   logic                      device_grant;
+  logic                      link_grant;
 
   // grants and beats of either source
   logic                      grant_hit;
@@ -189,7 +190,7 @@ module sea_mshr_slice
                         && gen_q[data_index] == lrsp.data_tag.gen && sent_q[data_index]
                         && !beats_q[data_index][lrsp.data_beat]
                         && !(granted_q[data_index] && !with_data_q[data_index])
-                        && !(grant_valid && rsp_index == data_index && !lrsp.rsp.with_data);
+                        && !(link_grant && rsp_index == data_index && !lrsp.rsp.with_data);
   assign data_hit = lrsp.data_valid && !lrsp.data_tag.victim
                     && lrsp.data_tag.bank == BANK_IDX_W'(BANK_INDEX) && data_waiting;
   assign is_grant = lrsp.rsp.op == HRSP_GRANT_S || lrsp.rsp.op == HRSP_GRANT_E
@@ -201,7 +202,7 @@ module sea_mshr_slice
                             && 32'(lrsp.rsp.tag.index) < VICTIMS_PER_BANK
                             && lrsp.rsp.tag.gen == '0 && victim_unacked[victim_ack_index];
 
-  assign stray_rsp = lrsp.rsp_valid && !grant_valid && !retry_valid && !victim_ack_valid;
+  assign stray_rsp = lrsp.rsp_valid && !link_grant && !retry_valid && !victim_ack_valid;
   assign stray_data = lrsp.data_valid && !data_hit;
 
   // a device memory beat enters only in a cycle without a link grant or beat for the bank;
@@ -212,7 +213,8 @@ module sea_mshr_slice
   assign read_beat_ready = DEVICE_MEM && !data_hit && !rsp_hit;
   assign device_grant = read_take && !read_beat_index;
 
-  assign grant_hit = (rsp_hit && is_grant) || device_grant;
+  assign link_grant = rsp_hit && is_grant;
+  assign grant_hit = link_grant || device_grant;
   assign grant_index = device_grant ? read_beat_entry : rsp_index;
   assign grant_with_data = device_grant || lrsp.rsp.with_data;
   assign any_beat = link_beat || read_take;
