@@ -144,6 +144,11 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``dir_tag_syndrome``, every corner
+     - The test computes the expected tag check bits over an entry without the
+       6-bit stream ID that the tag entry now holds for prefetched lines, so
+       the logged ERR_SYNDROME differs (0x71 against 0x44 at h_small). The
+       test has to take the field into its layout.
    * - ``dir_fill_store_stream``, h_small seed 1
      - Stores with no gaps, two to each of 640 fresh lines, against a fixed
        160-cycle home. Each of the 79 times the full bank freed an MSHR, its

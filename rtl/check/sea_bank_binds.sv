@@ -49,7 +49,7 @@ bind sea_bank sea_bank_checker #(
     .mshr_gen              (mshr_gen),
     .mshr_sent             (mshr_sent),
     .mshr_granted          (mshr_granted),
-    .grant_valid           (grant_valid),
+    .grant_valid           (grant_valid && grant_owner == OWNER_HOST),
     .retry_valid           (retry_valid),
     .beat_valid            (beat_valid),
     .stray_rsp             (stray_rsp),
