@@ -108,7 +108,11 @@ Targets missed or not measured
        it once the unit is instantiated.
    * - CI time
      - ``.ci/run`` (lint, elab, test, mutants) took 12 minutes 40 seconds on a
-       clean clone on this eight-core machine, above the ten-minute aim.
+       clean clone on this eight-core machine with six build corners, above
+       the ten-minute aim. ``make test`` now builds nine corners and runs more
+       tests. On a clean clone of this tree lint and elab took about four
+       minutes and the nine corner builds about ten, and the whole run has not
+       been timed.
    * - ``make coverage``
      - Not written. Line, branch and cover-point coverage is not measured.
    * - ``make formal``
