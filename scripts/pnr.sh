@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# openroad flow place and route of the 64 KiB two-bank build, checked at the slow and fast corners
+# openroad flow place and route of the 64 KiB two-bank build, unit by unit, checked at the slow
+# and fast corners; with unit names it takes only those, in the order of syn/pnr/units.txt
 set -euo pipefail
 cd "$(dirname "$0")/.."
 source scripts/corners.sh
@@ -11,88 +12,281 @@ fail() {
 }
 
 [ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not hold the openroad flow"
-for tool in yosys openroad python3; do
+for tool in yosys openroad python3 iverilog vvp; do
   command -v "$tool" > /dev/null || fail "$tool is not on PATH"
 done
 
 corner=h_pnr
 [ -n "${SEA_CORNERS[$corner]:-}" ] || fail "scripts/corners.sh names no $corner build"
 root=$PWD
-out=$root/build/pnr
-nickname=sea_top_$corner
-rm -rf "$out"
-mkdir -p "$out"
+platform=$FLOW_HOME/platforms/asap7
+cell_limit=40000
 
-files=$(scripts/flist.sh rtl/sea_h.f | sed "s|^|$root/|" | tr '\n' ' ')
-names=(CAPACITY WAYS BANKS PORTS MSHRS STRIDE_ENGINES WALKERS DEVICE_MEM)
-read -r -a values <<< "${SEA_CORNERS[$corner]}"
-params=""
-for i in "${!names[@]}"; do
-  params+="${names[$i]} ${values[$i]} "
-done
-# a build whose RAMs map onto other macros has its own list
-macro_list=syn/macros.txt
-if [ -f "syn/macros.$corner.txt" ]; then
-  macro_list=syn/macros.$corner.txt
+# unit table
+declare -A unit_macros unit_changes
+order=()
+while read -r unit macros changes; do
+  [ -z "$unit" ] && continue
+  [ "${unit:0:1}" = "#" ] && continue
+  order+=("$unit")
+  unit_macros[$unit]=$macros
+  unit_changes[$unit]=$changes
+done < syn/pnr/units.txt
+[ "${#order[@]}" -gt 0 ] || fail "syn/pnr/units.txt lists no unit"
+
+selected=("$@")
+if [ "${#selected[@]}" -eq 0 ]; then
+  selected=("${order[@]}")
 fi
-macros=$(sed -n 's/^macro: //p' "$macro_list" | sort | tr '\n' ' ')
-[ -n "$macros" ] || fail "$macro_list lists no macro"
-
-flow() {
-  nice -n 10 make -C "$out" -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$out" SEA_ROOT="$root" SEA_CORNER="$corner" \
-    SEA_VERILOG_FILES="$files" SEA_TOP_PARAMS="$params" SEA_MACROS="$macros" NUM_CORES=2 "$@"
-}
-
-flow synth > "$out/flow.log" 2>&1 || fail "synthesis, see $out/flow.log"
-results=$out/results/asap7/$nickname/base
-[ -s "$results/1_2_yosys.v" ] || fail "no netlist"
-found=$(grep -oE '^ *fake[a-z0-9_]+ ' "$results/1_2_yosys.v" | tr -d ' ' | sort -u | tr '\n' ' ')
-[ "$found" = "$macros" ] || fail "netlist macros '$found' differ from $macro_list '$macros'"
-
-# the flow routes about 30,000 cells an hour, and past 40,000 cells a block is
-# placed and routed at reduced size or unit by unit
-cells=$(sed -n '/=== design hierarchy ===/,$p' "$out/reports/asap7/$nickname/base/synth_stat.txt" \
-  | awk '$NF == "sea_top" { print $1; exit }')
-[ -n "$cells" ] || fail "no cell count in synth_stat.txt"
-echo "pnr: $cells cells"
-[ "$cells" -le 40000 ] || fail "$cells cells, past 40,000: place and route unit by unit"
-
-flow finish >> "$out/flow.log" 2>&1 || fail "place and route, see $out/flow.log"
-for file in 6_final.odb 6_final.sdc 6_final.spef; do
-  [ -s "$results/$file" ] || fail "no $file"
+for unit in "${selected[@]}"; do
+  [ -n "${unit_macros[$unit]:-}" ] || fail "syn/pnr/units.txt has no unit $unit"
 done
 
-flow run RUN_SCRIPT="$root/syn/pnr/check.tcl" SEA_REPORT="$out/signoff.txt" \
-  >> "$out/flow.log" 2>&1 || fail "final checks, see $out/flow.log"
+mkdir -p build/pnr
+summary=$root/build/pnr/summary.txt
+printf '%-12s %-9s %8s %10s %9s %9s %9s %9s %9s %9s %5s %8s  %s\n' unit result cells \
+  "area um2" "wns WC" "tns WC" "whs WC" "wns BC" "tns BC" "whs BC" drc unrouted reason \
+  > "$summary"
 
-python3 - "$out" "$nickname" <<'EOF' || fail "see $out/signoff.txt"
-import glob, json, re, sys
-out, nickname = sys.argv[1], sys.argv[2]
+# one unit through the flow; prints its figures and returns nonzero on any unmet check
+run_unit() {
+  local unit=$1
+  local top=sea_${unit}_syn
+  local file_list=syn/units/$top.f
+  local out=$root/build/pnr/$unit
+  local nickname=${top}_$corner
+  local results=$out/results/asap7/$nickname/base
+  local logs=$out/logs/asap7/$nickname/base
+  rm -rf "$out"
+  mkdir -p "$out"
+  : > "$out/figures.txt"
+
+  [ -f "$file_list" ] || { echo "no wrapper file list $file_list"; return 1; }
+  local files
+  files=$(scripts/flist.sh "$file_list" | sed "s|^|$root/|" | tr '\n' ' ')
+
+  # h_pnr parameters with the unit's reduced sizes, if any
+  local names=(CAPACITY WAYS BANKS PORTS MSHRS STRIDE_ENGINES WALKERS DEVICE_MEM)
+  local values
+  read -r -a values <<< "${SEA_CORNERS[$corner]}"
+  local params="" i change
+  if [ "${unit_changes[$unit]}" != "-" ]; then
+    for change in ${unit_changes[$unit]//,/ }; do
+      for i in "${!names[@]}"; do
+        if [ "${names[$i]}" = "${change%%=*}" ]; then
+          values[$i]=${change#*=}
+        fi
+      done
+    done
+  fi
+  for i in "${!names[@]}"; do
+    params+="${names[$i]} ${values[$i]} "
+  done
+
+  local macros=""
+  if [ "${unit_macros[$unit]}" != "-" ]; then
+    macros=$(tr ',' '\n' <<< "${unit_macros[$unit]}" | sort | xargs)
+  fi
+  local macro
+  for macro in $macros; do
+    [ -f "$platform/lef/$macro.lef" ] || { echo "no LEF for $macro"; return 1; }
+  done
+
+  flow() {
+    nice -n 10 make -C "$out" -f "$FLOW_HOME/Makefile" \
+      DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$out" SEA_ROOT="$root" \
+      SEA_CORNER="$corner" SEA_TOP="$top" SEA_VERILOG_FILES="$files" SEA_TOP_PARAMS="$params" \
+      SEA_MACROS="$macros" NUM_CORES=2 "$@"
+  }
+
+  flow synth > "$out/flow.log" 2>&1 || { echo "synthesis, see $out/flow.log"; return 1; }
+  local netlist=$results/1_2_yosys.v
+  [ -s "$netlist" ] || { echo "no netlist"; return 1; }
+  local found
+  found=$(grep -oE '^ *fake[a-z0-9_]+ ' "$netlist" | tr -d ' ' | sort -u | xargs || true)
+  [ "$found" = "$macros" ] || { echo "netlist macros '$found', table '$macros'"; return 1; }
+
+  # standard cells and their area, macros apart
+  local libs
+  libs=$(flow -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+  [ -n "$libs" ] || { echo "the flow names no slow-corner Liberty"; return 1; }
+  local liberty_args="" lib
+  for lib in $libs; do
+    liberty_args+="-liberty $lib "
+  done
+  yosys -q -l "$out/stat.log" -p "read_liberty -lib $libs; read_verilog $netlist;
+    hierarchy -top $top; tee -q -o $out/stat.json stat $liberty_args -json -hierarchy -top $top" \
+    > /dev/null || { echo "netlist statistics, see $out/stat.log"; return 1; }
+  local utilization
+  utilization=$(flow -s print-CORE_UTILIZATION | sed -n 's/^CORE_UTILIZATION: //p')
+  [ -n "$utilization" ] || { echo "the flow names no CORE_UTILIZATION"; return 1; }
+  python3 - "$out/stat.json" "$top" "$utilization" >> "$out/figures.txt" <<'EOF' \
+    || { echo "no cell count"; return 1; }
+import json, sys
+pin_pitch, max_utilization = 0.125, float(sys.argv[3])
+text = open(sys.argv[1]).read()
+stat = json.loads(text[text.index("{"):])
+design, top = stat["design"], stat["modules"]["\\" + sys.argv[2]]
+by_type = design["num_cells_by_type"]
+macro_count = sum(int(entry["count"]) for name, entry in by_type.items() if name.startswith("fake"))
+macro_area = sum(float(entry["area"]) for name, entry in by_type.items() if name.startswith("fake"))
+print(f"cells: {int(design['num_cells']['count']) - macro_count}")
+print(f"area: {float(design['num_cells']['area']) - macro_area:.1f}")
+print(f"pins: {int(top['num_port_bits']['local_count'])}")
+
+# the pin layers take about ten pins a micron of die edge, so a unit whose pins need a longer
+# edge than its area gives at the configured utilization is placed at a lower one
+side = int(top["num_port_bits"]["local_count"]) * pin_pitch / 4
+utilization = min(max_utilization, 100 * float(design["num_cells"]["area"]) / side ** 2)
+print(f"utilization: {utilization:.2f}")
+EOF
+  local cells
+  cells=$(sed -n 's/^cells: //p' "$out/figures.txt")
+  [ "$cells" -le "$cell_limit" ] \
+    || { echo "$cells cells, past $cell_limit: give reduced sizes in syn/pnr/units.txt"; return 1; }
+
+  utilization=$(sed -n 's/^utilization: //p' "$out/figures.txt")
+  flow finish CORE_UTILIZATION="$utilization" >> "$out/flow.log" 2>&1 \
+    || { echo "place and route, see $out/flow.log"; return 1; }
+  local file
+  for file in 6_final.odb 6_final.sdc 6_final.spef 6_final.v; do
+    [ -s "$results/$file" ] || { echo "no $file"; return 1; }
+  done
+
+  flow run RUN_SCRIPT="$root/syn/pnr/check.tcl" SEA_REPORT="$out/signoff.txt" \
+    >> "$out/flow.log" 2>&1 || { echo "final checks, see $out/flow.log"; return 1; }
+
+  python3 - "$out" "$logs" <<'EOF'
+import json, os, re, sys
+out, logs = sys.argv[1], sys.argv[2]
 report = open(f"{out}/signoff.txt").read()
 figures = dict(re.findall(r"^(\w+): (\S+)$", report, re.M))
-drc = None
-for name in glob.glob(f"{out}/logs/asap7/{nickname}/base/5_*route*.json"):
-    drc = json.load(open(name)).get("detailedroute__route__drc_errors", drc)
+route_metrics = f"{logs}/5_2_route.json"
+if not os.path.exists(route_metrics):
+    sys.exit("no router metrics 5_2_route.json")
+drc = json.load(open(route_metrics)).get("detailedroute__route__drc_errors")
 if drc is None:
     sys.exit("the router reported no DRC count")
-expected = ["unrouted_nets"] + [f"{kind}_ws_{corner}" for corner in ("WC", "BC")
-                                for kind in ("setup", "hold")]
+expected = ["unrouted_nets"] + [f"{kind}_{corner}" for corner in ("WC", "BC")
+                                for kind in ("setup_ws", "setup_tns", "hold_ws")]
 missing = [name for name in expected if name not in figures]
 if missing:
     sys.exit(f"signoff report lacks {missing}")
+with open(f"{out}/figures.txt", "a") as channel:
+    for name in expected:
+        channel.write(f"{name}: {figures[name]}\n")
+    channel.write(f"drc: {drc}\n")
 failures = []
 if int(figures["unrouted_nets"]) != 0:
     failures.append(f"{figures['unrouted_nets']} unrouted nets")
 if int(drc) != 0:
     failures.append(f"{drc} router DRC violations")
-for name in expected[1:]:
-    print(f"{name}: {float(figures[name]):.1f} ps")
-    if float(figures[name]) < 0:
-        failures.append(f"{name} negative")
-print(f"router DRC violations: {drc}, unrouted nets: {figures['unrouted_nets']}")
+for corner in ("WC", "BC"):
+    for kind in ("setup", "hold"):
+        if float(figures[f"{kind}_ws_{corner}"]) < 0:
+            failures.append(f"{kind} slack {float(figures[f'{kind}_ws_{corner}']):.1f} ps at {corner}")
 if failures:
     sys.exit(", ".join(failures))
 EOF
+}
 
-echo "pnr: passed, reports in $out"
+# the routed netlist of a unit, started from X in icarus, must leave reset with every control
+# output known; unknown data outputs are counted in the log
+gate_check() {
+  local unit=$1
+  local top=sea_${unit}_syn
+  local out=$root/build/pnr/$unit
+  local netlist=$out/results/asap7/${top}_$corner/base/6_final.v
+  local cells=$platform/verilog/stdcell
+  [ -s "$netlist" ] || { echo "no routed netlist"; return 1; }
+  # the testbench holds every input low but the clock and rst_n, and checks the outputs in the
+  # last cycle of reset and the 32 cycles after it; control outputs are told apart by name
+  python3 - "$netlist" "$top" > "$out/gate_tb.v" <<'EOF' \
+    || { echo "no testbench from the netlist ports"; return 1; }
+import re, sys
+netlist, top = sys.argv[1], sys.argv[2]
+text = open(netlist).read()
+match = re.search(rf"^module {top}\s*\(.*?\);(.*?)^endmodule", text, re.M | re.S)
+if not match:
+    sys.exit(f"no module {top}")
+ports = re.findall(r"^\s*(input|output)\s*(\[\d+:\d+\])?\s*(\w+)\s*;", match.group(1), re.M)
+outputs = [(width, name) for kind, width, name in ports if kind == "output"]
+inputs = [(width, name) for kind, width, name in ports if kind == "input"]
+if not outputs or {"clk", "rst_n"} - {name for _, name in inputs}:
+    sys.exit("port list lacks outputs, clk or rst_n")
+control = re.compile(r"valid|ready|credit|irq|pready|pslverr|link_up|enable|start|write")
+lines = ["`timescale 1ns/1ps", "module gate_tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;",
+         "  integer cycle;", "  integer unknown = 0;", "  integer unknown_data = 0;"]
+lines += [f"  reg {width} {name} = 0;" for width, name in inputs if name not in ("clk", "rst_n")]
+lines += [f"  wire {width} {name};" for width, name in outputs]
+lines += [f"  {top} dut ("]
+lines += [",\n".join(f"    .{name}({name})" for _, name in inputs + outputs), "  );"]
+lines += ["  always #0.938 clk = ~clk;", "  initial begin", "    repeat (8) @(posedge clk);",
+          "    for (cycle = 0; cycle <= 32; cycle = cycle + 1) begin", "      @(negedge clk);"]
+for _, name in outputs:
+    kind, counter = ("control", "unknown") if control.search(name) else ("data", "unknown_data")
+    lines += [f"      if (^{name} === 1'bx) begin",
+              f"        $display(\"gate: cycle %0d {kind} output {name} = %b\", cycle, {name});",
+              f"        {counter} = {counter} + 1;", "      end"]
+controls = sum(1 for _, name in outputs if control.search(name))
+lines += ["      if (cycle == 0) rst_n = 1'b1;", "    end",
+          "    $display(\"gate: %0d unknown data output samples\", unknown_data);",
+          f"    if (unknown == 0) $display(\"gate: control outputs known, {controls} ports\");",
+          "    else $display(\"gate: %0d unknown control output samples\", unknown);", "    $finish;",
+          "  end", "endmodule"]
+print("\n".join(lines))
+EOF
+  iverilog -g2005 -o "$out/gate.vvp" -s gate_tb "$out/gate_tb.v" "$netlist" \
+    "$cells"/*RVT*.v "$cells/empty.v" > "$out/gate.log" 2>&1 \
+    || { echo "icarus compile, see $out/gate.log"; return 1; }
+  vvp -n "$out/gate.vvp" >> "$out/gate.log" 2>&1 || { echo "icarus run, see $out/gate.log"; return 1; }
+  grep -q '^gate: control outputs known' "$out/gate.log" || { echo "see $out/gate.log"; return 1; }
+}
+
+# one figure of a unit, slacks in ps to one decimal, or - where the run stopped before it
+figure() {
+  local value
+  value=$(sed -n "s/^$2: //p" "build/pnr/$1/figures.txt" 2> /dev/null)
+  if [ -z "$value" ]; then
+    echo "-"
+  elif [[ "$2" == *_ws_* || "$2" == *_tns_* ]]; then
+    printf '%.1f' "$value"
+  else
+    echo "$value"
+  fi
+}
+
+failed=()
+for unit in "${order[@]}"; do
+  [[ " ${selected[*]} " == *" $unit "* ]] || continue
+  echo "pnr: $unit"
+  result=passed
+  reason=""
+  if ! reason=$(run_unit "$unit" 2>&1 | tail -n 1; exit "${PIPESTATUS[0]}"); then
+    result=failed
+  fi
+
+  # the reset check needs only the routed netlist, so it runs whatever the timing
+  if [ -s "build/pnr/$unit/results/asap7/sea_${unit}_syn_$corner/base/6_final.v" ]; then
+    if ! gate=$(gate_check "$unit" 2>&1 | tail -n 1; exit "${PIPESTATUS[0]}"); then
+      result=failed
+      reason+="${reason:+, }gate-level reset check failed: $gate"
+    else
+      reason+="${reason:+, }gate-level reset check passed"
+    fi
+  fi
+  if [ "$result" = failed ]; then
+    failed+=("$unit")
+  fi
+  printf '%-12s %-9s %8s %10s %9s %9s %9s %9s %9s %9s %5s %8s  %s\n' "$unit" "$result" \
+    "$(figure "$unit" cells)" "$(figure "$unit" area)" "$(figure "$unit" setup_ws_WC)" \
+    "$(figure "$unit" setup_tns_WC)" "$(figure "$unit" hold_ws_WC)" \
+    "$(figure "$unit" setup_ws_BC)" "$(figure "$unit" setup_tns_BC)" \
+    "$(figure "$unit" hold_ws_BC)" "$(figure "$unit" drc)" "$(figure "$unit" unrouted_nets)" \
+    "$reason" >> "$summary"
+  echo "pnr: $unit $result${reason:+: $reason}"
+done
+
+cat "$summary"
+[ "${#failed[@]}" -eq 0 ] || fail "${failed[*]}"
+echo "pnr: passed, reports in build/pnr"

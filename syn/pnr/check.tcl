@@ -23,6 +23,7 @@ puts $channel "unrouted_nets: $unrouted"
 read_spef $::env(RESULTS_DIR)/6_final.spef
 foreach corner $::env(CORNERS) {
   puts $channel "setup_ws_$corner: [sta::worst_slack -max -corner $corner]"
+  puts $channel "setup_tns_$corner: [sta::total_negative_slack -max -corner $corner]"
   puts $channel "hold_ws_$corner: [sta::worst_slack -min -corner $corner]"
 }
 close $channel
