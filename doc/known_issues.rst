@@ -93,12 +93,23 @@ Targets missed or not measured
        largest build will stop on the stride unit's 6,080-bit engine table,
        which the flow's memory limit refuses.
    * - ``make pnr``
-     - Not run. The default build now maps the bank's wait-buffer request
-       fields onto ``fakeregfile_32x46``, which the layout build does not use,
-       and ``scripts/pnr.sh`` checks the netlist against the same macro list as
-       ``make synth``, so it would stop at that check. The layout build has not
-       been split unit by unit. Fast-corner timing and gate-level simulation are
-       therefore not run.
+     - Does not pass. ``scripts/pnr.sh`` takes the 64 KiB two-bank build unit
+       by unit (400,800 cells in all), and one run has been started. The
+       crossbar did not finish: after global routing it failed setup by
+       26.9 ps at WC (TNS −1,609 ps), its worst paths being the combinational
+       ones from port queue heads to bank requests and from bank responses to
+       port beats, which as a unit alone get 40% of the cycle. The run stopped in
+       detailed routing, so its final WC and BC slack, DRC count and routing
+       are not known. The registers with ``sea_maint``, the host agent, the
+       stride unit and the walker were not started for lack of time. The port
+       (47,690 cells) and the bank (122,966 cells) are past 40,000 cells at
+       ``h_pnr``; no reduced size has been chosen and no wrapper exists, so
+       ``make pnr`` fails on both. Units with many ports are placed at a core
+       utilization far below 40% (1.56% for the crossbar) so that their pins
+       fit on the die edge. The reset check in Icarus has been run only on the
+       crossbar's synthesized netlist, by hand, and passed for its control
+       outputs. The synthesized netlist of the whole build has not run a
+       top-level test.
    * - stride unit timing
      - ``sea_pf_stride`` at 32 engines meets 533 MHz after synthesis alone
        (``make synth-stride``: 74,002 cells, worst slack +193.4 ps) with an

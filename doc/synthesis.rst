@@ -132,7 +132,8 @@ Results
 unchanged. The figures below come from ``make synth`` on the tree before the
 bank's line operations, prefetch and device memory paths were added, so they
 show the H build's datapath and pipeline without those hooks. The tree with
-them has not been synthesized (see ``doc/known_issues.rst``). The layout
+them has been synthesized only at ``h_pnr`` (see Layout and
+``doc/known_issues.rst``). The layout
 build's figure comes from ``scripts/synth.sh h_pnr`` on an earlier tree of the
 same datapath.
 
@@ -205,7 +206,8 @@ reorder buffer state.
 The 64 KiB two-bank layout build (``h_pnr``) gives 330,727 cells: 108,382 a
 bank, about 46,560 a port, 5,922 in the crossbar, 8,973 in the host agent and 5,119
 in the registers, with 160 macros. The first H build gave 1.86 million cells at
-``h_default`` and about 0.9 million at ``h_pnr``.
+``h_default`` and about 0.9 million at ``h_pnr``. On the current tree, with the hooks,
+``scripts/synth.sh h_pnr`` gives 400,800 cells (see Layout).
 
 Timing
 ~~~~~~
@@ -318,6 +320,185 @@ and no wires. At the default 16 engines the table is 3,040 bits and passes the
 flow's limit. A top-level synthesis of the largest build will stop on the
 32-engine table until the limit is raised for it too.
 
+Layout
+------
+
+``make pnr`` runs ``scripts/pnr.sh``, which places and routes the 64 KiB
+two-bank build (``h_pnr``) with the OpenROAD flow. The build is 400,800
+standard cells (``scripts/synth.sh h_pnr`` on the current tree), far past the
+40,000 cells above which a block is taken unit by unit or at reduced size, so
+``make pnr`` takes it unit by unit. Every unit is synthesized alone at the
+``h_pnr`` parameters through a wrapper with flat ports
+(``syn/units/sea_<unit>_syn.sv``) that synchronizes reset as ``sea_top`` does.
+The registers wrapper holds ``sea_maint`` too. The host agent wrapper ties the
+device memory side off as the H build's top level does. Every unit uses the one
+configuration ``syn/pnr/config.mk`` and the one constraint file
+``syn/constraints.sdc``, so each unit port carries the top level's minimum and
+maximum input and output delays. ``syn/pnr/units.txt`` lists the units in the
+order they are taken, smallest first, with the macros each must hold and the
+parameters of a unit taken at reduced size. ``scripts/pnr.sh xbar regs`` takes
+only the units named.
+
+Unit sizes at ``h_pnr`` (``scripts/synth.sh h_pnr``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells each
+     - Macros each
+   * - ``sea_xbar``
+     - 1
+     - 5,918
+     - 0
+   * - ``sea_regs`` and ``sea_maint``
+     - 1
+     - 8,402 (5,286 and 3,116)
+     - 0
+   * - ``sea_host_agent``
+     - 1
+     - 9,037
+     - 0
+   * - ``sea_pf_stride``
+     - 1
+     - 16,729
+     - 0
+   * - ``sea_pf_walker``
+     - 1
+     - 18,377
+     - 0
+   * - ``sea_port``
+     - 2
+     - 47,690
+     - 14
+   * - ``sea_bank``
+     - 2
+     - 122,966
+     - 66
+
+The port and the bank are past 40,000 cells at ``h_pnr``. No reduced size for
+either has been chosen and no wrapper for them is in ``syn/units/``, so
+``make pnr`` fails on both (see ``doc/known_issues.rst``).
+
+A unit alone has far more ports for its area than a block has. The crossbar,
+for example, has 5,918 port bits and 532 um² of cells. The pin layers take about
+ten pins a micron of die edge, so ``scripts/pnr.sh`` lowers the core utilization
+of such a unit below the configured 40% until the die edge gives every pin
+0.125 um. The die is then mostly empty, and a path from one side to the other
+crosses it.
+
+Every unit must meet these checks, and a check whose report is missing fails
+the unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Source
+   * - Every signal net routed
+     - ``syn/pnr/check.tcl`` on the final database
+   * - No router DRC violation
+     - the detailed router's violation count in its metrics
+   * - Setup and hold slack of at least 0 ps at WC and BC
+     - OpenSTA on the final database with extracted parasitics and
+       propagated clocks
+   * - Outputs known after reset (registers only)
+     - the routed netlist of ``sea_regs_syn`` in Icarus with the ASAP7 RVT
+       cell models, from X, every input low, reset held eight cycles, and
+       every output checked in the last reset cycle and the 32 cycles after
+
+Reports are in ``build/pnr/<unit>/`` (``signoff.txt``, ``figures.txt``,
+``gate.log``) and the table of all units in ``build/pnr/summary.txt``.
+
+Layout results
+~~~~~~~~~~~~~~
+
+One ``make pnr`` run was started on the current tree, with ``NUM_CORES=2``
+and one unit at a time. The crossbar went through floorplan, placement, clock
+tree synthesis and global routing, and it was still in its first detailed
+routing pass when these figures were written down, so its final slack, DRC
+count and routed net count are not known. The other units were not started.
+The slack below is from the global routing stage of the flow, at WC with
+parasitics estimated from the global routes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - Utilization
+     - Setup WNS / TNS at WC (ps)
+     - Hold at WC
+     - WC and BC after routing
+     - Router DRC
+     - Routed
+   * - ``sea_xbar``
+     - 5,928
+     - 532.3
+     - 1.56%
+     - −26.9 / −1,609.1 (global routing)
+     - no violation (global routing)
+     - not reached
+     - not reached
+     - not reached
+   * - ``sea_regs`` and ``sea_maint``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``sea_host_agent``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``sea_pf_stride``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``sea_pf_walker``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+
+Cells and area are the wrapper's synthesized standard cells, which include the
+two flops of its reset synchronizer. The crossbar's worst paths run from input
+ports to output ports, and its worst register-to-register path has 1,118.8 ps
+of slack. The crossbar forwards a port queue's head to its bank
+(``port_req_valid`` to ``bank_req``) and a bank's response beat to its port
+(``bank_rsp`` to ``port_rsp``) without a register, so alone it has 40% of the
+cycle less the clock uncertainty for a path from pin to pin, and on a die sized
+for 5,918 pins those pins lie far apart. Inside ``sea_top`` the same paths run
+from the port's queue flops to the bank's pipeline flops.
+
+The reset check of ``scripts/pnr.sh`` was run by hand on the crossbar's
+synthesized netlist, because the flow had not reached the registers. Its
+five control outputs (``port_req_ready``, ``bank_req_valid``,
+``bank_rsp_ready``, ``port_rsp_valid`` and ``port_rsp_second_valid``) were
+known in the last reset cycle and the 32 cycles after, and no data output was
+unknown. Inside ``make pnr`` the check runs on every unit that reaches a
+netlist. The netlist of the whole build has not run a top-level test.
+
 Not run
 -------
 
@@ -327,12 +508,12 @@ Not run
 
    * - Item
      - Reason
-   * - ``make pnr``
-     - not run. The layout build is 330,727 cells, past the 40,000 cells above
-       which a block is placed and routed at reduced size or unit by unit, and
-       no unit split has been chosen. ``scripts/pnr.sh`` stops at that cell
-       count.
+   * - ``make pnr`` to the end
+     - started, and stopped in the crossbar's detailed routing (see Layout
+       results). The registers, host agent, stride unit and walker were not
+       started, and the port and the bank have no wrapper or reduced size.
    * - Timing at the fast corner
-     - runs only inside ``make pnr``
-   * - Gate-level simulation of the netlist
-     - not run
+     - runs only inside ``make pnr``, and no unit has reached it
+   * - Gate-level simulation
+     - only the reset check of the crossbar's synthesized netlist, by hand.
+       The netlist of the whole build has not run a top-level test.

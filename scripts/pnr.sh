@@ -190,15 +190,15 @@ if failures:
 EOF
 }
 
-# the routed netlist of a unit, started from X in icarus, must leave reset with every control
-# output known; unknown data outputs are counted in the log
+# the synthesized netlist of a unit, started from X in icarus, must leave reset with every
+# control output known; unknown data outputs are counted in the log
 gate_check() {
   local unit=$1
   local top=sea_${unit}_syn
   local out=$root/build/pnr/$unit
-  local netlist=$out/results/asap7/${top}_$corner/base/6_final.v
+  local netlist=$out/results/asap7/${top}_$corner/base/1_2_yosys.v
   local cells=$platform/verilog/stdcell
-  [ -s "$netlist" ] || { echo "no routed netlist"; return 1; }
+  [ -s "$netlist" ] || { echo "no synthesized netlist"; return 1; }
   # the testbench holds every input low but the clock and rst_n, and checks the outputs in the
   # last cycle of reset and the 32 cycles after it; control outputs are told apart by name
   python3 - "$netlist" "$top" > "$out/gate_tb.v" <<'EOF' \
@@ -266,8 +266,8 @@ for unit in "${order[@]}"; do
     result=failed
   fi
 
-  # the reset check needs only the routed netlist, so it runs whatever the timing
-  if [ -s "build/pnr/$unit/results/asap7/sea_${unit}_syn_$corner/base/6_final.v" ]; then
+  # the reset check needs only the synthesized netlist, so it runs whatever the layout
+  if [ -s "build/pnr/$unit/results/asap7/sea_${unit}_syn_$corner/base/1_2_yosys.v" ]; then
     if ! gate=$(gate_check "$unit" 2>&1 | tail -n 1; exit "${PIPESTATUS[0]}"); then
       result=failed
       reason+="${reason:+, }gate-level reset check failed: $gate"

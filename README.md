@@ -92,11 +92,18 @@ at a time to copies of the tree and runs the test named for each. `make model`
 runs the rumur models, `make formal` runs the SymbiYosys proofs, `make synth`
 synthesizes the default H build and times it at the slow corner, `make
 synth-stride` does the same for the stride unit alone at 32 engines, and `make
-pnr` takes the 64 KiB two-bank build through the OpenROAD flow. These do not run
-in CI.
+pnr` places and routes the 64 KiB two-bank build unit by unit, because the build
+is past 40,000 cells: the crossbar, the registers with the maintenance
+sequencer, the host agent, the stride unit, the walker, the port and the bank,
+each whole at the build's own sizes through its wrapper in `syn/units/`, with
+one configuration (`syn/pnr/config.mk`) and one constraint file
+(`syn/constraints.sdc`). The port and the bank are past 40,000 cells and have no
+reduced size or wrapper yet, so `make pnr` fails on them. These do not run in
+CI.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (installed by
-`make model`), and the OpenROAD flow for `make synth`.
+`make model`), the OpenROAD flow for `make synth` and `make pnr`, and Icarus Verilog
+for the gate-level reset check of `make pnr`.
 
 ## Measured results
 
@@ -121,11 +128,13 @@ figures a test checks make it fail below the target.
 | standard cells a bank, default H build | at most 80,000 | 150,955 | `make synth` |
 | standard cells a port, default H build | at most 40,000 | 53,829 | `make synth` |
 | standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,703, 12,913, 5,744 | `make synth` |
-| standard cells, 64 KiB two-bank layout build | none given | 330,727 | `scripts/synth.sh h_pnr` |
+| standard cells, 64 KiB two-bank layout build | none given | 400,800 | `scripts/synth.sh h_pnr` |
+| place and route of the layout build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: the crossbar fails setup by 26.9 ps at WC after global routing, other units not run | `scripts/pnr.sh xbar regs host_agent pf_stride pf_walker` (`make pnr` on five units) |
 
 The clock and the prefetch coverage are missed and the bank and port cell
-budgets are exceeded. The synthesis figures predate the bank's maintenance,
-prefetch and device memory hooks, which have not been synthesized.
+budgets are exceeded. The `make synth` figures predate the bank's maintenance,
+prefetch and device memory hooks, which have been synthesized only in the layout
+build.
 `doc/synthesis.rst` gives the per-unit figures and worst paths, and
 `doc/known_issues.rst` lists these with every unfinished feature, every failing
 test and every known weakness.
