@@ -96,7 +96,8 @@ Targets missed or not measured
      - Does not pass. ``scripts/pnr.sh`` takes the 64 KiB two-bank build unit
        by unit (400,800 cells in all), and one run has been started. The
        crossbar did not finish: after global routing it failed setup by
-       26.9 ps at WC (TNS −1,609 ps), its worst paths being the combinational
+       27.0 ps at WC (TNS −1,627.6 ps, parasitics estimated from the global
+       routes), its worst paths being the combinational
        ones from port queue heads to bank requests and from bank responses to
        port beats, which as a unit alone get 40% of the cycle. The run stopped in
        detailed routing, so its final WC and BC slack, DRC count and routing

@@ -415,13 +415,16 @@ Reports are in ``build/pnr/<unit>/`` (``signoff.txt``, ``figures.txt``,
 Layout results
 ~~~~~~~~~~~~~~
 
-One ``make pnr`` run was started on the current tree, with ``NUM_CORES=2``
-and one unit at a time. The crossbar went through floorplan, placement, clock
+One run of ``scripts/pnr.sh xbar regs host_agent pf_stride pf_walker`` (the
+units of ``make pnr`` that have wrappers) was started on the current tree, with
+``NUM_CORES=2`` and one unit at a time. The crossbar went through floorplan, placement, clock
 tree synthesis and global routing, and it was still in its first detailed
 routing pass when these figures were written down, so its final slack, DRC
 count and routed net count are not known. The other units were not started.
-The slack below is from the global routing stage of the flow, at WC with
-parasitics estimated from the global routes.
+The slack below comes from ``syn/pnr/check.tcl`` run on the crossbar's global
+routing database, with parasitics estimated from the global routes in place of
+the extracted ones. On that database the same script counts 13,848 signal nets
+without detailed routes, as it must before detailed routing.
 
 .. list-table::
    :header-rows: 1
@@ -430,23 +433,20 @@ parasitics estimated from the global routes.
      - Cells
      - Area (um²)
      - Utilization
-     - Setup WNS / TNS at WC (ps)
-     - Hold at WC
-     - WC and BC after routing
-     - Router DRC
-     - Routed
+     - Setup WNS / TNS, WC (ps)
+     - Setup WNS, BC (ps)
+     - Hold WNS, WC / BC (ps)
+     - After detailed routing
    * - ``sea_xbar``
      - 5,928
      - 532.3
      - 1.56%
-     - −26.9 / −1,609.1 (global routing)
-     - no violation (global routing)
-     - not reached
-     - not reached
+     - −27.0 / −1,627.6
+     - +231.2
+     - +76.8 / +11.7
      - not reached
    * - ``sea_regs`` and ``sea_maint``
      - not run
-     -
      -
      -
      -
@@ -461,7 +461,6 @@ parasitics estimated from the global routes.
      -
      -
      -
-     -
    * - ``sea_pf_stride``
      - not run
      -
@@ -470,10 +469,8 @@ parasitics estimated from the global routes.
      -
      -
      -
-     -
    * - ``sea_pf_walker``
      - not run
-     -
      -
      -
      -
