@@ -94,23 +94,24 @@ Targets missed or not measured
        which the flow's memory limit refuses.
    * - ``make pnr``
      - Does not pass. ``scripts/pnr.sh`` takes the 64 KiB two-bank build unit
-       by unit (400,800 cells in all), and one run has been started. The
-       crossbar did not finish: after global routing it failed setup by
-       27.0 ps at WC (TNS −1,627.6 ps, parasitics estimated from the global
-       routes), its worst paths being the combinational
-       ones from port queue heads to bank requests and from bank responses to
-       port beats, which as a unit alone get 40% of the cycle. The run stopped in
-       detailed routing, so its final WC and BC slack, DRC count and routing
-       are not known. The registers with ``sea_maint``, the host agent, the
-       stride unit and the walker were not started for lack of time. The port
-       (47,690 cells) and the bank (122,966 cells) are past 40,000 cells at
-       ``h_pnr``; no reduced size has been chosen and no wrapper exists, so
-       ``make pnr`` fails on both. Units with many ports are placed at a core
-       utilization far below 40% (1.56% for the crossbar) so that their pins
-       fit on the die edge. The reset check in Icarus has been run only on the
-       crossbar's synthesized netlist, by hand, and passed for its control
-       outputs. The synthesized netlist of the whole build has not run a
-       top-level test.
+       by unit (400,800 cells in all). The crossbar failed setup by 27.0 ps at
+       WC after global routing (TNS −1,627.6 ps, parasitics estimated from the
+       global routes). Its worst paths are the combinational ones from port
+       queue heads to bank requests and from bank responses to port beats,
+       which get 40% of the cycle in a unit alone. Its run was stopped in
+       detailed routing after 25 minutes on the shared machine, so its final
+       WC and BC slack, DRC count and routing are not known. The registers
+       with ``sea_maint`` were then synthesized (8,530 cells) and passed the
+       reset check, and their layout had not reached global routing when this
+       entry was written. The host agent, the stride unit and the walker were
+       not started. The port (47,690 cells) and the bank (122,966 cells) are
+       past 40,000 cells at ``h_pnr``. No reduced size has been chosen and no
+       wrapper exists, so ``make pnr`` fails on both. Units with many ports
+       are placed at a core utilization far below 40% (1.56% for the
+       crossbar) so that their pins fit on the die edge. The reset check
+       counts outputs as control outputs by name, and an unknown data output
+       does not fail it. The synthesized netlist of the whole build has not
+       run a top-level test.
    * - stride unit timing
      - ``sea_pf_stride`` at 32 engines meets 533 MHz after synthesis alone
        (``make synth-stride``: 74,002 cells, worst slack +193.4 ps) with an

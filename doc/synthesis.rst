@@ -404,10 +404,14 @@ the unit:
    * - Setup and hold slack of at least 0 ps at WC and BC
      - OpenSTA on the final database with extracted parasitics and
        propagated clocks
-   * - Outputs known after reset (registers only)
-     - the routed netlist of ``sea_regs_syn`` in Icarus with the ASAP7 RVT
-       cell models, from X, every input low, reset held eight cycles, and
-       every output checked in the last reset cycle and the 32 cycles after
+   * - Control outputs known after reset
+     - the synthesized netlist of the unit in Icarus with the ASAP7 RVT cell
+       models, from X, every input low, reset held eight cycles, and every
+       output checked in the last reset cycle and the 32 cycles after. Control
+       outputs are those whose names contain ``valid``, ``ready``,
+       ``credit``, ``irq``, ``pready``, ``pslverr``, ``link_up``, ``enable``,
+       ``start`` or ``write``. An unknown data output is counted in
+       ``gate.log`` and does not fail the unit.
 
 Reports are in ``build/pnr/<unit>/`` (``signoff.txt``, ``figures.txt``,
 ``gate.log``) and the table of all units in ``build/pnr/summary.txt``.
@@ -417,10 +421,14 @@ Layout results
 
 One run of ``scripts/pnr.sh xbar regs host_agent pf_stride pf_walker`` (the
 units of ``make pnr`` that have wrappers) was started on the current tree, with
-``NUM_CORES=2`` and one unit at a time. The crossbar went through floorplan, placement, clock
-tree synthesis and global routing, and it was still in its first detailed
-routing pass when these figures were written down, so its final slack, DRC
-count and routed net count are not known. The other units were not started.
+``NUM_CORES=2`` and one unit at a time. The crossbar went through floorplan,
+placement, clock tree synthesis and global routing, and after 25 minutes it was
+still in its first detailed routing pass, with the machine shared by other
+jobs, so its final slack, DRC count and routed net count are not known. That
+run was then stopped, and
+``scripts/pnr.sh regs`` was started, which synthesized the registers and passed
+their reset check but did not reach global routing before these figures were
+written down. The host agent, the stride unit and the walker were not started.
 The slack below comes from ``syn/pnr/check.tcl`` run on the crossbar's global
 routing database, with parasitics estimated from the global routes in place of
 the extracted ones. On that database the same script counts 13,848 signal nets
@@ -446,13 +454,13 @@ without detailed routes, as it must before detailed routing.
      - +76.8 / +11.7
      - not reached
    * - ``sea_regs`` and ``sea_maint``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
+     - 8,530
+     - 1,137.1
+     - 40%
+     - not reached
+     - not reached
+     - not reached
+     - not reached
    * - ``sea_host_agent``
      - not run
      -
@@ -488,13 +496,15 @@ cycle less the clock uncertainty for a path from pin to pin, and on a die sized
 for 5,918 pins those pins lie far apart. Inside ``sea_top`` the same paths run
 from the port's queue flops to the bank's pipeline flops.
 
-The reset check of ``scripts/pnr.sh`` was run by hand on the crossbar's
-synthesized netlist, because the flow had not reached the registers. Its
-five control outputs (``port_req_ready``, ``bank_req_valid``,
-``bank_rsp_ready``, ``port_rsp_valid`` and ``port_rsp_second_valid``) were
-known in the last reset cycle and the 32 cycles after, and no data output was
-unknown. Inside ``make pnr`` the check runs on every unit that reaches a
-netlist. The netlist of the whole build has not run a top-level test.
+``scripts/pnr.sh`` runs the reset check on a unit's synthesized netlist as
+soon as synthesis ends. In ``scripts/pnr.sh regs`` the netlist of
+``sea_regs_syn`` (``sea_regs`` with ``sea_maint``) passed it. All of its 21
+outputs, the 8 control outputs (``apb_pready``, ``apb_pslverr``, ``irq``,
+``op_valid``, ``flip_start``, ``flip_config_write``, ``pf_stride_enable`` and
+``pf_walk_enable``) and the 13 data outputs, were known in the last reset cycle
+and the 32 cycles after. The same check, run by hand on the crossbar's
+synthesized netlist, found its five control outputs and every data output
+known. The netlist of the whole build has not run a top-level test.
 
 Not run
 -------
@@ -506,11 +516,13 @@ Not run
    * - Item
      - Reason
    * - ``make pnr`` to the end
-     - started, and stopped in the crossbar's detailed routing (see Layout
-       results). The registers, host agent, stride unit and walker were not
-       started, and the port and the bank have no wrapper or reduced size.
+     - started on the crossbar and the registers, and stopped before either
+       was routed (see Layout results). The host agent, stride unit and walker
+       were not started, and the port and the bank have no wrapper or reduced
+       size.
    * - Timing at the fast corner
-     - runs only inside ``make pnr``, and no unit has reached it
+     - measured only on the crossbar's global routing database (see Layout
+       results)
    * - Gate-level simulation
-     - only the reset check of the crossbar's synthesized netlist, by hand.
-       The netlist of the whole build has not run a top-level test.
+     - only the reset check of the synthesized registers and crossbar. The
+       netlist of the whole build has not run a top-level test.

@@ -48,6 +48,59 @@ printf '%-12s %-9s %8s %10s %9s %9s %9s %9s %9s %9s %5s %8s  %s\n' unit result c
   "area um2" "wns WC" "tns WC" "whs WC" "wns BC" "tns BC" "whs BC" drc unrouted reason \
   > "$summary"
 
+# the synthesized netlist of a unit, started from X in icarus, must leave reset with every
+# control output known; unknown data outputs are counted in the log
+gate_check() {
+  local unit=$1
+  local top=sea_${unit}_syn
+  local out=$root/build/pnr/$unit
+  local netlist=$out/results/asap7/${top}_$corner/base/1_2_yosys.v
+  local cells=$platform/verilog/stdcell
+  [ -s "$netlist" ] || { echo "no synthesized netlist"; return 1; }
+  # the testbench holds every input low but the clock and rst_n, and checks the outputs in the
+  # last cycle of reset and the 32 cycles after it; control outputs are told apart by name
+  python3 - "$netlist" "$top" > "$out/gate_tb.v" <<'EOF' \
+    || { echo "no testbench from the netlist ports"; return 1; }
+import re, sys
+netlist, top = sys.argv[1], sys.argv[2]
+text = open(netlist).read()
+match = re.search(rf"^module {top}\s*\(.*?\);(.*?)^endmodule", text, re.M | re.S)
+if not match:
+    sys.exit(f"no module {top}")
+ports = re.findall(r"^\s*(input|output)\s*(\[\d+:\d+\])?\s*(\w+)\s*;", match.group(1), re.M)
+outputs = [(width, name) for kind, width, name in ports if kind == "output"]
+inputs = [(width, name) for kind, width, name in ports if kind == "input"]
+if not outputs or {"clk", "rst_n"} - {name for _, name in inputs}:
+    sys.exit("port list lacks outputs, clk or rst_n")
+control = re.compile(r"valid|ready|credit|irq|pready|pslverr|link_up|enable|start|write")
+lines = ["`timescale 1ns/1ps", "module gate_tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;",
+         "  integer cycle;", "  integer unknown = 0;", "  integer unknown_data = 0;"]
+lines += [f"  reg {width} {name} = 0;" for width, name in inputs if name not in ("clk", "rst_n")]
+lines += [f"  wire {width} {name};" for width, name in outputs]
+lines += [f"  {top} dut ("]
+lines += [",\n".join(f"    .{name}({name})" for _, name in inputs + outputs), "  );"]
+lines += ["  always #0.938 clk = ~clk;", "  initial begin", "    repeat (8) @(posedge clk);",
+          "    for (cycle = 0; cycle <= 32; cycle = cycle + 1) begin", "      @(negedge clk);"]
+for _, name in outputs:
+    kind, counter = ("control", "unknown") if control.search(name) else ("data", "unknown_data")
+    lines += [f"      if (^{name} === 1'bx) begin",
+              f"        $display(\"gate: cycle %0d {kind} output {name} = %b\", cycle, {name});",
+              f"        {counter} = {counter} + 1;", "      end"]
+controls = sum(1 for _, name in outputs if control.search(name))
+lines += ["      if (cycle == 0) rst_n = 1'b1;", "    end",
+          "    $display(\"gate: %0d unknown data output samples\", unknown_data);",
+          f"    if (unknown == 0) $display(\"gate: control outputs known, {controls} ports\");",
+          "    else $display(\"gate: %0d unknown control output samples\", unknown);", "    $finish;",
+          "  end", "endmodule"]
+print("\n".join(lines))
+EOF
+  iverilog -g2005 -o "$out/gate.vvp" -s gate_tb "$out/gate_tb.v" "$netlist" \
+    "$cells"/*RVT*.v "$cells/empty.v" > "$out/gate.log" 2>&1 \
+    || { echo "icarus compile, see $out/gate.log"; return 1; }
+  vvp -n "$out/gate.vvp" >> "$out/gate.log" 2>&1 || { echo "icarus run, see $out/gate.log"; return 1; }
+  grep -q '^gate: control outputs known' "$out/gate.log" || { echo "see $out/gate.log"; return 1; }
+}
+
 # one unit through the flow; prints its figures and returns nonzero on any unmet check
 run_unit() {
   local unit=$1
@@ -140,6 +193,14 @@ side = int(top["num_port_bits"]["local_count"]) * pin_pitch / 4
 utilization = min(max_utilization, 100 * float(design["num_cells"]["area"]) / side ** 2)
 print(f"utilization: {utilization:.2f}")
 EOF
+  # the reset check needs only the synthesized netlist, so it runs whatever the layout gives
+  local gate
+  if gate=$(gate_check "$unit" 2>&1 | tail -n 1; exit "${PIPESTATUS[0]}"); then
+    echo "gate: passed" >> "$out/figures.txt"
+  else
+    echo "gate: failed, $gate" >> "$out/figures.txt"
+  fi
+
   local cells
   cells=$(sed -n 's/^cells: //p' "$out/figures.txt")
   [ "$cells" -le "$cell_limit" ] \
@@ -190,58 +251,6 @@ if failures:
 EOF
 }
 
-# the synthesized netlist of a unit, started from X in icarus, must leave reset with every
-# control output known; unknown data outputs are counted in the log
-gate_check() {
-  local unit=$1
-  local top=sea_${unit}_syn
-  local out=$root/build/pnr/$unit
-  local netlist=$out/results/asap7/${top}_$corner/base/1_2_yosys.v
-  local cells=$platform/verilog/stdcell
-  [ -s "$netlist" ] || { echo "no synthesized netlist"; return 1; }
-  # the testbench holds every input low but the clock and rst_n, and checks the outputs in the
-  # last cycle of reset and the 32 cycles after it; control outputs are told apart by name
-  python3 - "$netlist" "$top" > "$out/gate_tb.v" <<'EOF' \
-    || { echo "no testbench from the netlist ports"; return 1; }
-import re, sys
-netlist, top = sys.argv[1], sys.argv[2]
-text = open(netlist).read()
-match = re.search(rf"^module {top}\s*\(.*?\);(.*?)^endmodule", text, re.M | re.S)
-if not match:
-    sys.exit(f"no module {top}")
-ports = re.findall(r"^\s*(input|output)\s*(\[\d+:\d+\])?\s*(\w+)\s*;", match.group(1), re.M)
-outputs = [(width, name) for kind, width, name in ports if kind == "output"]
-inputs = [(width, name) for kind, width, name in ports if kind == "input"]
-if not outputs or {"clk", "rst_n"} - {name for _, name in inputs}:
-    sys.exit("port list lacks outputs, clk or rst_n")
-control = re.compile(r"valid|ready|credit|irq|pready|pslverr|link_up|enable|start|write")
-lines = ["`timescale 1ns/1ps", "module gate_tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;",
-         "  integer cycle;", "  integer unknown = 0;", "  integer unknown_data = 0;"]
-lines += [f"  reg {width} {name} = 0;" for width, name in inputs if name not in ("clk", "rst_n")]
-lines += [f"  wire {width} {name};" for width, name in outputs]
-lines += [f"  {top} dut ("]
-lines += [",\n".join(f"    .{name}({name})" for _, name in inputs + outputs), "  );"]
-lines += ["  always #0.938 clk = ~clk;", "  initial begin", "    repeat (8) @(posedge clk);",
-          "    for (cycle = 0; cycle <= 32; cycle = cycle + 1) begin", "      @(negedge clk);"]
-for _, name in outputs:
-    kind, counter = ("control", "unknown") if control.search(name) else ("data", "unknown_data")
-    lines += [f"      if (^{name} === 1'bx) begin",
-              f"        $display(\"gate: cycle %0d {kind} output {name} = %b\", cycle, {name});",
-              f"        {counter} = {counter} + 1;", "      end"]
-controls = sum(1 for _, name in outputs if control.search(name))
-lines += ["      if (cycle == 0) rst_n = 1'b1;", "    end",
-          "    $display(\"gate: %0d unknown data output samples\", unknown_data);",
-          f"    if (unknown == 0) $display(\"gate: control outputs known, {controls} ports\");",
-          "    else $display(\"gate: %0d unknown control output samples\", unknown);", "    $finish;",
-          "  end", "endmodule"]
-print("\n".join(lines))
-EOF
-  iverilog -g2005 -o "$out/gate.vvp" -s gate_tb "$out/gate_tb.v" "$netlist" \
-    "$cells"/*RVT*.v "$cells/empty.v" > "$out/gate.log" 2>&1 \
-    || { echo "icarus compile, see $out/gate.log"; return 1; }
-  vvp -n "$out/gate.vvp" >> "$out/gate.log" 2>&1 || { echo "icarus run, see $out/gate.log"; return 1; }
-  grep -q '^gate: control outputs known' "$out/gate.log" || { echo "see $out/gate.log"; return 1; }
-}
 
 # one figure of a unit, slacks in ps to one decimal, or - where the run stopped before it
 figure() {
@@ -266,14 +275,10 @@ for unit in "${order[@]}"; do
     result=failed
   fi
 
-  # the reset check needs only the synthesized netlist, so it runs whatever the layout
-  if [ -s "build/pnr/$unit/results/asap7/sea_${unit}_syn_$corner/base/1_2_yosys.v" ]; then
-    if ! gate=$(gate_check "$unit" 2>&1 | tail -n 1; exit "${PIPESTATUS[0]}"); then
-      result=failed
-      reason+="${reason:+, }gate-level reset check failed: $gate"
-    else
-      reason+="${reason:+, }gate-level reset check passed"
-    fi
+  gate=$(sed -n 's/^gate: //p' "build/pnr/$unit/figures.txt" 2> /dev/null)
+  if [ -n "$gate" ]; then
+    reason+="${reason:+, }reset check $gate"
+    [ "$gate" = passed ] || result=failed
   fi
   if [ "$result" = failed ]; then
     failed+=("$unit")
