@@ -73,6 +73,8 @@ inputs = [(width, name) for kind, width, name in ports if kind == "input"]
 if not outputs or {"clk", "rst_n"} - {name for _, name in inputs}:
     sys.exit("port list lacks outputs, clk or rst_n")
 control = re.compile(r"valid|ready|credit|irq|pready|pslverr|link_up|enable|start|write")
+if not any(control.search(name) for _, name in outputs):
+    sys.exit("no control output")
 lines = ["`timescale 1ns/1ps", "module gate_tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;",
          "  integer cycle;", "  integer unknown = 0;", "  integer unknown_data = 0;"]
 lines += [f"  reg {width} {name} = 0;" for width, name in inputs if name not in ("clk", "rst_n")]
