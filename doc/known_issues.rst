@@ -101,9 +101,15 @@ Targets missed or not measured
        which get 40% of the cycle in a unit alone. Its run was stopped in
        detailed routing after 25 minutes on the shared machine, so its final
        WC and BC slack, DRC count and routing are not known. The registers
-       with ``sea_maint`` were then synthesized (8,530 cells) and passed the
-       reset check, and their layout had not reached global routing when this
-       entry was written. The host agent, the stride unit and the walker were
+       with ``sea_maint`` were then synthesized (8,530 cells), passed the
+       reset check and were placed without setup violation, and their flow
+       stopped in clock tree synthesis: 611 endpoints failed hold at WC, the
+       resizer reached its buffer limit after 1,853 hold buffers with −54.7 ps
+       left. The 20 ps minimum input delay is measured from the ideal clock,
+       while the unit's flops see the clock tree's insertion delay, so inputs
+       that reach flops through little logic fail hold. Unit port delays
+       referred to the clock arrival at the unit's flops would fix this and
+       have not been written. The host agent, the stride unit and the walker were
        not started. The port (47,690 cells) and the bank (122,966 cells) are
        past 40,000 cells at ``h_pnr``. No reduced size has been chosen and no
        wrapper exists, so ``make pnr`` fails on both. Units with many ports

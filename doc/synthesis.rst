@@ -426,9 +426,10 @@ placement, clock tree synthesis and global routing, and after 25 minutes it was
 still in its first detailed routing pass, with the machine shared by other
 jobs, so its final slack, DRC count and routed net count are not known. That
 run was then stopped, and
-``scripts/pnr.sh regs`` was started, which synthesized the registers and passed
-their reset check but did not reach global routing before these figures were
-written down. The host agent, the stride unit and the walker were not started.
+``scripts/pnr.sh regs`` was started. It synthesized the registers, which
+passed their reset check, and placed them with no setup violation, and it
+stopped in clock tree synthesis on hold (see below). The host agent, the stride
+unit and the walker were not started.
 The slack below comes from ``syn/pnr/check.tcl`` run on the crossbar's global
 routing database, with parasitics estimated from the global routes in place of
 the extracted ones. On that database the same script counts 13,848 signal nets
@@ -457,9 +458,9 @@ without detailed routes, as it must before detailed routing.
      - 8,530
      - 1,137.1
      - 40%
+     - no violation (placement)
      - not reached
-     - not reached
-     - not reached
+     - −54.7 at WC after 1,853 hold buffers (clock tree synthesis)
      - not reached
    * - ``sea_host_agent``
      - not run
@@ -496,6 +497,20 @@ cycle less the clock uncertainty for a path from pin to pin, and on a die sized
 for 5,918 pins those pins lie far apart. Inside ``sea_top`` the same paths run
 from the port's queue flops to the bank's pipeline flops.
 
+The registers fail hold once the clock tree is built. After clock tree
+synthesis 611 endpoints violated hold at WC, the worst by 169.1 ps at the first
+flop of the reset synchronizer, which ``rst_n`` drives directly. The resizer
+inserted 1,853 hold buffers, reached its buffer limit with the worst hold
+slack at −54.7 ps (the event counters' input flops, such as
+``u_pf_counters/dropped_incr``), and the flow stopped. The minimum input
+delay of 20 ps is measured from the ideal clock edge, while the capturing
+flops see the clock tree's insertion delay, so an input that reaches a flop
+through little logic fails hold by about that delay. At the top level the
+launching flop sits on the same tree. The port delays of a unit alone would
+have to be referred to the clock arrival at the unit's flops (for example with
+``set_input_delay -reference_pin``) or include that insertion delay. This has
+not been done.
+
 ``scripts/pnr.sh`` runs the reset check on a unit's synthesized netlist as
 soon as synthesis ends. In ``scripts/pnr.sh regs`` the netlist of
 ``sea_regs_syn`` (``sea_regs`` with ``sea_maint``) passed it. All of its 21
@@ -517,7 +532,8 @@ Not run
      - Reason
    * - ``make pnr`` to the end
      - started on the crossbar and the registers, and stopped before either
-       was routed (see Layout results). The host agent, stride unit and walker
+       was routed, the registers on hold in clock tree synthesis (see Layout
+       results). The host agent, stride unit and walker
        were not started, and the port and the bank have no wrapper or reduced
        size.
    * - Timing at the fast corner

@@ -129,7 +129,7 @@ figures a test checks make it fail below the target.
 | standard cells a port, default H build | at most 40,000 | 53,829 | `make synth` |
 | standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,703, 12,913, 5,744 | `make synth` |
 | standard cells, 64 KiB two-bank layout build | none given | 400,800 | `scripts/synth.sh h_pnr` |
-| place and route of the layout build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: the crossbar fails setup by 27.0 ps at WC after global routing, the registers were not placed, three units not run | `scripts/pnr.sh xbar regs host_agent pf_stride pf_walker` (`make pnr` on five units) |
+| place and route of the layout build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: the crossbar fails setup by 27.0 ps at WC after global routing, the registers fail hold by 54.7 ps in clock tree synthesis, three units not run | `scripts/pnr.sh xbar regs host_agent pf_stride pf_walker` and `scripts/pnr.sh regs` |
 
 The clock and the prefetch coverage are missed and the bank and port cell
 budgets are exceeded. The `make synth` figures predate the bank's maintenance,
