@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth synth-stride pnr mutants formal clean
+.PHONY: all lint test elab coverage model synth synth-stride pnr mutants formal clean
 
 all: lint elab test
 
@@ -13,6 +13,10 @@ test:
 
 elab:
 	scripts/elab.sh
+
+# reads the data that SEA_COVERAGE=1 make test leaves
+coverage:
+	scripts/coverage.sh
 
 model:
 	$(MAKE) -C model

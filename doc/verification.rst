@@ -87,8 +87,10 @@ Testbench
    * - watchdog
      - Fails a test when any AXI transaction, snoop, host request or flip
        outlives its bound, or when nothing completes for 20,000 cycles.
-   * - coverage collector
-     - Cover points below, as covergroups and SVA cover properties.
+   * - cover properties
+     - The cover points below, as named ``cover property`` statements in
+       bound modules of ``rtl/check`` (``sea_*_cover``), counted in
+       Verilator's coverage data.
 
 RTL assertions sit in bound checker modules and stay on in every test. Every
 random test runs on fixed seeds, from a random initial state
@@ -779,46 +781,111 @@ reset value 4 would refuse every prefetch and probe.
 Cover points
 ------------
 
-The coverage collector is not yet written, so these points are not collected
-yet.
+Cover points are ``cover property`` statements in the modules
+``rtl/check/sea_*_cover.sv``, which ``rtl/check/sea_cover_binds.sv`` binds
+into the design. Covergroups are not used, because Verilator's
+``get_coverage()`` returns 0. ``make coverage`` reads each point's count from
+the merged coverage data and reports it hit or missed. A point counts as hit
+when any instance in any test of any corner hits it. The first table lists the
+points that are collected, the second the points of the plan that are not yet
+written as cover properties.
 
-.. list-table::
+.. list-table:: Collected cover points
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Group
+     - Module
+     - Points
+   * - ports
+     - ``sea_top_cover``
+     - fetch-add, swap and compare-swap on 32 and 64 bits, a walker hint,
+       SLVERR and DECERR on B and on R
+   * - link
+     - ``sea_top_cover``
+     - every device request (RdShared, RdOwn, Upgrade, DirtyEvict, WbClean,
+       BiasAcquire, LinkReset), every host response (GrantS, GrantE, GrantM
+       with and without data, Retry, WbAck, BiasGrant, LinkResetAck), SnpInv
+       and SnpShared with and without GrantPending, every snoop answer, each
+       kind of device data beat, poisoned beats in each direction, HostRd,
+       HostWr, HostRdData, HostWrAck and BiasGrantAck, the interrupt
+   * - line states
+     - ``sea_bank_cover``
+     - every change of the device state table: I to S, E and M, S to M and I,
+       E to M, S and I, M to E, S and I, from the tag writes of each way (a
+       write of another line into a valid way counts as an eviction and an
+       install)
+   * - snoops
+     - ``sea_bank_decide_cover``, ``sea_fill_buf_cover``,
+       ``sea_bank_data_cover``
+     - a GrantPending snoop held in its MSHR (snoop before grant), a
+       GrantPending snoop answered at once, a snoop waiting for a granted fill,
+       a parked snoop released by Retry and answered after its grant, SnpInv
+       and SnpShared answered by a victim entry, SnpInv taking the shared copy
+       of an Upgrade
+   * - bank
+     - ``sea_bank_cover``, ``sea_bank_data_cover``, ``sea_mshr_cover``
+     - prefetch miss, walker probe miss on device memory, read-modify-write,
+       Upgrade copy, Retry re-issue, every MSHR of a bank busy
+   * - errors
+     - ``sea_bank_data_cover``, ``sea_err_log_cover``
+     - double-bit error on a dirty victim, on a clean victim, under a request
+       to a dirty line, on a clean line (refetch) and under a snoop, scrub of a
+       single-bit error, hit on a poisoned line, every error type reported,
+       log overflow
+   * - bias (D)
+     - ``sea_bias_flip_cover``, ``sea_mshr_cover``
+     - software flip to host and to device bias, host-triggered flip, a flip
+       of a page the other context holds (each context), table read error in
+       a flip, a flip meeting a sent miss of its page, a flip holding an unsent
+       miss
+   * - prefetch
+     - ``sea_pf_stride_cover``, ``sea_pf_walker_cover``,
+       ``sea_pf_walk_cover``
+     - every engine state from SD to HC6, affinity rebase (AFD to HC1),
+       confidence lowered from HC2, HC4 or HC6, walker null and unmapped
+       pointers, dropped and poisoned probe answers, dropped hint, walk ended
+       by timeout, by completion and by a new hint, frontier overflow
+   * - maintenance and reset
+     - ``sea_maint_cover``, ``sea_bank_cover``, ``sea_top_cover``
+     - clean, invalidate and clean-invalidate by range and by set and way, a
+       refused command, reset during the sweep, during the link reset and
+       under AXI traffic, a read and a write accepted in the first cycle a
+       port is ready after reset
+
+.. list-table:: Planned cover points not yet collected
    :header-rows: 1
    :widths: 24 76
 
    * - Group
      - Points
    * - ports
-     - every burst type, size and length class, narrow, unaligned, line-crossing
-       bursts, merge taken and refused, every opcode, each atomic operation,
-       width and outcome, R before B and B before R, each error response, full
-       per-bank queue, full reorder buffer
+     - burst types, sizes and length classes, narrow, unaligned and
+       line-crossing bursts, merge taken and refused, compare-swap outcome, R
+       before B and B before R, full per-bank queue, full reorder buffer
    * - bank
-     - hit in each state, miss with clean, dirty and no victim, secondary miss,
-       tag ECC replay with a younger same-line request, S3 reject for no MSHR,
-       no wait entry and no victim entry, read-modify-write hold, victim bar by
-       a read-modify-write and by a scrub, fill blocking the data array, PLRU
-       with every way but one reserved, arbitration share in force
+     - hit in each state, miss with clean, dirty and no victim, secondary
+       miss, tag ECC replay with a younger same-line request, S3 reject for no
+       MSHR, no wait entry and no victim entry, read-modify-write hold, victim
+       bar by a read-modify-write and by a scrub, fill blocking the data array,
+       PLRU with every way but one reserved, arbitration share in force
    * - link
-     - each message type in each direction, zero credits on each channel, every
-       snoop credit in use, held snoop released by grant and by Retry,
-       GrantPending answered at once for a gen mismatch and for a sent-less
-       MSHR, snoop on each line state and on each victim entry kind, Upgrade
-       granted with data, poisoned beats each way, gen wrap
+     - zero credits on each channel, every snoop credit in use, GrantPending
+       answered at once split by gen mismatch and by unsent MSHR, snoop on
+       each line state, gen wrap
    * - errors
-     - every error type logged, overflow, counter saturation, injection into
-       each target with single, double and both-copy flips
+     - counter saturation, injection into each target with single, double and
+       both-copy flips
    * - bias (D)
-     - flip each way from APB, host-triggered flip, flip with misses outstanding,
-       HostRd and HostWr during a flip to device bias, parked host request,
-       victim write cancelled and HostWr held, bias cache miss and eviction
+     - which bias a flip's outstanding miss is sent under (the MSHR points do
+       not tell a flip to host bias from one to device bias), HostRd and
+       HostWr during a flip to device bias, parked host request, victim write
+       cancelled and HostWr held, bias cache miss and eviction
    * - prefetch
-     - every stride engine state and transition, density replacement, affinity
-       rebase, prefetch dropped for reserve and window, walker stop on null,
-       unmapped pointer, new hint and timeout, hint queue full
-   * - maintenance and reset
-     - each operation by range and by set/way, refused command, reset during
-       sweep, during link reset and under traffic, access in the first cycle
+     - a walker pointer into a host-bias page (the probe point counts any
+       device memory probe miss, whichever its bias), every engine
+       transition, density replacement, prefetch dropped for reserve and
+       window, hint queue full
 
 Protocol models
 ---------------

@@ -96,8 +96,16 @@ if [ -f rtl/sea_check.f ] && ! grep -q "sea_check.f" "$filelist"; then
   checkers=(-f rtl/sea_check.f)
 fi
 
-build=${TOP_BUILD_ROOT:-build/dv_top}/$corner
-mkdir -p "$build"
+# SEA_COVERAGE=1 builds with line, branch and cover-property counters in a build folder of its own,
+# and each run leaves its data file in coverage/ there for make coverage
+coverage=()
+build_root=build/dv_top
+if [ -n "${SEA_COVERAGE:-}" ]; then
+  coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+  build_root=build/dv_top_cov
+fi
+build=${TOP_BUILD_ROOT:-$build_root}/$corner
+mkdir -p "$build/coverage"
 # the largest corner builds last in a parallel make test, when the other corners have freed cores
 default_jobs=2
 [ "$corner" = h_large ] && default_jobs=4
@@ -123,7 +131,7 @@ elif ! verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique \
     --timescale 1ns/1ps --top-module sea_tb_top --build-jobs 2 \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
-    "${params[@]}" \
+    "${params[@]}" "${coverage[@]}" \
     +incdir+dv/tb +incdir+dv/tb/host +incdir+dv/tb/devmem +incdir+dv/tests \
     -f "$filelist" "${checkers[@]}" \
     dv/tb/sea_tb_report_pkg.sv dv/tb/sea_link_tb_if.sv dv/tb/host/sea_host_tb_pkg.sv \
@@ -134,6 +142,9 @@ elif ! verilator --binary --timing --assert -Wno-fatal \
   grep -E "%Error" "$build/build.log" | head -20
   echo "top-$corner: build failed, see $build/build.log"
   build_failed=1
+else
+  # data of an older binary would count lines that may have changed since
+  rm -f "$build"/coverage/*.dat
 fi
 if [ "$build_failed" -ne 0 ]; then
   failed=0
@@ -160,8 +171,10 @@ run_one() {
   [ "$seed" = "$entry" ] && seed=1
   local log=$build/$test.$seed.log
   local started=$SECONDS
+  rm -f "$build/coverage/$test.$seed.dat"
   timeout "$limit" "$build/obj/Vsea_tb_top" +TEST="$test" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+"$rand_reset" > "$log" 2>&1
+    +verilator+seed+"$seed" +verilator+rand+reset+"$rand_reset" \
+    +verilator+coverage+file+"$build/coverage/$test.$seed.dat" > "$log" 2>&1
   local code=$?
   local verdict
   if [ $code -eq 124 ]; then

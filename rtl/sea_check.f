@@ -19,3 +19,16 @@ rtl/check/sea_devmem_host_checker.sv
 rtl/check/sea_bias_checker.sv
 rtl/check/sea_bias_flip_checker.sv
 rtl/check/sea_devmem_binds.sv
+rtl/check/sea_top_cover.sv
+rtl/check/sea_bank_cover.sv
+rtl/check/sea_bank_decide_cover.sv
+rtl/check/sea_bank_data_cover.sv
+rtl/check/sea_fill_buf_cover.sv
+rtl/check/sea_mshr_cover.sv
+rtl/check/sea_maint_cover.sv
+rtl/check/sea_err_log_cover.sv
+rtl/check/sea_bias_flip_cover.sv
+rtl/check/sea_pf_stride_cover.sv
+rtl/check/sea_pf_walk_cover.sv
+rtl/check/sea_pf_walker_cover.sv
+rtl/check/sea_cover_binds.sv

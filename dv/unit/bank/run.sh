@@ -9,6 +9,13 @@ bench=dv/unit/bank
 build=build/vbank
 mkdir -p "$build"
 
+# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
+# coverage/ for make coverage
+coverage=()
+[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+mkdir -p "$build/coverage"
+rm -f "$build"/coverage/*.dat
+
 passed=0
 failed=0
 known=0
@@ -95,7 +102,7 @@ for corner in small default m8; do
   dir=$build/$corner
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-    --top-module sea_bank_tb ${corners[$corner]} -I"$bench" --Mdir "$dir" -o sea_bank_tb \
+    "${coverage[@]}" --top-module sea_bank_tb ${corners[$corner]} -I"$bench" --Mdir "$dir" -o sea_bank_tb \
     "${sources[@]}" > "$build/build_$corner.log" 2>&1; then
     failed=$((failed + 1))
     echo "FAIL $corner build"
@@ -116,6 +123,7 @@ for corner in small default m8; do
     done
     log=$build/${corner}_${test}_$seed.log
     timeout 1200 "$dir/sea_bank_tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
+      +verilator+coverage+file+"$build/coverage/${corner}_${test}_$seed.dat" \
       +verilator+rand+reset+2 "${extra[@]}" > "$log" 2>&1
     status=$?
     if [ $status -eq 0 ] && grep -q "^RESULT $test PASS" "$log"; then
@@ -130,12 +138,13 @@ done
 # the operation arbiter alone, three sequencers into one bank model
 dir=$build/op_arb
 if verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-  --top-module sea_bank_op_arb_tb --Mdir "$dir" -o sea_bank_op_arb_tb rtl/pkg/sea_pkg.sv \
+  "${coverage[@]}" --top-module sea_bank_op_arb_tb --Mdir "$dir" -o sea_bank_op_arb_tb rtl/pkg/sea_pkg.sv \
   rtl/if/sea_bank_op_if.sv rtl/common/sea_rr_arb.sv rtl/bank/sea_bank_op_arb.sv \
   "$bench/sea_bank_op_arb_tb.sv" > "$build/build_op_arb.log" 2>&1; then
   for seed in 1 2 3; do
     log=$build/op_arb_$seed.log
-    timeout 300 "$dir/sea_bank_op_arb_tb" +seed="$seed" > "$log" 2>&1
+    timeout 300 "$dir/sea_bank_op_arb_tb" +seed="$seed" \
+      +verilator+coverage+file+"$build/coverage/op_arb_$seed.dat" > "$log" 2>&1
     if grep -q "^RESULT op_arb PASS" "$log"; then
       record PASS arb "op_arb:$seed"
     else

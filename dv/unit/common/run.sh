@@ -7,6 +7,13 @@ build=$root/build/common
 cd "$root" || exit 1
 mkdir -p "$build"
 
+# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
+# coverage/ for make coverage
+coverage=()
+[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+mkdir -p "$build/coverage"
+rm -f "$build"/coverage/*.dat
+
 passed=0
 failed=0
 
@@ -122,12 +129,12 @@ simulate() {
   shift 2
   local dir=$build/$name
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-lint -Wno-style \
-    --Mdir "$dir" --top-module "$top" -o "$top" "$@" > "$build/build_$name.log" 2>&1; then
+    "${coverage[@]}" --Mdir "$dir" --top-module "$top" -o "$top" "$@" > "$build/build_$name.log" 2>&1; then
     fail "build_$name"
     grep -E '%Error' "$build/build_$name.log" | head -5
     return
   fi
-  "$dir/$top" > "$build/run_$name.log" 2>&1
+  "$dir/$top" +verilator+coverage+file+"$build/coverage/$name.dat" > "$build/run_$name.log" 2>&1
   local status=$?
   while read -r _ test result; do
     if [ "$result" = PASS ]; then

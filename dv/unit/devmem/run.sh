@@ -5,6 +5,13 @@ cd "$(dirname "$0")/../../.."
 
 out=build/devmem
 mkdir -p "$out"
+
+# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
+# coverage/ for make coverage
+coverage=()
+[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+mkdir -p "$out/coverage"
+rm -f "$out"/coverage/*.dat
 passed=0
 failed=0
 
@@ -69,7 +76,7 @@ done
 for banks in 4 1 8; do
   dir="$out/banks$banks"
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint \
-      -Wno-style --x-assign unique --x-initial unique --timescale 1ns/1ps \
+      -Wno-style --x-assign unique --x-initial unique --timescale 1ns/1ps "${coverage[@]}" \
       --top-module sea_devmem_tb -GBANKS="$banks" \
       -GSEED=$((banks * 11 + 3)) -Idv/unit/devmem --Mdir "$dir" -o tb \
       "${common[@]}" "${units[@]}" "${checkers[@]}" "${bench[@]}" > "$dir.build.txt" 2>&1; then
@@ -80,12 +87,14 @@ for banks in 4 1 8; do
   fi
   # state that reset does not clear starts random
   timeout 600 "$dir/tb" +verilator+rand+reset+2 +verilator+seed+$((banks + 5)) \
+    +verilator+coverage+file+"$out/coverage/banks$banks.dat" \
     > "$dir.run.txt" 2>&1
   code=$?
   # more seeds of the random test at the default bank count
   if [ "$banks" -eq 4 ] && [ "$code" -eq 0 ]; then
     for seed in 101 202 303; do
       timeout 600 "$dir/tb" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed \
+        +verilator+coverage+file+"$out/coverage/banks${banks}_seed$seed.dat" \
         +test=random > "$dir.seed$seed.txt" 2>&1
       extra=$?
       grep -E "^(TEST|ERROR)" "$dir.seed$seed.txt" | sed "s/^/banks $banks seed $seed: /"

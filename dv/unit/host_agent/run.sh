@@ -5,6 +5,13 @@ cd "$(dirname "$0")/../../.."
 
 out=build/agent/host_agent
 mkdir -p "$out"
+
+# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
+# coverage/ for make coverage
+coverage=()
+[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+mkdir -p "$out/coverage"
+rm -f "$out"/coverage/*.dat
 passed=0
 failed=0
 
@@ -13,7 +20,7 @@ for build in 4:0 1:0 8:0 4:1 1:1 8:1; do
   device_mem=${build#*:}
   dir="$out/banks${banks}_dm$device_mem"
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-MULTIDRIVEN \
-      --top-module tb_host_agent -GBANKS="$banks" -GDEVICE_MEM="$device_mem" \
+      "${coverage[@]}" --top-module tb_host_agent -GBANKS="$banks" -GDEVICE_MEM="$device_mem" \
       -GSEED=$((banks * 7 + device_mem * 3 + 1)) \
       -Idv/unit/host_agent --Mdir "$dir" -o tb \
       rtl/pkg/sea_pkg.sv rtl/if/sea_lreq_if.sv rtl/if/sea_lrsp_if.sv rtl/if/sea_snp_if.sv \
@@ -28,7 +35,8 @@ for build in 4:0 1:0 8:0 4:1 1:1 8:1; do
     failed=$((failed + 1))
     continue
   fi
-  "$dir/tb" > "$dir.run.txt" 2>&1
+  "$dir/tb" +verilator+coverage+file+"$out/coverage/banks${banks}_dm$device_mem.dat" \
+    > "$dir.run.txt" 2>&1
   code=$?
   grep -E "^(PASS|FAIL)" "$dir.run.txt" | sed "s/^/banks $banks device_mem $device_mem: /"
   summary=$(grep -E "^host_agent: [0-9]+ passed, [0-9]+ failed" "$dir.run.txt" | tail -1)

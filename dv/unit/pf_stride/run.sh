@@ -8,6 +8,13 @@ bench=dv/unit/pf_stride
 build=build/pf_stride
 mkdir -p "$build"
 
+# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
+# coverage/ for make coverage
+coverage=()
+[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+mkdir -p "$build/coverage"
+rm -f "$build"/coverage/*.dat
+
 passed=0
 failed=0
 known=0
@@ -86,6 +93,7 @@ for corner in small default large; do
   dir=$build/$corner
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+    "${coverage[@]}" \
     --top-module sea_pf_stride_tb ${corners[$corner]} -I"$bench" --Mdir "$dir" -o tb \
     "${rtl[@]}" "${checkers[@]}" "${bench_files[@]}" > "$build/build_$corner.log" 2>&1; then
     record FAIL build "$corner"
@@ -98,7 +106,8 @@ for corner in small default large; do
     IFS=: read -r test seed <<< "$entry"
     [ -z "$seed" ] && seed=$index
     log=$build/${corner}_${test}_$seed.log
-    timeout 600 "$dir/tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" > "$log" 2>&1
+    timeout 600 "$dir/tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
+      +verilator+coverage+file+"$build/coverage/${corner}_${test}_$seed.dat" > "$log" 2>&1
     status=$?
     if [ $status -eq 0 ] && grep -q "^RESULT $test PASS" "$log"; then
       record PASS "$entry" "$corner"

@@ -8,6 +8,13 @@ bench=dv/unit/port
 build=build/vport
 mkdir -p "$build"
 
+# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
+# coverage/ for make coverage
+coverage=()
+[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+mkdir -p "$build/coverage"
+rm -f "$build"/coverage/*.dat
+
 passed=0
 failed=0
 known=0
@@ -55,7 +62,7 @@ record() {
 }
 
 if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-  --Mdir "$build/obj" --top-module sea_port_tb -o sea_port_tb "${sources[@]}" \
+  "${coverage[@]}" --Mdir "$build/obj" --top-module sea_port_tb -o sea_port_tb "${sources[@]}" \
   > "$build/build.log" 2>&1; then
   grep -E '%Error' "$build/build.log" | head -10
   echo "FAIL build"
@@ -68,7 +75,8 @@ for entry in "${tests[@]}"; do
   seed=1
   [ "$entry" != "$test" ] && seed=${entry#*:}
   log=$build/$(echo "$entry" | tr ':' '_').log
-  if timeout 600 "$build/obj/sea_port_tb" +test="$test" +seed="$seed" > "$log" 2>&1 &&
+  if timeout 600 "$build/obj/sea_port_tb" +test="$test" +seed="$seed" \
+    +verilator+coverage+file+"$build/coverage/${test}_$seed.dat" > "$log" 2>&1 &&
     grep -q "^TEST $test PASS" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
     record PASS "$entry"
   else

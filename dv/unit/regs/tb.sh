@@ -14,14 +14,15 @@ regs_tb() {
   shift 3
   local dir=$build/$name
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-    +incdir+dv/tb +incdir+dv/unit/regs +incdir+dv/unit/maint --Mdir "$dir" \
+    +incdir+dv/tb +incdir+dv/unit/regs +incdir+dv/unit/maint --Mdir "$dir" "${coverage[@]}" \
     --top-module sea_regs_tb -o sea_regs_tb "$@" "${regs_tb_sources[@]}" \
     > "$build/build_$name.log" 2>&1; then
     fail "build_$name"
     grep -E '%Error' "$build/build_$name.log" | head -5
     return
   fi
-  timeout 600 "$dir/sea_regs_tb" +TESTS="$prefix" +SEED=1 > "$build/run_$name.log" 2>&1
+  timeout 600 "$dir/sea_regs_tb" +TESTS="$prefix" +SEED=1 \
+    +verilator+coverage+file+"$build/coverage/$name.dat" > "$build/run_$name.log" 2>&1
   local status=$?
   while read -r _ test result _; do
     if [ "$result" = PASS ]; then
