@@ -907,7 +907,7 @@ the target. Each harness drives the cell's inputs freely, starts in reset and
 instantiates the cell with its bound checker, so the properties proved are the
 checker's own assertions that every simulation runs. Yosys reads only clocked
 assertions of one expression, so the checkers write each property that way over
-helper state. ``make formal`` is not in CI yet.
+helper state. CI runs ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -948,9 +948,43 @@ the bank, the snoop hold rule and bound, and the host agent's link reset rule.
 Coverage
 --------
 
-``make coverage`` reruns the test list with line, branch and user coverage and
-fails below 90% of lines or branches, or when a cover point is missed. Every
-exclusion is listed with its reason.
+Coverage is collected by the test runs themselves. With ``SEA_COVERAGE=1``,
+``make test`` builds every top-level corner and unit testbench with
+Verilator's ``--coverage-line`` and ``--coverage-user``, and each run writes
+its own data file into ``coverage/`` of its build folder. The top-level
+corners build into ``build/dv_top_cov`` for this, apart from the plain builds.
+``make coverage`` merges these files with ``verilator_coverage``, writes
+annotated sources to ``build/coverage/annotated`` and reports per unit (folder
+of ``rtl/``) and in total. CI runs ``SEA_COVERAGE=1 make test`` and then
+``make coverage``.
+
+A line is a source line that carries at least one Verilator line or branch
+point, and it is covered when any of them ran. Branches are the if and else
+arms and ``?:`` arms that Verilator reports as branch points, and the case
+items and else-if arms it reports as line points. Continuous assignments carry
+no point, so a unit of assignments alone shows no figure. A point counts as
+covered when any instance of it ran in any test of any corner or unit
+testbench. The bound checkers of ``rtl/check`` and the testbenches are not
+part of the RTL figure. They and every other exclusion are listed, each with
+its reason, in ``dv/coverage/sea_coverage.vlt``, which the instrumented builds
+read. Their cover properties are still counted.
+
+``make coverage`` fails when a data folder of a runner is empty, when a data
+file cannot be read or a line of the merged data is not understood, when an
+exclusion has no reason, when the lines or the branches are below 90%, or when
+a cover point is missed. A run that stops on an error or a time-out writes no
+data, and the report names each such top-level run.
+
+Measured side by side on the loaded machine, the build of ``h_small`` and nine
+of its tests took 11% more CPU time instrumented than plain (152 s against
+138 s), and ``rnd_stress`` seed 1 alone ran 9% longer (7.0 s against 6.5 s).
+The port unit testbench, build and 18 tests, took 112 s of CPU time
+instrumented against 61 s plain, measured one after the other.
+
+Results
+~~~~~~~
+
+RESULTS_TABLE
 
 Mutants
 -------

@@ -3,7 +3,8 @@ module sea_bank_cover
   import sea_bank_pkg::*;
 #(
     parameter int unsigned WAYS  = 8,
-    parameter int unsigned SET_W = 8
+    parameter int unsigned SET_W = 8,
+    parameter int unsigned FILLS = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +22,13 @@ module sea_bank_cover
     input req_op_e  s3_req_op,
     input op_kind_e s3_kind,
     input logic     alloc_device,
+
+    // bias answers for misses, and the prefetch source of each fill entry
+    input logic                  bias_answer,
+    input logic                  bias_answer_device,
+    input logic [FILL_IDX_W-1:0] bias_answer_fill,
+    input logic [     FILLS-1:0] fill_prefetch,
+    input logic [     FILLS-1:0] fill_pf_src,
 
     input logic sweep_done
 );
@@ -94,6 +102,24 @@ module sea_bank_cover
   cover property (@(posedge clk) disable iff (!rst_n) change[pair(MESI_E, MESI_S)]);
   c_mesi_m_to_s :
   cover property (@(posedge clk) disable iff (!rst_n) change[pair(MESI_M, MESI_S)]);
+
+  logic walker_probe_answered;
+
+  always_comb begin
+    walker_probe_answered = 1'b0;
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      if (bias_answer_fill == FILL_IDX_W'(f) && fill_prefetch[f] && fill_pf_src[f] == PF_SRC_WALKER)
+      begin
+        walker_probe_answered = bias_answer;
+      end
+    end
+  end
+
+  // a walker pointer into a host-bias page goes through the home
+  c_walker_probe_host_bias :
+  cover property (@(posedge clk) disable iff (!rst_n) walker_probe_answered && !bias_answer_device);
+  c_walker_probe_device_bias :
+  cover property (@(posedge clk) disable iff (!rst_n) walker_probe_answered && bias_answer_device);
 
   // a walker probe that misses on device memory
   c_probe_miss_device_memory :

@@ -40,7 +40,8 @@ bind sea_top sea_top_cover #(
 
 bind sea_bank sea_bank_cover #(
     .WAYS (WAYS),
-    .SET_W(SET_W)
+    .SET_W(SET_W),
+    .FILLS(FILLS)
 ) u_cover (
     .clk(clk),
     .rst_n(rst_n),
@@ -54,6 +55,11 @@ bind sea_bank sea_bank_cover #(
     .s3_req_op(s3_op.req.op),
     .s3_kind(s3_op.kind),
     .alloc_device(alloc_device),
+    .bias_answer(u_mshr.answer_hit),
+    .bias_answer_device(u_mshr.answer_device),
+    .bias_answer_fill(u_mshr.fill_q[u_mshr.answer_index]),
+    .fill_prefetch(fill_prefetch),
+    .fill_pf_src(fill_pf_src),
     .sweep_done(sweep_done)
 );
 

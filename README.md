@@ -87,13 +87,17 @@ The test command is
 default and largest corners. `make elab` reads the design into Yosys and fails on
 a latch, a combinational loop, or an undriven or multiply driven net. `make test`
 runs the unit testbenches and the top-level tests on fixed seeds at every corner.
-`make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` one
-at a time to copies of the tree and runs the test named for each. `make model`
-runs the rumur models, `make formal` runs the SymbiYosys proofs, `make synth`
-synthesizes the default H build and times it at the slow corner, `make
-synth-stride` does the same for the stride unit alone at 32 engines, and `make
-pnr` takes the 64 KiB two-bank build through the OpenROAD flow. These do not run
-in CI.
+With `SEA_COVERAGE=1` the tests are built with Verilator's line, branch and
+cover-property counters, and `make coverage` then merges their data and reports
+the RTL's line and branch coverage per unit and every cover point. `make formal`
+runs the SymbiYosys proofs. `make mutants` applies the deliberate test bugs of
+`dv/mutants/mutants.tsv` one at a time to copies of the tree and runs the test
+named for each. CI (`.ci/run`) runs `make lint`, `make elab`,
+`SEA_COVERAGE=1 make test`, `make coverage`, `make formal` and `make mutants`.
+`make model` runs the rumur models, `make synth` synthesizes the default H build
+and times it at the slow corner, `make synth-stride` does the same for the
+stride unit alone at 32 engines, and `make pnr` takes the 64 KiB two-bank build
+through the OpenROAD flow. These do not run in CI.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (installed by
 `make model`), and the OpenROAD flow for `make synth`.
