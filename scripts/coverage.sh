@@ -88,14 +88,19 @@ with open(path) as data:
             label = fields["h"].rsplit(".", 1)[-1]
             covers[(name, label)] += count
         elif name.startswith("rtl/") and not name.startswith("rtl/check/"):
-            points[(name, int(fields["l"]), fields["n"], fields["t"], fields["o"])] += count
+            spans = fields.get("S", fields["l"])
+            points[(name, int(fields["l"]), fields["n"], fields["t"], fields["o"], spans)] += count
 
-# a line counts when any point on it ran; branches are if, else and ?: arms and case items
+# a line counts when any point whose statements span it ran, as in verilator_coverage's
+# annotation; branches are if, else and ?: arms and case items
 lines = collections.defaultdict(int)
 units = collections.defaultdict(lambda: [0, 0, 0, 0])
-for (name, line, _, kind, comment), count in points.items():
+for (name, _, _, kind, comment, spans), count in points.items():
     unit = name.split("/")[1]
-    lines[(unit, name, line)] += count
+    for span in spans.split(","):
+        first, _, last = span.partition("-")
+        for line in range(int(first), int(last or first) + 1):
+            lines[(unit, name, line)] += count
     if kind == "branch" or comment in ("if", "else", "elsif", "case"):
         units[unit][2] += 1
         units[unit][3] += count > 0
