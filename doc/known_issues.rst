@@ -107,18 +107,38 @@ Targets missed or not measured
        for the unit, so a top-level ``scripts/synth.sh h_large`` would stop on
        it once the unit is instantiated.
    * - CI time
-     - ``.ci/run`` (lint, elab, test, mutants) took 12 minutes 40 seconds on a
-       clean clone on this eight-core machine with six build corners, above
-       the ten-minute aim. ``make test`` now builds nine corners and runs more
-       tests. On a clean clone of this tree lint and elab took about four
-       minutes and the nine corner builds about ten, and the whole run has not
-       been timed.
+     - Not measured to the end. ``.ci/run`` now runs ``make lint``, ``make
+       elab``, ``SEA_COVERAGE=1 make test``, ``make coverage``, ``make formal``
+       and ``make mutants``, against the half-hour aim. Two runs on clean
+       clones were made while other builds, syntheses and a layout kept the
+       load of this eight-core machine between 30 and 60 and its memory full.
+       In the first, ``make lint`` took 550 s and ``make elab`` 129 s, and
+       ``make test`` had built no top-level corner after 28 minutes when the
+       run was stopped. In the second, ``make lint`` took 228 s and ``make
+       elab`` had not finished after 29 minutes, its yosys waiting for memory,
+       when that run was stopped too.
+       Earlier, on a less loaded machine, lint, elab, test and mutants took 12
+       minutes 40 seconds with six corners, and ``scripts/mutants.py run --ci
+       --jobs 2`` alone 826 s. ``make formal`` takes 8 s. ``make test`` starts
+       every runner at once, so its time depends on the memory and cores left.
    * - ``make coverage``
-     - Not written. Line, branch and cover-point coverage is not measured.
+     - Written and in CI, but not yet run over a whole ``SEA_COVERAGE=1 make
+       test``, which the loaded machine did not finish. Over the runners that
+       finished (every ``h_small`` test, and the register, host agent and port
+       testbenches) the report gives 98.5% of lines and 96.0% of branches, and
+       101 of 120 cover points hit (``doc/verification.rst``, section
+       Coverage). The D build, the device memory unit and the other corners and
+       unit testbenches are not in that figure. Of the missed points, twelve
+       need a D build, and ``c_mesi_s_to_m``, ``c_dbe_clean_victim``,
+       ``c_err_decode``, ``c_engine_confidence_lowered``,
+       ``c_walk_frontier_overflow``, ``c_walker_probe_poisoned`` and
+       ``c_reset_during_link_reset`` were missed at ``h_small``. ``make
+       coverage`` fails on any missed point, so CI fails until every point is
+       hit, and it fails too if a runner leaves no data.
    * - ``make formal``
      - Runs six unbounded SymbiYosys proofs of the credit counter, the FIFO and
-       the round-robin arbiter with their bound checkers, and all six pass. It
-       is not in CI. Per-ID order in the port, single entries per line,
+       the round-robin arbiter with their bound checkers, and all six pass (8 s
+       on this machine). CI runs it. Per-ID order in the port, single entries per line,
        same-line order and the snoop rule in the bank, and the host agent's
        link reset rule are not proved.
    * - ``make mutants``
@@ -201,7 +221,10 @@ Planned tests not written
 Every test the verification plan (``doc/verification.rst``) names exists.
 ``dir_walker_bounds`` does not yet drive a pointer into a host-bias page (D
 build).
-The coverage collector is not written, so no cover point is collected.
+No top-level test drives a walker pointer into a host-bias page, so the cover
+point ``c_walker_probe_host_bias`` has no test. The test lists of
+``dv/run_top.sh`` run no prefetch test in the D build, where that case can
+arise.
 
 Known weaknesses
 ----------------
@@ -391,6 +414,26 @@ Known weaknesses
        one report a cycle and drops reports beyond its four entries, so a home
        that sends a stray response and a stray beat in every cycle loses
        reports. Found by reasoning, not tested.
+   * - coverage figures
+     - Verilator's line coverage counts the statements of procedural blocks
+       and the decision arms, not continuous assignments or the terms of a
+       condition, so a unit built of assignments alone has no figure and the
+       branch figure says nothing of expression terms. A point counts as
+       covered when any instance ran it in any corner, so one bank or one
+       corner can cover a line for all. A run that stops on an error, an
+       assertion or a time-out writes no data, so a known failure such as
+       ``rnd_bias`` adds nothing. ``make coverage`` needs the data of every
+       runner of ``make test``, so it fails after a partial run.
+   * - cover point precision
+     - The line-state points follow the tag writes of each way, so a write of
+       another line into a valid way counts as an eviction and an install, and
+       an Upgrade counts S to M across the fill buffer, where the way holds
+       nothing meanwhile. ``c_probe_miss_device_memory`` counts a walker probe
+       miss on device memory whatever its bias, and the flip points of the
+       MSHRs do not tell the flip's direction. ``c_walker_hint_dropped``
+       counts hints dropped for a full queue and malformed hints together.
+       Cover points are bound only in the top-level build, so the unit
+       testbenches add to the line and branch figures but hit no point.
    * - protocol models
      - The message model leaves out credits, LinkReset, poison and timing; the
        pipeline model runs with at most two requests in flight. Progress is

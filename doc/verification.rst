@@ -958,8 +958,9 @@ annotated sources to ``build/coverage/annotated`` and reports per unit (folder
 of ``rtl/``) and in total. CI runs ``SEA_COVERAGE=1 make test`` and then
 ``make coverage``.
 
-A line is a source line that carries at least one Verilator line or branch
-point, and it is covered when any of them ran. Branches are the if and else
+A line is a source line within the statements of a Verilator line or branch
+point, the lines that ``verilator_coverage --annotate`` marks, and it is
+covered when any such point ran. Branches are the if and else
 arms and ``?:`` arms that Verilator reports as branch points, and the case
 items and else-if arms it reports as line points. Continuous assignments carry
 no point, so a unit of assignments alone shows no figure. A point counts as
@@ -984,7 +985,67 @@ instrumented against 61 s plain, measured one after the other.
 Results
 ~~~~~~~
 
-RESULTS_TABLE
+``SEA_COVERAGE=1 make test`` has not been run to the end, because the
+machine was too loaded (see the CI time entry of the known issues), so ``make
+coverage`` itself, which needs every runner's data, has not produced a figure.
+The figures below come from the merge and report of ``scripts/coverage.sh``
+run over the data of the runners that finished: every ``h_small`` test of
+``dv/run_top.sh`` (62 runs), the register testbench (three builds), the host
+agent testbench (six builds) and the port testbench (18 runs). The bank,
+common-cell, stride, walker, maintenance and device memory testbenches and
+the other eight corners are not included, and no D build ran, so the device
+memory unit (``rtl/devmem``) and the D-build paths of the other units have
+no figure. The ``h_small`` binary predates the Upgrade handling of the
+line-state points and the two walker bias points, so ``c_mesi_s_to_m`` below
+is counted without it and those two points were not in the data.
+
+.. list-table:: Line and branch coverage of a partial run (``scripts/coverage.sh`` report)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - bank
+     - 1,933 of 1,980 (97.6%)
+     - 872 of 923 (94.5%)
+   * - common
+     - 58 of 60 (96.7%)
+     - 38 of 39 (97.4%)
+   * - host
+     - 227 of 227 (100%)
+     - 103 of 103 (100%)
+   * - pf
+     - 602 of 613 (98.2%)
+     - 197 of 212 (92.9%)
+   * - port
+     - 634 of 634 (100%)
+     - 324 of 326 (99.4%)
+   * - regs
+     - 485 of 486 (99.8%)
+     - 173 of 176 (98.3%)
+   * - top
+     - 1 of 1 (100%)
+     - 2 of 2 (100%)
+   * - xbar
+     - 47 of 47 (100%)
+     - 11 of 11 (100%)
+   * - devmem
+     - not run
+     - not run
+   * - total
+     - 3,987 of 4,048 (98.5%)
+     - 1,720 of 1,792 (96.0%)
+
+In that data 101 of the 120 cover points were hit. The 19 missed are the D-build
+link messages and flips (``c_host_rd``, ``c_host_wr``, ``c_host_rd_data``,
+``c_host_wr_ack``, ``c_data_host_read``, ``c_req_bias_acquire``,
+``c_rsp_bias_grant``, ``c_bias_grant_ack``, ``c_flip_meets_sent_miss``,
+``c_flip_holds_unsent_miss``, ``c_err_bias_table``,
+``c_probe_miss_device_memory``), which no D build was there to hit, and
+``c_mesi_s_to_m``, ``c_dbe_clean_victim``, ``c_err_decode``,
+``c_engine_confidence_lowered``, ``c_walk_frontier_overflow``,
+``c_walker_probe_poisoned`` and ``c_reset_during_link_reset`` at ``h_small``.
 
 Mutants
 -------
