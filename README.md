@@ -121,6 +121,7 @@ figures a test checks make it fail below the target.
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 582 cycles (567 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 38.0% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
+| RTL line and branch coverage, with every cover point hit | at least 90% each | 98.5% and 96.0%, 101 of 120 points, over the H build at h_small and three unit testbenches only | `scripts/coverage.sh` over a partial `SEA_COVERAGE=1 make test` |
 | worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,037.4 ps | `make synth` |
 | standard cells a bank, default H build | at most 80,000 | 150,955 | `make synth` |
 | standard cells a port, default H build | at most 40,000 | 53,829 | `make synth` |
