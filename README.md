@@ -79,27 +79,32 @@ known weaknesses.
 
 ## Build and test
 
-The test command is
+The test command, which CI (`.ci/run`) runs target by target, is
 
-    make lint elab test
+    SEA_COVERAGE=1 make lint elab test coverage formal mutants
 
 `make lint` runs Verilator `-Wall` and slang on both builds at the smallest,
 default and largest corners. `make elab` reads the design into Yosys and fails on
 a latch, a combinational loop, or an undriven or multiply driven net. `make test`
 runs the unit testbenches and the top-level tests on fixed seeds at every corner.
-`make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` one
-at a time to copies of the tree and runs the test named for each. `make model`
-runs the rumur models, `make formal` runs the SymbiYosys proofs, `make synth`
-synthesizes the default H build and times it at the slow corner, `make
-synth-stride` does the same for the stride unit alone at 32 engines, and `make
-pnr` places and routes the 64 KiB two-bank build unit by unit, because the build
-is past 40,000 cells: the crossbar, the registers with the maintenance
-sequencer, the host agent, the stride unit, the walker, the port and the bank,
-each whole at the build's own sizes through its wrapper in `syn/units/`, with
-one configuration (`syn/pnr/config.mk`) and one constraint file
-(`syn/constraints.sdc`). The port and the bank are past 40,000 cells and have no
-reduced size or wrapper yet, so `make pnr` fails on them. These do not run in
-CI.
+With `SEA_COVERAGE=1` the tests are built with Verilator's line, branch and
+cover-property counters, and `make coverage` then merges their data and reports
+the RTL's line and branch coverage per unit and every cover point. `make formal`
+runs the SymbiYosys proofs. `make mutants` applies the deliberate test bugs of
+`dv/mutants/mutants.tsv` one at a time to copies of the tree and runs the test
+named for each. CI (`.ci/run`) runs `make lint`, `make elab`,
+`SEA_COVERAGE=1 make test`, `make coverage`, `make formal` and `make mutants`.
+
+`make model` runs the rumur models, `make synth` synthesizes the default H build
+and times it at the slow corner, and `make synth-stride` does the same for the
+stride unit alone at 32 engines. `make pnr` places and routes the 64 KiB
+two-bank build unit by unit, because the build is past 40,000 cells: the
+crossbar, the registers with the maintenance sequencer, the host agent, the
+stride unit, the walker, the port and the bank, each whole at the build's own
+sizes through its wrapper in `syn/units/`, with one configuration
+(`syn/pnr/config.mk`) and one constraint file (`syn/constraints.sdc`). The port
+and the bank are past 40,000 cells and have no reduced size yet, so `make pnr`
+fails on them. These do not run in CI.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (installed by
 `make model`), the OpenROAD flow for `make synth` and `make pnr`, and Icarus Verilog
@@ -124,6 +129,7 @@ figures a test checks make it fail below the target.
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 582 cycles (567 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 38.0% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
+| RTL line and branch coverage, with every cover point hit | at least 90% each | 98.5% and 96.0%, 101 of 120 points, over the H build at h_small and three unit testbenches only | `scripts/coverage.sh` over a partial `SEA_COVERAGE=1 make test` |
 | worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,037.4 ps | `make synth` |
 | standard cells a bank, default H build | at most 80,000 | 150,955 | `make synth` |
 | standard cells a port, default H build | at most 40,000 | 53,829 | `make synth` |
