@@ -120,6 +120,7 @@ module sea_devmem_read
   read_entry_t stage_entry;
   logic stage_poison;
   logic stage_error;
+  logic stage_logs;
   logic stage_beat;
   logic [LINE_W-1:0] stage_data;
   logic stage_reported;
@@ -280,8 +281,10 @@ module sea_devmem_read
       default:    stage_last = stage_beat && fill_ready[stage_entry.bank];
     endcase
   end
-  // an error response is logged before any beat leaves
-  assign stage_go = stage_valid && (!stage_error || stage_reported || err_taken);
+  // an error response is logged before any beat leaves. a table read's error is logged by the
+  // bias cache as ERR_BIAS_TABLE, so it is one event and not also ERR_DECODE here
+  assign stage_logs = stage_error && stage_entry.source != RSRC_TABLE;
+  assign stage_go = stage_valid && (!stage_logs || stage_reported || err_taken);
   assign stage_leave = stage_go && stage_last;
 
   always_ff @(posedge clk) begin
@@ -326,7 +329,7 @@ module sea_devmem_read
     end
   end
 
-  assign err_valid = stage_valid && stage_error && !stage_reported;
+  assign err_valid = stage_valid && stage_logs && !stage_reported;
   assign err_line  = stage_entry.line;
 
   // fill beats, beat 0 in the first cycle

@@ -334,6 +334,7 @@ task test_table_error();
   longint page = 30;
   line_t line = line_of(page, 1);
   int tag;
+  int decode_before = count_errors(ERR_DECODE);
   set_bias(page, 1);
   preload(line, pattern());
   slave.read_resp[table_line(page)] = 2'b10;
@@ -345,6 +346,7 @@ task test_table_error();
   check(host.read_data[tag] == expected.read(line), "host request not served from memory");
   wait_quiet();
   check(count_errors(ERR_BIAS_TABLE) == 2, "table errors not logged");
+  check(count_errors(ERR_DECODE) == decode_before, "a table read error also logged as ERR_DECODE");
   foreach (banks[b]) check(banks[b].ops_seen.size() == 0, "table error started a flip");
 endtask
 
