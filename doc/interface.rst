@@ -1204,7 +1204,10 @@ A flip to host bias starts on a host request to a device-bias page or on an APB
 command. The page is marked, which holds new misses to it in their MSHRs, and
 its 64 lines are clean-invalidated through the banks, dirty ones written to
 device memory. A flush that meets an MSHR sent to device memory waits for its
-fill, and one that meets an MSHR held by the flip passes it. When all write
+fill, and one that meets an MSHR held by the flip passes it. A flush that meets
+an MSHR already sent to the home (a miss that a bias table read error sent there
+as host bias) also passes it, because its grant may wait for a HostRd that is
+parked behind this flip. Its line is installed under host bias. When all write
 responses have returned the table is written, the mark is cleared and the held
 misses and parked host requests proceed under host bias.
 

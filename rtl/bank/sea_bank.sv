@@ -422,10 +422,11 @@ module sea_bank
   logic                                                         victim_s6_device;
   logic         [                   FILLS-1:0]                  fill_marked;
   logic         [                   FILLS-1:0]                  fill_held;
+  logic         [                   FILLS-1:0]                  fill_home_sent;
   owner_e                                                       grant_owner;
+  logic         [          MSHRS_PER_BANK-1:0]                  mshr_device;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
-  logic         [          MSHRS_PER_BANK-1:0]                  mshr_device;
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_device;
   // verilator lint_on UNUSEDSIGNAL
   logic                                                         device_write_sent;
@@ -470,6 +471,17 @@ module sea_bank
               FILLS
           )-1:0]]) begin
         fill_held[mshr_fill[m][$clog2(FILLS)-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // fill entries whose miss went to the home and waits for its grant
+  always_comb begin
+    fill_home_sent = '0;
+    for (int unsigned m = 0; m < MSHRS_PER_BANK; m++) begin
+      if (DEVICE_MEM && mshr_valid[m] && mshr_sent[m] && !mshr_granted[m] && !mshr_device[m])
+      begin
+        fill_home_sent[mshr_fill[m][$clog2(FILLS)-1:0]] = 1'b1;
       end
     end
   end
@@ -991,7 +1003,9 @@ module sea_bank
       .event_unused          (event_unused),
       .event_entry           (event_entry),
       .event_line            (event_line),
-      .fill_held             (fill_held)
+      .fill_held             (fill_held),
+      .fill_home_sent        (fill_home_sent),
+      .flip_to_host          (~bias.mark_device)
   );
 
   sea_bank_data #(

@@ -154,8 +154,11 @@ module sea_bank_decide
     output tag_entry_t                   event_entry,
     output logic       [LINE_ADDR_W-1:0] event_line,
 
-    // d build: fill entries whose miss a flip's mark holds unsent
-    input logic [FILLS-1:0] fill_held
+    // d build: fill entries whose miss a flip's mark holds unsent, fill entries whose miss
+    // waits for the home, and the target of each flip context
+    input logic [                        FILLS-1:0] fill_held,
+    input logic [                        FILLS-1:0] fill_home_sent,
+    input logic [sea_devmem_pkg::FLIP_CONTEXTS-1:0] flip_to_host
 );
 
   localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
@@ -230,6 +233,7 @@ module sea_bank_decide
   logic                               want_protocol_error;
   logic                               line_op;
   logic                               flip_passes;
+  logic                               flip_context_to_host;
   logic                               flip_op;
   logic                               want_victim_clean;
   logic                               want_setway_found;
@@ -261,9 +265,16 @@ module sea_bank_decide
   assign is_probe = s3_op.req.op == REQ_PROBE;
   assign is_demand = s3_op.req.op inside {REQ_LOAD, REQ_STORE, REQ_AMO};
   // a flip's flush passes a miss that the flip's mark holds unsent, which would otherwise wait
-  // for the flip; it waits for one already sent
-  assign flip_passes = DEVICE_MEM && line_op && !owner.victim && fill_held[owner.index[FILL_W-1:0]]
-                       && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT && !hit;
+  // for the flip. it waits for a device memory read already sent. a flush to host bias also
+  // passes a miss already sent to the home, whose grant may need a HostRd that waits for this
+  // flip; the line then arrives under host bias, which is where the page is going
+  assign flip_context_to_host = op_src_e'(s3_op.req.port[1:0]) == OP_SRC_FLIP_HOST
+                                ? flip_to_host[sea_devmem_pkg::CONTEXT_HOST]
+                                : flip_to_host[sea_devmem_pkg::CONTEXT_SW];
+  assign flip_passes = DEVICE_MEM && line_op && !owner.victim
+                       && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT && !hit
+                       && (fill_held[owner.index[FILL_W-1:0]]
+                           || (flip_context_to_host && fill_home_sent[owner.index[FILL_W-1:0]]));
 
   // line operations and the way a set/way one reads
   always_comb begin

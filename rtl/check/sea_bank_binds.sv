@@ -132,7 +132,9 @@ bind sea_bank sea_bank_checker #(
     .op_done_count         (op_done_count),
     .device_done           (devmem.wr_done),
     .device_done_victim    (devmem.wr_done_victim),
-    .fill_held             (fill_held)
+    .fill_held             (fill_held),
+    .fill_home_sent        (fill_home_sent),
+    .flip_to_host          (~bias.mark_device)
 );
 
 bind sea_mshr_slice sea_mshr_bias_checker #(

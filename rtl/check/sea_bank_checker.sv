@@ -141,10 +141,13 @@ module sea_bank_checker
     input logic                                    s6_op_done_valid,
     input logic      [$clog2(OP_DONE_DEPTH+1)-1:0] op_done_count,
 
-    // d build: device memory write dones and the fill entries a flip's mark holds
+    // d build: device memory write dones, the fill entries a flip's mark holds, those whose
+    // miss waits for the home, and the target of each flip context
     input logic                    device_done,
     input logic [VICTIM_IDX_W-1:0] device_done_victim,
-    input logic [       FILLS-1:0] fill_held
+    input logic [       FILLS-1:0] fill_held,
+    input logic [       FILLS-1:0] fill_home_sent,
+    input logic [             1:0] flip_to_host
 );
 
   localparam int unsigned IDX_W = $clog2(WAITS);
@@ -155,16 +158,23 @@ module sea_bank_checker
   endclocking
   default disable iff (!rst_n);
 
-  // a flip's line operation that meets a miss of its line which the flip's mark holds
+  // a flip's line operation that meets a miss of its line which the flip's mark holds, or, on
+  // a flip to host bias, one that waits for the home
   logic held_owner_of_line;
+  logic home_owner_of_line;
   logic flip_pass_of_line;
   logic flip_op_in_s3;
+  logic flip_op_to_host;
 
   always_comb begin
     held_owner_of_line = 1'b0;
+    home_owner_of_line = 1'b0;
     for (int unsigned f = 0; f < FILLS; f++) begin
       if (fill_valid[f] && fill_held[f] && fill_line[f] == s3_op.req.line) begin
         held_owner_of_line = 1'b1;
+      end
+      if (fill_valid[f] && fill_home_sent[f] && fill_line[f] == s3_op.req.line) begin
+        home_owner_of_line = 1'b1;
       end
     end
   end
@@ -172,7 +182,10 @@ module sea_bank_checker
   assign flip_op_in_s3 = s3_op.kind == OP_PORT && is_line_op(
       s3_op.req.op
   ) && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT;
-  assign flip_pass_of_line = held_owner_of_line && flip_op_in_s3;
+  assign flip_op_to_host = op_src_e'(s3_op.req.port[1:0]) == OP_SRC_FLIP_HOST ? flip_to_host[1]
+                                                                               : flip_to_host[0];
+  assign flip_pass_of_line = flip_op_in_s3
+                             && (held_owner_of_line || (flip_op_to_host && home_owner_of_line));
 
   // handshakes: a valid stays up with its payload until taken
   assert_req_stable :

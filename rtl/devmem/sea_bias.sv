@@ -84,6 +84,7 @@ module sea_bias
     assign lookup[b].dev_window = regs.dev_window;
     assign lookup[b].mark_valid = mark_valid;
     assign lookup[b].mark_page = mark_page;
+    assign lookup[b].mark_device = mark_target;
   end
   assign request[REQ_HOST] = devmem.host_lookup_valid;
   assign devmem.host_lookup_ready = cache_ready && grant[REQ_HOST];

@@ -17,9 +17,10 @@ interface sea_bias_bank_if;
   // device window, for the bank's choice of a line's memory
   window_t                                 dev_window;
 
-  // misses to a marked page wait in their MSHRs
+  // misses to a marked page wait in their MSHRs; mark_device is the flip's target bias
   logic    [FLIP_CONTEXTS-1:0]             mark_valid;
   logic    [FLIP_CONTEXTS-1:0][PAGE_W-1:0] mark_page;
+  logic    [FLIP_CONTEXTS-1:0]             mark_device;
 
   modport bank(
       output lookup_valid,
@@ -31,7 +32,8 @@ interface sea_bias_bank_if;
       input answer_device,
       input dev_window,
       input mark_valid,
-      input mark_page
+      input mark_page,
+      input mark_device
   );
   modport bias(
       input lookup_valid,
@@ -43,7 +45,8 @@ interface sea_bias_bank_if;
       output answer_device,
       output dev_window,
       output mark_valid,
-      output mark_page
+      output mark_page,
+      output mark_device
   );
   modport mon(
       input lookup_valid,
@@ -55,6 +58,7 @@ interface sea_bias_bank_if;
       input answer_device,
       input dev_window,
       input mark_valid,
-      input mark_page
+      input mark_page,
+      input mark_device
   );
 endinterface
