@@ -225,6 +225,8 @@ module sea_bank
 
   // wait buffer
   logic                                                         wait_available;
+  logic                                                         wait_room_q;
+  logic                                                         port_wait_room;
   logic         [              WAIT_IDX_W-1:0]                  wait_index;
   logic         [                FILL_IDX_W:0]                  peek_a_owner;
   logic                                                         peek_a_valid;
@@ -640,9 +642,18 @@ module sea_bank
       .held_snoop     (held_snoop)
   );
 
+  // d build: a port request leaves one wait entry free for line operations, because requests
+  // held by a flip's mark can fill the rest while the flip's flush still has lines to enter.
+  // the count is registered, and one allocation a cycle leaves two free a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) wait_room_q <= 1'b0;
+    else wait_room_q <= 32'(wait_free) > 2;
+  end
+  assign port_wait_room = DEVICE_MEM ? wait_available && wait_room_q : wait_available;
+
   // requests and snoops are taken into queues whose room is known at the start of the
   // cycle, so neither ready depends on the pipeline's stall or kill
-  assign req.ready   = sweep_done && wait_available && arrival_room && !op_claim && !op_block;
+  assign req.ready   = sweep_done && port_wait_room && arrival_room && !op_claim && !op_block;
   assign port_accept = req.valid && req.ready;
 
   sea_bank_ops #(
@@ -1556,7 +1567,7 @@ module sea_bank
       .probe(probe),
       .answer(answer),
       .train(train),
-      .intake_open(sweep_done && wait_available && arrival_room && !req.valid && !op_claim),
+      .intake_open(sweep_done && port_wait_room && arrival_room && !req.valid && !op_claim),
       .wait_free(wait_free),
       .intake_valid(pf_intake),
       .intake_req(pf_intake_req),
