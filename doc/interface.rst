@@ -1370,9 +1370,11 @@ Handling
        message.
    * - master error response
      - Read data is treated as poisoned, and a write is complete. Logged
-       ERR_DECODE.
+       ERR_DECODE. The write is not retried, and the line then holds whatever
+       the slave left in it.
    * - bias table read error
-     - Logged ERR_BIAS_TABLE.
+     - Logged ERR_BIAS_TABLE and nothing else. It is not also logged as
+       ERR_DECODE.
 
 A scrub reads the line and writes it back corrected, holding the line against
 other requests from its read to its write like a read-modify-write. A scrub

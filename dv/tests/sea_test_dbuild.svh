@@ -433,8 +433,11 @@ class sea_test_dir_devmem_errors extends sea_test_dbuild_base;
     initial_bias = 8'b1000_0001;
   endfunction
 
+  // the slave here keeps the data of a write it answers with an error, so the line's final
+  // value is defined; the specification leaves that value to the slave
   virtual function void configure();
     env.host.peer.issue_percent = 0;
+    devmem.apply_failed_writes = 1'b1;
   endfunction
 
   virtual task body();
