@@ -1217,6 +1217,10 @@ BiasGrant arrives, HostRd and HostWr to the page are served as host bias. On
 BiasGrant the table is written. After its write response the mark is cleared and
 BiasGrantAck is sent.
 
+A mark holds only misses that have not been sent. A miss that the home answers
+with Retry while its page is marked is sent to the home again at once, because
+the flush may already wait for its fill.
+
 Software flips and host-triggered flips have separate contexts, and one of each
 can run at once, on different pages. A flip to the bias the page already has
 completes at once. A host request that waits for a flip is parked. Requests to

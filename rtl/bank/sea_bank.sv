@@ -427,6 +427,7 @@ module sea_bank
   logic         [                   FILLS-1:0]                  fill_home_sent;
   owner_e                                                       grant_owner;
   logic         [          MSHRS_PER_BANK-1:0]                  mshr_device;
+  logic         [          MSHRS_PER_BANK-1:0]                  mshr_resend;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_device;
@@ -469,7 +470,8 @@ module sea_bank
   always_comb begin
     fill_held = '0;
     for (int unsigned m = 0; m < MSHRS_PER_BANK; m++) begin
-      if (mshr_valid[m] && !mshr_sent[m] && !mshr_granted[m] && fill_marked[mshr_fill[m][$clog2(
+      if (mshr_valid[m] && !mshr_sent[m] && !mshr_resend[m] && !mshr_granted[m]
+          && fill_marked[mshr_fill[m][$clog2(
               FILLS
           )-1:0]]) begin
         fill_held[mshr_fill[m][$clog2(FILLS)-1:0]] = 1'b1;
@@ -477,12 +479,13 @@ module sea_bank
     end
   end
 
-  // fill entries whose miss went to the home and waits for its grant
+  // fill entries whose miss went to the home and waits for its grant, or goes again after a
+  // retry
   always_comb begin
     fill_home_sent = '0;
     for (int unsigned m = 0; m < MSHRS_PER_BANK; m++) begin
-      if (DEVICE_MEM && mshr_valid[m] && mshr_sent[m] && !mshr_granted[m] && !mshr_device[m])
-      begin
+      if (DEVICE_MEM && mshr_valid[m] && (mshr_sent[m] || mshr_resend[m]) && !mshr_granted[m]
+          && !mshr_device[m]) begin
         fill_home_sent[mshr_fill[m][$clog2(FILLS)-1:0]] = 1'b1;
       end
     end
@@ -1475,7 +1478,8 @@ module sea_bank
       .read_beat_poison (devmem.fill_poison),
       .read_beat_data   (devmem.fill_data),
       .grant_owner      (grant_owner),
-      .entry_device     (mshr_device)
+      .entry_device     (mshr_device),
+      .entry_resend     (mshr_resend)
   );
 
   // snoops to retry after a tag repair

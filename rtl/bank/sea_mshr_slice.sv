@@ -89,7 +89,9 @@ module sea_mshr_slice
     input  logic [     BEAT_W-1:0] read_beat_data,
 
     output owner_e               grant_owner,
-    output logic   [ENTRIES-1:0] entry_device
+    output logic   [ENTRIES-1:0] entry_device,
+    // retried and not yet sent again
+    output logic   [ENTRIES-1:0] entry_resend
 );
 
   localparam int unsigned M = ENTRIES;
@@ -136,6 +138,7 @@ module sea_mshr_slice
 
   bias_state_e               bias_q              [M];
   logic        [      M-1:0] owed_q;
+  logic        [      M-1:0] resend_q;
   logic        [      M-1:0] window_q;
   logic        [      M-1:0] marked;
   logic                      lookup_found;
@@ -311,6 +314,18 @@ module sea_mshr_slice
     end
   end
 
+  // retried entries until they leave again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resend_q <= '0;
+    end else begin
+      if (retry_valid) resend_q[rsp_index] <= 1'b1;
+      if (fifo_push && !pick_victim) resend_q[mshr_send_index] <= 1'b0;
+      if (alloc_valid) resend_q[alloc_index] <= 1'b0;
+    end
+  end
+
+  assign entry_resend  = resend_q;
   assign entry_valid   = valid_q;
   assign entry_gen     = gen_q;
   assign entry_sent    = sent_q;
@@ -322,7 +337,8 @@ module sea_mshr_slice
     mshr_send_valid = 1'b0;
     mshr_send_index = '0;
     for (int m = int'(M) - 1; m >= 0; m--) begin
-      if (valid_q[m] && !sent_q[m] && !granted_q[m] && bias_q[m] == BIAS_HOST && !marked[m]
+      if (valid_q[m] && !sent_q[m] && !granted_q[m] && bias_q[m] == BIAS_HOST
+          && (!marked[m] || resend_q[m])
           && (op_q[m] != DREQ_UPGRADE || fill_local_ready[fill_q[m][FILL_W-1:0]])) begin
         mshr_send_valid = 1'b1;
         mshr_send_index = INDEX_W'(m);
@@ -362,7 +378,9 @@ module sea_mshr_slice
 
   // bias lookups, one outstanding per entry. an unsent entry whose page a flip marks forgets
   // its bias and asks again once the mark is gone, so no miss leaves under a bias the flip
-  // has changed; an answer that arrives for a forgotten lookup is dropped
+  // has changed; an answer that arrives for a forgotten lookup is dropped. a retried request
+  // keeps its bias and goes again under a mark, because the flip's flush may already wait for
+  // its fill, and the home answers it before the flip's BiasAcquire, which follows the flush
   for (genvar m = 0; m < M; m++) begin : g_marked
     assign marked[m] = DEVICE_MEM && fill_marked[fill_q[m][FILL_W-1:0]];
   end
@@ -437,7 +455,9 @@ module sea_mshr_slice
         end
       end
       for (int unsigned m = 0; m < M; m++) begin
-        if (valid_q[m] && window_q[m] && marked[m] && !sent_q[m]) bias_q[m] <= BIAS_UNKNOWN;
+        if (valid_q[m] && window_q[m] && marked[m] && !sent_q[m] && !resend_q[m]) begin
+          bias_q[m] <= BIAS_UNKNOWN;
+        end
       end
       if (alloc_valid) begin
         window_q[alloc_index] <= DEVICE_MEM && alloc_device;

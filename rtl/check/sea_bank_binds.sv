@@ -149,6 +149,7 @@ bind sea_mshr_slice sea_mshr_bias_checker #(
     .entry_device   (entry_device),
     .window         (window_q),
     .marked         (marked),
+    .resend         (resend_q),
     .read_valid     (read_valid),
     .read_ready     (read_ready),
     .read_index     (read_index),

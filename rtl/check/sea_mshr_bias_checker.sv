@@ -13,6 +13,7 @@ module sea_mshr_bias_checker
     input logic [                          ENTRIES-1:0] entry_device,
     input logic [                          ENTRIES-1:0] window,
     input logic [                          ENTRIES-1:0] marked,
+    input logic [                          ENTRIES-1:0] resend,
     input logic                                         read_valid,
     input logic                                         read_ready,
     input logic [$clog2(ENTRIES > 1 ? ENTRIES : 2)-1:0] read_index,
@@ -21,14 +22,15 @@ module sea_mshr_bias_checker
     input logic [$clog2(ENTRIES > 1 ? ENTRIES : 2)-1:0] lookup_index
 );
 
-  // a miss goes to the home only under host bias and never while a flip holds its page
+  // a miss goes to the home only under host bias, and while a flip holds its page only again
+  // after a retry
   link_request_host_bias :
   assert property (@(posedge clk) disable iff (!rst_n)
       fifo_push && !pick_victim |-> bias_host[mshr_send_index]);
 
   link_request_unmarked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_push && !pick_victim |-> !marked[mshr_send_index]);
+      fifo_push && !pick_victim |-> !marked[mshr_send_index] || resend[mshr_send_index]);
 
   // a device memory read is only for a device-bias entry whose page is free
   read_device_bias :
