@@ -453,10 +453,12 @@ module sea_bank_checker
 
   // wait lists stay in arrival order: each request is stamped when the port hands it over;
   // an entry joining a list must be younger than every entry in it, and an entry put back at
-  // the front older than every entry in it
+  // the front older than every entry in it. a flip's operation is left out both ways, since
+  // it passes older requests of its line that wait to replay and they are performed after it
   logic [     31:0] arrival_q;
   logic [     31:0] stamp_q        [WAITS];
   logic [WAITS-1:0] listed_q;
+  logic [WAITS-1:0] flip_entry_q;
   logic [OWN_W-1:0] member_q       [WAITS];
   logic [OWN_W-1:0] append_to;
   logic [OWN_W-1:0] front_to;
@@ -476,8 +478,10 @@ module sea_bank_checker
       listed_q  <= '0;
     end else begin
       if (wait_alloc) begin
-        arrival_q                      <= arrival_q + 1'b1;
-        stamp_q[wait_index[IDX_W-1:0]] <= arrival_q;
+        arrival_q                           <= arrival_q + 1'b1;
+        stamp_q[wait_index[IDX_W-1:0]]      <= arrival_q;
+        flip_entry_q[wait_index[IDX_W-1:0]] <= is_line_op(wait_alloc_req.op)
+            && op_src_e'(wait_alloc_req.port[1:0]) != OP_SRC_MAINT;
       end
       if (pop_a) listed_q[peek_a_index[IDX_W-1:0]] <= 1'b0;
       if (pop_b) listed_q[peek_b_index[IDX_W-1:0]] <= 1'b0;
@@ -502,10 +506,12 @@ module sea_bank_checker
     append_ordered = 1'b1;
     front_ordered  = 1'b1;
     for (int unsigned w = 0; w < WAITS; w++) begin
-      if (listed_q[w] && member_q[w] == append_to && stamp_q[w] >= stamp_q[append_entry]) begin
+      if (listed_q[w] && member_q[w] == append_to && stamp_q[w] >= stamp_q[append_entry]
+          && !flip_entry_q[w] && !flip_entry_q[append_entry]) begin
         append_ordered = 1'b0;
       end
-      if (listed_q[w] && member_q[w] == front_to && stamp_q[w] <= stamp_q[front_entry]) begin
+      if (listed_q[w] && member_q[w] == front_to && stamp_q[w] <= stamp_q[front_entry]
+          && !flip_entry_q[w] && !flip_entry_q[front_entry]) begin
         front_ordered = 1'b0;
       end
     end
