@@ -388,7 +388,11 @@ source in the port field. The operation and the port share the wait buffer's one
 allocation in turns while both want it. An operation is allocated only while no
 port request waits in the bank's arrival queue, and port requests are held back
 while it waits, because it goes ahead of them at S0 and the order of allocation
-is the order of the line. The queue's count is registered, so the bank takes an
+is the order of the line. In the D build a port request or prefetch is taken
+only while more than two wait entries were free in the cycle before, so one is
+always left for an operation. Engine requests held by a flip's mark can
+otherwise fill the wait buffer while that flip's flush still has lines to enter.
+The queue's count is registered, so the bank takes an
 operation a cycle while S0 takes them, and under the arbitration share at least
 one every four cycles.
 

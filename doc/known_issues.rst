@@ -20,8 +20,8 @@ Features not built
        agent, the registers, the operation arbiters and the master ports of
        ``sea_top``, and ``DEVICE_MEM=1`` passes ``make lint`` at d_small,
        d_default and d_large and ``make elab`` at d_small and d_default. It is
-       not finished: rnd_bias hangs on two of its three seeds and
-       dir_devmem_errors fails (see Failing tests). The bank unit testbench
+       not finished: rnd_bias still hangs on a seed outside the three that
+       ``dv/run_top.sh`` runs (see Failing tests). The bank unit testbench
        builds the H bank only, so the bank's device paths are tested only at
        the top. No bias cache hit or miss counter has a register, and
        ``flip_refused`` is not used because the registers refuse a busy or
@@ -164,16 +164,13 @@ Failing tests
        cycles at most, so the delay comes with the waiting store that the
        fill merges. Not yet diagnosed.
    * - ``rnd_bias``, D corners
-     - Engine accesses to the pool stop getting responses for 20,000 cycles
-       after the first flips. At d_small seed 1 the first one is a load of
-       line 33 of page 3 issued at cycle 8,487, and after cycle 9,401 the link
-       carries only the data of two HostWr.
-   * - ``dir_devmem_errors``, D corners
-     - After a bias table read error, a load of a device-bias page is sent to
-       the home as host bias, as the specification asks. Its RdShared is never
-       granted, because the home's HostRd for the grant needs a host flip of
-       the same page while the miss is open. The specification does not say
-       how a flip treats a link miss of its own page.
+     - Seeds 1 to 3 pass at d_small and d_default, and seeds 4 to 6, 8 and 9
+       at d_small. Seed 7 at d_small hangs from cycle 550. A host flip of
+       page 2 and a software flip of page 1 to device bias stay in their
+       flush, because three of their line operations were squashed in S1 into
+       the replay ring, behind replays that wait for an MSHR, and every MSHR
+       of the bank is held by the two marks. The ring waits for an MSHR to
+       free, which only the end of a flip can bring.
    * - ``perf_prefetch``, h_default seed 1
      - Coverage 38.0% against the 50% target (see prefetch coverage under
        Targets missed or not measured).
@@ -379,6 +376,34 @@ Known weaknesses
        not visible at the ports, so perf_flip_bound reads FLIP_STATUS.DONE or
        STATUS.FLIP_BUSY and counts up to one register read beyond it.
        arrives.
+   * - maintenance during a flip
+     - A maintenance line operation that meets a miss held by a flip's mark
+       joins its wait list and keeps its wait entry until the flip ends. Port
+       requests leave only one wait entry to line operations, and
+       ``sea_bank_op_arb`` holds an offer until the bank takes it, so a
+       maintenance range over a page under a flip, with engine requests to
+       that page filling the rest of the wait buffer, can keep the flip's own
+       operations out for ever. Found by reasoning. No test runs maintenance
+       during flips.
+   * - wait entry kept for line operations
+     - In the D build a port request or prefetch is taken only while more
+       than two wait entries were free in the cycle before, so a bank has one
+       entry fewer for engine requests than in the H build. The effect on the
+       hit rate has not been measured, because the performance tests run at
+       the H corners only.
+   * - two bias table read errors on one page
+     - After a table read error a miss goes to the home as host bias. The
+       home's HostRd for its grant looks the bias up again. If that read
+       fails too, the HostRd is served from device memory without a flip, and
+       the device installs a host-granted copy of a line whose page the table
+       gives as device bias, while the page's other lines are filled from
+       device memory directly. Found by reasoning. dir_devmem_errors fails the
+       table read once only.
+   * - flip operation against a held Upgrade
+     - A flip's flush passes a held miss only when the line does not hit in
+       the tag array. Whether an Upgrade held by a mark, whose shared copy has
+       moved to the fill buffer, can still hit there has not been checked. If
+       it can, that flush waits for the flip that holds the miss.
    * - stray responses
      - An MSHR counts as having sent its request once the request enters the
        bank's two-entry link request queue, so a stray grant or Retry that
