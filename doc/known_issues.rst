@@ -167,10 +167,12 @@ Failing tests
      - Seeds 1 to 3 pass at d_small and d_default, and seeds 4 to 6, 8 and 9
        at d_small. Seed 7 at d_small hangs from cycle 550. A host flip of
        page 2 and a software flip of page 1 to device bias stay in their
-       flush, because three of their line operations were squashed in S1 into
-       the replay ring, behind replays that wait for an MSHR, and every MSHR
-       of the bank is held by the two marks. The ring waits for an MSHR to
-       free, which only the end of a flip can bring.
+       flush. Three of their line operations (lines 44 and 45 of page 1, line
+       62 of page 2) left the operation queue but never reached S3, every
+       MSHR of the bank is held by the two marks, and the replay ring waits
+       for an MSHR to free. Returning squashed flip operations to the front of
+       the ring and letting a flip operation at its head pass the ring's wait
+       was tried and did not end the hang, so the cause is not settled.
    * - ``perf_prefetch``, h_default seed 1
      - Coverage 38.0% against the 50% target (see prefetch coverage under
        Targets missed or not measured).
