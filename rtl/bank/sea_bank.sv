@@ -662,7 +662,8 @@ module sea_bank
   sea_bank_ops #(
       .BANK_INDEX(BANK_INDEX),
       .BANKS     (BANKS),
-      .SETS      (SETS)
+      .SETS      (SETS),
+      .DEVICE_MEM(DEVICE_MEM)
   ) u_ops (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -5,6 +5,7 @@ module sea_bank_ops
     parameter  int unsigned BANK_INDEX = 0,
     parameter  int unsigned BANKS      = 4,
     parameter  int unsigned SETS       = 256,
+    parameter  bit          DEVICE_MEM = 1'b0,
     localparam int unsigned SET_W      = $clog2(SETS),
     localparam int unsigned BANK_W     = $clog2(BANKS),
     localparam int unsigned COUNT_W    = $clog2(OP_DONE_DEPTH + 1)
@@ -84,8 +85,9 @@ module sea_bank_ops
 
   // the op and the port take the wait buffer's one allocation in turns while both want it. an
   // op takes its entry only with no port request queued for s0, since it goes ahead of them
-  // there and the line order is the order of allocation. the op's turn comes after any cycle in
-  // which the port offered, taken or not, because the port may be kept out of the last entry
+  // there and the line order is the order of allocation. in the d build the op's turn comes
+  // after any cycle in which the port offered, taken or not, because the port may be kept out
+  // of the last entry
   assign room = count_q < 2'(QUEUE);
   assign want_alloc = enable && wait_available && room
                       && ((setway_q == SETWAY_IDLE && op.valid) || setway_q == SETWAY_ENTRY);
@@ -104,7 +106,7 @@ module sea_bank_ops
   always_ff @(posedge clk) begin
     if (!rst_n) turn_q <= 1'b0;
     else if (claim) turn_q <= 1'b0;
-    else if (want_alloc && port_valid) turn_q <= 1'b1;
+    else if (want_alloc && (DEVICE_MEM ? port_valid : port_accept)) turn_q <= 1'b1;
   end
 
   // queue of operations by line
