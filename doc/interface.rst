@@ -1204,7 +1204,10 @@ A flip to host bias starts on a host request to a device-bias page or on an APB
 command. The page is marked, which holds new misses to it in their MSHRs, and
 its 64 lines are clean-invalidated through the banks, dirty ones written to
 device memory. A flush that meets an MSHR sent to device memory waits for its
-fill, and one that meets an MSHR held by the flip passes it. When all write
+fill, and one that meets an MSHR held by the flip passes it. A flush that meets
+an MSHR already sent to the home (a miss that a bias table read error sent there
+as host bias) also passes it, because its grant may wait for a HostRd that is
+parked behind this flip. Its line is installed under host bias. When all write
 responses have returned the table is written, the mark is cleared and the held
 misses and parked host requests proceed under host bias.
 
@@ -1213,6 +1216,10 @@ copies held by the device are clean-invalidated, and BiasAcquire is sent. Until
 BiasGrant arrives, HostRd and HostWr to the page are served as host bias. On
 BiasGrant the table is written. After its write response the mark is cleared and
 BiasGrantAck is sent.
+
+A mark holds only misses that have not been sent. A miss that the home answers
+with Retry while its page is marked is sent to the home again at once, because
+the flush may already wait for its fill.
 
 Software flips and host-triggered flips have separate contexts, and one of each
 can run at once, on different pages. A flip to the bias the page already has
@@ -1367,9 +1374,11 @@ Handling
        message.
    * - master error response
      - Read data is treated as poisoned, and a write is complete. Logged
-       ERR_DECODE.
+       ERR_DECODE. The write is not retried, and the line then holds whatever
+       the slave left in it.
    * - bias table read error
-     - Logged ERR_BIAS_TABLE.
+     - Logged ERR_BIAS_TABLE and nothing else. It is not also logged as
+       ERR_DECODE.
 
 A scrub reads the line and writes it back corrected, holding the line against
 other requests from its read to its write like a read-modify-write. A scrub

@@ -225,6 +225,8 @@ module sea_bank
 
   // wait buffer
   logic                                                         wait_available;
+  logic                                                         wait_room_q;
+  logic                                                         port_wait_room;
   logic         [              WAIT_IDX_W-1:0]                  wait_index;
   logic         [                FILL_IDX_W:0]                  peek_a_owner;
   logic                                                         peek_a_valid;
@@ -422,10 +424,12 @@ module sea_bank
   logic                                                         victim_s6_device;
   logic         [                   FILLS-1:0]                  fill_marked;
   logic         [                   FILLS-1:0]                  fill_held;
+  logic         [                   FILLS-1:0]                  fill_home_sent;
   owner_e                                                       grant_owner;
+  logic         [          MSHRS_PER_BANK-1:0]                  mshr_device;
+  logic         [          MSHRS_PER_BANK-1:0]                  mshr_resend;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
-  logic         [          MSHRS_PER_BANK-1:0]                  mshr_device;
   logic         [        VICTIMS_PER_BANK-1:0]                  victim_device;
   // verilator lint_on UNUSEDSIGNAL
   logic                                                         device_write_sent;
@@ -466,10 +470,23 @@ module sea_bank
   always_comb begin
     fill_held = '0;
     for (int unsigned m = 0; m < MSHRS_PER_BANK; m++) begin
-      if (mshr_valid[m] && !mshr_sent[m] && !mshr_granted[m] && fill_marked[mshr_fill[m][$clog2(
+      if (mshr_valid[m] && !mshr_sent[m] && !mshr_resend[m] && !mshr_granted[m]
+          && fill_marked[mshr_fill[m][$clog2(
               FILLS
           )-1:0]]) begin
         fill_held[mshr_fill[m][$clog2(FILLS)-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // fill entries whose miss went to the home and waits for its grant, or goes again after a
+  // retry
+  always_comb begin
+    fill_home_sent = '0;
+    for (int unsigned m = 0; m < MSHRS_PER_BANK; m++) begin
+      if (DEVICE_MEM && mshr_valid[m] && (mshr_sent[m] || mshr_resend[m]) && !mshr_granted[m]
+          && !mshr_device[m]) begin
+        fill_home_sent[mshr_fill[m][$clog2(FILLS)-1:0]] = 1'b1;
       end
     end
   end
@@ -628,15 +645,25 @@ module sea_bank
       .held_snoop     (held_snoop)
   );
 
+  // d build: a port request leaves one wait entry free for line operations, because requests
+  // held by a flip's mark can fill the rest while the flip's flush still has lines to enter.
+  // the count is registered, and one allocation a cycle leaves two free a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) wait_room_q <= 1'b0;
+    else wait_room_q <= 32'(wait_free) > 2;
+  end
+  assign port_wait_room = DEVICE_MEM ? wait_available && wait_room_q : wait_available;
+
   // requests and snoops are taken into queues whose room is known at the start of the
   // cycle, so neither ready depends on the pipeline's stall or kill
-  assign req.ready   = sweep_done && wait_available && arrival_room && !op_claim && !op_block;
+  assign req.ready   = sweep_done && port_wait_room && arrival_room && !op_claim && !op_block;
   assign port_accept = req.valid && req.ready;
 
   sea_bank_ops #(
       .BANK_INDEX(BANK_INDEX),
       .BANKS     (BANKS),
-      .SETS      (SETS)
+      .SETS      (SETS),
+      .DEVICE_MEM(DEVICE_MEM)
   ) u_ops (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -991,7 +1018,9 @@ module sea_bank
       .event_unused          (event_unused),
       .event_entry           (event_entry),
       .event_line            (event_line),
-      .fill_held             (fill_held)
+      .fill_held             (fill_held),
+      .fill_home_sent        (fill_home_sent),
+      .flip_to_host          (~bias.mark_device)
   );
 
   sea_bank_data #(
@@ -1450,7 +1479,8 @@ module sea_bank
       .read_beat_poison (devmem.fill_poison),
       .read_beat_data   (devmem.fill_data),
       .grant_owner      (grant_owner),
-      .entry_device     (mshr_device)
+      .entry_device     (mshr_device),
+      .entry_resend     (mshr_resend)
   );
 
   // snoops to retry after a tag repair
@@ -1542,7 +1572,7 @@ module sea_bank
       .probe(probe),
       .answer(answer),
       .train(train),
-      .intake_open(sweep_done && wait_available && arrival_room && !req.valid && !op_claim),
+      .intake_open(sweep_done && port_wait_room && arrival_room && !req.valid && !op_claim),
       .wait_free(wait_free),
       .intake_valid(pf_intake),
       .intake_req(pf_intake_req),

@@ -141,10 +141,13 @@ module sea_bank_checker
     input logic                                    s6_op_done_valid,
     input logic      [$clog2(OP_DONE_DEPTH+1)-1:0] op_done_count,
 
-    // d build: device memory write dones and the fill entries a flip's mark holds
+    // d build: device memory write dones, the fill entries a flip's mark holds, those whose
+    // miss waits for the home, and the target of each flip context
     input logic                    device_done,
     input logic [VICTIM_IDX_W-1:0] device_done_victim,
-    input logic [       FILLS-1:0] fill_held
+    input logic [       FILLS-1:0] fill_held,
+    input logic [       FILLS-1:0] fill_home_sent,
+    input logic [             1:0] flip_to_host
 );
 
   localparam int unsigned IDX_W = $clog2(WAITS);
@@ -155,16 +158,23 @@ module sea_bank_checker
   endclocking
   default disable iff (!rst_n);
 
-  // a flip's line operation that meets a miss of its line which the flip's mark holds
+  // a flip's line operation that meets a miss of its line which the flip's mark holds, or, on
+  // a flip to host bias, one that waits for the home
   logic held_owner_of_line;
+  logic home_owner_of_line;
   logic flip_pass_of_line;
   logic flip_op_in_s3;
+  logic flip_op_to_host;
 
   always_comb begin
     held_owner_of_line = 1'b0;
+    home_owner_of_line = 1'b0;
     for (int unsigned f = 0; f < FILLS; f++) begin
       if (fill_valid[f] && fill_held[f] && fill_line[f] == s3_op.req.line) begin
         held_owner_of_line = 1'b1;
+      end
+      if (fill_valid[f] && fill_home_sent[f] && fill_line[f] == s3_op.req.line) begin
+        home_owner_of_line = 1'b1;
       end
     end
   end
@@ -172,7 +182,10 @@ module sea_bank_checker
   assign flip_op_in_s3 = s3_op.kind == OP_PORT && is_line_op(
       s3_op.req.op
   ) && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT;
-  assign flip_pass_of_line = held_owner_of_line && flip_op_in_s3;
+  assign flip_op_to_host = op_src_e'(s3_op.req.port[1:0]) == OP_SRC_FLIP_HOST ? flip_to_host[1]
+                                                                               : flip_to_host[0];
+  assign flip_pass_of_line = flip_op_in_s3
+                             && (held_owner_of_line || (flip_op_to_host && home_owner_of_line));
 
   // handshakes: a valid stays up with its payload until taken
   assert_req_stable :
@@ -440,10 +453,12 @@ module sea_bank_checker
 
   // wait lists stay in arrival order: each request is stamped when the port hands it over;
   // an entry joining a list must be younger than every entry in it, and an entry put back at
-  // the front older than every entry in it
+  // the front older than every entry in it. a flip's operation is left out both ways, since
+  // it passes older requests of its line that wait to replay and they are performed after it
   logic [     31:0] arrival_q;
   logic [     31:0] stamp_q        [WAITS];
   logic [WAITS-1:0] listed_q;
+  logic [WAITS-1:0] flip_entry_q;
   logic [OWN_W-1:0] member_q       [WAITS];
   logic [OWN_W-1:0] append_to;
   logic [OWN_W-1:0] front_to;
@@ -463,8 +478,10 @@ module sea_bank_checker
       listed_q  <= '0;
     end else begin
       if (wait_alloc) begin
-        arrival_q                      <= arrival_q + 1'b1;
-        stamp_q[wait_index[IDX_W-1:0]] <= arrival_q;
+        arrival_q                           <= arrival_q + 1'b1;
+        stamp_q[wait_index[IDX_W-1:0]]      <= arrival_q;
+        flip_entry_q[wait_index[IDX_W-1:0]] <= is_line_op(wait_alloc_req.op)
+            && op_src_e'(wait_alloc_req.port[1:0]) != OP_SRC_MAINT;
       end
       if (pop_a) listed_q[peek_a_index[IDX_W-1:0]] <= 1'b0;
       if (pop_b) listed_q[peek_b_index[IDX_W-1:0]] <= 1'b0;
@@ -489,10 +506,12 @@ module sea_bank_checker
     append_ordered = 1'b1;
     front_ordered  = 1'b1;
     for (int unsigned w = 0; w < WAITS; w++) begin
-      if (listed_q[w] && member_q[w] == append_to && stamp_q[w] >= stamp_q[append_entry]) begin
+      if (listed_q[w] && member_q[w] == append_to && stamp_q[w] >= stamp_q[append_entry]
+          && !flip_entry_q[w] && !flip_entry_q[append_entry]) begin
         append_ordered = 1'b0;
       end
-      if (listed_q[w] && member_q[w] == front_to && stamp_q[w] <= stamp_q[front_entry]) begin
+      if (listed_q[w] && member_q[w] == front_to && stamp_q[w] <= stamp_q[front_entry]
+          && !flip_entry_q[w] && !flip_entry_q[front_entry]) begin
         front_ordered = 1'b0;
       end
     end
