@@ -285,6 +285,14 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_snoop_answer_hold t = new(env);
       test = t;
     end
+    "dir_dev_window_end": begin
+      sea_test_dir_dev_window_end t = new(env);
+      test = t;
+    end
+    "dir_bias_base": begin
+      sea_test_dir_bias_base t = new(env);
+      test = t;
+    end
     "dir_store_stream_reuse": begin
       sea_test_dir_fill_store_stream t = new(env);
       t.stores_per_line = 1;

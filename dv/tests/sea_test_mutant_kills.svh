@@ -118,9 +118,13 @@ class sea_test_dir_tag_syndrome extends sea_test_error_base;
     return bits;
   endfunction
 
-  // data bits of a tag entry: tag, state, owner, poison, prefetched and source
+  function int unsigned tag_bits();
+    return LINE_ADDR_W - log2(sea_tb_cfg::banks) - log2(sea_tb_cfg::sets());
+  endfunction
+
+  // data bits of a tag entry: tag, state (2), owner, poison, prefetched, source and stream id (6)
   function int unsigned entry_bits();
-    return LINE_ADDR_W - log2(sea_tb_cfg::banks) - log2(sea_tb_cfg::sets()) + 6;
+    return tag_bits() + 2 + 1 + 1 + 1 + 1 + 6;
   endfunction
 
   function int unsigned hamming_bits(int unsigned data_bits);
@@ -173,11 +177,13 @@ class sea_test_dir_tag_syndrome extends sea_test_error_base;
     int unsigned code_bits[$];
     string what;
 
-    // tag bits, state bits, a hamming bit and the parity bit
+    // tag bits, state bits, stream id bits, a hamming bit and the parity bit
     code_bits.push_back(0);
     code_bits.push_back(5);
-    code_bits.push_back(entry_bits() - 6);
-    code_bits.push_back(entry_bits() - 5);
+    code_bits.push_back(tag_bits());
+    code_bits.push_back(tag_bits() + 1);
+    code_bits.push_back(tag_bits() + 6);
+    code_bits.push_back(entry_bits() - 1);
     code_bits.push_back(entry_bits() + 2);
     code_bits.push_back(entry_bits() + hamming_bits(entry_bits()));
     sea_tb_report::info(
@@ -735,5 +741,200 @@ class sea_test_dir_snoop_answer_hold extends sea_test_base;
     figure("dir_snoop_answer_hold_data_worst", real'(data_worst), "cycles after arrival");
     figure("dir_snoop_answer_hold_worst", real'(worst), "cycles after release or arrival");
     env.final_readback(touched);
+  endtask
+endclass
+
+// device memory reads of the master, split into window lines and everything else
+class sea_devmem_read_log extends sea_devmem_observer;
+  longint unsigned data_bytes;
+  longint unsigned other_offsets[$];
+  longint unsigned data_reads;
+
+  function new(longint unsigned data_bytes);
+    this.data_bytes = data_bytes;
+  endfunction
+
+  virtual function void devmem_event(devmem_event_t item);
+    longint unsigned offset;
+    if (item.kind != DEVMEM_READ_ISSUED) begin
+      return;
+    end
+    offset = longint'(item.line) << 6;
+    if (offset < data_bytes) begin
+      data_reads++;
+    end else begin
+      other_offsets.push_back(offset);
+    end
+  endfunction
+
+  function void clear();
+    other_offsets.delete();
+    data_reads = 0;
+  endfunction
+endclass
+
+// a device window longer than 64 GiB ends at its base plus 64 GiB
+class sea_test_dir_dev_window_end extends sea_test_dbuild_base;
+  localparam logic [PAGE_W-1:0] MAX_PAGES = PAGE_W'(36'h100_0000);
+
+  function new(sea_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.host.peer.issue_percent = 0;
+    initial_bias = '1;
+  endfunction
+
+  task expect_response(sea_axi_item item, logic [1:0] expected, string what);
+    logic [1:0] response;
+    response = item.is_write_side() ? item.bresp : item.rresp[0];
+    void'(sea_tb_report::check(
+        response == expected,
+        "dir_dev_window_end",
+        $sformatf(
+            "%s at 0x%0h answered %0d, expected %0d", what, item.addr, response, expected)
+    ));
+  endtask
+
+  virtual task body();
+    sea_axi_item item;
+    logic [PAGE_W-1:0] limit;
+    logic [LINE_ADDR_W-1:0] beyond;
+    open_device_window();
+
+    // the limit sits 16 pages past base plus 64 GiB
+    limit = DEV_BASE + MAX_PAGES + PAGE_W'(16);
+    env.apb.write_ok(REG_DEV_LIMIT_LO, 32'(limit));
+    env.apb.write_ok(REG_DEV_LIMIT_HI, 32'(limit >> 32));
+
+    // inside the window
+    load_line(port_of(0), device_line(0, 0), item);
+    expect_response(item, 2'(RESP_OKAY), "load of page 0");
+    store_line(port_of(1), device_line(DEV_PAGES - 1, 63), random_line(), item);
+    expect_response(item, 2'(RESP_OKAY), "store to the last page the test maps");
+
+    // at and just above base plus 64 GiB
+    for (int unsigned k = 0; k < 4; k++) begin
+      beyond = (LINE_ADDR_W'(DEV_BASE + MAX_PAGES + PAGE_W'(k * 5)) << 6) + LINE_ADDR_W'(k);
+      item = env.load_item({beyond, 6'd0}, 2);
+      env.run_item(port_of(k), item);
+      expect_response(item, 2'(RESP_DECERR), $sformatf("load %0d past the 64 GiB end", k));
+      item = env.store_item({beyond, 6'd0}, random_beat());
+      env.run_item(port_of(k + 1), item);
+      expect_response(item, 2'(RESP_DECERR), $sformatf("store %0d past the 64 GiB end", k));
+    end
+    void'(sea_tb_report::check(
+        devmem.violations == 0, "dir_dev_window_end", "device memory model saw a violation"
+    ));
+    env.host.peer.set_pool(touched);
+    finish();
+  endtask
+endclass
+
+// the bias table fetch follows BIAS_BASE, and other register writes keep the cached table
+class sea_test_dir_bias_base extends sea_test_dbuild_base;
+  sea_devmem_read_log reads;
+
+  function new(sea_tb_env env);
+    super.new(env);
+    reads = new(64'(DEV_PAGES) * 4096);
+    devmem.observers.push_back(reads);
+  endfunction
+
+  virtual function void configure();
+    env.host.peer.issue_percent = 0;
+    initial_bias = '1;
+  endfunction
+
+  // line offset of the table word of a window page
+  function longint unsigned table_line_offset(longint unsigned base, int unsigned page);
+    return (base + 8 * (page / 64)) & ~64'h3f;
+  endfunction
+
+  // the table moves; the testbench's copy of it moves along
+  task move_table(longint unsigned base, bit write_high);
+    env.quiesce();
+    devmem.write_word(48'(base), 64'(initial_bias));
+    device.table_offset = base;
+    env.apb.write_ok(REG_BIAS_BASE_LO, 32'(base));
+    if (write_high) begin
+      env.apb.write_ok(REG_BIAS_BASE_HI, 32'(base >> 32));
+    end
+    reads.clear();
+  endtask
+
+  // the first miss after a move reads the table word at the new base and nothing else
+  task expect_fetch(longint unsigned base, int unsigned page, int unsigned index, string what);
+    sea_axi_item item;
+    load_line(port_of(index), device_line(page, index), item);
+    env.quiesce();
+    void'(sea_tb_report::check(
+        reads.other_offsets.size() != 0,
+        "dir_bias_base",
+        $sformatf(
+            "%s: no table read on the master after the base was written", what)
+    ));
+    foreach (reads.other_offsets[i]) begin
+      void'(sea_tb_report::check(
+          reads.other_offsets[i] == table_line_offset(
+              base, page
+          ),
+          "dir_bias_base",
+          $sformatf(
+              "%s: table read at offset 0x%0h, expected 0x%0h",
+              what,
+              reads.other_offsets[i],
+              table_line_offset(
+                  base, page
+              ))
+      ));
+    end
+  endtask
+
+  virtual task body();
+    sea_axi_item item;
+    logic [31:0] value;
+    longint unsigned base;
+    open_device_window();
+    reads.clear();
+    expect_fetch(TABLE_OFFSET, 0, 0, "first miss");
+
+    // low half only, not line aligned
+    base = TABLE_OFFSET + 64'h2008;
+    move_table(base, 1'b0);
+    expect_fetch(base, 0, 1, "BIAS_BASE_LO written");
+
+    // writes to other registers leave the cached table entry in place
+    reads.clear();
+    env.apb.read_ok(REG_PF_CTRL, value);
+    env.apb.write_ok(REG_PF_CTRL, value);
+    env.apb.write_ok(REG_HOST_BASE_LO, 32'(env.window_base));
+    env.apb.write_ok(REG_HOST_LIMIT_LO, 32'(env.window_limit));
+    env.apb.write_ok(REG_FLIP_PAGE_LO, 32'(DEV_BASE + 1));
+    env.apb.write_ok(REG_FLIP_PAGE_HI, 32'((DEV_BASE + 1) >> 32));
+    env.apb.write_ok(REG_ERR_STATUS, 32'h1);
+    env.apb.write_ok(REG_IRQ_STATUS, 32'h7);
+    for (int unsigned page = 0; page < DEV_PAGES; page++) begin
+      load_line(port_of(page), device_line(page, 2), item);
+    end
+    env.quiesce();
+    void'(sea_tb_report::check(
+        reads.other_offsets.size() == 0 && reads.data_reads >= DEV_PAGES,
+        "dir_bias_base",
+        $sformatf(
+            "after writes to other registers: %0d table reads (first at 0x%0h) and %0d line reads, expected none and at least %0d",
+            reads.other_offsets.size(),
+            reads.other_offsets.size() != 0 ? reads.other_offsets[0] : 0,
+            reads.data_reads,
+            DEV_PAGES)
+    ));
+
+    // both halves, above 4 GiB
+    base = 64'h1_0000_0040;
+    move_table(base, 1'b1);
+    expect_fetch(base, 3, 3, "BIAS_BASE_LO and HI written");
+    env.host.peer.set_pool(touched);
+    finish();
   endtask
 endclass

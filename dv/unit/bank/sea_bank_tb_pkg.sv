@@ -109,5 +109,6 @@ package sea_bank_tb_pkg;
   `include "sea_bank_pf_tests.svh"
   `include "sea_bank_stray_tests.svh"
   `include "sea_bank_snoop_tests.svh"
+  `include "sea_bank_bound_tests.svh"
 
 endpackage
