@@ -2,9 +2,11 @@
 // and the replay share while hits arrive at one a cycle, and the mshr reuse bound under a
 // stream of store misses
 class sea_bank_bound_tests extends sea_bank_snoop_tests;
+  localparam int unsigned REUSE_BOUND = 12;
+  localparam int unsigned LATENCY = 60;
+  longint freed_at[int unsigned][$];
+  bit watching;
   int unsigned hit_responses;
-  longint stream_start;
-  longint stream_end;
 
   function new(sea_bank_env env);
     super.new(env);
@@ -74,6 +76,9 @@ class sea_bank_bound_tests extends sea_bank_snoop_tests;
   task dir_snoop_hit_stream();
     line_addr_t hits[$];
     line_addr_t targets[$];
+    line_addr_t burst[$];
+    longint burst_start;
+    longint burst_last;
     int unsigned serials[$];
     int unsigned count;
     longint first;
@@ -86,6 +91,10 @@ class sea_bank_bound_tests extends sea_bank_snoop_tests;
     for (int unsigned i = 0; i < 12; i++) begin
       targets.push_back(fresh_line());
       bring_in(targets[i], (i % 3 == 0) ? MESI_M : ((i % 3 == 1) ? MESI_E : MESI_S));
+    end
+    for (int unsigned i = 0; i < SNOOP_LIMIT; i++) begin
+      burst.push_back(fresh_line());
+      bring_in(burst[i], MESI_M);
     end
     env.wait_idle();
 
@@ -114,6 +123,27 @@ class sea_bank_bound_tests extends sea_bank_snoop_tests;
     foreach (targets[i]) begin
       env.wait_answer(targets[i], 0, answer);
     end
+
+    // every snoop the credits allow, each forwarding dirty data, while the hits go on
+    burst_start = env.cycle;
+    foreach (burst[i]) begin
+      snooper.submit(SNP_INV, burst[i]);
+    end
+    burst_last = 0;
+    foreach (burst[i]) begin
+      env.wait_answer(burst[i], 0, answer);
+      check(answer.rsp.op == SRSP_I_FWD_M, $sformatf(
+            "SnpInv of dirty line %h answered %0d", burst[i], answer.rsp.op));
+      if (answer.cycle - burst_start > burst_last) begin
+        burst_last = answer.cycle - burst_start;
+      end
+    end
+    check(!model.done(serials[serials.size()-1]), "the hit stream ended before the snoop burst");
+    sea_bank_log::info($sformatf(
+                       "%0d dirty snoops in a burst answered within %0d cycles of the first",
+                       burst.size(),
+                       burst_last
+                       ));
     foreach (serials[i]) begin
       env.wait_done(serials[i]);
     end
@@ -179,18 +209,28 @@ class sea_bank_bound_tests extends sea_bank_snoop_tests;
     end
   endtask
 
-  // full-line stores to fresh lines without gaps against a home of fixed latency; every time an
-  // mshr frees while stores still queue, its next request must leave within the reuse bound
+  task watch_frees();
+    bit busy[int unsigned];
+    while (watching) begin
+      @(posedge env.tb_vif.clk);
+      for (int unsigned i = 0; i < settings.mshrs_per_bank; i++) begin
+        if (busy.exists(i) && busy[i] && !home.mshr_busy[i]) begin
+          freed_at[i].push_back(env.cycle);
+        end
+        busy[i] = home.mshr_busy[i];
+      end
+    end
+  endtask
+
+  // full-line stores to fresh lines without gaps against a home of fixed latency. all stores
+  // are queued from the start, so a store waits whenever an mshr frees, and the mshr's next
+  // request must leave within the reuse bound
   task dir_store_miss_reuse();
-    localparam int unsigned REUSE_BOUND = 12;
-    localparam int unsigned LATENCY = 60;
     int unsigned serials[$];
-    bit queued_at[longint];
     link_request_t previous[int unsigned];
     int unsigned reuses;
     int unsigned worst;
     int unsigned late;
-    bit running;
     home.grant_delay_min = LATENCY;
     home.grant_delay_max = LATENCY;
     home.beat_spread = 0;
@@ -200,27 +240,22 @@ class sea_bank_bound_tests extends sea_bank_snoop_tests;
       serials.push_back(env.store(fresh_line(int'(i % settings.sets)), random_line(), '1, 0));
     end
 
-    // cycles in which stores still wait in the driver
-    running = 1'b1;
+    // the cycle each mshr frees, as the home sees its last grant part
+    watching = 1'b1;
     fork
-      while (running) begin
-        @(posedge env.tb_vif.clk);
-        if (env.driver.queue.size() != 0) begin
-          queued_at[env.cycle] = 1'b1;
-        end
-      end
+      watch_frees();
     join_none
     foreach (serials[i]) begin
       env.wait_done(serials[i], 40000);
     end
-    running = 1'b0;
+    watching = 1'b0;
 
     reuses = 0;
     worst = 0;
     late = 0;
     foreach (home.sent[k]) begin
       link_request_t request;
-      link_request_t before;
+      link_request_t earlier;
       longint freed;
       int unsigned index;
       request = home.sent[k];
@@ -229,25 +264,30 @@ class sea_bank_bound_tests extends sea_bank_snoop_tests;
       end
       index = request.tag.index;
       if (previous.exists(index)) begin
-        before = previous[index];
-        if (home.released.exists(int'(before.tag))) begin
-          freed = home.released[int'(before.tag)];
-          if (freed > before.cycle && freed <= request.cycle && queued_at.exists(freed)) begin
-            reuses++;
-            if (request.cycle - freed > worst) begin
-              worst = int'(request.cycle - freed);
+        earlier = previous[index];
+        freed = -1;
+        if (freed_at.exists(index)) begin
+          foreach (freed_at[index][f]) begin
+            if (freed_at[index][f] > earlier.cycle && freed_at[index][f] <= request.cycle) begin
+              freed = freed_at[index][f];
             end
-            if (request.cycle - freed > REUSE_BOUND) begin
-              late++;
-              if (late <= 5) begin
-                sea_bank_log::error($sformatf(
-                                    "mshr %0d freed at cycle %0d, next request at %0d, over the reuse bound of %0d",
-                                    index,
-                                    freed,
-                                    request.cycle,
-                                    REUSE_BOUND
-                                    ));
-              end
+          end
+        end
+        if (freed >= 0) begin
+          reuses++;
+          if (request.cycle - freed > worst) begin
+            worst = int'(request.cycle - freed);
+          end
+          if (request.cycle - freed > REUSE_BOUND) begin
+            late++;
+            if (late <= 5) begin
+              sea_bank_log::error($sformatf(
+                                  "mshr %0d freed at cycle %0d, next request at %0d, over the reuse bound of %0d",
+                                  index,
+                                  freed,
+                                  request.cycle,
+                                  REUSE_BOUND
+                                  ));
             end
           end
         end
@@ -255,7 +295,7 @@ class sea_bank_bound_tests extends sea_bank_snoop_tests;
       previous[index] = request;
     end
     sea_bank_log::info($sformatf(
-                       "%0d mshr reuses with stores waiting, worst %0d cycles, %0d over %0d",
+                       "%0d mshr reuses, worst %0d cycles, %0d over %0d",
                        reuses,
                        worst,
                        late,
