@@ -125,19 +125,25 @@ Targets missed or not measured
      - The table holds 38 deliberate test bugs (``dv/mutants/``): 30 drawn
        over the first units and eight more, two each, for the stride unit, the
        walker unit, the device memory path and the maintenance sequencer. Of the
-       38, 31 are killed, M41 and M43 are waived as equivalent, and five
-       survive: M05 (port), M12, M18 and M34 (bank) and M39 (regs).
-       ``dv/mutants/README.rst`` gives each survivor's cause and the tests it
-       survived. M12, M18 and M34 only delay work, and the directed tests
-       written for them see no delay on the link or in the counters. M05 needs a device window longer than 64 GiB, and M39 sits in
-       the D build's register logic, which no top-level corner builds yet. CI runs the common, host,
-       stride, walker, device memory and maintenance rows. ``scripts/mutants.py
-       run --ci --jobs 2`` took 826 s on this machine while other builds kept
-       its load near 24, well above the three-minute aim for the target. Most
-       of it is the unchanged-tree run of each unit test, which ``make test``
-       repeats. The port,
-       bank and regs rows stay out of CI until their survivors are killed, and
-       the crossbar has no row.
+       38, 34 are killed, M41 and M43 are waived as equivalent, and M12 and M34
+       (bank) survive. Both only delay work. M12 survives the bank unit test
+       ``dir_snoop_hit_stream`` with the same answer times as the unchanged
+       bank, and M34 changes the worst MSHR reuse of ``dir_store_miss_reuse``
+       by one cycle, in a test that fails the bound without it. No eqy proof
+       was attempted for either. ``dv/mutants/README.rst`` gives the tests
+       each survived. M05 and M39 are killed by ``dir_dev_window_end:1`` and
+       ``dir_bias_base:1`` at d_small (``scripts/mutants.py run M05 M39 M20
+       --jobs 1 --no-baseline``), and M18 by the bank unit test
+       ``dir_upgrade_wait_share``. CI runs the common, host, stride, walker,
+       device memory, maintenance, port and regs rows. The bank rows stay out
+       until M12 and M34 are killed or proved, and the crossbar has no row.
+       ``scripts/mutants.py run --ci --jobs 2`` took 826 s before the port and
+       regs rows joined, well above the three-minute aim. With them it has not
+       been timed: one run was stopped after 31 minutes with its first two
+       baseline builds unfinished, because the machine had run out of memory.
+       Eight of the new rows (the seven port rows and M39) and five
+       baselines are top-level builds, so the target will take several times
+       longer.
 
 Failing tests
 -------------
