@@ -1,12 +1,9 @@
-// bounds of the interface specification measured at the bank's ports: the snoop answer bound
-// and the replay share while hits arrive at one a cycle, and the mshr reuse bound under a
-// stream of store misses
+// bounds of the interface specification measured at the bank's ports
 class sea_bank_bound_tests extends sea_bank_snoop_tests;
   localparam int unsigned REUSE_BOUND = 12;
   localparam int unsigned LATENCY = 60;
   longint freed_at[int unsigned][$];
   bit watching;
-  int unsigned hit_responses;
 
   function new(sea_bank_env env);
     super.new(env);
