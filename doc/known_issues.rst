@@ -139,8 +139,9 @@ Targets missed or not measured
        until M12 and M34 are killed or proved, and the crossbar has no row.
        ``scripts/mutants.py run --ci --jobs 2`` took 826 s before the port and
        regs rows joined, well above the three-minute aim. With them it has not
-       been timed: one run was stopped after 31 minutes with its first two
-       baseline builds unfinished, because the machine had run out of memory.
+       been timed: two runs were stopped, after 31 and 26 minutes, with their
+       first two baseline builds unfinished, because the machine had run out
+       of memory.
        Eight of the new rows (the seven port rows and M39) and five
        baselines are top-level builds, so the target will take several times
        longer.
