@@ -125,18 +125,17 @@ Targets missed or not measured
      - The table holds 38 deliberate test bugs (``dv/mutants/``): 30 drawn
        over the first units and eight more, two each, for the stride unit, the
        walker unit, the device memory path and the maintenance sequencer. Of the
-       38, 34 are killed, M41 and M43 are waived as equivalent, and M12 and M34
-       (bank) survive. Both only delay work. M12 survives the bank unit test
-       ``dir_snoop_hit_stream`` with the same answer times as the unchanged
-       bank, and M34 changes the worst MSHR reuse of ``dir_store_miss_reuse``
-       by one cycle, in a test that fails the bound without it. No eqy proof
-       was attempted for either. ``dv/mutants/README.rst`` gives the tests
+       38, 35 are killed, M41 and M43 are waived as equivalent, and M12
+       (bank) survives. It only delays snoop admission, and the bank unit test
+       ``dir_snoop_hit_stream`` sees the same answer times with it as without.
+       No eqy proof was attempted. ``dv/mutants/README.rst`` gives the tests
        each survived. M05 and M39 are killed by ``dir_dev_window_end:1`` and
        ``dir_bias_base:1`` at d_small (``scripts/mutants.py run M05 M39 M20
-       --jobs 1 --no-baseline``), and M18 by the bank unit test
-       ``dir_upgrade_wait_share``. CI runs the common, host, stride, walker,
+       --jobs 1 --no-baseline``), M18 by the bank unit test
+       ``dir_upgrade_wait_share`` and M34 by the bank unit entry
+       ``rnd_bank:14:1`` at the m8 corner, whose watchdog fires. CI runs the common, host, stride, walker,
        device memory, maintenance, port and regs rows. The bank rows stay out
-       until M12 and M34 are killed or proved, and the crossbar has no row.
+       until M12 is killed or proved, and the crossbar has no row.
        ``scripts/mutants.py run --ci --jobs 2`` took 826 s before the port and
        regs rows joined, well above the three-minute aim. With them it has not
        been timed: two runs were stopped, after 31 and 26 minutes, with their
