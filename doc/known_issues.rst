@@ -164,19 +164,25 @@ Targets missed or not measured
      - The table holds 38 deliberate test bugs (``dv/mutants/``): 30 drawn
        over the first units and eight more, two each, for the stride unit, the
        walker unit, the device memory path and the maintenance sequencer. Of the
-       38, 31 are killed, M41 and M43 are waived as equivalent, and five
-       survive: M05 (port), M12, M18 and M34 (bank) and M39 (regs).
-       ``dv/mutants/README.rst`` gives each survivor's cause and the tests it
-       survived. M12, M18 and M34 only delay work, and the directed tests
-       written for them see no delay on the link or in the counters. M05 needs a device window longer than 64 GiB, and M39 sits in
-       the D build's register logic, which no top-level corner builds yet. CI runs the common, host,
-       stride, walker, device memory and maintenance rows. ``scripts/mutants.py
-       run --ci --jobs 2`` took 826 s on this machine while other builds kept
-       its load near 24, well above the three-minute aim for the target. Most
-       of it is the unchanged-tree run of each unit test, which ``make test``
-       repeats. The port,
-       bank and regs rows stay out of CI until their survivors are killed, and
-       the crossbar has no row.
+       38, 35 are killed, M41 and M43 are waived as equivalent, and M12
+       (bank) survives. It only delays snoop admission, and the bank unit test
+       ``dir_snoop_hit_stream`` sees the same answer times with it as without.
+       No eqy proof was attempted. ``dv/mutants/README.rst`` gives the tests
+       each survived. M05 and M39 are killed by ``dir_dev_window_end:1`` and
+       ``dir_bias_base:1`` at d_small (``scripts/mutants.py run M05 M39 M20
+       --jobs 1 --no-baseline``), M18 by the bank unit test
+       ``dir_upgrade_wait_share`` and M34 by the bank unit entry
+       ``rnd_bank:14:1`` at the m8 corner, whose watchdog fires. CI runs the common, host, stride, walker,
+       device memory, maintenance, port and regs rows. The bank rows stay out
+       until M12 is killed or proved, and the crossbar has no row.
+       ``scripts/mutants.py run --ci --jobs 2`` took 826 s before the port and
+       regs rows joined, well above the three-minute aim. With them it has not
+       been timed: two runs were stopped, after 31 and 26 minutes, with their
+       first two baseline builds unfinished, because the machine had run out
+       of memory.
+       Eight of the new rows (the seven port rows and M39) and five
+       baselines are top-level builds, so the target will take several times
+       longer.
 
 Failing tests
 -------------
@@ -187,11 +193,15 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``dir_tag_syndrome``, every corner
-     - The test computes the expected tag check bits over an entry without the
-       6-bit stream ID that the tag entry now holds for prefetched lines, so
-       the logged ERR_SYNDROME differs (0x71 against 0x44 at h_small). The
-       test has to take the field into its layout.
+   * - bank unit ``dir_store_miss_reuse``, small and default corners
+     - 400 full-line store misses to fresh lines, queued at once against a
+       home that answers in 60 cycles. At the small corner the first eight
+       fills arrive back to back, and the last MSHRs of that round to free
+       send their next request 13 to 18 cycles after their last data beat,
+       over the MSHR reuse bound of 12, while the other 389 reuses keep it.
+       At the default corner (24 MSHRs a bank) 14 of 376 reuses exceed the
+       bound, the worst taking 39 cycles. The m8 corner (two MSHRs a bank)
+       keeps it, at 7 cycles at most. Not yet diagnosed.
    * - ``dir_fill_store_stream``, h_small seed 1
      - Stores with no gaps, two to each of 640 fresh lines, against a fixed
        160-cycle home. Each of the 79 times the full bank freed an MSHR, its
