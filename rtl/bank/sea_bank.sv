@@ -1560,6 +1560,8 @@ module sea_bank
       .event_merge_fill(event_merge_fill),
       .event_use(event_use),
       .event_unused(event_unused),
+      .install_fire(install_fire),
+      .install_owner(peek_a_owner),
       .event_entry(event_entry),
       .event_line(event_line),
       .done_fills(done_fills),

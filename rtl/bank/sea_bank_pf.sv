@@ -48,6 +48,8 @@ module sea_bank_pf
     input logic       [      FILLS-1:0] event_merge_fill,
     input logic                         event_use,
     input logic                         event_unused,
+    input logic                         install_fire,
+    input logic       [   FILL_IDX_W:0] install_owner,
     input tag_entry_t                   event_entry,
     input logic       [LINE_ADDR_W-1:0] event_line,
 
@@ -236,6 +238,16 @@ module sea_bank_pf
   logic [FILLS-1:0][STREAM_ID_W-1:0] stream_q;
   logic [FILLS-1:0][    CYCLE_W-1:0] start_q;
   logic                              alloc_prefetch;
+  logic                              late;
+  logic [FILLS-1:0]                  late_fill;
+
+  // the install takes the entry's flag from the cycle before, so a demand joining in the cycle
+  // of the install is left to count as a use when it re-enters and hits the flagged line, and
+  // one counted late in the cycle before clears the flag it installs
+  assign late = event_merge && !(install_fire
+                                 && event_merge_fill[install_owner[FILL_W-1:0]]
+                                 && !install_owner[FILL_IDX_W]);
+  assign late_fill = late ? event_merge_fill : '0;
 
   assign alloc_prefetch = s3_op.req.op inside {REQ_PREFETCH, REQ_PROBE} && !fill_alloc_upgrade;
 
@@ -244,7 +256,7 @@ module sea_bank_pf
       prefetch_q <= '0;
       merged_q   <= '0;
     end else begin
-      merged_q <= merged_q | (event_merge ? event_merge_fill : '0);
+      merged_q <= merged_q | late_fill;
       if (fill_alloc) begin
         prefetch_q[fill_alloc_index[FILL_W-1:0]] <= alloc_prefetch;
         merged_q[fill_alloc_index[FILL_W-1:0]]   <= 1'b0;
@@ -261,7 +273,7 @@ module sea_bank_pf
   end
 
   assign fill_pf_open    = prefetch_q & ~merged_q & ~fill_settled;
-  assign entry_prefetch  = prefetch_q & ~merged_q;
+  assign entry_prefetch  = prefetch_q & ~merged_q & ~late_fill;
   assign entry_pf_src    = source_q;
   assign entry_pf_stream = stream_q;
 
@@ -312,11 +324,11 @@ module sea_bank_pf
   // counter pulses and hidden cycles, straight from s3
   assign train.issued        = pf_issue;
   assign train.demand_miss   = event_demand_miss;
-  assign train.late          = event_merge;
+  assign train.late          = late;
   assign train.used          = event_use;
   assign train.unused        = event_unused;
-  assign train.hidden_valid  = event_merge || event_use;
-  assign train.hidden_cycles = event_merge ? cycle_q - merge_start : pf_average_q[CYCLE_W+2:3];
+  assign train.hidden_valid  = late || event_use;
+  assign train.hidden_cycles = late ? cycle_q - merge_start : pf_average_q[CYCLE_W+2:3];
 
   // training events: at most two a cycle (a demand miss that evicts an unused prefetched line)
   // into a four-entry queue that sends one a cycle; what finds no room is dropped
@@ -332,7 +344,7 @@ module sea_bank_pf
     event_in[0].stream = s3_op.req.stream;
     event_in[0].source = PF_SRC_STRIDE;
     event_in[0].kind = TRAIN_MISS;
-    if (event_merge) begin
+    if (late) begin
       event_in[0].kind = TRAIN_MERGE;
       for (int unsigned f = 0; f < FILLS; f++) begin
         if (event_merge_fill[f]) begin
@@ -349,7 +361,7 @@ module sea_bank_pf
     event_in[1].source = event_entry.pf_src;
     event_in[1].stream = event_entry.pf_stream;
     event_in[1].line = event_line;
-    event_valid = {event_unused, event_demand_miss || event_merge || event_use};
+    event_valid = {event_unused, event_demand_miss || late || event_use};
 
     // the queue sends its head every cycle, so a slot frees in each cycle it holds anything
     event_push = '0;
