@@ -1098,13 +1098,16 @@ Hints are taken one a cycle, round robin over the ports, decoded and checked.
 No hint or answer is accepted in reset.
 A hint with zero or more than four offsets, depth zero, an offset that is not a
 multiple of 8, address bits above 47 or a non-zero fourth word is dropped and
-counted. A good hint enters the four-entry hint queue, or is dropped and
-counted when the queue is full. While PF_CTRL.WALK_EN is clear, hints are
+counted. A good hint enters the hint queue of four entries a port, or is
+dropped and counted when the queue is full. An engine hints a few structures
+ahead of the one it walks, so every port can have several hints waiting. While PF_CTRL.WALK_EN is clear, hints are
 dropped uncounted, the queue is emptied and every walk stops. The queue head
 goes to the walker serving its stream ID, which restarts, or else to the lowest
 free walker, and waits while there is neither.
 
-A walk starts with the node base at level 0 in its frontier, a 16-entry queue.
+A walk starts with the node base at level 0 in its frontier, a 64-entry queue.
+It holds the widest level below the last of a binary tree eight levels deep, so
+only leaves, whose lines are prefetched anyway, are lost to overflow there.
 A node leaves the frontier for one of four node slots when its level is below
 the last used level plus the hint's depth, and when every busy slot holds a node
 of the same level. Each slot probes the pointer word at every listed offset
@@ -1118,7 +1121,8 @@ counted. A slot is freed when all its answers are in.
 Each walk keeps the lines of the root and of its last sixteen children with
 their levels. A use of one of them, arriving on ``sea_pf_use_if`` with the
 walk's stream ID, raises the last used level to the node's level and restarts
-the idle count. A walk stops when its idle count reaches PF_CTRL.WALK_TIMEOUT x
+the idle count. An answer to one of the walk's probes restarts it too, so a
+walk hinted well ahead of its first use is not cut off while it still fetches. A walk stops when its idle count reaches PF_CTRL.WALK_TIMEOUT x
 16 cycles, when its frontier and slots are empty, or when a new hint for its
 stream restarts it. A restart flushes the frontier and slots and advances the
 walk generation, and answers carrying an older generation are discarded.
@@ -1134,7 +1138,7 @@ Assertions
 They check that valid and payload hold until ready on every prefetch and probe
 output, that each request goes to the bank of its line, that engine states are
 legal, that no two allocated engines share a stream ID, that no engine has more
-than six prefetches ahead, that a frontier never holds more than 16 nodes and
+than six prefetches ahead, that a frontier never holds more than 64 nodes and
 is empty while its walker is idle, and that the prefetch queue is never pushed
 when full. The queues are checked by the common FIFO checker.
 

@@ -700,7 +700,7 @@ little-endian 64-bit words:
      - zero
 
 A well-formed hint gets OKAY as soon as it is queued or dropped. The hint queue
-holds four hints. A hint is dropped while the walker enable bit
+holds four hints a port. A hint is dropped while the walker enable bit
 (``PF_CTRL.WALK_EN``) is clear, when the hint queue is full, or when its descriptor
 is out of range. Drops with the walkers enabled are counted in
 ``CNT_PF_DROPPED``. A hint has no R beat and changes no data.
@@ -1477,10 +1477,11 @@ breadth first. For each node it probes the line of every listed pointer word
 and a miss allocates a prefetch MSHR whose fill returns it. A non-zero pointer
 inside the map is a node of the next level, and its line is prefetched. The
 walker stays at most ``depth`` levels ahead of the level of the last node its
-stream has used, and stops on a new hint for its stream or when none of its nodes
-has been used for ``PF_CTRL.WALK_TIMEOUT`` times 16 cycles. A null pointer ends its
+stream has used. It stops on a new hint for its stream, or when for
+``PF_CTRL.WALK_TIMEOUT`` times 16 cycles none of its nodes has been used and none
+of its probes has been answered. A null pointer ends its
 branch, and a pointer outside the map ends its branch and is counted as dropped. A
-pointer into a host-bias page goes through the home. Each walker holds up to 16
+pointer into a host-bias page goes through the home. Each walker holds up to 64
 nodes of its frontier, and further nodes are dropped and counted.
 
 Metrics

@@ -15,7 +15,9 @@ module sea_pf_hint_queue
 );
 
   localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
-  localparam int unsigned COUNT_W = $clog2(HINT_QUEUE_DEPTH + 1);
+  // an engine hints a few structures ahead, so every port can have that many waiting at once
+  localparam int unsigned DEPTH = HINT_QUEUE_PER_PORT * PORTS;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic  [      PORTS-1:0]                  request;
   logic  [      PORTS-1:0]                  grant;
@@ -86,7 +88,7 @@ module sea_pf_hint_queue
 
   sea_fifo #(
       .T    (hint_t),
-      .DEPTH(HINT_QUEUE_DEPTH)
+      .DEPTH(DEPTH)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),

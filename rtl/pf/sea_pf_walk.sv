@@ -307,8 +307,12 @@ module sea_pf_walk
         active <= 1'b0;
       end
       if (match_valid) begin
-        idle <= '0;
         if (match_level > used_level) used_level <= match_level;
+      end
+      // a walk still being answered is not idle, so one hinted well ahead of its first use is
+      // not cut off while it fetches
+      if (match_valid || own_answer) begin
+        idle <= '0;
       end else if (!idle_out) begin
         idle <= idle + 1'b1;
       end

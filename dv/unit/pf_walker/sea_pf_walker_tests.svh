@@ -135,7 +135,8 @@ task automatic test_timeout();
       first >= start + 64, $sformatf(
       "served %0d cycles after the first walk started, %0d %s", first - start, 64, "is the timeout"
       ));
-  check(first <= start + 64 + 40, $sformatf(
+  // the idle count starts again at the walk's last answer, up to 40 cycles after its probe
+  check(first <= start + 64 + 40 + 40, $sformatf(
         "served %0d cycles after the first walk started", first - start));
   wait_quiet();
   check_prefetches(s, 1);
@@ -172,7 +173,7 @@ endtask
 
 // four pointers a node: the frontier overflows, and what it drops is counted
 task automatic test_overflow();
-  sea_walk_structure s = build_tree(14, 3, 4, 15);
+  sea_walk_structure s = build_tree(14, 4, 4, 15);
   int unsigned expanded = 0;
   bit probed[longint];
   s.expect_walk(memory, 15);
@@ -221,12 +222,14 @@ task automatic test_hint_drops();
     sea_walk_structure busy = build_list(20 + w, 10, 8, 1);
     hint(busy);
   end
-  for (int h = 0; h < 6; h++) begin
+  // the queue holds four hints a port
+  for (int h = 0; h < 4 * ports + 2; h++) begin
     sea_walk_structure waiting = build_list(30 + h, 3, 8, 1);
     hint(waiting);
   end
   idle(20);
-  check(dropped == 4 + 2, $sformatf("%0d dropped, 2 expected beyond the four queued", dropped - 4));
+  check(dropped == 4 + 2, $sformatf(
+        "%0d dropped, 2 expected beyond the %0d queued", dropped - 4, 4 * ports));
 endtask
 
 // concurrent walks of lists and trees
