@@ -30,9 +30,10 @@ Features not built
      - Connected to the banks, ports and registers. The bank's side passes its
        unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
        ``rnd_bank_pf``) and the top-level prefetch tests run at every H
-       corner. perf_prefetch misses its coverage target and dir_stride_engine
-       miscounts uses at h_small and h_b8m8 (see Failing tests). No test
-       drives a walker pointer into a host-bias page. PF_CTRL resets with both
+       corner. No test drives a walker pointer into a host-bias page. By
+       reading the bank, a probe or prefetch miss to a device-memory line
+       allocates its MSHR through the same path as a demand miss and asks for
+       the page's bias before it is sent, so a host-bias line goes to the home. PF_CTRL resets with both
        enables clear, so the top-level tests run without prefetching except
        the prefetch tests (``dv/tests/sea_test_prefetch.svh``), which set it.
    * - maintenance operations
@@ -59,13 +60,6 @@ Targets missed or not measured
 
    * - Item
      - Status
-   * - prefetch coverage
-     - Missed. ``perf_prefetch`` at ``h_default`` (``make test``) measures
-       38.0% coverage against 50% and 100% accuracy against 70%, from
-       CNT_PF_USED 509, CNT_PF_LATE 177, CNT_DEMAND_MISS 653 and CNT_PF_ISSUED
-       686, which equal the scoreboard's count. CNT_PF_DROPPED reads 136. At
-       ``h_small`` the same workload gives 27.1% and 98.8%, and at ``h_large``
-       33.4% and 100%.
    * - 533 MHz at the slow corner
      - Missed after the second attempt. ``make synth`` gives a worst setup
        slack of -1,037.4 ps with 30,597 of 128,139 endpoints failing (the
@@ -174,15 +168,6 @@ Failing tests
        granted, because the home's HostRd for the grant needs a host flip of
        the same page while the miss is open. The specification does not say
        how a flip treats a link miss of its own page.
-   * - ``perf_prefetch``, h_default seed 1
-     - Coverage 38.0% against the 50% target (see prefetch coverage under
-       Targets missed or not measured).
-   * - ``dir_stride_engine``, h_small and h_b8m8, seed 1
-     - CNT_PF_USED plus CNT_PF_LATE is above the scoreboard's count while
-       CNT_PF_ISSUED agrees: 70 and 42 against 68 and 43 at h_small, 62 and
-       42 against 55 and 46 at h_b8m8. The likely cause is the known weakness
-       "late and used for one line": a first demand access counted twice,
-       where the specification counts it once.
    * - ``dir_reset_midtraffic``, h_large seed 1
      - A fetch-add on line 0x400002 waits on an Upgrade. GrantM arrives, the
        fill performs the add (0xcb + 0x24 = 0xef in byte 0) and a held
@@ -340,11 +325,35 @@ Known weaknesses
      - A flagged line is reported unused when S3 evicts it or a snoop
        invalidates it. One dropped by an uncorrectable data error in S6 is not
        reported.
-   * - late and used for one line
-     - A demand request that joins a prefetch fill entry after the entry has
-       installed its line but before it settles counts as late, and on its
-       re-entry it hits the flagged line and counts as used as well. The window
-       is the one or two cycles between install and settle.
+   * - late count of a lost prefetch
+     - A demand request that joins a prefetch fill entry is counted late when
+       it joins. If a snoop then takes the entry's copy before the install, the
+       request misses again on re-entry and is counted as a demand miss too,
+       where the scoreboard counts only the miss. Found by reasoning, not seen
+       in a test.
+   * - prefetch coverage at the small corners
+     - ``perf_prefetch`` at ``h_small`` (``make test``) measures 24.9%
+       coverage and 98.7% accuracy (CNT_PF_USED 166, CNT_PF_LATE 66,
+       CNT_DEMAND_MISS 435, CNT_PF_ISSUED 235, CNT_PF_DROPPED 178), below the
+       27.1% it measured with a four-entry hint queue, a 16-node frontier and
+       an idle count restarted by uses alone. The target applies to the
+       default build only. With eight MSHRs and the reserve at 4, at most
+       three prefetches are in flight, and a child prefetch or probe that
+       finds no MSHR beyond the reserve is dropped, which ends its branch. The
+       one walker serves the hints in order, so it can still be walking a
+       structure the engine has passed.
+   * - long lists
+     - A walker stays at most the hint's depth (15 at most) nodes ahead of the
+       last used node of a list, and it learns each next node a fill latency
+       after the last. Once the engine reaches a list it gains on the walker,
+       and the later nodes of a long list are late or missed. A walk held at
+       its depth limit keeps its walker until the idle timeout, while hints
+       for other structures wait.
+   * - walker storage
+     - The frontier (64 entries of 56 bits a walker) and the hint queue (four
+       125-bit entries a port, 4,000 bits at eight ports) are flops, below the
+       4,096-bit size from which arrays go through the RAM wrappers. Neither
+       has been through ``make synth``.
    * - prefetch intake timing
      - The map check of a prefetch or probe and the test for a port request sit
        on the wait buffer allocation path in the same cycle. The path has not
@@ -360,7 +369,8 @@ Known weaknesses
        a frontier, so frontier overflow, the hint queue and walks that share
        the walkers are checked only by the designer's model. The walker
        matches uses only against its last 16 prefetched lines, so a wide tree
-       can stall at its depth limit until the timeout.
+       hinted with a depth below its own can stall at its depth limit until
+       the timeout.
    * - prefetch scoreboard
      - The top-level scoreboard sees demand accesses at the ports, not at the
        banks. A demand access accepted within a few cycles of a prefetch's
