@@ -337,11 +337,12 @@ Known weaknesses
        CNT_DEMAND_MISS 435, CNT_PF_ISSUED 235, CNT_PF_DROPPED 178), below the
        27.1% it measured with a four-entry hint queue, a 16-node frontier and
        an idle count restarted by uses alone. The target applies to the
-       default build only. With eight MSHRs and the reserve at 4, at most
-       three prefetches are in flight, and a child prefetch or probe that
-       finds no MSHR beyond the reserve is dropped, which ends its branch. The
-       one walker serves the hints in order, so it can still be walking a
-       structure the engine has passed.
+       default build only. Where the coverage is lost at this corner has not
+       been measured. Likely causes, found by reasoning: with eight MSHRs and
+       the reserve at 4, at most three prefetches are in flight, and a probe
+       that finds no MSHR beyond the reserve is dropped, which ends its
+       branch. The one walker serves the hints in order, so it can still be
+       walking a structure the engine has passed.
    * - long lists
      - A walker stays at most the hint's depth (15 at most) nodes ahead of the
        last used node of a list, and it learns each next node a fill latency

@@ -115,7 +115,7 @@ figures a test checks make it fail below the target.
 | MSHR reuse beyond the host latency, 8 MSHRs | at most 12 cycles | 10 cycles | `make test`, `perf_stream_m8` at h_m8 |
 | port share during a snoop flood | at least 1 in 4 cycles | 0.34 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 582 cycles (567 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
-| prefetch coverage, hinted lists and trees, default H build | at least 50% | 38.0% | `make test`, `perf_prefetch` at h_default |
+| prefetch coverage, hinted lists and trees, default H build | at least 50% | 77.7% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
 | worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,037.4 ps | `make synth` |
 | standard cells a bank, default H build | at most 80,000 | 150,955 | `make synth` |
@@ -123,9 +123,9 @@ figures a test checks make it fail below the target.
 | standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,703, 12,913, 5,744 | `make synth` |
 | standard cells, 64 KiB two-bank layout build | none given | 330,727 | `scripts/synth.sh h_pnr` |
 
-The clock and the prefetch coverage are missed and the bank and port cell
-budgets are exceeded. The synthesis figures predate the bank's maintenance,
-prefetch and device memory hooks, which have not been synthesized.
+The clock is missed and the bank and port cell budgets are exceeded. The
+synthesis figures predate the bank's maintenance, prefetch and device memory
+hooks, which have not been synthesized.
 `doc/synthesis.rst` gives the per-unit figures and worst paths, and
 `doc/known_issues.rst` lists these with every unfinished feature, every failing
 test and every known weakness.
