@@ -60,6 +60,11 @@ Targets missed or not measured
 
    * - Item
      - Status
+   * - prefetch figures at ``h_large``
+     - Not measured since the walkers took their present hint queue, frontier
+       and idle rule, because that corner's testbench build did not complete.
+       The prefetch tests of ``h_large`` and ``h_m8`` (dir_prefetch_yield,
+       rnd_coherence_pf) have not been run against this walker either.
    * - 533 MHz at the slow corner
      - Missed after the second attempt. ``make synth`` gives a worst setup
        slack of -1,037.4 ps with 30,597 of 128,139 endpoints failing (the

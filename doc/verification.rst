@@ -776,6 +776,40 @@ it. Where a bank has four MSHRs or fewer (``h_m8``, ``h_b8m8``), the prefetch
 tests set ``PF_CTRL.RESERVE`` to one less than the bank's MSHRs, because the
 reset value 4 would refuse every prefetch and probe.
 
+``perf_prefetch`` seed 1 (``make test``) measures the following, with every
+counter equal to the scoreboard's count. The targets apply to the default build
+only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Corner
+     - Coverage
+     - Accuracy
+     - CNT_PF_USED
+     - CNT_PF_LATE
+     - CNT_DEMAND_MISS
+     - CNT_PF_ISSUED
+   * - ``h_small``
+     - 24.9%
+     - 98.7%
+     - 166
+     - 66
+     - 435
+     - 235
+   * - ``h_default``
+     - 77.7%
+     - 100%
+     - 1,040
+     - 193
+     - 106
+     - 1,233
+
+``h_large`` has not been measured since the walkers took their present hint
+queue, frontier and idle rule. Before them it gave 33.4% coverage and 100%
+accuracy.
+
 Cover points
 ------------
 
