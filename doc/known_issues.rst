@@ -60,11 +60,13 @@ Targets missed or not measured
 
    * - Item
      - Status
-   * - prefetch figures at ``h_large``
-     - Not measured since the walkers took their present hint queue, frontier
-       and idle rule, because that corner's testbench build did not complete.
-       The prefetch tests of ``h_large`` and ``h_m8`` (dir_prefetch_yield,
-       rnd_coherence_pf) have not been run against this walker either.
+   * - prefetch coverage at ``h_large``
+     - ``perf_prefetch`` at ``h_large`` (``make test``) measures 40.9%
+       coverage and 100% accuracy (CNT_PF_USED 548, CNT_PF_LATE 39,
+       CNT_DEMAND_MISS 752, CNT_PF_ISSUED 587). The target applies to the
+       default build only. Three structures a port leave the first structure
+       of each port, which the walkers start together with the engine, a
+       third of the workload. Not analysed further.
    * - 533 MHz at the slow corner
      - Missed after the second attempt. ``make synth`` gives a worst setup
        slack of -1,037.4 ps with 30,597 of 128,139 endpoints failing (the

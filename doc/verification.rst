@@ -805,10 +805,13 @@ only.
      - 193
      - 106
      - 1,233
-
-``h_large`` has not been measured since the walkers took their present hint
-queue, frontier and idle rule. Before them it gave 33.4% coverage and 100%
-accuracy.
+   * - ``h_large``
+     - 40.9%
+     - 100%
+     - 548
+     - 39
+     - 752
+     - 587
 
 Cover points
 ------------
