@@ -64,9 +64,10 @@ Targets missed or not measured
      - ``perf_prefetch`` at ``h_large`` (``make test``) measures 40.9%
        coverage and 100% accuracy (CNT_PF_USED 548, CNT_PF_LATE 39,
        CNT_DEMAND_MISS 752, CNT_PF_ISSUED 587). The target applies to the
-       default build only. Three structures a port leave the first structure
-       of each port, which the walkers start together with the engine, a
-       third of the workload. Not analysed further.
+       default build only. The likely cause, found by reasoning and not
+       measured, is that with three structures a port the first structure of
+       each port, which its walk starts together with its engine, is a third
+       of the workload.
    * - 533 MHz at the slow corner
      - Missed after the second attempt. ``make synth`` gives a worst setup
        slack of -1,037.4 ps with 30,597 of 128,139 endpoints failing (the
