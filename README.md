@@ -127,7 +127,7 @@ figures a test checks make it fail below the target.
 | MSHR reuse beyond the host latency, 8 MSHRs | at most 12 cycles | 10 cycles | `make test`, `perf_stream_m8` at h_m8 |
 | port share during a snoop flood | at least 1 in 4 cycles | 0.34 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 582 cycles (567 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
-| prefetch coverage, hinted lists and trees, default H build | at least 50% | 38.0% | `make test`, `perf_prefetch` at h_default |
+| prefetch coverage, hinted lists and trees, default H build | at least 50% | 77.7% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
 | RTL line and branch coverage, with every cover point hit | at least 90% each | 98.5% and 96.0%, 101 of 120 points, over the H build at h_small and three unit testbenches only | `scripts/coverage.sh` over a partial `SEA_COVERAGE=1 make test` |
 | worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,037.4 ps | `make synth` |
@@ -137,10 +137,9 @@ figures a test checks make it fail below the target.
 | standard cells, 64 KiB two-bank layout build | none given | 400,800 | `scripts/synth.sh h_pnr` |
 | place and route of the layout build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: the crossbar fails setup by 27.0 ps at WC after global routing, the registers fail hold by 54.7 ps in clock tree synthesis, three units not run | `scripts/pnr.sh xbar regs host_agent pf_stride pf_walker` and `scripts/pnr.sh regs` |
 
-The clock and the prefetch coverage are missed and the bank and port cell
-budgets are exceeded. The `make synth` figures predate the bank's maintenance,
-prefetch and device memory hooks, which have been synthesized only in the layout
-build.
+The clock is missed and the bank and port cell budgets are exceeded. The
+`make synth` figures predate the bank's maintenance, prefetch and device memory
+hooks, which have been synthesized only in the layout build.
 `doc/synthesis.rst` gives the per-unit figures and worst paths, and
 `doc/known_issues.rst` lists these with every unfinished feature, every failing
 test and every known weakness.
