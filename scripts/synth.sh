@@ -59,9 +59,12 @@ if [ -f "syn/macros.$corner.txt" ]; then
   macro_list=syn/macros.$corner.txt
 fi
 macros=$(sed -n 's/^macro: //p' "$macro_list" | sort | xargs)
-# the units synthesized alone hold no RAM
+# a unit synthesized alone takes its macros from its own list, or holds no RAM
 if [ -n "$unit" ]; then
   macros=""
+  if [ -f "syn/units/$top.macros.txt" ]; then
+    macros=$(sed -n 's/^macro: //p' "syn/units/$top.macros.txt" | sort | xargs)
+  fi
 fi
 [ -n "$macros" ] || [ -n "$unit" ] || fail "$macro_list lists no macro"
 for macro in $macros; do
