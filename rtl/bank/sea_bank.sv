@@ -301,6 +301,7 @@ module sea_bank
   tag_entry_t                                                   install_entry;
   logic         [                  LINE_W-1:0]                  install_data;
   logic                                                         fill_drain_start;
+  logic         [                   FILLS-1:0]                  fill_arrival;
   logic         [                   FILLS-1:0]                  fill_valid;
   logic         [                   FILLS-1:0][LINE_ADDR_W-1:0] fill_line;
   logic         [                   FILLS-1:0][      WAY_W-1:0] fill_way;
@@ -1153,6 +1154,14 @@ module sea_bank
   assign list_front_index = owner_front_valid_q ? owner_front_index_q : s1_op.wait_index;
   assign list_reentry_done = reentry_done_q || (squash && s1_op.source == SRC_REENTRY);
 
+  // fill lists that the wait buffer extends in this cycle
+  always_comb begin
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      fill_arrival[f] = (append_valid_q && append_owner_q == (FILL_IDX_W + 1)'(f))
+                        || (list_front_valid && list_front_owner == (FILL_IDX_W + 1)'(f));
+    end
+  end
+
   // an owner with a waiter joining now or in the next cycle is not released
   always_comb begin
     owner_busy = owner_nonempty;
@@ -1291,6 +1300,7 @@ module sea_bank
       .install_data     (install_data),
       .install_grant    (install_fire),
       .list_nonempty    (owner_busy[FILLS-1:0]),
+      .list_arrival     (fill_arrival),
       .reentry_busy     (reentry_busy_q),
       .reentry_origin   (reentry_origin_q),
       .victim_draining  (victim_draining),

@@ -98,6 +98,8 @@ module sea_fill_buf
 
     // draining and release
     input  logic   [           FILLS-1:0]                  list_nonempty,
+    // lists that take an entry in this cycle, seen at the head a cycle later
+    input  logic   [           FILLS-1:0]                  list_arrival,
     input  logic                                           reentry_busy,
     input  owner_t                                         reentry_origin,
     input  logic   [VICTIMS_PER_BANK-1:0]                  victim_draining,
@@ -144,15 +146,15 @@ module sea_fill_buf
   localparam int unsigned INDEX_W = $clog2(F);
 
   logic          [      F-1:0]                  valid_q;
-  fill_phase_e                                  phase_q           [F];
+  fill_phase_e                                  phase_q          [F];
   logic          [      F-1:0][LINE_ADDR_W-1:0] line_q;
   logic          [      F-1:0][      WAY_W-1:0] way_q;
   logic          [      F-1:0]                  upgrade_q;
   logic          [      F-1:0]                  local_ready_q;
   logic          [      F-1:0]                  copy_lost_q;
   logic          [      F-1:0]                  granted_q;
-  mesi_e                                        state_q           [F];
-  owner_e                                       owner_q           [F];
+  mesi_e                                        state_q          [F];
+  owner_e                                       owner_q          [F];
   logic          [      F-1:0][            1:0] poison_q;
   logic          [        1:0][     BEAT_W-1:0] ram_data;
   logic          [        1:0]                  ram_write;
@@ -171,7 +173,7 @@ module sea_fill_buf
   logic          [      F-1:0]                  unsatisfied_q;
   logic          [      F-1:0]                  parked_q;
   logic          [      F-1:0]                  release_q;
-  parked_snoop_t                                snoop_q           [F];
+  parked_snoop_t                                snoop_q          [F];
 
   logic                                         active_q;
   logic          [INDEX_W-1:0]                  active_index_q;
@@ -208,7 +210,7 @@ module sea_fill_buf
 
   logic                                         install_idle;
   logic                                         install_want;
-  logic                                         install_pending_q;
+  logic                                         install_offer_q;
   logic                                         hold_valid;
   logic          [INDEX_W-1:0]                  hold_index;
   logic                                         hold_blocked;
@@ -427,20 +429,22 @@ module sea_fill_buf
   assign hold_release = hold_valid && !hold_blocked && !do_finish;
   assign drain_start = (do_finish && finish_drain) || hold_release;
 
-  // install request, registered so that the active entry's line, way and state muxes stay off
-  // the tag write port and the s3 hold. a request seen in one cycle is offered in the next
-  // while the entry has no waiter or parked snoop; an entry that finishes, or whose snoop
-  // parks or copy is lost in between, withdraws it
+  // install request, offered from a register so that the active entry's muxes and the wait
+  // list heads stay off the array slot, the tag write port and the s3 hold. an idle entry
+  // offers its install in the next cycle unless it is granted now, or a snoop parks, its copy
+  // is lost or a waiter joins its list in this cycle; nothing else can end the idle state
+  // between the two cycles
   assign install_idle = active_q && !parked_q[active_index_q]
                         && !(peek_valid && !unsatisfied_q[active_index_q]);
   assign install_want = install_idle && active_state != MESI_I;
-  assign install_valid = install_pending_q && install_idle;
+  assign install_valid = install_offer_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) install_pending_q <= 1'b0;
+    if (!rst_n) install_offer_q <= 1'b0;
     else begin
-      install_pending_q <= install_want && !install_grant && !park_active
-                           && !(lost_valid && lost_index[INDEX_W-1:0] == active_index_q);
+      install_offer_q <= install_want && !install_grant && !park_active
+                         && !(lost_valid && lost_index[INDEX_W-1:0] == active_index_q)
+                         && !(list_arrival[active_index_q] && !unsatisfied_q[active_index_q]);
     end
   end
 
