@@ -371,6 +371,7 @@ module sea_bank
   logic                                                         reentry_valid;
   owner_t                                                       reentry_origin;
   logic                                                         replay_wait_q;
+  logic                                                         released_q;
   logic                                                         snoop_retry_valid;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
@@ -574,11 +575,18 @@ module sea_bank
     end
   end
 
-  // replays killed for want of an mshr, fill entry, way or victim entry wait for one to free
+  // replays killed for want of an mshr, fill entry, way or victim entry wait for one to free.
+  // a release is seen a cycle late, because s3's joins keep an entry from releasing and that
+  // path would otherwise end here behind the kill
   always_ff @(posedge clk) begin
-    if (!rst_n) replay_wait_q <= 1'b0;
-    else if (kill_for_resource) replay_wait_q <= 1'b1;
-    else if (done_valid || fill_released || victim_released) replay_wait_q <= 1'b0;
+    if (!rst_n) begin
+      replay_wait_q <= 1'b0;
+      released_q    <= 1'b0;
+    end else begin
+      released_q <= done_valid || fill_released || victim_released;
+      if (kill_for_resource) replay_wait_q <= 1'b1;
+      else if (released_q) replay_wait_q <= 1'b0;
+    end
   end
 
   sea_bank_arb u_arb (
