@@ -527,34 +527,54 @@ module sea_bank
   // while a replay waits for a resource the victim lists do: a fill list's head that needs a
   // victim entry (a line operation's writeback) would otherwise re-enter for ever while the
   // victim entries wait for their own lists to drain
-  logic reentry_found;
-  logic victim_first;
+  logic   reentry_found;
+  logic   victim_first;
+  owner_t reentry_choice;
+  logic   reentry_pick_q;
+  logic   reentry_draining;
 
   always_comb begin
     reentry_found  = 1'b0;
-    reentry_origin = '0;
+    reentry_choice = '0;
     for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
       if (victim_draining[v] && owner_nonempty[FILLS+v]) begin
         reentry_found         = 1'b1;
-        reentry_origin.victim = 1'b1;
-        reentry_origin.index  = FILL_IDX_W'(v);
+        reentry_choice.victim = 1'b1;
+        reentry_choice.index  = FILL_IDX_W'(v);
       end
     end
     victim_first = reentry_found && replay_wait_q;
     for (int f = int'(FILLS) - 1; f >= 0; f--) begin
       if (fill_draining[f] && owner_nonempty[f] && !victim_first) begin
         reentry_found         = 1'b1;
-        reentry_origin.victim = 1'b0;
-        reentry_origin.index  = FILL_IDX_W'(f);
+        reentry_choice.victim = 1'b0;
+        reentry_choice.index  = FILL_IDX_W'(f);
       end
     end
   end
 
-  assign reentry_valid = reentry_found && !reentry_busy_q && peek_b_valid;
+  // the choice is registered, so the owner tables stay off the s0 pick. it is taken only
+  // while its owner still drains and its list holds a waiter
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reentry_pick_q <= 1'b0;
+      reentry_origin <= '0;
+    end else begin
+      reentry_pick_q <= reentry_found;
+      reentry_origin <= reentry_choice;
+    end
+  end
+
+  assign reentry_draining = reentry_origin.victim
+                            ? victim_draining[reentry_origin.index[VICTIM_IDX_W-1:0]]
+                            : fill_draining[reentry_origin.index[$clog2(
+      FILLS
+  )-1:0]];
+  assign reentry_valid = reentry_pick_q && reentry_draining && !reentry_busy_q && peek_b_valid;
 
   // the ring and the draining lists share one read of the request headers; the pick selects
   // the entry
-  assign issue_index   = ring_picked ? ring_index : peek_b_index;
+  assign issue_index = ring_picked ? ring_index : peek_b_index;
 
   function automatic logic [FILL_IDX_W:0] peek_b_owner_of(owner_t origin);
     return origin.victim ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(origin.index)
