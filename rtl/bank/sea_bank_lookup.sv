@@ -101,12 +101,16 @@ module sea_bank_lookup
   logic       [            WAYS-2:0]                                ram_plru;
   logic       [            WAYS-2:0]                                s2_plru;
   logic       [            WAYS-2:0]                                s2_plru_hold_q;
-  logic       [          CODE_W-1:0]                                write_code;
 
   logic                                                             write_q;
   logic       [           SET_W-1:0]                                write_set_q;
   logic       [            WAYS-1:0]                                write_ways_q;
+  tag_entry_t                                                       write_entry_q;
   logic       [          CODE_W-1:0]                                write_code_q;
+  logic                                                             ram_write_q;
+  logic       [           SET_W-1:0]                                ram_write_set_q;
+  logic       [            WAYS-1:0]                                ram_write_ways_q;
+  logic       [          CODE_W-1:0]                                ram_write_code_q;
   logic                                                             plru_write_q;
   logic       [           SET_W-1:0]                                plru_set_q;
   logic       [            WAYS-2:0]                                plru_bits_q;
@@ -163,6 +167,18 @@ module sea_bank_lookup
     return entry;
   endfunction
 
+  function automatic logic [ENTRY_W-1:0] pack_entry(input tag_entry_t entry);
+    return {
+      entry.tag[TAG_W-1:0],
+      entry.pf_stream,
+      entry.pf_src,
+      entry.prefetched,
+      entry.poison,
+      entry.owner,
+      entry.state
+    };
+  endfunction
+
   // pipeline movement; a kill flushes the port ops behind s3, snoops and scrubs go on
   assign s3_leaves  = s3_valid && !s3_stall;
   assign s2_flushed = s3_kill && s2_valid && s2_op.kind == OP_PORT;
@@ -214,22 +230,21 @@ module sea_bank_lookup
       .WAYS (WAYS),
       .TAG_W(TAG_W)
   ) u_tags (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .read_enable   (s1_valid),
-      .read_set      (s1_set),
-      .read_codes    (ram_codes),
-      .write_enable  (tag_write_valid),
-      .write_set     (tag_write_set),
-      .write_ways    (tag_write_ways),
-      .write_entry   (tag_write_entry),
-      .write_code    (write_code),
-      .inject_arm    (inject_arm),
-      .inject_double (inject_double),
-      .inject_both   (inject_both),
-      .inject_bit0   (inject_bit0),
-      .inject_bit1   (inject_bit1),
-      .inject_applied(inject_applied)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .read_enable       (s1_valid),
+      .read_set          (s1_set),
+      .read_codes        (ram_codes),
+      .write_enable      (tag_write_valid),
+      .write_set         (tag_write_set),
+      .write_ways        (tag_write_ways),
+      .write_entry       (tag_write_entry),
+      .inject_arm        (inject_arm),
+      .inject_double     (inject_double),
+      .inject_both_copies(inject_both),
+      .inject_bit0       (inject_bit0),
+      .inject_bit1       (inject_bit1),
+      .inject_applied    (inject_applied)
   );
 
   sea_ram_1r1w #(
@@ -249,27 +264,50 @@ module sea_bank_lookup
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_q      <= 1'b0;
+      ram_write_q  <= 1'b0;
       plru_write_q <= 1'b0;
     end else begin
       write_q      <= tag_write_valid;
+      ram_write_q  <= write_q;
       plru_write_q <= plru_write_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    write_set_q  <= tag_write_set;
-    write_ways_q <= tag_write_ways;
-    write_code_q <= write_code;
-    plru_set_q   <= plru_write_set;
-    plru_bits_q  <= plru_write_bits;
+    write_set_q      <= tag_write_set;
+    write_ways_q     <= tag_write_ways;
+    write_entry_q    <= tag_write_entry;
+    ram_write_set_q  <= write_set_q;
+    ram_write_ways_q <= write_ways_q;
+    ram_write_code_q <= write_code_q;
+    plru_set_q       <= plru_write_set;
+    plru_bits_q      <= plru_write_bits;
   end
 
-  // s2 view: a write in the cycle of the read is missing from the ram output, and writes
-  // while the op waits in s2 patch the held copy
+  // the write of the cycle before is encoded here, so s3's decision meets no encoder on its
+  // way to a register
+  sea_secded_enc #(
+      .DATA_W(ENTRY_W)
+  ) u_write_encode (
+      .data_in (pack_entry(write_entry_q)),
+      .code_out(write_code_q)
+  );
+
+  // s2 view: the tag rams take a write a cycle after the port, so the two writes of the
+  // cycles before are missing from the ram output, the older one first. an op waiting in s2
+  // keeps its view, and the write of the cycle before patches it like a fresh one
   always_comb begin
     s2_codes = s2_fresh_q ? ram_codes : s2_hold_q;
     s2_plru  = s2_fresh_q ? ram_plru : s2_plru_hold_q;
-    if (s2_fresh_q && write_q && write_set_q == s2_set) begin
+    if (s2_fresh_q && ram_write_q && ram_write_set_q == s2_set) begin
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        if (ram_write_ways_q[w]) begin
+          s2_codes[0][w] = ram_write_code_q;
+          s2_codes[1][w] = ram_write_code_q;
+        end
+      end
+    end
+    if (write_q && write_set_q == s2_set) begin
       for (int unsigned w = 0; w < WAYS; w++) begin
         if (write_ways_q[w]) begin
           s2_codes[0][w] = write_code_q;
@@ -277,21 +315,12 @@ module sea_bank_lookup
         end
       end
     end
-    if (s2_fresh_q && plru_write_q && plru_set_q == s2_set) s2_plru = plru_bits_q;
+    if (plru_write_q && plru_set_q == s2_set) s2_plru = plru_bits_q;
   end
 
   always_ff @(posedge clk) begin
     s2_hold_q      <= s2_codes;
     s2_plru_hold_q <= s2_plru;
-    if (tag_write_valid && tag_write_set == s2_set) begin
-      for (int unsigned w = 0; w < WAYS; w++) begin
-        if (tag_write_ways[w]) begin
-          s2_hold_q[0][w] <= write_code;
-          s2_hold_q[1][w] <= write_code;
-        end
-      end
-    end
-    if (plru_write_valid && plru_write_set == s2_set) s2_plru_hold_q <= plru_write_bits;
   end
 
   // s2: syndrome of both copies, compare on the raw first copy

@@ -16,25 +16,33 @@ module sea_tag_array
     input  logic [SET_W-1:0]                       read_set,
     output logic [      1:0][WAYS-1:0][CODE_W-1:0] read_codes,
 
-    input  logic                    write_enable,
-    input  logic       [ SET_W-1:0] write_set,
-    input  logic       [  WAYS-1:0] write_ways,
-    input  tag_entry_t              write_entry,
-    output logic       [CODE_W-1:0] write_code,
+    input logic                   write_enable,
+    input logic       [SET_W-1:0] write_set,
+    input logic       [ WAYS-1:0] write_ways,
+    input tag_entry_t             write_entry,
 
     input  logic       inject_arm,
     input  logic       inject_double,
-    input  logic       inject_both,
+    input  logic       inject_both_copies,
     input  logic [6:0] inject_bit0,
     input  logic [6:0] inject_bit1,
     output logic       inject_applied
 );
 
   logic [ENTRY_W-1:0] entry_bits;
+  logic [ENTRY_W-1:0] entry_bits_q;
+  logic               write_q;
+  logic [  SET_W-1:0] write_set_q;
+  logic [   WAYS-1:0] write_ways_q;
+  logic [ CODE_W-1:0] write_code;
   logic [ CODE_W-1:0] flip;
+  logic [ CODE_W-1:0] flip_next;
   logic               injected_q;
+  logic               inject_take;
   logic               inject_now;
+  logic               inject_both;
   logic [   WAYS-1:0] inject_way;
+  logic [   WAYS-1:0] inject_way_next;
 
   assign entry_bits = {
     write_entry.tag[TAG_W-1:0],
@@ -46,37 +54,63 @@ module sea_tag_array
     write_entry.state
   };
 
+  // the rams take a write a cycle after the port, from flops, so the port's muxes stay off
+  // the macro pins and the encoder off s3's paths. the lookup patches the write in flight
+  // into its reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) write_q <= 1'b0;
+    else write_q <= write_enable;
+  end
+
+  always_ff @(posedge clk) begin
+    write_set_q  <= write_set;
+    write_ways_q <= write_ways;
+    entry_bits_q <= entry_bits;
+  end
+
   sea_secded_enc #(
       .DATA_W(ENTRY_W)
   ) u_encode (
-      .data_in (entry_bits),
+      .data_in (entry_bits_q),
       .code_out(write_code)
   );
 
-  // injection hits the lowest way written, in the first copy or in both, once per arm
-  assign inject_now = inject_arm && !injected_q && write_enable;
+  // injection hits the lowest way of the first write at the port after the arm, in the first
+  // copy or in both, once per arm. it is chosen at the port and goes to the rams with the write
+  assign inject_take = inject_arm && !injected_q && write_enable;
 
   always_comb begin
-    flip = '0;
+    flip_next = '0;
     for (int unsigned b = 0; b < CODE_W; b++) begin
-      if (7'(b) == inject_bit0 || (inject_double && 7'(b) == inject_bit1)) flip[b] = 1'b1;
+      if (7'(b) == inject_bit0 || (inject_double && 7'(b) == inject_bit1)) flip_next[b] = 1'b1;
     end
   end
 
   always_comb begin
-    inject_way = '0;
+    inject_way_next = '0;
     for (int w = int'(WAYS) - 1; w >= 0; w--) begin
-      if (write_ways[w]) inject_way = WAYS'(1) << w;
+      if (write_ways[w]) inject_way_next = WAYS'(1) << w;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) injected_q <= 1'b0;
-    else if (inject_now) injected_q <= 1'b1;
-    else if (!inject_arm) injected_q <= 1'b0;
+    if (!rst_n) begin
+      injected_q <= 1'b0;
+      inject_now <= 1'b0;
+    end else begin
+      inject_now <= inject_take;
+      if (inject_take) injected_q <= 1'b1;
+      else if (!inject_arm) injected_q <= 1'b0;
+    end
   end
 
-  assign inject_applied = inject_now;
+  always_ff @(posedge clk) begin
+    flip        <= flip_next;
+    inject_both <= inject_both_copies;
+    inject_way  <= inject_way_next;
+  end
+
+  assign inject_applied = inject_take;
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_copy
     for (genvar w = 0; w < WAYS; w++) begin : g_way
@@ -93,8 +127,8 @@ module sea_tag_array
           .read_enable  (read_enable),
           .read_address (read_set),
           .read_data    (read_codes[copy][w]),
-          .write_enable (write_enable && write_ways[w]),
-          .write_address(write_set),
+          .write_enable (write_q && write_ways_q[w]),
+          .write_address(write_set_q),
           .write_data   (code)
       );
     end
