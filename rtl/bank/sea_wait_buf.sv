@@ -240,43 +240,61 @@ module sea_wait_buf
       .write_data   (wait_data_of(alloc_req))
   );
 
-  // owner lists, pops first, then a push at the front, then an append
+  // owner lists, pops first, then a push at the front, then an append. the fill path's pop
+  // comes late in the cycle, so the update is built for both of its values and the pop
+  // selects one at the end
+  logic [ IDX_W-1:0] next_v    [2] [ WAITS];
+  logic [ IDX_W-1:0] head_v    [2] [OWNERS];
+  logic [ IDX_W-1:0] tail_v    [2] [OWNERS];
+  logic [OWNERS-1:0] nonempty_v[2];
+
+  for (genvar p = 0; p < 2; p++) begin : g_pop_a
+    always_comb begin
+      for (int unsigned w = 0; w < WAITS; w++) next_v[p][w] = next_q[w];
+      for (int unsigned o = 0; o < OWNERS; o++) begin
+        head_v[p][o] = head_q[o];
+        tail_v[p][o] = tail_q[o];
+      end
+      nonempty_v[p] = nonempty_q;
+
+      if (p == 1 && nonempty_q[peek_a_from]) begin
+        if (head_q[peek_a_from] == tail_q[peek_a_from]) nonempty_v[p][peek_a_from] = 1'b0;
+        else head_v[p][peek_a_from] = next_q[head_q[peek_a_from]];
+      end
+      if (pop_b && nonempty_q[peek_b_from]) begin
+        if (head_q[peek_b_from] == tail_q[peek_b_from]) nonempty_v[p][peek_b_from] = 1'b0;
+        else head_v[p][peek_b_from] = next_q[head_q[peek_b_from]];
+      end
+
+      if (front_valid) begin
+        if (nonempty_v[p][front_to]) next_v[p][front_entry] = head_v[p][front_to];
+        else tail_v[p][front_to] = front_entry;
+        head_v[p][front_to]     = front_entry;
+        nonempty_v[p][front_to] = 1'b1;
+      end
+
+      if (append_valid) begin
+        if (nonempty_v[p][append_to]) next_v[p][tail_v[p][append_to]] = append_entry;
+        else head_v[p][append_to] = append_entry;
+        tail_v[p][append_to]     = append_entry;
+        nonempty_v[p][append_to] = 1'b1;
+      end
+
+      if (splice_valid && append_valid && nonempty_v[p][splice_from]) begin
+        next_v[p][append_entry]    = head_v[p][splice_from];
+        tail_v[p][append_to]       = tail_v[p][splice_from];
+        nonempty_v[p][splice_from] = 1'b0;
+      end
+    end
+  end
+
   always_comb begin
-    for (int unsigned w = 0; w < WAITS; w++) next_d[w] = next_q[w];
+    for (int unsigned w = 0; w < WAITS; w++) next_d[w] = pop_a ? next_v[1][w] : next_v[0][w];
     for (int unsigned o = 0; o < OWNERS; o++) begin
-      head_d[o] = head_q[o];
-      tail_d[o] = tail_q[o];
+      head_d[o] = pop_a ? head_v[1][o] : head_v[0][o];
+      tail_d[o] = pop_a ? tail_v[1][o] : tail_v[0][o];
     end
-    nonempty_d = nonempty_q;
-
-    if (pop_a && nonempty_q[peek_a_from]) begin
-      if (head_q[peek_a_from] == tail_q[peek_a_from]) nonempty_d[peek_a_from] = 1'b0;
-      else head_d[peek_a_from] = next_q[head_q[peek_a_from]];
-    end
-    if (pop_b && nonempty_q[peek_b_from]) begin
-      if (head_q[peek_b_from] == tail_q[peek_b_from]) nonempty_d[peek_b_from] = 1'b0;
-      else head_d[peek_b_from] = next_q[head_q[peek_b_from]];
-    end
-
-    if (front_valid) begin
-      if (nonempty_d[front_to]) next_d[front_entry] = head_d[front_to];
-      else tail_d[front_to] = front_entry;
-      head_d[front_to]     = front_entry;
-      nonempty_d[front_to] = 1'b1;
-    end
-
-    if (append_valid) begin
-      if (nonempty_d[append_to]) next_d[tail_d[append_to]] = append_entry;
-      else head_d[append_to] = append_entry;
-      tail_d[append_to]     = append_entry;
-      nonempty_d[append_to] = 1'b1;
-    end
-
-    if (splice_valid && append_valid && nonempty_d[splice_from]) begin
-      next_d[append_entry]    = head_d[splice_from];
-      tail_d[append_to]       = tail_d[splice_from];
-      nonempty_d[splice_from] = 1'b0;
-    end
+    nonempty_d = pop_a ? nonempty_v[1] : nonempty_v[0];
   end
 
   always_ff @(posedge clk) begin
