@@ -243,7 +243,7 @@ APB4 and interrupt
    * - ``apb_pready``
      - out
      - 1
-     - high except during reset, with no wait states
+     - high, with no wait states, except during reset and in the cycle after it
    * - ``apb_pslverr``
      - out
      - 1
@@ -2015,7 +2015,10 @@ two cycles of its resynchronization, every control state is cleared: registers
 take their reset values, windows are empty, MSHRs, queues, buffers, the bias cache
 and the error log are empty, and counters are zero. No AXI port is ready, every
 link output (valid and credit) is low, ``apb_pready`` and ``irq`` are low, and
-the device memory master issues nothing. Data arrays are not cleared. A reset in
+the device memory master issues nothing. ``apb_pready`` is driven from a flop, so
+it falls at the first clock edge with ``rst_n`` low and rises one cycle after the
+resynchronization ends. An access phase in the cycle before it rises is a wait
+state, and the access is served in the next cycle. Data arrays are not cleared. A reset in
 mid-traffic abandons everything in flight, including AXI transfers partly
 handshaken.
 

@@ -50,7 +50,7 @@ module sea_regs_checker
 
   // slave side
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> apb_pready);
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_psel && apb_penable);
   a_data_in_read :

@@ -124,6 +124,7 @@ module sea_regs
 
   logic                             setup;
   logic                             access;
+  logic                             ready_q;
   logic                             mapped;
   logic                             read_only;
   logic         [   APB_DATA_W-1:0] read_value;
@@ -193,9 +194,16 @@ module sea_regs
   logic                             flip_busy;
 
   // read data and error register in the setup phase for zero wait states
-  assign setup          = apb_psel && !apb_penable;
-  assign access         = apb_psel && apb_penable;
-  assign apb_pready     = rst_n;
+  assign setup      = apb_psel && !apb_penable;
+  assign access     = apb_psel && apb_penable;
+  assign apb_pready = ready_q;
+
+  // pready comes from a flop so that the reset net stays off the port. it rises a cycle after
+  // reset, and an access met in that cycle waits and takes its read data then
+  always_ff @(posedge clk) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
+  end
 
   assign record_address = {record.line, LINE_OFF_W'(0)};
 
@@ -350,7 +358,7 @@ module sea_regs
     if (!rst_n) begin
       apb_prdata  <= '0;
       apb_pslverr <= 1'b0;
-    end else if (setup) begin
+    end else if (setup || (access && !ready_q)) begin
       apb_prdata  <= apb_pwrite ? '0 : read_value;
       apb_pslverr <= !mapped || (apb_pwrite && read_only);
     end else begin
@@ -359,7 +367,7 @@ module sea_regs
     end
   end
 
-  assign write_enable = access && apb_pwrite && !apb_pslverr;
+  assign write_enable = access && ready_q && apb_pwrite && !apb_pslverr;
 
   // written image of a register, bytes without strobe keep their value
   always_comb begin

@@ -194,7 +194,6 @@ module sea_top
     $error("sea_top: WALKERS must be 1 to 8");
   end
   logic    rst_n_delayed;
-  logic    regs_pready;
   logic    rst_n_sync;
   logic    link_up;
   logic    sweep_done;
@@ -685,7 +684,7 @@ module sea_top
       .apb_pwdata (apb_pwdata),
       .apb_pstrb  (apb_pstrb),
       .apb_prdata (apb_prdata),
-      .apb_pready (regs_pready),
+      .apb_pready (apb_pready),
       .apb_pslverr(apb_pslverr),
       .irq        (irq),
       .sweep_done (sweep_done),
@@ -698,8 +697,5 @@ module sea_top
       .flip       (regs_flip),
       .pf         (regs_pf)
   );
-
-  // the pin gates pready so the reset tree stays out of the port path
-  assign apb_pready = regs_pready && rst_n;
 
 endmodule
