@@ -140,12 +140,35 @@ module sea_wait_buf
     for (int unsigned i = 0; i < 4; i++) tail_items[i] = ring_tail_items[i][IDX_W-1:0];
   end
 
+  // an allocation is written a cycle later from flops, so the port and prefetch intake
+  // decisions reach no ram pin or entry field; the entry counts as taken in between. nothing
+  // reads an entry in the cycle after its allocation
+  logic                  alloc_q;
+  logic      [IDX_W-1:0] alloc_entry_q;
+  bank_req_t             alloc_req_q;
+  logic      [WAITS-1:0] taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) alloc_q <= 1'b0;
+    else alloc_q <= alloc_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_entry_q <= alloc_entry;
+    alloc_req_q   <= alloc_req;
+  end
+
+  always_comb begin
+    taken = valid_q;
+    if (alloc_q) taken[alloc_entry_q] = 1'b1;
+  end
+
   // first free entry
   always_comb begin
     alloc_available = 1'b0;
     alloc_entry     = '0;
     for (int w = int'(WAITS) - 1; w >= 0; w--) begin
-      if (!valid_q[w]) begin
+      if (!taken[w]) begin
         alloc_available = 1'b1;
         alloc_entry     = IDX_W'(w);
       end
@@ -155,7 +178,7 @@ module sea_wait_buf
   always_comb begin
     free_count = '0;
     for (int unsigned w = 0; w < WAITS; w++)
-    free_count += {{($clog2(WAITS + 1) - 1) {1'b0}}, !valid_q[w]};
+    free_count += {{($clog2(WAITS + 1) - 1) {1'b0}}, !taken[w]};
   end
 
   always_ff @(posedge clk) begin
@@ -163,9 +186,9 @@ module sea_wait_buf
       valid_q   <= '0;
       retried_q <= '0;
     end else begin
-      if (alloc_valid) begin
-        valid_q[alloc_entry]   <= 1'b1;
-        retried_q[alloc_entry] <= 1'b0;
+      if (alloc_q) begin
+        valid_q[alloc_entry_q]   <= 1'b1;
+        retried_q[alloc_entry_q] <= 1'b0;
       end
       if (retried_valid) retried_q[retried] <= 1'b1;
       if (free_a_valid) valid_q[free_a] <= 1'b0;
@@ -176,7 +199,7 @@ module sea_wait_buf
   // lines stay in flops for the ring match, and the other request fields go to two header rams,
   // one read for s1 and one for the fill path
   always_ff @(posedge clk) begin
-    if (alloc_valid) line_q[alloc_entry] <= alloc_req.line;
+    if (alloc_q) line_q[alloc_entry_q] <= alloc_req_q.line;
   end
 
   sea_ram_1r1w #(
@@ -188,9 +211,9 @@ module sea_wait_buf
       .read_enable  (header_read_enable),
       .read_address (header_read_index[IDX_W-1:0]),
       .read_data    (header_read_data),
-      .write_enable (alloc_valid),
-      .write_address(alloc_entry),
-      .write_data   (header_of(pipe_req_of(alloc_req)))
+      .write_enable (alloc_q),
+      .write_address(alloc_entry_q),
+      .write_data   (header_of(pipe_req_of(alloc_req_q)))
   );
 
   sea_ram_1r1w #(
@@ -202,9 +225,9 @@ module sea_wait_buf
       .read_enable  (1'b1),
       .read_address (fill_read_entry),
       .read_data    (fill_header),
-      .write_enable (alloc_valid),
-      .write_address(alloc_entry),
-      .write_data   (header_of(pipe_req_of(alloc_req)))
+      .write_enable (alloc_q),
+      .write_address(alloc_entry_q),
+      .write_data   (header_of(pipe_req_of(alloc_req_q)))
   );
 
   // store data, mask and compare value, written once at arrival
@@ -235,9 +258,9 @@ module sea_wait_buf
       .read_enable  (1'b1),
       .read_address (ram_read_entry),
       .read_data    (read_data),
-      .write_enable (alloc_valid),
-      .write_address(alloc_entry),
-      .write_data   (wait_data_of(alloc_req))
+      .write_enable (alloc_q),
+      .write_address(alloc_entry_q),
+      .write_data   (wait_data_of(alloc_req_q))
   );
 
   // owner lists, pops first, then a push at the front, then an append. the fill path's pop
