@@ -42,7 +42,6 @@ module sea_tag_array
   logic               inject_now;
   logic               inject_both;
   logic [   WAYS-1:0] inject_way;
-  logic [   WAYS-1:0] inject_way_next;
 
   assign entry_bits = {
     write_entry.tag[TAG_W-1:0],
@@ -87,9 +86,9 @@ module sea_tag_array
   end
 
   always_comb begin
-    inject_way_next = '0;
+    inject_way = '0;
     for (int w = int'(WAYS) - 1; w >= 0; w--) begin
-      if (write_ways[w]) inject_way_next = WAYS'(1) << w;
+      if (write_ways_q[w]) inject_way = WAYS'(1) << w;
     end
   end
 
@@ -107,7 +106,6 @@ module sea_tag_array
   always_ff @(posedge clk) begin
     flip        <= flip_next;
     inject_both <= inject_both_copies;
-    inject_way  <= inject_way_next;
   end
 
   assign inject_applied = inject_take;
