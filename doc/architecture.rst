@@ -215,7 +215,10 @@ buffer entry on entry, so no request is rejected for want of one.
    * - S6
      - Response, store merge and the atomic ALU.
 
-Tag writes bypass to younger lookups of the same set. When S3 cannot complete a
+Tag writes bypass to younger lookups of the same set. The tag arrays take each
+write a cycle after the port, from registers, so S3's decision reaches no macro
+pin. A fresh S2 read is patched with the writes of the two cycles before it,
+older first, and a request held in S2 with the write of the cycle before. When S3 cannot complete a
 request (tag ECC replay, no MSHR, no wait entry, no victim entry), that request
 and every younger request in the pipeline are killed and replayed in their
 original order, ahead of new requests.
@@ -261,7 +264,10 @@ the head of a draining fill entry's wait list needs one of its own (a store
 behind GrantS that needs an Upgrade, or a request whose line a snoop took after
 the fill), it takes the entry it drains from and stays at the head of that list.
 Draining lists re-enter lowest entry first, so without the rule that head would
-be retried for ever while the other lists waited behind it.
+be retried for ever while the other lists waited behind it. The choice of the
+list is registered, and it is taken only while its owner still drains and its
+list holds a waiter. A replay waiting for a resource sees a release a cycle
+late.
 
 Each tag entry is stored twice, and each copy has SECDED bits. A correctable
 error in the first copy rewrites both and replays. An uncorrectable first copy is
@@ -302,14 +308,18 @@ Misses, fills, waits and victims
        written back to the fill buffer until it resumes. The entry
        reserves its way only until it installs or gives the line up, and keeps
        the order of the line until its wait list is empty. The install request
-       (set, way and tag entry) is registered from the active entry and offered
-       in the next cycle while the entry still has no waiter or parked snoop.
+       (set, way and tag entry) and its offer are registered from the active
+       entry. An idle entry offers its install in the next cycle unless it is
+       granted, a snoop parks in it, its copy is lost or a waiter joins its
+       list in the current cycle.
    * - wait buffer
      - ``MSHRS/BANKS + 8`` entries per bank. The line, list pointers and
        flags are held in flops, since the replay ring is matched on the line
        every cycle. The other request fields are held in two header RAMs with
        the same contents, one read for S1 and one for the fill path, and the
-       mask, store data and compare value in one data RAM. A request to a line
+       mask, store data and compare value in one data RAM. An allocation is
+       written to the entry and the RAMs a cycle later from registers, and the
+       entry counts as taken in between. A request to a line
        with an MSHR, fill or victim entry joins that entry's wait list in
        arrival order, even if it would hit. Waiters the grant does not satisfy
        replay with everything behind them. The fill path reads its header RAM,

@@ -67,29 +67,42 @@ Targets missed or not measured
        ``h_small`` the same workload gives 27.1% and 98.8%, and at ``h_large``
        33.4% and 100%.
    * - 533 MHz at the slow corner
-     - Missed after the second attempt. ``make synth`` gives a worst setup
-       slack of -1,037.4 ps with 30,597 of 128,139 endpoints failing (the
-       first attempt gave -1,369.7 ps). The worst paths run in the bank from
-       the fill path's active entry through the data array's fill slot
-       decision into the S2 and S3 registers (36 levels), and in the port from
-       a per-bank queue head through the store offer and enqueue stage into
-       the write reorder buffer (54 levels). The path from ``rst_n`` to
-       ``apb_pready`` misses by 179.1 ps before placement.
+     - Missed after the third attempt. ``make synth`` gave a worst setup
+       slack of -1,037.4 ps with 30,597 of 128,139 endpoints failing on a
+       tree before the bank's hooks (the first attempt gave -1,369.7 ps), and
+       has not been rerun since. The bank alone with its hooks
+       (``make synth-bank``) went from -1,105.9 ps with 6,311 of 25,672
+       endpoints failing to -1,119.5 ps with 2,000 of 26,673 failing, after
+       its fill slot decision, tag write port, re-entry choice and wait list
+       updates were retimed. Its worst paths now run from input ports and
+       the wait buffer's free entries through ``sea_bank_pf`` (the miss
+       latency average, the training outputs, which leave without a
+       register, and the prefetch intake), up to 1,119.5 ps over. S3's
+       decision alone takes about 1,500 ps, so the registers it feeds (the
+       S3 tag bypass, S3's hold of the S2 move, the release check, the entry
+       tables) miss by 72 to 275 ps, and the re-entry pop reaches the wait
+       list update 279 ps late. In the port the worst path runs from a
+       per-bank queue head through the store offer and enqueue stage into the
+       write reorder buffer (54 levels). ``apb_pready`` now comes from a
+       flop, and the top level has not been timed with it.
        ``doc/synthesis.rst`` has the figures.
    * - cell budgets
      - Missed for the bank and the port. ``make synth`` at ``h_default`` gives
        150,955 standard cells a bank (budget 80,000) and 53,829 a port (budget
        40,000). The crossbar (17,703), host agent (12,913) and registers
-       (5,744) are within theirs. The bank's fill buffer state and wait-buffer
+       (5,744) are within theirs. The bank alone with its hooks
+       (``make synth-bank``) has 179,179 cells, of which about 5,500 build the
+       wait list update twice for the late fill pop. The bank's fill buffer state and wait-buffer
        lists and replay ring are still in flops, after a second attempt that
        moved the MSHR lines and the wait-buffer request fields into RAM. The
        port grew by a two-beat answer queue for the hit-rate target.
    * - synthesis of the hooked bank
-     - The bank's line operations, prefetch and probe intake, training events
-       and D-build device paths, the prefetch units, ``sea_maint``,
-       ``sea_devmem`` and ``sea_bias`` at the top have not been through
-       ``make synth``. Their cells and slack are not known, and the figures
-       above are those of the bank without them. A top-level synthesis of the
+     - The bank with its line operations, prefetch and probe intake, training
+       events and D-build device paths has been synthesized alone at the
+       default H build only (``make synth-bank``). The prefetch units,
+       ``sea_maint``, ``sea_devmem`` and ``sea_bias`` at the top have not been
+       through ``make synth``, and the top-level figures above are those of the
+       tree without them. A top-level synthesis of the
        largest build will stop on the stride unit's 6,080-bit engine table,
        which the flow's memory limit refuses.
    * - ``make pnr``

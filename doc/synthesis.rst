@@ -131,8 +131,9 @@ Results
 ``make synth`` runs to a netlist at ``h_default`` with the flow's memory limit
 unchanged. The figures below come from ``make synth`` on the tree before the
 bank's line operations, prefetch and device memory paths were added, so they
-show the H build's datapath and pipeline without those hooks. The tree with
-them has not been synthesized (see ``doc/known_issues.rst``). The layout
+show the H build's datapath and pipeline without those hooks. The bank with
+them is synthesized alone under Bank unit below, and the whole tree with them
+has not been through ``make synth`` (see ``doc/known_issues.rst``). The layout
 build's figure comes from ``scripts/synth.sh h_pnr`` on an earlier tree of the
 same datapath.
 
@@ -274,9 +275,10 @@ array's fill slot decision, into the S2 hold and S3 registers of ``u_lookup``,
 and the injection path into the registers starts there too. The worst port paths
 run from the head of a per-bank queue through the store offer and the enqueue
 stage into the write reorder buffer and the AW split stage. The top-level path
-from ``rst_n`` to ``apb_pready`` is the gate that keeps the APB port not ready
+from ``rst_n`` to ``apb_pready`` was the gate that kept the APB port not ready
 in the cycle reset is asserted, and the raw ``rst_n`` net is unbuffered before
-placement.
+placement. ``apb_pready`` now comes from a flop in ``sea_regs``, so that path is
+gone from the RTL, but ``make synth`` has not been rerun since.
 
 Stride unit
 -----------
@@ -317,6 +319,132 @@ The unit meets 533 MHz at the slow corner after synthesis, with an ideal clock
 and no wires. At the default 16 engines the table is 3,040 bits and passes the
 flow's limit. A top-level synthesis of the largest build will stop on the
 32-engine table until the limit is raised for it too.
+
+Bank unit
+---------
+
+``sea_bank`` with its line operation, prefetch and device memory hooks is
+synthesized alone at the default H build by ``make synth-bank``, which runs
+``scripts/synth.sh --unit bank h_default``. The wrapper
+(``syn/units/sea_bank_syn.sv``) ties every interface of the bank to flat ports
+and synchronizes reset the way the top level does. Its RAMs map onto the macros
+of ``syn/units/sea_bank_syn.macros.txt``, which the script checks like the
+top-level list. The bank is timed with the top-level constraints, so every port
+carries 30% of the cycle outside and a path from an input port to a flop has
+1,263 ps less the flop's setup time. Reports are in
+``build/synth/bank_h_default/``.
+
+The first column below is the tree before the timing changes listed after the
+table, the second is this tree. Both come from ``make synth-bank``. The worst
+paths start at input ports, so the worst path between two flops is listed as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Figure
+     - Before
+     - After
+   * - Standard cells
+     - 173,967 (21,399.3 um²)
+     - 179,179 (22,189.0 um²)
+   * - Macros
+     - 94 (72,814.5 um²)
+     - 94 (72,814.5 um²)
+   * - Worst setup slack
+     - −1,105.9 ps
+     - −1,119.5 ps
+   * - Total negative setup slack
+     - −2,983,521.7 ps
+     - −441,775.2 ps
+   * - Failing endpoints
+     - 6,311 of 25,672
+     - 2,000 of 26,673
+   * - Worst path
+     - ``lrsp_rsp`` bit 2 to ``u_pf/pf_average_q``, 48 levels
+     - ``lrsp_rsp`` bit 2 to ``u_pf/pf_average_q``, 50 levels
+   * - Worst path between flops
+     - −1,045.0 ps, ``u_fill/active_index_q`` to ``u_lookup/s3_entries``,
+       33 levels
+     - −406.0 ps, ``u_wait/alloc_entry_q`` to ``u_pf/u_answers.storage``,
+       46 levels
+   * - Worst hold slack (ideal clock, before hold repair)
+     - −35.6 ps
+     - −44.1 ps
+
+The path between flops ran from the fill path's active entry through its wait
+list head, the install request and the data array's fill slot decision onto the
+tag write port. That port drove 35 macro pins (162 fF, 1,060 ps on one net) and
+the bypass compares of the S2 hold copy and the S3 registers. These changes cut
+it and the paths behind it:
+
+- The fill buffer offers its install from a register. The offer is computed a
+  cycle ahead from the active entry and withdrawn for the same events as before
+  (a grant, a parked snoop, a lost copy or a waiter joining), so the install
+  happens in the same cycles.
+- The tag arrays take each write a cycle after the port, from registers, and
+  encode it there. S2 patches a fresh read with the writes of the two cycles
+  before it, and a request held in S2 with the write of the cycle before, so no
+  S3 decision reaches an encoder or a macro pin.
+- The choice of the draining list whose head re-enters next is registered and
+  taken only while its owner still drains and its list holds a waiter.
+- The wait list update is built for both values of the fill path's pop, which
+  arrives late, and the pop selects one at the end. This costs about 5,500 cells.
+- A replay that waits for a resource sees a release a cycle late, because the
+  release depends on S3's joins.
+- A wait buffer allocation is written to its entry and the RAMs a cycle later
+  from registers, and the entry counts as taken in between. The free entry
+  search now decodes the entry allocated in the cycle before, and the path from
+  it through the prefetch intake to ``u_pf/u_answers`` went from −283.0 ps to
+  −406.0 ps.
+
+Remaining failing paths of the bank, by register, after the changes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Endpoint
+     - Worst slack
+     - Path
+   * - ``u_pf/pf_average_q``
+     - −1,119.5 ps
+     - from ``lrsp_rsp`` through the MSHR slice's response match to the miss latency average of ``sea_bank_pf``
+   * - ``train`` outputs (``hidden_cycles``, ``dropped``, ``unused``)
+     - −896.6 ps
+     - from the S3 op through the training event logic of ``sea_bank_pf`` to the ports, without a register
+   * - ``u_pf/u_answers``, ``u_pf/u_events``
+     - −406.0 ps
+     - from the wait buffer's free entries through the prefetch intake decision of ``sea_bank_pf``
+   * - ``u_arrival`` queue
+     - −301.4 ps
+     - from the wait buffer's free entries through the prefetch intake to the arrival queue push
+   * - ``ctrl_inj_done``, ``ctrl_events``
+     - −290.6 ps
+     - from S3's tag write and events to the ports, without a register
+   * - ``u_wait/next_q``, ``u_wait/tail_q``
+     - −279.2 ps
+     - from the registered re-entry choice through the S0 pick, whose pop of the re-entry list arrives late, into the list update
+   * - ``released_q``
+     - −275.4 ps
+     - from S3's joins through the release check of the fill and victim entries
+   * - ``u_data/s3_busy_queue_q``, ``s3_busy_s5_q``, ``s3_busy_s6_q``
+     - −250.2 ps
+     - from S3's hold through the move from S2 to S3
+   * - ``u_lookup/s3_entries``, ``s3_hits``, ``s3_error``
+     - −174.9 ps
+     - from S3's tag write through the bypass into the S3 registers
+   * - ``u_wait/ring_q``
+     - −135.4 ps
+     - from the registered re-entry choice through the S0 pick into the ring pop
+   * - ``u_victim/entry_valid``, ``u_fill/entry_valid``, ``s3_ring_match_q``, ``s3_fill_match_q``
+     - −71.8 ps
+     - from S3's decision into the entry tables and the registers S3 keeps while it waits
+
+S3's decision itself takes about 1,500 ps from the S3 registers, so every
+register that it feeds through more than a few gates misses. Shortening it needs
+the victim choice, its barred ways and the owner match split across S2 and S3,
+which has not been done.
 
 Not run
 -------

@@ -91,7 +91,8 @@ runs the unit testbenches and the top-level tests on fixed seeds at every corner
 at a time to copies of the tree and runs the test named for each. `make model`
 runs the rumur models, `make formal` runs the SymbiYosys proofs, `make synth`
 synthesizes the default H build and times it at the slow corner, `make
-synth-stride` does the same for the stride unit alone at 32 engines, and `make
+synth-stride` does the same for the stride unit alone at 32 engines, `make
+synth-bank` for one bank alone at the default H build, and `make
 pnr` takes the 64 KiB two-bank build through the OpenROAD flow. These do not run
 in CI.
 
@@ -119,13 +120,16 @@ figures a test checks make it fail below the target.
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
 | worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,037.4 ps | `make synth` |
 | standard cells a bank, default H build | at most 80,000 | 150,955 | `make synth` |
+| worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | -1,119.5 ps | `make synth-bank` |
+| standard cells, one bank with its hooks, default H build | at most 80,000 | 179,179 | `make synth-bank` |
 | standard cells a port, default H build | at most 40,000 | 53,829 | `make synth` |
 | standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,703, 12,913, 5,744 | `make synth` |
 | standard cells, 64 KiB two-bank layout build | none given | 330,727 | `scripts/synth.sh h_pnr` |
 
 The clock and the prefetch coverage are missed and the bank and port cell
-budgets are exceeded. The synthesis figures predate the bank's maintenance,
-prefetch and device memory hooks, which have not been synthesized.
+budgets are exceeded. The `make synth` figures predate the bank's maintenance,
+prefetch and device memory hooks. The bank with them is synthesized alone by
+`make synth-bank`.
 `doc/synthesis.rst` gives the per-unit figures and worst paths, and
 `doc/known_issues.rst` lists these with every unfinished feature, every failing
 test and every known weakness.
