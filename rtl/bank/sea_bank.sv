@@ -303,6 +303,7 @@ module sea_bank
   tag_entry_t                                                   install_entry;
   logic         [                  LINE_W-1:0]                  install_data;
   logic                                                         fill_drain_start;
+  logic         [                   FILLS-1:0]                  fill_arrival;
   logic         [                   FILLS-1:0]                  fill_valid;
   logic         [                   FILLS-1:0][LINE_ADDR_W-1:0] fill_line;
   logic         [                   FILLS-1:0][      WAY_W-1:0] fill_way;
@@ -372,6 +373,7 @@ module sea_bank
   logic                                                         reentry_valid;
   owner_t                                                       reentry_origin;
   logic                                                         replay_wait_q;
+  logic                                                         released_q;
   logic                                                         snoop_retry_valid;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
@@ -542,34 +544,54 @@ module sea_bank
   // while a replay waits for a resource the victim lists do: a fill list's head that needs a
   // victim entry (a line operation's writeback) would otherwise re-enter for ever while the
   // victim entries wait for their own lists to drain
-  logic reentry_found;
-  logic victim_first;
+  logic   reentry_found;
+  logic   victim_first;
+  owner_t reentry_choice;
+  logic   reentry_pick_q;
+  logic   reentry_draining;
 
   always_comb begin
     reentry_found  = 1'b0;
-    reentry_origin = '0;
+    reentry_choice = '0;
     for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
       if (victim_draining[v] && owner_nonempty[FILLS+v]) begin
         reentry_found         = 1'b1;
-        reentry_origin.victim = 1'b1;
-        reentry_origin.index  = FILL_IDX_W'(v);
+        reentry_choice.victim = 1'b1;
+        reentry_choice.index  = FILL_IDX_W'(v);
       end
     end
     victim_first = reentry_found && replay_wait_q;
     for (int f = int'(FILLS) - 1; f >= 0; f--) begin
       if (fill_draining[f] && owner_nonempty[f] && !victim_first) begin
         reentry_found         = 1'b1;
-        reentry_origin.victim = 1'b0;
-        reentry_origin.index  = FILL_IDX_W'(f);
+        reentry_choice.victim = 1'b0;
+        reentry_choice.index  = FILL_IDX_W'(f);
       end
     end
   end
 
-  assign reentry_valid = reentry_found && !reentry_busy_q && peek_b_valid;
+  // the choice is registered, so the owner tables stay off the s0 pick. it is taken only
+  // while its owner still drains and its list holds a waiter
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reentry_pick_q <= 1'b0;
+      reentry_origin <= '0;
+    end else begin
+      reentry_pick_q <= reentry_found;
+      reentry_origin <= reentry_choice;
+    end
+  end
+
+  assign reentry_draining = reentry_origin.victim
+                            ? victim_draining[reentry_origin.index[VICTIM_IDX_W-1:0]]
+                            : fill_draining[reentry_origin.index[$clog2(
+      FILLS
+  )-1:0]];
+  assign reentry_valid = reentry_pick_q && reentry_draining && !reentry_busy_q && peek_b_valid;
 
   // the ring and the draining lists share one read of the request headers; the pick selects
   // the entry
-  assign issue_index   = ring_picked ? ring_index : peek_b_index;
+  assign issue_index = ring_picked ? ring_index : peek_b_index;
 
   function automatic logic [FILL_IDX_W:0] peek_b_owner_of(owner_t origin);
     return origin.victim ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(origin.index)
@@ -590,11 +612,18 @@ module sea_bank
     end
   end
 
-  // replays killed for want of an mshr, fill entry, way or victim entry wait for one to free
+  // replays killed for want of an mshr, fill entry, way or victim entry wait for one to free.
+  // a release is seen a cycle late, because s3's joins keep an entry from releasing and that
+  // path would otherwise end here behind the kill
   always_ff @(posedge clk) begin
-    if (!rst_n) replay_wait_q <= 1'b0;
-    else if (kill_for_resource) replay_wait_q <= 1'b1;
-    else if (done_valid || fill_released || victim_released) replay_wait_q <= 1'b0;
+    if (!rst_n) begin
+      replay_wait_q <= 1'b0;
+      released_q    <= 1'b0;
+    end else begin
+      released_q <= done_valid || fill_released || victim_released;
+      if (kill_for_resource) replay_wait_q <= 1'b1;
+      else if (released_q) replay_wait_q <= 1'b0;
+    end
   end
 
   sea_bank_arb u_arb (
@@ -1182,6 +1211,14 @@ module sea_bank
   assign list_front_index = owner_front_valid_q ? owner_front_index_q : s1_op.wait_index;
   assign list_reentry_done = reentry_done_q || (squash && s1_op.source == SRC_REENTRY);
 
+  // fill lists that the wait buffer extends in this cycle
+  always_comb begin
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      fill_arrival[f] = (append_valid_q && append_owner_q == (FILL_IDX_W + 1)'(f))
+                        || (list_front_valid && list_front_owner == (FILL_IDX_W + 1)'(f));
+    end
+  end
+
   // an owner with a waiter joining now or in the next cycle is not released
   always_comb begin
     owner_busy = owner_nonempty;
@@ -1320,6 +1357,7 @@ module sea_bank
       .install_data     (install_data),
       .install_grant    (install_fire),
       .list_nonempty    (owner_busy[FILLS-1:0]),
+      .list_arrival     (fill_arrival),
       .reentry_busy     (reentry_busy_q),
       .reentry_origin   (reentry_origin_q),
       .victim_draining  (victim_draining),

@@ -140,12 +140,35 @@ module sea_wait_buf
     for (int unsigned i = 0; i < 4; i++) tail_items[i] = ring_tail_items[i][IDX_W-1:0];
   end
 
+  // an allocation is written a cycle later from flops, so the port and prefetch intake
+  // decisions reach no ram pin or entry field; the entry counts as taken in between. nothing
+  // reads an entry in the cycle after its allocation
+  logic                  alloc_q;
+  logic      [IDX_W-1:0] alloc_entry_q;
+  bank_req_t             alloc_req_q;
+  logic      [WAITS-1:0] taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) alloc_q <= 1'b0;
+    else alloc_q <= alloc_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_entry_q <= alloc_entry;
+    alloc_req_q   <= alloc_req;
+  end
+
+  always_comb begin
+    taken = valid_q;
+    if (alloc_q) taken[alloc_entry_q] = 1'b1;
+  end
+
   // first free entry
   always_comb begin
     alloc_available = 1'b0;
     alloc_entry     = '0;
     for (int w = int'(WAITS) - 1; w >= 0; w--) begin
-      if (!valid_q[w]) begin
+      if (!taken[w]) begin
         alloc_available = 1'b1;
         alloc_entry     = IDX_W'(w);
       end
@@ -155,7 +178,7 @@ module sea_wait_buf
   always_comb begin
     free_count = '0;
     for (int unsigned w = 0; w < WAITS; w++)
-    free_count += {{($clog2(WAITS + 1) - 1) {1'b0}}, !valid_q[w]};
+    free_count += {{($clog2(WAITS + 1) - 1) {1'b0}}, !taken[w]};
   end
 
   always_ff @(posedge clk) begin
@@ -163,9 +186,9 @@ module sea_wait_buf
       valid_q   <= '0;
       retried_q <= '0;
     end else begin
-      if (alloc_valid) begin
-        valid_q[alloc_entry]   <= 1'b1;
-        retried_q[alloc_entry] <= 1'b0;
+      if (alloc_q) begin
+        valid_q[alloc_entry_q]   <= 1'b1;
+        retried_q[alloc_entry_q] <= 1'b0;
       end
       if (retried_valid) retried_q[retried] <= 1'b1;
       if (free_a_valid) valid_q[free_a] <= 1'b0;
@@ -176,7 +199,7 @@ module sea_wait_buf
   // lines stay in flops for the ring match, and the other request fields go to two header rams,
   // one read for s1 and one for the fill path
   always_ff @(posedge clk) begin
-    if (alloc_valid) line_q[alloc_entry] <= alloc_req.line;
+    if (alloc_q) line_q[alloc_entry_q] <= alloc_req_q.line;
   end
 
   sea_ram_1r1w #(
@@ -188,9 +211,9 @@ module sea_wait_buf
       .read_enable  (header_read_enable),
       .read_address (header_read_index[IDX_W-1:0]),
       .read_data    (header_read_data),
-      .write_enable (alloc_valid),
-      .write_address(alloc_entry),
-      .write_data   (header_of(pipe_req_of(alloc_req)))
+      .write_enable (alloc_q),
+      .write_address(alloc_entry_q),
+      .write_data   (header_of(pipe_req_of(alloc_req_q)))
   );
 
   sea_ram_1r1w #(
@@ -202,9 +225,9 @@ module sea_wait_buf
       .read_enable  (1'b1),
       .read_address (fill_read_entry),
       .read_data    (fill_header),
-      .write_enable (alloc_valid),
-      .write_address(alloc_entry),
-      .write_data   (header_of(pipe_req_of(alloc_req)))
+      .write_enable (alloc_q),
+      .write_address(alloc_entry_q),
+      .write_data   (header_of(pipe_req_of(alloc_req_q)))
   );
 
   // store data, mask and compare value, written once at arrival
@@ -235,48 +258,66 @@ module sea_wait_buf
       .read_enable  (1'b1),
       .read_address (ram_read_entry),
       .read_data    (read_data),
-      .write_enable (alloc_valid),
-      .write_address(alloc_entry),
-      .write_data   (wait_data_of(alloc_req))
+      .write_enable (alloc_q),
+      .write_address(alloc_entry_q),
+      .write_data   (wait_data_of(alloc_req_q))
   );
 
-  // owner lists, pops first, then a push at the front, then an append
+  // owner lists, pops first, then a push at the front, then an append. the fill path's pop
+  // comes late in the cycle, so the update is built for both of its values and the pop
+  // selects one at the end
+  logic [ IDX_W-1:0] next_v    [2] [ WAITS];
+  logic [ IDX_W-1:0] head_v    [2] [OWNERS];
+  logic [ IDX_W-1:0] tail_v    [2] [OWNERS];
+  logic [OWNERS-1:0] nonempty_v[2];
+
+  for (genvar p = 0; p < 2; p++) begin : g_pop_a
+    always_comb begin
+      for (int unsigned w = 0; w < WAITS; w++) next_v[p][w] = next_q[w];
+      for (int unsigned o = 0; o < OWNERS; o++) begin
+        head_v[p][o] = head_q[o];
+        tail_v[p][o] = tail_q[o];
+      end
+      nonempty_v[p] = nonempty_q;
+
+      if (p == 1 && nonempty_q[peek_a_from]) begin
+        if (head_q[peek_a_from] == tail_q[peek_a_from]) nonempty_v[p][peek_a_from] = 1'b0;
+        else head_v[p][peek_a_from] = next_q[head_q[peek_a_from]];
+      end
+      if (pop_b && nonempty_q[peek_b_from]) begin
+        if (head_q[peek_b_from] == tail_q[peek_b_from]) nonempty_v[p][peek_b_from] = 1'b0;
+        else head_v[p][peek_b_from] = next_q[head_q[peek_b_from]];
+      end
+
+      if (front_valid) begin
+        if (nonempty_v[p][front_to]) next_v[p][front_entry] = head_v[p][front_to];
+        else tail_v[p][front_to] = front_entry;
+        head_v[p][front_to]     = front_entry;
+        nonempty_v[p][front_to] = 1'b1;
+      end
+
+      if (append_valid) begin
+        if (nonempty_v[p][append_to]) next_v[p][tail_v[p][append_to]] = append_entry;
+        else head_v[p][append_to] = append_entry;
+        tail_v[p][append_to]     = append_entry;
+        nonempty_v[p][append_to] = 1'b1;
+      end
+
+      if (splice_valid && append_valid && nonempty_v[p][splice_from]) begin
+        next_v[p][append_entry]    = head_v[p][splice_from];
+        tail_v[p][append_to]       = tail_v[p][splice_from];
+        nonempty_v[p][splice_from] = 1'b0;
+      end
+    end
+  end
+
   always_comb begin
-    for (int unsigned w = 0; w < WAITS; w++) next_d[w] = next_q[w];
+    for (int unsigned w = 0; w < WAITS; w++) next_d[w] = pop_a ? next_v[1][w] : next_v[0][w];
     for (int unsigned o = 0; o < OWNERS; o++) begin
-      head_d[o] = head_q[o];
-      tail_d[o] = tail_q[o];
+      head_d[o] = pop_a ? head_v[1][o] : head_v[0][o];
+      tail_d[o] = pop_a ? tail_v[1][o] : tail_v[0][o];
     end
-    nonempty_d = nonempty_q;
-
-    if (pop_a && nonempty_q[peek_a_from]) begin
-      if (head_q[peek_a_from] == tail_q[peek_a_from]) nonempty_d[peek_a_from] = 1'b0;
-      else head_d[peek_a_from] = next_q[head_q[peek_a_from]];
-    end
-    if (pop_b && nonempty_q[peek_b_from]) begin
-      if (head_q[peek_b_from] == tail_q[peek_b_from]) nonempty_d[peek_b_from] = 1'b0;
-      else head_d[peek_b_from] = next_q[head_q[peek_b_from]];
-    end
-
-    if (front_valid) begin
-      if (nonempty_d[front_to]) next_d[front_entry] = head_d[front_to];
-      else tail_d[front_to] = front_entry;
-      head_d[front_to]     = front_entry;
-      nonempty_d[front_to] = 1'b1;
-    end
-
-    if (append_valid) begin
-      if (nonempty_d[append_to]) next_d[tail_d[append_to]] = append_entry;
-      else head_d[append_to] = append_entry;
-      tail_d[append_to]     = append_entry;
-      nonempty_d[append_to] = 1'b1;
-    end
-
-    if (splice_valid && append_valid && nonempty_d[splice_from]) begin
-      next_d[append_entry]    = head_d[splice_from];
-      tail_d[append_to]       = tail_d[splice_from];
-      nonempty_d[splice_from] = 1'b0;
-    end
+    nonempty_d = pop_a ? nonempty_v[1] : nonempty_v[0];
   end
 
   always_ff @(posedge clk) begin

@@ -96,8 +96,9 @@ named for each. CI (`.ci/run`) runs `make lint`, `make elab`,
 `SEA_COVERAGE=1 make test`, `make coverage`, `make formal` and `make mutants`.
 
 `make model` runs the rumur models, `make synth` synthesizes the default H build
-and times it at the slow corner, and `make synth-stride` does the same for the
-stride unit alone at 32 engines. `make pnr` places and routes the 64 KiB
+and times it at the slow corner, `make synth-stride` does the same for the
+stride unit alone at 32 engines, and `make synth-bank` for one bank alone at the
+default H build. `make pnr` places and routes the 64 KiB
 two-bank build unit by unit, because the build is past 40,000 cells: the
 crossbar, the registers with the maintenance sequencer, the host agent, the
 stride unit, the walker, the port and the bank, each whole at the build's own
@@ -132,6 +133,8 @@ figures a test checks make it fail below the target.
 | RTL line and branch coverage, with every cover point hit | at least 90% each | 98.5% and 96.0%, 101 of 120 points, over the H build at h_small and three unit testbenches only | `scripts/coverage.sh` over a partial `SEA_COVERAGE=1 make test` |
 | worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,037.4 ps | `make synth` |
 | standard cells a bank, default H build | at most 80,000 | 150,955 | `make synth` |
+| worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | -1,119.5 ps | `make synth-bank` |
+| standard cells, one bank with its hooks, default H build | at most 80,000 | 179,179 | `make synth-bank` |
 | standard cells a port, default H build | at most 40,000 | 53,829 | `make synth` |
 | standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,703, 12,913, 5,744 | `make synth` |
 | standard cells, 64 KiB two-bank layout build | none given | 400,800 | `scripts/synth.sh h_pnr` |
@@ -139,7 +142,8 @@ figures a test checks make it fail below the target.
 
 The clock is missed and the bank and port cell budgets are exceeded. The
 `make synth` figures predate the bank's maintenance, prefetch and device memory
-hooks, which have been synthesized only in the layout build.
+hooks. The bank with them is synthesized alone by `make synth-bank`, and the
+whole tree with them only in the layout build.
 `doc/synthesis.rst` gives the per-unit figures and worst paths, and
 `doc/known_issues.rst` lists these with every unfinished feature, every failing
 test and every known weakness.
