@@ -59,15 +59,7 @@ if [ -f "syn/macros.$corner.txt" ]; then
   macro_list=syn/macros.$corner.txt
 fi
 macros=$(sed -n 's/^macro: //p' "$macro_list" | sort | xargs)
-# the units synthesized alone hold no RAM
-if [ -n "$unit" ]; then
-  macros=""
-fi
-[ -n "$macros" ] || [ -n "$unit" ] || fail "$macro_list lists no macro"
-for macro in $macros; do
-  [ -f "$platform/lef/$macro.lef" ] || fail "no LEF for $macro"
-  [ -f "$platform/lib/NLDM/$macro.lib" ] || fail "no Liberty for $macro"
-done
+[ -n "$macros" ] || fail "$macro_list lists no macro"
 all_macro_libs=$(ls "$platform"/lib/NLDM/fake*.lib | tr '\n' ' ')
 blackboxes=""
 for lib in $all_macro_libs; do
@@ -84,9 +76,19 @@ cells = json.load(open(sys.argv[1]))["design"]["num_cells_by_type"]
 print(" ".join(sorted(name for name in cells if name.startswith("fake"))))
 EOF
 )
-if [ "$chosen" != "$macros" ]; then
+# a unit synthesized alone takes the macros its own wrappers choose, a subset of the build's list
+if [ -n "$unit" ]; then
+  for macro in $chosen; do
+    [[ " $macros " == *" $macro "* ]] || fail "$unit instantiates $macro, not in $macro_list"
+  done
+  macros=$chosen
+elif [ "$chosen" != "$macros" ]; then
   fail "$macro_list lists '$macros' but $corner instantiates '$chosen'"
 fi
+for macro in $macros; do
+  [ -f "$platform/lef/$macro.lef" ] || fail "no LEF for $macro"
+  [ -f "$platform/lib/NLDM/$macro.lib" ] || fail "no Liberty for $macro"
+done
 
 # openroad flow synthesis
 flow() {

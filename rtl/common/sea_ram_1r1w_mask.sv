@@ -1,7 +1,11 @@
 module sea_ram_1r1w_mask #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 32,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH     = 64,
+    parameter  int unsigned WIDTH     = 32,
+    // verilator lint_off UNUSEDPARAM
+    // arrays up to this size stay in flops; read only where macros are used
+    parameter  int unsigned FLOP_BITS = sea_ram_macro_pkg::FLOP_BITS_MAX,
+    // verilator lint_on UNUSEDPARAM
+    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              read_enable,
@@ -14,7 +18,7 @@ module sea_ram_1r1w_mask #(
 );
 
 `ifdef SEA_ASAP7_MACROS
-  localparam bit USE_MACRO = (DEPTH * WIDTH > sea_ram_macro_pkg::FLOP_BITS_MAX);
+  localparam bit USE_MACRO = (DEPTH * WIDTH > FLOP_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -172,6 +172,7 @@ module sea_port
   logic                            rsp_valid;
   logic                            arrive_read;
   logic                            arrive_amo;
+  logic                            arrive_store;
   logic                            answer_valid;
   bank_rsp_t                       answer;
   // verilator lint_off UNUSEDSIGNAL
@@ -381,7 +382,8 @@ module sea_port
 
   assign answer_port = answer.port;
   assign arrive_read = answer_valid && answer.kind == RSP_KIND_READ;
-  assign arrive_amo  = answer_valid && answer.kind == RSP_KIND_AMO;
+  assign arrive_amo = answer_valid && answer.kind == RSP_KIND_AMO;
+  assign arrive_store = answer_valid && (answer.kind == RSP_KIND_WRITE || answer.kind == RSP_KIND_AMO);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -476,6 +478,8 @@ module sea_port
       .line_amo_id      (line_amo_id),
       .line_amo_offset  (line_amo_offset),
       .line_amo_wide    (line_amo_wide),
+      .lookup_valid     (arrive_store),
+      .lookup_slot      (STORE_W'(answer.txn)),
       .arrive_valid     (arrive_amo),
       .arrive_slot      (STORE_W'(answer.txn)),
       .arrive_data      (answer.data),

@@ -67,6 +67,7 @@ module sea_port_aw
     logic [1:0]            burst;
     logic [AWUSER_W-1:0]   user;
     logic [ORDER_W-1:0]    order;
+    logic [BURST_W-1:0]    slot;
   } address_t;
 
   typedef struct packed {
@@ -160,7 +161,8 @@ module sea_port_aw
   assign in_address.burst = s_axi_awburst;
   assign in_address.user = s_axi_awuser;
   assign in_address.order = order_index;
-  assign s_axi_awready = enable && order_room && address_fifo_ready;
+  assign in_address.slot = alloc_burst;
+  assign s_axi_awready = enable && order_room && alloc_ready && address_fifo_ready;
 
   sea_fifo #(
       .T    (address_t),
@@ -169,7 +171,7 @@ module sea_port_aw
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (s_axi_awvalid && enable && order_room),
+      .in_valid (s_axi_awvalid && enable && order_room && alloc_ready),
       .in_ready (address_fifo_ready),
       .in_data  (in_address),
       .out_valid(address_valid),
@@ -241,7 +243,7 @@ module sea_port_aw
   assign drop = (opcode == WOP_HINT) || (opcode > WOP_HINT) || (is_atomic && !well_formed)
              || (opcode == WOP_WRITE && bad_burst);
 
-  assign address_info.burst = TXN_W'(alloc_burst);
+  assign address_info.burst = TXN_W'(address.slot);
   assign address_info.id = address.id;
   assign address_info.stream = address.user[STREAM_ID_W-1:0];
   assign address_info.order = address.order;
@@ -253,9 +255,10 @@ module sea_port_aw
   assign address_info.need_read_beat = is_atomic;
   assign address_info.hint = opcode == WOP_HINT && hint_ok;
 
-  assign decode = address_valid && alloc_ready && split_in_ready && (amo_room || !is_atomic);
-  assign alloc_valid = decode;
-  assign alloc_id = address.id;
+  // the burst's write reorder slot is taken with the address handshake, in acceptance order
+  assign decode = address_valid && split_in_ready && (amo_room || !is_atomic);
+  assign alloc_valid = s_axi_awvalid && s_axi_awready;
+  assign alloc_id = s_axi_awid;
 
   // atomic r beats in flight
   assign amo_room = (amo_count != AMO_COUNT_W'(AMO_SLOTS));
@@ -288,12 +291,12 @@ module sea_port_aw
   );
 
   // beat into the line being built; an atomic keeps its whole half so the compare value
-  // travels with the operand
+  // travels with the operand, and a hint keeps its whole descriptor
   assign offset = (beat_count == '0) ? split_line.offset : saved_offset;
   assign strobe = beat.strb & beat_lanes(split_line.size, offset[4:0]);
   assign line_strobe = offset[LINE_OFF_W-1] ? {strobe, AXI_STRB_W'(0)} : {AXI_STRB_W'(0), strobe};
   assign line_beat = {beat.data, beat.data};
-  assign data_lanes = !split_info.atomic ? line_strobe
+  assign data_lanes = !(split_info.atomic || split_info.hint) ? line_strobe
                     : offset[LINE_OFF_W-1] ? {{AXI_STRB_W{1'b1}}, AXI_STRB_W'(0)}
                     : {AXI_STRB_W'(0), {AXI_STRB_W{1'b1}}};
   assign base_mask = (beat_count == '0) ? '0 : build_mask;
@@ -340,7 +343,6 @@ module sea_port_aw
     if (step && record_end) begin
       finished <= emit;
     end
-    if (step && split_info.hint) hint_descriptor <= beat.data;
   end
 
   // a hint line completes once the walker unit has taken the hint
@@ -393,5 +395,7 @@ module sea_port_aw
   assign hint_held = finished_hint && !hint_sent;
   assign hint_valid = complete && hint_held;
   assign hint_stream = finished.stream;
+  assign hint_descriptor = finished.amo_offset[LINE_OFF_W-1] ? build_data[LINE_W-1:AXI_DATA_W]
+                                                             : build_data[AXI_DATA_W-1:0];
 
 endmodule

@@ -23,6 +23,7 @@ module sea_port_bankq
     input  logic [      TXN_W-1:0] exclude_txn,
     input  logic                   claim_valid,
     input  logic [      TXN_W-1:0] claim_txn,
+    input  logic                   ahead_claimable,
     output logic                   merge_hit,
     output logic [      TXN_W-1:0] merge_txn,
     output logic [    BURST_W-1:0] merge_burst,
@@ -36,10 +37,11 @@ module sea_port_bankq
     output logic    [   STREAM_ID_W-1:0] out_stream,
     output logic    [BEATS_PER_LINE-1:0] out_halves,
 
-    // the entry behind the head, for the store read-ahead
-    output logic                second_valid,
-    output req_op_e             second_op,
-    output logic    [TXN_W-1:0] second_txn
+    // the entry skip places behind the head, for the store read-ahead
+    input  logic    [      1:0] skip,
+    output logic                ahead_valid,
+    output req_op_e             ahead_op,
+    output logic    [TXN_W-1:0] ahead_txn
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -55,6 +57,8 @@ module sea_port_bankq
   logic    [DEPTH-1:0][       BURST_W-1:0] entry_burst;
   logic    [PTR_W-1:0]                     head;
   logic    [PTR_W-1:0]                     next;
+  logic    [PTR_W-1:0]                     ahead;
+  logic    [PTR_W+1:0]                     ahead_sum;
   logic    [PTR_W-1:0]                     tail;
   logic                                    push;
   logic                                    take;
@@ -72,14 +76,17 @@ module sea_port_bankq
   assign out_halves = entry_halves[head];
 
   assign next = (head == LAST) ? '0 : head + 1'b1;
-  assign second_valid = (DEPTH > 1) && valid[next] && valid[head];
-  assign second_op = entry_op[next];
-  assign second_txn = entry_txn[next];
+  assign ahead_sum = (PTR_W + 2)'(head) + (PTR_W + 2)'(skip);
+  assign ahead = (ahead_sum >= (PTR_W + 2)'(DEPTH)) ? PTR_W'(ahead_sum - (PTR_W + 2)'(DEPTH))
+                                                    : PTR_W'(ahead_sum);
+  assign ahead_valid = (32'(skip) < DEPTH) && valid[ahead];
+  assign ahead_op = entry_op[ahead];
+  assign ahead_txn = entry_txn[ahead];
 
   // a store or atomic pushed for the queried line closes the store it did not merge into, so
   // at most one entry a line merges; a load closes every store in the queue, which spares a
-  // second line compare. The offered store and the one chosen for the next read take no
-  // merge, and a store pushed past them closes them as well.
+  // second line compare. The offered store, the claimed one and the next one up for a claim
+  // take no merge, and a store pushed past them closes them as well.
   always_comb begin
     merge_hit   = 1'b0;
     merge_txn   = '0;
@@ -87,7 +94,8 @@ module sea_port_bankq
     for (int i = 0; i < DEPTH; i++) begin
       match[i] = valid[i] && mergeable[i] && entry_line[i] == query_line
               && !(exclude_valid && entry_txn[i] == exclude_txn)
-              && !(claim_valid && entry_txn[i] == claim_txn);
+              && !(claim_valid && entry_txn[i] == claim_txn)
+              && !(ahead_claimable && PTR_W'(i) == ahead);
       merge_hit |= match[i];
       merge_txn |= match[i] ? entry_txn[i] : '0;
       merge_burst |= match[i] ? entry_burst[i] : '0;

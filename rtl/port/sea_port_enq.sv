@@ -114,9 +114,10 @@ module sea_port_enq
   logic        [       BANKS-1:0][         TXN_W-1:0] out_txn;
   logic        [       BANKS-1:0][   STREAM_ID_W-1:0] out_stream;
   logic        [       BANKS-1:0][BEATS_PER_LINE-1:0] out_halves;
-  logic        [       BANKS-1:0]                     second_valid;
-  req_op_e     [       BANKS-1:0]                     second_op;
-  logic        [       BANKS-1:0][         TXN_W-1:0] second_txn;
+  logic        [       BANKS-1:0][               1:0] skip;
+  logic        [       BANKS-1:0]                     ahead_valid;
+  req_op_e     [       BANKS-1:0]                     ahead_op;
+  logic        [       BANKS-1:0][         TXN_W-1:0] ahead_txn;
 
   // store read-ahead
   logic        [       BANKS-1:0]                     candidate;
@@ -132,6 +133,10 @@ module sea_port_enq
   logic        [      BANK_W-1:0]                     offer_bank;
   logic        [       TXN_W-1:0]                     offer_txn;
   logic                                               offer_taken;
+  logic                                               choose;
+  logic                                               claim_valid;
+  logic        [      BANK_W-1:0]                     claim_bank;
+  logic        [       TXN_W-1:0]                     claim_txn;
   logic                                               fetch;
   line_entry_t                                        offer;
   logic        [            63:0]                     offer_compare;
@@ -278,7 +283,7 @@ module sea_port_enq
   ) u_line_ram (
       .clk          (clk),
       .read_enable  (fetch),
-      .read_address (STORE_W'(pick_txn)),
+      .read_address (STORE_W'(claim_txn)),
       .read_data    (offer),
       .write_enable (write_new || write_merge),
       .write_address(store_address),
@@ -308,35 +313,37 @@ module sea_port_enq
         .DEPTH  (QUEUE_DEPTH),
         .BURST_W(BURST_W)
     ) u_queue (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .push_valid   (push_valid[b]),
-        .push_ready   (push_ready[b]),
-        .push_op      (push_op),
-        .push_line    (push_line),
-        .push_txn     (push_txn),
-        .push_stream  (push_stream),
-        .push_halves  (push_halves),
-        .push_burst   (BURST_W'(write_line.burst)),
-        .query_line   (write_line.line),
-        .exclude_valid(offer_valid),
-        .exclude_txn  (offer_txn),
-        .claim_valid  (pick_valid),
-        .claim_txn    (pick_txn),
-        .merge_hit    (merge_hit[b]),
-        .merge_txn    (merge_txn[b]),
-        .merge_burst  (merge_burst[b]),
-        .merge        (write_merge && write_bank == BANK_W'(b)),
-        .out_valid    (out_valid[b]),
-        .pop          (pop[b]),
-        .out_op       (out_op[b]),
-        .out_line     (out_line[b]),
-        .out_txn      (out_txn[b]),
-        .out_stream   (out_stream[b]),
-        .out_halves   (out_halves[b]),
-        .second_valid (second_valid[b]),
-        .second_op    (second_op[b]),
-        .second_txn   (second_txn[b])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .push_valid     (push_valid[b]),
+        .push_ready     (push_ready[b]),
+        .push_op        (push_op),
+        .push_line      (push_line),
+        .push_txn       (push_txn),
+        .push_stream    (push_stream),
+        .push_halves    (push_halves),
+        .push_burst     (BURST_W'(write_line.burst)),
+        .query_line     (write_line.line),
+        .exclude_valid  (offer_valid),
+        .exclude_txn    (offer_txn),
+        .claim_valid    (claim_valid),
+        .claim_txn      (claim_txn),
+        .ahead_claimable(candidate[b] && !claim_valid),
+        .merge_hit      (merge_hit[b]),
+        .merge_txn      (merge_txn[b]),
+        .merge_burst    (merge_burst[b]),
+        .merge          (write_merge && write_bank == BANK_W'(b)),
+        .out_valid      (out_valid[b]),
+        .pop            (pop[b]),
+        .out_op         (out_op[b]),
+        .out_line       (out_line[b]),
+        .out_txn        (out_txn[b]),
+        .out_stream     (out_stream[b]),
+        .out_halves     (out_halves[b]),
+        .skip           (skip[b]),
+        .ahead_valid    (ahead_valid[b]),
+        .ahead_op       (ahead_op[b]),
+        .ahead_txn      (ahead_txn[b])
     );
 
     // a store head goes out only with its data in the offer register
@@ -345,12 +352,12 @@ module sea_port_enq
                          && (!store_head || (offer_valid && offer_bank == BANK_W'(b)));
     assign pop[b] = issue_valid[b] && issue_ready[b];
 
-    // next store to read ahead: the head, or the entry behind an offered head
-    assign candidate[b] = (offer_valid && offer_bank == BANK_W'(b))
-                        ? (second_valid[b] && second_op[b] != REQ_LOAD)
-                        : (out_valid[b] && store_head);
-    assign candidate_txn[b] = (offer_valid && offer_bank == BANK_W'(b)) ? second_txn[b]
-                                                                         : out_txn[b];
+    // next store to read ahead: the first entry of the queue that neither the offer nor the
+    // claim holds
+    assign skip[b] = 2'(offer_valid && offer_bank == BANK_W'(b))
+                   + 2'(claim_valid && claim_bank == BANK_W'(b));
+    assign candidate[b] = ahead_valid[b] && ahead_op[b] != REQ_LOAD;
+    assign candidate_txn[b] = ahead_txn[b];
 
     // every head shows the offer's data; the crossbar clears it for a load, whose data is
     // not defined here, so one clear per bank serves every port
@@ -372,16 +379,18 @@ module sea_port_enq
     end
   end
 
-  // store read-ahead: one line buffer read a cycle into the offer register, the ram's own
-  // output register. The next store is read as the offered one leaves, so stores can go out
-  // back to back. The chosen entry takes no more merges, because its bytes may be read now.
+  // store read-ahead in two registered steps: a store is claimed, then its entry is read into
+  // the offer register, the ram's own output register, as the offered one leaves. The claimed
+  // entry takes no more merges. While the claim register is free, neither does the next store
+  // that each queue offers for a claim, so the choice among the queues never reaches the merge
+  // search.
   sea_rr_arb #(
       .N(BANKS)
   ) u_pick (
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (candidate),
-      .advance    (fetch),
+      .advance    (choose),
       .grant      (pick),
       .grant_index(pick_bank),
       .grant_valid(pick_valid)
@@ -389,22 +398,35 @@ module sea_port_enq
 
   assign pick_txn = candidate_txn[pick_bank];
   assign offer_taken = offer_valid && pop[offer_bank];
-  assign fetch = pick_valid && (!offer_valid || offer_taken);
+  assign fetch = claim_valid && (!offer_valid || offer_taken);
+  assign choose = pick_valid && (!claim_valid || fetch);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      claim_valid <= 1'b0;
       offer_valid <= 1'b0;
-    end else if (fetch) begin
-      offer_valid <= 1'b1;
-    end else if (offer_taken) begin
-      offer_valid <= 1'b0;
+    end else begin
+      if (choose) begin
+        claim_valid <= 1'b1;
+      end else if (fetch) begin
+        claim_valid <= 1'b0;
+      end
+      if (fetch) begin
+        offer_valid <= 1'b1;
+      end else if (offer_taken) begin
+        offer_valid <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (choose) begin
+      claim_bank <= pick_bank;
+      claim_txn  <= pick_txn;
+    end
     if (fetch) begin
-      offer_bank <= pick_bank;
-      offer_txn  <= pick_txn;
+      offer_bank <= claim_bank;
+      offer_txn  <= claim_txn;
     end
   end
 

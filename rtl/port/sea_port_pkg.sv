@@ -14,6 +14,9 @@ package sea_port_pkg;
   localparam int unsigned PAGE_TAG_W = 12;
   localparam int unsigned DEV_PAGES_W = DEV_MEM_MAX_BYTES_LOG2 - PAGE_OFF_W;
 
+  // per-entry fields read only by index go to a register file above this size
+  localparam int unsigned FIELD_FLOP_BITS = 512;
+
   typedef enum logic [1:0] {
     AXI_BURST_FIXED = 2'b00,
     AXI_BURST_INCR  = 2'b01,

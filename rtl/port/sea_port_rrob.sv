@@ -76,6 +76,7 @@ module sea_port_rrob
     logic                zero;
   } meta_t;
 
+  // fields a line needs only once it is chosen, kept in a register file
   typedef struct packed {
     logic [LINE_OFF_W-1:0]   offset;
     logic [BEAT_COUNT_W-1:0] beats;
@@ -83,105 +84,93 @@ module sea_port_rrob
     logic [LINE_OFF_W-1:0]   wrap;
     logic                    last;
     logic [AXI_ID_W-1:0]     id;
-    axi_resp_e               resp;
     logic                    zero;
   } slot_fields_t;
 
   // slot table
-  logic         [              SLOTS-1:0]                   valid;
-  logic         [              SLOTS-1:0]                   done;
-  logic         [              SLOTS-1:0]                   has_prev;
-  logic         [              SLOTS-1:0][      SLOT_W-1:0] prev;
-  logic         [              SLOTS-1:0][    AXI_ID_W-1:0] slot_id;
-  logic         [              SLOTS-1:0][  LINE_OFF_W-1:0] slot_offset;
-  logic         [              SLOTS-1:0][  LINE_OFF_W-1:0] slot_wrap;
-  logic         [              SLOTS-1:0][             2:0] slot_size;
-  logic         [              SLOTS-1:0][BEAT_COUNT_W-1:0] slot_beats;
-  logic         [              SLOTS-1:0]                   slot_last;
-  logic         [              SLOTS-1:0]                   slot_zero;
-  logic         [              SLOTS-1:0]                   slot_first;
-  logic         [              SLOTS-1:0][     ORDER_W-1:0] slot_order;
-  logic         [              SLOTS-1:0]                   issued;
-  axi_resp_e    [              SLOTS-1:0]                   slot_resp;
+  logic         [              SLOTS-1:0]               valid;
+  logic         [              SLOTS-1:0]               done;
+  logic         [              SLOTS-1:0]               has_prev;
+  logic         [              SLOTS-1:0][  SLOT_W-1:0] prev;
+  logic         [              SLOTS-1:0][AXI_ID_W-1:0] slot_id;
+  slot_fields_t                                         alloc_fields;
+  logic         [              SLOTS-1:0]               slot_first;
+  logic         [              SLOTS-1:0][ ORDER_W-1:0] slot_order;
+  logic         [              SLOTS-1:0]               issued;
+  axi_resp_e    [              SLOTS-1:0]               slot_resp;
 
   // youngest slot of every id
-  logic         [              SLOTS-1:0]                   youngest;
-  logic         [              SLOTS-1:0]                   same_id;
-  logic         [             SLOT_W-1:0]                   same_id_slot;
+  logic         [              SLOTS-1:0]               youngest;
+  logic         [              SLOTS-1:0]               same_id;
+  logic         [             SLOT_W-1:0]               same_id_slot;
 
   // sequencer
-  logic                                                     seq_valid;
-  logic         [             SLOT_W-1:0]                   seq_slot;
-  logic         [         LINE_OFF_W-1:0]                   seq_offset;
-  logic         [       BEAT_COUNT_W-1:0]                   seq_left;
-  logic         [                    2:0]                   seq_size;
-  logic         [         LINE_OFF_W-1:0]                   seq_wrap;
-  logic                                                     seq_last_line;
-  logic         [           AXI_ID_W-1:0]                   seq_id;
-  axi_resp_e                                                seq_resp;
-  logic                                                     seq_zero;
+  logic                                                 seq_valid;
+  logic         [             SLOT_W-1:0]               seq_slot;
+  logic         [         LINE_OFF_W-1:0]               seq_offset;
+  logic         [       BEAT_COUNT_W-1:0]               seq_left;
+  logic         [                    2:0]               seq_size;
+  logic         [         LINE_OFF_W-1:0]               seq_wrap;
+  logic                                                 seq_last_line;
+  logic         [           AXI_ID_W-1:0]               seq_id;
+  axi_resp_e                                            seq_resp;
+  logic                                                 seq_zero;
 
   // next line, chosen a cycle ahead of the sequencer
-  logic                                                     pick_valid;
-  logic         [             SLOT_W-1:0]                   pick_slot;
-  logic         [         LINE_OFF_W-1:0]                   pick_offset;
-  logic         [       BEAT_COUNT_W-1:0]                   pick_beats;
-  logic         [                    2:0]                   pick_size;
-  logic         [         LINE_OFF_W-1:0]                   pick_wrap;
-  logic                                                     pick_last;
-  logic         [           AXI_ID_W-1:0]                   pick_id;
-  axi_resp_e                                                pick_resp;
-  logic                                                     pick_zero;
-  logic                                                     pick_load;
-  slot_fields_t                                             chosen;
-  logic                                                     tail_valid_line;
-  logic         [             SLOT_W-1:0]                   tail_slot;
-  logic                                                     burst_open;
-  logic         [           AXI_ID_W-1:0]                   burst_open_id;
-  logic         [              SLOTS-1:0]                   priority_mask;
-  logic         [              SLOTS-1:0]                   masked;
-  logic         [              SLOTS-1:0]                   first_masked;
-  logic         [              SLOTS-1:0]                   first_any;
+  logic                                                 pick_valid;
+  logic         [             SLOT_W-1:0]               pick_slot;
+  slot_fields_t                                         pick;
+  axi_resp_e                                            pick_resp;
+  logic                                                 pick_load;
+  logic                                                 picked_once;
+  axi_resp_e                                            chosen_resp;
+  logic                                                 tail_valid_line;
+  logic         [             SLOT_W-1:0]               tail_slot;
+  logic                                                 burst_open;
+  logic         [              SLOTS-1:0]               priority_mask;
+  logic         [              SLOTS-1:0]               masked;
+  logic         [              SLOTS-1:0]               first_masked;
+  logic         [              SLOTS-1:0]               first_any;
 
-  logic                                                     issue;
-  logic                                                     line_end;
-  logic                                                     select_now;
-  logic         [              SLOTS-1:0]                   candidate;
-  logic         [              SLOTS-1:0]                   grant;
-  logic         [             SLOT_W-1:0]                   grant_index;
-  logic                                                     grant_valid;
-  logic                                                     load;
+  logic                                                 issue;
+  logic                                                 line_end;
+  logic                                                 select_now;
+  logic         [              SLOTS-1:0]               candidate;
+  logic         [              SLOTS-1:0]               grant;
+  logic         [             SLOT_W-1:0]               grant_index;
+  logic                                                 grant_valid;
+  logic                                                 load;
 
-  meta_t                                                    meta;
-  logic                                                     meta_valid;
-  logic         [             BEAT_W-1:0]                   read_data;
-  logic                                                     beat_valid;
-  logic                                                     beat_pop;
-  read_beat_t                                               beat_out;
+  meta_t                                                meta;
+  logic                                                 meta_valid;
+  logic         [             BEAT_W-1:0]               read_data;
+  logic                                                 beat_valid;
+  logic                                                 beat_pop;
+  read_beat_t                                           beat_out;
 
-  logic                                                     amo_in_valid;
-  logic                                                     local_held;
-  logic         [           AXI_ID_W-1:0]                   local_id;
-  axi_resp_e                                                local_resp;
+  logic                                                 amo_in_valid;
+  logic                                                 local_held;
+  logic         [           AXI_ID_W-1:0]               local_id;
+  axi_resp_e                                            local_resp;
   // verilator lint_off UNUSEDSIGNAL
   // room was reserved at address decode
-  logic                                                     amo_in_ready;
+  logic                                                 amo_in_ready;
   // verilator lint_on UNUSEDSIGNAL
-  amo_beat_t                                                amo_in;
-  logic                                                     amo_out_valid;
-  logic                                                     amo_pop;
-  amo_beat_t                                                amo_out;
-  logic         [         AXI_DATA_W-1:0]                   amo_data;
-  logic         [         AXI_STRB_W-1:0]                   amo_lanes;
+  amo_beat_t                                            amo_in;
+  logic                                                 amo_out_valid;
+  logic                                                 amo_pop;
+  amo_beat_t                                            amo_out;
+  logic         [         AXI_DATA_W-1:0]               amo_data;
+  logic         [         AXI_STRB_W-1:0]               amo_lanes;
 
   // verilator lint_off UNUSEDSIGNAL
   // occupancy bounded by the decode credit
-  logic         [$clog2(AMO_SLOTS+1)-1:0]                   amo_count;
+  logic         [$clog2(AMO_SLOTS+1)-1:0]               amo_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                     locked;
-  logic                                                     hold;
-  logic                                                     held_amo;
-  logic                                                     pick_amo;
+  logic                                                 locked;
+  logic                                                 hold;
+  logic                                                 held_amo;
+  logic                                                 pick_amo;
 
   // free slot
   always_comb begin
@@ -216,7 +205,7 @@ module sea_port_rrob
                   && (!has_prev[s] || (tail_valid_line && prev[s] == tail_slot))
                   && !(pick_valid && pick_slot == SLOT_W'(s))
                   && !(seq_valid && seq_slot == SLOT_W'(s))
-                  && (!burst_open || slot_id[s] == burst_open_id);
+                  && (!burst_open || slot_id[s] == pick.id);
     end
   end
 
@@ -241,11 +230,11 @@ module sea_port_rrob
     if (!rst_n) begin
       priority_mask <= '1;
       pick_valid    <= 1'b0;
-      burst_open    <= 1'b0;
+      picked_once   <= 1'b0;
     end else begin
       if (pick_load) begin
         priority_mask <= SLOTS'(above_one(PICK_W'(grant)));
-        burst_open    <= !chosen.last;
+        picked_once   <= 1'b1;
       end
       if (pick_load) begin
         pick_valid <= 1'b1;
@@ -255,35 +244,45 @@ module sea_port_rrob
     end
   end
 
-  // the grant is one-hot, so its slot is an and-or of all slots
+  // the chosen line's fields are read from the register file into its output register, which
+  // holds them until the next choice; the response code changes with fills and stays in flops
+  assign burst_open = picked_once && !pick.last;
+
   always_comb begin
-    chosen = '0;
+    chosen_resp = RESP_OKAY;
     for (int s = 0; s < SLOTS; s++) begin
-      chosen.offset |= grant[s] ? slot_offset[s] : '0;
-      chosen.beats |= grant[s] ? slot_beats[s] : '0;
-      chosen.size |= grant[s] ? slot_size[s] : '0;
-      chosen.wrap |= grant[s] ? slot_wrap[s] : '0;
-      chosen.last |= grant[s] && slot_last[s];
-      chosen.id |= grant[s] ? slot_id[s] : '0;
-      chosen.resp = axi_resp_e'(chosen.resp | (grant[s] ? slot_resp[s] : RESP_OKAY));
-      chosen.zero |= grant[s] && slot_zero[s];
+      chosen_resp = axi_resp_e'(chosen_resp | (grant[s] ? slot_resp[s] : RESP_OKAY));
     end
   end
 
   always_ff @(posedge clk) begin
     if (pick_load) begin
-      pick_slot     <= grant_index;
-      burst_open_id <= chosen.id;
-      pick_offset   <= chosen.offset;
-      pick_beats    <= chosen.beats;
-      pick_size     <= chosen.size;
-      pick_wrap     <= chosen.wrap;
-      pick_last     <= chosen.last;
-      pick_id       <= chosen.id;
-      pick_resp     <= chosen.resp;
-      pick_zero     <= chosen.zero;
+      pick_slot <= grant_index;
+      pick_resp <= chosen_resp;
     end
   end
+
+  assign alloc_fields.offset = alloc_offset;
+  assign alloc_fields.beats = alloc_beats;
+  assign alloc_fields.size = alloc_size;
+  assign alloc_fields.wrap = alloc_wrap;
+  assign alloc_fields.last = alloc_last;
+  assign alloc_fields.id = alloc_id;
+  assign alloc_fields.zero = alloc_local;
+
+  sea_ram_1r1w #(
+      .DEPTH    (SLOTS),
+      .WIDTH    ($bits(slot_fields_t)),
+      .FLOP_BITS(FIELD_FLOP_BITS)
+  ) u_field_ram (
+      .clk          (clk),
+      .read_enable  (pick_load),
+      .read_address (grant_index),
+      .read_data    (pick),
+      .write_enable (alloc_valid),
+      .write_address(alloc_slot),
+      .write_data   (alloc_fields)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -298,14 +297,14 @@ module sea_port_rrob
   always_ff @(posedge clk) begin
     if (load) begin
       seq_slot      <= pick_slot;
-      seq_offset    <= pick_offset;
-      seq_left      <= pick_beats;
-      seq_size      <= pick_size;
-      seq_wrap      <= pick_wrap;
-      seq_last_line <= pick_last;
-      seq_id        <= pick_id;
+      seq_offset    <= pick.offset;
+      seq_left      <= pick.beats;
+      seq_size      <= pick.size;
+      seq_wrap      <= pick.wrap;
+      seq_last_line <= pick.last;
+      seq_id        <= pick.id;
       seq_resp      <= pick_resp;
-      seq_zero      <= pick_zero;
+      seq_zero      <= pick.zero;
     end else if (issue) begin
       seq_offset <= next_offset(seq_offset, seq_size, seq_wrap);
       seq_left   <= seq_left - 1'b1;
@@ -366,17 +365,11 @@ module sea_port_rrob
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      prev[alloc_slot]        <= same_id_slot;
-      slot_id[alloc_slot]     <= alloc_id;
-      slot_offset[alloc_slot] <= alloc_offset;
-      slot_wrap[alloc_slot]   <= alloc_wrap;
-      slot_size[alloc_slot]   <= alloc_size;
-      slot_beats[alloc_slot]  <= alloc_beats;
-      slot_last[alloc_slot]   <= alloc_last;
-      slot_zero[alloc_slot]   <= alloc_local;
-      slot_first[alloc_slot]  <= alloc_first;
-      slot_order[alloc_slot]  <= alloc_order;
-      slot_resp[alloc_slot]   <= alloc_resp;
+      prev[alloc_slot]       <= same_id_slot;
+      slot_id[alloc_slot]    <= alloc_id;
+      slot_first[alloc_slot] <= alloc_first;
+      slot_order[alloc_slot] <= alloc_order;
+      slot_resp[alloc_slot]  <= alloc_resp;
     end
     if (fill_valid) begin
       slot_resp[fill_slot] <= worst_resp(slot_resp[fill_slot], fill_resp);

@@ -28,6 +28,7 @@ module sea_port_split
 
   logic                     active;
   logic [  LINE_ADDR_W-1:0] line;
+  logic [  LINE_ADDR_W-1:0] line_next;
   logic [   LINE_OFF_W-1:0] offset;
   logic [              2:0] size;
   logic [BURST_BEATS_W-1:0] remaining;
@@ -44,7 +45,10 @@ module sea_port_split
   logic                     load;
   logic                     advance;
   logic [  LINE_ADDR_W-1:0] line_step;
-  logic [  LINE_ADDR_W-1:0] line_mask_wide;
+  logic [  LINE_ADDR_W-1:0] in_line;
+  logic [  LINE_ADDR_W-1:0] in_line_next;
+  logic [  LINE_WRAP_W-1:0] in_line_wrap_mask;
+  logic                     in_wrap_lines;
   logic [   LINE_OFF_W-1:0] aligned_offset;
   logic [     REGION_W-1:0] region;
 
@@ -67,13 +71,23 @@ module sea_port_split
   assign in_ready = !active || (out_ready && last);
   assign load = in_valid && in_ready;
 
-  // next line, wrapping inside the region
-  assign line_mask_wide = LINE_ADDR_W'(line_wrap_mask);
-  assign line_step = wrap_lines ? ((line & ~line_mask_wide) | ((line + 1'b1) & line_mask_wide))
-                              : line + 1'b1;
+  // the line after the next one is worked out a cycle ahead, so the late ready of the line
+  // builder only selects between registers
+  function automatic logic [LINE_ADDR_W-1:0] step_line(logic [LINE_ADDR_W-1:0] from, logic wrap,
+                                                       logic [LINE_WRAP_W-1:0] wrap_mask_lines);
+    logic [LINE_ADDR_W-1:0] mask;
+    mask = LINE_ADDR_W'(wrap_mask_lines);
+    return wrap ? ((from & ~mask) | ((from + 1'b1) & mask)) : from + 1'b1;
+  endfunction
+
+  assign line_step = step_line(line_next, wrap_lines, line_wrap_mask);
 
   assign aligned_offset = in_addr[LINE_OFF_W-1:0] & ~LINE_OFF_W'((7'd1 << in_size) - 7'd1);
   assign region = (REGION_W'(in_len[3:0]) + REGION_W'(1)) << in_size;
+  assign in_line = in_addr[ADDR_W-1:LINE_OFF_W];
+  assign in_wrap_lines = in_wrap && (region > REGION_W'(LINE_BYTES));
+  assign in_line_wrap_mask = LINE_WRAP_W'(region[REGION_W-1:LINE_OFF_W] - 1'b1);
+  assign in_line_next = step_line(in_line, in_wrap_lines, in_line_wrap_mask);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -87,17 +101,19 @@ module sea_port_split
 
   always_ff @(posedge clk) begin
     if (load) begin
-      line           <= in_addr[ADDR_W-1:LINE_OFF_W];
+      line           <= in_line;
+      line_next      <= in_line_next;
       offset         <= aligned_offset;
       size           <= in_size;
       remaining      <= BURST_BEATS_W'(in_len) + 1'b1;
       info           <= in_info;
       single_line    <= in_wrap && (region <= REGION_W'(LINE_BYTES));
       wrap_mask      <= LINE_OFF_W'(region - 1'b1);
-      wrap_lines     <= in_wrap && (region > REGION_W'(LINE_BYTES));
-      line_wrap_mask <= LINE_WRAP_W'(region[REGION_W-1:LINE_OFF_W] - 1'b1);
+      wrap_lines     <= in_wrap_lines;
+      line_wrap_mask <= in_line_wrap_mask;
     end else if (advance) begin
-      line      <= line_step;
+      line      <= line_next;
+      line_next <= line_step;
       offset    <= '0;
       remaining <= remaining - beats;
     end

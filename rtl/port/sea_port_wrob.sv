@@ -38,6 +38,10 @@ module sea_port_wrob
     // verilator lint_on UNUSEDSIGNAL
     input logic                       line_amo_wide,
 
+    // a write or atomic answer as it arrives, to look up its store slot
+    input logic               lookup_valid,
+    input logic [STORE_W-1:0] lookup_slot,
+
     // an atomic's answer as it arrives, for its old value
     input logic               arrive_valid,
     input logic [STORE_W-1:0] arrive_slot,
@@ -64,49 +68,73 @@ module sea_port_wrob
 
   localparam int unsigned PENDING_W = $clog2(STORES + 1);
 
+  // line bookkeeping a cycle after the enqueue decision
+  logic                                    booked_valid;
+  logic      [ BURST_W-1:0]                booked_burst;
+  axi_resp_e                               booked_resp;
+  logic                                    booked_close;
+  logic                                    booked_new;
+  logic      [ STORE_W-1:0]                booked_slot;
+  logic                                    booked_merge;
+  logic      [ STORE_W-1:0]                booked_merge_slot;
+  logic                                    booked_merge_joined;
+  logic                                    booked_amo;
+  logic      [AXI_ID_W-1:0]                booked_amo_id;
+  logic      [         4:0]                booked_amo_offset;
+  logic                                    booked_amo_wide;
+
   // burst table
-  logic        [ BURSTS-1:0]                valid;
-  logic        [ BURSTS-1:0]                closed;
-  logic        [ BURSTS-1:0]                has_prev;
-  logic        [ BURSTS-1:0][  BURST_W-1:0] prev;
-  logic        [ BURSTS-1:0][ AXI_ID_W-1:0] burst_id;
-  logic        [ BURSTS-1:0][PENDING_W-1:0] pending;
-  axi_resp_e   [ BURSTS-1:0]                burst_resp;
+  logic      [  BURSTS-1:0]                valid;
+  logic      [  BURSTS-1:0]                closed;
+  logic      [  BURSTS-1:0]                has_prev;
+  logic      [  BURSTS-1:0][  BURST_W-1:0] prev;
+  logic      [  BURSTS-1:0][ AXI_ID_W-1:0] burst_id;
+  logic      [  BURSTS-1:0][PENDING_W-1:0] pending;
+  axi_resp_e [  BURSTS-1:0]                burst_resp;
 
-  logic        [ BURSTS-1:0]                youngest;
-  logic        [ BURSTS-1:0]                same_id;
-  logic        [BURST_W-1:0]                same_id_burst;
+  logic      [  BURSTS-1:0]                youngest;
+  logic      [  BURSTS-1:0]                same_id;
+  logic      [ BURST_W-1:0]                same_id_burst;
 
-  // store table: the bursts every issued line request completes
-  logic        [ STORES-1:0]                store_valid;
-  logic        [ STORES-1:0][   BURSTS-1:0] store_bursts;
-  logic        [ STORES-1:0]                store_amo;
-  logic        [ STORES-1:0][ AXI_ID_W-1:0] store_amo_id;
-  logic        [ STORES-1:0][          4:0] store_amo_offset;
-  logic        [ STORES-1:0]                store_amo_wide;
+  // store table: the bursts every issued line request completes, in a register file read as
+  // the answer arrives, so its row is out a cycle later with the completion
+  typedef struct packed {
+    logic [BURSTS-1:0]   bursts;
+    logic                amo;
+    logic [AXI_ID_W-1:0] amo_id;
+    logic [4:0]          amo_offset;
+    logic                amo_wide;
+  } store_row_t;
 
-  logic        [ BURSTS-1:0]                increment;
-  logic        [ BURSTS-1:0]                decrement;
-  logic        [ BURSTS-1:0]                done_bursts;
-  axi_resp_e   [ BURSTS-1:0]                line_resp_for;
-  axi_resp_e   [ BURSTS-1:0]                done_resp_for;
-  logic        [ BURSTS-1:0]                candidate;
+  logic        [ STORES-1:0]      store_valid;
+  store_row_t                     store_row;
+  store_row_t                     store_write;
+  store_row_t                     store_write_mask;
+  logic        [ STORES-1:0][4:2] store_amo_offset;
+  logic        [ STORES-1:0]      store_amo_wide;
+
+  logic        [ BURSTS-1:0]      increment;
+  logic        [ BURSTS-1:0]      decrement;
+  logic        [ BURSTS-1:0]      done_bursts;
+  axi_resp_e   [ BURSTS-1:0]      line_resp_for;
+  axi_resp_e   [ BURSTS-1:0]      done_resp_for;
+  logic        [ BURSTS-1:0]      candidate;
   // verilator lint_off UNUSEDSIGNAL
   // one-hot grant not needed, the index is
-  logic        [ BURSTS-1:0]                grant;
-  logic        [        1:0]                b_count;
+  logic        [ BURSTS-1:0]      grant;
+  logic        [        1:0]      b_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [BURST_W-1:0]                grant_index;
-  logic                                     grant_valid;
-  logic                                     b_ready;
-  logic                                     retire;
-  write_resp_t                              b_in;
-  write_resp_t                              b_out;
+  logic        [BURST_W-1:0]      grant_index;
+  logic                           grant_valid;
+  logic                           b_ready;
+  logic                           retire;
+  write_resp_t                    b_in;
+  write_resp_t                    b_out;
 
-  logic        [        4:0]                amo_offset;
-  logic        [       63:0]                amo_value;
-  logic        [        4:2]                arrive_offset;
-  logic        [       63:0]                arrive_value;
+  logic        [        4:0]      amo_offset;
+  logic        [       63:0]      amo_value;
+  logic        [        4:2]      arrive_offset;
+  logic        [       63:0]      arrive_value;
 
   // free slots
   always_comb begin
@@ -131,20 +159,48 @@ module sea_port_wrob
     end
   end
 
+  // a line's store slot is taken in the cycle of its enqueue decision, so the next line sees it
+  // taken; the rest of its bookkeeping is registered first, which keeps the decision off the
+  // burst table. A line's completion comes from a bank several cycles later, after both.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      booked_valid <= 1'b0;
+    end else begin
+      booked_valid <= line_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_valid) begin
+      booked_burst        <= line_burst;
+      booked_resp         <= line_resp;
+      booked_close        <= line_close;
+      booked_new          <= line_new;
+      booked_slot         <= store_slot;
+      booked_merge        <= line_merge;
+      booked_merge_slot   <= line_merge_slot;
+      booked_merge_joined <= line_merge_joined;
+      booked_amo          <= line_amo;
+      booked_amo_id       <= line_amo_id;
+      booked_amo_offset   <= line_amo_offset[4:0];
+      booked_amo_wide     <= line_amo_wide;
+    end
+  end
+
   // responses folded into each burst
   always_comb begin
     for (int b = 0; b < BURSTS; b++) begin
-      line_resp_for[b] = (line_valid && line_burst == BURST_W'(b)) ? line_resp : RESP_OKAY;
+      line_resp_for[b] = (booked_valid && booked_burst == BURST_W'(b)) ? booked_resp : RESP_OKAY;
       done_resp_for[b] = done_bursts[b] ? done_resp : RESP_OKAY;
     end
   end
 
   // pending line requests per burst
-  assign done_bursts = done_valid ? store_bursts[done_slot] : '0;
+  assign done_bursts = done_valid ? store_row.bursts : '0;
   always_comb begin
     for (int b = 0; b < BURSTS; b++) begin
-      increment[b] = line_valid && line_burst == BURST_W'(b)
-                  && (line_new || (line_merge && !line_merge_joined));
+      increment[b] = booked_valid && booked_burst == BURST_W'(b)
+                  && (booked_new || (booked_merge && !booked_merge_joined));
       decrement[b] = done_bursts[b];
     end
   end
@@ -206,8 +262,8 @@ module sea_port_wrob
         end
         youngest[grant_index] <= 1'b0;
       end
-      if (line_valid && line_close) begin
-        closed[line_burst] <= 1'b1;
+      if (booked_valid && booked_close) begin
+        closed[booked_burst] <= 1'b1;
       end
       if (alloc_valid) begin
         valid[alloc_burst] <= 1'b1;
@@ -251,22 +307,41 @@ module sea_port_wrob
     end
   end
 
+  // a new line writes its whole row, a merge only its burst's bit
+  assign store_write.bursts = BURSTS'(1) << booked_burst;
+  assign store_write.amo = booked_amo;
+  assign store_write.amo_id = booked_amo_id;
+  assign store_write.amo_offset = booked_amo_offset;
+  assign store_write.amo_wide = booked_amo_wide;
+  assign store_write_mask = booked_new ? '1 : {store_write.bursts, ($bits(
+      store_row_t
+  ) - BURSTS)'(0)};
+
+  sea_ram_1r1w_mask #(
+      .DEPTH    (STORES),
+      .WIDTH    ($bits(store_row_t)),
+      .FLOP_BITS(FIELD_FLOP_BITS)
+  ) u_store_ram (
+      .clk          (clk),
+      .read_enable  (lookup_valid),
+      .read_address (lookup_slot),
+      .read_data    (store_row),
+      .write_enable (booked_valid && (booked_new || booked_merge)),
+      .write_address(booked_new ? booked_slot : booked_merge_slot),
+      .write_data   (store_write),
+      .write_mask   (store_write_mask)
+  );
+
   always_ff @(posedge clk) begin
-    if (line_valid && line_new) begin
-      store_bursts[store_slot]     <= BURSTS'(1) << line_burst;
-      store_amo[store_slot]        <= line_amo;
-      store_amo_id[store_slot]     <= line_amo_id;
-      store_amo_offset[store_slot] <= line_amo_offset[4:0];
-      store_amo_wide[store_slot]   <= line_amo_wide;
-    end
-    if (line_valid && line_merge) begin
-      store_bursts[line_merge_slot][line_burst] <= 1'b1;
+    if (booked_valid && booked_new) begin
+      store_amo_offset[booked_slot] <= booked_amo_offset[4:2];
+      store_amo_wide[booked_slot]   <= booked_amo_wide;
     end
   end
 
   // old value from the one beat, which holds the operand, taken as the beat arrives; zero on
   // an error
-  assign arrive_offset = store_amo_offset[arrive_slot][4:2];
+  assign arrive_offset = store_amo_offset[arrive_slot];
   assign arrive_value = store_amo_wide[arrive_slot] ? arrive_data[64*arrive_offset[4:3]+:64]
                                                     : {2{arrive_data[32*arrive_offset+:32]}};
 
@@ -276,12 +351,12 @@ module sea_port_wrob
     end
   end
 
-  assign amo_offset = store_amo_offset[done_slot];
-  assign amo_valid = done_valid && store_amo[done_slot];
-  assign amo_beat.id = store_amo_id[done_slot];
+  assign amo_offset = store_row.amo_offset;
+  assign amo_valid = done_valid && store_row.amo;
+  assign amo_beat.id = store_row.amo_id;
   assign amo_beat.resp = done_resp;
   assign amo_beat.offset = amo_offset;
-  assign amo_beat.wide = store_amo_wide[done_slot];
+  assign amo_beat.wide = store_row.amo_wide;
   assign amo_beat.value = (done_resp == RESP_OKAY) ? amo_value : '0;
 
   // b queue
