@@ -26,31 +26,29 @@ module sea_port_split
   localparam int unsigned REGION_W = 10;
   localparam int unsigned LINE_WRAP_W = 3;
 
-  logic                     active;
-  logic [  LINE_ADDR_W-1:0] line;
-  logic [  LINE_ADDR_W-1:0] line_next;
-  logic [   LINE_OFF_W-1:0] offset;
-  logic [              2:0] size;
-  logic [BURST_BEATS_W-1:0] remaining;
-  logic                     single_line;
-  logic [   LINE_OFF_W-1:0] wrap_mask;
-  logic                     wrap_lines;
-  logic [  LINE_WRAP_W-1:0] line_wrap_mask;
-  INFO                      info;
+  logic                      active;
+  logic [   LINE_ADDR_W-1:0] line;
+  logic [    LINE_OFF_W-1:0] offset;
+  logic [               2:0] size;
+  logic [ BURST_BEATS_W-1:0] remaining;
+  logic                      single_line;
+  logic [    LINE_OFF_W-1:0] wrap_mask;
+  logic                      wrap_lines;
+  logic [   LINE_WRAP_W-1:0] line_wrap_mask;
+  INFO                       info;
 
-  logic [ BEAT_COUNT_W-1:0] room;
-  logic [BURST_BEATS_W-1:0] room_wide;
-  logic [BURST_BEATS_W-1:0] beats;
-  logic                     last;
-  logic                     load;
-  logic                     advance;
-  logic [  LINE_ADDR_W-1:0] line_step;
-  logic [  LINE_ADDR_W-1:0] in_line;
-  logic [  LINE_ADDR_W-1:0] in_line_next;
-  logic [  LINE_WRAP_W-1:0] in_line_wrap_mask;
-  logic                     in_wrap_lines;
-  logic [   LINE_OFF_W-1:0] aligned_offset;
-  logic [     REGION_W-1:0] region;
+  logic [  BEAT_COUNT_W-1:0] room;
+  logic [ BURST_BEATS_W-1:0] room_wide;
+  logic [ BURST_BEATS_W-1:0] beats;
+  logic                      last;
+  logic                      load;
+  logic                      advance;
+  logic [   LINE_ADDR_W-1:0] line_step;
+  logic [LINE_IN_PAGE_W-1:0] line_mask_wide;
+  logic [LINE_IN_PAGE_W-1:0] line_in_page;
+  logic [LINE_IN_PAGE_W-1:0] line_in_page_step;
+  logic [    LINE_OFF_W-1:0] aligned_offset;
+  logic [      REGION_W-1:0] region;
 
   // beats of the burst that fall in this line
   assign room = BEAT_COUNT_W'((7'd64 - {1'b0, offset}) >> size);
@@ -71,23 +69,19 @@ module sea_port_split
   assign in_ready = !active || (out_ready && last);
   assign load = in_valid && in_ready;
 
-  // the line after the next one is worked out a cycle ahead, so the late ready of the line
-  // builder only selects between registers
-  function automatic logic [LINE_ADDR_W-1:0] step_line(logic [LINE_ADDR_W-1:0] from, logic wrap,
-                                                       logic [LINE_WRAP_W-1:0] wrap_mask_lines);
-    logic [LINE_ADDR_W-1:0] mask;
-    mask = LINE_ADDR_W'(wrap_mask_lines);
-    return wrap ? ((from & ~mask) | ((from + 1'b1) & mask)) : from + 1'b1;
-  endfunction
-
-  assign line_step = step_line(line_next, wrap_lines, line_wrap_mask);
+  // next line, wrapping inside the region. A legal burst stays inside its page, so only the
+  // line bits of the page count, which keeps the carry chain short on the late ready path.
+  assign line_mask_wide = LINE_IN_PAGE_W'(line_wrap_mask);
+  assign line_in_page = line[LINE_IN_PAGE_W-1:0];
+  assign line_in_page_step = line_in_page + 1'b1;
+  assign line_step = {
+    line[LINE_ADDR_W-1:LINE_IN_PAGE_W],
+    wrap_lines ? ((line_in_page & ~line_mask_wide) | (line_in_page_step & line_mask_wide))
+               : line_in_page_step
+  };
 
   assign aligned_offset = in_addr[LINE_OFF_W-1:0] & ~LINE_OFF_W'((7'd1 << in_size) - 7'd1);
   assign region = (REGION_W'(in_len[3:0]) + REGION_W'(1)) << in_size;
-  assign in_line = in_addr[ADDR_W-1:LINE_OFF_W];
-  assign in_wrap_lines = in_wrap && (region > REGION_W'(LINE_BYTES));
-  assign in_line_wrap_mask = LINE_WRAP_W'(region[REGION_W-1:LINE_OFF_W] - 1'b1);
-  assign in_line_next = step_line(in_line, in_wrap_lines, in_line_wrap_mask);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,19 +95,17 @@ module sea_port_split
 
   always_ff @(posedge clk) begin
     if (load) begin
-      line           <= in_line;
-      line_next      <= in_line_next;
+      line           <= in_addr[ADDR_W-1:LINE_OFF_W];
       offset         <= aligned_offset;
       size           <= in_size;
       remaining      <= BURST_BEATS_W'(in_len) + 1'b1;
       info           <= in_info;
       single_line    <= in_wrap && (region <= REGION_W'(LINE_BYTES));
       wrap_mask      <= LINE_OFF_W'(region - 1'b1);
-      wrap_lines     <= in_wrap_lines;
-      line_wrap_mask <= in_line_wrap_mask;
+      wrap_lines     <= in_wrap && (region > REGION_W'(LINE_BYTES));
+      line_wrap_mask <= LINE_WRAP_W'(region[REGION_W-1:LINE_OFF_W] - 1'b1);
     end else if (advance) begin
-      line      <= line_next;
-      line_next <= line_step;
+      line      <= line_step;
       offset    <= '0;
       remaining <= remaining - beats;
     end
