@@ -89,10 +89,14 @@ Units
 Port front end
 --------------
 
-A port accepts one AR and one AW a cycle. Each burst is checked (window, burst
-type, size, 4 KiB boundary, atomic and hint form) and split into line requests.
-The W beats of one line are gathered in a build register, which holds the
-finished line until it enters a bank queue. A W beat enters the build register
+A port accepts one AR and one AW a cycle. An AW takes its write reorder slot in
+the handshake cycle, so AWREADY also waits for a free slot. Each burst is
+checked (window, burst type, size, 4 KiB boundary, atomic and hint form) and
+split into line requests. The splitter counts lines inside the page only,
+because a legal burst never leaves its page. The W beats of one line are
+gathered in a build register, one enable per byte lane, which holds the finished
+line until it enters a bank queue. A hint's descriptor is read from that
+register while the hint waits for the walker unit. A W beat enters the build register
 directly, or waits in a one-beat skid register while the build register is full,
 so WREADY is a register. Stores and atomics keep their data in the line buffer,
 a RAM of one entry per store slot, and the bank queues carry the slot index. A
@@ -104,12 +108,25 @@ enter one queue per bank, so a full bank does not block the others. These queues
 are the only request queues between a port and a bank.
 
 A store leaves with its data, which is read from the line buffer into the offer
-register (the RAM's output register) ahead of the grant. The next store is read
-in the cycle in which the offered one is granted, from the head of another
-bank's queue or from the entry behind the granted head, so stores can leave back
-to back with one line buffer read a cycle. The offered store and the one chosen
-for the next read take no more merges. Every queue head shows the offer
-register's data, and the crossbar clears the data of a load.
+register (the RAM's output register) ahead of the grant. The read-ahead takes
+two registered steps. A round-robin arbiter over the bank queues claims the next
+store into the claim register, which holds its bank and slot. The claimed store
+is read in the cycle in which the offer register is free or its store is
+granted, and a new store is claimed in the same cycle. Each queue offers for a
+claim the first entry that neither the offer nor the claim holds (head, second
+or third), so stores leave back to back with one line buffer read a cycle. A
+store that finds the claim and offer registers empty still takes two cycles from
+its queue entry to the offer register. The
+offered store, the claimed store and, while the claim register is free, the
+store each queue offers for a claim take no more merges. All of these are known
+from registers, so the arbiter's choice never reaches the merge search in the
+cycle in which it is made. Every queue head shows the offer register's data,
+and the crossbar clears the data of a load.
+
+The write reorder buffer takes a line's store slot in the cycle of the enqueue
+decision and books the rest (burst set, pending counts, response codes, atomic
+fields) from a register a cycle later. A line's completion comes back from a bank
+several cycles after both.
 
 A read line waits only while an earlier write burst of the port may still touch
 its own line and has not reached the bank queues. It then moves into a two-entry
@@ -125,15 +142,23 @@ shrinks as they reach the queues. A write burst still waits at its first line
 for every earlier read burst that may touch any of its lines.
 
 The reorder slot of a line was taken before the request left, so every response
-beat on the crossbar's first lane is taken at once. A beat on the second lane is
-taken while the two-beat answer queue has room. The queue passes beats on one a
-cycle in arrival order, and a lone beat goes straight through. A read beat is
+beat on the crossbar's first lane is taken at once and goes straight through. A
+beat on the second lane is taken while the one-beat answer register is empty,
+and leaves in the next cycle without a first-lane beat. A first-lane beat thus
+passes a waiting second-lane beat, which never reorders the beats of one line
+because the crossbar keeps both beats of a read on the first lane and puts only
+single or last beats on the second. A read beat is
 written into the read reorder RAM at the line's slot and half as it arrives, and
 an atomic's old value is taken from its beat. Only the head of the beat (slot,
 kind, code, beat index, last) is registered for the table updates a cycle later.
 Read and write reorder buffers release R beats and B responses in per-ID order.
 The R beat is driven from the RAM's output register, and the next beat is read
-as it is taken. An atomic takes a slot in both and returns its R and B
+as it is taken. The fields a line needs only once it is chosen (offset, beat
+count, size, wrap mask, last, ID, local) are in a register file read into its
+output register when the line is chosen. The write reorder buffer's store table
+(the bursts each store completes, the atomic's ID and lane) is a register file
+read with the slot of each arriving write or atomic answer, so its row is out in
+the next cycle with the completion. An atomic takes a slot in both and returns its R and B
 independently. Its old value goes to a four-entry R queue as a 64-bit value with
 its lane offset, and the beat is built on the way out. The R beat of an atomic
 refused in the port waits in a register for a cycle without a bank answer, so no
@@ -153,6 +178,13 @@ path runs from the response side into write acceptance.
    * - read reorder data
      - ``sea_ram_1r1w``, 64 beats of 256 bits, addressed by slot and half
      - 4 ``fakeregfile_64x64``
+   * - read slot fields
+     - ``sea_ram_1r1w``, 32 entries of 30 bits
+     - 1 ``fakeregfile_32x46``
+   * - store table
+     - ``sea_ram_1r1w_mask``, 32 entries of 29 bits, bit write mask for the
+       burst a merge adds
+     - 1 ``fakeregfile_32x46``
 
 Crossbar
 --------
@@ -168,7 +200,7 @@ of a two-beat read it stays with that bank for the second beat. Ports take a
 beat in every cycle, so a bank's response is taken as soon as its port chooses
 it. A second round-robin arbiter per port picks the single or last beat of
 another bank for the port's second lane. It offers that beat only while the
-port's answer queue has room, and never while a two-beat read is open. With one
+port's answer register is empty, and never while a two-beat read is open. With one
 lane, two banks answering one port stall each other, and the waiting head of a
 bank's response queue also blocks its answers for other ports.
 

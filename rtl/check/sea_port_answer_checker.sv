@@ -23,13 +23,13 @@ module sea_port_answer_checker (
   count_matches :
   assert property (@(posedge clk) disable iff (!rst_n) 3'(count) == expected_count);
 
-  never_over_two :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= 2'd2);
+  never_over_one :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= 2'd1);
 
   waiting_beat_goes_out :
   assert property (@(posedge clk) disable iff (!rst_n) count != 2'd0 |-> out_valid);
 
   full_takes_no_second :
-  assert property (@(posedge clk) disable iff (!rst_n) count == 2'd2 |-> !second_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) count == 2'd1 |-> !second_ready);
 
 endmodule

@@ -125,5 +125,5 @@ bind sea_port_answer_queue sea_port_answer_checker u_answer_checker (
     .second_valid(second_valid),
     .second_ready(second_ready),
     .out_valid   (out_valid),
-    .count       (count)
+    .count       ({1'b0, held_valid})
 );

@@ -14,40 +14,34 @@ module sea_port_answer_queue
     output bank_rsp_t out
 );
 
-  localparam int unsigned DEPTH = 2;
+  bank_rsp_t held;
+  logic      held_valid;
+  logic      leave;
+  logic      push;
 
-  bank_rsp_t [DEPTH-1:0] entry;
-  logic      [      1:0] count;
-  logic                  head;
-  logic                  tail;
-  logic                  waiting;
-  logic                  store_first;
-  logic                  store_second;
+  // a first-lane beat passes straight through, ahead of a waiting second-lane beat, which
+  // leaves in the next cycle without one. The crossbar keeps the two beats of a read on the
+  // first lane and puts only single or last beats on the second, so no beat overtakes an
+  // earlier beat of its own line.
+  assign second_ready = !held_valid;
+  assign out_valid = first_valid || held_valid;
+  assign out = first_valid ? first : held;
 
-  // beats wait here only behind an earlier one, so a lone beat passes straight through
-  assign waiting = count != 2'd0;
-  assign second_ready = count != 2'd2;
-  assign out_valid = waiting || first_valid;
-  assign out = waiting ? entry[head] : first;
-
-  assign store_first = first_valid && waiting;
-  assign store_second = second_valid && second_ready;
-  assign tail = head ^ count[0];
+  assign leave = !first_valid && held_valid;
+  assign push = second_valid && second_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count <= '0;
-      head  <= 1'b0;
-    end else begin
-      count <= count + 2'(store_first) + 2'(store_second) - 2'(waiting);
-      head  <= head ^ waiting;
+      held_valid <= 1'b0;
+    end else if (push) begin
+      held_valid <= 1'b1;
+    end else if (leave) begin
+      held_valid <= 1'b0;
     end
   end
 
-  // the head slot is free again in the cycle it leaves, so a full queue writes into it
   always_ff @(posedge clk) begin
-    if (store_first) entry[tail] <= first;
-    if (store_second) entry[tail^store_first] <= second;
+    if (push) held <= second;
   end
 
 endmodule

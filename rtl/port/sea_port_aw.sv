@@ -135,7 +135,6 @@ module sea_port_aw
   logic        [  LINE_BYTES-1:0] build_mask;
   logic        [      LINE_W-1:0] build_data;
   logic        [  LINE_BYTES-1:0] next_mask;
-  logic        [      LINE_W-1:0] next_data;
   logic        [  LINE_BYTES-1:0] base_mask;
   logic        [  LINE_BYTES-1:0] data_lanes;
   logic                           strobes_ok;
@@ -301,11 +300,6 @@ module sea_port_aw
                     : {AXI_STRB_W'(0), {AXI_STRB_W{1'b1}}};
   assign base_mask = (beat_count == '0) ? '0 : build_mask;
   assign next_mask = base_mask | line_strobe;
-  always_comb begin
-    for (int i = 0; i < LINE_BYTES; i++) begin
-      next_data[i*8+:8] = data_lanes[i] ? line_beat[i*8+:8] : build_data[i*8+:8];
-    end
-  end
 
   // the build register takes a beat while it is not holding a finished line, or while that
   // line leaves
@@ -337,11 +331,19 @@ module sea_port_aw
   always_ff @(posedge clk) begin
     if (step) begin
       build_mask   <= next_mask;
-      build_data   <= next_data;
       saved_offset <= next_offset(offset, split_line.size, split_line.wrap_mask);
     end
     if (step && record_end) begin
       finished <= emit;
+    end
+  end
+
+  // data bytes are written one enable per byte lane, untouched lanes hold
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LINE_BYTES; i++) begin
+      if (step && data_lanes[i]) begin
+        build_data[i*8+:8] <= line_beat[i*8+:8];
+      end
     end
   end
 

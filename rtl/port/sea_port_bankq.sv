@@ -23,7 +23,10 @@ module sea_port_bankq
     input  logic [      TXN_W-1:0] exclude_txn,
     input  logic                   claim_valid,
     input  logic [      TXN_W-1:0] claim_txn,
-    input  logic                   ahead_claimable,
+    // the next store up for a claim while the claim register is free: the head, or the entry
+    // behind an offered head
+    input  logic                   guard_valid,
+    input  logic                   guard_behind_head,
     output logic                   merge_hit,
     output logic [      TXN_W-1:0] merge_txn,
     output logic [    BURST_W-1:0] merge_burst,
@@ -95,7 +98,7 @@ module sea_port_bankq
       match[i] = valid[i] && mergeable[i] && entry_line[i] == query_line
               && !(exclude_valid && entry_txn[i] == exclude_txn)
               && !(claim_valid && entry_txn[i] == claim_txn)
-              && !(ahead_claimable && PTR_W'(i) == ahead);
+              && !(guard_valid && PTR_W'(i) == (guard_behind_head ? next : head));
       merge_hit |= match[i];
       merge_txn |= match[i] ? entry_txn[i] : '0;
       merge_burst |= match[i] ? entry_burst[i] : '0;
