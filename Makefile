@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth synth-stride pnr mutants formal clean
+.PHONY: all lint test elab model synth synth-stride synth-port pnr mutants formal clean
 
 all: lint elab test
 
@@ -31,6 +31,9 @@ formal:
 
 synth-stride:
 	scripts/synth.sh --unit pf_stride h_large SYNTH_MEMORY_MAX_BITS=8192
+
+synth-port:
+	scripts/synth.sh --unit port h_default
 
 clean:
 	rm -rf build

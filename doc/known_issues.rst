@@ -75,11 +75,14 @@ Targets missed or not measured
        a per-bank queue head through the store offer and enqueue stage into
        the write reorder buffer (54 levels). The path from ``rst_n`` to
        ``apb_pready`` misses by 179.1 ps before placement.
-       ``doc/synthesis.rst`` has the figures.
+       ``doc/synthesis.rst`` has the figures. The reworked port alone meets
+       the clock (``make synth-port``: +185.0 ps, 0 failing endpoints, ideal
+       clock and no wires), and ``make synth`` has not been rerun with it.
    * - cell budgets
      - Missed for the bank and the port. ``make synth`` at ``h_default`` gives
        150,955 standard cells a bank (budget 80,000) and 53,829 a port (budget
-       40,000). The crossbar (17,703), host agent (12,913) and registers
+       40,000). The reworked port alone gives 41,566 (``make synth-port``),
+       still 1,566 over its budget; ``make synth`` has not been rerun with it. The crossbar (17,703), host agent (12,913) and registers
        (5,744) are within theirs. The bank's fill buffer state and wait-buffer
        lists and replay ring are still in flops, after a second attempt that
        moved the MSHR lines and the wait-buffer request fields into RAM. The
@@ -233,15 +236,24 @@ Known weaknesses
    * - read-modify-write queue
      - Two entries, which limits partial stores and atomics on hits.
    * - port store offer
-     - Each port has one store offer register for all its bank queues. While it
-       holds a store for a full bank, the port's stores to other banks wait.
+     - Each port has one store offer register and one claim register for all
+       its bank queues. While they hold stores for a full bank, the port's
+       stores to other banks wait. A store that finds both registers empty takes
+       two cycles from its queue entry to the offer register, one more than a
+       load takes to its queue head.
+   * - port answer register
+     - A beat on the crossbar's second lane waits in one register until a
+       cycle without a first-lane beat for the port, and the second lane takes
+       no other beat meanwhile. No bound on that wait is derived.
    * - read hold queue
      - Two entries. A third held read waits at the head of the read pipe and
        holds the reads behind it.
    * - write merging
      - A load entering a bank queue closes every store in that queue to
-       merging, and the offered store does not merge. Fewer writes merge than
-       the specification allows, which is not visible at AXI.
+       merging. The offered store, the claimed store and, while the claim
+       register is free, the next store of each queue up for a claim do not
+       merge. Fewer writes merge than the specification allows, which is not
+       visible at AXI.
    * - port order tables
      - They keep 12 page bits, so pages 16 MiB apart can wait on each other.
        This delays and never reorders.

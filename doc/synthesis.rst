@@ -45,9 +45,10 @@ A difference in either stops the run. ``syn/macros.f`` lists the simulation
 models of the macros for gate-level simulation. ``fakeram7_2048x39`` holds the
 data array word columns, ``fakeregfile_128x64`` the tag copies and PLRU, and
 ``fakeregfile_64x64`` the wait, fill, victim, response and snoop-answer data,
-the port line buffers and the read reorder buffer. At ``h_default`` the bank's
-wait-buffer request fields take ``fakeregfile_32x46``. The layout build keeps
-them in flops and has its own list without it.
+the port line buffers and the read reorder buffer. ``fakeregfile_32x46`` holds
+each port's read slot fields and store table, and at ``h_default`` the bank's
+wait-buffer request fields. The layout build keeps the bank's fields in flops
+and has its own list, which names ``fakeregfile_32x46`` for the ports.
 
 Constraints
 -----------
@@ -317,6 +318,61 @@ The unit meets 533 MHz at the slow corner after synthesis, with an ideal clock
 and no wires. At the default 16 engines the table is 3,040 bits and passes the
 flow's limit. A top-level synthesis of the largest build will stop on the
 32-engine table until the limit is raised for it too.
+
+Port unit
+---------
+
+``make synth-port`` runs ``scripts/synth.sh --unit port h_default``, which
+synthesizes one ``sea_port`` at the default H build (four banks) in the wrapper
+``syn/units/sea_port_syn.sv``. The wrapper has flat ports and synchronizes reset
+the way the top level does, and the unit is timed with the same constraints as
+the top level, so every unit port carries 30% of the cycle outside. The RAMs map
+onto the macros that the wrappers choose, each of which must be in
+``syn/macros.txt``. Reports are in ``build/synth/port_h_default/``. The flow
+flattens the port's own glue (the answer register and the registered response
+head) into the wrapper, so the port's cells are the wrapper total less the 51
+cells that the wrapper alone has.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Figure
+     - Before the rework
+     - After the rework
+   * - Standard cells, port
+     - 54,665
+     - 41,566 (budget 40,000)
+   * - Macros
+     - 14 ``fakeregfile_64x64``
+     - 14 ``fakeregfile_64x64``, 2 ``fakeregfile_32x46``
+   * - Worst setup slack
+     - −728.1 ps, 4,453 of 12,804 endpoints failing
+     - +185.0 ps, 0 of 10,868 endpoints failing
+   * - Worst path
+     - bank queue 3 head to the AW splitter's line register, 47 levels,
+       2,442.8 ps
+     - ``rsp_valid`` input to ``u_wrob/amo_value``, 19 levels, 1,069.2 ps
+       after the 562.8 ps input delay
+   * - Worst register-to-register path
+     - the same
+     - AW build register ``line_out`` to the AW splitter's offset register,
+       38 levels, 1,519.9 ps, +194.2 ps
+   * - Worst hold slack (ideal clock, before hold repair)
+     - −38.2 ps
+     - −40.2 ps
+
+Before the rework the worst paths ran from a bank queue head through the store
+read-ahead arbiter into the merge search, the enqueue decision, the line
+builder's ready and the splitter, and on into the write reorder buffer's burst
+table. The claim register, the booking register of the write reorder buffer,
+the burst slot taken with the AW handshake and the splitter's page-local line
+step cut them. The cells fell with the register files for the read slot fields
+and the store table, the one-beat answer register, the byte-lane build register
+and the hint descriptor read from the build register. Most of the remaining
+cells are the bank queues, the read and write reorder state, the order tables,
+the line build and W skid registers, and the buffers that carry the offer
+register's line to the four bank queue heads.
 
 Not run
 -------

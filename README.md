@@ -91,7 +91,8 @@ runs the unit testbenches and the top-level tests on fixed seeds at every corner
 at a time to copies of the tree and runs the test named for each. `make model`
 runs the rumur models, `make formal` runs the SymbiYosys proofs, `make synth`
 synthesizes the default H build and times it at the slow corner, `make
-synth-stride` does the same for the stride unit alone at 32 engines, and `make
+synth-stride` does the same for the stride unit alone at 32 engines, `make
+synth-port` for one port alone at the default build, and `make
 pnr` takes the 64 KiB two-bank build through the OpenROAD flow. These do not run
 in CI.
 
@@ -120,6 +121,8 @@ figures a test checks make it fail below the target.
 | worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,037.4 ps | `make synth` |
 | standard cells a bank, default H build | at most 80,000 | 150,955 | `make synth` |
 | standard cells a port, default H build | at most 40,000 | 53,829 | `make synth` |
+| standard cells a port, port alone, default H build | at most 40,000 | 41,566 | `make synth-port` |
+| worst setup slack at 533 MHz, slow corner, port alone, default H build | at least 0 ps | +185.0 ps | `make synth-port` |
 | standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,703, 12,913, 5,744 | `make synth` |
 | standard cells, 64 KiB two-bank layout build | none given | 330,727 | `scripts/synth.sh h_pnr` |
 
