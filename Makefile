@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab coverage model synth synth-stride synth-bank pnr mutants formal clean
+.PHONY: all lint test elab coverage model synth synth-stride synth-bank synth-port pnr mutants formal clean
 
 all: lint elab test
 
@@ -38,6 +38,9 @@ synth-stride:
 
 synth-bank:
 	scripts/synth.sh --unit bank h_default
+
+synth-port:
+	scripts/synth.sh --unit port h_default
 
 clean:
 	rm -rf build

@@ -26,27 +26,29 @@ module sea_port_split
   localparam int unsigned REGION_W = 10;
   localparam int unsigned LINE_WRAP_W = 3;
 
-  logic                     active;
-  logic [  LINE_ADDR_W-1:0] line;
-  logic [   LINE_OFF_W-1:0] offset;
-  logic [              2:0] size;
-  logic [BURST_BEATS_W-1:0] remaining;
-  logic                     single_line;
-  logic [   LINE_OFF_W-1:0] wrap_mask;
-  logic                     wrap_lines;
-  logic [  LINE_WRAP_W-1:0] line_wrap_mask;
-  INFO                      info;
+  logic                      active;
+  logic [   LINE_ADDR_W-1:0] line;
+  logic [    LINE_OFF_W-1:0] offset;
+  logic [               2:0] size;
+  logic [ BURST_BEATS_W-1:0] remaining;
+  logic                      single_line;
+  logic [    LINE_OFF_W-1:0] wrap_mask;
+  logic                      wrap_lines;
+  logic [   LINE_WRAP_W-1:0] line_wrap_mask;
+  INFO                       info;
 
-  logic [ BEAT_COUNT_W-1:0] room;
-  logic [BURST_BEATS_W-1:0] room_wide;
-  logic [BURST_BEATS_W-1:0] beats;
-  logic                     last;
-  logic                     load;
-  logic                     advance;
-  logic [  LINE_ADDR_W-1:0] line_step;
-  logic [  LINE_ADDR_W-1:0] line_mask_wide;
-  logic [   LINE_OFF_W-1:0] aligned_offset;
-  logic [     REGION_W-1:0] region;
+  logic [  BEAT_COUNT_W-1:0] room;
+  logic [ BURST_BEATS_W-1:0] room_wide;
+  logic [ BURST_BEATS_W-1:0] beats;
+  logic                      last;
+  logic                      load;
+  logic                      advance;
+  logic [   LINE_ADDR_W-1:0] line_step;
+  logic [LINE_IN_PAGE_W-1:0] line_mask_wide;
+  logic [LINE_IN_PAGE_W-1:0] line_in_page;
+  logic [LINE_IN_PAGE_W-1:0] line_in_page_step;
+  logic [    LINE_OFF_W-1:0] aligned_offset;
+  logic [      REGION_W-1:0] region;
 
   // beats of the burst that fall in this line
   assign room = BEAT_COUNT_W'((7'd64 - {1'b0, offset}) >> size);
@@ -67,10 +69,16 @@ module sea_port_split
   assign in_ready = !active || (out_ready && last);
   assign load = in_valid && in_ready;
 
-  // next line, wrapping inside the region
-  assign line_mask_wide = LINE_ADDR_W'(line_wrap_mask);
-  assign line_step = wrap_lines ? ((line & ~line_mask_wide) | ((line + 1'b1) & line_mask_wide))
-                              : line + 1'b1;
+  // next line, wrapping inside the region. A legal burst stays inside its page, so only the
+  // line bits of the page count, which keeps the carry chain short on the late ready path.
+  assign line_mask_wide = LINE_IN_PAGE_W'(line_wrap_mask);
+  assign line_in_page = line[LINE_IN_PAGE_W-1:0];
+  assign line_in_page_step = line_in_page + 1'b1;
+  assign line_step = {
+    line[LINE_ADDR_W-1:LINE_IN_PAGE_W],
+    wrap_lines ? ((line_in_page & ~line_mask_wide) | (line_in_page_step & line_mask_wide))
+               : line_in_page_step
+  };
 
   assign aligned_offset = in_addr[LINE_OFF_W-1:0] & ~LINE_OFF_W'((7'd1 << in_size) - 7'd1);
   assign region = (REGION_W'(in_len[3:0]) + REGION_W'(1)) << in_size;

@@ -97,8 +97,8 @@ named for each. CI (`.ci/run`) runs `make lint`, `make elab`,
 
 `make model` runs the rumur models, `make synth` synthesizes the default H build
 and times it at the slow corner, `make synth-stride` does the same for the
-stride unit alone at 32 engines, and `make synth-bank` for one bank alone at the
-default H build. `make pnr` places and routes the 64 KiB
+stride unit alone at 32 engines, `make synth-bank` for one bank alone at the
+default H build, and `make synth-port` for one port alone. `make pnr` places and routes the 64 KiB
 two-bank build unit by unit, because the build is past 40,000 cells: the
 crossbar, the registers with the maintenance sequencer, the host agent, the
 stride unit, the walker, the port and the bank, each whole at the build's own
@@ -136,6 +136,8 @@ figures a test checks make it fail below the target.
 | worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | -1,119.5 ps | `make synth-bank` |
 | standard cells, one bank with its hooks, default H build | at most 80,000 | 179,179 | `make synth-bank` |
 | standard cells a port, default H build | at most 40,000 | 53,829 | `make synth` |
+| standard cells a port, port alone, default H build | at most 40,000 | 41,566 | `make synth-port` |
+| worst setup slack at 533 MHz, slow corner, port alone, default H build | at least 0 ps | +185.0 ps | `make synth-port` |
 | standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,703, 12,913, 5,744 | `make synth` |
 | standard cells, 64 KiB two-bank layout build | none given | 400,800 | `scripts/synth.sh h_pnr` |
 | place and route of the layout build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: the crossbar fails setup by 27.0 ps at WC after global routing, the registers fail hold by 54.7 ps in clock tree synthesis, three units not run | `scripts/pnr.sh xbar regs host_agent pf_stride pf_walker` and `scripts/pnr.sh regs` |
