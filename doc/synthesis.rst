@@ -646,6 +646,7 @@ S3's decision itself takes about 1,500 ps from the S3 registers, so every
 register that it feeds through more than a few gates misses. Shortening it needs
 the victim choice, its barred ways and the owner match split across S2 and S3,
 which has not been done.
+
 Port unit
 ---------
 
