@@ -589,6 +589,60 @@ class sea_test_dir_apb_regs extends sea_test_base;
     ));
   endtask
 
+  // the D build's window, table and flip registers: reset value, writable bits, PSTRB, and a
+  // flip refused while the device window is empty
+  task d_build_registers(logic [APB_ADDR_W-1:0] registers[$]);
+    logic [31:0] writable[$];
+    logic [31:0] status;
+    writable = '{
+        32'hffff_ffff,
+        32'h0000_000f,
+        32'hffff_ffff,
+        32'h0000_000f,
+        32'hffff_fff8,
+        32'h0000_ffff,
+        32'h0000_0000,
+        32'hffff_ffff,
+        32'h0000_000f,
+        32'h0000_0000
+    };
+    foreach (registers[i]) begin
+      expect_read(registers[i], 32'h0, 1'b0, "D-build register after reset");
+    end
+    foreach (registers[i]) begin
+      if (registers[i] inside {REG_FLIP_CMD, REG_FLIP_STATUS}) begin
+        continue;
+      end
+      expect_write(registers[i], 32'hffff_ffff, 4'hf, 1'b0, "D-build register");
+      expect_read(registers[i], writable[i], 1'b0, "D-build register writable bits");
+    end
+    expect_write(REG_DEV_LIMIT_LO, 32'h0000_0000, 4'b1010, 1'b0, "DEV_LIMIT_LO");
+    expect_read(REG_DEV_LIMIT_LO, 32'h00ff_00ff, 1'b0, "DEV_LIMIT_LO after a two-byte write");
+
+    // FLIP_CMD without GO starts nothing and reads 0
+    expect_write(REG_FLIP_CMD, 32'h0000_0001, 4'hf, 1'b0, "FLIP_CMD without GO");
+    expect_read(REG_FLIP_CMD, 32'h0, 1'b0, "FLIP_CMD");
+    env.wait_cycles(8);
+    expect_read(REG_FLIP_STATUS, 32'h0, 1'b0, "FLIP_STATUS after FLIP_CMD without GO");
+
+    // the device window is empty, so every page is outside it and GO is refused
+    foreach (registers[i]) begin
+      expect_write(registers[i], 32'h0, 4'hf, 1'b0, "D-build register cleared");
+    end
+    env.apb.write_ok(REG_FLIP_PAGE_LO, 32'h0000_1234);
+    env.apb.write_ok(REG_FLIP_CMD, 32'h8000_0000);
+    env.apb.read_ok(REG_FLIP_STATUS, status);
+    void'(sea_tb_report::check(
+        status[2:0] == 3'b100,
+        "test",
+        $sformatf(
+            "FLIP_STATUS 0x%0h after GO with an empty device window, expected ERROR", status)
+    ));
+    env.apb.write_ok(REG_FLIP_STATUS, 32'h4);
+    expect_read(REG_FLIP_STATUS, 32'h0, 1'b0, "FLIP_STATUS after W1C of ERROR");
+    expect_write(REG_FLIP_PAGE_LO, 32'h0, 4'hf, 1'b0, "FLIP_PAGE_LO cleared");
+  endtask
+
   virtual task body();
     logic [31:0] config0;
     logic [31:0] config1;
@@ -638,6 +692,8 @@ class sea_test_dir_apb_regs extends sea_test_base;
         expect_write(d_build[i], 32'hffff_fff8, 4'hf, 1'b0, "D-build register");
         expect_read(d_build[i], 32'h0, 1'b0, "D-build register");
       end
+    end else begin
+      d_build_registers(d_build);
     end
 
     // unmapped and misaligned offsets
