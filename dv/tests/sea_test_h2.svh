@@ -192,11 +192,7 @@ class sea_test_rnd_stress extends sea_test_h2_base;
     end
   endtask
 
-  virtual task body();
-    logic [31:0] ce;
-    logic [31:0] ue;
-    logic [31:0] status;
-    logic [31:0] value;
+  virtual function void build_pool();
     traffic = new(env);
     traffic.load_pct = 35;
     traffic.store_pct = 20;
@@ -216,6 +212,14 @@ class sea_test_rnd_stress extends sea_test_h2_base;
       env.model.init_line(traffic.lines[i]);
       touch(traffic.lines[i]);
     end
+  endfunction
+
+  virtual task body();
+    logic [31:0] ce;
+    logic [31:0] ue;
+    logic [31:0] status;
+    logic [31:0] value;
+    build_pool();
     env.host.peer.set_pool(traffic.lines);
     clear_error_log();
     error_counts(ce, ue);

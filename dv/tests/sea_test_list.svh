@@ -8,17 +8,28 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_smoke t = new(env);
       test = t;
     end
+    // the d build mixes device memory lines of both biases into the random suite
     "rnd_coherence": begin
-      sea_test_rnd_coherence t = new(env);
-      test = t;
+      if (sea_tb_cfg::device_mem) begin
+        sea_test_dmixed #(sea_test_rnd_coherence) t = new(env, name);
+        test = t;
+      end else begin
+        sea_test_rnd_coherence t = new(env);
+        test = t;
+      end
     end
     "perf_prefetch": begin
       sea_test_perf_prefetch t = new(env);
       test = t;
     end
     "rnd_coherence_pf": begin
-      sea_test_rnd_coherence_pf t = new(env);
-      test = t;
+      if (sea_tb_cfg::device_mem) begin
+        sea_test_dmixed #(sea_test_rnd_coherence_pf) t = new(env, name);
+        test = t;
+      end else begin
+        sea_test_rnd_coherence_pf t = new(env);
+        test = t;
+      end
     end
     "dir_hints": begin
       sea_test_dir_hints t = new(env);
@@ -161,8 +172,13 @@ task automatic run_test(string name, longint unsigned seed);
       test = t;
     end
     "rnd_stress": begin
-      sea_test_rnd_stress t = new(env);
-      test = t;
+      if (sea_tb_cfg::device_mem) begin
+        sea_test_dmixed #(sea_test_rnd_stress) t = new(env, name);
+        test = t;
+      end else begin
+        sea_test_rnd_stress t = new(env);
+        test = t;
+      end
     end
     "dir_write_merge": begin
       sea_test_dir_write_merge t = new(env);
@@ -283,6 +299,14 @@ task automatic run_test(string name, longint unsigned seed);
     end
     "dir_snoop_answer_hold": begin
       sea_test_dir_snoop_answer_hold t = new(env);
+      test = t;
+    end
+    "dir_maint_devmem": begin
+      sea_test_dir_maint_devmem t = new(env);
+      test = t;
+    end
+    "dir_walker_host_bias": begin
+      sea_test_dir_walker_host_bias t = new(env);
       test = t;
     end
     "dir_store_stream_reuse": begin

@@ -23,7 +23,7 @@ class sea_test_rnd_coherence extends sea_test_base;
     end
   endfunction
 
-  function void build_pool();
+  virtual function void build_pool();
     traffic = new(env);
     for (int unsigned i = 0; i < 8; i++) begin
       traffic.lines.push_back(env.contiguous_line(i));
