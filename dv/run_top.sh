@@ -39,6 +39,7 @@ maint="$maint_one rnd_maint:2 rnd_flush_atomics:2"
 dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip_parking
 dir_victim_hostwr dir_devmem_errors dr03 dr04 dr06 dr12 perf_flip_bound"
 all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
+dmaint="dir_maint_devmem:1 dir_walker_host_bias:1"
 mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
 dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
 
@@ -60,18 +61,26 @@ case "$corner" in
     tests="$tests perf_prefetch:1"
     ;;
   h_m8)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $all_directed perf_stream_m8:1 rnd_flush_atomics:1"
+    tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $all_directed perf_stream_m8:1 $maint_one"
     tests="$tests $(seeds rnd_coherence_pf 2) dir_prefetch_yield:1"
     ;;
   h_b8m8 | h_b8p8m8)
     # with one mshr a bank, every new miss of the bank clears the home's GrantPending, so no
     # stale GrantPending snoop can be set up
     tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $(echo "$all_directed" |
-      grep -v dir_stale_grant_pending) perf_stream_${corner#h_}:1"
+      grep -v dir_stale_grant_pending) perf_stream_${corner#h_}:1 $maint_one"
     ;;
   d_small | d_default | d_large)
-    tests="$(seeds smoke 2) $(seeds rnd_coherence 2) $(seeds rnd_dmix 3) $(seeds rnd_bias 3)
-$all_dbuild"
+    # the h random suite mixes device memory lines of both biases into its pool here; the
+    # perf_ tests carry the h build's targets and run at the h corners only
+    tests="$(seeds smoke 2) $(seeds rnd_coherence 2) $(seeds rnd_stress 2) $(seeds rnd_coherence_pf 2)
+$(seeds rnd_dmix 3) $(seeds rnd_bias 3) $all_dbuild $dmaint $maint_one"
+    if [ "$corner" = d_small ]; then
+      # one port leaves no other port for the fairness case to compete with
+      tests="$tests $(echo "$all_directed" | grep -v dir_full_bank_fairness)"
+    else
+      tests="$tests $all_directed"
+    fi
     ;;
   *)
     echo "unknown corner $corner" >&2
