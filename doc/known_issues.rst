@@ -31,8 +31,9 @@ Features not built
        unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
        ``rnd_bank_pf``) and the top-level prefetch tests run at every H
        corner. perf_prefetch misses its coverage target and dir_stride_engine
-       miscounts uses at h_small and h_b8m8 (see Failing tests). No test
-       drives a walker pointer into a host-bias page. PF_CTRL resets with both
+       miscounts uses at h_small, h_b8m8 and d_small (see Failing tests).
+       dir_walker_host_bias drives walker pointers into a host-bias page, a
+       device-bias page and outside the map at the D corners. PF_CTRL resets with both
        enables clear, so the top-level tests run without prefetching except
        the prefetch tests (``dv/tests/sea_test_prefetch.svh``), which set it.
    * - maintenance operations
@@ -41,10 +42,11 @@ Features not built
        dir_op_owner, dir_op_setway, dir_op_clean_snoop, dir_op_setway_atomic,
        dir_op_poison, rnd_op_flood and rnd_ops). The top-level maintenance
        tests (dir_maint_range, dir_maint_setway, rnd_maint, rnd_flush_atomics
-       and rnd_ecc) run at h_small, h_default and h_large, and
-       rnd_flush_atomics also at h_m8. They do not run at h_b8m8, h_b8p8m8 or
-       the D corners. A clean of a device-memory line is written to device
-       memory in the D build, which no test checks directly.
+       and rnd_ecc) run at every corner, on host memory lines. At the D
+       corners dir_maint_devmem cleans, clean-invalidates and invalidates
+       dirty device memory lines of both biases, with no other traffic. No
+       test runs maintenance commands on device memory lines under traffic
+       or during a flip of their page.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
@@ -174,13 +176,25 @@ Failing tests
        granted, because the home's HostRd for the grant needs a host flip of
        the same page while the miss is open. The specification does not say
        how a flip treats a link miss of its own page.
+   * - ``rnd_maint``, h_b8m8 seeds 1 to 3 and h_b8p8m8 seed 1
+     - One of its commands cleans a range of 3,073 lines from the start of
+       the pool, over every set of every bank three times and through the
+       conflict lines of bank 0, set 0, while the random traffic and snoops
+       run. At h_b8m8 (one MSHR a bank) it is still BUSY when the test's
+       limit of 19,901 cycles after GO runs out (about 52 cycles for each
+       line of a bank). At seed 1 GO is at cycle 2,959 and DONE is set
+       between cycles 35,467 and 38,170, so the command took more than 32,000
+       cycles. h_b8p8m8 seed 1 fails the same way (GO at cycle 2,003). Every
+       command written meanwhile is refused with ERROR, as the specification
+       asks. The same command finishes within the limit at h_small,
+       h_default, h_large and d_small. Not yet diagnosed.
    * - ``perf_prefetch``, h_default seed 1
      - Coverage 38.0% against the 50% target (see prefetch coverage under
        Targets missed or not measured).
-   * - ``dir_stride_engine``, h_small and h_b8m8, seed 1
+   * - ``dir_stride_engine``, h_small, h_b8m8 and d_small, seed 1
      - CNT_PF_USED plus CNT_PF_LATE is above the scoreboard's count while
-       CNT_PF_ISSUED agrees: 70 and 42 against 68 and 43 at h_small, 62 and
-       42 against 55 and 46 at h_b8m8. The likely cause is the known weakness
+       CNT_PF_ISSUED agrees: 70 and 42 against 68 and 43 at h_small and at
+       d_small, 62 and 42 against 55 and 46 at h_b8m8. The likely cause is the known weakness
        "late and used for one line": a first demand access counted twice,
        where the specification counts it once.
    * - ``dir_reset_midtraffic``, h_large seed 1
@@ -199,8 +213,6 @@ Planned tests not written
 -------------------------
 
 Every test the verification plan (``doc/verification.rst``) names exists.
-``dir_walker_bounds`` does not yet drive a pointer into a host-bias page (D
-build).
 The coverage collector is not written, so no cover point is collected.
 
 Known weaknesses

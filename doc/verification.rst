@@ -130,14 +130,14 @@ same binary when named, for example
        rnd_flush_atomics and rnd_ecc
    * - ``h_m8``
      - default with 8 MSHRs
-     - every directed test but the maintenance ones, smoke on seeds 1 to 3,
-       rnd_coherence on seeds 1 to 3, rnd_coherence_pf on seeds 1 and 2,
-       perf_stream_m8, dir_prefetch_yield, rnd_flush_atomics
+     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1
+       to 3, rnd_coherence_pf on seeds 1 and 2, perf_stream_m8,
+       dir_prefetch_yield, rnd_maint, rnd_flush_atomics and rnd_ecc
    * - ``h_b8m8``
      - default with 8 banks and 8 MSHRs
-     - every directed test but dir_stale_grant_pending and the maintenance
-       ones, smoke on seeds 1 to 3,
-       rnd_coherence on seeds 1 to 3, perf_stream_b8m8. With one MSHR a bank,
+     - every directed test but dir_stale_grant_pending, smoke on seeds 1 to
+       3, rnd_coherence on seeds 1 to 3, perf_stream_b8m8, rnd_maint,
+       rnd_flush_atomics and rnd_ecc. With one MSHR a bank,
        every new miss of the bank clears GrantPending at the home, so no stale
        GrantPending snoop can be set up.
    * - ``h_b8p8m8``
@@ -145,8 +145,13 @@ same binary when named, for example
      - as ``h_b8m8``, with perf_stream_b8p8m8
    * - ``d_small``, ``d_default``, ``d_large``
      - smallest, default and largest, ``DEVICE_MEM=1``
-     - every D test on seed 1, smoke and rnd_coherence on seeds 1 and 2,
-       rnd_dmix and rnd_bias on seeds 1 to 3
+     - every D test and every directed test on seed 1 (dir_full_bank_fairness
+       not at ``d_small``, which has one port), smoke, rnd_coherence,
+       rnd_stress and rnd_coherence_pf on seeds 1 and 2, rnd_dmix and
+       rnd_bias on seeds 1 to 3, rnd_maint, rnd_flush_atomics and rnd_ecc.
+       The random suite runs with device memory lines in its pool.
+       perf_hit_rate, the perf_stream tests and perf_prefetch carry the H
+       build's targets and run at the H corners only
    * - layout (64 KiB, 2 banks)
      - layout
      - one top-level test on the synthesized netlist
@@ -290,8 +295,12 @@ Top-level tests
        set, and HOST_BASE_HI keeps its reserved bits zero. In the H build the
        device window, bias table and flip registers read 0 and ignore writes
        without error. Unmapped and misaligned offsets answer PSLVERR with
-       data 0 for reads and writes. The reset values of the other registers
-       are not yet checked.
+       data 0 for reads and writes. In the D build the device window, bias
+       table and flip page registers read 0 after reset and keep exactly
+       their writable bits and the bytes whose PSTRB bit is set, FLIP_CMD
+       reads 0 and does nothing without GO, and GO with an empty device
+       window sets FLIP_STATUS.ERROR without BUSY, cleared by W1C. The reset
+       values of the other registers are not yet checked.
    * - dir_axi_bursts
      - INCR and WRAP bursts with every size from 1 to 32 bytes, narrow,
        unaligned, line-crossing and full 4 KiB bursts, each in a page of its
@@ -536,6 +545,18 @@ Top-level tests
        invalidate of every way loses a store. Fetch-adds from every port to
        one line while its set's ways are cleaned and clean-invalidated at
        random lose no increment (DR-08).
+   * - dir_maint_devmem (D)
+     - Dirty lines of a device-bias page and of a host-bias page, four for
+       each operation. A range clean writes each line once to device memory,
+       whole and unpoisoned, sends nothing to the home, raises CNT_WRITEBACK
+       by the lines written, and leaves the line present and writable (a load
+       and a store fetch nothing). A clean-invalidate writes the same way, and
+       each line is fetched once on reload. An invalidate writes nothing, and
+       the reload fetches the line and returns the device memory value from
+       before the command. Device memory equals the stored data and the
+       model. Then, in each bias, a double-bit error injected into a dirty
+       line: its clean-invalidate writes it poisoned, ERR_DATA_UE names the
+       line, ERR_UE_COUNT rises by one and a reload gets SLVERR.
    * - dir_prefetch_store_snoop
      - A walker probe's RdShared, a store that joins its MSHR, GrantS, and the
        second agent taking the line around the grant, in six rounds. The store
@@ -582,13 +603,22 @@ Top-level tests
    * - dr12 (D)
      - Design review DR-12. A flood of snoops into one bank during flips to
        host bias, each flip timed against ``T_flip``.
+   * - dir_walker_host_bias (D)
+     - A hint whose root node, in host memory, points into a host-bias page,
+       into a device-bias page, far outside the map and into the first page
+       past the device window. The host-bias node is fetched with exactly one
+       RdShared, and device memory reads it only for the home's HostRd. The
+       device-bias node is read once from device memory and not on the link.
+       Neither outside pointer is read, and CNT_PF_DROPPED rises by 2.
+       CNT_PF_ISSUED equals the three reads seen. Loads of the three nodes
+       then hit and return their memory values.
    * - dir_walker_bounds
      - A null pointer ends a list after its three nodes, an unmapped pointer
        is never read and adds one to CNT_PF_DROPPED, depth 3 without uses
        reads at most levels 0 to 3 and uses move the limit on, a 64-cycle idle
        timeout stops a walk that a 4,080-cycle one finishes, and a new hint
-       with the same stream ID ends the old walk. Pointers into a host-bias
-       page (D) are not yet driven.
+       with the same stream ID ends the old walk. Pointers into device memory
+       are driven by dir_walker_host_bias.
    * - dir_stride_engine
      - A stream of stride 3 lines, then two streams at once (strides 2 and
        -5) on two ports, 40 loads each with the host latency at 160 cycles. At
@@ -606,7 +636,13 @@ Top-level tests
        starvation and backpressure. Each load and atomic matches the
        scoreboard, a single writable copy holds, and each snoop latency is
        measured. A run has 1,200 operations a port up to four ports, and
-       4,800 in all beyond four.
+       4,800 in all beyond four. In the D corners, rnd_coherence, rnd_stress
+       and rnd_coherence_pf open the device window and add 16 lines of two
+       device-bias and two host-bias pages to their pool. The second agent
+       uses the pool without page 0, so page 0 stays in device bias for the
+       whole run, while the second agent's first accesses to device-bias
+       page 2 flip it to host bias under the engines' traffic. Device memory
+       then ends equal to the model image.
    * - rnd_coherence_pf
      - rnd_coherence with both prefetchers on and a hint over the pool every
        100 to 300 cycles. Every load still matches the scoreboard and every
