@@ -141,8 +141,8 @@ class sea_test_dir_maint_devmem extends sea_test_dmaint_base;
 
   // each line written once to device memory, whole and unpoisoned, with the stored data, and
   // nothing sent to the home; CNT_WRITEBACK counts the lines
-  task expect_written(logic [LINE_ADDR_W-1:0] first, logic [LINE_W-1:0] data[LINES],
-                      longint since, longint writebacks_before, string what);
+  task expect_written(logic [LINE_ADDR_W-1:0] first, logic [LINE_W-1:0] data[LINES], longint since,
+                      longint writebacks_before, string what);
     longint writebacks_after;
     read_counter(REG_CNT_WRITEBACK, writebacks_after);
     void'(sea_tb_report::check(
@@ -183,7 +183,11 @@ class sea_test_dir_maint_devmem extends sea_test_dmaint_base;
               ))
       ));
       void'(sea_tb_report::check(
-          devmem.read_line(key) == data[i] && !devmem.line_poisoned(key),
+          devmem.read_line(
+              key
+          ) == data[i] && !devmem.line_poisoned(
+              key
+          ),
           "dir_maint_devmem",
           $sformatf(
               "%s: device memory of line 0x%0h is not the stored line", what, line)
@@ -206,8 +210,8 @@ class sea_test_dir_maint_devmem extends sea_test_dmaint_base;
   endtask
 
   // a load that must return exactly this line, and whether it fetched the line
-  task reload(int unsigned port, logic [LINE_ADDR_W-1:0] line, logic [LINE_W-1:0] value,
-              bit fetch, string what);
+  task reload(int unsigned port, logic [LINE_ADDR_W-1:0] line, logic [LINE_W-1:0] value, bit fetch,
+              string what);
     sea_axi_item item;
     longint since;
     int unsigned reads_before;
@@ -244,8 +248,8 @@ class sea_test_dir_maint_devmem extends sea_test_dmaint_base;
     started = longint'(sea_tb_report::cycle);
     for (int unsigned i = 0; i < LINES; i++) begin
       memory_value[i] = devmem.read_line(memory_line(first + LINE_ADDR_W'(i)));
-      drops.push_back(
-          maint.outcome.add_drop(first + LINE_ADDR_W'(i), memory_value[i], 1'b1, 1'b0, started));
+      drops.push_back(maint.outcome.add_drop(
+                      first + LINE_ADDR_W'(i), memory_value[i], 1'b1, 1'b0, started));
     end
     maint.program_range(first, LINES);
     maint.start_checked(MAINT_INV, 1'b0, what);
@@ -269,7 +273,7 @@ class sea_test_dir_maint_devmem extends sea_test_dmaint_base;
 
     // clean: written to device memory, kept valid and writable
     first = device_line(page, 1);
-    what = {bias, " bias clean"};
+    what  = {bias, " bias clean"};
     dirty_lines(first, data);
     line_log.clear();
     since = longint'(sea_tb_report::cycle);
@@ -295,7 +299,7 @@ class sea_test_dir_maint_devmem extends sea_test_dmaint_base;
 
     // clean-invalidate: written, then missed on reload
     first = device_line(page, 9);
-    what = {bias, " bias clean-invalidate"};
+    what  = {bias, " bias clean-invalidate"};
     dirty_lines(first, data);
     line_log.clear();
     since = longint'(sea_tb_report::cycle);
@@ -308,7 +312,7 @@ class sea_test_dir_maint_devmem extends sea_test_dmaint_base;
 
     // invalidate: nothing written, the old device memory value is read again
     first = device_line(page, 17);
-    what = {bias, " bias invalidate"};
+    what  = {bias, " bias invalidate"};
     dirty_lines(first, data);
     line_log.clear();
     since = longint'(sea_tb_report::cycle);
@@ -531,7 +535,7 @@ class sea_test_dir_walker_host_bias extends sea_test_dmaint_base;
     grants_before = device.read_grants;
     line_log.clear();
     since = longint'(sea_tb_report::cycle);
-    item = hint_item(root, 4, 15);
+    item  = hint_item(root, 4, 15);
     env.run_item(0, item);
     void'(sea_tb_report::check(
         item.bresp == 2'(RESP_OKAY),
@@ -626,8 +630,8 @@ class sea_test_dir_walker_host_bias extends sea_test_dmaint_base;
     ));
 
     // root probe, host-bias and device-bias node: three MSHRs, each read once
-    reads = link_count(root, since, '{DREQ_RD_SHARED}) + link_count(host_bias, since, '{DREQ_RD_SHARED}) +
-        device_bias_reads;
+    reads = link_count(root, since, '{DREQ_RD_SHARED}) +
+        link_count(host_bias, since, '{DREQ_RD_SHARED}) + device_bias_reads;
     void'(sea_tb_report::check(
         issued_after - issued_before == longint'(reads) && reads == 3,
         "dir_walker_host_bias",
@@ -765,14 +769,14 @@ class sea_device_window;
     sea_tb_report::info("devmem", devmem.statistics());
     void'(sea_tb_report::check(
         devmem.violations == 0 && device.violations == 0 && device_lines >= 16 &&
-            devmem.read_count > 0 && device.host_reads > 0,
+            device.direct_max > 0 && device.host_reads > 0,
         test,
         $sformatf(
-            "device memory: %0d violations, %0d bias violations, %0d lines, %0d reads, %0d HostRd",
+            "device memory: %0d violations, %0d bias violations, %0d lines, %0d device-bias lines held at most, %0d HostRd",
             devmem.violations,
             device.violations,
             device_lines,
-            devmem.read_count,
+            device.direct_max,
             device.host_reads)
     ));
   endtask
@@ -798,6 +802,18 @@ class sea_test_dmixed #(
       env.model.init_line(traffic.lines[i]);
       touch(traffic.lines[i]);
     end
+  endfunction
+
+  // page 0 stays the engines' own, in device bias for the whole run; the second agent's
+  // accesses flip page 2 to host bias early on
+  virtual function void share_pool();
+    logic [LINE_ADDR_W-1:0] lines[$];
+    foreach (traffic.lines[i]) begin
+      if (window.device.page_of(traffic.lines[i]) != window.DEV_BASE) begin
+        lines.push_back(traffic.lines[i]);
+      end
+    end
+    env.host.peer.set_pool(lines);
   endfunction
 
   virtual task body();

@@ -214,13 +214,18 @@ class sea_test_rnd_stress extends sea_test_h2_base;
     end
   endfunction
 
+  // the lines the second agent uses too
+  virtual function void share_pool();
+    env.host.peer.set_pool(traffic.lines);
+  endfunction
+
   virtual task body();
     logic [31:0] ce;
     logic [31:0] ue;
     logic [31:0] status;
     logic [31:0] value;
     build_pool();
-    env.host.peer.set_pool(traffic.lines);
+    share_pool();
     clear_error_log();
     error_counts(ce, ue);
 

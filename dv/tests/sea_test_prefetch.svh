@@ -420,7 +420,7 @@ class sea_test_rnd_coherence_pf extends sea_test_rnd_coherence;
     end
     env.apb.write_ok(REG_PF_CTRL, value);
     build_pool();
-    env.host.peer.set_pool(traffic.lines);
+    share_pool();
     hinting = 1'b1;
     fork
       hints();

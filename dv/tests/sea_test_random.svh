@@ -38,9 +38,14 @@ class sea_test_rnd_coherence extends sea_test_base;
     end
   endfunction
 
+  // the lines the second agent uses too
+  virtual function void share_pool();
+    env.host.peer.set_pool(traffic.lines);
+  endfunction
+
   virtual task body();
     build_pool();
-    env.host.peer.set_pool(traffic.lines);
+    share_pool();
     // the same total at eight ports as at four, to keep the 8-port corners within the ci time
     traffic.run(operations * 4 / (env.ports > 4 ? env.ports : 4));
     env.final_readback(touched);
