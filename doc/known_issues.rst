@@ -338,6 +338,18 @@ Known weaknesses
        its h2d RSP and DATA credits never do (at least 5 of 8 and 13 of 16
        stay), because the device returns them within a few cycles and the
        home cannot hold its buffers.
+   * - D-build test coverage
+     - At the D corners the maintenance tests, the reset tests and every H
+       directed test run with the device window closed, so they exercise host
+       memory only. No test resets the block while the device memory master
+       has reads or writes outstanding, or runs maintenance commands on device
+       memory lines under traffic or during a flip. The maintenance outcome
+       model takes an invalidated line's value from the home's memory, which
+       for a device memory line is not device memory, so rnd_maint would need
+       a device-aware outcome before it could take device lines.
+       dir_maint_devmem sets that outcome itself, line by line. In the mixed
+       random suite the second agent flips page 2 to host bias once, and no
+       flip to device bias runs (rnd_bias has both directions).
    * - rnd_stress
      - It leaves out the slow snoop channel, where the home decides
        GrantPending as it generates a snoop. Only the directed test
