@@ -188,6 +188,15 @@ Failing tests
        command written meanwhile is refused with ERROR, as the specification
        asks. The same command finishes within the limit at h_small,
        h_default, h_large and d_small. Not yet diagnosed.
+   * - ``rnd_coherence_pf``, d_small seed 2
+     - The thin-run check fails with CNT_PF_ISSUED 0 after 24 hints (541 loads
+       and 339 snoops checked, no other error). The test hints nodes on pool
+       lines, which the cache mostly holds, and their pointer words are
+       random data, mostly outside the map, and the random traffic has no
+       stride. Whether a probe or prefetch had to allocate an MSHR in this run
+       is not decided, so the test or the walkers may be at fault. Seed 1 and
+       both seeds before page 0 was taken out of the second agent's pool
+       issued prefetches.
    * - ``perf_prefetch``, h_default seed 1
      - Coverage 38.0% against the 50% target (see prefetch coverage under
        Targets missed or not measured).

@@ -71,8 +71,9 @@ case "$corner" in
       grep -v dir_stale_grant_pending) perf_stream_${corner#h_}:1 $maint_one"
     ;;
   d_small | d_default | d_large)
-    # the h random suite mixes device memory lines of both biases into its pool here; the
-    # perf_ tests carry the h build's targets and run at the h corners only
+    # the h random suite mixes device memory lines of both biases into its pool here;
+    # perf_hit_rate, perf_stream_* and perf_prefetch carry the h build's targets, so they run
+    # at the h corners only
     tests="$(seeds smoke 2) $(seeds rnd_coherence 2) $(seeds rnd_stress 2) $(seeds rnd_coherence_pf 2)
 $(seeds rnd_dmix 3) $(seeds rnd_bias 3) $all_dbuild $dmaint $maint_one"
     if [ "$corner" = d_small ]; then
