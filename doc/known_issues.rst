@@ -30,10 +30,8 @@ Features not built
      - Connected to the banks, ports and registers. The bank's side passes its
        unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
        ``rnd_bank_pf``) and the top-level prefetch tests run at every H
-       corner. No test drives a walker pointer into a host-bias page. By
-       reading the bank, a probe or prefetch miss to a device-memory line
-       allocates its MSHR through the same path as a demand miss and asks for
-       the page's bias before it is sent, so a host-bias line goes to the home. PF_CTRL resets with both
+       corner. dir_walker_host_bias drives walker pointers into a host-bias
+       page, a device-bias page and outside the map at the D corners. PF_CTRL resets with both
        enables clear, so the top-level tests run without prefetching except
        the prefetch tests (``dv/tests/sea_test_prefetch.svh``), which set it.
    * - maintenance operations
@@ -42,10 +40,11 @@ Features not built
        dir_op_owner, dir_op_setway, dir_op_clean_snoop, dir_op_setway_atomic,
        dir_op_poison, rnd_op_flood and rnd_ops). The top-level maintenance
        tests (dir_maint_range, dir_maint_setway, rnd_maint, rnd_flush_atomics
-       and rnd_ecc) run at h_small, h_default and h_large, and
-       rnd_flush_atomics also at h_m8. They do not run at h_b8m8, h_b8p8m8 or
-       the D corners. A clean of a device-memory line is written to device
-       memory in the D build, which no test checks directly.
+       and rnd_ecc) run at every corner, on host memory lines. At the D
+       corners dir_maint_devmem cleans, clean-invalidates and invalidates
+       dirty device memory lines of both biases, with no other traffic. No
+       test runs maintenance commands on device memory lines under traffic
+       or during a flip of their page.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
@@ -240,6 +239,27 @@ Failing tests
        for an MSHR to free. Returning squashed flip operations to the front of
        the ring and letting a flip operation at its head pass the ring's wait
        was tried and did not end the hang, so the cause is not settled.
+   * - ``rnd_maint``, h_b8m8 seeds 1 to 3 and h_b8p8m8 seed 1
+     - One of its commands cleans a range of 3,073 lines from the start of
+       the pool, over every set of every bank three times and through the
+       conflict lines of bank 0, set 0, while the random traffic and snoops
+       run. At h_b8m8 (one MSHR a bank) it is still BUSY when the test's
+       limit of 19,901 cycles after GO runs out (about 52 cycles for each
+       line of a bank). At seed 1 GO is at cycle 2,959 and DONE is set
+       between cycles 35,467 and 38,170, so the command took more than 32,000
+       cycles. h_b8p8m8 seed 1 fails the same way (GO at cycle 2,003). Every
+       command written meanwhile is refused with ERROR, as the specification
+       asks. The same command finishes within the limit at h_small,
+       h_default, h_large and d_small. Not yet diagnosed.
+   * - ``rnd_coherence_pf``, d_small seed 2
+     - The thin-run check fails with CNT_PF_ISSUED 0 after 24 hints (541 loads
+       and 339 snoops checked, no other error). The test hints nodes on pool
+       lines, which the cache mostly holds, and their pointer words are
+       random data, mostly outside the map, and the random traffic has no
+       stride. Whether a probe or prefetch had to allocate an MSHR in this run
+       is not decided, so the test or the walkers may be at fault. Seed 1 and
+       both seeds before page 0 was taken out of the second agent's pool
+       issued prefetches.
    * - ``dir_reset_midtraffic``, h_large seed 1
      - A fetch-add on line 0x400002 waits on an Upgrade. GrantM arrives, the
        fill performs the add (0xcb + 0x24 = 0xef in byte 0) and a held
@@ -256,12 +276,6 @@ Planned tests not written
 -------------------------
 
 Every test the verification plan (``doc/verification.rst``) names exists.
-``dir_walker_bounds`` does not yet drive a pointer into a host-bias page (D
-build).
-No top-level test drives a walker pointer into a host-bias page, so the cover
-point ``c_walker_probe_host_bias`` has no test. The test lists of
-``dv/run_top.sh`` run no prefetch test in the D build, where that case can
-arise.
 
 Known weaknesses
 ----------------
@@ -395,6 +409,18 @@ Known weaknesses
        its h2d RSP and DATA credits never do (at least 5 of 8 and 13 of 16
        stay), because the device returns them within a few cycles and the
        home cannot hold its buffers.
+   * - D-build test coverage
+     - At the D corners the maintenance tests, the reset tests and every H
+       directed test run with the device window closed, so they exercise host
+       memory only. No test resets the block while the device memory master
+       has reads or writes outstanding, or runs maintenance commands on device
+       memory lines under traffic or during a flip. The maintenance outcome
+       model takes an invalidated line's value from the home's memory, which
+       for a device memory line is not device memory, so rnd_maint would need
+       a device-aware outcome before it could take device lines.
+       dir_maint_devmem sets that outcome itself, line by line. In the mixed
+       random suite the second agent flips page 2 to host bias once, and no
+       flip to device bias runs (rnd_bias has both directions).
    * - rnd_stress
      - It leaves out the slow snoop channel, where the home decides
        GrantPending as it generates a snoop. Only the directed test
