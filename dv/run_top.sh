@@ -39,7 +39,7 @@ maint="$maint_one rnd_maint:2 rnd_flush_atomics:2"
 dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip_parking
 dir_victim_hostwr dir_devmem_errors dr03 dr04 dr06 dr12 perf_flip_bound"
 all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
-dmaint="dir_maint_devmem:1 dir_walker_host_bias:1"
+dmaint="dir_maint_devmem:1 dir_walker_host_bias:1 dir_dev_window_end:1 dir_bias_base:1"
 mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
 dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
 
@@ -53,7 +53,7 @@ case "$corner" in
   h_default)
     tests="$(seeds smoke 3) $(seeds rnd_coherence 8) $(seeds rnd_stress 2) $all_directed perf_hit_rate:1
       perf_stream_miss:1 $maint"
-    tests="$tests $(seeds rnd_coherence_pf 2) perf_prefetch:1"
+    tests="$tests $(seeds rnd_coherence_pf 2) $(seeds perf_prefetch 3)"
     ;;
   h_large)
     # one seed of each maintenance suite; they run longest here
@@ -126,9 +126,10 @@ rand_reset=${TOP_RAND_RESET:-2}
 limit=${TOP_TIMEOUT:-300}
 opt=${TOP_OPT:--O1}
 
-# known failures: "<test> <corner or *> <reason>"
+# known failures: "<test or test:seed> <corner or *> <reason>"
 known_reason() {
-  awk -v t="$1" -v c="$corner" '$1 == t && ($2 == c || $2 == "*") {
+  awk -v e="$1" -v c="$corner" 'BEGIN { t = e; sub(/:.*/, "", t) }
+    ($1 == t || $1 == e) && ($2 == c || $2 == "*") {
     $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' dv/tests/known_failures.txt 2>/dev/null
 }
 
@@ -159,7 +160,7 @@ fi
 if [ "$build_failed" -ne 0 ]; then
   failed=0
   for entry in $tests; do
-    reason=$(known_reason "${entry%%:*}")
+    reason=$(known_reason "$entry")
     if [ -n "$reason" ]; then
       echo "KNOWN FAIL $entry: $reason"
     else
@@ -216,9 +217,8 @@ while IFS= read -r line; do
       ;;
   esac
   name=${line%% *}
-  test=${name%%:*}
   verdict=${line#* }
-  reason=$(known_reason "$test")
+  reason=$(known_reason "$name")
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     if [ -n "$reason" ]; then
