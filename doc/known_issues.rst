@@ -399,9 +399,10 @@ Known weaknesses
        model allows, checked byte by byte, and any value when the old values
        have more than 4,096 combinations or one of them is unknown.
    * - known failure list
-     - ``dv/run_top.sh`` matches a listed test by name and corner, for every
-       seed. A listing meant for one seed therefore hides failures of the
-       test's other seeds at that corner.
+     - ``dv/run_top.sh`` matches a listing by corner and by test name, or by
+       test and seed where the listing names one (``rnd_bias:7``). A listing
+       by name alone covers every seed of the test at that corner, so it hides
+       failures of the seeds it does not describe.
    * - credit exhaustion
      - The tests use up the device's d2h REQ credits, and its d2h SNPRSP and
        DATA credits only while the home breaks its four-cycle return rule on

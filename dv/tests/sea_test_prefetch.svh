@@ -385,7 +385,13 @@ class sea_test_rnd_coherence_pf extends sea_test_rnd_coherence;
       logic [LINE_ADDR_W-1:0] line;
       env.wait_cycles($urandom_range(100, 300));
       if (!hinting) break;
-      line = traffic.lines[$urandom_range(traffic.lines.size()-1)];
+      // every other node lies outside the pool, so a walker probe misses and prefetches even
+      // when the pool is all cached and its pointer words lead outside the map
+      if (hints_sent % 2 == 0) begin
+        line = traffic.lines[$urandom_range(traffic.lines.size()-1)];
+      end else begin
+        line = env.contiguous_line($urandom_range(16, 79));
+      end
       item = new();
       item.kind = AXI_HINT;
       item.opcode = WOP_HINT;
