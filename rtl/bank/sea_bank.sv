@@ -39,6 +39,7 @@ module sea_bank
   localparam int unsigned MSHRS_PER_BANK = MSHRS / BANKS;
   localparam int unsigned FILLS = MSHRS_PER_BANK + FILL_EXTRA;
   localparam int unsigned WAITS = MSHRS_PER_BANK + WAIT_EXTRA;
+  localparam int unsigned WAIT_W = $clog2(WAITS);
   localparam int unsigned OWNERS = FILLS + VICTIMS_PER_BANK;
   localparam int unsigned WQ_COUNT_W = $clog2(WRITE_QUEUE_DEPTH + 1);
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_FIFO_DEPTH + 1);
@@ -372,6 +373,9 @@ module sea_bank
   logic                                                         reentry_valid;
   owner_t                                                       reentry_origin;
   logic                                                         replay_wait_q;
+  logic                                                         op_wait_q;
+  logic                                                         ring_blocked;
+  logic         [                   WAITS-1:0]                  flip_entry_q;
   logic                                                         snoop_retry_valid;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
@@ -597,6 +601,34 @@ module sea_bank
     else if (done_valid || fill_released || victim_released) replay_wait_q <= 1'b0;
   end
 
+  // wait entries that hold a flip's line operation
+  always_ff @(posedge clk) begin
+    if (!rst_n) flip_entry_q <= '0;
+    else if (wait_alloc) begin
+      flip_entry_q[wait_index[WAIT_W-1:0]] <= DEVICE_MEM && op_alloc
+                                              && op_alloc_source != OP_SRC_MAINT;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the index bits above the bank's wait entries are zero
+  function automatic logic flip_entry(logic [WAIT_IDX_W-1:0] index);
+    return DEVICE_MEM && flip_entry_q[index[WAIT_W-1:0]];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // a flip's operation at the ring's head passes the wait of the requests behind it, which may
+  // wait for an mshr that only the end of the flip frees. it waits only after its own kill for
+  // a resource
+  always_ff @(posedge clk) begin
+    if (!rst_n) op_wait_q <= 1'b0;
+    else if (kill_for_resource && s3_op.kind == OP_PORT && flip_entry(s3_op.wait_index))
+      op_wait_q <= 1'b1;
+    else if (done_valid || fill_released || victim_released) op_wait_q <= 1'b0;
+  end
+
+  assign ring_blocked = replay_wait_q && !(flip_entry(ring_index) && !op_wait_q);
+
   sea_bank_arb u_arb (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -615,7 +647,7 @@ module sea_bank
       .snoop          (snoop_in),
       .snoop_take     (snoop_take),
       .ring_valid     (ring_valid),
-      .ring_blocked   (replay_wait_q),
+      .ring_blocked   (ring_blocked),
       .ring_index     (ring_index),
       .ring_req       (ring_req),
       .ring_retried   (ring_retried),
@@ -1144,30 +1176,61 @@ module sea_bank
 
   assign squash = kill_q && s1_valid && s1_op.kind == OP_PORT;
 
-  // the s6 replay is older than the killed ops, which are older than the squashed one
+  // the s6 replay is older than the killed ops, which are older than the squashed one. in the
+  // d build a flip's operations go to the front ahead of them all, since the requests they would
+  // follow may wait for an mshr that only the end of the flip frees
   always_comb begin
     logic [2:0] front;
     logic [2:0] tail;
     ring_front_items = '0;
     ring_tail_items  = '0;
     front            = '0;
-    if (s6_replay) begin
-      ring_front_items[0] = s6_replay_index;
-      front               = 3'd1;
+    tail             = '0;
+
+    // flip operations
+    if (s6_replay && flip_entry(s6_replay_index)) begin
+      ring_front_items[front] = s6_replay_index;
+      front                   = front + 3'd1;
     end
     for (int unsigned i = 0; i < 3; i++) begin
-      if (i < 32'(kill_front_count_q)) begin
+      if (i < 32'(kill_front_count_q) && flip_entry(kill_front_items_q[i])) begin
         ring_front_items[front] = kill_front_items_q[i];
         front                   = front + 3'd1;
       end
     end
-    tail = 3'(kill_tail_count_q);
-    for (int unsigned i = 0; i < 3; i++) ring_tail_items[i] = kill_tail_items_q[i];
-    if (squash && s1_op.source == SRC_REPLAY) begin
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (i < 32'(kill_tail_count_q) && flip_entry(kill_tail_items_q[i])) begin
+        ring_front_items[front] = kill_tail_items_q[i];
+        front                   = front + 3'd1;
+      end
+    end
+    if (squash && s1_op.source inside {SRC_REPLAY, SRC_FRESH} && flip_entry(s1_op.wait_index)) begin
       ring_front_items[front] = s1_op.wait_index;
       front                   = front + 3'd1;
     end
-    if (squash && s1_op.source == SRC_FRESH) begin
+
+    // other requests in their order
+    if (s6_replay && !flip_entry(s6_replay_index)) begin
+      ring_front_items[front] = s6_replay_index;
+      front                   = front + 3'd1;
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (i < 32'(kill_front_count_q) && !flip_entry(kill_front_items_q[i])) begin
+        ring_front_items[front] = kill_front_items_q[i];
+        front                   = front + 3'd1;
+      end
+    end
+    if (squash && s1_op.source == SRC_REPLAY && !flip_entry(s1_op.wait_index)) begin
+      ring_front_items[front] = s1_op.wait_index;
+      front                   = front + 3'd1;
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (i < 32'(kill_tail_count_q) && !flip_entry(kill_tail_items_q[i])) begin
+        ring_tail_items[tail] = kill_tail_items_q[i];
+        tail                  = tail + 3'd1;
+      end
+    end
+    if (squash && s1_op.source == SRC_FRESH && !flip_entry(s1_op.wait_index)) begin
       ring_tail_items[tail] = s1_op.wait_index;
       tail                  = tail + 3'd1;
     end
