@@ -358,7 +358,11 @@ miss would otherwise wait for the flip. One that meets a miss already sent to
 either memory waits for its fill, as maintenance does. A flip's operation is also
 not held behind requests of its line that wait in the replay ring, because they
 may wait for an MSHR that only the end of the flip frees. Those requests are
-performed after the flip, under the new bias.
+performed after the flip, under the new bias. For the same reason a killed or
+squashed flip operation returns to the front of the ring, ahead of the other
+requests of its kill, and one at the head of the ring is issued while the ring
+waits for a resource. It waits only after it was itself killed for a victim
+entry.
 
 A dirty victim of a device memory line, in either bias, is written to device
 memory, and so is the victim entry of a clean or clean-invalidate of such a line.

@@ -19,9 +19,10 @@ Features not built
      - ``sea_devmem`` and ``sea_bias`` are connected to the banks, the host
        agent, the registers, the operation arbiters and the master ports of
        ``sea_top``, and ``DEVICE_MEM=1`` passes ``make lint`` at d_small,
-       d_default and d_large and ``make elab`` at d_small and d_default. It is
-       not finished: rnd_bias still hangs on a seed outside the three that
-       ``dv/run_top.sh`` runs (see Failing tests). The bank unit testbench
+       d_default and d_large and ``make elab`` at d_small and d_default.
+       rnd_bias passes seeds 1 to 12 at d_small and seeds 1 to 3 at
+       d_default. The d_large corner has not been run since the flip fixes of
+       the banks. The bank unit testbench
        builds the H bank only, so the bank's device paths are tested only at
        the top. No bias cache hit or miss counter has a register, and
        ``flip_refused`` is not used because the registers refuse a busy or
@@ -163,16 +164,6 @@ Failing tests
        (``dir_store_stream_reuse``) the same stream keeps the bound, at 10
        cycles at most, so the delay comes with the waiting store that the
        fill merges. Not yet diagnosed.
-   * - ``rnd_bias``, D corners
-     - Seeds 1 to 3 pass at d_small and d_default, and seeds 4 to 6, 8 and 9
-       at d_small. Seed 7 at d_small hangs from cycle 550. A host flip of
-       page 2 and a software flip of page 1 to device bias stay in their
-       flush. Three of their line operations (lines 44 and 45 of page 1, line
-       62 of page 2) left the operation queue but never reached S3, every
-       MSHR of the bank is held by the two marks, and the replay ring waits
-       for an MSHR to free. Returning squashed flip operations to the front of
-       the ring and letting a flip operation at its head pass the ring's wait
-       was tried and did not end the hang, so the cause is not settled.
    * - ``perf_prefetch``, h_default seed 1
      - Coverage 38.0% against the 50% target (see prefetch coverage under
        Targets missed or not measured).
