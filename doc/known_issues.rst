@@ -20,9 +20,10 @@ Features not built
        agent, the registers, the operation arbiters and the master ports of
        ``sea_top``, and ``DEVICE_MEM=1`` passes ``make lint`` at d_small,
        d_default and d_large and ``make elab`` at d_small and d_default.
-       rnd_bias passes seeds 1 to 12 at d_small and seeds 1 to 3 at
-       d_default. The d_large corner has not been run since the flip fixes of
-       the banks. The bank unit testbench
+       rnd_bias passes seeds 1 to 12 at d_small. Since the change that sends
+       a flip's operations to the front of the replay ring, d_default and
+       h_small have not been run, and d_large has not been run since the
+       earlier flip fixes of the banks. The bank unit testbench
        builds the H bank only, so the bank's device paths are tested only at
        the top. No bias cache hit or miss counter has a register, and
        ``flip_refused`` is not used because the registers refuse a busy or
