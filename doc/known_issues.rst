@@ -19,9 +19,11 @@ Features not built
      - ``sea_devmem`` and ``sea_bias`` are connected to the banks, the host
        agent, the registers, the operation arbiters and the master ports of
        ``sea_top``, and ``DEVICE_MEM=1`` passes ``make lint`` at d_small,
-       d_default and d_large and ``make elab`` at d_small and d_default. It is
-       not finished: rnd_bias still hangs on a seed outside the three that
-       ``dv/run_top.sh`` runs (see Failing tests). The bank unit testbench
+       d_default and d_large and ``make elab`` at d_small and d_default.
+       rnd_bias passes seeds 1 to 12 at d_small. Since the change that sends
+       a flip's operations to the front of the replay ring, d_default and
+       h_small have not been run, and d_large has not been run since the
+       earlier flip fixes of the banks. The bank unit testbench
        builds the H bank only, so the bank's device paths are tested only at
        the top. No bias cache hit or miss counter has a register, and
        ``flip_refused`` is not used because the registers refuse a busy or
@@ -229,16 +231,6 @@ Failing tests
        (``dir_store_stream_reuse``) the same stream keeps the bound, at 10
        cycles at most, so the delay comes with the waiting store that the
        fill merges. Not yet diagnosed.
-   * - ``rnd_bias``, D corners
-     - Seeds 1 to 3 pass at d_small and d_default, and seeds 4 to 6, 8 and 9
-       at d_small. Seed 7 at d_small hangs from cycle 550. A host flip of
-       page 2 and a software flip of page 1 to device bias stay in their
-       flush. Three of their line operations (lines 44 and 45 of page 1, line
-       62 of page 2) left the operation queue but never reached S3, every
-       MSHR of the bank is held by the two marks, and the replay ring waits
-       for an MSHR to free. Returning squashed flip operations to the front of
-       the ring and letting a flip operation at its head pass the ring's wait
-       was tried and did not end the hang, so the cause is not settled.
    * - ``rnd_maint``, h_b8m8 seeds 1 to 3 and h_b8p8m8 seed 1
      - One of its commands cleans a range of 3,073 lines from the start of
        the pool, over every set of every bank three times and through the
@@ -500,7 +492,6 @@ Known weaknesses
        accepts either. The flip time ends at the clearing of a mark that is
        not visible at the ports, so perf_flip_bound reads FLIP_STATUS.DONE or
        STATUS.FLIP_BUSY and counts up to one register read beyond it.
-       arrives.
    * - maintenance during a flip
      - A maintenance line operation that meets a miss held by a flip's mark
        joins its wait list and keeps its wait entry until the flip ends. Port

@@ -77,8 +77,10 @@ case "$corner" in
     tests="$(seeds smoke 2) $(seeds rnd_coherence 2) $(seeds rnd_stress 2) $(seeds rnd_coherence_pf 2)
 $(seeds rnd_dmix 3) $(seeds rnd_bias 3) $all_dbuild $dmaint $maint_one"
     if [ "$corner" = d_small ]; then
-      # one port leaves no other port for the fairness case to compete with
+      # one port leaves no other port for the fairness case to compete with; the acceptance
+      # test gets more seeds where runs are short
       tests="$tests $(echo "$all_directed" | grep -v dir_full_bank_fairness)"
+      tests="$tests rnd_bias:4 rnd_bias:5 rnd_bias:6 rnd_bias:7 rnd_bias:8"
     else
       tests="$tests $all_directed"
     fi
