@@ -81,7 +81,7 @@ known weaknesses.
 
 The test command, which CI (`.ci/run`) runs target by target, is
 
-    SEA_COVERAGE=1 make lint elab test coverage formal mutants
+    make lint elab test formal mutants
 
 `make lint` runs Verilator `-Wall` and slang on both builds at the smallest,
 default and largest corners. `make elab` reads the design into Yosys and fails on
@@ -92,8 +92,10 @@ cover-property counters, and `make coverage` then merges their data and reports
 the RTL's line and branch coverage per unit and every cover point. `make formal`
 runs the SymbiYosys proofs. `make mutants` applies the deliberate test bugs of
 `dv/mutants/mutants.tsv` one at a time to copies of the tree and runs the test
-named for each. CI (`.ci/run`) runs `make lint`, `make elab`,
-`SEA_COVERAGE=1 make test`, `make coverage`, `make formal` and `make mutants`.
+named for each. CI (`.ci/run`) runs `make lint`, `make elab`, `make test`,
+`make formal` and `make mutants`. `make coverage` is not in CI, because the
+nine corners built with coverage counters at once exhaust the memory of the CI
+machine.
 
 `make model` runs the rumur models, `make synth` synthesizes the default H build
 and times it at the slow corner, `make synth-stride` does the same for the
