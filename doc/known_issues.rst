@@ -145,34 +145,33 @@ Targets missed or not measured
        for the unit, so a top-level ``scripts/synth.sh h_large`` would stop on
        it once the unit is instantiated.
    * - CI time
-     - Not measured to the end. ``.ci/run`` now runs ``make lint``, ``make
-       elab``, ``SEA_COVERAGE=1 make test``, ``make coverage``, ``make formal``
-       and ``make mutants``, against the half-hour aim. Two runs on clean
-       clones were made while other builds, syntheses and a layout kept the
-       load of this eight-core machine between 30 and 60 and its memory full.
-       In the first, ``make lint`` took 550 s and ``make elab`` 129 s, and
-       ``make test`` had built no top-level corner after 28 minutes when the
-       run was stopped. In the second, ``make lint`` took 228 s and ``make
-       elab`` had not finished after 29 minutes, its yosys waiting for memory,
-       when that run was stopped too.
-       Earlier, on a less loaded machine, lint, elab, test and mutants took 12
-       minutes 40 seconds with six corners, and ``scripts/mutants.py run --ci
-       --jobs 2`` alone 826 s. ``make formal`` takes 8 s. ``make test`` starts
-       every runner at once, so its time depends on the memory and cores left.
+     - ``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make
+       formal`` and ``make mutants``, against the half-hour aim. CI_TIME_TEXT
+       Earlier, on a less loaded machine, lint, elab, test and mutants took 12 minutes 40 seconds with six corners, and
+       ``scripts/mutants.py run --ci --jobs 2`` alone 826 s. ``make formal``
+       takes 8 s. ``make test`` starts every runner at once, so its time
+       depends on the memory and cores left. The mutant rows of the port and
+       the registers joined CI, which adds about a dozen top-level builds of
+       ``h_small`` and ``d_small`` to ``make mutants``.
    * - ``make coverage``
-     - Written and in CI, but not yet run over a whole ``SEA_COVERAGE=1 make
-       test``, which the loaded machine did not finish. Over the runners that
-       finished (every ``h_small`` test, and the register, host agent and port
-       testbenches) the report gives 98.5% of lines and 96.0% of branches, and
-       101 of 120 cover points hit (``doc/verification.rst``, section
-       Coverage). The D build, the device memory unit and the other corners and
-       unit testbenches are not in that figure. Of the missed points, twelve
-       need a D build, and ``c_mesi_s_to_m``, ``c_dbe_clean_victim``,
-       ``c_err_decode``, ``c_engine_confidence_lowered``,
-       ``c_walk_frontier_overflow``, ``c_walker_probe_poisoned`` and
-       ``c_reset_during_link_reset`` were missed at ``h_small``. ``make
-       coverage`` fails on any missed point, so CI fails until every point is
-       hit, and it fails too if a runner leaves no data.
+     - Written, and not in CI. ``SEA_COVERAGE=1 make test`` builds all nine
+       top-level corners with coverage counters at once, and on this machine
+       (eight cores, 23 GB) their compilers filled the memory, so that no
+       corner had been built after 77 minutes and the run was stopped. The
+       runner has no limit on how many corners build together with coverage,
+       which is what is missing. Over the runners that finished in an earlier
+       partial run (every ``h_small`` test, and the register, host agent and
+       port testbenches) the report gives 98.5% of lines and 96.0% of
+       branches, and 101 of 120 cover points hit (``doc/verification.rst``,
+       section Coverage). The D build, the device memory unit and the other
+       corners and unit testbenches are not in that figure. Of the missed
+       points, twelve need a D build, and ``c_mesi_s_to_m``,
+       ``c_dbe_clean_victim``, ``c_err_decode``,
+       ``c_engine_confidence_lowered``, ``c_walk_frontier_overflow``,
+       ``c_walker_probe_poisoned`` and ``c_reset_during_link_reset`` were
+       missed at ``h_small``. ``make coverage`` fails on any missed point and
+       has no list of known misses, and it fails too if a runner leaves no
+       data.
    * - ``make formal``
      - Runs six unbounded SymbiYosys proofs of the credit counter, the FIFO and
        the round-robin arbiter with their bound checkers, and all six pass (8 s

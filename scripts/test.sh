@@ -7,25 +7,34 @@ out=build/test
 mkdir -p "$out"
 rm -f "$out"/*.txt
 
+# the largest corners first, so the longest builds start early
 runners=()
+for corner in h_large d_large h_b8p8m8 d_default h_default h_b8m8 h_m8 d_small h_small; do
+  runners+=("dv/run_top.sh $corner")
+done
 for script in dv/unit/*/run.sh; do
   [ -x "$script" ] && runners+=("$script")
 done
 runners+=("dv/tb/host/selftest/run.sh")
 runners+=("dv/tb/devmem/selftest/run.sh")
-for corner in h_small h_default h_large h_m8 h_b8m8 h_b8p8m8 d_small d_default d_large; do
-  runners+=("dv/run_top.sh $corner")
-done
 
-pids=()
+# a top-level corner's compilers take up to about 6 GB, so the runners that run together are
+# limited by memory; with more at once the machine swaps its page cache and stalls
+memory_kb=$(awk '/^MemTotal:/ { print $2 }' /proc/meminfo)
+slots=${TEST_SLOTS:-$((memory_kb / 6000000))}
+[ "$slots" -ge 1 ] || slots=1
+echo "test: ${#runners[@]} runners, $slots at a time"
+
 logs=()
 for runner in "${runners[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$slots" ]; do
+    wait -n
+  done
   log="$out/$(echo "$runner" | tr ' /' '__').txt"
   logs+=("$log")
   ( $runner > "$log" 2>&1; echo "exit: $?" >> "$log" ) &
-  pids+=($!)
 done
-wait "${pids[@]}"
+wait
 
 total_passed=0
 total_failed=0
