@@ -251,17 +251,6 @@ Failing tests
        is not decided, so the test or the walkers may be at fault. Seed 1 and
        both seeds before page 0 was taken out of the second agent's pool
        issued prefetches.
-   * - ``dir_reset_midtraffic``, h_large seed 1
-     - A fetch-add on line 0x400002 waits on an Upgrade. GrantM arrives, the
-       fill performs the add (0xcb + 0x24 = 0xef in byte 0) and a held
-       SnpShared forwards the line to the home with RspSFwdM, in the cycle
-       the test asserts reset. The reset aborts the atomic before its AXI
-       response. The reference model removes an aborted write whose value it
-       cannot know, so later loads and writebacks of 0xef fail the check.
-       The RTL performed the atomic before the reset, which the interface
-       specification (section Reset) allows. The reference model now keeps an
-       atomic cut off by a reset as an optional write, and the test has not
-       been run again at h_large since that change.
 
 Planned tests not written
 -------------------------
