@@ -15,27 +15,6 @@ Features not built
 
    * - Item
      - Status
-   * - D build
-     - ``sea_devmem`` and ``sea_bias`` are connected to the banks, the host
-       agent, the registers, the operation arbiters and the master ports of
-       ``sea_top``, and ``DEVICE_MEM=1`` passes ``make lint`` at d_small,
-       d_default and d_large and ``make elab`` at d_small and d_default.
-       rnd_bias passes seeds 1 to 12 at d_small. Since the change that sends
-       a flip's operations to the front of the replay ring, d_default and
-       h_small have not been run, and d_large has not been run since the
-       earlier flip fixes of the banks. The bank unit testbench
-       builds the H bank only, so the bank's device paths are tested only at
-       the top. No bias cache hit or miss counter has a register, and
-       ``flip_refused`` is not used because the registers refuse a busy or
-       outside command themselves.
-   * - stride prefetchers and pointer walkers
-     - Connected to the banks, ports and registers. The bank's side passes its
-       unit tests (``dv/unit/bank``, ``dir_pf_*``, ``dir_probe`` and
-       ``rnd_bank_pf``) and the top-level prefetch tests run at every H
-       corner. dir_walker_host_bias drives walker pointers into a host-bias
-       page, a device-bias page and outside the map at the D corners. PF_CTRL resets with both
-       enables clear, so the top-level tests run without prefetching except
-       the prefetch tests (``dv/tests/sea_test_prefetch.svh``), which set it.
    * - maintenance operations
      - ``sea_maint`` drives the banks' line operations through
        ``sea_bank_op_arb``, and the bank performs them (bank unit dir_op_line,
@@ -46,7 +25,8 @@ Features not built
        corners dir_maint_devmem cleans, clean-invalidates and invalidates
        dirty device memory lines of both biases, with no other traffic. No
        test runs maintenance commands on device memory lines under traffic
-       or during a flip of their page.
+       or during a flip of their page. rnd_maint fails at h_b8m8 and h_b8p8m8
+       (see Failing tests).
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
@@ -242,15 +222,6 @@ Failing tests
        command written meanwhile is refused with ERROR, as the specification
        asks. The same command finishes within the limit at h_small,
        h_default, h_large and d_small. Not yet diagnosed.
-   * - ``rnd_coherence_pf``, d_small seed 2
-     - The thin-run check fails with CNT_PF_ISSUED 0 after 24 hints (541 loads
-       and 339 snoops checked, no other error). The test hints nodes on pool
-       lines, which the cache mostly holds, and their pointer words are
-       random data, mostly outside the map, and the random traffic has no
-       stride. Whether a probe or prefetch had to allocate an MSHR in this run
-       is not decided, so the test or the walkers may be at fault. Seed 1 and
-       both seeds before page 0 was taken out of the second agent's pool
-       issued prefetches.
 
 Planned tests not written
 -------------------------
@@ -266,6 +237,19 @@ Known weaknesses
 
    * - Item
      - Status
+   * - D build test gaps
+     - The bank unit testbench builds the H bank only, so the bank's device
+       paths are tested only at the top. rnd_bias runs seeds 1 to 8 at
+       d_small and 1 to 3 at d_default and d_large, and only its seed 7 at
+       d_small reproduced the hang that sending a flip's operations to the
+       front of the replay ring fixed; no directed test does. No bias cache
+       hit or miss counter has a register, and ``flip_refused`` is not used
+       because the registers refuse a busy or outside command themselves.
+   * - prefetching in the other tests
+     - PF_CTRL resets with both enables clear, so the top-level tests run
+       without prefetching except the prefetch tests
+       (``dv/tests/sea_test_prefetch.svh``) and ``dir_walker_host_bias``,
+       which set it.
    * - re-entry order
      - Draining wait lists re-enter in a fixed order, fill entries by index and
        then victim entries. A head that waits for an MSHR, a way or a victim

@@ -120,16 +120,16 @@ figures a test checks make it fail below the target.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| random single-beat hits, 4 ports, default build | at least 2.6 a cycle | 3.41 a cycle | `make test`, `perf_hit_rate` at h_default |
-| host read-data channel busy, 4-port streaming misses, 160-cycle latency, default build | at least 90% | 99.96% | `make test`, `perf_stream_miss` at h_default |
+| random single-beat hits, 4 ports, default build | at least 2.6 a cycle | 3.31 a cycle | `make test`, `perf_hit_rate` at h_default |
+| host read-data channel busy, 4-port streaming misses, 160-cycle latency, default build | at least 90% | 100.0% | `make test`, `perf_stream_miss` at h_default |
 | streaming read data with 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_m8` at h_m8 |
 | streaming read data with 8 banks and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8m8` at h_b8m8 |
 | streaming read data with 8 banks, 8 ports and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8p8m8` at h_b8p8m8 |
-| snoop answer, random suite, default build | at most 40 cycles | 22 cycles (1,031 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
+| snoop answer, random suite, default build | at most 40 cycles | 22 cycles (1,020 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
 | snoop answer, 8 snoops forwarding dirty lines of one bank, largest build | at most 40 cycles | 19 cycles | `make test`, `dir_snoop_dirty_burst` at h_large |
 | MSHR reuse beyond the host latency, 8 MSHRs | at most 12 cycles | 10 cycles | `make test`, `perf_stream_m8` at h_m8 |
 | port share during a snoop flood | at least 1 in 4 cycles | 0.34 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
-| flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 582 cycles (567 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
+| flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 561 cycles (561 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 77.7% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
 | RTL line and branch coverage, with every cover point hit | at least 90% each | 98.5% and 96.0%, 101 of 120 points, over the H build at h_small and three unit testbenches only | `scripts/coverage.sh` over a partial `SEA_COVERAGE=1 make test` |
