@@ -126,11 +126,16 @@ Targets missed or not measured
        it once the unit is instantiated.
    * - CI time
      - ``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make
-       formal`` and ``make mutants``, against the half-hour aim. CI_TIME_TEXT
+       formal`` and ``make mutants``, against the half-hour aim, which it misses. On clones of this tree, run
+       as separate targets rather than as one ``.ci/run``, ``make lint`` took
+       157 s, ``make elab`` 91 s, ``make formal`` 6 s, ``make mutants`` 752 s
+       (21 rows killed, 2 waived) and ``make test`` 1,611 s (1,313 runs
+       passed, 20 runners four at a time, with ``make mutants`` running
+       beside it for its last fifteen minutes), about 44 minutes in all.
        Earlier, on a less loaded machine, lint, elab, test and mutants took 12 minutes 40 seconds with six corners, and
        ``scripts/mutants.py run --ci --jobs 2`` alone 826 s. ``make formal``
-       takes 8 s. ``make test`` starts every runner at once, so its time
-       depends on the memory and cores left. The mutant rows of the port and
+       took 8 s then. ``make test`` runs as many runners at once as the
+       memory allows at about 6 GB each. The mutant rows of the port and
        the registers joined CI, which adds about a dozen top-level builds of
        ``h_small`` and ``d_small`` to ``make mutants``.
    * - ``make coverage``
