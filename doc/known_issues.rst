@@ -88,7 +88,12 @@ Targets missed or not measured
        default H build only (``make synth-bank``). The prefetch units,
        ``sea_maint``, ``sea_devmem`` and ``sea_bias`` at the top have not been
        through ``make synth``, and the top-level figures above are those of the
-       tree without them. A top-level synthesis of the
+       tree without them. ``make synth`` of the tree with them was started
+       twice on a machine shared with many test builds, and both runs were
+       stopped in ABC mapping (the first killed for lack of memory, the
+       second after two hours), so no figure came out. The whole tree with
+       them has been synthesized at ``h_pnr`` (400,800 cells, see
+       ``doc/synthesis.rst``). A top-level synthesis of the
        largest build will stop on the stride unit's 6,080-bit engine table,
        which the flow's memory limit refuses.
    * - ``make pnr``
