@@ -34,7 +34,7 @@ formal:
 	scripts/formal.sh
 
 synth-stride:
-	scripts/synth.sh --unit pf_stride h_large SYNTH_MEMORY_MAX_BITS=8192
+	scripts/synth.sh --unit pf_stride h_large
 
 synth-bank:
 	scripts/synth.sh --unit bank h_default

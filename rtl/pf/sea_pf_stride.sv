@@ -311,23 +311,31 @@ module sea_pf_stride
     end
   end
 
+  // one register per engine, so the table is matched all at once and never taken for a memory
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    engine_t record;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        record <= '0;
+      end else if (!cfg.stride_en) begin
+        record.state <= ENGINE_OFF;
+      end else if (t2_write && (t2_index == ENGINE_W'(e))) begin
+        record <= next;
+      end
+    end
+
+    assign engine[e] = record;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int e = 0; e < ENGINES; e++) begin
-        engine[e] <= '0;
-      end
       write_valid  <= 1'b0;
       write_index  <= '0;
       write_record <= '0;
     end else if (!cfg.stride_en) begin
-      for (int e = 0; e < ENGINES; e++) begin
-        engine[e].state <= ENGINE_OFF;
-      end
       write_valid <= 1'b0;
     end else begin
-      if (t2_write) begin
-        engine[t2_index] <= next;
-      end
       write_valid  <= t2_write;
       write_index  <= t2_index;
       write_record <= next;
