@@ -13,7 +13,7 @@ passed=0
 for corner in "${corners[@]}"; do
   params=$(sea_corner_params "$corner")
 
-  if verilator --lint-only -Wall --top-module sea_top $params rtl/sea_lint.vlt rtl/pf/sea_pf_lint.vlt rtl/devmem/sea_devmem_lint.vlt \
+  if scripts/mem_gate.sh 1 verilator --lint-only -Wall --top-module sea_top $params rtl/sea_lint.vlt rtl/pf/sea_pf_lint.vlt rtl/devmem/sea_devmem_lint.vlt \
       -f rtl/sea_h.f -f rtl/sea_check.f > "$out/verilator_$corner.txt" 2>&1; then
     echo "lint verilator $corner: clean"
     passed=$((passed + 1))
@@ -23,7 +23,7 @@ for corner in "${corners[@]}"; do
     failed=$((failed + 1))
   fi
 
-  if slang --top sea_top $params -f rtl/sea_h.f -f rtl/sea_check.f \
+  if scripts/mem_gate.sh 1 slang --top sea_top $params -f rtl/sea_h.f -f rtl/sea_check.f \
       > "$out/slang_$corner.txt" 2>&1 && ! grep -q "warning:" "$out/slang_$corner.txt"; then
     echo "lint slang $corner: clean"
     passed=$((passed + 1))
