@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab coverage model synth synth-stride synth-bank synth-port pnr mutants formal clean
+.PHONY: all lint test regress elab coverage model synth synth-stride synth-bank synth-port pnr mutants formal clean
 
 all: lint elab test
 
@@ -11,10 +11,14 @@ lint:
 test:
 	scripts/test.sh
 
+# the test list of make test and every further seed and corner entry
+regress:
+	scripts/test.sh --regress
+
 elab:
 	scripts/elab.sh
 
-# reads the data that SEA_COVERAGE=1 make test leaves
+# reads the data that make test or make regress leaves
 coverage:
 	scripts/coverage.sh
 

@@ -23,70 +23,82 @@ dir_link_credits dir_full_bank_fairness"
 directed="$directed dir_write_merge dir_error_log dir_retry dir_upgrade_invalidated"
 directed="$directed dir_hints dir_stride_engine dir_walker_bounds dir_prefetch_store_snoop"
 
-# every corner runs the directed tests on seed 1 and the random suite on several seeds; runs
-# take seconds against minutes of compile, so seeds are cheap
+# make test runs each corner's own list on fixed seeds; make regress (TOP_LIST=regress) adds the
+# further seeds and entries of the corner
 seeds() {
   local test=$1
-  local count=$2
+  local first=$2
+  local last=$3
   local seed
-  for seed in $(seq 1 "$count"); do
+  for seed in $(seq "$first" "$last"); do
     echo "$test:$seed"
   done
 }
 all_directed=$(for t in $directed; do echo "$t:1"; done)
 maint_one="dir_maint_range:1 dir_maint_setway:1 rnd_maint:1 rnd_flush_atomics:1 rnd_ecc:1"
-maint="$maint_one rnd_maint:2 rnd_flush_atomics:2"
 dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip_parking
 dir_victim_hostwr dir_devmem_errors dr03 dr04 dr06 dr12 perf_flip_bound"
 all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
 dmaint="dir_maint_devmem:1 dir_walker_host_bias:1 dir_dev_window_end:1 dir_bias_base:1"
 mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
 dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
+# one port leaves no other port for the fairness case to compete with
+one_port_directed=$(echo "$all_directed" | grep -v dir_full_bank_fairness)
 
+# the acceptance suites (rnd_coherence, rnd_flush_atomics, rnd_bias) keep two seeds in make test
 case "$corner" in
   h_small)
-    # one port leaves no other port for the fairness case to compete with
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 6) $(seeds rnd_stress 2) $(echo "$all_directed" |
-      grep -v dir_full_bank_fairness) $maint $mutant_kills"
-    tests="$tests $(seeds rnd_coherence_pf 2) perf_prefetch:1"
+    tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $one_port_directed $maint_one
+      rnd_flush_atomics:2 $mutant_kills rnd_coherence_pf:1 perf_prefetch:1"
+    more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 6) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2"
     ;;
   h_default)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 8) $(seeds rnd_stress 2) $all_directed perf_hit_rate:1
-      perf_stream_miss:1 $maint"
-    tests="$tests $(seeds rnd_coherence_pf 2) $(seeds perf_prefetch 3)"
+    tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $all_directed perf_hit_rate:1
+      perf_stream_miss:1 $maint_one rnd_flush_atomics:2 rnd_coherence_pf:1 perf_prefetch:1"
+    more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 8) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2
+      $(seeds perf_prefetch 2 3)"
     ;;
   h_large)
-    # one seed of each maintenance suite; they run longest here
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 4) $(seeds rnd_stress 1) $all_directed $maint_one"
-    tests="$tests perf_prefetch:1"
+    tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $all_directed $maint_one perf_prefetch:1"
+    more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 4)"
     ;;
   h_m8)
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $all_directed perf_stream_m8:1 $maint_one"
-    tests="$tests $(seeds rnd_coherence_pf 2) dir_prefetch_yield:1"
+    tests="perf_stream_m8:1 dir_prefetch_yield:1 rnd_coherence:1"
+    more="$(seeds smoke 1 3) $(seeds rnd_coherence 2 3) $all_directed $maint_one
+      $(seeds rnd_coherence_pf 1 2)"
     ;;
   h_b8m8 | h_b8p8m8)
     # with one mshr a bank, every new miss of the bank clears the home's GrantPending, so no
     # stale GrantPending snoop can be set up
-    tests="$(seeds smoke 3) $(seeds rnd_coherence 3) $(echo "$all_directed" |
-      grep -v dir_stale_grant_pending) perf_stream_${corner#h_}:1 $maint_one"
+    tests="perf_stream_${corner#h_}:1 rnd_coherence:1"
+    more="$(seeds smoke 1 3) $(seeds rnd_coherence 2 3) $(echo "$all_directed" |
+      grep -v dir_stale_grant_pending) $maint_one"
     ;;
   d_small | d_default | d_large)
     # the h random suite mixes device memory lines of both biases into its pool here;
     # perf_hit_rate, perf_stream_* and perf_prefetch carry the h build's targets, so they run
     # at the h corners only
-    tests="$(seeds smoke 2) $(seeds rnd_coherence 2) $(seeds rnd_stress 2) $(seeds rnd_coherence_pf 2)
-$(seeds rnd_dmix 3) $(seeds rnd_bias 3) $all_dbuild $dmaint $maint_one"
+    tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 rnd_coherence_pf:1 rnd_dmix:1
+      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $maint_one"
+    more="smoke:2 rnd_stress:2 rnd_coherence_pf:2 $(seeds rnd_dmix 2 3) rnd_bias:3"
     if [ "$corner" = d_small ]; then
-      # one port leaves no other port for the fairness case to compete with; the acceptance
-      # test gets more seeds where runs are short
-      tests="$tests $(echo "$all_directed" | grep -v dir_full_bank_fairness)"
-      tests="$tests rnd_bias:4 rnd_bias:5 rnd_bias:6 rnd_bias:7 rnd_bias:8"
+      # the acceptance test gets more seeds where runs are short
+      tests="$tests $one_port_directed"
+      more="$more $(seeds rnd_bias 4 8)"
     else
       tests="$tests $all_directed"
     fi
     ;;
   *)
     echo "unknown corner $corner" >&2
+    exit 2
+    ;;
+esac
+case "${TOP_LIST:-ci}" in
+  ci) ;;
+  regress) tests="$tests $more" ;;
+  *)
+    echo "unknown list ${TOP_LIST}: ci or regress" >&2
     exit 2
     ;;
 esac
@@ -108,21 +120,16 @@ if [ -f rtl/sea_check.f ] && ! grep -q "sea_check.f" "$filelist"; then
   checkers=(-f rtl/sea_check.f)
 fi
 
-# SEA_COVERAGE=1 builds with line, branch and cover-property counters in a build folder of its own,
-# and each run leaves its data file in coverage/ there for make coverage
-coverage=()
-build_root=build/dv_top
-if [ -n "${SEA_COVERAGE:-}" ]; then
-  coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
-  build_root=build/dv_top_cov
-fi
-build=${TOP_BUILD_ROOT:-$build_root}/$corner
+source scripts/build_env.sh
+build=${TOP_BUILD_ROOT:-build/dv_top}/$corner
 mkdir -p "$build/coverage"
-# the largest corner builds last in a parallel make test, when the other corners have freed cores
-default_jobs=2
-[ "$corner" = h_large ] && default_jobs=4
-[ "$corner" = h_b8p8m8 ] && default_jobs=3
-jobs=${TOP_JOBS:-$default_jobs}
+# runs of one binary at once; make test sets this and the compile jobs from its share of the cores
+jobs=${TOP_JOBS:-2}
+# a compile job of a default or large corner takes up to 3 GB, one of a small corner 1.5 GB
+memory=$((build_jobs * 3))
+case "$corner" in
+  *_small) memory=$(((build_jobs * 3 + 1) / 2)) ;;
+esac
 # 2 starts every variable of the design at a random value, as the verification plan asks
 rand_reset=${TOP_RAND_RESET:-2}
 limit=${TOP_TIMEOUT:-300}
@@ -137,12 +144,13 @@ known_reason() {
 
 # build once
 build_failed=0
+build_started=$SECONDS
 echo "top-$corner: building"
 if [ -n "${TOP_NO_BUILD:-}" ] && [ -x "$build/obj/Vsea_tb_top" ]; then
   :
-elif ! verilator --binary --timing --assert -Wno-fatal \
+elif ! scripts/mem_gate.sh "$memory" verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique \
-    --timescale 1ns/1ps --top-module sea_tb_top --build-jobs 2 \
+    --timescale 1ns/1ps --top-module sea_tb_top --build-jobs "$build_jobs" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
     "${params[@]}" "${coverage[@]}" \
     +incdir+dv/tb +incdir+dv/tb/host +incdir+dv/tb/devmem +incdir+dv/tests \
@@ -175,7 +183,7 @@ if [ "$build_failed" -ne 0 ]; then
   exit
 fi
 warnings=$(grep -c "^%Warning" "$build/build.log" || true)
-echo "top-$corner: built with $warnings warnings (see $build/build.log)"
+echo "top-$corner: built in $((SECONDS - build_started)) s with $warnings warnings (see $build/build.log)"
 
 run_one() {
   local entry=$1
