@@ -9,10 +9,7 @@ bench=dv/unit/bank
 build=build/vbank
 mkdir -p "$build"
 
-# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
-# coverage/ for make coverage
-coverage=()
-[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+source scripts/build_env.sh
 mkdir -p "$build/coverage"
 rm -f "$build"/coverage/*.dat
 
@@ -102,7 +99,7 @@ record() {
 for corner in small default m8; do
   dir=$build/$corner
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+  if ! scripts/mem_gate.sh 2 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
     "${coverage[@]}" --top-module sea_bank_tb ${corners[$corner]} -I"$bench" --Mdir "$dir" -o sea_bank_tb \
     "${sources[@]}" > "$build/build_$corner.log" 2>&1; then
     failed=$((failed + 1))
@@ -138,7 +135,7 @@ done
 
 # the operation arbiter alone, three sequencers into one bank model
 dir=$build/op_arb
-if verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+if scripts/mem_gate.sh 2 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
   "${coverage[@]}" --top-module sea_bank_op_arb_tb --Mdir "$dir" -o sea_bank_op_arb_tb rtl/pkg/sea_pkg.sv \
   rtl/if/sea_bank_op_if.sv rtl/common/sea_rr_arb.sv rtl/bank/sea_bank_op_arb.sv \
   "$bench/sea_bank_op_arb_tb.sv" > "$build/build_op_arb.log" 2>&1; then

@@ -7,10 +7,7 @@ build=$root/build/common
 cd "$root" || exit 1
 mkdir -p "$build"
 
-# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
-# coverage/ for make coverage
-coverage=()
-[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+source scripts/build_env.sh
 mkdir -p "$build/coverage"
 rm -f "$build"/coverage/*.dat
 
@@ -128,7 +125,7 @@ simulate() {
   local top=$2
   shift 2
   local dir=$build/$name
-  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-lint -Wno-style \
+  if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-lint -Wno-style \
     "${coverage[@]}" --Mdir "$dir" --top-module "$top" -o "$top" "$@" > "$build/build_$name.log" 2>&1; then
     fail "build_$name"
     grep -E '%Error' "$build/build_$name.log" | head -5
@@ -161,7 +158,7 @@ simulate ram_macros sea_ram_tb -DSEA_ASAP7_MACROS "$package" "${cells[@]}" "${ma
   dv/unit/common/sea_ram_tb.sv
 
 # every checker rule must fire on a violation of it
-if verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-lint -Wno-style \
+if scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-lint -Wno-style \
   --Mdir "$build/checker" --top-module sea_checker_tb -o sea_checker_tb "${checkers[@]}" \
   dv/unit/common/sea_checker_tb.sv > "$build/build_checker.log" 2>&1; then
   if "$build/checker/sea_checker_tb" +scenario=none > "$build/run_checker_none.log" 2>&1; then

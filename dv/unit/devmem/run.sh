@@ -6,10 +6,7 @@ cd "$(dirname "$0")/../../.."
 out=build/devmem
 mkdir -p "$out"
 
-# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
-# coverage/ for make coverage
-coverage=()
-[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+source scripts/build_env.sh
 mkdir -p "$out/coverage"
 rm -f "$out"/coverage/*.dat
 passed=0
@@ -75,7 +72,7 @@ done
 
 for banks in 4 1 8; do
   dir="$out/banks$banks"
-  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint \
+  if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint \
       -Wno-style --x-assign unique --x-initial unique --timescale 1ns/1ps "${coverage[@]}" \
       --top-module sea_devmem_tb -GBANKS="$banks" \
       -GSEED=$((banks * 11 + 3)) -Idv/unit/devmem --Mdir "$dir" -o tb \

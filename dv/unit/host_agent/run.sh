@@ -6,10 +6,7 @@ cd "$(dirname "$0")/../../.."
 out=build/agent/host_agent
 mkdir -p "$out"
 
-# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
-# coverage/ for make coverage
-coverage=()
-[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+source scripts/build_env.sh
 mkdir -p "$out/coverage"
 rm -f "$out"/coverage/*.dat
 passed=0
@@ -19,7 +16,7 @@ for build in 4:0 1:0 8:0 4:1 1:1 8:1; do
   banks=${build%:*}
   device_mem=${build#*:}
   dir="$out/banks${banks}_dm$device_mem"
-  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-MULTIDRIVEN \
+  if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-MULTIDRIVEN \
       "${coverage[@]}" --top-module tb_host_agent -GBANKS="$banks" -GDEVICE_MEM="$device_mem" \
       -GSEED=$((banks * 7 + device_mem * 3 + 1)) \
       -Idv/unit/host_agent --Mdir "$dir" -o tb \

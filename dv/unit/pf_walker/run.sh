@@ -8,10 +8,7 @@ bench=dv/unit/pf_walker
 build=build/pf_walker
 mkdir -p "$build"
 
-# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
-# coverage/ for make coverage
-coverage=()
-[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+source scripts/build_env.sh
 mkdir -p "$build/coverage"
 rm -f "$build"/coverage/*.dat
 
@@ -93,7 +90,7 @@ fi
 for corner in small default large; do
   dir=$build/$corner
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+  if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
     "${coverage[@]}" \
     --top-module sea_pf_walker_tb ${corners[$corner]} -I"$bench" --Mdir "$dir" -o tb \
     "${rtl[@]}" "${checkers[@]}" "${bench_files[@]}" > "$build/build_$corner.log" 2>&1; then

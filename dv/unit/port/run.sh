@@ -8,10 +8,7 @@ bench=dv/unit/port
 build=build/vport
 mkdir -p "$build"
 
-# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
-# coverage/ for make coverage
-coverage=()
-[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+source scripts/build_env.sh
 mkdir -p "$build/coverage"
 rm -f "$build"/coverage/*.dat
 
@@ -61,7 +58,7 @@ record() {
   fi
 }
 
-if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
   "${coverage[@]}" --Mdir "$build/obj" --top-module sea_port_tb -o sea_port_tb "${sources[@]}" \
   > "$build/build.log" 2>&1; then
   grep -E '%Error' "$build/build.log" | head -10

@@ -7,10 +7,7 @@ build=$root/build/regs
 cd "$root" || exit 1
 mkdir -p "$build"
 
-# SEA_COVERAGE=1 adds line, branch and cover-property counters; each run leaves its data file in
-# coverage/ for make coverage
-coverage=()
-[ -n "${SEA_COVERAGE:-}" ] && coverage=(--coverage-line --coverage-user dv/coverage/sea_coverage.vlt)
+source scripts/build_env.sh
 mkdir -p "$build/coverage"
 rm -f "$build"/coverage/*.dat
 

@@ -13,7 +13,7 @@ regs_tb() {
   local expected=$3
   shift 3
   local dir=$build/$name
-  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+  if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
     +incdir+dv/tb +incdir+dv/unit/regs +incdir+dv/unit/maint --Mdir "$dir" "${coverage[@]}" \
     --top-module sea_regs_tb -o sea_regs_tb "$@" "${regs_tb_sources[@]}" \
     > "$build/build_$name.log" 2>&1; then

@@ -3,10 +3,11 @@
 set -uo pipefail
 cd "$(dirname "$0")/../../../.."
 export SEA_ROOT=$PWD
+source scripts/build_env.sh
 out=build/vdevmem
 mkdir -p "$out"
 
-verilator --binary --timing -j 2 --build-jobs 2 -Wno-fatal -Wno-WIDTH -Wno-VARHIDDEN \
+scripts/mem_gate.sh 1 verilator --binary --timing -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-WIDTH -Wno-VARHIDDEN \
   -Wno-DECLFILENAME -f dv/tb/devmem/selftest/sea_devmem_selftest.f \
   --top-module sea_devmem_selftest -Mdir "$out/obj" -o selftest > "$out/build.log" 2>&1
 if [ ! -x "$out/obj/selftest" ]; then

@@ -3,10 +3,11 @@
 set -uo pipefail
 cd "$(dirname "$0")/../../../.."
 export SEA_ROOT=$PWD
+source scripts/build_env.sh
 out=build/vhost
 mkdir -p "$out"
 
-verilator --binary --timing -j 2 --build-jobs 2 -Wno-fatal -Wno-WIDTH -Wno-VARHIDDEN \
+scripts/mem_gate.sh 1 verilator --binary --timing -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-WIDTH -Wno-VARHIDDEN \
   -Wno-DECLFILENAME -f dv/tb/host/selftest/sea_host_selftest.f --top-module sea_host_selftest \
   -Mdir "$out/obj_selftest" -o selftest > "$out/selftest_build.log" 2>&1
 if [ ! -x "$out/obj_selftest/selftest" ]; then
