@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# merge the coverage data that SEA_COVERAGE=1 make test left, and report rtl/ lines, branches and
-# cover points; fails without data, on an unreadable file, below 90% or on a missed cover point
+# merge the coverage data that make test left, and report rtl/ lines and branches per unit and every
+# cover point; fails without data, on an unreadable file, below 90% in any unit or on a missed point
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
@@ -13,7 +13,7 @@ folders=(build/vbank/coverage build/common/coverage build/devmem/coverage
   build/agent/host_agent/coverage build/maint/coverage build/pf_stride/coverage
   build/pf_walker/coverage build/vport/coverage build/regs/coverage)
 for corner in h_small h_default h_large h_m8 h_b8m8 h_b8p8m8 d_small d_default d_large; do
-  folders+=("build/dv_top_cov/$corner/coverage")
+  folders+=("build/dv_top/$corner/coverage")
 done
 
 files=()
@@ -22,7 +22,7 @@ for folder in "${folders[@]}"; do
   mapfile -t found < <(find "$folder" -name '*.dat' 2> /dev/null | sort)
   echo "data: $folder, ${#found[@]} files"
   if [ "${#found[@]}" -eq 0 ]; then
-    echo "FAIL no coverage data in $folder (run SEA_COVERAGE=1 make test first)"
+    echo "FAIL no coverage data in $folder (run make test first)"
     missing=$((missing + 1))
   fi
   files+=("${found[@]}")
@@ -63,12 +63,30 @@ fi
 grep '^coverage_off' "$exclusions" | sed 's/^/excluded: /'
 
 mapfile -t design < <(find rtl -name '*.sv' ! -path 'rtl/check/*' | sort)
-python3 - "$out/merged.dat" "$PWD" "${design[@]}" << 'EOF' | tee "$out/report.txt"
+mapfile -t cover_files < <(find rtl/check -name 'sea_*_cover.sv' | sort)
+python3 - "$out/merged.dat" "$PWD" "${#cover_files[@]}" "${cover_files[@]}" "${design[@]}" \
+  << 'EOF' | tee "$out/report.txt"
 import collections
 import re
 import sys
 
+sys.path.insert(0, "scripts")
+from mutants import UNIT_FILES
+
 path, root = sys.argv[1], sys.argv[2] + "/"
+count_of_cover_files = int(sys.argv[3])
+cover_files = sys.argv[4:4 + count_of_cover_files]
+design = sys.argv[4 + count_of_cover_files:]
+
+# units as scripts/mutants.py draws them: the folders of rtl/, with the stride and walker files of
+# rtl/pf and the maintenance sequencer of rtl/regs apart
+unit_of_file = {name: unit for unit, names in UNIT_FILES.items() for name in names}
+
+
+def unit_of(name):
+    return unit_of_file.get(name, name.split("/")[1])
+
+
 points = collections.defaultdict(int)
 covers = collections.defaultdict(int)
 bad = 0
@@ -86,7 +104,7 @@ with open(path) as data:
         count = int(match.group(2))
         if fields["t"] == "user":
             label = fields["h"].rsplit(".", 1)[-1]
-            covers[(name, label)] += count
+            covers[label] += count
         elif name.startswith("rtl/") and not name.startswith("rtl/check/"):
             spans = fields.get("S", fields["l"])
             points[(name, int(fields["l"]), fields["n"], fields["t"], fields["o"], spans)] += count
@@ -96,7 +114,7 @@ with open(path) as data:
 lines = collections.defaultdict(int)
 units = collections.defaultdict(lambda: [0, 0, 0, 0])
 for (name, _, _, kind, comment, spans), count in points.items():
-    unit = name.split("/")[1]
+    unit = unit_of(name)
     for span in spans.split(","):
         first, _, last = span.partition("-")
         for line in range(int(first), int(last or first) + 1):
@@ -110,34 +128,65 @@ for (unit, _, _), count in lines.items():
 
 
 def share(hit, total):
-    return 100.0 * hit / total if total else 0.0
+    return 100.0 * hit / total if total else 100.0
 
 
-print(f"{'unit':12} {'lines':>16} {'branches':>16}")
+failed = bad
+low = []
+print(f"{'unit':12} {'lines':>22} {'branches':>22}")
 total = [0, 0, 0, 0]
 for unit in sorted(units):
     line_total, line_hit, branch_total, branch_hit = units[unit]
     total = [a + b for a, b in zip(total, units[unit])]
-    print(f"{unit:12} {line_hit:6}/{line_total:<6} {share(line_hit, line_total):5.1f}% "
-          f"{branch_hit:6}/{branch_total:<6} {share(branch_hit, branch_total):5.1f}%")
+    line_share = share(line_hit, line_total)
+    branch_share = share(branch_hit, branch_total)
+    verdict = ""
+    if line_share < 90.0 or branch_share < 90.0:
+        verdict = " below 90%"
+        low.append(unit)
+    print(f"{unit:12} {line_hit:6} of {line_total:<6} {line_share:5.1f}% "
+          f"{branch_hit:6} of {branch_total:<6} {branch_share:5.1f}%{verdict}")
 line_share = share(total[1], total[0])
 branch_share = share(total[3], total[2])
-print(f"{'total':12} {total[1]:6}/{total[0]:<6} {line_share:5.1f}% "
-      f"{total[3]:6}/{total[2]:<6} {branch_share:5.1f}%")
+print(f"{'total':12} {total[1]:6} of {total[0]:<6} {line_share:5.1f}% "
+      f"{total[3]:6} of {total[2]:<6} {branch_share:5.1f}%")
+failed += len(low) + (line_share < 90.0) + (branch_share < 90.0) + (not points)
+if not points:
+    print("FAIL no rtl/ line or branch point in the data")
 
 # continuous assignments carry no point, so such a file shows here as well as one no run compiled
-for name in sorted(set(sys.argv[3:]) - {key[0] for key in points}):
+for name in sorted(set(design) - {key[0] for key in points}):
     print(f"no points: {name}")
 
-missed = 0
-for (name, label), count in sorted(covers.items()):
-    print(f"cover {'hit ' if count else 'MISS'} {label} ({name}, {count})")
-    missed += count == 0
-failed = bad + missed + (line_share < 90.0) + (branch_share < 90.0) + (not covers)
-if not covers:
-    print("FAIL no cover point in the data")
-print(f"coverage: lines {line_share:.1f}%, branches {branch_share:.1f}% (target 90%), "
-      f"{len(covers) - missed} of {len(covers)} cover points hit, "
-      f"{'FAILED' if failed else 'passed'}")
+# every cover property of the cover modules, hit or not, and any other user point in the data
+written = {}
+for name in cover_files:
+    with open(name) as handle:
+        text = re.sub(r"//[^\n]*", "", handle.read())
+    for label in re.findall(r"\b(\w+)\s*:\s*cover\s+property\b", text):
+        written[label] = name
+missed = []
+for label in sorted(set(written) | set(covers)):
+    count = covers.get(label)
+    where = written.get(label, "not in rtl/check")
+    if count is None:
+        print(f"cover MISS {label} ({where}, no data)")
+        missed.append(label)
+    else:
+        print(f"cover {'hit ' if count else 'MISS'} {label} ({where}, {count})")
+        if not count:
+            missed.append(label)
+if not written:
+    print("FAIL no cover property found in rtl/check")
+    failed += 1
+failed += len(missed)
+print(f"coverage: lines {line_share:.1f}%, branches {branch_share:.1f}% (target 90% in every unit), "
+      f"{len(set(written) | set(covers)) - len(missed)} of {len(set(written) | set(covers))} "
+      f"cover points hit")
+if low:
+    print("coverage: units below 90%: " + " ".join(low))
+if missed:
+    print("coverage: missed points: " + " ".join(missed))
+print(f"coverage: {'FAILED' if failed else 'passed'}")
 sys.exit(1 if failed else 0)
 EOF

@@ -16,8 +16,8 @@ for corner in "${corners[@]}"; do
   log="$out/yosys_$corner.txt"
   script="read_slang --top sea_top $params -f rtl/sea_h.f; hierarchy -check -top sea_top; proc;"
   script+=" opt_clean; check -assert; select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr"
-  # yosys holds the whole flattened design
-  memory=3
+  # yosys takes up to 1.4 GB at a default corner
+  memory=2
   [ "${corner#*_}" = small ] && memory=1
   if scripts/mem_gate.sh "$memory" yosys -q -l "$log" -p "$script" > /dev/null 2>&1; then
     echo "elab $corner: clean"
