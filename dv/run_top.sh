@@ -132,7 +132,8 @@ case "$corner" in
 esac
 # 2 starts every variable of the design at a random value, as the verification plan asks
 rand_reset=${TOP_RAND_RESET:-2}
-limit=${TOP_TIMEOUT:-300}
+# wall-clock guard against a hang; a test of a large corner on a loaded machine takes minutes
+limit=${TOP_TIMEOUT:-900}
 opt=${TOP_OPT:--O1}
 
 # known failures: "<test or test:seed> <corner or *> <reason>"

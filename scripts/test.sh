@@ -42,7 +42,7 @@ export TOP_JOBS=${TOP_JOBS:-$share}
 # the largest corners run their long tests on twice the share, because they finish last
 large_jobs=$((TOP_JOBS * 2))
 [ "$large_jobs" -le "$cores" ] || large_jobs=$cores
-echo "test: ${#runners[@]} runners of the $list list, $slots at a time, $share jobs each"
+echo "test: ${#runners[@]} runners of the $list list, $slots at a time, $SEA_BUILD_JOBS compile jobs and $TOP_JOBS runs each"
 
 started=$SECONDS
 logs=()
