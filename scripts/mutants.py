@@ -36,6 +36,7 @@ UNIT_FILES = {
 SEED = "seaside-acc mutants"
 MAX_WAIVERS = 2
 COPIED = ["rtl", "dv", "scripts", "syn", "sw"]
+TEST_LOGS = "build/test"
 
 UNIT_TESTS = {
     "common": "dv/unit/common/run.sh",
@@ -640,7 +641,7 @@ def run_mutant(row, timeout, full):
     if kills:
         kills = list(dict.fromkeys(kills))
         more = ", ..." if len(kills) > 3 else ""
-        return row, "killed", "by %s%s%s" % (", ".join(kills[:3]), more, moved)
+        return row, "killed", "by %s%s in %d s%s" % (", ".join(kills[:3]), more, seconds, moved)
     if code == 0:
         return row, "survived", "test passed in %d s%s" % (seconds, moved)
     if builds:
@@ -656,6 +657,33 @@ def run_baseline(command, timeout):
     make_copy(work)
     code, timed_out, output = execute(command, work, work + ".log", timeout)
     return command, (code == 0 and not timed_out), work + ".log"
+
+
+def newest_source():
+    newest = 0.0
+    for folder in COPIED:
+        for base, _, names in os.walk(folder):
+            for name in names:
+                newest = max(newest, os.path.getmtime(os.path.join(base, name)))
+    return newest
+
+
+def passed_in_tests(command, newest):
+    # the log make test left for the command's runner, when it is newer than every source file
+    words = shlex.split(command)
+    runner = words[:2] if words[0] == "dv/run_top.sh" else words[:1]
+    log = os.path.join(TEST_LOGS, " ".join(runner).replace(" ", "_").replace("/", "_") + ".txt")
+    if not os.path.exists(log) or os.path.getmtime(log) < newest:
+        return None
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if words[0] != "dv/run_top.sh":
+        return log if re.search(r"^exit: 0$", text, re.MULTILINE) else None
+    for entry in words[2:]:
+        name = entry if ":" in entry else entry + ":1"
+        if not re.search(r"^PASS %s( |$)" % re.escape(name), text, re.MULTILINE):
+            return None
+    return log
 
 
 def selected_rows(args, rows):
@@ -697,6 +725,13 @@ def run(args):
     os.makedirs(WORK, exist_ok=True)
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
     commands = sorted({row["test"] for row in selected}) if args.baseline else []
+    # a test that passed in make test on this tree needs no run of its own without the mutant
+    newest = newest_source()
+    for command in list(commands):
+        log = passed_in_tests(command, newest)
+        if log:
+            print("baseline passed in make test: %s (%s)" % (command, log))
+            commands.remove(command)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         baseline_jobs = [pool.submit(run_baseline, command, args.timeout) for command in commands]
         mutant_jobs = [pool.submit(run_mutant, row, args.timeout, args.full) for row in selected]
@@ -733,6 +768,9 @@ def run(args):
 
 def main():
     os.chdir(ROOT)
+    # the copies build with the compiler cache and under the memory gate of the tree
+    os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    os.environ.setdefault("SEA_GATE_DIR", os.path.join(ROOT, "build", "gate"))
     parser = argparse.ArgumentParser(description="one-line RTL mutants of dv/mutants/mutants.tsv")
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw", help="add rows to the table")
