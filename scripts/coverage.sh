@@ -103,7 +103,8 @@ with open(path) as data:
         name = fields["f"].removeprefix(root).removeprefix("./")
         count = int(match.group(2))
         if fields["t"] == "user":
-            label = fields["h"].rsplit(".", 1)[-1]
+            # a point inside a generate block carries the block in its name
+            label = re.split(r"\.|__DOT__", fields["h"])[-1]
             covers[label] += count
         elif name.startswith("rtl/") and not name.startswith("rtl/check/"):
             spans = fields.get("S", fields["l"])
