@@ -130,38 +130,48 @@ Targets missed or not measured
        for the unit, so a top-level ``scripts/synth.sh h_large`` would stop on
        it once the unit is instantiated.
    * - CI time
-     - ``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make
-       formal`` and ``make mutants``, against the half-hour aim, which it misses. On clones of this tree, run
-       as separate targets rather than as one ``.ci/run``, ``make lint`` took
-       157 s, ``make elab`` 91 s, ``make formal`` 6 s, ``make mutants`` 752 s
-       (21 rows killed, 2 waived) and ``make test`` 1,611 s (1,313 runs
-       passed, 20 runners four at a time, with ``make mutants`` running
-       beside it for its last fifteen minutes), about 44 minutes in all.
-       Earlier, on a less loaded machine, lint, elab, test and mutants took 12 minutes 40 seconds with six corners, and
-       ``scripts/mutants.py run --ci --jobs 2`` alone 826 s. ``make formal``
-       took 8 s then. ``make test`` runs as many runners at once as the
-       memory allows at about 6 GB each. The mutant rows of the port and
-       the registers joined CI, which adds about a dozen top-level builds of
-       ``h_small`` and ``d_small`` to ``make mutants``.
+     - ``.ci/run`` has not been run as a whole on this tree, so its time
+       against the 25-minute aim on this machine (eight cores, 24 GB) and the
+       two-hour bound on two cores is not measured. Its targets were timed
+       apart on this machine while other builds held its load average between
+       20 and 42, so every figure here is pessimistic. ``make lint`` took
+       749 s (250 CPU seconds), ``make elab`` 195 s (168 CPU seconds) and
+       ``make formal`` 24 s with an empty home folder. ``make test`` was run
+       once, and not to its end. ``scripts/test.sh`` with ``TEST_SLOTS=2``
+       started ``h_large`` and ``d_large`` (two make jobs, four runs at once),
+       and the other runners were then started with the same commands and
+       settings as the machine allowed. ``h_large`` built in 1,907 s (1,395
+       CPU seconds) and ran its 48 tests in 3,849 s in all, of which 38
+       passed and 10 ran past the 300 s wall-clock limit then in force.
+       ``d_large`` built in 2,140 s (1,502 CPU seconds) and took 4,956 s in
+       all, with 45 of 66 passed and 21 past the limit. Every failure of both
+       was such a time-out, which is why ``dv/run_top.sh`` now allows 900 s.
+       ``h_default`` and ``d_default`` had not finished building after 43
+       minutes and were stopped, and ``h_m8``, ``h_b8m8`` and ``h_b8p8m8``
+       were not run. ``h_small`` (55 passed, the known failure
+       dir_fill_store_stream) took 1,491 s, ``d_small`` (65 passed) 1,529 s,
+       and the unit testbenches and self-tests all passed (bank 2,692 s, the
+       others 44 s to 1,178 s). The ten ``h_large`` tests that had timed out
+       all passed when run again on the same binary with a 1,500 s limit.
+       ``make mutants`` was not run with the new runner. The two largest builds alone take about 48 CPU minutes, so on
+       two cores the builds of ``make test`` take well over an hour, and
+       whether ``.ci/run`` stays inside two hours there is not shown.
    * - ``make coverage``
-     - Written, and not in CI. ``SEA_COVERAGE=1 make test`` builds all nine
-       top-level corners with coverage counters at once, and on this machine
-       (eight cores, 23 GB) their compilers filled the memory, so that no
-       corner had been built after 77 minutes and the run was stopped. The
-       runner has no limit on how many corners build together with coverage,
-       which is what is missing. Over the runners that finished in an earlier
-       partial run (every ``h_small`` test, and the register, host agent and
-       port testbenches) the report gives 98.5% of lines and 96.0% of
-       branches, and 101 of 120 cover points hit (``doc/verification.rst``,
-       section Coverage). The D build, the device memory unit and the other
-       corners and unit testbenches are not in that figure. Of the missed
-       points, twelve need a D build, and ``c_mesi_s_to_m``,
-       ``c_dbe_clean_victim``, ``c_err_decode``,
-       ``c_engine_confidence_lowered``, ``c_walk_frontier_overflow``,
-       ``c_walker_probe_poisoned`` and ``c_reset_during_link_reset`` were
-       missed at ``h_small``. ``make coverage`` fails on any missed point and
-       has no list of known misses, and it fails too if a runner leaves no
-       data.
+     - Not in CI, because it has not passed on this tree: the data of
+       ``h_default``, ``d_default``, ``h_m8``, ``h_b8m8`` and ``h_b8p8m8`` is
+       missing (see CI time), and 19 ``d_large`` runs that timed out left no
+       data. Over the data there is (``scripts/coverage.sh`` with the missing
+       folders let through) every unit is above 90%: bank 99.1% of lines and
+       98.8% of branches, common 100% and 100%, devmem 100% and 98.7%, host
+       100% and 100%, maint 99.1% and 97.6%, pf_stride 100% and 94.8%,
+       pf_walker 100% and 98.8%, port 100% and 100%, regs 100% and 98.5%, top
+       and xbar 100% and 100%, in all 99.6% and 98.8%. Of the 128 cover
+       points 121 were hit. The missed points are c_dbe_clean_victim,
+       c_engine_confidence_lowered, c_flip_host_page_held_by_sw_flip,
+       c_flip_table_read_error, c_probe_miss_device_memory,
+       c_reset_during_link_reset and c_walker_probe_poisoned. The planned
+       points that are not yet written as cover properties (the verification
+       plan, section Cover points) are not checked.
    * - ``make formal``
      - Runs six unbounded SymbiYosys proofs of the credit counter, the FIFO and
        the round-robin arbiter with their bound checkers, and all six pass (8 s

@@ -99,64 +99,81 @@ random test runs on fixed seeds, from a random initial state
 Builds and corners
 ------------------
 
-``dv/run_top.sh`` builds one corner of the H build once and runs its tests on
-that binary. The seed also sets the random initial state of the design. The D
-corners open an eight-page device window and place the bias table in device
-memory before their traffic starts. Further seeds run on the
-same binary when named, for example
+``dv/run_top.sh`` builds one corner once and runs its tests on that binary.
+The seed also sets the random initial state of the design. The D corners open
+an eight-page device window and place the bias table in device memory before
+their traffic starts. ``make test`` runs each corner's own list, which CI runs,
+and ``make regress`` runs that list and the further seeds and entries in the
+last column. Other seeds run on the same binary when named, for example
 ``dv/run_top.sh h_b8p8m8 $(seq -f rnd_coherence:%g 1 10)``.
+
+In ``make test`` every test runs on seed 1, and the acceptance suites run on
+seeds 1 and 2 as the table shows. dir_full_bank_fairness does not run at
+``h_small`` and ``d_small``, which have one port. The directed tests written
+for mutants of the port and the bank (dir_snoop_poison, dir_tag_syndrome,
+dir_atomic_decerr_stall, dir_upgrade_no_mshr, dir_fill_store_stream,
+dir_store_stream_reuse, dir_snoop_answer_hold) run at ``h_small`` only.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 30 52
+   :widths: 14 18 38 30
 
    * - Corner
      - Build
-     - Tests
+     - ``make test``
+     - ``make regress`` adds
    * - ``h_default``
      - default
-     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       8, rnd_stress on seeds 1 and 2, rnd_coherence_pf on seeds 1 and 2,
-       perf_hit_rate, perf_stream_miss and perf_prefetch, rnd_maint and
-       rnd_flush_atomics on seeds 1 and 2, rnd_ecc
+     - every directed test, smoke, rnd_stress, rnd_coherence_pf, perf_hit_rate,
+       perf_stream_miss, perf_prefetch, rnd_maint and rnd_ecc, rnd_coherence
+       and rnd_flush_atomics on seeds 1 and 2
+     - smoke on seeds 2 and 3, rnd_coherence on seeds 3 to 8, rnd_stress,
+       rnd_maint and rnd_coherence_pf on seed 2, perf_prefetch on seeds 2 and
+       3
    * - ``h_small``
      - smallest
-     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       6, rnd_stress on seeds 1 and 2, rnd_coherence_pf on seeds 1 and 2,
-       perf_prefetch (figures only), rnd_maint and rnd_flush_atomics on seeds
-       1 and 2, rnd_ecc
+     - every directed test, smoke, rnd_stress, rnd_coherence_pf, perf_prefetch
+       (figures only), rnd_maint and rnd_ecc, rnd_coherence and
+       rnd_flush_atomics on seeds 1 and 2
+     - smoke on seeds 2 and 3, rnd_coherence on seeds 3 to 6, rnd_stress,
+       rnd_maint and rnd_coherence_pf on seed 2
    * - ``h_large``
      - largest
-     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1 to
-       4, rnd_stress on seed 1, perf_prefetch (figures only), rnd_maint,
-       rnd_flush_atomics and rnd_ecc
+     - every directed test, smoke, rnd_stress, perf_prefetch (figures only),
+       rnd_maint, rnd_flush_atomics and rnd_ecc, rnd_coherence on seeds 1 and
+       2
+     - smoke on seeds 2 and 3, rnd_coherence on seeds 3 and 4
    * - ``h_m8``
      - default with 8 MSHRs
-     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 1
-       to 3, rnd_coherence_pf on seeds 1 and 2, perf_stream_m8,
-       dir_prefetch_yield, rnd_maint, rnd_flush_atomics and rnd_ecc
+     - perf_stream_m8, dir_prefetch_yield, rnd_coherence
+     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 2
+       and 3, rnd_coherence_pf on seeds 1 and 2, rnd_maint, rnd_flush_atomics
+       and rnd_ecc
    * - ``h_b8m8``
      - default with 8 banks and 8 MSHRs
+     - perf_stream_b8m8, rnd_coherence
      - every directed test but dir_stale_grant_pending, smoke on seeds 1 to
-       3, rnd_coherence on seeds 1 to 3, perf_stream_b8m8, rnd_maint,
-       rnd_flush_atomics and rnd_ecc. With one MSHR a bank,
-       every new miss of the bank clears GrantPending at the home, so no stale
-       GrantPending snoop can be set up.
+       3, rnd_coherence on seeds 2 and 3, rnd_maint, rnd_flush_atomics and
+       rnd_ecc. With one MSHR a bank, every new miss of the bank clears
+       GrantPending at the home, so no stale GrantPending snoop can be set up.
    * - ``h_b8p8m8``
      - default with 8 banks, 8 ports and 8 MSHRs
-     - as ``h_b8m8``, with perf_stream_b8p8m8
+     - perf_stream_b8p8m8, rnd_coherence
+     - as ``h_b8m8``
    * - ``d_small``, ``d_default``, ``d_large``
      - smallest, default and largest, ``DEVICE_MEM=1``
-     - every D test and every directed test on seed 1 (dir_full_bank_fairness
-       not at ``d_small``, which has one port), smoke, rnd_coherence,
-       rnd_stress and rnd_coherence_pf on seeds 1 and 2, rnd_dmix and
-       rnd_bias on seeds 1 to 3, rnd_maint, rnd_flush_atomics and rnd_ecc.
-       The random suite runs with device memory lines in its pool.
-       perf_hit_rate, the perf_stream tests and perf_prefetch carry the H
-       build's targets and run at the H corners only
+     - every D test and every directed test, smoke, rnd_stress,
+       rnd_coherence_pf, rnd_dmix, rnd_maint, rnd_flush_atomics and rnd_ecc,
+       rnd_coherence and rnd_bias on seeds 1 and 2. The random suite runs with
+       device memory lines in its pool. perf_hit_rate, the perf_stream tests
+       and perf_prefetch carry the H build's targets and run at the H corners
+       only.
+     - smoke, rnd_stress and rnd_coherence_pf on seed 2, rnd_dmix on seeds 2
+       and 3, rnd_bias on seed 3 (seeds 3 to 8 at ``d_small``)
    * - layout (64 KiB, 2 banks)
      - layout
      - one top-level test on the synthesized netlist
+     -
 
 Tests
 -----
@@ -1021,15 +1038,17 @@ the bank, the snoop hold rule and bound, and the host agent's link reset rule.
 Coverage
 --------
 
-Coverage is collected by the test runs themselves. With ``SEA_COVERAGE=1``,
-``make test`` builds every top-level corner and unit testbench with
-Verilator's ``--coverage-line`` and ``--coverage-user``, and each run writes
-its own data file into ``coverage/`` of its build folder. The top-level
-corners build into ``build/dv_top_cov`` for this, apart from the plain builds.
-``make coverage`` merges these files with ``verilator_coverage``, writes
-annotated sources to ``build/coverage/annotated`` and reports per unit (folder
-of ``rtl/``) and in total. CI runs ``SEA_COVERAGE=1 make test`` and then
-``make coverage``.
+Coverage is collected by the test runs themselves. Every build of ``make
+test`` and ``make regress``, top-level corner and unit testbench alike, carries
+Verilator's ``--coverage-line`` and ``--coverage-user`` counters, and each run
+writes its own data file into ``coverage/`` of its build folder. ``make
+coverage`` builds nothing. It merges the data files of the last ``make test``
+or ``make regress`` with ``verilator_coverage``, writes annotated sources to
+``build/coverage/annotated`` and reports lines and branches per unit and in
+total, and every cover point. The units are the folders of ``rtl/``, with the
+stride files and the walker files of ``rtl/pf`` (``pf_stride``,
+``pf_walker``) and the maintenance sequencer of ``rtl/regs`` (``maint``) taken
+apart as ``scripts/mutants.py`` draws them.
 
 A line is a source line within the statements of a Verilator line or branch
 point, the lines that ``verilator_coverage --annotate`` marks, and it is
@@ -1043,34 +1062,36 @@ part of the RTL figure. They and every other exclusion are listed, each with
 its reason, in ``dv/coverage/sea_coverage.vlt``, which the instrumented builds
 read. Their cover properties are still counted.
 
-``make coverage`` fails when a data folder of a runner is empty, when a data
-file cannot be read or a line of the merged data is not understood, when an
-exclusion has no reason, when the lines or the branches are below 90%, or when
-a cover point is missed. A run that stops on an error or a time-out writes no
-data, and the report names each such top-level run.
+The cover points are every ``cover property`` of the cover modules in
+``rtl/check``, read from their source, so a point that no build compiled or
+no run reached shows as missed. ``make coverage`` fails when a data folder of
+a runner is empty, when a data file cannot be read or a line of the merged
+data is not understood, when an exclusion has no reason, when the lines or the
+branches of any unit or of the whole are below 90%, or when a cover point is
+missed. A run that stops on an error or a time-out writes no data, and the
+report names each such top-level run. The planned points of the second table
+of the section Cover points are not yet written, so ``make coverage`` does not
+check them.
 
-Measured side by side on the loaded machine, the build of ``h_small`` and nine
-of its tests took 11% more CPU time instrumented than plain (152 s against
-138 s), and ``rnd_stress`` seed 1 alone ran 9% longer (7.0 s against 6.5 s).
-The port unit testbench, build and 18 tests, took 112 s of CPU time
-instrumented against 61 s plain, measured one after the other.
+The counters cost little against the builds they ride on. At ``h_small``
+(``-O1``, two make jobs, an empty compiler cache, on the loaded machine) the
+build took 346 CPU seconds with them against 316 without (9% more), and eight
+of its tests (smoke, rnd_coherence, rnd_stress, rnd_maint, dir_snoop_burst,
+perf_prefetch, rnd_coherence_pf and dir_ecc_inject, seed 1, one at a time)
+ran 30 s against 20 s. At that corner a test runs for seconds and the build for
+minutes there, so one instrumented build for ``make test`` and ``make
+coverage`` costs far less than a second build.
 
 Results
 ~~~~~~~
 
-``SEA_COVERAGE=1 make test`` has not been run to the end, because the
-machine was too loaded (see the CI time entry of the known issues), so ``make
-coverage`` itself, which needs every runner's data, has not produced a figure.
-The figures below come from the merge and report of ``scripts/coverage.sh``
-run over the data of the runners that finished: every ``h_small`` test of
-``dv/run_top.sh`` (62 runs), the register testbench (three builds), the host
-agent testbench (six builds) and the port testbench (18 runs). The bank,
-common-cell, stride, walker, maintenance and device memory testbenches and
-the other eight corners are not included, and no D build ran, so the device
-memory unit (``rtl/devmem``) and the D-build paths of the other units have
-no figure. The ``h_small`` binary predates the Upgrade handling of the
-line-state points and the two walker bias points, so ``c_mesi_s_to_m`` below
-is counted without it and those two points were not in the data.
+``make coverage`` has not passed on this tree, because ``make test`` has not
+been run to its end (see the CI time and ``make coverage`` entries of the
+known issues). The figures below are its report over the data of the runners
+that finished, with the empty folders of ``h_default``, ``d_default``,
+``h_m8``, ``h_b8m8`` and ``h_b8p8m8`` let through: every unit testbench,
+``h_small``, ``d_small``, ``h_large`` (its ten timed-out tests run again) and
+``d_large`` less its 19 timed-out runs.
 
 .. list-table:: Line and branch coverage of a partial run (``scripts/coverage.sh`` report)
    :header-rows: 1
@@ -1080,45 +1101,47 @@ is counted without it and those two points were not in the data.
      - Lines
      - Branches
    * - bank
-     - 1,933 of 1,980 (97.6%)
-     - 872 of 923 (94.5%)
+     - 2,072 of 2,091 (99.1%)
+     - 964 of 976 (98.8%)
    * - common
-     - 58 of 60 (96.7%)
-     - 38 of 39 (97.4%)
+     - 66 of 66 (100%)
+     - 43 of 43 (100%)
+   * - devmem
+     - 627 of 627 (100%)
+     - 314 of 318 (98.7%)
    * - host
      - 227 of 227 (100%)
      - 103 of 103 (100%)
-   * - pf
-     - 602 of 613 (98.2%)
-     - 197 of 212 (92.9%)
+   * - maint
+     - 110 of 111 (99.1%)
+     - 40 of 41 (97.6%)
+   * - pf_stride
+     - 373 of 373 (100%)
+     - 127 of 134 (94.8%)
+   * - pf_walker
+     - 241 of 241 (100%)
+     - 79 of 80 (98.8%)
    * - port
      - 634 of 634 (100%)
-     - 324 of 326 (99.4%)
+     - 332 of 332 (100%)
    * - regs
-     - 485 of 486 (99.8%)
-     - 173 of 176 (98.3%)
+     - 378 of 378 (100%)
+     - 135 of 137 (98.5%)
    * - top
-     - 1 of 1 (100%)
-     - 2 of 2 (100%)
+     - 12 of 12 (100%)
+     - 8 of 8 (100%)
    * - xbar
      - 47 of 47 (100%)
      - 11 of 11 (100%)
-   * - devmem
-     - not run
-     - not run
    * - total
-     - 3,987 of 4,048 (98.5%)
-     - 1,720 of 1,792 (96.0%)
+     - 4,787 of 4,807 (99.6%)
+     - 2,156 of 2,183 (98.8%)
 
-In that data 101 of the 120 cover points were hit. The 19 missed are the D-build
-link messages and flips (``c_host_rd``, ``c_host_wr``, ``c_host_rd_data``,
-``c_host_wr_ack``, ``c_data_host_read``, ``c_req_bias_acquire``,
-``c_rsp_bias_grant``, ``c_bias_grant_ack``, ``c_flip_meets_sent_miss``,
-``c_flip_holds_unsent_miss``, ``c_err_bias_table``,
-``c_probe_miss_device_memory``), which no D build was there to hit, and
-``c_mesi_s_to_m``, ``c_dbe_clean_victim``, ``c_err_decode``,
-``c_engine_confidence_lowered``, ``c_walk_frontier_overflow``,
-``c_walker_probe_poisoned`` and ``c_reset_during_link_reset`` at ``h_small``.
+In that data 121 of the 128 cover points were hit. The seven missed are
+``c_dbe_clean_victim``, ``c_engine_confidence_lowered``,
+``c_flip_host_page_held_by_sw_flip``, ``c_flip_table_read_error``,
+``c_probe_miss_device_memory``, ``c_reset_during_link_reset`` and
+``c_walker_probe_poisoned``. The merge and report took 25 s.
 
 Mutants
 -------
@@ -1171,3 +1194,122 @@ the device holds M and a withheld DATA credit.
      - perf_prefetch
    * - error log check expects no overflow
      - dir_error_log
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages it uses (``apt-get update`` first, then make,
+g++, python3, ccache and the tools of the machine image it checks for), runs
+``make test`` with ``make lint``, ``make elab`` and ``make formal`` beside it,
+then ``make mutants``, and prints the time of each target. Every target runs,
+so one run reports all failures, and any failure fails the run. It needs no
+home folder of its own.
+
+Parallelism comes from the machine. ``make test`` runs ``nproc / 2`` runners
+at once (``TEST_SLOTS`` overrides), the longest first: the largest corners,
+the default corners, the bank testbench, the small corners, the corners with
+8 MSHRs, then the other unit testbenches and the self-tests. Each runner
+takes its share of the cores, at least two, as its make jobs and as the tests
+of its binary it runs at once. The largest corners run twice as many tests at
+once, because they finish last. A test that runs past 900 s of wall-clock time
+fails (``TOP_TIMEOUT``). Every compile of
+``make lint``, ``make elab``, ``make test`` and ``make mutants``
+(Verilator, slang and Yosys) passes ``scripts/mem_gate.sh``, which starts it
+only when its share fits beside the others within ``MemTotal`` less 3 GB. The
+shares are written beside each call.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Compile
+     - Share
+     - Peak seen
+   * - top-level default or large corner, a make job
+     - 3 GB
+     - 2.7 GB (``h_large``)
+   * - top-level small corner, a make job
+     - 1.5 GB
+     - 1.4 GB (``h_small``)
+   * - bank unit testbench build
+     - 2 GB
+     -
+   * - other unit testbench and self-test builds
+     - 1 GB
+     -
+   * - ``make lint``, one corner
+     - 1 GB
+     - 0.8 GB
+   * - ``make elab``, a default corner (small corner)
+     - 2 GB (1 GB)
+     - 1.4 GB
+
+The C++ of every build goes through ccache with its cache in
+``build/ccache``. A clean clone starts with an empty cache, so the cache
+serves the mutant copies and the baselines of ``make mutants`` within one CI
+run and the runs after it in one tree. A copy of the tree that differs in one
+RTL line recompiles only the C++ files that the line reaches. With the fault
+of mutant M02 planted in a copy, 13 of the 15 C++ files of the port unit
+testbench came from the cache, and its build and 18 tests took 58 s against
+160 s with an empty cache.
+
+The model code compiles with ``-O1`` and the code that runs once
+(construction and initial blocks) with ``-O0``. At ``h_small`` with the
+coverage counters and an empty cache, the build and the eight tests named in
+the section Coverage took 351 CPU seconds with ``-O0`` for the model code
+against 373 with ``-O1`` (346 to build, 27 to run), and the tests alone ran
+227 s against 30 s, one at a time. ``make test`` runs 56 tests on that
+binary, so ``-O1`` is kept at every corner. Verilator groups the C++ of a
+build into as many files as it has make jobs (``--output-groups``). Compiling
+every file apart (``--output-groups 0``) was tried at ``h_small`` and had
+spent 276 CPU seconds on 51 of its 519 files when it was stopped, against 346
+for the whole grouped build, so the grouping is kept.
+
+Regression
+~~~~~~~~~~
+
+``make regress`` (``scripts/test.sh --regress``) builds what ``make test``
+builds and runs the list of ``make test`` and the further seeds and corner
+entries of the table in the section Builds and corners on the same binaries:
+553 top-level runs against 360, and the same unit testbenches. It is not part
+of CI.
+
+``make regress`` has not been run on this tree, and none of its entries
+beyond those of ``make test`` ran, so it has no result yet (runs, passes and
+known failures). Its known failures are those of ``make test`` and rnd_maint
+at ``h_b8m8`` and ``h_b8p8m8`` (``dv/tests/known_failures.txt``).
+
+Measured times
+~~~~~~~~~~~~~~
+
+``.ci/run`` has not been run as a whole on this tree. Its targets were timed
+apart on this machine (eight cores, 24 GB) while other builds held its load
+average between 20 and 42, so the times are pessimistic. The known issues
+(CI time) give the details.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Target
+     - Time
+     - Notes
+   * - ``make lint``
+     - 749 s
+     - 250 CPU seconds, all 12 checks clean
+   * - ``make elab``
+     - 195 s
+     - 168 CPU seconds, 4 corners clean
+   * - ``make formal``
+     - 24 s
+     - 6 proofs, empty home folder
+   * - ``make test``
+     - not finished
+     - ``h_large`` 3,849 s and ``d_large`` 4,956 s as runners, with tests
+       past the then 300 s limit; default and 8-MSHR corners not run
+   * - ``make mutants``
+     - not run
+     -
+   * - ``make coverage``
+     - 25 s
+     - merge and report of the partial data, not in CI

@@ -86,16 +86,28 @@ The test command, which CI (`.ci/run`) runs target by target, is
 `make lint` runs Verilator `-Wall` and slang on both builds at the smallest,
 default and largest corners. `make elab` reads the design into Yosys and fails on
 a latch, a combinational loop, or an undriven or multiply driven net. `make test`
-runs the unit testbenches and the top-level tests on fixed seeds at every corner.
-With `SEA_COVERAGE=1` the tests are built with Verilator's line, branch and
-cover-property counters, and `make coverage` then merges their data and reports
-the RTL's line and branch coverage per unit and every cover point. `make formal`
-runs the SymbiYosys proofs. `make mutants` applies the deliberate test bugs of
-`dv/mutants/mutants.tsv` one at a time to copies of the tree and runs the test
-named for each. CI (`.ci/run`) runs `make lint`, `make elab`, `make test`,
-`make formal` and `make mutants`. `make coverage` is not in CI, because the
-nine corners built with coverage counters at once exhaust the memory of the CI
-machine.
+runs the unit testbenches and, at every corner, the top-level tests of the CI
+list on fixed seeds (`doc/verification.rst`, section Builds and corners).
+`make regress` runs the same and every further seed and corner entry of that
+section. Every build of the tests carries Verilator's line, branch and
+cover-property counters, and `make coverage` merges the data of the last
+`make test` or `make regress` and reports the RTL's line and branch coverage
+per unit and every cover point. `make formal` runs the SymbiYosys proofs.
+`make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv`
+one at a time to copies of the tree and runs the test named for each.
+`make coverage` is not yet in CI, because it has not passed on this tree
+(`doc/known_issues.rst`).
+
+`.ci/run` installs the packages it uses, runs `make lint`, `make elab` and
+`make formal` beside `make test`, then `make mutants`, and prints the time of
+each target. `make test` takes its parallelism from `nproc`: it runs half as
+many runners as there are cores at once, each compiling and running two at a
+time. Every Verilator, slang and Yosys compile of these targets passes
+`scripts/mem_gate.sh`, which holds the compiles running at once within the
+memory (`MemTotal`) less 3 GB, counting 3 GB a compile job at a default or
+large corner. Compiles go through ccache, with its cache in `build/ccache`,
+so the mutant copies of the tree recompile only the C++ files that a mutant
+changes.
 
 `make model` runs the rumur models, `make synth` synthesizes the default H build
 and times it at the slow corner, `make synth-stride` does the same for the
@@ -109,7 +121,7 @@ sizes through its wrapper in `syn/units/`, with one configuration
 and the bank are past 40,000 cells and have no reduced size yet, so `make pnr`
 fails on them. These do not run in CI.
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (installed by
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache, rumur (installed by
 `make model`), the OpenROAD flow for `make synth` and `make pnr`, and Icarus Verilog
 for the gate-level reset check of `make pnr`.
 
@@ -132,7 +144,7 @@ figures a test checks make it fail below the target.
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 561 cycles (561 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 77.7% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
-| RTL line and branch coverage, with every cover point hit | at least 90% each | 98.5% and 96.0%, 101 of 120 points, over the H build at h_small and three unit testbenches only | `scripts/coverage.sh` over a partial `SEA_COVERAGE=1 make test` |
+| RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.6% and 98.8% (every unit at least 94.8%), 121 of 128 points, without the default and 8-MSHR corners | `scripts/coverage.sh` over a partial `make test` |
 | worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,037.4 ps | `make synth` |
 | standard cells a bank, default H build | at most 80,000 | 150,955 | `make synth` |
 | worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | -1,119.5 ps | `make synth-bank` |
