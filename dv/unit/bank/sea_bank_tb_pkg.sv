@@ -110,5 +110,6 @@ package sea_bank_tb_pkg;
   `include "sea_bank_stray_tests.svh"
   `include "sea_bank_snoop_tests.svh"
   `include "sea_bank_bound_tests.svh"
+  `include "sea_bank_review_tests.svh"
 
 endpackage
