@@ -283,7 +283,67 @@ more faults in it. Both changed the crossbar's behaviour, so they are kept here.
 
 Connecting the line operations, the link response checks and the D build to the
 reworked bank showed these faults. Each changed what the bank does at its
-interfaces, so they are kept here.
+interfaces, so they are kept here, numbered CR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 35 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - CR-1
+     - high
+     - A line operation is allocated while a port request to its line waits in
+       the bank's arrival queue. The operation goes ahead of it at S0 and is
+       performed before an older store to the line.
+     - An operation takes its wait entry only while the arrival queue is
+       empty, and port requests are held back while it waits.
+     - bank unit dir_op_setway_atomic and rnd_ops, the bank checker's line
+       order assertion
+   * - CR-2
+     - high
+     - An operation at the head of a fill entry's wait list needs a victim
+       entry for its writeback. Every victim entry waits behind one whose line
+       another owner still drains, so the operation re-enters for ever.
+     - While a replay waits for a resource, draining victim lists re-enter
+       ahead of fill lists, and acknowledged victim entries start draining
+       round robin.
+     - bank unit rnd_ops (default corner, seeds 33 and 34)
+   * - CR-3
+     - high
+     - A range clean sends WbClean for an M line. Before the WbAck a SnpShared
+       is answered RspSFwdM and the home records the device as S. A SnpInv
+       that follows is answered RspIFwdM with data again, a forward from a
+       device the home holds as S.
+     - A victim entry forwards its data to one snoop only. Later snoops are
+       answered from the cache state without data.
+     - bank unit dir_victim_forward_once, rnd_ecc and rnd_maint at h_small
+   * - CR-4
+     - medium
+     - A grant whose tag names an idle MSHR reaches the bank and is taken as
+       the answer of whatever request that MSHR holds next. A WbAck for an idle
+       victim entry is taken silently.
+     - A grant, Retry or WbAck is taken only when its tag names an entry that
+       waits for it, with the same generation. Any other is logged
+       ERR_PROTOCOL and changes no state.
+     - dir_error_log, bank unit dir_stray_idle, dir_stray_live and
+       dir_stray_victim
+
+Review of the S3 redesign
+-------------------------
+
+The redesign in which S3 selects from values computed in S2 from registered
+state was reviewed by a reviewer who had no part in it. The plan had assumed that
+only S3's own decision of the cycle before changes state under S2. The fill
+path, link ingress and write responses change it too, and the faults below
+follow from that. The architecture carries each fix. The bank unit tests named
+here were run on the pipeline that precedes the redesign at all three bank unit
+corners. They all pass there except dir_retry_in_snoop_s2, which shows the Retry
+case of DR-22 on that pipeline and is in the known-issues list. They have not
+yet been run on the redesign, so no fix below is shown to work.
 
 .. list-table::
    :header-rows: 1
@@ -296,38 +356,71 @@ interfaces, so they are kept here.
      - Covered by
    * - DR-21
      - high
-     - A line operation is allocated while a port request to its line waits in
-       the bank's arrival queue. The operation goes ahead of it at S0 and is
-       performed before an older store to the line.
-     - An operation takes its wait entry only while the arrival queue is
-       empty, and port requests are held back while it waits.
-     - bank unit dir_op_setway_atomic and rnd_ops, the bank checker's line
-       order assertion
+     - A SnpInv in S2 reads fill entry F as clean E while the fill path merges
+       a waiting store into F in the same cycle. In S3 the snoop answers RspI
+       without data and the store is lost. In variants F installs and frees
+       under an op in S2, which then joins a freed list (the request is lost)
+       or answers against a stale entry while the line is valid in the tags
+       (two owners), or a victim entry is freed by WbAck or the AXI write
+       response under an op that joins it.
+     - S3 ANDs each precomputed one-hot owner with the entry's live registered
+       flags (valid, open, awaiting its response, dirty) and replays the op
+       when they disagree. An entry does not free while an op in S2, S3 or
+       S3's output register names it.
+     - bank unit dir_snoop_fill_merge, dir_join_fill_install and
+       dir_join_victim_ack. The AXI write response variant needs the D build,
+       which the bank unit testbench does not build, and has no test yet.
    * - DR-22
      - high
-     - An operation at the head of a fill entry's wait list needs a victim
-       entry for its writeback. Every victim entry waits behind one whose line
-       another owner still drains, so the operation re-enters for ever.
-     - While a replay waits for a resource, draining victim lists re-enter
-       ahead of fill lists, and acknowledged victim entries start draining
-       round robin.
-     - bank unit rnd_ops (default corner, seeds 33 and 34)
+     - A GrantPending SnpInv decides in S2 to hold on MSHR M while the GrantM
+       without data reaches M and M frees. The snoop parks in a free MSHR and
+       is never released, so its credit is lost and the home hangs. With a
+       Retry in place of the grant the snoop is answered a host latency late.
+     - The hold is confirmed in S3 against M's live awaiting-response flag. A
+       parked snoop is released whenever its MSHR has been answered, and M
+       does not free while a snoop in S2 or S3 names it.
+     - bank unit dir_grant_in_snoop_s2 and dir_retry_in_snoop_s2 (fails on
+       the present RTL), the snoop latency check of every bank unit test
    * - DR-23
      - high
-     - A range clean sends WbClean for an M line. Before the WbAck a SnpShared
-       is answered RspSFwdM and the home records the device as S. A SnpInv
-       that follows is answered RspIFwdM with data again, a forward from a
-       device the home holds as S.
-     - A victim entry forwards its data to one snoop only. Later snoops are
-       answered from the cache state without data.
-     - bank unit dir_victim_forward_once, rnd_ecc and rnd_maint at h_small
+     - A tag write decided in S3 reaches the register file a cycle later, so
+       the op two behind reads the old row and neither the bypass nor S3's
+       one-op correction covers it. A store hits a line that a SnpInv has just
+       invalidated, and four back-to-back misses to one set reserve way 0
+       twice.
+     - Every tag write not yet in the rows an op read, from S3 and from the
+       fill path, is bypassed into S2 by set for as many cycles as the read
+       timing needs. Free-way picks are corrected the same way.
+     - bank unit dir_set_misses_after_reset and dir_snoop_then_store
    * - DR-24
+     - high
+     - Store A and load B to one line from one port. A in S3 finds no wait
+       entry and is returned while B in S2 takes an entry freed that cycle, so
+       B joins the fill's list before A and returns the value from before the
+       store.
+     - A kill or return at S3 takes the younger ops of the same sources in S1
+       and S2 back with it, in order.
+     - bank unit dir_wait_last_entry
+   * - DR-25
      - medium
-     - A grant whose tag names an idle MSHR reaches the bank and is taken as
-       the answer of whatever request that MSHR holds next. A WbAck for an idle
-       victim entry is taken silently.
-     - A grant, Retry or WbAck is taken only when its tag names an entry that
-       waits for it, with the same generation. Any other is logged
-       ERR_PROTOCOL and changes no state.
-     - dir_error_log, bank unit dir_stray_idle, dir_stray_live and
-       dir_stray_victim
+     - In one streaming cycle the fill entry payload has three writers (S3's
+       allocation, an ingress beat and the fill path's pop) and two readers,
+       which 1R1W register files cannot serve. Making the fill path yield its
+       read starves the drain and stretches a parked snoop past 40 cycles. The
+       replay ring's lines are matched in S2 and cannot be in a register file.
+     - A field goes into a register file only with one writer that never
+       waits and one reader, duplicated where two readers cannot wait. Fields
+       written by ingress or the fill path, matched fields and the ring's lines
+       stay in flops.
+     - ``make synth`` cell breakdown of the bank, and the streaming and snoop
+       latency tests (not yet run on the redesign)
+   * - DR-26
+     - low
+     - Two ops read a row with a double-bit tag error. The first invalidates
+       the way and logs the error, and the second, computed from the old row,
+       invalidates and logs it again, so the count no longer matches the
+       injections.
+     - The set bypass clears the ECC flags of the ways a pending tag write
+       rewrote.
+     - bank unit dir_tag_error_twice, rnd_ecc's exact count of injected
+       against logged errors

@@ -175,7 +175,18 @@ Targets missed or not measured
        38, 35 are killed, M41 and M43 are waived as equivalent, and M12
        (bank) survives. It only delays snoop admission, and the bank unit test
        ``dir_snoop_hit_stream`` sees the same answer times with it as without.
-       No eqy proof was attempted. ``dv/mutants/README.rst`` gives the tests
+       A scratch bank unit test, not kept, held the snoop answer channel not
+       ready for 10 and for 30 cycles while eight SnpShared waited and hits
+       entered every cycle. With M12 the last of the eight was answered 3
+       cycles later (12 against 9 cycles after the channel opened) and the
+       other seven in the same cycles. A 2,000-cycle stream of SnpShared under
+       periodic answer stalls was answered alike (757 snoops either way). No
+       bound of the interface specification tells the two apart, so M12 has
+       no test that kills it. The whole bank unit run, with the cases of the
+       S3 redesign review, gave the same results at all three corners on a copy
+       with M12 planted as on the unchanged tree. It cannot be waived, because two rows already
+       are. No eqy proof was attempted, and the mutant is not equivalent
+       cycle for cycle. ``dv/mutants/README.rst`` gives the tests
        each survived. M05 and M39 are killed by ``dir_dev_window_end:1`` and
        ``dir_bias_base:1`` at d_small (``scripts/mutants.py run M05 M39 M20
        --jobs 1 --no-baseline``), M18 by the bank unit test
@@ -210,6 +221,16 @@ Failing tests
        At the default corner (24 MSHRs a bank) 14 of 376 reuses exceed the
        bound, the worst taking 39 cycles. The m8 corner (two MSHRs a bank)
        keeps it, at 7 cycles at most. Not yet diagnosed.
+   * - bank unit ``dir_retry_in_snoop_s2``, all three corners
+     - The design review's DR-22 with a Retry. A GrantPending SnpInv or
+       SnpShared naming an outstanding Upgrade arrives 1 to 8 cycles before
+       the home's Retry of that Upgrade, and the home answers the re-issued
+       Upgrade 60 cycles later. Each snoop must be answered within 40 cycles of
+       the Retry. A snoop that arrives 3 or 1 cycles before the Retry is
+       answered 71 cycles after it, once the re-issued Upgrade has had its own
+       Retry, so it waits a host latency as the review describes. The other
+       arrivals are answered 5 to 8 cycles after the Retry. The fix is part of
+       the S3 redesign, which this RTL does not have.
    * - ``dir_fill_store_stream``, h_small seed 1
      - Stores with no gaps, two to each of 640 fresh lines, against a fixed
        160-cycle home. Each of the 79 times the full bank freed an MSHR, its
@@ -255,6 +276,12 @@ Known weaknesses
        front of the replay ring fixed; no directed test does. No bias cache
        hit or miss counter has a register, and ``flip_refused`` is not used
        because the registers refuse a busy or outside command themselves.
+   * - victim entry freed by a write response
+     - The design review's case of an op joining a victim entry that the AXI
+       write response frees (DR-21) needs the D bank, which the bank unit
+       testbench does not build. Its WbAck form is tested (bank unit
+       dir_join_victim_ack), and no test places a request on the write
+       response's cycle.
    * - prefetching in the other tests
      - PF_CTRL resets with both enables clear, so the top-level tests run
        without prefetching except the prefetch tests

@@ -208,6 +208,24 @@ Unit testbenches
        mixed in, ending with a clean-invalidate of every line and memory
        compared with the model). ``sea_bank_op_arb`` runs alone with three
        sequencers and a bank model on three seeds (op_arb).
+       The cases of the design review's "Review of the S3 redesign"
+       place a snoop or a stream of requests around the cycle a grant, Retry
+       or WbAck reaches the bank and sweep that placement over a range of
+       cycles, because the testbench cannot see the pipeline:
+       dir_snoop_fill_merge (a snoop while the fill path merges waiting
+       stores), dir_join_fill_install and dir_join_victim_ack (requests
+       joining a fill entry that installs or a victim entry that its WbAck
+       frees), dir_grant_in_snoop_s2 (a GrantPending snoop meeting its GrantM
+       or Retry), dir_retry_in_snoop_s2 (the same snoop arriving before a
+       Retry, with the re-issued request answered 60 cycles later),
+       dir_set_misses_after_reset (four misses to one empty set in
+       consecutive cycles), dir_snoop_then_store, dir_wait_last_entry (a store
+       and a load of one port with one wait entry left) and
+       dir_tag_error_twice (ops reading a row with an injected tag error in
+       consecutive cycles, which must log it once). A snoop's answer places it
+       among the line's requests by the value it carries, and every request
+       placed after a SnpInv, or write after a SnpShared, must have sent a new
+       link request.
        dir_fill_livelock runs at the two-MSHR corner only, because its case
        fills the wait buffer of a bank with few MSHRs. Below, these are named
        "bank unit" followed by the test.
