@@ -18,4 +18,7 @@ rtl/bank/sea_bank_arb.sv
 rtl/bank/sea_bank_ops.sv
 rtl/bank/sea_bank_op_arb.sv
 rtl/bank/sea_bank_pf.sv
+rtl/bank/sea_bank_reentry.sv
+rtl/bank/sea_bank_replay.sv
+rtl/bank/sea_bank_outq.sv
 rtl/bank/sea_bank.sv

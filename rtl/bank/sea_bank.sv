@@ -39,412 +39,388 @@ module sea_bank
   localparam int unsigned MSHRS_PER_BANK = MSHRS / BANKS;
   localparam int unsigned FILLS = MSHRS_PER_BANK + FILL_EXTRA;
   localparam int unsigned WAITS = MSHRS_PER_BANK + WAIT_EXTRA;
-  localparam int unsigned WAIT_W = $clog2(WAITS);
   localparam int unsigned OWNERS = FILLS + VICTIMS_PER_BANK;
   localparam int unsigned WQ_COUNT_W = $clog2(WRITE_QUEUE_DEPTH + 1);
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_FIFO_DEPTH + 1);
   localparam int unsigned SNP_COUNT_W = $clog2(SNPRSP_FIFO_DEPTH + 1);
 
   // sweep
-  logic                                                         sweep_write;
-  logic         [                   SET_W-1:0]                  sweep_set;
-  logic                                                         sweep_done;
-  logic         [               SET_IDX_W-1:0]                  sweep_count;
+  logic                                                        sweep_write;
+  logic         [                  SET_W-1:0]                  sweep_set;
+  logic                                                        sweep_done;
+  logic         [              SET_IDX_W-1:0]                  sweep_count;
 
   // s0
-  logic                                                         s0_valid;
-  pipe_op_t                                                     s0_op;
-  logic                                                         s1_free;
-  logic                                                         held_valid;
-  logic                                                         ring_picked;
-  logic         [              WAIT_IDX_W-1:0]                  issue_index;
-  pipe_op_t                                                     held_op;
-  logic                                                         held_port;
-  logic                                                         held_snoop;
-  logic                                                         port_room;
-  logic                                                         snoop_room;
-  logic                                                         retry_take;
-  logic                                                         release_take;
-  logic                                                         snoop_take;
-  logic                                                         ring_take;
-  logic                                                         reentry_take;
-  logic                                                         scrub_take;
-  logic                                                         port_take;
-  logic                                                         port_accept;
-  logic                                                         arrival_room;
-  logic                                                         arrival_valid;
-  logic         [              WAIT_IDX_W-1:0]                  arrival_index;
-  pipe_req_t                                                    arrival_req;
-  logic                                                         snoop_in_valid;
-  h2d_snp_t                                                     snoop_in;
-  logic                                                         s3_payload;
-  logic                                                         payload_hold;
-  logic                                                         payload_waited_q;
-  logic                                                         read_pipe;
-  wait_data_t                                                   wait_data;
-  wait_header_t                                                 s2_header;
-  logic                                                         peek_a_req_valid;
-  logic                                                         peek_a_data_valid;
+  logic                                                        s0_valid;
+  pipe_op_t                                                    s0_op;
+  logic                                                        s1_free;
+  logic                                                        held_valid;
+  logic                                                        ring_picked;
+  logic         [             WAIT_IDX_W-1:0]                  issue_index;
+  pipe_op_t                                                    held_op;
+  logic                                                        held_port;
+  logic                                                        held_snoop;
+  logic                                                        port_room;
+  logic                                                        snoop_room;
+  logic                                                        retry_take;
+  logic                                                        release_take;
+  logic                                                        snoop_take;
+  logic                                                        ring_take;
+  logic                                                        reentry_take;
+  logic                                                        scrub_take;
+  logic                                                        port_take;
+  logic                                                        port_accept;
+  logic                                                        arrival_room;
+  logic                                                        arrival_valid;
+  logic         [             WAIT_IDX_W-1:0]                  arrival_index;
+  pipe_req_t                                                   arrival_req;
+  logic                                                        snoop_in_valid;
+  h2d_snp_t                                                    snoop_in;
+  logic                                                        s3_payload;
+  logic                                                        payload_hold;
+  logic                                                        payload_waited_q;
+  logic                                                        read_pipe;
+  wait_data_t                                                  wait_data;
+  wait_header_t                                                s2_header;
+  logic                                                        peek_a_req_valid;
+  logic                                                        peek_a_data_valid;
 
   // lookup
-  logic                                                         s1_valid;
-  pipe_op_t                                                     s1_op;
-  logic                                                         s2_valid;
-  pipe_op_t                                                     s2_op;
-  logic                                                         s3_valid;
-  pipe_op_t                                                     s3_op;
-  tag_entry_t   [                    WAYS-1:0]                  s3_entries;
-  logic         [                    WAYS-1:0]                  s3_hits;
-  logic         [                    WAYS-2:0]                  s3_plru;
-  logic         [                   FILLS-1:0]                  s3_fill_match;
-  logic         [        VICTIMS_PER_BANK-1:0]                  s3_victim_match;
-  logic         [                    WAYS-1:0]                  s3_reserved;
-  logic                                                         s3_error;
-  logic                                                         s3_held_line;
-  logic                                                         s3_error_uncorrectable;
-  logic         [                   WAY_W-1:0]                  s3_error_way;
-  tag_entry_t                                                   s3_error_entry;
-  logic         [                         7:0]                  s3_error_syndrome;
+  logic                                                        s1_valid;
+  pipe_op_t                                                    s1_op;
+  logic                                                        s2_valid;
+  pipe_op_t                                                    s2_op;
+  logic                                                        s3_valid;
+  pipe_op_t                                                    s3_op;
+  tag_entry_t   [                   WAYS-1:0]                  s3_entries;
+  logic         [                   WAYS-1:0]                  s3_hits;
+  logic         [                   WAYS-2:0]                  s3_plru;
+  logic         [                  FILLS-1:0]                  s3_fill_match;
+  logic         [       VICTIMS_PER_BANK-1:0]                  s3_victim_match;
+  logic         [                   WAYS-1:0]                  s3_reserved;
+  logic                                                        s3_error;
+  logic                                                        s3_held_line;
+  logic                                                        s3_error_uncorrectable;
+  logic         [                  WAY_W-1:0]                  s3_error_way;
+  tag_entry_t                                                  s3_error_entry;
+  logic         [                        7:0]                  s3_error_syndrome;
 
   // decide
-  logic                                                         s3_stall;
-  logic                                                         s3_kill;
-  logic                                                         kill_for_resource;
-  logic                                                         cmd_valid;
-  data_cmd_t                                                    cmd;
-  logic                                                         s3_tag_write;
-  logic         [                   WAY_W-1:0]                  s3_tag_way;
-  tag_entry_t                                                   s3_tag_entry;
-  logic                                                         plru_write;
-  logic         [                    WAYS-2:0]                  plru_bits;
-  logic                                                         fill_alloc;
-  logic         [              FILL_IDX_W-1:0]                  fill_alloc_index;
+  logic                                                        s3_stall;
+  logic                                                        s3_kill;
+  logic                                                        kill_for_resource;
+  logic                                                        cmd_valid;
+  data_cmd_t                                                   cmd;
+  logic                                                        s3_tag_write;
+  logic         [                  WAY_W-1:0]                  s3_tag_way;
+  tag_entry_t                                                  s3_tag_entry;
+  logic                                                        plru_write;
+  logic         [                   WAYS-2:0]                  plru_bits;
+  logic                                                        fill_alloc;
+  logic         [             FILL_IDX_W-1:0]                  fill_alloc_index;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
-  logic                                                         fill_reuse;
+  logic                                                        fill_reuse;
   // verilator lint_on UNUSEDSIGNAL
-  logic         [                   WAY_W-1:0]                  fill_alloc_way;
-  logic                                                         fill_alloc_upgrade;
-  logic                                                         mshr_alloc;
-  d2h_req_op_e                                                  mshr_alloc_op;
-  logic                                                         victim_alloc_s3;
-  logic                                                         victim_reuse;
-  logic         [            VICTIM_IDX_W-1:0]                  victim_alloc_s3_index;
-  logic                                                         splice_valid;
-  logic         [                FILL_IDX_W:0]                  splice_owner;
-  logic         [             LINE_ADDR_W-1:0]                  victim_alloc_s3_line;
-  logic                                                         append_valid;
-  logic         [                FILL_IDX_W:0]                  append_owner;
-  logic         [              WAIT_IDX_W-1:0]                  append_index;
-  logic         [                         1:0]                  kill_front_count;
-  logic         [                         2:0][ WAIT_IDX_W-1:0] kill_front_items;
-  logic         [                         1:0]                  kill_tail_count;
-  logic         [                         2:0][ WAIT_IDX_W-1:0] kill_tail_items;
-  logic                                                         owner_front_valid;
-  logic         [                FILL_IDX_W:0]                  owner_front_owner;
-  logic         [              WAIT_IDX_W-1:0]                  owner_front_index;
-  logic                                                         reentry_done;
-  logic                                                         park_valid;
-  logic         [              FILL_IDX_W-1:0]                  park_index;
-  logic                                                         lost_valid;
-  logic         [              FILL_IDX_W-1:0]                  lost_index;
-  logic                                                         victim_snooped_valid;
-  logic         [            VICTIM_IDX_W-1:0]                  victim_snooped_index;
-  logic                                                         snoop_retry_push;
-  logic                                                         event_hit;
-  logic                                                         event_miss;
-  logic                                                         s3_err_valid;
-  err_report_t                                                  s3_err;
+  logic         [                  WAY_W-1:0]                  fill_alloc_way;
+  logic                                                        fill_alloc_upgrade;
+  logic                                                        mshr_alloc;
+  d2h_req_op_e                                                 mshr_alloc_op;
+  logic                                                        victim_alloc_s3;
+  logic                                                        victim_reuse;
+  logic         [           VICTIM_IDX_W-1:0]                  victim_alloc_s3_index;
+  logic                                                        splice_valid;
+  logic         [               FILL_IDX_W:0]                  splice_owner;
+  logic         [            LINE_ADDR_W-1:0]                  victim_alloc_s3_line;
+  logic                                                        append_valid;
+  logic         [               FILL_IDX_W:0]                  append_owner;
+  logic         [             WAIT_IDX_W-1:0]                  append_index;
+  logic         [                        1:0]                  kill_front_count;
+  logic         [                        2:0][ WAIT_IDX_W-1:0] kill_front_items;
+  logic         [                        1:0]                  kill_tail_count;
+  logic         [                        2:0][ WAIT_IDX_W-1:0] kill_tail_items;
+  logic                                                        owner_front_valid;
+  logic         [               FILL_IDX_W:0]                  owner_front_owner;
+  logic         [             WAIT_IDX_W-1:0]                  owner_front_index;
+  logic                                                        reentry_done;
+  logic                                                        park_valid;
+  logic         [             FILL_IDX_W-1:0]                  park_index;
+  logic                                                        lost_valid;
+  logic         [             FILL_IDX_W-1:0]                  lost_index;
+  logic                                                        victim_snooped_valid;
+  logic         [           VICTIM_IDX_W-1:0]                  victim_snooped_index;
+  logic                                                        snoop_retry_push;
+  logic                                                        event_hit;
+  logic                                                        event_miss;
+  logic                                                        s3_err_valid;
+  err_report_t                                                 s3_err;
 
   // prefetch
-  logic                                                         pf_room;
-  logic         [                   FILLS-1:0]                  fill_pf_open;
-  logic                                                         pf_issue;
-  logic                                                         pf_drop;
-  logic                                                         event_demand_miss;
-  logic                                                         event_merge;
-  logic         [                   FILLS-1:0]                  event_merge_fill;
-  logic                                                         event_use;
-  logic                                                         event_unused;
-  tag_entry_t                                                   event_entry;
-  logic         [             LINE_ADDR_W-1:0]                  event_line;
-  logic         [                   FILLS-1:0]                  fill_prefetch;
-  logic         [                   FILLS-1:0]                  fill_pf_src;
-  logic         [                   FILLS-1:0][STREAM_ID_W-1:0] fill_pf_stream;
+  logic                                                        pf_room;
+  logic         [                  FILLS-1:0]                  fill_pf_open;
+  logic                                                        pf_issue;
+  logic                                                        pf_drop;
+  logic                                                        event_demand_miss;
+  logic                                                        event_merge;
+  logic         [                  FILLS-1:0]                  event_merge_fill;
+  logic                                                        event_use;
+  logic                                                        event_unused;
+  tag_entry_t                                                  event_entry;
+  logic         [            LINE_ADDR_W-1:0]                  event_line;
+  logic         [                  FILLS-1:0]                  fill_prefetch;
+  logic         [                  FILLS-1:0]                  fill_pf_src;
+  logic         [                  FILLS-1:0][STREAM_ID_W-1:0] fill_pf_stream;
 
-  logic                                                         pf_intake;
-  bank_req_t                                                    pf_intake_req;
-  logic                                                         wait_entry_valid;
-  bank_req_t                                                    wait_entry_req;
-  logic         [         $clog2(WAITS+1)-1:0]                  wait_free;
+  logic                                                        pf_intake;
+  bank_req_t                                                   pf_intake_req;
+  logic                                                        wait_entry_valid;
+  bank_req_t                                                   wait_entry_req;
+  logic         [        $clog2(WAITS+1)-1:0]                  wait_free;
 
   // data stages
-  logic         [                         2:0]                  stage_valid;
-  data_cmd_t    [                         2:0]                  stage_cmd;
-  logic         [       WRITE_QUEUE_DEPTH-1:0]                  queue_valid;
-  array_write_t [       WRITE_QUEUE_DEPTH-1:0]                  queue_entry;
-  logic         [              WQ_COUNT_W-1:0]                  queue_count;
-  logic                                                         force_slot;
-  logic                                                         install_fire;
-  logic                                                         s6_rsp_valid;
-  rsp_head_t                                                    s6_rsp;
-  logic         [                  LINE_W-1:0]                  s6_rsp_data;
-  logic                                                         s6_snoop_valid;
-  snoop_head_t                                                  s6_snoop;
-  logic         [                  LINE_W-1:0]                  s6_snoop_data;
-  logic                                                         victim_read;
-  logic         [            VICTIM_IDX_W-1:0]                  victim_read_index;
-  logic         [                  LINE_W-1:0]                  victim_read_data;
-  logic                                                         s6_err_valid;
-  err_report_t                                                  s6_err;
-  logic                                                         s6_tag_write;
-  logic         [                   SET_W-1:0]                  s6_tag_set;
-  logic         [                   WAY_W-1:0]                  s6_tag_way;
-  logic                                                         s6_free;
-  logic         [              WAIT_IDX_W-1:0]                  s6_free_index;
-  logic                                                         s6_replay;
-  logic         [              WAIT_IDX_W-1:0]                  s6_replay_index;
-  logic                                                         s6_scrub;
-  scrub_t                                                       s6_scrub_entry;
-  logic                                                         fill_copy;
-  logic         [              FILL_IDX_W-1:0]                  fill_copy_index;
-  logic         [                  LINE_W-1:0]                  copy_data;
-  logic                                                         copy_poison;
-  logic                                                         victim_data;
-  logic         [            VICTIM_IDX_W-1:0]                  victim_data_index;
-  logic                                                         victim_alloc_s6;
-  logic         [             LINE_ADDR_W-1:0]                  victim_alloc_s6_line;
+  logic         [                        2:0]                  stage_valid;
+  data_cmd_t    [                        2:0]                  stage_cmd;
+  logic         [      WRITE_QUEUE_DEPTH-1:0]                  queue_valid;
+  array_write_t [      WRITE_QUEUE_DEPTH-1:0]                  queue_entry;
+  logic         [             WQ_COUNT_W-1:0]                  queue_count;
+  logic                                                        force_slot;
+  logic                                                        install_fire;
+  logic                                                        s6_rsp_valid;
+  rsp_head_t                                                   s6_rsp;
+  logic         [                 LINE_W-1:0]                  s6_rsp_data;
+  logic                                                        s6_snoop_valid;
+  snoop_head_t                                                 s6_snoop;
+  logic         [                 LINE_W-1:0]                  s6_snoop_data;
+  logic                                                        victim_read;
+  logic         [           VICTIM_IDX_W-1:0]                  victim_read_index;
+  logic         [                 LINE_W-1:0]                  victim_read_data;
+  logic                                                        s6_err_valid;
+  err_report_t                                                 s6_err;
+  logic                                                        s6_tag_write;
+  logic         [                  SET_W-1:0]                  s6_tag_set;
+  logic         [                  WAY_W-1:0]                  s6_tag_way;
+  logic                                                        s6_free;
+  logic         [             WAIT_IDX_W-1:0]                  s6_free_index;
+  logic                                                        s6_replay;
+  logic         [             WAIT_IDX_W-1:0]                  s6_replay_index;
+  logic                                                        s6_scrub;
+  scrub_t                                                      s6_scrub_entry;
+  logic                                                        fill_copy;
+  logic         [             FILL_IDX_W-1:0]                  fill_copy_index;
+  logic         [                 LINE_W-1:0]                  copy_data;
+  logic                                                        copy_poison;
+  logic                                                        victim_data;
+  logic         [           VICTIM_IDX_W-1:0]                  victim_data_index;
+  logic                                                        victim_alloc_s6;
+  logic         [            LINE_ADDR_W-1:0]                  victim_alloc_s6_line;
 
   // tag write port
-  logic                                                         tag_write;
-  logic         [                   SET_W-1:0]                  tag_write_set;
-  logic         [                    WAYS-1:0]                  tag_write_ways;
-  tag_entry_t                                                   tag_write_entry;
-  logic                                                         plru_port_write;
-  logic         [                   SET_W-1:0]                  plru_port_set;
-  logic         [                    WAYS-2:0]                  plru_port_bits;
+  logic                                                        tag_write;
+  logic         [                  SET_W-1:0]                  tag_write_set;
+  logic         [                   WAYS-1:0]                  tag_write_ways;
+  tag_entry_t                                                  tag_write_entry;
+  logic                                                        plru_port_write;
+  logic         [                  SET_W-1:0]                  plru_port_set;
+  logic         [                   WAYS-2:0]                  plru_port_bits;
 
   // wait buffer
-  logic                                                         wait_available;
-  logic                                                         wait_room_q;
-  logic                                                         port_wait_room;
-  logic         [              WAIT_IDX_W-1:0]                  wait_index;
-  logic         [                FILL_IDX_W:0]                  peek_a_owner;
-  logic                                                         peek_a_valid;
-  logic         [              WAIT_IDX_W-1:0]                  peek_a_index;
-  pipe_req_t                                                    peek_a_req;
-  logic                                                         pop_a;
-  logic         [                FILL_IDX_W:0]                  peek_b_owner;
-  logic                                                         peek_b_valid;
-  logic         [              WAIT_IDX_W-1:0]                  peek_b_index;
-  logic         [                  OWNERS-1:0]                  owner_nonempty;
-  logic         [                  OWNERS-1:0]                  owner_busy;
-  logic         [                         2:0]                  ring_front_count;
-  logic         [                         4:0][ WAIT_IDX_W-1:0] ring_front_items;
-  logic         [                         2:0]                  ring_tail_count;
-  logic         [                         3:0][ WAIT_IDX_W-1:0] ring_tail_items;
+  logic                                                        wait_available;
+  logic                                                        wait_room_q;
+  logic                                                        port_wait_room;
+  logic         [             WAIT_IDX_W-1:0]                  wait_index;
+  logic         [               FILL_IDX_W:0]                  peek_a_owner;
+  logic                                                        peek_a_valid;
+  logic         [             WAIT_IDX_W-1:0]                  peek_a_index;
+  pipe_req_t                                                   peek_a_req;
+  logic                                                        pop_a;
+  logic         [               FILL_IDX_W:0]                  peek_b_owner;
+  logic                                                        peek_b_valid;
+  logic         [             WAIT_IDX_W-1:0]                  peek_b_index;
+  logic         [                 OWNERS-1:0]                  owner_nonempty;
+  logic         [                 OWNERS-1:0]                  owner_busy;
+  logic         [                        2:0]                  ring_front_count;
+  logic         [                        4:0][ WAIT_IDX_W-1:0] ring_front_items;
+  logic         [                        2:0]                  ring_tail_count;
+  logic         [                        3:0][ WAIT_IDX_W-1:0] ring_tail_items;
 
   // s3 list updates, applied a cycle later
-  logic                                                         kill_q;
-  logic                                                         squash;
-  logic         [                         1:0]                  kill_front_count_q;
-  logic         [                         2:0][ WAIT_IDX_W-1:0] kill_front_items_q;
-  logic         [                         1:0]                  kill_tail_count_q;
-  logic         [                         2:0][ WAIT_IDX_W-1:0] kill_tail_items_q;
-  logic                                                         owner_front_valid_q;
-  logic         [                FILL_IDX_W:0]                  owner_front_owner_q;
-  logic         [              WAIT_IDX_W-1:0]                  owner_front_index_q;
-  logic                                                         append_valid_q;
-  logic         [                FILL_IDX_W:0]                  append_owner_q;
-  logic         [              WAIT_IDX_W-1:0]                  append_index_q;
-  logic                                                         splice_valid_q;
-  logic         [                FILL_IDX_W:0]                  splice_owner_q;
-  logic                                                         reentry_done_q;
-  logic                                                         list_front_valid;
-  logic         [                FILL_IDX_W:0]                  list_front_owner;
-  logic         [              WAIT_IDX_W-1:0]                  list_front_index;
-  logic                                                         list_reentry_done;
-  logic                                                         ring_valid;
-  logic         [              WAIT_IDX_W-1:0]                  ring_index;
-  pipe_req_t                                                    ring_req;
-  logic                                                         ring_retried;
-  logic                                                         ring_match;
-  logic                                                         s2_ring_match;
-  logic                                                         s3_ring_match_q;
-  logic                                                         s3_load;
-  logic                                                         s3_line_busy;
-  logic         [             LINE_ADDR_W-1:0]                  s6_replay_line;
-  logic                                                         s6_replay_q;
-  logic         [             LINE_ADDR_W-1:0]                  s6_replay_line_q;
-  logic                                                         fill_free;
-  logic         [              WAIT_IDX_W-1:0]                  fill_free_index;
+  logic                                                        kill_q;
+  logic                                                        squash;
+  logic                                                        append_valid_q;
+  logic         [               FILL_IDX_W:0]                  append_owner_q;
+  logic         [             WAIT_IDX_W-1:0]                  append_index_q;
+  logic                                                        splice_valid_q;
+  logic         [               FILL_IDX_W:0]                  splice_owner_q;
+  logic                                                        list_front_valid;
+  logic         [               FILL_IDX_W:0]                  list_front_owner;
+  logic         [             WAIT_IDX_W-1:0]                  list_front_index;
+  logic                                                        list_reentry_done;
+  logic                                                        ring_valid;
+  logic         [             WAIT_IDX_W-1:0]                  ring_index;
+  pipe_req_t                                                   ring_req;
+  logic                                                        ring_retried;
+  logic                                                        ring_match;
+  logic                                                        s2_ring_match;
+  logic                                                        s3_load;
+  logic                                                        s3_line_busy;
+  logic         [            LINE_ADDR_W-1:0]                  s6_replay_line;
+  logic                                                        fill_free;
+  logic         [             WAIT_IDX_W-1:0]                  fill_free_index;
 
   // fill buffer
-  logic                                                         fill_available;
-  logic         [              FILL_IDX_W-1:0]                  fill_index;
-  logic                                                         release_valid;
-  h2d_snp_t                                                     release_snoop;
-  logic                                                         fill_busy;
-  logic                                                         fill_rsp_valid;
-  rsp_head_t                                                    fill_rsp;
-  logic         [                  LINE_W-1:0]                  fill_rsp_data;
-  logic                                                         fill_rsp_ready;
-  logic                                                         fill_rsp_waiting;
-  logic                                                         fill_snoop_valid;
-  snoop_head_t                                                  fill_snoop;
-  logic         [                  LINE_W-1:0]                  fill_snoop_data;
-  logic                                                         fill_snoop_ready;
-  logic                                                         fill_snoop_waiting;
-  logic                                                         fill_starved_q;
-  logic                                                         fill_err_valid;
-  err_report_t                                                  fill_err;
-  logic                                                         install_valid;
-  logic         [                   SET_W-1:0]                  install_set;
-  logic         [                   WAY_W-1:0]                  install_way;
-  tag_entry_t                                                   install_entry;
-  logic         [                  LINE_W-1:0]                  install_data;
-  logic                                                         fill_drain_start;
-  logic         [                   FILLS-1:0]                  fill_arrival;
-  logic         [                   FILLS-1:0]                  fill_valid;
-  logic         [                   FILLS-1:0][LINE_ADDR_W-1:0] fill_line;
-  logic         [                   FILLS-1:0][      WAY_W-1:0] fill_way;
-  logic         [                   FILLS-1:0]                  fill_granted;
-  logic         [                   FILLS-1:0]                  fill_draining;
-  logic         [                   FILLS-1:0]                  fill_upgrade;
-  logic         [                   FILLS-1:0]                  fill_local_ready;
-  logic         [                   FILLS-1:0]                  fill_copy_lost;
-  logic         [                   FILLS-1:0]                  fill_settled;
+  logic                                                        fill_available;
+  logic         [             FILL_IDX_W-1:0]                  fill_index;
+  logic                                                        release_valid;
+  h2d_snp_t                                                    release_snoop;
+  logic                                                        fill_busy;
+  logic                                                        fill_rsp_valid;
+  rsp_head_t                                                   fill_rsp;
+  logic         [                 LINE_W-1:0]                  fill_rsp_data;
+  logic                                                        fill_rsp_ready;
+  logic                                                        fill_rsp_waiting;
+  logic                                                        fill_snoop_valid;
+  snoop_head_t                                                 fill_snoop;
+  logic         [                 LINE_W-1:0]                  fill_snoop_data;
+  logic                                                        fill_snoop_ready;
+  logic                                                        fill_snoop_waiting;
+  logic                                                        fill_err_valid;
+  err_report_t                                                 fill_err;
+  logic                                                        install_valid;
+  logic         [                  SET_W-1:0]                  install_set;
+  logic         [                  WAY_W-1:0]                  install_way;
+  tag_entry_t                                                  install_entry;
+  logic         [                 LINE_W-1:0]                  install_data;
+  logic                                                        fill_drain_start;
+  logic         [                  FILLS-1:0]                  fill_arrival;
+  logic         [                  FILLS-1:0]                  fill_valid;
+  logic         [                  FILLS-1:0][LINE_ADDR_W-1:0] fill_line;
+  logic         [                  FILLS-1:0][      WAY_W-1:0] fill_way;
+  logic         [                  FILLS-1:0]                  fill_granted;
+  logic         [                  FILLS-1:0]                  fill_draining;
+  logic         [                  FILLS-1:0]                  fill_upgrade;
+  logic         [                  FILLS-1:0]                  fill_local_ready;
+  logic         [                  FILLS-1:0]                  fill_copy_lost;
+  logic         [                  FILLS-1:0]                  fill_settled;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
-  logic         [                   FILLS-1:0]                  fill_parked;
+  logic         [                  FILLS-1:0]                  fill_parked;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                         fill_released;
-  logic                                                         fill_copy_busy;
-  logic                                                         s6_pf_op;
-  logic                                                         fill_pf_op;
-  logic         [                FILL_IDX_W:0]                  fill_next_owner;
+  logic                                                        fill_released;
+  logic                                                        fill_copy_busy;
+  logic                                                        s6_pf_op;
+  logic                                                        fill_pf_op;
+  logic         [               FILL_IDX_W:0]                  fill_next_owner;
 
   // victim buffer
-  logic                                                         victim_s6_available;
-  logic         [            VICTIM_IDX_W-1:0]                  victim_s6_index;
-  logic                                                         victim_s3_available;
-  logic         [            VICTIM_IDX_W-1:0]                  victim_s3_index;
-  logic                                                         victim_send_valid;
-  logic         [            VICTIM_IDX_W-1:0]                  victim_send_index;
-  logic         [             LINE_ADDR_W-1:0]                  victim_send_line;
-  logic                                                         victim_send_taken;
-  logic                                                         victim_ack;
-  logic         [            VICTIM_IDX_W-1:0]                  victim_ack_index;
-  logic         [        VICTIMS_PER_BANK-1:0]                  victim_valid;
-  logic         [        VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_line;
-  logic         [        VICTIMS_PER_BANK-1:0]                  victim_draining;
-  logic         [        VICTIMS_PER_BANK-1:0]                  victim_snooped;
-  logic         [        VICTIMS_PER_BANK-1:0]                  victim_acked;
-  logic         [        VICTIMS_PER_BANK-1:0]                  victim_unacked;
-  logic                                                         stray_rsp;
-  logic                                                         stray_data;
-  logic         [        VICTIMS_PER_BANK-1:0]                  victim_entry_poison;
-  logic                                                         victim_released;
+  logic                                                        victim_s6_available;
+  logic         [           VICTIM_IDX_W-1:0]                  victim_s6_index;
+  logic                                                        victim_s3_available;
+  logic         [           VICTIM_IDX_W-1:0]                  victim_s3_index;
+  logic                                                        victim_send_valid;
+  logic         [           VICTIM_IDX_W-1:0]                  victim_send_index;
+  logic         [            LINE_ADDR_W-1:0]                  victim_send_line;
+  logic                                                        victim_send_taken;
+  logic                                                        victim_ack;
+  logic         [           VICTIM_IDX_W-1:0]                  victim_ack_index;
+  logic         [       VICTIMS_PER_BANK-1:0]                  victim_valid;
+  logic         [       VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_line;
+  logic         [       VICTIMS_PER_BANK-1:0]                  victim_draining;
+  logic         [       VICTIMS_PER_BANK-1:0]                  victim_snooped;
+  logic         [       VICTIMS_PER_BANK-1:0]                  victim_acked;
+  logic         [       VICTIMS_PER_BANK-1:0]                  victim_unacked;
+  logic                                                        stray_rsp;
+  logic                                                        stray_data;
+  logic         [       VICTIMS_PER_BANK-1:0]                  victim_entry_poison;
+  logic                                                        victim_released;
 
   // mshr slice
-  logic                                                         mshr_available;
-  logic         [          MSHRS_PER_BANK-1:0]                  mshr_valid;
-  logic         [          MSHRS_PER_BANK-1:0][ MSHR_GEN_W-1:0] mshr_gen;
-  logic         [          MSHRS_PER_BANK-1:0]                  mshr_sent;
-  logic         [          MSHRS_PER_BANK-1:0]                  mshr_granted;
-  logic         [          MSHRS_PER_BANK-1:0][ FILL_IDX_W-1:0] mshr_fill;
-  logic                                                         grant_valid;
-  logic         [              FILL_IDX_W-1:0]                  grant_fill;
-  mesi_e                                                        grant_state;
-  logic                                                         done_valid;
-  logic         [                   FILLS-1:0]                  done_fills;
-  logic                                                         beat_valid;
-  logic         [              FILL_IDX_W-1:0]                  beat_fill;
-  logic                                                         beat_index;
-  logic         [                  BEAT_W-1:0]                  beat_data;
-  logic                                                         beat_poison;
-  logic                                                         retry_valid;
-  logic         [              FILL_IDX_W-1:0]                  retry_fill;
-  logic                                                         event_writeback;
-  logic                                                         event_retry;
+  logic                                                        mshr_available;
+  logic         [         MSHRS_PER_BANK-1:0]                  mshr_valid;
+  logic         [         MSHRS_PER_BANK-1:0][ MSHR_GEN_W-1:0] mshr_gen;
+  logic         [         MSHRS_PER_BANK-1:0]                  mshr_sent;
+  logic         [         MSHRS_PER_BANK-1:0]                  mshr_granted;
+  logic         [         MSHRS_PER_BANK-1:0][ FILL_IDX_W-1:0] mshr_fill;
+  logic                                                        grant_valid;
+  logic         [             FILL_IDX_W-1:0]                  grant_fill;
+  mesi_e                                                       grant_state;
+  logic                                                        done_valid;
+  logic         [                  FILLS-1:0]                  done_fills;
+  logic                                                        beat_valid;
+  logic         [             FILL_IDX_W-1:0]                  beat_fill;
+  logic                                                        beat_index;
+  logic         [                 BEAT_W-1:0]                  beat_data;
+  logic                                                        beat_poison;
+  logic                                                        retry_valid;
+  logic         [             FILL_IDX_W-1:0]                  retry_fill;
+  logic                                                        event_writeback;
+  logic                                                        event_retry;
 
   // re-entry, replay gate, snoop retries, scrubs
-  logic                                                         reentry_busy_q;
-  owner_t                                                       reentry_origin_q;
-  logic                                                         reentry_valid;
-  owner_t                                                       reentry_origin;
-  logic                                                         replay_wait_q;
-  logic                                                         released_q;
-  logic                                                         op_wait_q;
-  logic                                                         ring_blocked;
-  logic         [                   WAITS-1:0]                  flip_entry_q;
-  logic                                                         snoop_retry_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the bound checker
-  logic                                                         snoop_retry_room;
-  // verilator lint_on UNUSEDSIGNAL
-  h2d_snp_t                                                     snoop_retry_head;
-  logic                                                         scrub_valid;
-  scrub_t                                                       scrub_head;
-  logic                                                         scrub_ready;
+  logic                                                        reentry_busy_q;
+  owner_t                                                      reentry_origin_q;
+  logic                                                        reentry_valid;
+  owner_t                                                      reentry_origin;
+  logic                                                        ring_blocked;
+  logic         [                  WAITS-1:0]                  flip_entries;
+  logic                                                        snoop_retry_valid;
+  h2d_snp_t                                                    snoop_retry_head;
+  logic                                                        scrub_valid;
+  scrub_t                                                      scrub_head;
 
   // output queues
-  logic         [             RSP_COUNT_W-1:0]                  rsp_count;
-  logic         [             SNP_COUNT_W-1:0]                  snp_count;
-  logic         [$clog2(ERR_FIFO_DEPTH+1)-1:0]                  err_count;
-  logic         [                         3:0]                  port_in_flight;
-  logic         [                         3:0]                  snoops_in_flight;
+  logic         [            RSP_COUNT_W-1:0]                  rsp_count;
+  logic         [            SNP_COUNT_W-1:0]                  snp_count;
 
   // line operations
-  logic                                                         op_claim;
-  logic                                                         op_block;
-  logic                                                         op_alloc;
-  req_op_e                                                      op_alloc_code;
-  logic         [             LINE_ADDR_W-1:0]                  op_alloc_line;
-  op_src_e                                                      op_alloc_source;
-  logic                                                         wait_alloc;
-  bank_req_t                                                    wait_alloc_req;
-  logic                                                         line_op_valid;
-  pipe_op_t                                                     line_op;
-  logic                                                         line_op_take;
-  logic                                                         victim_alloc_clean;
-  logic                                                         victim_alloc_op;
-  op_src_e                                                      victim_alloc_source;
-  logic                                                         victim_send_clean;
-  logic                                                         setway_found;
-  logic         [             LINE_ADDR_W-1:0]                  setway_line;
-  logic                                                         setway_retry;
-  logic                                                         setway_finish;
-  logic                                                         s6_op_done_valid;
-  op_done_t                                                     s6_op_done;
-  logic                                                         ack_op_done_valid;
-  op_done_t                                                     ack_op_done;
+  logic                                                        op_claim;
+  logic                                                        op_block;
+  logic                                                        op_alloc;
+  req_op_e                                                     op_alloc_code;
+  logic         [            LINE_ADDR_W-1:0]                  op_alloc_line;
+  op_src_e                                                     op_alloc_source;
+  logic                                                        wait_alloc;
+  bank_req_t                                                   wait_alloc_req;
+  logic                                                        line_op_valid;
+  pipe_op_t                                                    line_op;
+  logic                                                        line_op_take;
+  logic                                                        victim_alloc_clean;
+  logic                                                        victim_alloc_op;
+  op_src_e                                                     victim_alloc_source;
+  logic                                                        victim_send_clean;
+  logic                                                        setway_found;
+  logic         [            LINE_ADDR_W-1:0]                  setway_line;
+  logic                                                        setway_retry;
+  logic                                                        setway_finish;
+  logic                                                        s6_op_done_valid;
+  op_done_t                                                    s6_op_done;
+  logic                                                        ack_op_done_valid;
+  op_done_t                                                    ack_op_done;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
-  logic         [ $clog2(OP_DONE_DEPTH+1)-1:0]                  op_done_count;
+  logic         [$clog2(OP_DONE_DEPTH+1)-1:0]                  op_done_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // device memory and bias (d build)
-  logic                                                         alloc_device;
-  logic                                                         victim_s3_device;
-  logic                                                         victim_s6_device;
-  logic         [                   FILLS-1:0]                  fill_marked;
-  logic         [                   FILLS-1:0]                  fill_held;
-  logic         [                   FILLS-1:0]                  fill_home_sent;
-  owner_e                                                       grant_owner;
-  logic         [          MSHRS_PER_BANK-1:0]                  mshr_device;
-  logic         [          MSHRS_PER_BANK-1:0]                  mshr_resend;
+  logic                                                        alloc_device;
+  logic                                                        victim_s3_device;
+  logic                                                        victim_s6_device;
+  logic         [                  FILLS-1:0]                  fill_marked;
+  logic         [                  FILLS-1:0]                  fill_held;
+  logic         [                  FILLS-1:0]                  fill_home_sent;
+  owner_e                                                      grant_owner;
+  logic         [         MSHRS_PER_BANK-1:0]                  mshr_device;
+  logic         [         MSHRS_PER_BANK-1:0]                  mshr_resend;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
-  logic         [        VICTIMS_PER_BANK-1:0]                  victim_device;
+  logic         [       VICTIMS_PER_BANK-1:0]                  victim_device;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                         device_write_sent;
+  logic                                                        device_write_sent;
 
   // injection
-  logic                                                         inject_tag;
-  logic                                                         inject_data;
-  logic                                                         tag_inject_applied;
-  logic                                                         data_inject_applied;
+  logic                                                        inject_tag;
+  logic                                                        inject_data;
+  logic                                                        tag_inject_applied;
+  logic                                                        data_inject_applied;
 
   // device window lines and the fill entries whose page a flip holds
   function automatic logic in_device_window(window_t window, logic [PAGE_W-1:0] page);
@@ -508,155 +484,41 @@ module sea_bank
       .swept      (sweep_count)
   );
 
-  // room in the output queues for everything already admitted
-  always_comb begin
-    port_in_flight   = 4'(held_port);
-    snoops_in_flight = 4'(held_snoop);
-    if (s1_valid && s1_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
-    if (s2_valid && s2_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
-    if (s3_valid && s3_op.kind == OP_PORT) port_in_flight = port_in_flight + 1'b1;
-    if (s1_valid && s1_op.kind == OP_SNOOP) snoops_in_flight = snoops_in_flight + 1'b1;
-    if (s2_valid && s2_op.kind == OP_SNOOP) snoops_in_flight = snoops_in_flight + 1'b1;
-    if (s3_valid && s3_op.kind == OP_SNOOP) snoops_in_flight = snoops_in_flight + 1'b1;
-    for (int unsigned s = 0; s < 3; s++) begin
-      if (stage_valid[s] && stage_cmd[s].dop inside {DOP_LOAD, DOP_STORE, DOP_RMW, DOP_RESPOND}) begin
-        port_in_flight = port_in_flight + 1'b1;
-      end
-      if (stage_valid[s] && stage_cmd[s].dop == DOP_SNOOP)
-        snoops_in_flight = snoops_in_flight + 1'b1;
-    end
-  end
-
-  // the queues take one line a cycle and s6 writes first; a fill answer that could not be
-  // written stops new admissions until the ones in flight have drained
-  assign port_room = 32'(rsp_count) + 32'(port_in_flight) + 2 <= RSP_FIFO_DEPTH && !fill_starved_q;
-  assign snoop_room = 32'(snp_count) + 32'(snoops_in_flight) + 2 <= SNPRSP_FIFO_DEPTH
-                      && !fill_starved_q;
-  assign fill_rsp_ready = 32'(rsp_count) + 32'(port_in_flight) + 1 <= RSP_FIFO_DEPTH
-                          && !s6_rsp_valid;
-  assign fill_snoop_ready = 32'(snp_count) + 32'(snoops_in_flight) + 1 <= SNPRSP_FIFO_DEPTH
-                            && !s6_snoop_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) fill_starved_q <= 1'b0;
-    else
-      fill_starved_q <= (fill_rsp_waiting && s6_rsp_valid)
-                           || (fill_snoop_waiting && s6_snoop_valid);
-  end
-
-  // the draining owner whose head re-enters next, one at a time. fill lists go first, but
-  // while a replay waits for a resource the victim lists do: a fill list's head that needs a
-  // victim entry (a line operation's writeback) would otherwise re-enter for ever while the
-  // victim entries wait for their own lists to drain
-  logic   reentry_found;
-  logic   victim_first;
-  owner_t reentry_choice;
-  logic   reentry_pick_q;
-  logic   reentry_draining;
-
-  always_comb begin
-    reentry_found  = 1'b0;
-    reentry_choice = '0;
-    for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
-      if (victim_draining[v] && owner_nonempty[FILLS+v]) begin
-        reentry_found         = 1'b1;
-        reentry_choice.victim = 1'b1;
-        reentry_choice.index  = FILL_IDX_W'(v);
-      end
-    end
-    victim_first = reentry_found && replay_wait_q;
-    for (int f = int'(FILLS) - 1; f >= 0; f--) begin
-      if (fill_draining[f] && owner_nonempty[f] && !victim_first) begin
-        reentry_found         = 1'b1;
-        reentry_choice.victim = 1'b0;
-        reentry_choice.index  = FILL_IDX_W'(f);
-      end
-    end
-  end
-
-  // the choice is registered, so the owner tables stay off the s0 pick. it is taken only
-  // while its owner still drains and its list holds a waiter
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reentry_pick_q <= 1'b0;
-      reentry_origin <= '0;
-    end else begin
-      reentry_pick_q <= reentry_found;
-      reentry_origin <= reentry_choice;
-    end
-  end
-
-  assign reentry_draining = reentry_origin.victim
-                            ? victim_draining[reentry_origin.index[VICTIM_IDX_W-1:0]]
-                            : fill_draining[reentry_origin.index[$clog2(
-      FILLS
-  )-1:0]];
-  assign reentry_valid = reentry_pick_q && reentry_draining && !reentry_busy_q && peek_b_valid;
+  sea_bank_reentry #(
+      .FILLS     (FILLS),
+      .WAITS     (WAITS),
+      .DEVICE_MEM(DEVICE_MEM)
+  ) u_reentry (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fill_draining      (fill_draining),
+      .victim_draining    (victim_draining),
+      .owner_nonempty     (owner_nonempty),
+      .peek_b_valid       (peek_b_valid),
+      .peek_b_owner       (peek_b_owner),
+      .reentry_valid      (reentry_valid),
+      .reentry_origin     (reentry_origin),
+      .reentry_take       (reentry_take),
+      .list_reentry_done  (list_reentry_done),
+      .reentry_busy       (reentry_busy_q),
+      .reentry_busy_origin(reentry_origin_q),
+      .kill_for_resource  (kill_for_resource),
+      .s3_op              (s3_op),
+      .done_valid         (done_valid),
+      .fill_released      (fill_released),
+      .victim_released    (victim_released),
+      .ring_index         (ring_index),
+      .ring_blocked       (ring_blocked),
+      .wait_alloc         (wait_alloc),
+      .wait_index         (wait_index),
+      .op_alloc           (op_alloc),
+      .op_alloc_source    (op_alloc_source),
+      .flip_entries       (flip_entries)
+  );
 
   // the ring and the draining lists share one read of the request headers; the pick selects
   // the entry
   assign issue_index = ring_picked ? ring_index : peek_b_index;
-
-  function automatic logic [FILL_IDX_W:0] peek_b_owner_of(owner_t origin);
-    return origin.victim ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(origin.index)
-                         : (FILL_IDX_W + 1)'(origin.index);
-  endfunction
-
-  assign peek_b_owner = peek_b_owner_of(reentry_origin);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reentry_busy_q   <= 1'b0;
-      reentry_origin_q <= '0;
-    end else if (reentry_take) begin
-      reentry_busy_q   <= 1'b1;
-      reentry_origin_q <= reentry_origin;
-    end else if (list_reentry_done) begin
-      reentry_busy_q <= 1'b0;
-    end
-  end
-
-  // replays killed for want of an mshr, fill entry, way or victim entry wait for one to free.
-  // a release is seen a cycle late, because s3's joins keep an entry from releasing and that
-  // path would otherwise end here behind the kill
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      replay_wait_q <= 1'b0;
-      released_q    <= 1'b0;
-    end else begin
-      released_q <= done_valid || fill_released || victim_released;
-      if (kill_for_resource) replay_wait_q <= 1'b1;
-      else if (released_q) replay_wait_q <= 1'b0;
-    end
-  end
-
-  // wait entries that hold a flip's line operation
-  always_ff @(posedge clk) begin
-    if (!rst_n) flip_entry_q <= '0;
-    else if (wait_alloc) begin
-      flip_entry_q[wait_index[WAIT_W-1:0]] <= DEVICE_MEM && op_alloc
-                                              && op_alloc_source != OP_SRC_MAINT;
-    end
-  end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // the index bits above the bank's wait entries are zero
-  function automatic logic flip_entry(logic [WAIT_IDX_W-1:0] index);
-    return DEVICE_MEM && flip_entry_q[index[WAIT_W-1:0]];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // a flip's operation at the ring's head passes the wait of the requests behind it, which may
-  // wait for an mshr that only the end of the flip frees. it waits only after its own kill for
-  // a resource
-  always_ff @(posedge clk) begin
-    if (!rst_n) op_wait_q <= 1'b0;
-    else if (kill_for_resource && s3_op.kind == OP_PORT && flip_entry(s3_op.wait_index))
-      op_wait_q <= 1'b1;
-    else if (released_q) op_wait_q <= 1'b0;
-  end
-
-  assign ring_blocked = replay_wait_q && !(flip_entry(ring_index) && !op_wait_q);
 
   sea_bank_arb u_arb (
       .clk            (clk),
@@ -717,7 +579,7 @@ module sea_bank
 
   // requests and snoops are taken into queues whose room is known at the start of the
   // cycle, so neither ready depends on the pipeline's stall or kill
-  assign req.ready   = sweep_done && port_wait_room && arrival_room && !op_claim && !op_block;
+  assign req.ready = sweep_done && port_wait_room && arrival_room && !op_claim && !op_block;
   assign port_accept = req.valid && req.ready;
 
   sea_bank_ops #(
@@ -1152,144 +1014,56 @@ module sea_bank
       .op_done               (s6_op_done)
   );
 
-  // a replay of the line still queued, matched in s2; a fresh op reaching s3 cannot have
-  // been behind a kill, so only an s6 replay of the cycle before can add one
-  assign ring_match = s3_ring_match_q || (s6_replay_q && s6_replay_line_q == s3_op.req.line);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s3_ring_match_q <= 1'b0;
-      s6_replay_q     <= 1'b0;
-    end else begin
-      s3_ring_match_q <= s3_load ? s2_ring_match : ring_match;
-      s6_replay_q     <= s6_replay;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s6_replay_line_q <= s6_replay_line;
-  end
-
-  // s3's kill and list updates reach the wait buffer and s0 through a register. in the cycle
-  // after a kill s0 holds, and the port op it issued in the kill cycle, now in s1, is squashed
-  // and returned behind the killed ones
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kill_q              <= 1'b0;
-      kill_front_count_q  <= '0;
-      kill_tail_count_q   <= '0;
-      owner_front_valid_q <= 1'b0;
-      append_valid_q      <= 1'b0;
-      splice_valid_q      <= 1'b0;
-      reentry_done_q      <= 1'b0;
-    end else begin
-      kill_q              <= s3_kill;
-      kill_front_count_q  <= kill_front_count;
-      kill_tail_count_q   <= kill_tail_count;
-      owner_front_valid_q <= owner_front_valid;
-      append_valid_q      <= append_valid;
-      splice_valid_q      <= splice_valid;
-      reentry_done_q      <= reentry_done;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    kill_front_items_q  <= kill_front_items;
-    kill_tail_items_q   <= kill_tail_items;
-    owner_front_owner_q <= owner_front_owner;
-    owner_front_index_q <= owner_front_index;
-    append_owner_q      <= append_owner;
-    append_index_q      <= append_index;
-    splice_owner_q      <= splice_owner;
-  end
-
-  assign squash = kill_q && s1_valid && s1_op.kind == OP_PORT;
-
-  // the s6 replay is older than the killed ops, which are older than the squashed one. in the
-  // d build a flip's operations go to the front ahead of them all, since the requests they would
-  // follow may wait for an mshr that only the end of the flip frees
-  always_comb begin
-    logic [2:0] front;
-    logic [2:0] tail;
-    ring_front_items = '0;
-    ring_tail_items  = '0;
-    front            = '0;
-    tail             = '0;
-
-    // flip operations
-    if (s6_replay && flip_entry(s6_replay_index)) begin
-      ring_front_items[front] = s6_replay_index;
-      front                   = front + 3'd1;
-    end
-    for (int unsigned i = 0; i < 3; i++) begin
-      if (i < 32'(kill_front_count_q) && flip_entry(kill_front_items_q[i])) begin
-        ring_front_items[front] = kill_front_items_q[i];
-        front                   = front + 3'd1;
-      end
-    end
-    for (int unsigned i = 0; i < 3; i++) begin
-      if (i < 32'(kill_tail_count_q) && flip_entry(kill_tail_items_q[i])) begin
-        ring_front_items[front] = kill_tail_items_q[i];
-        front                   = front + 3'd1;
-      end
-    end
-    if (squash && s1_op.source inside {SRC_REPLAY, SRC_FRESH} && flip_entry(s1_op.wait_index)) begin
-      ring_front_items[front] = s1_op.wait_index;
-      front                   = front + 3'd1;
-    end
-
-    // other requests in their order
-    if (s6_replay && !flip_entry(s6_replay_index)) begin
-      ring_front_items[front] = s6_replay_index;
-      front                   = front + 3'd1;
-    end
-    for (int unsigned i = 0; i < 3; i++) begin
-      if (i < 32'(kill_front_count_q) && !flip_entry(kill_front_items_q[i])) begin
-        ring_front_items[front] = kill_front_items_q[i];
-        front                   = front + 3'd1;
-      end
-    end
-    if (squash && s1_op.source == SRC_REPLAY && !flip_entry(s1_op.wait_index)) begin
-      ring_front_items[front] = s1_op.wait_index;
-      front                   = front + 3'd1;
-    end
-    for (int unsigned i = 0; i < 3; i++) begin
-      if (i < 32'(kill_tail_count_q) && !flip_entry(kill_tail_items_q[i])) begin
-        ring_tail_items[tail] = kill_tail_items_q[i];
-        tail                  = tail + 3'd1;
-      end
-    end
-    if (squash && s1_op.source == SRC_FRESH && !flip_entry(s1_op.wait_index)) begin
-      ring_tail_items[tail] = s1_op.wait_index;
-      tail                  = tail + 3'd1;
-    end
-    ring_front_count = front;
-    ring_tail_count  = tail;
-  end
-
-  assign list_front_valid = owner_front_valid_q || (squash && s1_op.source == SRC_REENTRY);
-  assign list_front_owner = owner_front_valid_q ? owner_front_owner_q : peek_b_owner_of(
-      s1_op.origin
+  sea_bank_replay #(
+      .FILLS     (FILLS),
+      .WAITS     (WAITS),
+      .DEVICE_MEM(DEVICE_MEM)
+  ) u_replay (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s3_kill          (s3_kill),
+      .kill_front_count (kill_front_count),
+      .kill_front_items (kill_front_items),
+      .kill_tail_count  (kill_tail_count),
+      .kill_tail_items  (kill_tail_items),
+      .owner_front_valid(owner_front_valid),
+      .owner_front_owner(owner_front_owner),
+      .owner_front_index(owner_front_index),
+      .append_valid     (append_valid),
+      .append_owner     (append_owner),
+      .append_index     (append_index),
+      .splice_valid     (splice_valid),
+      .splice_owner     (splice_owner),
+      .reentry_done     (reentry_done),
+      .kill_q           (kill_q),
+      .squash           (squash),
+      .s1_valid         (s1_valid),
+      .s1_op            (s1_op),
+      .s3_load          (s3_load),
+      .s2_ring_match    (s2_ring_match),
+      .s3_line          (s3_op.req.line),
+      .ring_match       (ring_match),
+      .s6_replay        (s6_replay),
+      .s6_replay_index  (s6_replay_index),
+      .s6_replay_line   (s6_replay_line),
+      .flip_entries     (flip_entries),
+      .ring_front_count (ring_front_count),
+      .ring_front_items (ring_front_items),
+      .ring_tail_count  (ring_tail_count),
+      .ring_tail_items  (ring_tail_items),
+      .list_append_valid(append_valid_q),
+      .list_append_owner(append_owner_q),
+      .list_append_index(append_index_q),
+      .list_splice_valid(splice_valid_q),
+      .list_splice_owner(splice_owner_q),
+      .list_front_valid (list_front_valid),
+      .list_front_owner (list_front_owner),
+      .list_front_index (list_front_index),
+      .list_reentry_done(list_reentry_done),
+      .owner_nonempty   (owner_nonempty),
+      .fill_arrival     (fill_arrival),
+      .owner_busy       (owner_busy)
   );
-  assign list_front_index = owner_front_valid_q ? owner_front_index_q : s1_op.wait_index;
-  assign list_reentry_done = reentry_done_q || (squash && s1_op.source == SRC_REENTRY);
-
-  // fill lists that the wait buffer extends in this cycle
-  always_comb begin
-    for (int unsigned f = 0; f < FILLS; f++) begin
-      fill_arrival[f] = (append_valid_q && append_owner_q == (FILL_IDX_W + 1)'(f))
-                        || (list_front_valid && list_front_owner == (FILL_IDX_W + 1)'(f));
-    end
-  end
-
-  // an owner with a waiter joining now or in the next cycle is not released
-  always_comb begin
-    owner_busy = owner_nonempty;
-    if (append_valid) owner_busy[append_owner[$clog2(OWNERS)-1:0]] = 1'b1;
-    if (owner_front_valid) owner_busy[owner_front_owner[$clog2(OWNERS)-1:0]] = 1'b1;
-    if (append_valid_q) owner_busy[append_owner_q[$clog2(OWNERS)-1:0]] = 1'b1;
-    if (list_front_valid) owner_busy[list_front_owner[$clog2(OWNERS)-1:0]] = 1'b1;
-  end
 
   sea_wait_buf #(
       .WAITS (WAITS),
@@ -1584,77 +1358,6 @@ module sea_bank
       .entry_resend     (mshr_resend)
   );
 
-  // snoops to retry after a tag repair
-  sea_fifo #(
-      .T    (h2d_snp_t),
-      .DEPTH(SNOOP_RETRY_DEPTH)
-  ) u_snoop_retry (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (snoop_retry_push),
-      .in_ready (snoop_retry_room),
-      .in_data  (s3_op.snp),
-      .out_valid(snoop_retry_valid),
-      .out_ready(retry_take),
-      .out_data (snoop_retry_head),
-      // verilator lint_off PINCONNECTEMPTY
-      // at most six snoops are in the pipeline, so the queue never fills
-      .count    ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
-  // scrubs are dropped while the queue is full; the next read finds the error again
-  sea_fifo #(
-      .T    (scrub_t),
-      .DEPTH(SCRUB_QUEUE_DEPTH)
-  ) u_scrub (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (s6_scrub && scrub_ready),
-      .in_ready (scrub_ready),
-      .in_data  (s6_scrub_entry),
-      .out_valid(scrub_valid),
-      .out_ready(scrub_take),
-      .out_data (scrub_head),
-      // verilator lint_off PINCONNECTEMPTY
-      // occupancy is not needed, pushes look at in_ready
-      .count    ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
-  sea_bank_rsp_queue #(
-      .DEPTH(RSP_FIFO_DEPTH)
-  ) u_rsp_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid ((s6_rsp_valid && !s6_pf_op) || (fill_rsp_valid && !fill_pf_op)),
-      .in_head  (s6_rsp_valid ? s6_rsp : fill_rsp),
-      .in_data  (s6_rsp_valid ? s6_rsp_data : fill_rsp_data),
-      .out_valid(rsp.valid),
-      .out_ready(rsp.ready),
-      .out_rsp  (rsp.rsp),
-      .count    (rsp_count)
-  );
-
-  sea_bank_snoop_queue #(
-      .DEPTH(SNPRSP_FIFO_DEPTH)
-  ) u_snoop_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (s6_snoop_valid || fill_snoop_valid),
-      .in_head   (s6_snoop_valid ? s6_snoop : fill_snoop),
-      .in_data   (s6_snoop_valid ? s6_snoop_data : fill_snoop_data),
-      .head_valid(snp.rsp_valid),
-      .head_ready(snp.rsp_ready),
-      .head      (snp.rsp),
-      .data_valid(snp_data.valid),
-      .data_ready(snp_data.ready),
-      .data      (snp_data.beat),
-      .count     (snp_count)
-  );
-
   // prefetch and probe intake, answers, reserve and training events
   // a prefetch completes without a response, a probe answers the walker instead of a port
   assign s6_pf_op   = stage_cmd[2].op.req.op inside {REQ_PREFETCH, REQ_PROBE};
@@ -1708,48 +1411,72 @@ module sea_bank
       .answer_in_line(s6_rsp_valid ? s6_rsp_data : fill_rsp_data)
   );
 
-  // error reports beyond the queue's room are dropped
-  localparam int unsigned ERR_SOURCES = 5;
-
-  logic        [ERR_SOURCES-1:0] err_in_valid;
-  logic        [ERR_SOURCES-1:0] err_room;
-  err_report_t [ERR_SOURCES-1:0] err_in;
-  err_report_t                   stray_err;
-
-  always_comb begin
-    stray_err      = '0;
-    stray_err.kind = ERR_PROTOCOL;
-    stray_err.bank = BANK_IDX_W'(BANK_INDEX);
-  end
-
-  always_comb begin
-    err_room = '0;
-    for (int unsigned i = 0; i < ERR_SOURCES; i++) begin
-      err_room[i] = 32'(err_count) + i + 1 <= ERR_FIFO_DEPTH;
-    end
-    err_in_valid = {stray_data, stray_rsp, fill_err_valid, s3_err_valid, s6_err_valid};
-    err_in       = {stray_err, stray_err, fill_err, s3_err, s6_err};
-    for (int unsigned i = 0; i < ERR_SOURCES; i++) begin
-      int unsigned earlier;
-      earlier = 0;
-      for (int unsigned j = 0; j < i; j++) earlier += int'(err_in_valid[j]);
-      if (err_in_valid[i] && !err_room[earlier]) err_in_valid[i] = 1'b0;
-    end
-  end
-
-  sea_bank_merge_fifo #(
-      .T     (err_report_t),
-      .DEPTH (ERR_FIFO_DEPTH),
-      .INPUTS(ERR_SOURCES)
-  ) u_err_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (err_in_valid),
-      .in_data  (err_in),
-      .out_valid(ctrl.err_valid),
-      .out_ready(1'b1),
-      .out_data (ctrl.err),
-      .count    (err_count)
+  // output queues and error reports
+  sea_bank_outq #(
+      .BANK_INDEX(BANK_INDEX)
+  ) u_outq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .held_port         (held_port),
+      .held_snoop        (held_snoop),
+      .s1_valid          (s1_valid),
+      .s1_op             (s1_op),
+      .s2_valid          (s2_valid),
+      .s2_op             (s2_op),
+      .s3_valid          (s3_valid),
+      .s3_op             (s3_op),
+      .stage_valid       (stage_valid),
+      .stage_cmd         (stage_cmd),
+      .port_room         (port_room),
+      .snoop_room        (snoop_room),
+      .fill_rsp_ready    (fill_rsp_ready),
+      .fill_snoop_ready  (fill_snoop_ready),
+      .fill_rsp_waiting  (fill_rsp_waiting),
+      .fill_snoop_waiting(fill_snoop_waiting),
+      .s6_rsp_valid      (s6_rsp_valid),
+      .s6_pf_op          (s6_pf_op),
+      .s6_rsp            (s6_rsp),
+      .s6_rsp_data       (s6_rsp_data),
+      .fill_rsp_valid    (fill_rsp_valid),
+      .fill_pf_op        (fill_pf_op),
+      .fill_rsp          (fill_rsp),
+      .fill_rsp_data     (fill_rsp_data),
+      .s6_snoop_valid    (s6_snoop_valid),
+      .s6_snoop          (s6_snoop),
+      .s6_snoop_data     (s6_snoop_data),
+      .fill_snoop_valid  (fill_snoop_valid),
+      .fill_snoop        (fill_snoop),
+      .fill_snoop_data   (fill_snoop_data),
+      .rsp_valid         (rsp.valid),
+      .rsp_ready         (rsp.ready),
+      .rsp               (rsp.rsp),
+      .rsp_count         (rsp_count),
+      .snprsp_valid      (snp.rsp_valid),
+      .snprsp_ready      (snp.rsp_ready),
+      .snprsp            (snp.rsp),
+      .snp_data_valid    (snp_data.valid),
+      .snp_data_ready    (snp_data.ready),
+      .snp_data          (snp_data.beat),
+      .snp_count         (snp_count),
+      .snoop_retry_push  (snoop_retry_push),
+      .snoop_retry_valid (snoop_retry_valid),
+      .retry_take        (retry_take),
+      .snoop_retry_head  (snoop_retry_head),
+      .s6_scrub          (s6_scrub),
+      .s6_scrub_entry    (s6_scrub_entry),
+      .scrub_valid       (scrub_valid),
+      .scrub_take        (scrub_take),
+      .scrub_head        (scrub_head),
+      .stray_rsp         (stray_rsp),
+      .stray_data        (stray_data),
+      .fill_err_valid    (fill_err_valid),
+      .fill_err          (fill_err),
+      .s3_err_valid      (s3_err_valid),
+      .s3_err            (s3_err),
+      .s6_err_valid      (s6_err_valid),
+      .s6_err            (s6_err),
+      .err_valid         (ctrl.err_valid),
+      .err               (ctrl.err)
   );
 
   assign ctrl.inj_done         = tag_inject_applied || data_inject_applied;

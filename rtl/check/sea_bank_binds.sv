@@ -95,7 +95,7 @@ bind sea_bank sea_bank_checker #(
     .pop_b                 (reentry_take),
     .peek_b_index          (peek_b_index),
     .snoop_retry_push      (snoop_retry_push),
-    .snoop_retry_room      (snoop_retry_room),
+    .snoop_retry_room      (u_outq.snoop_retry_room),
     .rsp_count             (rsp_count),
     .snp_count             (snp_count),
     .queue_count           (queue_count),
