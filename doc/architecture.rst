@@ -427,8 +427,10 @@ sequencers of a bank round robin. Input ``i`` carries operations of source ``i``
 ``done`` pulses of that source. The pointer moves only when the bank takes an
 offer, and a sequencer holds its offer until it is taken.
 
-The bank takes operations in ``sea_bank_ops``. An operation by line address takes
-a wait buffer entry as it is accepted and waits for S0 in a two-entry queue. The
+The bank takes operations in ``sea_bank_ops``. An operation enters through a
+two-entry input register, whose ready is a flop, so it is offered to the wait
+buffer a cycle after the bank accepts it. An operation by line address takes
+a wait buffer entry as it leaves that register and waits for S0 in a two-entry queue. The
 entry holds the operation as the request opcode (CLEAN, INV or CLEAN_INV) and its
 source in the port field. The operation and the port share the wait buffer's one
 allocation in turns while both want it. An operation is allocated only while no
@@ -529,15 +531,18 @@ Prefetches and probes
 ~~~~~~~~~~~~~~~~~~~~~
 
 Each bank takes one ``sea_pf_req_if`` from the stride unit, one from the walker
-unit and one ``sea_pf_probe_if`` from the walker unit. In a cycle without a port
-request, one of them (a probe first, then the walker's prefetch, then the
-stride unit's) takes a wait buffer entry and the arrival queue like a port
+unit and one ``sea_pf_probe_if`` from the walker unit. Each enters through a
+two-entry input register whose ready is a flop, and the intake picks among the
+registers' heads. In a cycle without a port request, one of them (a probe
+first, then the walker's prefetch, then the stride unit's) takes a wait buffer entry and the arrival queue like a port
 request, and goes down the pipeline as a port request with operation PREFETCH
 or PROBE. A probe carries its tag in the port and transaction fields and its
 word index in the atomic offset. No intake is made while four or fewer wait
 entries are free (by a count one cycle old), so prefetches never take the last
-entries from port requests. A line outside both windows is dropped at intake,
-and a probe of it answers DROPPED.
+entries from port requests. That count also implies a free entry, so the intake
+waits for neither the free entry search nor the D build's room check. The
+windows and ``PF_CTRL.RESERVE`` are read through registers of the bank. A line
+outside both windows is dropped at intake, and a probe of it answers DROPPED.
 
 .. list-table::
    :header-rows: 1
@@ -598,8 +603,10 @@ Training events and counter pulses come from S3:
      - S3 invalidates a flagged line, as a victim or under SnpInv.
 
 ``issued`` pulses when a prefetch or probe allocates an MSHR. The pulses and
-hidden cycles go to the registers straight from S3, while the events pass a
-four-entry queue that sends one a cycle. At most two events arise in one cycle
+hidden cycles of S3 go to the registers through one register stage, while the
+events pass a four-entry queue that sends one a cycle through an output
+register. Fill completions come from the link response, so they are registered
+before the latency sample and the prefetch fill average are formed. At most two events arise in one cycle
 (a demand miss that evicts a flagged line), and an event that finds the queue
 full is dropped and counted with the bank's drops.
 
@@ -643,6 +650,14 @@ requests and snoops at S0 until it is written.
      - Both beats of a DirtyEvict or WbClean line, beat 0 first, tagged with
        the writeback's link tag, one beat every other cycle. A header is sent
        only when its data stream has room, and the entry stays until WbAck.
+   * - ``ctrl``
+     - ``err_report_t``, ``bank_events_t``
+     - Error reports of S3, S6, the fill path and stray link messages pass a
+       four-entry queue, one a cycle, and leave through a register. A report
+       that finds the queue full is dropped. Event
+       pulses and the injection's ``inj_done`` are registered, so ARM clears a
+       cycle later than the injection. The arrays apply one injection per arm,
+       so the arm's extra cycle injects nothing.
 
 Host agent
 ----------

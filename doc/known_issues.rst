@@ -60,7 +60,12 @@ Targets missed or not measured
        updates were retimed. Its worst paths now run from input ports and
        the wait buffer's free entries through ``sea_bank_pf`` (the miss
        latency average, the training outputs, which leave without a
-       register, and the prefetch intake), up to 1,119.5 ps over. S3's
+       register, and the prefetch intake), up to 1,119.5 ps over. Since then
+       the fill completions are registered before the latency average, the
+       training, event, injection and error outputs and the line operation
+       and prefetch readies leave from flops, and the prefetch intake starts
+       from registered heads and the registered count of free wait entries.
+       ``make synth-bank`` has not been rerun with these changes. S3's
        decision alone takes about 1,500 ps, so the registers it feeds (the
        S3 tag bypass, S3's hold of the S2 move, the release check, the entry
        tables) miss by 72 to 275 ps, and the re-entry pop reaches the wait

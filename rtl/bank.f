@@ -4,6 +4,7 @@ rtl/bank/sea_plru.sv
 rtl/bank/sea_tag_array.sv
 rtl/bank/sea_data_array.sv
 rtl/bank/sea_bank_merge_fifo.sv
+rtl/bank/sea_bank_skid.sv
 rtl/bank/sea_bank_rsp_queue.sv
 rtl/bank/sea_bank_snoop_queue.sv
 rtl/bank/sea_bank_sweep.sv

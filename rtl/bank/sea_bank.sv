@@ -373,6 +373,7 @@ module sea_bank
 
   // line operations
   logic                                                        op_claim;
+  logic                                                        op_claim_unless_full;
   logic                                                        op_block;
   logic                                                        op_alloc;
   req_op_e                                                     op_alloc_code;
@@ -588,33 +589,34 @@ module sea_bank
       .SETS      (SETS),
       .DEVICE_MEM(DEVICE_MEM)
   ) u_ops (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .enable        (sweep_done),
-      .op            (op),
-      .wait_available(wait_available),
-      .wait_index    (wait_index),
-      .port_valid    (req.valid),
-      .port_accept   (port_accept),
-      .port_queued   (arrival_valid),
-      .claim         (op_claim),
-      .port_block    (op_block),
-      .alloc_valid   (op_alloc),
-      .alloc_op      (op_alloc_code),
-      .alloc_line    (op_alloc_line),
-      .alloc_source  (op_alloc_source),
-      .s0_valid      (line_op_valid),
-      .s0_op         (line_op),
-      .s0_take       (line_op_take),
-      .setway_found  (setway_found),
-      .setway_line   (setway_line),
-      .setway_retry  (setway_retry),
-      .setway_finish (setway_finish),
-      .s6_done_valid (s6_op_done_valid),
-      .s6_done       (s6_op_done),
-      .ack_done_valid(ack_op_done_valid),
-      .ack_done      (ack_op_done),
-      .done_count    (op_done_count)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable           (sweep_done),
+      .op               (op),
+      .wait_available   (wait_available),
+      .wait_index       (wait_index),
+      .port_valid       (req.valid),
+      .port_accept      (port_accept),
+      .port_queued      (arrival_valid),
+      .claim            (op_claim),
+      .claim_unless_full(op_claim_unless_full),
+      .port_block       (op_block),
+      .alloc_valid      (op_alloc),
+      .alloc_op         (op_alloc_code),
+      .alloc_line       (op_alloc_line),
+      .alloc_source     (op_alloc_source),
+      .s0_valid         (line_op_valid),
+      .s0_op            (line_op),
+      .s0_take          (line_op_take),
+      .setway_found     (setway_found),
+      .setway_line      (setway_line),
+      .setway_retry     (setway_retry),
+      .setway_finish    (setway_finish),
+      .s6_done_valid    (s6_op_done_valid),
+      .s6_done          (s6_op_done),
+      .ack_done_valid   (ack_op_done_valid),
+      .ack_done         (ack_op_done),
+      .done_count       (op_done_count)
   );
 
   // an operation's wait entry holds its opcode, its line and its source in the port field; the
@@ -1363,6 +1365,13 @@ module sea_bank
   assign s6_pf_op   = stage_cmd[2].op.req.op inside {REQ_PREFETCH, REQ_PROBE};
   assign fill_pf_op = peek_a_req.op inside {REQ_PREFETCH, REQ_PROBE};
 
+  // sea_bank_pf takes nothing while its registered count shows no more than its reserve of
+  // free wait entries, so the intake needs neither the free entry search nor the port's room
+  // in the d build, both of which that count implies
+  logic pf_intake_open;
+
+  assign pf_intake_open = sweep_done && arrival_room && !req.valid && !op_claim_unless_full;
+
   sea_bank_pf #(
       .MSHRS(MSHRS_PER_BANK),
       .FILLS(FILLS),
@@ -1376,7 +1385,7 @@ module sea_bank
       .probe(probe),
       .answer(answer),
       .train(train),
-      .intake_open(sweep_done && port_wait_room && arrival_room && !req.valid && !op_claim),
+      .intake_open(pf_intake_open),
       .wait_free(wait_free),
       .intake_valid(pf_intake),
       .intake_req(pf_intake_req),
@@ -1479,13 +1488,23 @@ module sea_bank
       .err               (ctrl.err)
   );
 
-  assign ctrl.inj_done         = tag_inject_applied || data_inject_applied;
-  assign ctrl.sweep_done       = sweep_done;
-  assign ctrl.sweep_set        = sweep_count;
-  assign ctrl.events.hit       = event_hit;
-  assign ctrl.events.miss      = event_miss;
-  assign ctrl.events.snoop     = snp.snp_valid && snp.snp_ready;
-  assign ctrl.events.writeback = event_writeback || device_write_sent;
-  assign ctrl.events.retry     = event_retry;
+  assign ctrl.sweep_done = sweep_done;
+  assign ctrl.sweep_set  = sweep_count;
+
+  // event pulses and the injection's done leave through registers. the arrays apply one
+  // injection per arm, so the arm that stays up a cycle longer applies nothing more
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl.inj_done <= 1'b0;
+      ctrl.events   <= '0;
+    end else begin
+      ctrl.inj_done         <= tag_inject_applied || data_inject_applied;
+      ctrl.events.hit       <= event_hit;
+      ctrl.events.miss      <= event_miss;
+      ctrl.events.snoop     <= snp.snp_valid && snp.snp_ready;
+      ctrl.events.writeback <= event_writeback || device_write_sent;
+      ctrl.events.retry     <= event_retry;
+    end
+  end
 
 endmodule

@@ -23,6 +23,7 @@ module sea_bank_ops
     input  logic                      port_accept,
     input  logic                      port_queued,
     output logic                      claim,
+    output logic                      claim_unless_full,
     output logic                      port_block,
     output logic                      alloc_valid,
     output req_op_e                   alloc_op,
@@ -74,6 +75,9 @@ module sea_bank_ops
   logic     [LINE_ADDR_W-1:0]                  found_q;
   logic                                        offer_setway;
 
+  logic                                        head_valid;
+  logic                                        head_ready;
+  line_op_t                                    head;
   logic                                        turn_q;
   logic                                        room;
   logic                                        want_alloc;
@@ -83,6 +87,20 @@ module sea_bank_ops
   op_done_t [            1:0]                  done_in;
   op_done_t                                    done_head;
 
+  // operations enter through registers, so the ready leaves from a flop
+  sea_bank_skid #(
+      .T(line_op_t)
+  ) u_op_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (op.valid),
+      .in_ready (op.ready),
+      .in_data  (op.op),
+      .out_valid(head_valid),
+      .out_ready(head_ready),
+      .out_data (head)
+  );
+
   // the op and the port take the wait buffer's one allocation in turns while both want it. an
   // op takes its entry only with no port request queued for s0, since it goes ahead of them
   // there and the line order is the order of allocation. in the d build the op's turn comes
@@ -90,18 +108,24 @@ module sea_bank_ops
   // of the last entry
   assign room = count_q < 2'(QUEUE);
   assign want_alloc = enable && wait_available && room
-                      && ((setway_q == SETWAY_IDLE && op.valid) || setway_q == SETWAY_ENTRY);
+                      && ((setway_q == SETWAY_IDLE && head_valid) || setway_q == SETWAY_ENTRY);
   assign claim = want_alloc && !port_queued && (turn_q || !port_valid);
+
+  // the claim without the free entry search, for the prefetch intake, which holds its own
+  // registered count of free entries
+  assign claim_unless_full = enable && room
+                             && ((setway_q == SETWAY_IDLE && head_valid) || setway_q == SETWAY_ENTRY)
+                             && !port_queued && (turn_q || !port_valid);
   assign port_block = want_alloc && turn_q;
 
-  assign op.ready = claim && setway_q == SETWAY_IDLE;
-  assign accept = op.valid && op.ready;
+  assign head_ready = claim && setway_q == SETWAY_IDLE;
+  assign accept = head_valid && head_ready;
   assign entry_alloc = claim && setway_q == SETWAY_ENTRY;
 
-  assign alloc_valid = (accept && !op.op.by_setway) || entry_alloc;
-  assign alloc_op = accept ? line_op_code(op.op.kind) : code_q;
-  assign alloc_line = accept ? op.op.line : found_q;
-  assign alloc_source = accept ? op.op.source : source_q;
+  assign alloc_valid = (accept && !head.by_setway) || entry_alloc;
+  assign alloc_op = accept ? line_op_code(head.kind) : code_q;
+  assign alloc_line = accept ? head.line : found_q;
+  assign alloc_source = accept ? head.source : source_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) turn_q <= 1'b0;
@@ -136,7 +160,7 @@ module sea_bank_ops
       setway_q <= SETWAY_IDLE;
     end else begin
       unique case (setway_q)
-        SETWAY_IDLE: if (accept && op.op.by_setway) setway_q <= SETWAY_READY;
+        SETWAY_IDLE: if (accept && head.by_setway) setway_q <= SETWAY_READY;
         SETWAY_READY: if (s0_take) setway_q <= SETWAY_FLIGHT;
         SETWAY_FLIGHT: begin
           if (setway_found) setway_q <= SETWAY_ENTRY;
@@ -150,11 +174,11 @@ module sea_bank_ops
   end
 
   always_ff @(posedge clk) begin
-    if (accept && op.op.by_setway) begin
-      code_q   <= line_op_code(op.op.kind);
-      source_q <= op.op.source;
-      set_q    <= op.op.set[SET_W-1:0];
-      way_q    <= op.op.way;
+    if (accept && head.by_setway) begin
+      code_q   <= line_op_code(head.kind);
+      source_q <= head.source;
+      set_q    <= head.set[SET_W-1:0];
+      way_q    <= head.way;
     end
     if (setway_q == SETWAY_FLIGHT && setway_found) found_q <= setway_line;
   end

@@ -210,6 +210,8 @@ module sea_bank_outq
   localparam int unsigned ERR_SOURCES = 5;
 
   logic        [ERR_SOURCES-1:0] err_in_valid;
+  logic                          err_out_valid;
+  err_report_t                   err_out;
   logic        [ERR_SOURCES-1:0] err_room;
   err_report_t [ERR_SOURCES-1:0] err_in;
   err_report_t                   stray_err;
@@ -244,10 +246,20 @@ module sea_bank_outq
       .rst_n    (rst_n),
       .in_valid (err_in_valid),
       .in_data  (err_in),
-      .out_valid(err_valid),
+      .out_valid(err_out_valid),
       .out_ready(1'b1),
-      .out_data (err),
+      .out_data (err_out),
       .count    (err_count)
   );
+
+  // reports leave through a register
+  always_ff @(posedge clk) begin
+    if (!rst_n) err_valid <= 1'b0;
+    else err_valid <= err_out_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    err <= err_out;
+  end
 
 endmodule

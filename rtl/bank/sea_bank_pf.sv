@@ -115,6 +115,23 @@ module sea_bank_pf
     else cycle_q <= cycle_q + 1'b1;
   end
 
+  // registered fields, windows and reserve
+  logic    [7:0] reserve_q;
+  window_t       host_window_q;
+  window_t       dev_window_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_q     <= '0;
+      host_window_q <= '0;
+      dev_window_q  <= '0;
+    end else begin
+      reserve_q     <= cfg.reserve;
+      host_window_q <= cfg.host_window;
+      dev_window_q  <= cfg.dev_window;
+    end
+  end
+
   // intake: probes, then walker and stride prefetches, only while port requests leave a wait
   // entry unused and enough stay free for them
   logic      [  WAIT_COUNT_W-1:0] wait_free_q;
@@ -124,11 +141,62 @@ module sea_bank_pf
   logic                           take_probe;
   logic                           take_walker;
   logic                           take_stride;
+  logic                           pick_probe;
+  logic                           pick_walker;
+  logic                           pick_stride;
   bank_req_t                      picked;
   logic                           picked_mapped;
   logic                           intake_drop;
   logic                           drop_answer;
   logic                           answer_pop;
+
+  // requests enter through registers, so their readies leave from flops and the intake
+  // decision starts from flops
+  logic                           probe_valid;
+  probe_t                         probe_head;
+  logic                           walker_valid;
+  pf_req_t                        walker_head;
+  logic                           stride_valid;
+  pf_req_t                        stride_head;
+
+  sea_bank_skid #(
+      .T(probe_t)
+  ) u_probe_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (probe.valid),
+      .in_ready (probe.ready),
+      .in_data  (probe.probe),
+      .out_valid(probe_valid),
+      .out_ready(take_probe),
+      .out_data (probe_head)
+  );
+
+  sea_bank_skid #(
+      .T(pf_req_t)
+  ) u_walker_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (walker_pf.valid),
+      .in_ready (walker_pf.ready),
+      .in_data  (walker_pf.req),
+      .out_valid(walker_valid),
+      .out_ready(take_walker),
+      .out_data (walker_head)
+  );
+
+  sea_bank_skid #(
+      .T(pf_req_t)
+  ) u_stride_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stride_pf.valid),
+      .in_ready (stride_pf.ready),
+      .in_data  (stride_pf.req),
+      .out_valid(stride_valid),
+      .out_ready(take_stride),
+      .out_data (stride_head)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) wait_free_q <= '0;
@@ -139,21 +207,22 @@ module sea_bank_pf
   assign intake_allowed = intake_open && 32'(wait_free_q) > WAIT_RESERVE + 1;
   assign probe_room = 32'(probes_out_q) < ANSWER_DEPTH;
 
-  assign take_probe = intake_allowed && probe.valid && probe_room;
-  assign take_walker = intake_allowed && !take_probe && walker_pf.valid;
-  assign take_stride = intake_allowed && !take_probe && !walker_pf.valid && stride_pf.valid;
+  // the pick is made from the heads alone, and the intake's open cycle only gates it
+  assign pick_probe = probe_valid && probe_room;
+  assign pick_walker = !pick_probe && walker_valid;
+  assign pick_stride = !pick_probe && !walker_valid && stride_valid;
 
-  assign probe.ready = take_probe;
-  assign walker_pf.ready = take_walker;
-  assign stride_pf.ready = take_stride;
+  assign take_probe = intake_allowed && pick_probe;
+  assign take_walker = intake_allowed && pick_walker;
+  assign take_stride = intake_allowed && pick_stride;
 
   always_comb begin
-    if (take_probe) picked = probe_request(probe.probe);
-    else if (take_walker) picked = prefetch_request(walker_pf.req);
-    else picked = prefetch_request(stride_pf.req);
+    if (pick_probe) picked = probe_request(probe_head);
+    else if (pick_walker) picked = prefetch_request(walker_head);
+    else picked = prefetch_request(stride_head);
   end
 
-  assign picked_mapped = line_in_map(picked.line, cfg.host_window, cfg.dev_window);
+  assign picked_mapped = line_in_map(picked.line, host_window_q, dev_window_q);
   assign intake_valid = (take_probe || take_walker || take_stride) && picked_mapped;
   assign intake_req = picked;
   assign intake_drop = (take_probe || take_walker || take_stride) && !picked_mapped;
@@ -189,7 +258,7 @@ module sea_bank_pf
       default: pipe_answer.status = ANSWER_POISON;
     endcase
     unmapped_answer        = '0;
-    unmapped_answer.tag    = probe.probe.tag;
+    unmapped_answer.tag    = probe_head.tag;
     unmapped_answer.status = ANSWER_DROPPED;
   end
 
@@ -229,7 +298,7 @@ module sea_bank_pf
     end
   end
 
-  assign pf_room = 32'(mshr_free_q) > 32'(cfg.reserve) + 32'(mshr_alloc_q);
+  assign pf_room = 32'(mshr_free_q) > 32'(reserve_q) + 32'(mshr_alloc_q);
 
   // fill entries: who allocated them, when, and whether a demand joined a prefetch one
   logic [FILLS-1:0]                  prefetch_q;
@@ -278,7 +347,10 @@ module sea_bank_pf
   assign entry_pf_stream = stream_q;
 
   // completed fills: demand latency samples, and the average fill latency of prefetches that a
-  // first use reports as hidden
+  // first use reports as hidden. completions come from the link response, so they and their
+  // cycle are registered before the average
+  logic [  FILLS-1:0] done_fills_q;
+  logic [CYCLE_W-1:0] done_cycle_q;
   logic               done_found;
   logic [ FILL_W-1:0] done_index;
   logic [CYCLE_W-1:0] done_cycles;
@@ -286,16 +358,25 @@ module sea_bank_pf
   logic [CYCLE_W+2:0] pf_average_q;
   logic [CYCLE_W-1:0] merge_start;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) done_fills_q <= '0;
+    else done_fills_q <= done_fills;
+  end
+
+  always_ff @(posedge clk) begin
+    done_cycle_q <= cycle_q;
+  end
+
   always_comb begin
     done_found = 1'b0;
     done_index = '0;
     for (int f = int'(FILLS) - 1; f >= 0; f--) begin
-      if (done_fills[f]) begin
+      if (done_fills_q[f]) begin
         done_found = 1'b1;
         done_index = FILL_W'(f);
       end
     end
-    done_cycles = cycle_q - start_q[done_index];
+    done_cycles = done_cycle_q - start_q[done_index];
     merge_start = '0;
     for (int unsigned f = 0; f < FILLS; f++) begin
       if (event_merge_fill[f]) merge_start = start_q[f];
@@ -321,15 +402,6 @@ module sea_bank_pf
     end
   end
 
-  // counter pulses and hidden cycles, straight from s3
-  assign train.issued        = pf_issue;
-  assign train.demand_miss   = event_demand_miss;
-  assign train.late          = late;
-  assign train.used          = event_use;
-  assign train.unused        = event_unused;
-  assign train.hidden_valid  = late || event_use;
-  assign train.hidden_cycles = late ? cycle_q - merge_start : pf_average_q[CYCLE_W+2:3];
-
   // training events: at most two a cycle (a demand miss that evicts an unused prefetched line)
   // into a four-entry queue that sends one a cycle; what finds no room is dropped
   train_t [1:0] event_in;
@@ -337,6 +409,8 @@ module sea_bank_pf
   logic [1:0] event_push;
   logic [TRAIN_COUNT_W-1:0] train_count;
   logic [1:0] event_lost;
+  logic event_out_valid;
+  train_t event_out;
 
   always_comb begin
     event_in = '0;
@@ -383,12 +457,43 @@ module sea_bank_pf
       .rst_n    (rst_n),
       .in_valid (event_push),
       .in_data  (event_in),
-      .out_valid(train.valid),
+      .out_valid(event_out_valid),
       .out_ready(1'b1),
-      .out_data (train.train),
+      .out_data (event_out),
       .count    (train_count)
   );
 
-  assign train.dropped = 3'(pf_drop) + 3'(intake_drop) + 3'(event_lost[0]) + 3'(event_lost[1]);
+  // the queue's head leaves through a register
+  always_ff @(posedge clk) begin
+    if (!rst_n) train.valid <= 1'b0;
+    else train.valid <= event_out_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    train.train <= event_out;
+  end
+
+  // counter pulses and hidden cycles of s3, registered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      train.issued        <= 1'b0;
+      train.demand_miss   <= 1'b0;
+      train.late          <= 1'b0;
+      train.used          <= 1'b0;
+      train.unused        <= 1'b0;
+      train.hidden_valid  <= 1'b0;
+      train.hidden_cycles <= '0;
+      train.dropped       <= '0;
+    end else begin
+      train.issued        <= pf_issue;
+      train.demand_miss   <= event_demand_miss;
+      train.late          <= late;
+      train.used          <= event_use;
+      train.unused        <= event_unused;
+      train.hidden_valid  <= late || event_use;
+      train.hidden_cycles <= late ? cycle_q - merge_start : pf_average_q[CYCLE_W+2:3];
+      train.dropped       <= 3'(pf_drop) + 3'(intake_drop) + 3'(event_lost[0]) + 3'(event_lost[1]);
+    end
+  end
 
 endmodule

@@ -187,7 +187,7 @@ bind sea_bank sea_bank_pf_checker #(
 ) u_bank_pf_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .reserve      (pf_fields.reserve),
+    .reserve      (u_pf.reserve_q),
     .mshr_valid   (mshr_valid),
     .mshr_alloc   (mshr_alloc),
     .mshr_alloc_op(mshr_alloc_op),
@@ -200,4 +200,21 @@ bind sea_bank sea_bank_pf_checker #(
     .answer       (answer.answer),
     .answer_push  (u_pf.answer_push),
     .answer_count (u_pf.answer_count)
+);
+
+// the input registers are a two-entry queue
+bind sea_bank_skid sea_fifo_checker #(
+    .DATA_W($bits(T)),
+    .DEPTH (2)
+) u_skid_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (1'b0),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (2'(main_valid_q) + 2'(skid_valid_q))
 );
