@@ -654,7 +654,7 @@ requests and snoops at S0 until it is written.
      - ``err_report_t``, ``bank_events_t``
      - Error reports of S3, S6, the fill path and stray link messages pass a
        four-entry queue, one a cycle, and leave through a register. A report
-       that finds the queue full is dropped. Event
+       that finds the queue full is dropped and pulses ``err_lost``. Event
        pulses and the injection's ``inj_done`` are registered, so ARM clears a
        cycle later than the injection. The arrays apply one injection per arm,
        so the arm's extra cycle injects nothing.

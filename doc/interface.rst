@@ -1404,6 +1404,13 @@ sets OVERFLOW and leaves the record. Each event adds one to ERR_CE_COUNT or
 ERR_UE_COUNT, which saturate at ``0xFFFFFFFF``. An uncorrectable event also sets
 ``IRQ_STATUS.UE``. An event in the same cycle as a clear is captured.
 
+Each bank passes its events to the log through a queue of four entries, one
+event a cycle. The queue takes new events only into the entries free at the
+start of the cycle. An event that finds it full is dropped: it fills no record
+and adds to no count, and it sets ``ERR_STATUS.LOST``. LOST stays set until
+software writes 1 to it, and a drop in the same cycle as that write sets it
+again. Clearing VALID leaves LOST as it is.
+
 Error injection
 ~~~~~~~~~~~~~~~
 
@@ -1902,6 +1909,10 @@ Fields
      - [2]
      - UE
      - the first event was uncorrectable
+   * - ERR_STATUS
+     - [3]
+     - LOST
+     - W1C, a bank's error queue was full and dropped an event
    * - ERR_TYPE
      - [3:0]
      - TYPE

@@ -515,10 +515,7 @@ Known weaknesses
        have arrived, which a home that keeps its obligations never does. The
        beats stay, and the beats of the grant that follows the re-issue are
        then reported as strays. A grant's state is not checked against the
-       request (a GrantS for RdOwn is taken). The bank's error queue drains
-       one report a cycle and drops reports beyond its four entries, so a home
-       that sends a stray response and a stray beat in every cycle loses
-       reports. Found by reasoning, not tested.
+       request (a GrantS for RdOwn is taken). Found by reasoning, not tested.
    * - coverage figures
      - Verilator's line coverage counts the statements of procedural blocks
        and the decision arms, not continuous assignments or the terms of a

@@ -499,6 +499,14 @@ Top-level tests
        ERR_DECODE needs the device memory master (D build). Saturation of the
        counts and an event in the cycle of a clear are not driven. Known
        failure (see the known issues).
+   * - dir_err_burst
+     - A stray response and a stray grant beat to bank 0 in the same cycle are
+       both logged, with OVERFLOW and UE and without LOST. Then the home sends
+       a stray WbAck and a stray grant beat to bank 0 in each of 8 cycles. The
+       bank's error queue holds four events and passes one a cycle, so of the
+       16 events at least 8 and at most 12 are counted, LOST is set, and so
+       are VALID, OVERFLOW and UE. W1C of LOST clears only LOST. After a
+       second burst, W1C of VALID leaves LOST set, and W1C of LOST clears it.
    * - dir_link_credits
      - d2h DATA credits withheld while dirty evictions wait (six a bank in up
        to four banks), then d2h SNPRSP credits withheld while the second agent

@@ -20,7 +20,7 @@ dir_rmw_evict dir_scrub_evict dir_stale_grant_pending dir_tag_dbe_dirty"
 directed="$directed dir_grant_pending_retry dir_snoop_dirty_burst dir_parked_snoop_wait_list
 dir_read_pass dir_reset_first_access dir_axi_errors dir_atomics dir_axi_bursts dir_apb_regs rnd_reset
 dir_link_credits dir_full_bank_fairness"
-directed="$directed dir_write_merge dir_error_log dir_retry dir_upgrade_invalidated"
+directed="$directed dir_write_merge dir_error_log dir_err_burst dir_retry dir_upgrade_invalidated"
 directed="$directed dir_hints dir_stride_engine dir_walker_bounds dir_prefetch_store_snoop"
 
 # every corner runs the directed tests on seed 1 and the random suite on several seeds; runs

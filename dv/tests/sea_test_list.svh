@@ -188,6 +188,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_error_log t = new(env);
       test = t;
     end
+    "dir_err_burst": begin
+      sea_test_dir_err_burst t = new(env);
+      test = t;
+    end
     "dir_retry": begin
       sea_test_dir_retry t = new(env);
       test = t;

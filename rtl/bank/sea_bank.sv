@@ -1485,7 +1485,8 @@ module sea_bank
       .s6_err_valid      (s6_err_valid),
       .s6_err            (s6_err),
       .err_valid         (ctrl.err_valid),
-      .err               (ctrl.err)
+      .err               (ctrl.err),
+      .err_lost          (ctrl.err_lost)
   );
 
   assign ctrl.sweep_done = sweep_done;

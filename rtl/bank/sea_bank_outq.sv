@@ -86,7 +86,8 @@ module sea_bank_outq
     input  logic        s6_err_valid,
     input  err_report_t s6_err,
     output logic        err_valid,
-    output err_report_t err
+    output err_report_t err,
+    output logic        err_lost
 );
 
   logic [                         3:0] port_in_flight;
@@ -209,6 +210,7 @@ module sea_bank_outq
   // error reports beyond the queue's room are dropped
   localparam int unsigned ERR_SOURCES = 5;
 
+  logic        [ERR_SOURCES-1:0] err_raw_valid;
   logic        [ERR_SOURCES-1:0] err_in_valid;
   logic                          err_out_valid;
   err_report_t                   err_out;
@@ -227,8 +229,9 @@ module sea_bank_outq
     for (int unsigned i = 0; i < ERR_SOURCES; i++) begin
       err_room[i] = 32'(err_count) + i + 1 <= ERR_FIFO_DEPTH;
     end
-    err_in_valid = {stray_data, stray_rsp, fill_err_valid, s3_err_valid, s6_err_valid};
-    err_in       = {stray_err, stray_err, fill_err, s3_err, s6_err};
+    err_raw_valid = {stray_data, stray_rsp, fill_err_valid, s3_err_valid, s6_err_valid};
+    err_in_valid  = err_raw_valid;
+    err_in        = {stray_err, stray_err, fill_err, s3_err, s6_err};
     for (int unsigned i = 0; i < ERR_SOURCES; i++) begin
       int unsigned earlier;
       earlier = 0;
@@ -252,10 +255,15 @@ module sea_bank_outq
       .count    (err_count)
   );
 
-  // reports leave through a register
+  // reports leave through a register, and so does the pulse of a report dropped
   always_ff @(posedge clk) begin
-    if (!rst_n) err_valid <= 1'b0;
-    else err_valid <= err_out_valid;
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+      err_lost  <= 1'b0;
+    end else begin
+      err_valid <= err_out_valid;
+      err_lost  <= err_raw_valid != err_in_valid;
+    end
   end
 
   always_ff @(posedge clk) begin

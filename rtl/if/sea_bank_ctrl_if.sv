@@ -7,6 +7,8 @@ interface sea_bank_ctrl_if;
 
   logic                         err_valid;
   err_report_t                  err;
+  // a report found the bank's error queue full and was dropped
+  logic                         err_lost;
 
   bank_events_t                 events;
 
@@ -18,6 +20,7 @@ interface sea_bank_ctrl_if;
       input inj_done,
       input err_valid,
       input err,
+      input err_lost,
       input events,
       input sweep_done,
       input sweep_set
@@ -27,6 +30,7 @@ interface sea_bank_ctrl_if;
       output inj_done,
       output err_valid,
       output err,
+      output err_lost,
       output events,
       output sweep_done,
       output sweep_set
@@ -36,6 +40,7 @@ interface sea_bank_ctrl_if;
       input inj_done,
       input err_valid,
       input err,
+      input err_lost,
       input events,
       input sweep_done,
       input sweep_set

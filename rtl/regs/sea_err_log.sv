@@ -13,6 +13,9 @@ module sea_err_log
     input  logic                        clear_ue_count,
     output logic                        record_valid,
     output logic                        record_overflow,
+    input  logic                        report_lost,
+    input  logic                        clear_lost,
+    output logic                        record_lost,
     output logic                        record_uncorrectable,
     output err_report_t                 record,
     output logic        [  COUNT_W-1:0] ce_count,
@@ -110,6 +113,13 @@ module sea_err_log
     end else if (clear_record) begin
       record <= '0;
     end
+  end
+
+  // sticky drop of a report that found its bank's queue full; a drop beats a clear
+  always_ff @(posedge clk) begin
+    if (!rst_n) record_lost <= 1'b0;
+    else if (report_lost) record_lost <= 1'b1;
+    else if (clear_lost) record_lost <= 1'b0;
   end
 
   // saturating counts

@@ -58,6 +58,9 @@ module sea_regs
   localparam int unsigned CMD_BUSY = 0;
   localparam int unsigned CMD_DONE = 1;
   localparam int unsigned CMD_ERROR = 2;
+
+  // error status bits
+  localparam int unsigned ERR_STATUS_LOST = 3;
   localparam int unsigned GO = 31;
   localparam int unsigned GO_STROBE = 3;
 
@@ -151,6 +154,9 @@ module sea_regs
   err_report_t                      report               [REPORTERS];
   logic                             record_valid;
   logic                             record_overflow;
+  logic         [        BANKS-1:0] report_lost;
+  logic                             clear_lost;
+  logic                             record_lost;
   logic                             record_uncorrectable;
   err_report_t                      record;
   logic         [      COUNT_W-1:0] ce_count;
@@ -274,7 +280,9 @@ module sea_regs
         read_value[CMD_ERROR] = flip_error;
       end
       REG_ERR_STATUS: begin
-        read_value = APB_DATA_W'({record_uncorrectable, record_overflow, record_valid});
+        read_value = APB_DATA_W'({
+          record_lost, record_uncorrectable, record_overflow, record_valid
+        });
       end
       REG_ERR_TYPE: begin
         read_only  = 1'b1;
@@ -592,6 +600,7 @@ module sea_regs
   // error log, banks first and the host agent last
   for (genvar b = 0; b < BANKS; b++) begin : g_report
     assign report_valid[b] = bank_ctrl[b].err_valid;
+    assign report_lost[b]  = bank_ctrl[b].err_lost;
     assign report[b]       = bank_ctrl[b].err;
     assign events[b]       = bank_ctrl[b].events;
   end
@@ -601,6 +610,8 @@ module sea_regs
 
   assign clear_record = write_enable && (apb_paddr == REG_ERR_STATUS) && apb_pstrb[0] &&
       apb_pwdata[0];
+  assign clear_lost = write_enable && (apb_paddr == REG_ERR_STATUS) && apb_pstrb[0] &&
+      apb_pwdata[ERR_STATUS_LOST];
   assign clear_ce_count = write_enable && (apb_paddr == REG_ERR_CE_COUNT);
   assign clear_ue_count = write_enable && (apb_paddr == REG_ERR_UE_COUNT);
 
@@ -616,6 +627,9 @@ module sea_regs
       .clear_ue_count      (clear_ue_count),
       .record_valid        (record_valid),
       .record_overflow     (record_overflow),
+      .report_lost         (report_lost != '0),
+      .clear_lost          (clear_lost),
+      .record_lost         (record_lost),
       .record_uncorrectable(record_uncorrectable),
       .record              (record),
       .ce_count            (ce_count),

@@ -50,6 +50,7 @@ module sea_bank_syn
     output logic                         ctrl_inj_done,
     output logic                         ctrl_err_valid,
     output err_report_t                  ctrl_err,
+    output logic                         ctrl_err_lost,
     output bank_events_t                 ctrl_events,
     output logic                         ctrl_sweep_done,
     output logic         [SET_IDX_W-1:0] ctrl_sweep_set,
@@ -192,6 +193,7 @@ module sea_bank_syn
   assign ctrl_inj_done = ctrl.inj_done;
   assign ctrl_err_valid = ctrl.err_valid;
   assign ctrl_err = ctrl.err;
+  assign ctrl_err_lost = ctrl.err_lost;
   assign ctrl_events = ctrl.events;
   assign ctrl_sweep_done = ctrl.sweep_done;
   assign ctrl_sweep_set = ctrl.sweep_set;

@@ -43,6 +43,7 @@ module sea_regs_syn
     input  logic         [BANKS-1:0]                bank_inj_done,
     input  logic         [BANKS-1:0]                bank_err_valid,
     input  err_report_t  [BANKS-1:0]                bank_err,
+    input  logic         [BANKS-1:0]                bank_err_lost,
     input  bank_events_t [BANKS-1:0]                bank_events,
     input  logic         [BANKS-1:0]                bank_sweep_done,
     input  logic         [BANKS-1:0][SET_IDX_W-1:0] bank_sweep_set,
@@ -111,6 +112,7 @@ module sea_regs_syn
     assign bank_ctrl[b].inj_done   = bank_inj_done[b];
     assign bank_ctrl[b].err_valid  = bank_err_valid[b];
     assign bank_ctrl[b].err        = bank_err[b];
+    assign bank_ctrl[b].err_lost   = bank_err_lost[b];
     assign bank_ctrl[b].events     = bank_events[b];
     assign bank_ctrl[b].sweep_done = bank_sweep_done[b];
     assign bank_ctrl[b].sweep_set  = bank_sweep_set[b];

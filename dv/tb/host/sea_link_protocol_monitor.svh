@@ -15,6 +15,7 @@ class sea_link_protocol_monitor;
   bit                     device_memory;
   int unsigned            bias_acquires;
   int unsigned            stray_responses_expected;
+  int unsigned            stray_beats_expected;
 
   longint unsigned        cycle;
   link_phase_e            phase;
@@ -554,6 +555,11 @@ class sea_link_protocol_monitor;
       if (!device_memory) begin
         violation("host write data beat, but this home sends no host writes");
       end
+      return;
+    end
+    if (!requests.exists(tag) && stray_beats_expected != 0) begin
+      // a test sends it on purpose to see the device log a protocol error
+      stray_beats_expected--;
       return;
     end
     if (!grant_beats.exists(tag)) begin

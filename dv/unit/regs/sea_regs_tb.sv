@@ -34,6 +34,7 @@ module sea_regs_tb
     assign bank_ctrl[b].inj_done   = 1'b0;
     assign bank_ctrl[b].err_valid  = tb.err_valid[b];
     assign bank_ctrl[b].err        = tb.err;
+    assign bank_ctrl[b].err_lost   = 1'b0;
     assign bank_ctrl[b].events     = tb.events[b];
     assign bank_ctrl[b].sweep_done = tb.sweep_done;
     assign bank_ctrl[b].sweep_set  = '0;
