@@ -4,6 +4,7 @@ rtl/bank/sea_plru.sv
 rtl/bank/sea_tag_array.sv
 rtl/bank/sea_data_array.sv
 rtl/bank/sea_bank_merge_fifo.sv
+rtl/bank/sea_bank_skid.sv
 rtl/bank/sea_bank_rsp_queue.sv
 rtl/bank/sea_bank_snoop_queue.sv
 rtl/bank/sea_bank_sweep.sv
@@ -18,4 +19,7 @@ rtl/bank/sea_bank_arb.sv
 rtl/bank/sea_bank_ops.sv
 rtl/bank/sea_bank_op_arb.sv
 rtl/bank/sea_bank_pf.sv
+rtl/bank/sea_bank_reentry.sv
+rtl/bank/sea_bank_replay.sv
+rtl/bank/sea_bank_outq.sv
 rtl/bank/sea_bank.sv
