@@ -12,6 +12,8 @@ rtl/check/sea_bank_binds.sv
 rtl/check/sea_port_checker.sv
 rtl/check/sea_port_answer_checker.sv
 rtl/check/sea_xbar_checker.sv
+rtl/check/sea_port_rrob_formal_checker.sv
+rtl/check/sea_port_wrob_formal_checker.sv
 rtl/check/sea_port_binds.sv
 rtl/check/sea_devmem_checker.sv
 rtl/check/sea_devmem_read_checker.sv

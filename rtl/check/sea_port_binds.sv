@@ -127,3 +127,54 @@ bind sea_port_answer_queue sea_port_answer_checker u_answer_checker (
     .out_valid   (out_valid),
     .count       ({1'b0, held_valid})
 );
+
+bind sea_port_rrob sea_port_rrob_formal_checker #(
+    .SLOTS(SLOTS)
+) u_rrob_formal_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .alloc_valid       (alloc_valid),
+    .alloc_ready       (alloc_ready),
+    .alloc_slot        (alloc_slot),
+    .alloc_id          (alloc_id),
+    .fill_valid        (fill_valid),
+    .fill_slot         (fill_slot),
+    .issue             (issue),
+    .seq_slot          (seq_slot),
+    .release_valid     (release_valid),
+    .release_slot      (release_slot),
+    .beat_pop          (beat_pop),
+    .s_axi_rid         (s_axi_rid)
+);
+
+bind sea_port_wrob sea_port_wrob_formal_checker #(
+    .BURSTS(BURSTS),
+    .STORES(STORES)
+) u_wrob_formal_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .alloc_valid      (alloc_valid),
+    .alloc_ready      (alloc_ready),
+    .alloc_burst      (alloc_burst),
+    .alloc_id         (alloc_id),
+    .store_ready      (store_ready),
+    .store_slot       (store_slot),
+    .line_valid       (line_valid),
+    .line_burst       (line_burst),
+    .line_close       (line_close),
+    .line_new         (line_new),
+    .line_merge       (line_merge),
+    .line_merge_slot  (line_merge_slot),
+    .line_merge_joined(line_merge_joined),
+    .line_amo         (line_amo),
+    .line_amo_id      (line_amo_id),
+    .lookup_valid     (lookup_valid),
+    .lookup_slot      (lookup_slot),
+    .done_valid       (done_valid),
+    .done_slot        (done_slot),
+    .pending          (pending),
+    .amo_valid        (amo_valid),
+    .amo_id           (amo_beat.id),
+    .release_valid    (release_valid),
+    .release_burst    (release_burst)
+);

@@ -30,7 +30,8 @@ mapfile -t xbar < rtl/xbar.f
 sources+=("${common[@]}" "${port[@]}" "${xbar[@]}")
 sources+=(rtl/check/sea_handshake_checker.sv rtl/check/sea_fifo_checker.sv
   rtl/check/sea_credit_checker.sv rtl/check/sea_port_checker.sv rtl/check/sea_port_answer_checker.sv
-  rtl/check/sea_xbar_checker.sv
+  rtl/check/sea_xbar_checker.sv rtl/check/sea_port_rrob_formal_checker.sv
+  rtl/check/sea_port_wrob_formal_checker.sv
   rtl/check/sea_common_binds.sv rtl/check/sea_port_binds.sv)
 sources+=("$bench/sea_port_tb_if.sv" "$bench/sea_port_tb_pkg.sv" "$bench/sea_port_tb.sv")
 
