@@ -119,20 +119,20 @@ module sea_port_rrob_formal
       .SLOTS        (SLOTS),
       .ASSUME_INPUTS(1'b1)
   ) u_formal_checker (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .alloc_valid       (alloc_valid),
-      .alloc_ready       (alloc_ready),
-      .alloc_slot        (alloc_slot),
-      .alloc_id          (alloc_id),
-      .fill_valid        (fill_valid),
-      .fill_slot         (fill_slot),
-      .issue             (issue),
-      .seq_slot          (seq_slot),
-      .release_valid     (release_valid),
-      .release_slot      (release_slot),
-      .beat_pop          (beat_pop),
-      .s_axi_rid         (s_axi_rid)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (alloc_valid),
+      .alloc_ready  (alloc_ready),
+      .alloc_slot   (alloc_slot),
+      .alloc_id     (alloc_id),
+      .fill_valid   (fill_valid),
+      .fill_slot    (fill_slot),
+      .issue        (issue),
+      .seq_slot     (seq_slot),
+      .release_valid(release_valid),
+      .release_slot (release_slot),
+      .beat_pop     (beat_pop),
+      .s_axi_rid    (s_axi_rid)
   );
 
 endmodule

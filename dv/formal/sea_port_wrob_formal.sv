@@ -39,18 +39,18 @@ module sea_port_wrob_formal
     input logic s_axi_bready
 );
 
-  logic                alloc_ready;
-  logic [ BURST_W-1:0] alloc_burst;
-  logic                store_ready;
-  logic [ STORE_W-1:0] store_slot;
-  logic                amo_valid;
-  amo_beat_t           amo_beat;
-  logic                release_valid;
-  logic [ BURST_W-1:0] release_burst;
-  logic                s_axi_bvalid;
-  logic [AXI_ID_W-1:0] s_axi_bid;
-  logic [         1:0] s_axi_bresp;
-  logic                reset_seen = 1'b0;
+  logic                     alloc_ready;
+  logic      [ BURST_W-1:0] alloc_burst;
+  logic                     store_ready;
+  logic      [ STORE_W-1:0] store_slot;
+  logic                     amo_valid;
+  amo_beat_t                amo_beat;
+  logic                     release_valid;
+  logic      [ BURST_W-1:0] release_burst;
+  logic                     s_axi_bvalid;
+  logic      [AXI_ID_W-1:0] s_axi_bid;
+  logic      [         1:0] s_axi_bresp;
+  logic                     reset_seen = 1'b0;
 
   // the proof starts in reset
   always_ff @(posedge clk) begin
@@ -109,32 +109,32 @@ module sea_port_wrob_formal
       .STORES       (STORES),
       .ASSUME_INPUTS(1'b1)
   ) u_formal_checker (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .alloc_valid    (alloc_valid),
-      .alloc_ready    (alloc_ready),
-      .alloc_burst    (alloc_burst),
-      .alloc_id       (alloc_id),
-      .store_ready    (store_ready),
-      .store_slot     (store_slot),
-      .line_valid     (line_valid),
-      .line_burst     (line_burst),
-      .line_close     (line_close),
-      .line_new       (line_new),
-      .line_merge     (line_merge),
-      .line_merge_slot(line_merge_slot),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (alloc_valid),
+      .alloc_ready      (alloc_ready),
+      .alloc_burst      (alloc_burst),
+      .alloc_id         (alloc_id),
+      .store_ready      (store_ready),
+      .store_slot       (store_slot),
+      .line_valid       (line_valid),
+      .line_burst       (line_burst),
+      .line_close       (line_close),
+      .line_new         (line_new),
+      .line_merge       (line_merge),
+      .line_merge_slot  (line_merge_slot),
       .line_merge_joined(line_merge_joined),
-      .line_amo       (line_amo),
-      .line_amo_id    (line_amo_id),
-      .lookup_valid   (lookup_valid),
-      .lookup_slot    (lookup_slot),
-      .done_valid     (done_valid),
-      .done_slot      (done_slot),
-      .pending        (pending),
-      .amo_valid      (amo_valid),
-      .amo_id         (amo_beat.id),
-      .release_valid  (release_valid),
-      .release_burst  (release_burst)
+      .line_amo         (line_amo),
+      .line_amo_id      (line_amo_id),
+      .lookup_valid     (lookup_valid),
+      .lookup_slot      (lookup_slot),
+      .done_valid       (done_valid),
+      .done_slot        (done_slot),
+      .pending          (pending),
+      .amo_valid        (amo_valid),
+      .amo_id           (amo_beat.id),
+      .release_valid    (release_valid),
+      .release_burst    (release_burst)
   );
 
 endmodule

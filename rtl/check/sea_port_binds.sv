@@ -131,20 +131,20 @@ bind sea_port_answer_queue sea_port_answer_checker u_answer_checker (
 bind sea_port_rrob sea_port_rrob_formal_checker #(
     .SLOTS(SLOTS)
 ) u_rrob_formal_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .alloc_valid       (alloc_valid),
-    .alloc_ready       (alloc_ready),
-    .alloc_slot        (alloc_slot),
-    .alloc_id          (alloc_id),
-    .fill_valid        (fill_valid),
-    .fill_slot         (fill_slot),
-    .issue             (issue),
-    .seq_slot          (seq_slot),
-    .release_valid     (release_valid),
-    .release_slot      (release_slot),
-    .beat_pop          (beat_pop),
-    .s_axi_rid         (s_axi_rid)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .alloc_valid  (alloc_valid),
+    .alloc_ready  (alloc_ready),
+    .alloc_slot   (alloc_slot),
+    .alloc_id     (alloc_id),
+    .fill_valid   (fill_valid),
+    .fill_slot    (fill_slot),
+    .issue        (issue),
+    .seq_slot     (seq_slot),
+    .release_valid(release_valid),
+    .release_slot (release_slot),
+    .beat_pop     (beat_pop),
+    .s_axi_rid    (s_axi_rid)
 );
 
 bind sea_port_wrob sea_port_wrob_formal_checker #(

@@ -25,11 +25,11 @@ module sea_port_rrob_formal_checker
     input logic [AXI_ID_W-1:0] s_axi_rid
 );
 
-  logic [   SLOTS-1:0]                 live;
-  logic [   SLOTS-1:0][  AXI_ID_W-1:0]   line_id;
-  logic [   SLOTS-1:0][     SLOTS-1:0]   older;
-  logic [   SLOTS-1:0]                   same_id;
-  logic [AXI_ID_W-1:0]                   beat_id;
+  logic [   SLOTS-1:0]               live;
+  logic [   SLOTS-1:0][AXI_ID_W-1:0] line_id;
+  logic [   SLOTS-1:0][   SLOTS-1:0] older;
+  logic [   SLOTS-1:0]               same_id;
+  logic [AXI_ID_W-1:0]               beat_id;
 
   // earlier lines of the same id still waiting
   always_comb begin
@@ -70,8 +70,7 @@ module sea_port_rrob_formal_checker
 
   // lines of one id leave in acceptance order
   release_in_id_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !release_valid || older[release_slot] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !release_valid || older[release_slot] == '0);
 
   release_of_live_line :
   assert property (@(posedge clk) disable iff (!rst_n) !release_valid || live[release_slot]);

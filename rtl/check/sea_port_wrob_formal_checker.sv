@@ -18,16 +18,16 @@ module sea_port_wrob_formal_checker
     input logic [ BURST_W-1:0] alloc_burst,
     input logic [AXI_ID_W-1:0] alloc_id,
 
-    input logic               store_ready,
-    input logic [STORE_W-1:0] store_slot,
-    input logic               line_valid,
-    input logic [BURST_W-1:0] line_burst,
-    input logic               line_close,
-    input logic               line_new,
-    input logic               line_merge,
-    input logic [STORE_W-1:0] line_merge_slot,
-    input logic               line_merge_joined,
-    input logic               line_amo,
+    input logic                store_ready,
+    input logic [ STORE_W-1:0] store_slot,
+    input logic                line_valid,
+    input logic [ BURST_W-1:0] line_burst,
+    input logic                line_close,
+    input logic                line_new,
+    input logic                line_merge,
+    input logic [ STORE_W-1:0] line_merge_slot,
+    input logic                line_merge_joined,
+    input logic                line_amo,
     input logic [AXI_ID_W-1:0] line_amo_id,
 
     input logic               lookup_valid,
@@ -43,29 +43,29 @@ module sea_port_wrob_formal_checker
     input logic [ BURST_W-1:0] release_burst
 );
 
-  logic [ BURSTS-1:0]                 live;
-  logic [ BURSTS-1:0]                 closed;
-  logic [ BURSTS-1:0][  AXI_ID_W-1:0] burst_full_id;
-  logic [ BURSTS-1:0][    BURSTS-1:0] older;
-  logic [ BURSTS-1:0]                 same_id;
-  logic [ BURSTS-1:0]                 amo_open;
+  logic [ BURSTS-1:0]               live;
+  logic [ BURSTS-1:0]               closed;
+  logic [ BURSTS-1:0][AXI_ID_W-1:0] burst_full_id;
+  logic [ BURSTS-1:0][  BURSTS-1:0] older;
+  logic [ BURSTS-1:0]               same_id;
+  logic [ BURSTS-1:0]               amo_open;
 
-  logic [ STORES-1:0]                 store_live;
-  logic [ STORES-1:0]                 store_booked;
-  logic [ STORES-1:0]                 store_amo;
-  logic [ STORES-1:0][   BURST_W-1:0] store_burst;
-  logic [ STORES-1:0][    BURSTS-1:0] store_bursts;
-  logic                               book_valid;
-  logic [STORE_W-1:0]                 book_slot;
-  logic                               lookup_q;
-  logic                               booked_new;
-  logic                               booked_merge;
-  logic [BURST_W-1:0]                 booked_burst;
-  logic [STORE_W-1:0]                 booked_merge_slot;
-  logic [ STORES-1:0][    BURSTS-1:0] row_bursts;
-  logic [ STORES-1:0]                 row_live;
-  logic [ STORES-1:0]                 answered;
-  logic [STORE_W-1:0]                 lookup_slot_q;
+  logic [ STORES-1:0]               store_live;
+  logic [ STORES-1:0]               store_booked;
+  logic [ STORES-1:0]               store_amo;
+  logic [ STORES-1:0][ BURST_W-1:0] store_burst;
+  logic [ STORES-1:0][  BURSTS-1:0] store_bursts;
+  logic                             book_valid;
+  logic [STORE_W-1:0]               book_slot;
+  logic                             lookup_q;
+  logic                             booked_new;
+  logic                             booked_merge;
+  logic [BURST_W-1:0]               booked_burst;
+  logic [STORE_W-1:0]               booked_merge_slot;
+  logic [ STORES-1:0][  BURSTS-1:0] row_bursts;
+  logic [ STORES-1:0]               row_live;
+  logic [ STORES-1:0]               answered;
+  logic [STORE_W-1:0]               lookup_slot_q;
 
   // earlier bursts of the same id still waiting
   always_comb begin
@@ -77,9 +77,9 @@ module sea_port_wrob_formal_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      live      <= '0;
-      closed    <= '0;
-      amo_open  <= '0;
+      live     <= '0;
+      closed   <= '0;
+      amo_open <= '0;
     end else begin
       if (release_valid) begin
         live[release_burst] <= 1'b0;
@@ -185,9 +185,8 @@ module sea_port_wrob_formal_checker
     end
   end
 
-  function automatic logic [PENDING_W-1:0] rows_of(logic [STORES-1:0] live_rows,
-                                                   logic [STORES-1:0][BURSTS-1:0] bursts,
-                                                   int unsigned burst);
+  function automatic logic [PENDING_W-1:0] rows_of(
+      logic [STORES-1:0] live_rows, logic [STORES-1:0][BURSTS-1:0] bursts, int unsigned burst);
     logic [PENDING_W-1:0] count;
     count = '0;
     for (int s = 0; s < STORES; s++) begin
@@ -199,8 +198,9 @@ module sea_port_wrob_formal_checker
   // every burst waits for exactly its live line requests
   for (genvar b = 0; b < BURSTS; b++) begin : g_pending
     pending_counts_rows :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pending[b] == rows_of(row_live, row_bursts, b));
+    assert property (@(posedge clk) disable iff (!rst_n) pending[b] == rows_of(
+        row_live, row_bursts, b
+    ));
   end
 
   // b of one id leaves in acceptance order
