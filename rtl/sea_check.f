@@ -20,6 +20,7 @@ rtl/check/sea_devmem_read_checker.sv
 rtl/check/sea_devmem_host_checker.sv
 rtl/check/sea_bias_checker.sv
 rtl/check/sea_bias_flip_checker.sv
+rtl/check/sea_bias_flip_formal_checker.sv
 rtl/check/sea_devmem_binds.sv
 rtl/check/sea_top_cover.sv
 rtl/check/sea_bank_cover.sv

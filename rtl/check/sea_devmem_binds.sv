@@ -89,3 +89,24 @@ bind sea_bias_flip sea_bias_flip_checker #(
     .op_done   (op_done),
     .done_count(done_count)
 );
+
+bind sea_bias_flip sea_bias_flip_formal_checker #(
+    .BANKS(BANKS)
+) u_flip_formal_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (start),
+    .busy          (busy),
+    .finish        (finish),
+    .mark_page     (mark_page),
+    .request_valid (request_valid),
+    .request_ready (request_ready),
+    .request_update(request.update),
+    .answer_valid  (answer_valid),
+    .answer_error  (answer_error),
+    .table_done    (table_done),
+    .op_valid      (op_valid),
+    .op_ready      (op_ready),
+    .op_line       (op_line),
+    .op_done       (op_done)
+);

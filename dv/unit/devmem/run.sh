@@ -21,7 +21,8 @@ common=(rtl/pkg/sea_pkg.sv rtl/common/sea_rr_arb.sv rtl/common/sea_ram_macro_pkg
 mapfile -t units < rtl/devmem.f
 checkers=(rtl/check/sea_devmem_checker.sv rtl/check/sea_devmem_read_checker.sv
   rtl/check/sea_devmem_host_checker.sv rtl/check/sea_bias_checker.sv
-  rtl/check/sea_bias_flip_checker.sv rtl/check/sea_devmem_binds.sv)
+  rtl/check/sea_bias_flip_checker.sv rtl/check/sea_bias_flip_formal_checker.sv
+  rtl/check/sea_devmem_binds.sv)
 bench=(dv/unit/devmem/sea_devmem_tb_if.sv dv/unit/devmem/sea_devmem_tb_pkg.sv
   dv/unit/devmem/sea_devmem_tb.sv)
 
