@@ -3,6 +3,7 @@ rtl/check/sea_host_agent_checker.sv
 rtl/check/sea_regs_checker.sv
 rtl/check/sea_maint_checker.sv
 rtl/check/sea_regs_binds.sv
+rtl/check/sea_host_agent_formal_checker.sv
 rtl/check/sea_host_binds.sv
 rtl/check/sea_bank_checker.sv
 rtl/check/sea_bank_pf_checker.sv

@@ -61,3 +61,28 @@ bind sea_host_agent sea_host_agent_checker #(
     .snoop_queue_ready   (snoop_queue_ready),
     .snoop_queue_count   (snoop_queue_count)
 );
+
+bind sea_host_agent sea_host_agent_formal_checker #(
+    .DEVICE_MEM(DEVICE_MEM)
+) u_host_agent_formal_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .link_up          (link_up),
+    .d2h_req_valid    (d2h_req_valid),
+    .d2h_req_opcode   (d2h_req_op_e'(d2h_req_opcode)),
+    .d2h_req_credit   (d2h_req_credit),
+    .d2h_snprsp_valid (d2h_snprsp_valid),
+    .d2h_snprsp_credit(d2h_snprsp_credit),
+    .d2h_data_valid   (d2h_data_valid),
+    .d2h_data_credit  (d2h_data_credit),
+    .d2h_rsp_valid    (d2h_rsp_valid),
+    .d2h_rsp_credit   (d2h_rsp_credit),
+    .h2d_rsp_credit   (h2d_rsp_credit),
+    .h2d_snp_credit   (h2d_snp_credit),
+    .h2d_data_credit  (h2d_data_credit),
+    .h2d_req_credit   (h2d_req_credit),
+    .req_credits      (req_credits),
+    .snprsp_credits   (snprsp_credits),
+    .data_credits     (data_credits),
+    .rsp_credits      (rsp_credits)
+);

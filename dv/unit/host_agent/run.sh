@@ -28,6 +28,7 @@ for build in 4:0 1:0 8:0 4:1 1:1 8:1; do
       rtl/if/sea_err_if.sv rtl/common/sea_fifo.sv rtl/common/sea_rr_arb.sv \
       rtl/common/sea_credit_counter.sv -f rtl/host.f \
       -f rtl/regs.f rtl/if/sea_bank_ctrl_if.sv rtl/check/sea_host_agent_checker.sv \
+      rtl/check/sea_host_agent_formal_checker.sv \
       rtl/check/sea_regs_checker.sv rtl/check/sea_host_binds.sv -f rtl/check/common.f \
       dv/unit/host_agent/tb_host_agent.sv > "$dir.build.txt" 2>&1; then
     echo "FAIL build at BANKS=$banks DEVICE_MEM=$device_mem"
