@@ -9,6 +9,7 @@ rtl/check/sea_bank_checker.sv
 rtl/check/sea_bank_pf_checker.sv
 rtl/check/sea_mshr_bias_checker.sv
 rtl/check/sea_victim_device_checker.sv
+rtl/check/sea_wait_buf_formal_checker.sv
 rtl/check/sea_bank_binds.sv
 rtl/check/sea_port_checker.sv
 rtl/check/sea_port_answer_checker.sv

@@ -201,3 +201,35 @@ bind sea_bank sea_bank_pf_checker #(
     .answer_push  (u_pf.answer_push),
     .answer_count (u_pf.answer_count)
 );
+
+bind sea_wait_buf sea_wait_buf_formal_checker #(
+    .WAITS (WAITS),
+    .OWNERS(OWNERS)
+) u_wait_formal_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .alloc_valid    (alloc_valid),
+    .alloc_available(alloc_available),
+    .alloc_index    (alloc_index),
+    .free_a_valid   (free_a_valid),
+    .free_a_index   (free_a_index),
+    .free_b_valid   (free_b_valid),
+    .free_b_index   (free_b_index),
+    .free_count     (free_count),
+    .append_valid   (append_valid),
+    .append_owner   (append_owner),
+    .append_index   (append_index),
+    .splice_valid   (splice_valid),
+    .splice_owner   (splice_owner),
+    .front_valid    (front_valid),
+    .front_owner    (front_owner),
+    .front_index    (front_index),
+    .peek_a_owner   (peek_a_owner),
+    .peek_a_valid   (peek_a_valid),
+    .peek_a_index   (peek_a_index),
+    .pop_a          (pop_a),
+    .peek_b_owner   (peek_b_owner),
+    .peek_b_valid   (peek_b_valid),
+    .peek_b_index   (peek_b_index),
+    .pop_b          (pop_b)
+);
