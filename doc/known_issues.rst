@@ -163,11 +163,21 @@ Targets missed or not measured
        has no list of known misses, and it fails too if a runner leaves no
        data.
    * - ``make formal``
-     - Runs six unbounded SymbiYosys proofs of the credit counter, the FIFO and
-       the round-robin arbiter with their bound checkers, and all six pass (8 s
-       on this machine). CI runs it. Per-ID order in the port, single entries per line,
-       same-line order and the snoop rule in the bank, and the host agent's
-       link reset rule are not proved.
+     - Proves per-ID order of R and B and the atomic R and B rules in the port's
+       reorder buffers, the host agent's credit counts and link reset rule,
+       the wait buffer's entry count and list order, and (bounded, 18 cycles)
+       the flip sequencer's completion rule, besides the common cells
+       (``doc/verification.rst``, section Formal). Not proved: the port's order
+       tables (no request passes an earlier one to its line), one fill or
+       victim entry per line and the fill, victim and MSHR entry counts, the
+       GrantPending hold rule and one flip context per page. Per-ID order is
+       proved at 2 and 3 read slots and 2 write bursts only, because larger
+       sizes did not finish. The host agent's credit counts run in the proof
+       only, because the host agent testbench returns early credit pulses
+       that can run past the LinkResetAck. The flip proof's bound of 18
+       cycles does not reach the finish of a flip that writes the table.
+       ``make formal`` took 991 s of wall time (354 s of CPU time) on the
+       loaded machine and has not been timed on two idle cores.
    * - ``make mutants``
      - The table holds 38 deliberate test bugs (``dv/mutants/``): 30 drawn
        over the first units and eight more, two each, for the stride unit, the

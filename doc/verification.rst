@@ -973,50 +973,258 @@ order and deadlock. What each leaves out is written beside it.
 Formal
 ------
 
-``make formal`` runs ``scripts/formal.sh``, which proves every task of every
-SymbiYosys file in ``dv/formal`` with the ``abc pdr`` engine. A task passes only
-when the proof is complete. A failed, undecided or timed-out proof (900 s) fails
-the target. Each harness drives the cell's inputs freely, starts in reset and
-instantiates the cell with its bound checker, so the properties proved are the
-checker's own assertions that every simulation runs. Yosys reads only clocked
-assertions of one expression, so the checkers write each property that way over
-helper state. CI runs ``make formal``.
+``make formal`` runs ``scripts/formal.sh``, which runs every task of every
+SymbiYosys file in ``dv/formal``, two tasks at a time. A task passes only when
+its proof is complete, or for a bounded proof when no assertion fails up to its
+stated depth. A failed, undecided or timed-out task (900 s) fails the target.
+Each harness in ``dv/formal`` drives the module's inputs freely, starts in
+reset and binds the module's checker, so the properties proved are the
+checker's own assertions, which the simulations run wherever the bind files
+bind that checker (see In simulation below). Yosys reads only clocked assertions of one expression, so the checkers
+write each property that way over helper state. CI runs ``make formal``.
 
-.. list-table::
+The checkers of the port, host agent, wait buffer and flip sequencer
+(``rtl/check/sea_*_formal_checker.sv``) have a parameter ``ASSUME_INPUTS``.
+The harness sets it, and the checker's contract on the module's inputs then
+becomes ``assume``. In simulation it stays ``assert``, so every run checks that
+the rest of the design keeps the contract the proof relies on.
+
+.. list-table:: Proofs (``make formal``)
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 20 12 12
 
    * - Property
-     - Cell and sizes
-     - Proof
+     - Module and sizes
+     - Engine
+     - Depth
+     - CPU time
    * - count follows loads, spends and gives, stays within the limit, and every
        credit is either in the counter or spent and not yet given back
      - ``sea_credit_counter``, limit 5 and 7
+     - abc pdr
      - unbounded
+     - under 1 s each
    * - a full FIFO takes nothing, an empty one gives nothing, and every entry
        leaves once, in order and unchanged (``head_in_order``)
      - ``sea_fifo``, depth 3 and 4, 2-bit entries, with flush
+     - abc pdr
      - unbounded
+     - under 1 s each
    * - a grant goes to one requester that requests, and a held request is
        granted before N − 1 grants to others are taken (``wait_bounded``)
      - ``sea_rr_arb``, 3 and 4 requesters
+     - abc pdr
      - unbounded
+     - under 1 s each
+   * - read lines of one ID leave in acceptance order (``release_in_id_order``),
+       only live lines leave, and each R beat carries its line's ID
+     - ``sea_port_rrob``, 2 and 3 slots, 2 atomic slots
+     - abc pdr
+     - unbounded
+     - 2 s, 104 s
+   * - B of one ID leaves in acceptance order (``b_in_id_order``); an atomic's
+       R beat names its own burst, comes once, with its completion, and before
+       the burst's B (``amo_r_of_its_burst``, ``amo_r_once``,
+       ``amo_r_with_completion``, ``b_after_amo_r``); every burst waits for
+       exactly its live line requests (``pending_counts_rows``)
+     - ``sea_port_wrob``, 2 bursts, 2 store slots
+     - abc pdr
+     - unbounded
+     - 12 s
+   * - every transmit credit is with the device, on the wire or with the home,
+       and no count passes its maximum (``*_credits_kept``,
+       ``credits_in_range``); while the link is down only LinkReset leaves
+       and no receive credit is returned (``quiet_while_down``)
+     - ``sea_host_agent``, 1 bank, H and D build
+     - abc pdr
+     - unbounded
+     - 4 s, 6 s
+   * - free count plus entries in use is the total and no entry is allocated
+       twice (``entries_counted``, ``alloc_of_free_entry``); each list gives
+       its head in arrival order, fronts first, and loses no entry
+       (``head_a_in_order``, ``head_b_in_order``, ``list_a_kept``,
+       ``list_b_kept``)
+     - ``sea_wait_buf``, 4 entries, 2 lists
+     - abc pdr
+     - unbounded
+     - 207 s
+   * - a flip operates on each line of its page once, and finishes only after
+       every line operation is done and its table write is answered
+       (``op_of_page_once``, ``finish_after_line_ops``,
+       ``finish_after_table_write``)
+     - ``sea_bias_flip``, 8 banks
+     - smtbmc yices
+     - 18 cycles
+     - 11 s
 
-The credit counter harness assumes what the checker asserts of the counter's
-user: it spends only an available credit, gives back only a credit it spent and
-loads at most the limit. It counts the spent credits apart from the design and
-asserts that they and the count add up to the last load. The arbiter's bound is
-in grants taken, not cycles, because a grant that is not taken moves no one
-ahead.
+The times are the CPU (user) times of each task in one ``make formal`` run on
+the shared machine, which was loaded to about 30 runnable processes on eight
+cores at the time. That run took 991 s of wall time and 354 s of CPU time in
+all, with two jobs. On two idle cores it should take about as long as its
+longest task, the wait buffer's 207 s, because the other twelve tasks
+together take 147 s, but this was not measured.
 
-Each proof was checked to fail on a planted fault in a scratch copy: a FIFO read
-pointer that skips the wrap, an arbiter pointer that stays on its winner, a
-credit count that gives back two, and an arbiter bound of N − 2. These checks
-are not part of the target.
+The flip proof is bounded at 18 cycles. Its harness reaches the first finish
+of a flip that flushes its page at cycle 17 at the earliest (reset, start,
+table check, eight flush cycles and the last done), so the bound covers one
+flip through its flush with no stall. A flip that also writes the table
+finishes at cycle 19 at the earliest, beyond the bound, so
+``finish_after_table_write`` is in effect checked only in simulation. Each
+cycle past 18 took several minutes on the loaded machine, and ``abc pdr`` on
+the same harness did not finish in ten minutes at 2 and 8 banks.
 
-Not proved yet, and checked only in simulation: per-ID order of R and B in the
-port, one MSHR, fill or victim entry per line in the bank, same-line order in
-the bank, the snoop hold rule and bound, and the host agent's link reset rule.
+Assumptions
+~~~~~~~~~~~
+
+Each harness starts in reset. The other assumptions are the checkers'
+contracts. Where the checker is bound, every one of them is asserted in
+simulation, apart from the host agent's home contract (see below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Module
+     - Assumed of its inputs
+   * - ``sea_credit_counter``
+     - The user spends only an available credit, gives back only a credit it
+       spent and loads at most the limit.
+   * - ``sea_port_rrob``
+     - A slot is allocated only when one is free, and a fill names a live slot.
+   * - ``sea_port_wrob``
+     - A burst is allocated only when one is free. A line names a live, open
+       burst, and a new line only comes with a free store slot. An atomic line
+       is new and closes its burst, carries the burst's ID and is the burst's
+       only atomic. A merge is never new, joins a live store slot that holds no
+       atomic and has not been answered, and says whether the burst has
+       already joined that slot. An answer's store slot was booked at least a
+       cycle earlier and gets no merge in its cycle or the cycle after, and a
+       completion follows its answer by one cycle.
+   * - ``sea_host_agent``
+     - Once the link is up the home returns only credits it holds (it holds
+       all of them after reset and gets one back with every message). A bank
+       never asks for LinkReset. Credits before the link is up are free.
+   * - ``sea_wait_buf``
+     - An entry is allocated only when one is free, freed only while in use
+       and in no list (or popped in that cycle), and put on a list only while
+       in use and on no list. The two frees, and a front push and an append,
+       name different entries. A splice comes with an append to another list,
+       and no front push goes to the spliced list in that cycle. The two pops
+       take from different lists.
+   * - ``sea_bias_flip``
+     - A bank reports a line operation done only when it has one of this flip
+       outstanding.
+
+The host agent's credit counts (``*_credits_kept``) and its home contract are
+checked in the proof only. The host agent testbench returns early credit
+pulses that can run past the LinkResetAck, which the device then counts, so
+its home does not keep the count the proof assumes. ``credits_in_range`` and
+``quiet_while_down`` run in simulation.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+The proofs were run against planted faults. These are deliberate test bugs,
+applied by script to a scratch copy of the file, never to the tree, and run
+with the same harness and task. They are not part of the target. The first
+three rows were run when those proofs were written and were not run again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 32
+
+   * - Module
+     - Fault
+     - Failed assertion
+   * - ``sea_fifo``
+     - read pointer skips the wrap
+     - fails
+   * - ``sea_rr_arb``
+     - pointer stays on its winner; bound of N − 2
+     - fails
+   * - ``sea_credit_counter``
+     - a count that gives back two
+     - fails
+   * - ``sea_port_rrob``
+     - a new line never records an earlier line of its ID
+       (``has_prev`` always 0)
+     - ``release_in_id_order``
+   * - ``sea_port_rrob``
+     - a line waits for any line in the sequencer, not its own predecessor
+       (3 slots; equivalent at 2 slots)
+     - fails in frame 9 (trace not written at 3 slots)
+   * - ``sea_port_rrob``
+     - the R beat takes the ID of the next line chosen
+     - ``r_beat_of_its_line``
+   * - ``sea_port_wrob``
+     - a new burst never records an earlier burst of its ID
+     - ``b_in_id_order``
+   * - ``sea_port_wrob``
+     - the atomic R beat takes the ID of the burst booked last
+     - ``amo_r_of_its_burst``
+   * - ``sea_port_wrob``
+     - a merge that has already joined its line counts again
+     - ``pending_counts_rows``
+   * - ``sea_port_wrob``
+     - a burst retires with one line still pending
+     - ``b_after_amo_r``
+   * - ``sea_host_agent``
+     - a snoop response with data spends no credit
+     - ``snprsp_credits_kept``
+   * - ``sea_host_agent``
+     - a DATA receive credit is returned before the link is up
+     - ``quiet_while_down``
+   * - ``sea_wait_buf``
+     - an append links behind the head instead of the tail
+     - ``list_a_kept``
+   * - ``sea_wait_buf``
+     - the free count misses the entry allocated a cycle earlier
+     - ``entries_counted``
+   * - ``sea_bias_flip``
+     - the flush ends when 63 of the 64 line operations are done
+     - ``finish_after_line_ops`` (cycle 17)
+   * - ``sea_bias_flip``
+     - a bank's line number leaves out the bank, so banks repeat lines
+     - ``op_of_page_once``
+   * - ``sea_bias_flip``
+     - the flip does not wait for the table write to be answered
+     - not found within the bound of 18 cycles, as the flip that reaches it
+       is longer
+
+The faults in the ``wrob`` and ``rrob`` rows were run at the sizes of the
+table of proofs. No fault was planted for ``release_of_live_line``,
+``b_of_live_burst``, ``amo_r_once``, ``amo_r_with_completion``,
+``credits_in_range``, ``alloc_of_free_entry``, ``head_a_in_order`` and
+``head_b_in_order`` on their own.
+
+In simulation
+~~~~~~~~~~~~~
+
+The checkers are bound into the design by ``rtl/check/sea_port_binds.sv``
+(``sea_port_rrob``, ``sea_port_wrob``), ``rtl/check/sea_host_binds.sv``
+(``sea_host_agent``), ``rtl/check/sea_bank_binds.sv`` (``sea_wait_buf``) and
+``rtl/check/sea_devmem_binds.sv`` (``sea_bias_flip``), and listed in
+``rtl/sea_check.f``. The port, host agent, bank and device memory unit
+testbenches read them too.
+
+Not proved
+~~~~~~~~~~
+
+These properties of the formal plan are checked only in simulation or not at
+all, and are listed in the known issues:
+
+- the port's order tables (``sea_port_order``): no request passes an earlier
+  accepted request to the same line. Simulation checks it at the port's bank
+  queues in ``sea_port_checker`` (same-line order).
+- one fill or victim entry per line, and the fill, victim and MSHR entry
+  counts, in ``sea_fill_buf``, ``sea_victim_buf`` and ``sea_mshr_slice``.
+- the GrantPending hold: a held snoop is parked in the fill buffer by the
+  bank's S3, which is being redesigned, and the hold rule is not in the
+  submodules above.
+- one flip context per page (``sea_bias``).
+- per-ID order at more than 3 read slots and 2 write bursts. ``abc pdr`` did
+  not finish in 7 to 15 minutes at 4 read slots or 4 write bursts on the loaded
+  machine, and ``smtbmc`` reached about 10 cycles in two minutes there.
 
 Coverage
 --------
