@@ -2,7 +2,10 @@
 rtl/check/sea_host_agent_checker.sv
 rtl/check/sea_regs_checker.sv
 rtl/check/sea_maint_checker.sv
+rtl/check/sea_maint_ops_checker.sv
+rtl/check/sea_maint_arb_checker.sv
 rtl/check/sea_regs_binds.sv
+rtl/check/sea_maint_binds.sv
 rtl/check/sea_host_binds.sv
 rtl/check/sea_bank_checker.sv
 rtl/check/sea_bank_pf_checker.sv

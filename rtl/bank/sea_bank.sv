@@ -226,7 +226,6 @@ module sea_bank
 
   // wait buffer
   logic                                                         wait_available;
-  logic                                                         wait_room_q;
   logic                                                         port_wait_room;
   logic         [              WAIT_IDX_W-1:0]                  wait_index;
   logic         [                FILL_IDX_W:0]                  peek_a_owner;
@@ -706,15 +705,6 @@ module sea_bank
       .held_snoop     (held_snoop)
   );
 
-  // d build: a port request leaves one wait entry free for line operations, because requests
-  // held by a flip's mark can fill the rest while the flip's flush still has lines to enter.
-  // the count is registered, and one allocation a cycle leaves two free a cycle later
-  always_ff @(posedge clk) begin
-    if (!rst_n) wait_room_q <= 1'b0;
-    else wait_room_q <= 32'(wait_free) > 2;
-  end
-  assign port_wait_room = DEVICE_MEM ? wait_available && wait_room_q : wait_available;
-
   // requests and snoops are taken into queues whose room is known at the start of the
   // cycle, so neither ready depends on the pipeline's stall or kill
   assign req.ready   = sweep_done && port_wait_room && arrival_room && !op_claim && !op_block;
@@ -724,18 +714,20 @@ module sea_bank
       .BANK_INDEX(BANK_INDEX),
       .BANKS     (BANKS),
       .SETS      (SETS),
-      .DEVICE_MEM(DEVICE_MEM)
+      .DEVICE_MEM(DEVICE_MEM),
+      .WAITS     (WAITS)
   ) u_ops (
       .clk           (clk),
       .rst_n         (rst_n),
       .enable        (sweep_done),
       .op            (op),
       .wait_available(wait_available),
+      .wait_free     (wait_free),
       .wait_index    (wait_index),
       .port_valid    (req.valid),
-      .port_accept   (port_accept),
       .port_queued   (arrival_valid),
       .claim         (op_claim),
+      .port_room     (port_wait_room),
       .port_block    (op_block),
       .alloc_valid   (op_alloc),
       .alloc_op      (op_alloc_code),

@@ -11,7 +11,11 @@ module sea_bank_op_arb
     sea_bank_op_if.seq  bank
 );
 
+  localparam logic [INPUTS-1:0] MAINT_INPUT = INPUTS'(1) << OP_SRC_MAINT;
+
   logic     [ INPUTS-1:0] request;
+  logic     [ INPUTS-1:0] flip_request;
+  logic     [ INPUTS-1:0] candidates;
   logic     [ INPUTS-1:0] grant;
   // verilator lint_off UNUSEDSIGNAL
   // the one-hot grant selects the offer
@@ -33,13 +37,19 @@ module sea_bank_op_arb
     assign seq[i].done_error  = bank.done_error;
   end
 
-  // the pointer moves on only when the bank takes the offer, so an offer is held until taken
+  // flip operations come first. a maintenance offer gives way to one, because maintenance may
+  // not take the wait entry a flip needs and its offer would otherwise block the flip's for ever.
+  // the pointer moves on only when the bank takes the offer, so a flip's offer is held until
+  // taken
+  assign flip_request = request & ~MAINT_INPUT;
+  assign candidates   = (flip_request != '0) ? flip_request : request;
+
   sea_rr_arb #(
       .N(INPUTS)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (request),
+      .req        (candidates),
       .advance    (bank.ready),
       .grant      (grant),
       .grant_index(grant_index),

@@ -6,9 +6,11 @@ module sea_bank_ops
     parameter  int unsigned BANKS      = 4,
     parameter  int unsigned SETS       = 256,
     parameter  bit          DEVICE_MEM = 1'b0,
+    parameter  int unsigned WAITS      = 16,
     localparam int unsigned SET_W      = $clog2(SETS),
     localparam int unsigned BANK_W     = $clog2(BANKS),
-    localparam int unsigned COUNT_W    = $clog2(OP_DONE_DEPTH + 1)
+    localparam int unsigned COUNT_W    = $clog2(OP_DONE_DEPTH + 1),
+    localparam int unsigned FREE_W     = $clog2(WAITS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,11 +20,12 @@ module sea_bank_ops
 
     // wait buffer allocation, shared with the port
     input  logic                      wait_available,
+    input  logic    [     FREE_W-1:0] wait_free,
     input  logic    [ WAIT_IDX_W-1:0] wait_index,
     input  logic                      port_valid,
-    input  logic                      port_accept,
     input  logic                      port_queued,
     output logic                      claim,
+    output logic                      port_room,
     output logic                      port_block,
     output logic                      alloc_valid,
     output req_op_e                   alloc_op,
@@ -51,6 +54,15 @@ module sea_bank_ops
 
   localparam int unsigned QUEUE = 2;
 
+  // wait entries kept from the port: in the d build one for a flip's operations, which can
+  // find every other entry held by requests that only the end of the flip releases, and while
+  // line operations run one more for them. a maintenance operation can sit on the wait list of
+  // a miss that a flip's mark holds, so it leaves the flip's entry alone
+  localparam int unsigned FLIP_RESERVE = DEVICE_MEM ? 1 : 0;
+  // longest gap between two operations of a running command at a bank, with margin
+  localparam int unsigned ACTIVE_HOLD = 16;
+  localparam int unsigned ACTIVE_W = $clog2(ACTIVE_HOLD + 1);
+
   typedef enum logic [1:0] {
     SETWAY_IDLE   = 2'd0,
     SETWAY_READY  = 2'd1,
@@ -75,6 +87,11 @@ module sea_bank_ops
   logic                                        offer_setway;
 
   logic                                        turn_q;
+  logic     [   ACTIVE_W-1:0]                  active_q;
+  logic                                        flip_room_q;
+  logic                                        op_room_q;
+  logic                                        entry_want;
+  logic                                        op_want;
   logic                                        room;
   logic                                        want_alloc;
   logic                                        accept;
@@ -83,20 +100,50 @@ module sea_bank_ops
   op_done_t [            1:0]                  done_in;
   op_done_t                                    done_head;
 
+  // the reserve for line operations holds while any were offered in the last few cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) active_q <= '0;
+    else if (op.valid || count_q != '0 || setway_q != SETWAY_IDLE)
+      active_q <= ACTIVE_W'(ACTIVE_HOLD);
+    else if (active_q != '0) active_q <= active_q - 1'b1;
+  end
+
+  // the free count is a cycle old and one allocation a cycle can happen meanwhile, so each
+  // flag asks for one entry more than what it leaves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flip_room_q <= 1'b0;
+      op_room_q   <= 1'b0;
+    end else begin
+      flip_room_q <= 32'(wait_free) > FLIP_RESERVE + 1;
+      op_room_q   <= 32'(wait_free) > FLIP_RESERVE + 2;
+    end
+  end
+
+  always_comb begin
+    port_room = wait_available;
+    if (active_q != '0) port_room &= op_room_q;
+    else if (DEVICE_MEM) port_room &= flip_room_q;
+  end
+
+  // a set/way operation waiting for its entry does not hold up a flip's operations by line
+  assign entry_want = setway_q == SETWAY_ENTRY
+                      && (!DEVICE_MEM || source_q != OP_SRC_MAINT || flip_room_q);
+  assign op_want = op.valid && (!DEVICE_MEM || op.op.source != OP_SRC_MAINT || flip_room_q)
+                   && (setway_q == SETWAY_IDLE || (!entry_want && !op.op.by_setway));
+
   // the op and the port take the wait buffer's one allocation in turns while both want it. an
   // op takes its entry only with no port request queued for s0, since it goes ahead of them
-  // there and the line order is the order of allocation. in the d build the op's turn comes
-  // after any cycle in which the port offered, taken or not, because the port may be kept out
-  // of the last entry
+  // there and the line order is the order of allocation. the op's turn comes after any cycle
+  // in which the port offered, taken or not, because the port may be kept out of the reserve
   assign room = count_q < 2'(QUEUE);
-  assign want_alloc = enable && wait_available && room
-                      && ((setway_q == SETWAY_IDLE && op.valid) || setway_q == SETWAY_ENTRY);
+  assign want_alloc = enable && wait_available && room && (entry_want || op_want);
   assign claim = want_alloc && !port_queued && (turn_q || !port_valid);
   assign port_block = want_alloc && turn_q;
 
-  assign op.ready = claim && setway_q == SETWAY_IDLE;
+  assign op.ready = claim && !entry_want;
   assign accept = op.valid && op.ready;
-  assign entry_alloc = claim && setway_q == SETWAY_ENTRY;
+  assign entry_alloc = claim && entry_want;
 
   assign alloc_valid = (accept && !op.op.by_setway) || entry_alloc;
   assign alloc_op = accept ? line_op_code(op.op.kind) : code_q;
@@ -106,7 +153,7 @@ module sea_bank_ops
   always_ff @(posedge clk) begin
     if (!rst_n) turn_q <= 1'b0;
     else if (claim) turn_q <= 1'b0;
-    else if (want_alloc && (DEVICE_MEM ? port_valid : port_accept)) turn_q <= 1'b1;
+    else if (want_alloc && port_valid) turn_q <= 1'b1;
   end
 
   // queue of operations by line

@@ -1,6 +1,7 @@
 // three sequencers into one bank through sea_bank_op_arb: each sequencer offers numbered
 // operations of its own source and holds each until taken; the bank takes them at random and
-// answers each with a done pulse of its source some cycles later
+// answers each with a done pulse of its source some cycles later. flip operations go ahead of
+// maintenance, and the two flip contexts take turns
 module sea_bank_op_arb_tb;
   import sea_pkg::*;
 
@@ -141,6 +142,9 @@ module sea_bank_op_arb_tb;
         if (done_seen[i]) dones[i]++;
         if (dones[i] > taken[i]) error($sformatf("input %0d got more dones than takes", i));
       end
+      if (offer_ready[OP_SRC_MAINT] && (offer_valid & ~(INPUTS'(1) << OP_SRC_MAINT)) != '0) begin
+        error("maintenance taken while a flip operation was offered");
+      end
       for (int i = 0; i < INPUTS; i++) begin
         if (offer_valid[i] && offer_ready[i]) begin
           pending_t entry;
@@ -150,8 +154,9 @@ module sea_bank_op_arb_tb;
           pending.push_back(entry);
           taken[i]++;
           taken_now[i] = 1'b1;
-        end else if (offer_valid[i] && bank_if.ready) begin
-          // round robin: an offer passed over while the bank takes waits at most two others
+        end else if (offer_valid[i] && bank_if.ready && i != OP_SRC_MAINT) begin
+          // round robin: a flip offer passed over while the bank takes waits at most for the
+          // other flip context
           waited[i]++;
           if (waited[i] > worst_wait) worst_wait = waited[i];
 
@@ -171,7 +176,7 @@ module sea_bank_op_arb_tb;
         error($sformatf("input %0d: %0d of %0d taken, %0d done", i, taken[i], OPS_EACH, dones[i]));
       end
     end
-    if (worst_wait > INPUTS - 1) begin
+    if (worst_wait > INPUTS - 2) begin
       error($sformatf("an offer was passed over %0d times while the bank took others", worst_wait));
     end
     $display("INFO %0d cycles, worst wait %0d takes", cycle, worst_wait);
