@@ -34,12 +34,12 @@ seeds() {
   done
 }
 all_directed=$(for t in $directed; do echo "$t:1"; done)
-maint_one="dir_maint_range:1 dir_maint_setway:1 rnd_maint:1 rnd_flush_atomics:1 rnd_ecc:1"
+maint_one="dir_maint_range:1 dir_maint_setway:1 dir_maint_inv_dirty:1 rnd_maint:1 rnd_flush_atomics:1 rnd_ecc:1"
 maint="$maint_one rnd_maint:2 rnd_flush_atomics:2"
 dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip_parking
 dir_victim_hostwr dir_devmem_errors dr03 dr04 dr06 dr12 perf_flip_bound"
 all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
-dmaint="dir_maint_devmem:1 dir_walker_host_bias:1 dir_dev_window_end:1 dir_bias_base:1"
+dmaint="dir_maint_devmem:1 dir_maint_flip:1 dir_walker_host_bias:1 dir_dev_window_end:1 dir_bias_base:1"
 mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
 dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
 
@@ -81,6 +81,8 @@ $(seeds rnd_dmix 3) $(seeds rnd_bias 3) $all_dbuild $dmaint $maint_one"
       # test gets more seeds where runs are short
       tests="$tests $(echo "$all_directed" | grep -v dir_full_bank_fairness)"
       tests="$tests rnd_bias:4 rnd_bias:5 rnd_bias:6 rnd_bias:7 rnd_bias:8"
+      # rnd_maint takes device memory lines and flips here
+      tests="$tests rnd_maint:2 rnd_maint:3"
     else
       tests="$tests $all_directed"
     fi

@@ -13,6 +13,9 @@ endclass
 class sea_maint_outcome;
   sea_ref_model model;
   sea_host_env host;
+  // set in the D build: device memory lines keep their memory value there, in either bias
+  sea_home_device device;
+  sea_devmem_model devmem;
   longint unsigned lines_dropped;
   bit tracking;
   sea_maint_drop tracked[$];
@@ -23,12 +26,32 @@ class sea_maint_outcome;
     this.host  = host;
   endfunction
 
-  // what the host side holds now: the peer's modified copy, else home memory
+  function bit device_line(logic [LINE_ADDR_W-1:0] line);
+    return device != null && devmem != null && device.owns(line);
+  endfunction
+
+  function devmem_line_t memory_line(logic [LINE_ADDR_W-1:0] line);
+    return devmem_line_t'(device.offset_of(line) >> 6);
+  endfunction
+
+  // what the other side holds now: the peer's modified copy, else memory. a dirty victim of a
+  // device memory line goes to device memory in either bias, and the home serves a host-bias
+  // line from there too
   function logic [LINE_W-1:0] host_value(logic [LINE_ADDR_W-1:0] line);
     if (host.peer.state_of(line) == MESI_M && host.peer.data.exists(line)) begin
       return host.peer.data[line];
     end
+    if (device_line(line)) begin
+      return devmem.read_line(memory_line(line));
+    end
     return host.home.read_memory(line);
+  endfunction
+
+  function bit memory_poisoned(logic [LINE_ADDR_W-1:0] line);
+    if (device_line(line)) begin
+      return devmem.line_poisoned(memory_line(line));
+    end
+    return host.home.read_poison(line);
   endfunction
 
   // the drop happens at an unknown instant of the command, so the host's value is taken at its
@@ -53,7 +76,7 @@ class sea_maint_outcome;
     drops.delete();
     foreach (lines[i]) begin
       sea_maint_drop drop;
-      if (!model.line_known.exists(lines[i]) || host.home.read_poison(lines[i])) begin
+      if (!model.line_known.exists(lines[i]) || memory_poisoned(lines[i])) begin
         continue;
       end
       drop = new();

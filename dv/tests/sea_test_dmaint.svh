@@ -822,3 +822,245 @@ class sea_test_dmixed #(
     window.finish(touched, mixed_name);
   endtask
 endclass
+
+// a maintenance clean over a page whose flip to host bias has set its mark, with engine requests
+// to the page held by the mark and filling the wait buffer: the flip's own operations must still
+// get a wait entry and the bank, so the flip, the clean and the requests all finish
+class sea_test_dir_maint_flip extends sea_test_dmaint_base;
+  localparam int unsigned PAGE = 2;
+  localparam int unsigned REQUESTS = 40;
+  localparam int unsigned TARGETS = 16;
+  sea_maint_driver maint;
+
+  function new(sea_tb_env env);
+    super.new(env);
+    budget = 400000;
+    initial_bias = 8'b0000_0100;
+    maint = new(env);
+  endfunction
+
+  virtual function void configure();
+    env.host.peer.issue_percent = 0;
+    env.host.peer.evict_percent = 0;
+    env.host.home.snoop_race_percent = 0;
+  endfunction
+
+  virtual task body();
+    sea_axi_item items[$];
+    sea_axi_item item;
+    logic [LINE_ADDR_W-1:0] line;
+    longint started;
+    longint unsigned flip_done;
+    bit done;
+    open_device_window();
+    maint.start();
+
+    // the flip's table read is slow, so the engine misses meet its mark and are held unsent
+    devmem.read_latency = 1500;
+    flip(PAGE, 1'b0, started);
+    env.wait_cycles(20);
+    for (int unsigned i = 0; i < REQUESTS; i++) begin
+      line = device_line(PAGE, i % TARGETS);
+      if (i % 5 == 4) begin
+        item = env.store_item({line, 6'd0}, random_beat());
+      end else begin
+        item = env.load_item({line, 6'd0}, 2);
+      end
+      items.push_back(item);
+      touch(line);
+    end
+
+    // the port stops taking requests once the wait buffer is full, so they are posted apart
+    fork
+      foreach (items[i]) begin
+        env.masters[port_of(i)].post(items[i]);
+      end
+    join_none
+    env.wait_cycles(300);
+
+    // the clean meets the held misses first and waits on them until the flip ends
+    maint.program_range(device_line(PAGE, 0), 64);
+    maint.start_checked(MAINT_CLEAN, 1'b0, "clean of the page under its flip");
+    wait_flip(20000);
+    flip_done = longint'(sea_tb_report::cycle) - started;
+    devmem.read_latency = LATENCY;
+    maint.wait_done("clean of the page under its flip", 6000, done);
+    foreach (items[i]) begin
+      items[i].wait_done();
+    end
+    void'(sea_tb_report::check(
+        !table_bit(PAGE), "dir_maint_flip", "the table still shows device bias"
+    ));
+    void'(sea_tb_report::check(
+        done && maint.failed_commands == 0,
+        "dir_maint_flip",
+        "the clean did not finish after the flip"
+    ));
+    figure("flip under a maintenance clean", real'(flip_done), "cycles");
+    finish();
+  endtask
+endclass
+
+// rnd_maint in the D build: device memory lines of both biases join the pool, every third
+// command works on a device memory page, and software flips of those pages run meanwhile
+class sea_test_rnd_dmaint extends sea_test_rnd_maint;
+  // a command that meets a flip waits for the flip's end, which the range bound leaves out
+  localparam longint unsigned FLIP_ALLOWANCE = 20000;
+
+  sea_device_window window;
+  bit running;
+  bit flipping;
+  int unsigned flips;
+  int unsigned device_commands;
+
+  function new(sea_tb_env env);
+    super.new(env);
+    window = new(env);
+    maint.outcome.device = window.device;
+    maint.outcome.devmem = window.devmem;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    window.devmem.extra_percent = 30;
+    window.devmem.extra_max = 60;
+  endfunction
+
+  virtual function void build_pool();
+    super.build_pool();
+    window.add_lines(traffic.lines);
+    foreach (traffic.lines[i]) begin
+      env.model.init_line(traffic.lines[i]);
+      touch(traffic.lines[i]);
+    end
+  endfunction
+
+  // page 0 stays the engines' own, in device bias for the whole run
+  virtual function void share_pool();
+    logic [LINE_ADDR_W-1:0] lines[$];
+    foreach (traffic.lines[i]) begin
+      if (window.device.page_of(traffic.lines[i]) != window.DEV_BASE) begin
+        lines.push_back(traffic.lines[i]);
+      end
+    end
+    env.host.peer.set_pool(lines);
+  endfunction
+
+  // a flip's operations go first, T_line each for its lines in a bank, and a device memory
+  // range can wait for the flip of its page
+  virtual function longint unsigned range_limit(logic [LINE_ADDR_W-1:0] first,
+                                                longint unsigned count);
+    longint unsigned limit;
+    limit = super.range_limit(first, count) + 24 * ((64 + sea_tb_cfg::banks - 1) / sea_tb_cfg::banks);
+    if (window.device.owns(first)) begin
+      limit += FLIP_ALLOWANCE;
+    end
+    return limit;
+  endfunction
+
+  function bit table_bit(int unsigned page);
+    return window.devmem.read_word(window.TABLE_OFFSET + 8 * (page / 64)) [page%64];
+  endfunction
+
+  // a host request to the page is in the device, so a host-triggered flip may run on it
+  function bit host_busy(int unsigned page);
+    foreach (window.device.requests[tag]) begin
+      if (window.device.requests[tag].sent && window.device.page_of(
+              window.device.requests[tag].line
+          ) == window.DEV_BASE + page) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // software flips of pages 1 to 3, both directions, one at a time
+  task flipper();
+    int unsigned page;
+    logic [31:0] status;
+    bit finished;
+    while (running) begin
+      env.wait_cycles($urandom_range(800, 300));
+      if (!running) begin
+        break;
+      end
+      page = $urandom_range(3, 1);
+      for (int unsigned tries = 0; tries < 3 && host_busy(page); tries++) begin
+        page = page % 3 + 1;
+      end
+      env.apb.write_ok(REG_FLIP_PAGE_LO, 32'(window.DEV_BASE + page));
+      env.apb.write_ok(REG_FLIP_PAGE_HI, 32'((window.DEV_BASE + page) >> 32));
+      env.apb.write_ok(REG_FLIP_CMD, {1'b1, 30'd0, !table_bit(page)});
+      finished = 1'b0;
+      repeat (FLIP_ALLOWANCE / 8) begin
+        env.apb.read_ok(REG_FLIP_STATUS, status);
+        if (status[1]) begin
+          finished = 1'b1;
+          break;
+        end
+        env.wait_cycles(8);
+      end
+      void'(sea_tb_report::check(
+          finished && !status[2],
+          "rnd_maint",
+          $sformatf(
+              "software flip of page %0d: FLIP_STATUS 0x%0h", page, status)
+      ));
+      env.apb.write_ok(REG_FLIP_STATUS, 32'h6);
+      flips++;
+    end
+    flipping = 1'b0;
+  endtask
+
+  virtual task random_command(int unsigned index);
+    logic [LINE_ADDR_W-1:0] first;
+    longint unsigned count;
+    maint_op_e op;
+    bit done;
+    string what;
+    if (index % 3 != 2) begin
+      super.random_command(index);
+      return;
+    end
+
+    // a whole page, or a few lines from a pool line of the page
+    op = maint_op_e'(1 + (index / 3) % 3);
+    first = window.line($urandom_range(3), 0);
+    if ($urandom % 2 == 0) begin
+      count = 64;
+      what  = $sformatf("command %0d %s on a device memory page", index, op.name());
+    end else begin
+      first += LINE_ADDR_W'(($urandom_range(3) * 17 + (first >> 6) % 4 * 5) % 64);
+      count = $urandom_range(1, 4);
+      if ((first % 64) + count > 64) begin
+        count = 64 - first % 64;
+      end
+      what = $sformatf("command %0d %s on device memory lines", index, op.name());
+    end
+    maint.run_range_within(op, first, count, range_limit(first, count), what, done);
+    if (done) begin
+      device_commands++;
+    end
+  endtask
+
+  virtual task body();
+    window.open();
+    running  = 1'b1;
+    flipping = 1'b1;
+    fork
+      flipper();
+    join_none
+    super.body();
+    running = 1'b0;
+    while (flipping) begin
+      env.wait_cycles(1);
+    end
+    window.finish(touched, "rnd_maint");
+    void'(sea_tb_report::check(
+        device_commands > 3 && flips > 3,
+        "rnd_maint",
+        $sformatf(
+            "thin run: %0d commands on device memory, %0d software flips", device_commands, flips)
+    ));
+  endtask
+endclass

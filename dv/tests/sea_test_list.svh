@@ -204,9 +204,18 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_maint_setway t = new(env);
       test = t;
     end
-    "rnd_maint": begin
-      sea_test_rnd_maint t = new(env);
+    "dir_maint_inv_dirty": begin
+      sea_test_dir_maint_inv_dirty t = new(env);
       test = t;
+    end
+    "rnd_maint": begin
+      if (sea_tb_cfg::device_mem) begin
+        sea_test_rnd_dmaint t = new(env);
+        test = t;
+      end else begin
+        sea_test_rnd_maint t = new(env);
+        test = t;
+      end
     end
     "rnd_flush_atomics": begin
       sea_test_rnd_flush_atomics t = new(env);
@@ -311,6 +320,10 @@ task automatic run_test(string name, longint unsigned seed);
     end
     "dir_maint_devmem": begin
       sea_test_dir_maint_devmem t = new(env);
+      test = t;
+    end
+    "dir_maint_flip": begin
+      sea_test_dir_maint_flip t = new(env);
       test = t;
     end
     "dir_walker_host_bias": begin

@@ -171,6 +171,14 @@ class sea_maint_driver;
 
   task run_range(maint_op_e op, logic [LINE_ADDR_W-1:0] first, longint unsigned count, string what,
                  output bit done);
+    run_range_within(op, first, count,
+                     3000 + 4 * count / sea_tb_cfg::banks + 40 * count / sea_tb_cfg::banks, what,
+                     done);
+  endtask
+
+  // DONE must come within limit cycles of GO
+  task run_range_within(maint_op_e op, logic [LINE_ADDR_W-1:0] first, longint unsigned count,
+                        longint unsigned limit, string what, output bit done);
     logic [LINE_ADDR_W-1:0] lines[$];
     sea_maint_drop drops[$];
     program_range(first, count);
@@ -179,7 +187,7 @@ class sea_maint_driver;
       outcome.begin_invalidate(lines, !exact_drops, longint'(sea_tb_report::cycle), drops);
     end
     start_checked(op, 1'b0, what);
-    wait_done(what, 3000 + 4 * count / sea_tb_cfg::banks + 40 * count / sea_tb_cfg::banks, done);
+    wait_done(what, limit, done);
     if (op == MAINT_INV) begin
       outcome.end_invalidate(drops, longint'(sea_tb_report::cycle));
     end
@@ -987,10 +995,133 @@ class sea_test_dir_maint_setway extends sea_test_maint_base;
   endtask
 endclass
 
+// invalidate of a modified host line leaves the home recording the device in M: the home serves
+// the device's next read from memory, and takes RspI to a snoop in between as the drop
+class sea_test_dir_maint_inv_dirty extends sea_test_maint_base;
+  function new(sea_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    // a store miss is granted M, so the home records the modified copy
+    env.host.home.own_grant_e_percent = 0;
+    env.host.home.retry_percent = 0;
+    env.host.home.snoop_race_percent = 0;
+  endfunction
+
+  task dirty_then_invalidate(logic [LINE_ADDR_W-1:0] line, string what,
+                             output logic [LINE_W-1:0] previous);
+    logic [LINE_W-1:0] data;
+    longint since;
+    bit done;
+    touch(line);
+    env.model.init_line(line);
+    previous = env.host.home.read_memory(line);
+    store_data(0, line, data);
+    void'(sea_tb_report::check(
+        env.host.home.device_state(
+            line
+        ) == MESI_M,
+        "dir_maint_inv_dirty",
+        $sformatf(
+            "%s: the home records %s for the stored line",
+            what,
+            state_name(env.host.home.device_state(line)))
+    ));
+    since = longint'(sea_tb_report::cycle);
+    maint.run_range(MAINT_INV, line, 1, what, done);
+    void'(sea_tb_report::check(
+        done && writebacks(
+            line, since
+        ) == 0 && env.host.home.device_state(
+            line
+        ) == MESI_M,
+        "dir_maint_inv_dirty",
+        $sformatf(
+            "%s: %0d writebacks, home records %s",
+            what,
+            writebacks(
+                line, since
+            ),
+            state_name(env.host.home.device_state(line)))
+    ));
+  endtask
+
+  task peer_finish(string what);
+    repeat (4000) begin
+      if (env.host.peer.outstanding() == 0) begin
+        return;
+      end
+      env.wait_cycles(1);
+    end
+    sea_tb_report::error("dir_maint_inv_dirty", $sformatf("%s: the peer did not finish", what));
+  endtask
+
+  virtual task body();
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_W-1:0] previous;
+    int unsigned requests_before;
+    int unsigned snoops_before;
+    string what;
+    maint.start();
+
+    // the device's next read is served from memory
+    line = window_line(5);
+    dirty_then_invalidate(line, "invalidate before a read", previous);
+    requests_before = env.host.home.dropped_dirty_requests;
+    expect_miss(port_of(1), line, "read after the invalidate");
+    expect_value(port_of(0), line, previous, "read after the invalidate");
+    void'(sea_tb_report::check(
+        env.host.home.dropped_dirty_requests == requests_before + 1,
+        "dir_maint_inv_dirty",
+        $sformatf(
+            "read after the invalidate: the home served %0d reads from M",
+            env.host.home.dropped_dirty_requests - requests_before)
+    ));
+
+    // a snoop in between, SnpInv for a peer store and SnpShared for a peer load
+    for (int unsigned k = 0; k < 2; k++) begin
+      what = k == 0 ? "SnpInv after the invalidate" : "SnpShared after the invalidate";
+      line = window_line(9 + 2 * k);
+      dirty_then_invalidate(line, what, previous);
+      snoops_before = env.host.home.dropped_dirty_snoops;
+      env.host.peer.start(line, k == 0 ? PEER_STORE : PEER_LOAD);
+      peer_finish(what);
+      void'(sea_tb_report::check(
+          env.host.home.dropped_dirty_snoops == snoops_before + 1 &&
+              env.host.home.device_state(line) == MESI_I,
+          "dir_maint_inv_dirty",
+          $sformatf(
+              "%s: %0d RspI from M, home records %s",
+              what,
+              env.host.home.dropped_dirty_snoops - snoops_before,
+              state_name(env.host.home.device_state(line)))
+      ));
+      if (k == 1) begin
+        void'(sea_tb_report::check(
+            env.host.home.read_memory(
+                line
+            ) == previous,
+            "dir_maint_inv_dirty",
+            $sformatf(
+                "%s: home memory changed without a writeback", what)
+        ));
+        expect_value(port_of(1), line, previous, {what, ", device read"});
+      end else begin
+        expect_miss(port_of(1), line, {what, ", device read"});
+      end
+    end
+    env.final_readback(touched);
+  endtask
+endclass
+
 // random traffic, snoops and random maintenance commands of both kinds
 class sea_test_rnd_maint extends sea_test_maint_base;
   int unsigned operations = 600;
   sea_traffic  traffic;
+  longint unsigned longest_range;
+  longint unsigned longest_limit;
 
   function new(sea_tb_env env);
     super.new(env);
@@ -1015,7 +1146,7 @@ class sea_test_rnd_maint extends sea_test_maint_base;
     maint.exact_drops = 1'b0;
   endfunction
 
-  function void build_pool();
+  virtual function void build_pool();
     traffic = new(env);
     for (int unsigned i = 0; i < 8; i++) begin
       traffic.lines.push_back(env.contiguous_line(i));
@@ -1030,7 +1161,35 @@ class sea_test_rnd_maint extends sea_test_maint_base;
     end
   endfunction
 
-  task random_command(int unsigned index);
+  // the range bound of the specification (Maintenance, progress under traffic) for this home:
+  // T_line for each line of the busiest bank, T_wait for each line of the range that the
+  // traffic uses and one for the start, one latency for the last acknowledgement, and the
+  // register and polling path
+  virtual function longint unsigned range_limit(logic [LINE_ADDR_W-1:0] first,
+                                                longint unsigned count);
+    sea_home_model home;
+    longint unsigned latency;
+    longint unsigned waits;
+    longint unsigned shared;
+    home = env.host.home;
+    latency = longint'(home.delay_max[H2D_RSP] + home.delay_max[H2D_DATA] +
+                       home.starve_max_cycles);
+    waits = sea_tb_cfg::mshrs / sea_tb_cfg::banks + 8;
+    shared = 0;
+    foreach (traffic.lines[i]) begin
+      if (traffic.lines[i] - first < count) begin
+        shared++;
+      end
+    end
+    return 24 * ((count + sea_tb_cfg::banks - 1) / sea_tb_cfg::banks) +
+        (shared + 1) * waits * (latency + 12) + latency + 64;
+  endfunction
+
+  virtual function void share_pool();
+    env.host.peer.set_pool(traffic.lines);
+  endfunction
+
+  virtual task random_command(int unsigned index);
     maint_op_e op;
     bit done;
     string what;
@@ -1040,17 +1199,29 @@ class sea_test_rnd_maint extends sea_test_maint_base;
     case ((index + $urandom % 2 * 5) % 10)
       0, 1, 5: begin
         logic [LINE_ADDR_W-1:0] first;
+        longint unsigned count;
         first = env.contiguous_line($urandom % 8);
-        maint.run_range(op, first, $urandom_range(1, 8), {what, " on pool lines"}, done);
+        count = $urandom_range(1, 8);
+        maint.run_range_within(op, first, count, range_limit(first, count), {
+                               what, " on pool lines"}, done);
       end
       2, 6: begin
-        maint.run_range(op, env.conflict_line($urandom % (sea_tb_cfg::ways + 4)), 1, {
-                        what, " on a conflict line"}, done);
+        logic [LINE_ADDR_W-1:0] first;
+        first = env.conflict_line($urandom % (sea_tb_cfg::ways + 4));
+        maint.run_range_within(op, first, 1, range_limit(first, 1), {what, " on a conflict line"},
+                               done);
       end
       3: begin
-        maint.run_range(op, env.contiguous_line(0),
-                        LINE_ADDR_W'(3 * sea_tb_cfg::sets() * sea_tb_cfg::banks + 1), {
-                        what, " over the first conflict lines"}, done);
+        logic [LINE_ADDR_W-1:0] first;
+        longint unsigned count;
+        first = env.contiguous_line(0);
+        count = 3 * sea_tb_cfg::sets() * sea_tb_cfg::banks + 1;
+        maint.run_range_within(op, first, count, range_limit(first, count), {
+                               what, " over the first conflict lines"}, done);
+        if (done && maint.done_cycle - maint.go_cycle > longest_range) begin
+          longest_range = maint.done_cycle - maint.go_cycle;
+          longest_limit = range_limit(first, count);
+        end
       end
       default: begin
         logic [LINE_ADDR_W-1:0] target;
@@ -1066,7 +1237,7 @@ class sea_test_rnd_maint extends sea_test_maint_base;
     int unsigned index;
     maint.start();
     build_pool();
-    env.host.peer.set_pool(traffic.lines);
+    share_pool();
     env.apb.write_ok(REG_IRQ_ENABLE, 32'h1);
     traffic_done = 1'b0;
     fork
@@ -1081,6 +1252,10 @@ class sea_test_rnd_maint extends sea_test_maint_base;
       env.wait_cycles($urandom_range(0, 150));
     end
     env.final_readback(touched);
+    if (longest_limit != 0) begin
+      figure("long range command", real'(longest_range), "cycles");
+      figure("long range command bound", real'(longest_limit), "cycles");
+    end
     void'(sea_tb_report::check(
         maint.done_commands[MAINT_CLEAN] > 0 && maint.done_commands[MAINT_INV] > 0 &&
             maint.done_commands[MAINT_CLEAN_INV] > 0 && maint.setway_commands > 0 &&

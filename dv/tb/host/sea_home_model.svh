@@ -143,6 +143,8 @@ class sea_home_model;
   int unsigned race_snoops;
   int unsigned poisoned_lines;
   int unsigned late_grants;
+  int unsigned dropped_dirty_requests;
+  int unsigned dropped_dirty_snoops;
   int unsigned swapped_beats;
   int unsigned interleaved_beats;
   longint unsigned grant_lateness_max;
@@ -471,6 +473,12 @@ class sea_home_model;
             ));
     end
 
+    // a read from an agent recorded in M follows an invalidate that dropped the modified copy
+    // without a message; it is served from memory as from I, and the dropped writes are lost
+    if (request.op inside {DREQ_RD_SHARED, DREQ_RD_OWN} && line.device == MESI_M) begin
+      dropped_dirty_requests++;
+    end
+
     // recall from the peer, then grant
     with_data = 1'b1;
     case (request.op)
@@ -790,6 +798,11 @@ class sea_home_model;
     snoop_grant_pending.delete(id);
     snoop_grant_tag.delete(id);
     line = entry(snoop.line);
+
+    // RspI from an agent granted M: the copy was dropped by an invalidate, and memory stands
+    if (snoop.answer == SRSP_I && snoop.device_at_send == MESI_M) begin
+      dropped_dirty_snoops++;
+    end
     if (forward) begin
       write_memory(snoop.line, snoop.data, snoop.poison);
       if (observer != null) begin
