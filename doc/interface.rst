@@ -1538,6 +1538,90 @@ while a command runs, and the running command keeps the values it started with.
 A read of MAINT_STATUS after the GO write shows BUSY or ERROR. DONE and ERROR
 stay set until software clears them.
 
+Progress under traffic
+~~~~~~~~~~~~~~~~~~~~~~
+
+A line operation takes a wait entry of its bank before it enters the pipeline,
+and its place in the line's order is the order of allocation. Port requests and
+prefetches leave entries to line operations. While a line operation has been
+offered to the bank in the last 16 cycles, a bank accepts a port request or
+prefetch only while more than two entries (H build) or three entries (D build)
+were free in the cycle before. Otherwise the D build keeps one entry, for a
+flip's operations, and the H build none. In the D build a maintenance operation
+is allocated only while more than two entries were free, so the last one stays
+for a flip's operations. A maintenance operation can wait on the wait list of a
+miss that the flip's mark holds, and only the end of the flip releases it. The
+port and the line operations take turns at the allocation, and a line operation
+is allocated only while no port request waits ahead of it for S0.
+
+With one entry for its operations, a bank performs one line of a range every
+``T_line`` cycles under any traffic, as long as the line has no MSHR, fill or
+victim entry, no replay is waiting for it and, for the clean of a modified line,
+a victim entry is free.
+
+.. list-table:: One line of a range, worst case
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Term
+     - Cycles
+   * - previous operation from S0 to the release of its wait entry in S6
+     - 7
+   * - free count registered for the allocation
+     - 1
+   * - the port's turn at the allocation
+     - 1
+   * - two port requests accepted meanwhile take S0, one arbitration share each
+     - 8
+   * - allocation to the operation queue
+     - 1
+   * - arbitration share, the operation into S0
+     - 4
+   * - S0 held after a kill (S3 to S0 register)
+     - 1
+   * - forced fill slot
+     - 1
+   * - ``T_line``
+     - 24
+
+An operation that meets an MSHR, fill or victim entry of its line, or a replay of
+its line, waits for it. So does the clean of a modified line that finds every
+victim entry taken. Each of those waits is at most ``T_wait``. Every wait entry
+of the bank can hold a request ahead of it, and each of those takes at most one
+host latency ``L`` (a request to its grant's last data beat or to its WbAck, a
+Retry included) and the MSHR reuse bound.
+The first operation of a command can find every entry taken by requests that
+arrived while no operation ran, and waits up to ``T_wait`` for one to free. The
+command is done once the last writeback is acknowledged.
+
+.. code-block:: text
+
+   WAITS   = MSHRS / BANKS + 8
+   T_wait  = WAITS * (L + 12)
+   T_range = T_line * ceil(N / BANKS) + (n + 1) * T_wait + L
+
+``N`` is the number of lines of the range and ``n`` the number of them that have
+such an entry or replay, or need a victim entry, when their operation arrives.
+The time runs from the APB write of GO to the setting of ``MAINT_STATUS.DONE``.
+In the D build a flip's operations go ahead of maintenance, which adds
+``T_line`` for each line of the flip's page in the bank, and an operation that
+meets a miss held by a flip's mark waits for the end of that flip.
+
+Invalidate of a modified line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An invalidate drops a modified host memory line without a message, so the home
+still records the device as holding the line in M. The home takes the device's
+next message for the line as the end of that copy.
+
+- A snoop is answered RspI without data. Memory keeps its value, and the home
+  records the device as I.
+- A RdShared or RdOwn is served as a request from I, with a grant that carries
+  the memory value. The home does not wait for a writeback, since none comes.
+
+In both cases the writes that the device performed on the line and had not
+written back are lost, as the command asks.
+
 Registers
 ---------
 
@@ -2069,6 +2153,8 @@ Bounds
        request. Among those, flip operations come first, then maintenance.
    * - flip to host bias
      - ``T_flip`` below, for a page with no misses in flight.
+   * - maintenance range
+     - ``T_range`` under Maintenance, progress under traffic.
 
 The snoop bound holds in the worst case that the snoop credits allow. All 8
 outstanding snoops go to one bank and each forwards dirty data, so 16 snoop data

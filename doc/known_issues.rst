@@ -20,13 +20,13 @@ Features not built
        ``sea_bank_op_arb``, and the bank performs them (bank unit dir_op_line,
        dir_op_owner, dir_op_setway, dir_op_clean_snoop, dir_op_setway_atomic,
        dir_op_poison, rnd_op_flood and rnd_ops). The top-level maintenance
-       tests (dir_maint_range, dir_maint_setway, rnd_maint, rnd_flush_atomics
-       and rnd_ecc) run at every corner, on host memory lines. At the D
-       corners dir_maint_devmem cleans, clean-invalidates and invalidates
-       dirty device memory lines of both biases, with no other traffic. No
-       test runs maintenance commands on device memory lines under traffic
-       or during a flip of their page. rnd_maint fails at h_b8m8 and h_b8p8m8
-       (see Failing tests).
+       tests (dir_maint_range, dir_maint_setway, dir_maint_inv_dirty,
+       rnd_maint, rnd_flush_atomics and rnd_ecc) run at every corner on host
+       memory lines. At the D corners dir_maint_devmem cleans,
+       clean-invalidates and invalidates dirty device memory lines of both
+       biases with no other traffic, dir_maint_flip cleans a page under its
+       flip, and rnd_maint runs its commands on device memory lines of both
+       biases under traffic and software flips.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
@@ -210,6 +210,18 @@ Failing tests
        At the default corner (24 MSHRs a bank) 14 of 376 reuses exceed the
        bound, the worst taking 39 cycles. The m8 corner (two MSHRs a bank)
        keeps it, at 7 cycles at most. Not yet diagnosed.
+   * - ``rnd_maint``, h_b8m8 seeds 1 to 3 and h_b8p8m8 seed 1
+     - One of its commands cleans a range of 3,073 lines from the start of
+       the pool while the random traffic runs, and was still BUSY when the
+       test's limit of 19,901 cycles after GO ran out (at seed 1 DONE came
+       after more than 32,000 cycles). Cause: with one MSHR a bank the
+       random traffic keeps a bank's wait buffer full, and a line operation
+       got a wait entry only in turns with port requests. Each entry the
+       port took was held for a miss latency, so the range advanced about
+       one line a fill. Banks now keep an entry for line operations while
+       they run, and rnd_maint checks each range against ``T_range``. The
+       changed bank has not yet been run at these corners, so the listing
+       stays until it passes there.
    * - ``dir_fill_store_stream``, h_small seed 1
      - Stores with no gaps, two to each of 640 fresh lines, against a fixed
        160-cycle home. Each of the 79 times the full bank freed an MSHR, its
@@ -220,31 +232,6 @@ Failing tests
        (``dir_store_stream_reuse``) the same stream keeps the bound, at 10
        cycles at most, so the delay comes with the waiting store that the
        fill merges. Not yet diagnosed.
-   * - ``rnd_maint``, h_b8m8 seeds 1 to 3 and h_b8p8m8 seed 1
-     - One of its commands cleans a range of 3,073 lines from the start of
-       the pool, over every set of every bank three times and through the
-       conflict lines of bank 0, set 0, while the random traffic and snoops
-       run. At h_b8m8 (one MSHR a bank) it is still BUSY when the test's
-       limit of 19,901 cycles after GO runs out (about 52 cycles for each
-       line of a bank). At seed 1 GO is at cycle 2,959 and DONE is set
-       between cycles 35,467 and 38,170, so the command took more than 32,000
-       cycles. h_b8p8m8 seed 1 fails the same way (GO at cycle 2,003). Every
-       command written meanwhile is refused with ERROR, as the specification
-       asks. The same command finishes within the limit at h_small,
-       h_default, h_large and d_small. Not yet diagnosed.
-
-Planned tests not written
--------------------------
-
-Every test the verification plan (``doc/verification.rst``) names exists.
-
-Known weaknesses
-----------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
    * - Item
      - Status
    * - D build test gaps
@@ -344,11 +331,6 @@ Known weaknesses
        is empty and holds port requests back meanwhile, so a maintenance range
        slows the port requests of every bank it passes. The effect on the hit
        rate has not been measured.
-   * - invalidate of a dirty line
-     - The home still records the device as holding the line in M. The
-       specification does not state how the home answers the device's next
-       request for that line. The bank unit's home grants it; the top-level
-       home model has not been run against this case.
    * - line operation timing
      - A bank's ``op.ready`` depends on the crossbar's ``valid`` for that bank
        and reaches ``sea_maint`` through ``sea_bank_op_arb``. The path has not
@@ -385,17 +367,13 @@ Known weaknesses
        stay), because the device returns them within a few cycles and the
        home cannot hold its buffers.
    * - D-build test coverage
-     - At the D corners the maintenance tests, the reset tests and every H
-       directed test run with the device window closed, so they exercise host
-       memory only. No test resets the block while the device memory master
-       has reads or writes outstanding, or runs maintenance commands on device
-       memory lines under traffic or during a flip. The maintenance outcome
-       model takes an invalidated line's value from the home's memory, which
-       for a device memory line is not device memory, so rnd_maint would need
-       a device-aware outcome before it could take device lines.
-       dir_maint_devmem sets that outcome itself, line by line. In the mixed
-       random suite the second agent flips page 2 to host bias once, and no
-       flip to device bias runs (rnd_bias has both directions).
+     - At the D corners the reset tests and every H directed test run with
+       the device window closed, so they exercise host memory only, as do
+       the maintenance tests other than dir_maint_devmem, dir_maint_flip and
+       rnd_maint. No test resets the block while the device memory master
+       has reads or writes outstanding. In the mixed random suite the second
+       agent flips page 2 to host bias once, and no flip to device bias runs
+       (rnd_bias and rnd_maint have both directions).
    * - rnd_stress
      - It leaves out the slow snoop channel, where the home decides
        GrantPending as it generates a snoop. Only the directed test
@@ -474,21 +452,38 @@ Known weaknesses
        accepts either. The flip time ends at the clearing of a mark that is
        not visible at the ports, so perf_flip_bound reads FLIP_STATUS.DONE or
        STATUS.FLIP_BUSY and counts up to one register read beyond it.
-   * - maintenance during a flip
-     - A maintenance line operation that meets a miss held by a flip's mark
-       joins its wait list and keeps its wait entry until the flip ends. Port
-       requests leave only one wait entry to line operations, and
-       ``sea_bank_op_arb`` holds an offer until the bank takes it, so a
-       maintenance range over a page under a flip, with engine requests to
-       that page filling the rest of the wait buffer, can keep the flip's own
-       operations out for ever. Found by reasoning. No test runs maintenance
-       during flips.
-   * - wait entry kept for line operations
-     - In the D build a port request or prefetch is taken only while more
-       than two wait entries were free in the cycle before, so a bank has one
-       entry fewer for engine requests than in the H build. The effect on the
-       hit rate has not been measured, because the performance tests run at
-       the H corners only.
+   * - wait entries kept for line operations
+     - While line operations run at a bank, and for 16 cycles after the last
+       one was offered, a port request or prefetch is taken only while more
+       than two (H build) or three (D build) wait entries were free in the
+       cycle before. Otherwise the D build keeps one entry for flips and the H
+       build none. During a maintenance command a bank therefore has one or
+       two entries fewer for engine requests. The effect on the hit rate
+       during maintenance has not been measured, and the performance tests
+       run at the H corners only.
+   * - maintenance tests not yet run
+     - After the last change to the bank's wait entry reserve, dir_maint_flip
+       (with its requests posted apart from the clean), rnd_maint in the D
+       build with device memory lines and flips, and dir_maint_inv_dirty have
+       not been run at the top level, and neither have the h_small, d_small
+       and h_default lists. An earlier form of the reserve (one entry kept at
+       all times in the H build) passed the whole h_small list, and dir_maint_flip
+       in its earlier form passed at d_small on both the old and the new bank,
+       because its requests were posted before the clean, which therefore
+       started after the flip. The bank, maintenance and operation arbiter
+       unit testbenches and the lint of every shipped corner pass on the
+       final form.
+   * - maintenance behind flips
+     - A flip's operations go ahead of maintenance at every bank, so flips
+       that follow one another without a gap keep a maintenance command from
+       progressing, and ``T_range`` holds only between flips. Found by
+       reasoning.
+   * - flip bound and wait entries
+     - The flush term of ``T_flip`` lets each of the flip's operations in
+       within four cycles. When engine requests hold every wait entry but the
+       one kept for flips, the operations of a bank pass through that entry
+       one at a time, about ``T_line`` each. Found by reasoning, not
+       measured.
    * - two bias table read errors on one page
      - After a table read error a miss goes to the home as host bias. The
        home's HostRd for its grant looks the bias up again. If that read

@@ -666,11 +666,31 @@ Top-level tests
      - The rnd_coherence traffic and snoops on its pool, with at least twelve
        range and set/way commands one after another, their kinds and
        operations in rotation, on pool lines, conflict lines and spans over
-       them. Every command completes, each
-       load and atomic matches the scoreboard and each snoop meets its bound.
-       The model lets a load see an invalidated line either kept or dropped,
-       because the instant of a drop is not known while evictions are in
-       flight.
+       them. Every range command is done within ``T_range`` of the interface
+       specification (Maintenance, progress under traffic), with the home's
+       largest latency as ``L`` and every pool line of the range counted in
+       ``n``. Each load and atomic matches the scoreboard and each snoop
+       meets its bound. The model lets a load see an invalidated line either
+       kept or dropped, because the instant of a drop is not known while
+       evictions are in flight. In the D build device memory lines of both
+       biases join the pool, every third command covers a device memory page
+       or a few of its pool lines, and software flips of pages 1 to 3 run
+       meanwhile. A dropped device memory line reverts to device memory or the
+       second agent's modified copy, and device memory matches the model at
+       the end.
+   * - dir_maint_flip
+     - D build. A flip of a device-bias page to host bias starts with a slow
+       table read, engine requests to 16 lines of the page are held by its
+       mark and fill the wait buffer, and a clean of the whole page meets
+       the held misses. The flip, the clean and every request finish, and the
+       table shows host bias.
+   * - dir_maint_inv_dirty
+     - Invalidate of a modified host line, after which the home still records
+       the device in M. The device's next read misses, is served from memory
+       and returns the value before the dropped store. For two more lines a
+       SnpInv (second agent's store) and a SnpShared (second agent's load)
+       come between the invalidate and the read, are answered RspI without
+       data, and leave memory unchanged.
    * - rnd_flush_atomics
      - Stores, partial stores and atomics (45%) on a pool with conflict lines,
        and fetch-adds from every port to counter lines, while range clean and
