@@ -461,18 +461,14 @@ Failing tests
        two entries fewer for engine requests. The effect on the hit rate
        during maintenance has not been measured, and the performance tests
        run at the H corners only.
-   * - maintenance tests not yet run
-     - After the last change to the bank's wait entry reserve, dir_maint_flip
-       (with its requests posted apart from the clean), rnd_maint in the D
-       build with device memory lines and flips, and dir_maint_inv_dirty have
-       not been run at the top level, and neither have the h_small, d_small
-       and h_default lists. An earlier form of the reserve (one entry kept at
-       all times in the H build) passed the whole h_small list, and dir_maint_flip
-       in its earlier form passed at d_small on both the old and the new bank,
-       because its requests were posted before the clean, which therefore
-       started after the flip. The bank, maintenance and operation arbiter
-       unit testbenches and the lint of every shipped corner pass on the
-       final form.
+   * - maintenance runs not yet made
+     - With the bank's current wait entry reserve the whole h_small and
+       d_small lists pass, among them dir_maint_flip, dir_maint_inv_dirty and
+       rnd_maint in the D build on seeds 1 to 3. rnd_maint has not yet been
+       run at h_b8m8 and h_b8p8m8, the maintenance tests not at h_default,
+       and the performance tests not with this bank. dir_maint_flip has not
+       been run on the bank without the reserve, so it is not shown to fail
+       there.
    * - maintenance behind flips
      - A flip's operations go ahead of maintenance at every bank, so flips
        that follow one another without a gap keep a maintenance command from
