@@ -6,9 +6,11 @@ module sea_bank_ops
     parameter  int unsigned BANKS      = 4,
     parameter  int unsigned SETS       = 256,
     parameter  bit          DEVICE_MEM = 1'b0,
+    parameter  int unsigned WAITS      = 16,
     localparam int unsigned SET_W      = $clog2(SETS),
     localparam int unsigned BANK_W     = $clog2(BANKS),
-    localparam int unsigned COUNT_W    = $clog2(OP_DONE_DEPTH + 1)
+    localparam int unsigned COUNT_W    = $clog2(OP_DONE_DEPTH + 1),
+    localparam int unsigned FREE_W     = $clog2(WAITS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,12 +20,13 @@ module sea_bank_ops
 
     // wait buffer allocation, shared with the port
     input  logic                      wait_available,
+    input  logic    [     FREE_W-1:0] wait_free,
     input  logic    [ WAIT_IDX_W-1:0] wait_index,
     input  logic                      port_valid,
-    input  logic                      port_accept,
     input  logic                      port_queued,
     output logic                      claim,
     output logic                      claim_unless_full,
+    output logic                      port_room,
     output logic                      port_block,
     output logic                      alloc_valid,
     output req_op_e                   alloc_op,
@@ -52,6 +55,15 @@ module sea_bank_ops
 
   localparam int unsigned QUEUE = 2;
 
+  // wait entries kept from the port: in the d build one for a flip's operations, which can
+  // find every other entry held by requests that only the end of the flip releases, and while
+  // line operations run one more for them. a maintenance operation can sit on the wait list of
+  // a miss that a flip's mark holds, so it leaves the flip's entry alone
+  localparam int unsigned FLIP_RESERVE = DEVICE_MEM ? 1 : 0;
+  // longest gap between two operations of a running command at a bank, with margin
+  localparam int unsigned ACTIVE_HOLD = 16;
+  localparam int unsigned ACTIVE_W = $clog2(ACTIVE_HOLD + 1);
+
   typedef enum logic [1:0] {
     SETWAY_IDLE   = 2'd0,
     SETWAY_READY  = 2'd1,
@@ -75,10 +87,21 @@ module sea_bank_ops
   logic     [LINE_ADDR_W-1:0]                  found_q;
   logic                                        offer_setway;
 
+  logic     [            1:0]                  slot_valid_q;
+  line_op_t [            1:0]                  slot_q;
+  logic     [            1:0]                  slot_want;
+  logic                                        slot_push;
+  logic                                        slot_pop;
+  logic                                        pick;
   logic                                        head_valid;
   logic                                        head_ready;
   line_op_t                                    head;
   logic                                        turn_q;
+  logic     [   ACTIVE_W-1:0]                  active_q;
+  logic                                        flip_room_q;
+  logic                                        op_room_q;
+  logic                                        entry_want;
+  logic                                        op_want;
   logic                                        room;
   logic                                        want_alloc;
   logic                                        accept;
@@ -87,40 +110,91 @@ module sea_bank_ops
   op_done_t [            1:0]                  done_in;
   op_done_t                                    done_head;
 
-  // operations enter through registers, so the ready leaves from a flop
-  sea_bank_skid #(
-      .T(line_op_t)
-  ) u_op_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (op.valid),
-      .in_ready (op.ready),
-      .in_data  (op.op),
-      .out_valid(head_valid),
-      .out_ready(head_ready),
-      .out_data (head)
-  );
+  // operations enter through two registers, so the ready leaves from a flop. a maintenance op
+  // that waits for the wait entry kept for flips lets a flip's op behind it go first, because
+  // that op may be what frees the entries
+  assign op.ready = !(slot_valid_q[0] && slot_valid_q[1]);
+  assign slot_push = op.valid && op.ready;
+
+  assign slot_want[0] = op_wanted(slot_q[0]);
+  assign slot_want[1] = op_wanted(slot_q[1]);
+  assign pick = slot_valid_q[1] && !slot_want[0] && slot_want[1]
+                && slot_q[1].source != OP_SRC_MAINT;
+  assign head_valid = slot_valid_q[pick];
+  assign head = slot_q[pick];
+  assign slot_pop = head_valid && head_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+    end else if (slot_pop) begin
+      if (!pick) slot_valid_q[0] <= slot_valid_q[1] || slot_push;
+      slot_valid_q[1] <= 1'b0;
+    end else if (slot_push) begin
+      if (slot_valid_q[0]) slot_valid_q[1] <= 1'b1;
+      else slot_valid_q[0] <= 1'b1;
+    end
+  end
+
+  // a push beside a pop finds the second register empty, so it lands in the first
+  always_ff @(posedge clk) begin
+    if (slot_pop && !pick) slot_q[0] <= slot_q[1];
+    if (slot_push) slot_q[(slot_valid_q[0] && !slot_pop) ? 1 : 0] <= op.op;
+  end
+
+  // the reserve for line operations holds while any were offered in the last few cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) active_q <= '0;
+    else if (head_valid || count_q != '0 || setway_q != SETWAY_IDLE)
+      active_q <= ACTIVE_W'(ACTIVE_HOLD);
+    else if (active_q != '0) active_q <= active_q - 1'b1;
+  end
+
+  // the free count is a cycle old and one allocation a cycle can happen meanwhile, so each
+  // flag asks for one entry more than what it leaves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flip_room_q <= 1'b0;
+      op_room_q   <= 1'b0;
+    end else begin
+      flip_room_q <= 32'(wait_free) > FLIP_RESERVE + 1;
+      op_room_q   <= 32'(wait_free) > FLIP_RESERVE + 2;
+    end
+  end
+
+  always_comb begin
+    port_room = wait_available;
+    if (active_q != '0) port_room &= op_room_q;
+    else if (DEVICE_MEM) port_room &= flip_room_q;
+  end
+
+  // a set/way operation waiting for its entry does not hold up a flip's operations by line
+  assign entry_want = setway_q == SETWAY_ENTRY
+                      && (!DEVICE_MEM || source_q != OP_SRC_MAINT || flip_room_q);
+  function automatic logic op_wanted(line_op_t candidate);
+    return (!DEVICE_MEM || candidate.source != OP_SRC_MAINT || flip_room_q)
+           && (setway_q == SETWAY_IDLE || (!entry_want && !candidate.by_setway));
+  endfunction
+
+  assign op_want = head_valid && op_wanted(head);
 
   // the op and the port take the wait buffer's one allocation in turns while both want it. an
   // op takes its entry only with no port request queued for s0, since it goes ahead of them
-  // there and the line order is the order of allocation. in the d build the op's turn comes
-  // after any cycle in which the port offered, taken or not, because the port may be kept out
-  // of the last entry
+  // there and the line order is the order of allocation. the op's turn comes after any cycle
+  // in which the port offered, taken or not, because the port may be kept out of the reserve
   assign room = count_q < 2'(QUEUE);
-  assign want_alloc = enable && wait_available && room
-                      && ((setway_q == SETWAY_IDLE && head_valid) || setway_q == SETWAY_ENTRY);
+  assign want_alloc = enable && wait_available && room && (entry_want || op_want);
   assign claim = want_alloc && !port_queued && (turn_q || !port_valid);
+  assign port_block = want_alloc && turn_q;
 
   // the claim without the free entry search, for the prefetch intake, which holds its own
   // registered count of free entries
-  assign claim_unless_full = enable && room
-                             && ((setway_q == SETWAY_IDLE && head_valid) || setway_q == SETWAY_ENTRY)
-                             && !port_queued && (turn_q || !port_valid);
-  assign port_block = want_alloc && turn_q;
+  assign claim_unless_full = enable && room && (entry_want || op_want) && !port_queued
+                             && (turn_q || !port_valid);
 
-  assign head_ready = claim && setway_q == SETWAY_IDLE;
+  assign head_ready = claim && !entry_want;
   assign accept = head_valid && head_ready;
-  assign entry_alloc = claim && setway_q == SETWAY_ENTRY;
+  assign entry_alloc = claim && entry_want;
 
   assign alloc_valid = (accept && !head.by_setway) || entry_alloc;
   assign alloc_op = accept ? line_op_code(head.kind) : code_q;
@@ -130,7 +204,7 @@ module sea_bank_ops
   always_ff @(posedge clk) begin
     if (!rst_n) turn_q <= 1'b0;
     else if (claim) turn_q <= 1'b0;
-    else if (want_alloc && (DEVICE_MEM ? port_valid : port_accept)) turn_q <= 1'b1;
+    else if (want_alloc && port_valid) turn_q <= 1'b1;
   end
 
   // queue of operations by line
