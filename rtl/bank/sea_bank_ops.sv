@@ -116,8 +116,8 @@ module sea_bank_ops
   assign op.ready = !(slot_valid_q[0] && slot_valid_q[1]);
   assign slot_push = op.valid && op.ready;
 
-  assign slot_want[0] = op_wanted(slot_q[0]);
-  assign slot_want[1] = op_wanted(slot_q[1]);
+  assign slot_want[0] = op_wanted(slot_q[0].source, slot_q[0].by_setway);
+  assign slot_want[1] = op_wanted(slot_q[1].source, slot_q[1].by_setway);
   assign pick = slot_valid_q[1] && !slot_want[0] && slot_want[1]
                 && slot_q[1].source != OP_SRC_MAINT;
   assign head_valid = slot_valid_q[pick];
@@ -171,12 +171,12 @@ module sea_bank_ops
   // a set/way operation waiting for its entry does not hold up a flip's operations by line
   assign entry_want = setway_q == SETWAY_ENTRY
                       && (!DEVICE_MEM || source_q != OP_SRC_MAINT || flip_room_q);
-  function automatic logic op_wanted(line_op_t candidate);
-    return (!DEVICE_MEM || candidate.source != OP_SRC_MAINT || flip_room_q)
-           && (setway_q == SETWAY_IDLE || (!entry_want && !candidate.by_setway));
+  function automatic logic op_wanted(op_src_e source, logic by_setway);
+    return (!DEVICE_MEM || source != OP_SRC_MAINT || flip_room_q)
+           && (setway_q == SETWAY_IDLE || (!entry_want && !by_setway));
   endfunction
 
-  assign op_want = head_valid && op_wanted(head);
+  assign op_want = head_valid && op_wanted(head.source, head.by_setway);
 
   // the op and the port take the wait buffer's one allocation in turns while both want it. an
   // op takes its entry only with no port request queued for s0, since it goes ahead of them
