@@ -1032,14 +1032,21 @@ the S copy was invalidated meanwhile. The device then installs the granted data.
 A response or a grant data beat is taken only when it matches a request that
 waits for it. Every other one is a link protocol error. It is dropped, changes
 no state, has its credit returned, and is logged as one ERR_PROTOCOL event with
-the bank of its tag and a zero line address, set and way. The rules for a match
-are these:
+the bank of its tag and a zero line address, set and way. A request counts as
+sent once it has been on d2h REQ. A request that still waits in the device for
+a credit or for its turn has not been sent, and no response matches it. The
+rules for a match are these:
 
 - A grant or Retry matches when its tag names an MSHR of the bank that is
   allocated with the same gen, has sent its request and has received neither a
   grant nor a Retry since. A tag whose gen differs matches nothing, even while
   the MSHR with that index is in use.
-- A grant without data matches only an Upgrade.
+- A grant matches only in a state that its request allows: GrantS or GrantE for
+  RdShared, GrantE or GrantM for RdOwn, and GrantM for Upgrade. A grant without
+  data matches only an Upgrade.
+- A Retry matches only while no grant data beat of the MSHR has arrived. A
+  Retry that arrives with or after such a beat does not match, and the beats
+  stay for the grant.
 - A grant data beat matches an MSHR as a grant does, except that it may arrive
   before or after its grant. A beat index that has already arrived, or any beat
   after a grant without data, does not match. An unmatched beat writes no fill

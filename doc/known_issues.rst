@@ -493,18 +493,11 @@ Known weaknesses
        the tag array. Whether an Upgrade held by a mark, whose shared copy has
        moved to the fill buffer, can still hit there has not been checked. If
        it can, that flush waits for the flip that holds the miss.
-   * - stray responses
-     - An MSHR counts as having sent its request once the request enters the
-       bank's two-entry link request queue, so a stray grant or Retry that
-       names it in the few cycles before the request reaches the link is taken
-       as its answer. A Retry is taken even after grant beats of the MSHR
-       have arrived, which a home that keeps its obligations never does. The
-       beats stay, and the beats of the grant that follows the re-issue are
-       then reported as strays. A grant's state is not checked against the
-       request (a GrantS for RdOwn is taken). The bank's error queue drains
-       one report a cycle and drops reports beyond its four entries, so a home
-       that sends a stray response and a stray beat in every cycle loses
-       reports. Found by reasoning, not tested.
+   * - protocol error reports
+     - The bank's error queue drains one report a cycle and drops reports
+       beyond its four entries, so a home that sends a stray response and a
+       stray beat in every cycle loses reports. Found by reasoning, not
+       tested.
    * - coverage figures
      - Verilator's line coverage counts the statements of procedural blocks
        and the decision arms, not continuous assignments or the terms of a

@@ -207,7 +207,19 @@ Unit testbenches
        operations' time checked) and rnd_ops (random traffic with operations
        mixed in, ending with a clean-invalidate of every line and memory
        compared with the model). ``sea_bank_op_arb`` runs alone with three
-       sequencers and a bank model on three seeds (op_arb).
+       sequencers and a bank model on three seeds (op_arb). Link responses
+       that match no waiting request: dir_stray_idle, dir_stray_live and
+       dir_stray_victim (tags of idle entries, other generations and repeated
+       grants), dir_stray_unsent (a faulty home mode answers requests and a
+       writeback that the bank offers while the link holds them back),
+       dir_stray_retry_beat (a Retry after a grant beat) and
+       dir_stray_grant_state (GrantM for RdShared, GrantS for RdOwn, GrantE
+       and GrantS for Upgrade). Each must give one ERR_PROTOCOL report per
+       message, leave the request unanswered and sent once, and let the
+       home's own grant complete it in the state that grant names.
+       dir_store_miss_reuse queues 400 full-line store misses against a
+       home of fixed 60-cycle latency and checks every MSHR reuse against
+       the bound.
        dir_fill_livelock runs at the two-MSHR corner only, because its case
        fills the wait buffer of a bank with few MSHRs. Below, these are named
        "bank unit" followed by the test.

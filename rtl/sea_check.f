@@ -7,6 +7,7 @@ rtl/check/sea_host_binds.sv
 rtl/check/sea_bank_checker.sv
 rtl/check/sea_bank_pf_checker.sv
 rtl/check/sea_mshr_bias_checker.sv
+rtl/check/sea_mshr_link_checker.sv
 rtl/check/sea_victim_device_checker.sv
 rtl/check/sea_bank_binds.sv
 rtl/check/sea_port_checker.sv

@@ -352,6 +352,7 @@ module sea_bank
   logic         [          MSHRS_PER_BANK-1:0]                  mshr_valid;
   logic         [          MSHRS_PER_BANK-1:0][ MSHR_GEN_W-1:0] mshr_gen;
   logic         [          MSHRS_PER_BANK-1:0]                  mshr_sent;
+  logic         [          MSHRS_PER_BANK-1:0]                  mshr_out;
   logic         [          MSHRS_PER_BANK-1:0]                  mshr_granted;
   logic         [          MSHRS_PER_BANK-1:0][ FILL_IDX_W-1:0] mshr_fill;
   logic                                                         grant_valid;
@@ -1001,7 +1002,7 @@ module sea_bank
       .victim_index          (victim_s3_index),
       .mshr_valid            (mshr_valid),
       .mshr_gen              (mshr_gen),
-      .mshr_sent             (mshr_sent),
+      .mshr_sent             (mshr_out),
       .mshr_granted          (mshr_granted),
       .mshr_fill             (mshr_fill),
       .mshr_available        (mshr_available),
@@ -1535,6 +1536,7 @@ module sea_bank
       .entry_valid      (mshr_valid),
       .entry_gen        (mshr_gen),
       .entry_sent       (mshr_sent),
+      .entry_out        (mshr_out),
       .entry_granted    (mshr_granted),
       .entry_fill       (mshr_fill),
       .victim_send_valid(victim_send_valid),

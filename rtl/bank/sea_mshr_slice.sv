@@ -22,6 +22,8 @@ module sea_mshr_slice
     output logic [ENTRIES-1:0]                 entry_valid,
     output logic [ENTRIES-1:0][MSHR_GEN_W-1:0] entry_gen,
     output logic [ENTRIES-1:0]                 entry_sent,
+    // the request is on the link, not waiting in the queue for it
+    output logic [ENTRIES-1:0]                 entry_out,
     output logic [ENTRIES-1:0]                 entry_granted,
     output logic [ENTRIES-1:0][FILL_IDX_W-1:0] entry_fill,
 
@@ -100,6 +102,7 @@ module sea_mshr_slice
 
   logic        [      M-1:0]                 valid_q;
   logic        [      M-1:0]                 sent_q;
+  logic        [      M-1:0]                 out_q;
   logic        [      M-1:0]                 granted_q;
   logic        [      M-1:0]                 with_data_q;
   logic        [      M-1:0][           1:0] beats_q;
@@ -115,6 +118,10 @@ module sea_mshr_slice
   logic        [INDEX_W-1:0]                 data_index;
   logic                                      data_waiting;
   logic                                      is_grant;
+  logic                                      state_fits;
+  logic                                      retry_fits;
+  logic                                      link_pop;
+  logic        [INDEX_W-1:0]                 pop_index;
   logic        [      M-1:0]                 done_now;
 
   logic                                      mshr_send_valid;
@@ -178,19 +185,46 @@ module sea_mshr_slice
     end
   end
 
+  // a request is out once the link has taken it from the queue; the egress puts it on the
+  // link in the next cycle
+  assign link_pop = lreq.valid && lreq.ready;
+  assign pop_index = lreq.req.tag.index[INDEX_W-1:0];
+
   // incoming responses and grant data, matched on index and generation. a response counts
   // only while its request is out with no answer, and a beat only while its grant can still
   // bring it; anything else is dropped without touching an entry
   assign rsp_index = lrsp.rsp.tag.index[INDEX_W-1:0];
   assign data_index = lrsp.data_tag.index[INDEX_W-1:0];
   assign rsp_waiting = 32'(lrsp.rsp.tag.index) < M && valid_q[rsp_index]
-                       && gen_q[rsp_index] == lrsp.rsp.tag.gen && sent_q[rsp_index]
+                       && gen_q[rsp_index] == lrsp.rsp.tag.gen && out_q[rsp_index]
                        && !granted_q[rsp_index];
-  assign rsp_fits = !is_grant || lrsp.rsp.with_data || op_q[rsp_index] == DREQ_UPGRADE;
+
+  // the grant states each request allows
+  always_comb begin
+    unique case (op_q[rsp_index])
+      DREQ_RD_SHARED: state_fits = lrsp.rsp.op inside {HRSP_GRANT_S, HRSP_GRANT_E};
+      DREQ_RD_OWN:    state_fits = lrsp.rsp.op inside {HRSP_GRANT_E, HRSP_GRANT_M};
+      default:        state_fits = lrsp.rsp.op == HRSP_GRANT_M;
+    endcase
+  end
+
+  // a retry after any beat of the grant, or with one, is a home fault
+  assign retry_fits = beats_q[rsp_index] == '0
+                      && !(lrsp.data_valid && !lrsp.data_tag.victim
+                           && lrsp.data_tag.bank == lrsp.rsp.tag.bank
+                           && lrsp.data_tag.index == lrsp.rsp.tag.index
+                           && lrsp.data_tag.gen == lrsp.rsp.tag.gen);
+  always_comb begin
+    if (is_grant) begin
+      rsp_fits = state_fits && (lrsp.rsp.with_data || op_q[rsp_index] == DREQ_UPGRADE);
+    end else begin
+      rsp_fits = lrsp.rsp.op != HRSP_RETRY || retry_fits;
+    end
+  end
   assign rsp_hit = lrsp.rsp_valid && !lrsp.rsp.tag.victim
                    && lrsp.rsp.tag.bank == BANK_IDX_W'(BANK_INDEX) && rsp_waiting && rsp_fits;
   assign data_waiting = 32'(lrsp.data_tag.index) < M && valid_q[data_index]
-                        && gen_q[data_index] == lrsp.data_tag.gen && sent_q[data_index]
+                        && gen_q[data_index] == lrsp.data_tag.gen && out_q[data_index]
                         && !beats_q[data_index][lrsp.data_beat]
                         && !(granted_q[data_index] && !with_data_q[data_index])
                         && !(link_grant && rsp_index == data_index && !lrsp.rsp.with_data);
@@ -199,11 +233,15 @@ module sea_mshr_slice
   assign is_grant = lrsp.rsp.op == HRSP_GRANT_S || lrsp.rsp.op == HRSP_GRANT_E
                     || lrsp.rsp.op == HRSP_GRANT_M;
 
+  // writebacks still in the queue, which no WbAck can answer yet
+  logic [VICTIMS_PER_BANK-1:0] victim_queued_q;
+
   assign victim_ack_index = lrsp.rsp.tag.index[VICTIM_IDX_W-1:0];
   assign victim_ack_valid = lrsp.rsp_valid && lrsp.rsp.tag.victim && lrsp.rsp.op == HRSP_WB_ACK
                             && lrsp.rsp.tag.bank == BANK_IDX_W'(BANK_INDEX)
                             && 32'(lrsp.rsp.tag.index) < VICTIMS_PER_BANK
-                            && lrsp.rsp.tag.gen == '0 && victim_unacked[victim_ack_index];
+                            && lrsp.rsp.tag.gen == '0 && victim_unacked[victim_ack_index]
+                            && !victim_queued_q[victim_ack_index];
 
   assign stray_rsp = lrsp.rsp_valid && !link_grant && !retry_valid && !victim_ack_valid;
   assign stray_data = lrsp.data_valid && !data_hit;
@@ -280,6 +318,7 @@ module sea_mshr_slice
     if (!rst_n) begin
       valid_q     <= '0;
       sent_q      <= '0;
+      out_q       <= '0;
       granted_q   <= '0;
       with_data_q <= '0;
       beats_q     <= '0;
@@ -289,7 +328,11 @@ module sea_mshr_slice
         granted_q[grant_index]   <= 1'b1;
         with_data_q[grant_index] <= grant_with_data;
       end
-      if (retry_valid) sent_q[rsp_index] <= 1'b0;
+      if (retry_valid) begin
+        sent_q[rsp_index] <= 1'b0;
+        out_q[rsp_index]  <= 1'b0;
+      end
+      if (link_pop && !lreq.req.tag.victim) out_q[pop_index] <= 1'b1;
       if (any_beat) beats_q[any_beat_index][any_beat_number] <= 1'b1;
       if (fifo_push && !pick_victim) sent_q[mshr_send_index] <= 1'b1;
       if (read_valid && read_ready) sent_q[read_index] <= 1'b1;
@@ -299,6 +342,7 @@ module sea_mshr_slice
       if (alloc_valid) begin
         valid_q[alloc_index]     <= 1'b1;
         sent_q[alloc_index]      <= 1'b0;
+        out_q[alloc_index]       <= 1'b0;
         granted_q[alloc_index]   <= 1'b0;
         with_data_q[alloc_index] <= 1'b0;
         beats_q[alloc_index]     <= '0;
@@ -329,6 +373,7 @@ module sea_mshr_slice
   assign entry_valid   = valid_q;
   assign entry_gen     = gen_q;
   assign entry_sent    = sent_q;
+  assign entry_out     = out_q;
   assign entry_granted = granted_q;
   assign entry_fill    = fill_q;
 
@@ -374,6 +419,16 @@ module sea_mshr_slice
   always_ff @(posedge clk) begin
     if (!rst_n) prefer_victim_q <= 1'b0;
     else if (fifo_push) prefer_victim_q <= !pick_victim;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) victim_queued_q <= '0;
+    else begin
+      if (victim_send_taken) victim_queued_q[victim_send_index] <= 1'b1;
+      if (link_pop && lreq.req.tag.victim) begin
+        victim_queued_q[lreq.req.tag.index[VICTIM_IDX_W-1:0]] <= 1'b0;
+      end
+    end
   end
 
   // bias lookups, one outstanding per entry. an unsent entry whose page a flip marks forgets

@@ -158,6 +158,30 @@ bind sea_mshr_slice sea_mshr_bias_checker #(
     .lookup_index   (lookup_index)
 );
 
+bind sea_mshr_slice sea_mshr_link_checker #(
+    .BANK_INDEX(BANK_INDEX),
+    .ENTRIES   (ENTRIES)
+) u_mshr_link_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .lreq_valid      (lreq.valid),
+    .lreq_ready      (lreq.ready),
+    .lreq            (lreq.req),
+    .lrsp_valid      (lrsp.rsp_valid),
+    .lrsp            (lrsp.rsp),
+    .lrsp_data_valid (lrsp.data_valid),
+    .lrsp_data_tag   (lrsp.data_tag),
+    .entry_valid     (valid_q),
+    .entry_gen       (gen_q),
+    .grant_valid     (grant_valid),
+    .grant_owner     (grant_owner),
+    .retry_valid     (retry_valid),
+    .victim_ack_valid(victim_ack_valid),
+    .victim_ack_index(victim_ack_index),
+    .stray_rsp       (stray_rsp),
+    .stray_data      (stray_data)
+);
+
 bind sea_victim_buf sea_victim_device_checker #(
     .V(V)
 ) u_victim_device_checker (

@@ -39,7 +39,8 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   rnd_bank:405:1:snoops=20+link_ready=30+grant_delay=20+latency=10
   rnd_bank:421:2:snoops=20+link_ready=45+grant_delay=100+latency=10
   rnd_ops:31 rnd_ops:32:1 rnd_ops:33:3:ops=30+snoops=15
-  dir_snoop_hit_stream:71 dir_upgrade_wait_share:72 dir_store_miss_reuse:73)
+  dir_snoop_hit_stream:71 dir_upgrade_wait_share:72 dir_store_miss_reuse:73
+  dir_stray_unsent:74 dir_stray_retry_beat:75 dir_stray_grant_state:76)
 
 # cases that only fit the wait buffer of a bank with few mshrs; dir_fill_livelock builds its case
 # only with the request timing of some seeds, so it keeps the seed it was written with

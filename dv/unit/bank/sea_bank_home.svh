@@ -116,6 +116,14 @@ class sea_bank_home;
   beat_item_t stray_beats[$];
   int unsigned strays_driven;
 
+  // faulty home: answers a request the bank offers before the link has taken it, once per
+  // offer, with the response chosen here or WbAck for a writeback
+  bit fault_early;
+  h2d_rsp_op_e fault_early_op;
+  bit fault_early_with_data;
+  bit fault_early_answered[int unsigned];
+  link_tag_t fault_early_tags[$];
+
   function new(virtual sea_lreq_if lreq_vif, virtual sea_lrsp_if lrsp_vif,
                sea_bank_settings settings, sea_bank_model model);
     this.lreq_vif = lreq_vif;
@@ -634,6 +642,16 @@ class sea_bank_home;
   endfunction
 
   function void sample ();
+    if (fault_early && lreq_vif.valid && !lreq_vif.ready
+        && !fault_early_answered.exists(int'(lreq_vif.req.tag))) begin
+      h2d_rsp_t rsp;
+      rsp.op = lreq_vif.req.tag.victim ? HRSP_WB_ACK : fault_early_op;
+      rsp.with_data = !lreq_vif.req.tag.victim && fault_early_with_data;
+      rsp.tag = lreq_vif.req.tag;
+      stray_rsps.push_back(rsp);
+      fault_early_answered[int'(lreq_vif.req.tag)] = 1'b1;
+      fault_early_tags.push_back(lreq_vif.req.tag);
+    end
     if (lreq_vif.valid && !presenting) begin
       presenting = 1'b1;
       present_upgrade_ok = upgrade_ok.exists(lreq_vif.req.line) && upgrade_ok[lreq_vif.req.line];

@@ -10,17 +10,22 @@ class sea_bank_stray_tests extends sea_bank_op_tests;
   function bit known(string name);
     case (name)
       "dir_stray_idle", "dir_stray_live", "dir_stray_victim": return 1'b1;
+      "dir_stray_unsent", "dir_stray_retry_beat", "dir_stray_grant_state": return 1'b1;
       default: return super.known(name);
     endcase
   endfunction
 
   task run(string name);
     case (name)
-      "dir_stray_idle", "dir_stray_live", "dir_stray_victim": begin
+      "dir_stray_idle", "dir_stray_live", "dir_stray_victim", "dir_stray_unsent",
+          "dir_stray_retry_beat", "dir_stray_grant_state": begin
         env.wait_sweep();
         case (name)
           "dir_stray_idle": dir_stray_idle();
           "dir_stray_live": dir_stray_live();
+          "dir_stray_unsent": dir_stray_unsent();
+          "dir_stray_retry_beat": dir_stray_retry_beat();
+          "dir_stray_grant_state": dir_stray_grant_state();
           default: dir_stray_victim();
         endcase
         env.wait_idle();
@@ -243,5 +248,190 @@ class sea_bank_stray_tests extends sea_bank_op_tests;
     end
     env.wait_idle();
     expect_line_requests(lines[0], 3, "line refetched after its WbAck");
+  endtask
+
+  // the faulty home answers the request the bank offers while the link holds it back; each
+  // answer is a stray, since the request has not been sent. the offer is let out once answered
+  task early_answers(int unsigned limit, output bit victim_answered);
+    int unsigned answered;
+    longint start;
+    answered = home.fault_early_tags.size();
+    victim_answered = 1'b0;
+    for (int unsigned i = 0; i < limit; i++) begin
+      if (i != 0) begin
+        home.ready_percent = 100;
+        @(posedge env.tb_vif.clk);
+        home.ready_percent = 0;
+      end
+      start = env.cycle;
+      while (home.fault_early_tags.size() == answered && !env.stopped) begin
+        @(posedge env.tb_vif.clk);
+        if (env.cycle - start > 400) begin
+          sea_bank_log::error("no request offered to the faulty home");
+          return;
+        end
+      end
+      answered = home.fault_early_tags.size();
+      strays_expected++;
+      drive_strays();
+      if (home.fault_early_tags[answered-1].victim) begin
+        victim_answered = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  // responses before the request leaves: a Retry, then a grant with both beats, then for a
+  // dirty victim a WbAck before its DirtyEvict leaves. none changes a thing, and each request
+  // goes out once and takes the home's own answer
+  task dir_stray_unsent();
+    line_addr_t line;
+    line_addr_t lines[$];
+    int unsigned serial;
+    int unsigned set;
+    link_tag_t tag;
+    bit victim_answered;
+
+    line = fresh_line();
+    home.force_choice(line, CHOICE_S);
+    home.ready_percent = 0;
+    home.fault_early = 1'b1;
+    home.fault_early_op = HRSP_RETRY;
+    home.fault_early_with_data = 1'b0;
+    serial = env.load(line);
+    early_answers(1, victim_answered);
+    if (home.fault_early_tags.size() == 0) return;
+    tag = home.fault_early_tags[0];
+    stray_rsp(HRSP_GRANT_E, tag, 1'b1);
+    stray_beat(tag, 1'b0);
+    stray_beat(tag, 1'b1);
+    drive_strays();
+    check(!model.done(serial), "load answered before its request left");
+    check(home.count_line(line) == 0, "RdShared left while the link held it");
+    expect_stray_reports("answers to an offered RdShared");
+    home.fault_early = 1'b0;
+    home.ready_percent = 100;
+    env.wait_done(serial);
+    env.wait_idle();
+    expect_sent(line, DREQ_RD_SHARED, 1, "RdShared answered early");
+    serial = env.store(line, random_line(), word_mask(3));
+    env.wait_done(serial);
+    env.wait_idle();
+    expect_sent(line, DREQ_UPGRADE, 1, "store to the line granted S by the home");
+    expect_stray_reports("after the home's grant");
+
+    // a full set of dirty lines; the miss to one more line evicts one of them
+    set = (settings.set_of(line) + 1) % settings.sets;
+    settings.lines_of_set(set, settings.ways + 1, lines);
+    for (int unsigned i = 0; i < settings.ways; i++) begin
+      bring_in(lines[i], MESI_M);
+    end
+    env.wait_idle();
+    home.force_choice(lines[settings.ways], CHOICE_E);
+    home.ready_percent = 0;
+    home.fault_early = 1'b1;
+    home.fault_early_op = HRSP_GRANT_E;
+    home.fault_early_with_data = 1'b1;
+    serial = env.load(lines[settings.ways]);
+    early_answers(4, victim_answered);
+    check(victim_answered, "no writeback offered to the faulty home");
+    expect_stray_reports("WbAck before the DirtyEvict left");
+    home.fault_early = 1'b0;
+    home.ready_percent = 100;
+    env.wait_done(serial);
+    env.wait_idle();
+    expect_stray_reports("after the home's WbAck");
+  endtask
+
+  // a Retry after a beat of the grant has arrived is refused; the request is not sent again
+  // and completes with the home's grant, whose repeated beat is a stray
+  task dir_stray_retry_beat();
+    line_addr_t line;
+    link_request_t request;
+    int unsigned serial;
+    beat_item_t beat;
+    line_data_t data;
+
+    line = fresh_line();
+    home.hold_line[line] = 1'b1;
+    home.force_choice(line, CHOICE_E);
+    serial = env.load(line);
+    env.wait_sent(line, DREQ_RD_SHARED, 0, request);
+    data = home.memory_of(line);
+    beat.due = 0;
+    beat.tag = request.tag;
+    beat.beat = 1'b0;
+    beat.poison = 1'b0;
+    beat.data = data[0+:BEAT_W];
+    home.stray_beats.push_back(beat);
+    drive_strays();
+    stray_rsp(HRSP_RETRY, request.tag, 1'b0);
+    drive_strays();
+    check(!model.done(serial), "load answered without its grant");
+    expect_stray_reports("Retry after a grant beat");
+
+    home.hold_line[line] = 1'b0;
+    env.wait_done(serial);
+    env.wait_idle();
+    strays_expected++;
+    expect_stray_reports("home grant after the refused Retry");
+    expect_sent(line, DREQ_RD_SHARED, 1, "RdShared after a refused Retry");
+  endtask
+
+  // grants in a state the request does not allow: M for RdShared, S for RdOwn, E with data or
+  // S for Upgrade. each is refused and the home's own grant completes the request
+  task dir_stray_grant_state();
+    line_addr_t line;
+    link_request_t request;
+    int unsigned serial;
+
+    line = fresh_line();
+    home.hold_line[line] = 1'b1;
+    home.force_choice(line, CHOICE_S);
+    serial = env.load(line);
+    env.wait_sent(line, DREQ_RD_SHARED, 0, request);
+    stray_rsp(HRSP_GRANT_M, request.tag, 1'b1);
+    drive_strays();
+    check(!model.done(serial), "load answered by GrantM");
+    expect_stray_reports("GrantM for RdShared");
+    home.hold_line[line] = 1'b0;
+    env.wait_done(serial);
+    env.wait_idle();
+    serial = env.store(line, random_line(), word_mask(2));
+    env.wait_done(serial);
+    env.wait_idle();
+    expect_sent(line, DREQ_UPGRADE, 1, "store after GrantS");
+
+    line = fresh_line();
+    home.hold_line[line] = 1'b1;
+    home.force_choice(line, CHOICE_M);
+    serial = env.store(line, random_line(), '1);
+    env.wait_sent(line, DREQ_RD_OWN, 0, request);
+    stray_rsp(HRSP_GRANT_S, request.tag, 1'b1);
+    drive_strays();
+    check(!model.done(serial), "store answered by GrantS");
+    expect_stray_reports("GrantS for RdOwn");
+    home.hold_line[line] = 1'b0;
+    env.wait_done(serial);
+    env.wait_idle();
+    expect_line_requests(line, 1, "store miss after GrantS");
+
+    line = fresh_line();
+    bring_in(line, MESI_S);
+    env.wait_idle();
+    home.hold_line[line] = 1'b1;
+    serial = env.store(line, random_line(), word_mask(4));
+    env.wait_sent(line, DREQ_UPGRADE, 0, request);
+    stray_rsp(HRSP_GRANT_E, request.tag, 1'b1);
+    stray_rsp(HRSP_GRANT_S, request.tag, 1'b0);
+    drive_strays();
+    check(!model.done(serial), "store answered by a grant short of M");
+    expect_stray_reports("GrantE and GrantS for Upgrade");
+    home.hold_line[line] = 1'b0;
+    env.wait_done(serial);
+    env.wait_idle();
+    expect_sent(line, DREQ_UPGRADE, 1, "Upgrade after the refused grants");
+    expect_stray_reports("after the home's grants");
+    check_link_alive("miss after grants in the wrong state");
   endtask
 endclass
