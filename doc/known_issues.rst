@@ -498,6 +498,12 @@ Known weaknesses
        beyond its four entries, so a home that sends a stray response and a
        stray beat in every cycle loses reports. Found by reasoning, not
        tested.
+   * - link response rules at the top level
+     - Responses to a request that has not yet left on the link, grants in a
+       state the request does not allow and a Retry after a grant beat are
+       sent only by the bank unit testbench's home (dir_stray_unsent,
+       dir_stray_retry_beat and dir_stray_grant_state). The top-level home
+       model has no mode that sends them.
    * - coverage figures
      - Verilator's line coverage counts the statements of procedural blocks
        and the decision arms, not continuous assignments or the terms of a
