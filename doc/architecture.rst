@@ -343,12 +343,7 @@ Misses, fills, waits and victims
        (set, way and tag entry) and its offer are registered from the active
        entry. An idle entry offers its install in the next cycle unless it is
        granted, a snoop parks in it, its copy is lost or a waiter joins its
-       list in the current cycle, and so does an entry whose last waiter is
-       performed, on the same terms. The next ready entry is read while an
-       install is offered and takes the fill path in the cycle the install is
-       granted. A line with one waiter therefore takes two cycles, the rate at
-       which link data brings lines into a bank, and fill entries free as fast
-       as back-to-back grants free their MSHRs.
+       list in the current cycle.
    * - wait buffer
      - ``MSHRS/BANKS + 8`` entries per bank. The line, list pointers and
        flags are held in flops, since the replay ring is matched on the line

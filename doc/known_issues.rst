@@ -201,6 +201,15 @@ Failing tests
 
    * - Test
      - Reason
+   * - bank unit ``dir_store_miss_reuse``, small and default corners
+     - 400 full-line store misses to fresh lines, queued at once against a
+       home that answers in 60 cycles. At the small corner the first eight
+       fills arrive back to back, and the last MSHRs of that round to free
+       send their next request 13 to 18 cycles after their last data beat,
+       over the MSHR reuse bound of 12, while the other 389 reuses keep it.
+       At the default corner (24 MSHRs a bank) 14 of 376 reuses exceed the
+       bound, the worst taking 39 cycles. The m8 corner (two MSHRs a bank)
+       keeps it, at 7 cycles at most. Not yet diagnosed.
    * - ``dir_fill_store_stream``, h_small seed 1
      - Stores with no gaps, two to each of 640 fresh lines, against a fixed
        160-cycle home. Each of the 79 times the full bank freed an MSHR, its

@@ -85,7 +85,6 @@ module sea_bank
   wait_header_t                                                 s2_header;
   logic                                                         peek_a_req_valid;
   logic                                                         peek_a_data_valid;
-  logic                                                         peek_a_last;
 
   // lookup
   logic                                                         s1_valid;
@@ -1330,7 +1329,6 @@ module sea_bank
       .peek_a_req        (peek_a_req),
       .peek_a_req_valid  (peek_a_req_valid),
       .peek_a_data_valid (peek_a_data_valid),
-      .peek_a_last       (peek_a_last),
       .pop_a             (pop_a),
       .peek_b_owner      (peek_b_owner),
       .peek_b_valid      (peek_b_valid),
@@ -1400,7 +1398,6 @@ module sea_bank
       .peek_req_valid   (peek_a_req_valid),
       .peek_data        (wait_data),
       .peek_data_valid  (peek_a_data_valid),
-      .peek_last        (peek_a_last),
       .engine_busy      (fill_busy),
       .pop              (pop_a),
       .free_valid       (fill_free),

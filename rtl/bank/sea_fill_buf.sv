@@ -70,8 +70,6 @@ module sea_fill_buf
     // the head's wide fields, present when the wait buffer read them for the fill path
     input  wait_data_t                  peek_data,
     input  logic                        peek_data_valid,
-    // the head is the last waiter on the list
-    input  logic                        peek_last,
     output logic                        engine_busy,
     output logic                        pop,
     output logic                        free_valid,
@@ -213,10 +211,6 @@ module sea_fill_buf
   logic                                         install_idle;
   logic                                         install_want;
   logic                                         install_offer_q;
-  logic                                         install_early;
-  logic                                         engine_next;
-  logic                                         handover;
-  mesi_e                                        install_state;
   logic                                         hold_valid;
   logic          [INDEX_W-1:0]                  hold_index;
   logic                                         hold_blocked;
@@ -259,36 +253,25 @@ module sea_fill_buf
   // engine: one entry at a time, one waiter a cycle; an entry with a parked snoop goes first,
   // so a burst of grants does not push the snoop past its bound
   always_comb begin
-    logic [F-1:0] ready;
-    for (int unsigned f = 0; f < F; f++) begin
-      ready[f] = valid_q[f] && phase_q[f] == FILL_READY
-                 && !(active_q && INDEX_W'(f) == active_index_q);
-    end
     pick_valid = 1'b0;
     pick_index = '0;
     for (int f = int'(F) - 1; f >= 0; f--) begin
-      if (ready[f]) begin
+      if (valid_q[f] && phase_q[f] == FILL_READY) begin
         pick_valid = 1'b1;
         pick_index = INDEX_W'(f);
       end
     end
     for (int f = int'(F) - 1; f >= 0; f--) begin
-      if (ready[f] && parked_q[f]) pick_index = INDEX_W'(f);
+      if (valid_q[f] && phase_q[f] == FILL_READY && parked_q[f]) pick_index = INDEX_W'(f);
     end
   end
-
-  // the next entry is read while the active one offers its install, and takes the engine in
-  // the cycle the install is granted, so a line with one waiter takes two cycles, the rate of
-  // link data into the bank
-  assign engine_next = !active_q || install_offer_q;
-  assign handover    = do_finish && install_offer_q && pick_valid;
 
   assign engine_busy   = active_q || pick_valid;
   assign active_state  = state_q[active_index_q];
   assign active_poison = |poison_q[active_index_q];
   assign active_data   = loaded_q ? work_q : ram_data;
   assign peek_owner    = (FILL_IDX_W + 1)'(active_index_q);
-  assign peek_next_owner = (FILL_IDX_W + 1)'(engine_next ? pick_index : active_index_q);
+  assign peek_next_owner = (FILL_IDX_W + 1)'(active_q ? active_index_q : pick_index);
 
   // line data in two half-line rams; grant beats take the write port of their half, and an
   // upgrade's shared copy fills the ports the beats leave free
@@ -314,7 +297,7 @@ module sea_fill_buf
   end
 
   // the entry taken up next is read once; its waiters then work on a register copy
-  assign ram_read       = engine_next && pick_valid;
+  assign ram_read       = !active_q && pick_valid;
   assign ram_read_index = pick_index;
 
   for (genvar h = 0; h < 2; h++) begin : g_half
@@ -456,19 +439,10 @@ module sea_fill_buf
   assign install_want = install_idle && active_state != MESI_I;
   assign install_valid = install_offer_q;
 
-  // the last waiter's perform offers the install in the next cycle, with the state it leaves
-  assign install_early = do_perform && peek_last && !parked_q[active_index_q];
-  always_comb begin
-    install_state = active_state;
-    if (do_perform && peek_req.op inside {REQ_STORE, REQ_AMO} && !active_poison) begin
-      install_state = MESI_M;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) install_offer_q <= 1'b0;
     else begin
-      install_offer_q <= (install_want || install_early) && !install_grant && !park_active
+      install_offer_q <= install_want && !install_grant && !park_active
                          && !(lost_valid && lost_index[INDEX_W-1:0] == active_index_q)
                          && !(list_arrival[active_index_q] && !unsatisfied_q[active_index_q]);
     end
@@ -479,7 +453,7 @@ module sea_fill_buf
     install_way              <= way_q[active_index_q];
     install_entry            <= '0;
     install_entry.tag        <= TAG_MAX_W'(line_q[active_index_q] >> (SET_W + BANK_W));
-    install_entry.state      <= install_state;
+    install_entry.state      <= active_state;
     install_entry.owner      <= owner_q[active_index_q];
     install_entry.poison     <= active_poison;
     install_entry.prefetched <= entry_prefetch[active_index_q];
@@ -672,12 +646,6 @@ module sea_fill_buf
         if (do_finish) begin
           active_q                <= 1'b0;
           phase_q[active_index_q] <= finish_drain ? FILL_DRAIN : FILL_HOLD;
-        end
-        if (handover) begin
-          active_q       <= 1'b1;
-          active_index_q <= pick_index;
-          loaded_q       <= 1'b0;
-          saved_q        <= '0;
         end
       end
       if (hold_release) phase_q[hold_index] <= FILL_DRAIN;

@@ -58,7 +58,6 @@ module sea_wait_buf
     output pipe_req_t                  peek_a_req,
     output logic                       peek_a_req_valid,
     output logic                       peek_a_data_valid,
-    output logic                       peek_a_last,
     input  logic                       pop_a,
     input  logic      [  FILL_IDX_W:0] peek_b_owner,
     output logic                       peek_b_valid,
@@ -339,7 +338,6 @@ module sea_wait_buf
   assign peek_a_valid = nonempty_q[peek_a_from];
   assign peek_a_index = WAIT_IDX_W'(head_q[peek_a_from]);
   assign peek_a_req = with_header(line_q[head_q[peek_a_from]], fill_header);
-  assign peek_a_last = head_q[peek_a_from] == tail_q[peek_a_from];
   assign peek_b_valid = nonempty_q[peek_b_from];
   assign peek_b_index = WAIT_IDX_W'(head_q[peek_b_from]);
 
