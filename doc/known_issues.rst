@@ -268,6 +268,17 @@ Failing tests
        they run, and rnd_maint checks each range against ``T_range``. The
        changed bank has not yet been run at these corners, so the listing
        stays until it passes there.
+       keeps it, at 7 cycles at most. The cause, traced in this test, is the
+       fill path. It takes four cycles a line (pick, perform, install offer,
+       install) while back-to-back grants free an MSHR every two cycles, and a
+       new miss needs a free fill entry as well as an MSHR, with only two fill
+       entries beyond the MSHRs. The later MSHRs of a round therefore wait
+       for fill entries. A fill path that offers the install with the last
+       waiter's perform and reads the next entry during the offer took two
+       cycles a line and brought the worst reuse to 8 cycles at all three
+       corners, but with it ``rnd_bias`` seed 6 hangs at ``d_small`` (no
+       response for 20,000 cycles from cycle 8,615), for a reason not yet
+       found, so it is not in the tree.
    * - ``dir_fill_store_stream``, h_small seed 1
      - Stores with no gaps, two to each of 640 fresh lines, against a fixed
        160-cycle home. Each of the 79 times the full bank freed an MSHR, its
@@ -278,6 +289,43 @@ Failing tests
        (``dir_store_stream_reuse``) the same stream keeps the bound, at 10
        cycles at most, so the delay comes with the waiting store that the
        fill merges. Not yet diagnosed.
+       fill merges. The same stream in the bank unit testbench (two 32-byte
+       stores a line, 160-cycle home, not a listed test) shows three causes.
+       Both stores of every line in an MSHR fill the wait buffer (``MSHRS/BANKS
+       + 8`` entries), so the next line's stores enter the bank only as the
+       fill path performs waiters. Each new line costs S3 three cycles, its
+       two stores and a fill install, which holds S3 for the tag write port.
+       The fill path takes one cycle more for the second waiter, so fill
+       entries run out as well. With the two-cycle fill path above, 8 more
+       wait entries a bank, 2 more fill entries and an install that holds S3
+       only for an op that writes a tag, a snoop or a line operation, the
+       worst reuse there was 7 cycles, against 16 with the two-cycle fill
+       path alone. None of these is in the tree.
+   * - ``rnd_maint``, h_b8m8 seeds 1 to 3 and h_b8p8m8 seed 1
+     - One of its commands cleans a range of 3,073 lines from the start of
+       the pool, over every set of every bank three times and through the
+       conflict lines of bank 0, set 0, while the random traffic and snoops
+       run. At h_b8m8 (one MSHR a bank) it is still BUSY when the test's
+       limit of 19,901 cycles after GO runs out (about 52 cycles for each
+       line of a bank). At seed 1 GO is at cycle 2,959 and DONE is set
+       between cycles 35,467 and 38,170, so the command took more than 32,000
+       cycles. h_b8p8m8 seed 1 fails the same way (GO at cycle 2,003). Every
+       command written meanwhile is refused with ERROR, as the specification
+       asks. The same command finishes within the limit at h_small,
+       h_default, h_large and d_small. Not yet diagnosed.
+
+Planned tests not written
+-------------------------
+
+Every test the verification plan (``doc/verification.rst``) names exists.
+
+Known weaknesses
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
    * - Item
      - Status
    * - D build test gaps
@@ -554,6 +602,17 @@ Failing tests
        beats stay, and the beats of the grant that follows the re-issue are
        then reported as strays. A grant's state is not checked against the
        request (a GrantS for RdOwn is taken). Found by reasoning, not tested.
+   * - protocol error reports
+     - The bank's error queue drains one report a cycle and drops reports
+       beyond its four entries, so a home that sends a stray response and a
+       stray beat in every cycle loses reports. Found by reasoning, not
+       tested.
+   * - link response rules at the top level
+     - Responses to a request that has not yet left on the link, grants in a
+       state the request does not allow and a Retry after a grant beat are
+       sent only by the bank unit testbench's home (dir_stray_unsent,
+       dir_stray_retry_beat and dir_stray_grant_state). The top-level home
+       model has no mode that sends them.
    * - coverage figures
      - Verilator's line coverage counts the statements of procedural blocks
        and the decision arms, not continuous assignments or the terms of a
