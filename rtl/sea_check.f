@@ -19,6 +19,8 @@ rtl/check/sea_devmem_host_checker.sv
 rtl/check/sea_bias_checker.sv
 rtl/check/sea_bias_flip_checker.sv
 rtl/check/sea_devmem_binds.sv
+rtl/check/sea_bias_held_checker.sv
+rtl/check/sea_bias_bank_binds.sv
 rtl/check/sea_top_cover.sv
 rtl/check/sea_bank_cover.sv
 rtl/check/sea_bank_decide_cover.sv

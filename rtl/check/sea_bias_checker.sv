@@ -1,7 +1,10 @@
 module sea_bias_checker
   import sea_pkg::*;
   import sea_devmem_pkg::*;
-(
+#(
+    parameter int unsigned REQUESTERS = 7,
+    parameter int unsigned OFFER_W    = 8
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,6 +19,15 @@ module sea_bias_checker
     input logic [FLIP_CONTEXTS-1:0]             grant_ack_valid,
 
     // cache requests and answers
+    // requests offered to the cache, taken when granted and the cache is ready
+    input logic [REQUESTERS-1:0]              request,
+    input logic [REQUESTERS-1:0]              grant,
+    input logic [REQUESTERS-1:0][OFFER_W-1:0] offer,
+
+    // failed pages
+    input logic [FAILED_PAGES-1:0]              failed_valid,
+    input logic [FAILED_PAGES-1:0][PAGE_W-1:0]  failed_page,
+
     input logic grant_any,
     input logic cache_ready,
     input logic answer_valid
@@ -41,6 +53,26 @@ module sea_bias_checker
       in_cache <= '0;
     end else begin
       in_cache <= in_cache + COUNT_W'(grant_any && cache_ready) - COUNT_W'(answer_valid);
+    end
+  end
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_offer
+    sea_handshake_checker #(
+        .T(logic [OFFER_W-1:0])
+    ) u_offer (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (request[r]),
+        .ready  (grant[r] && cache_ready),
+        .payload(offer[r])
+    );
+  end
+
+  for (genvar i = 0; i < FAILED_PAGES; i++) begin : g_failed
+    for (genvar j = i + 1; j < FAILED_PAGES; j++) begin : g_pair
+      failed_page_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(failed_valid[i] && failed_valid[j] && failed_page[i] == failed_page[j]));
     end
   end
 

@@ -28,6 +28,7 @@ bind sea_devmem_write sea_devmem_checker #(
 );
 
 bind sea_devmem_read sea_devmem_read_checker #(
+    .BANKS      (BANKS),
     .READ_SLOTS (READ_SLOTS),
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_read_checker (
@@ -39,6 +40,15 @@ bind sea_devmem_read sea_devmem_read_checker #(
     .m_axi_araddr   (m_axi_araddr),
     .m_axi_rvalid   (m_axi_rvalid),
     .m_axi_rid      (m_axi_rid),
+    .fill_read_valid(fill_read_valid),
+    .fill_read_ready(fill_read_ready),
+    .fill_read_line (fill_read_line),
+    .fill_read_mshr (fill_read_mshr),
+    .host_read_valid(host_read_valid),
+    .host_read_ready(host_read_ready),
+    .host_read_line (host_read_line),
+    .host_read_tag  (host_read_tag),
+    .host_read_slot (host_read_slot),
     .host_data_valid(host_data_valid),
     .host_data_ready(host_data_ready),
     .host_data      (host_data),
@@ -55,12 +65,23 @@ bind sea_devmem_host sea_devmem_host_checker u_host_checker (
     .req_free   (req_free),
     .in_valid   (in_valid),
     .alloc_found(alloc_found),
+    .write_valid(write_valid),
+    .write_ready(write_ready),
+    .write_line (write_line),
+    .write_tag  (write_tag),
+    .write_slot (write_slot),
+    .stray_beat (stray_beat),
+    .err_valid  (err_valid),
+    .err_taken  (err_taken),
     .rsp_valid  (rsp_valid),
     .rsp_ready  (rsp_ready),
     .rsp        (rsp)
 );
 
-bind sea_bias sea_bias_checker u_bias_checker (
+bind sea_bias sea_bias_checker #(
+    .REQUESTERS(REQUESTERS),
+    .OFFER_W   (OFFER_W)
+) u_bias_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .busy           (busy),
@@ -72,6 +93,11 @@ bind sea_bias sea_bias_checker u_bias_checker (
     .context_ready  (context_ready),
     .acquire_valid  (acquire_valid),
     .grant_ack_valid(grant_ack_valid),
+    .request        (request),
+    .grant          (grant),
+    .offer          (offer),
+    .failed_valid   (failed_valid),
+    .failed_page    (failed_page),
     .grant_any      (grant_any),
     .cache_ready    (cache_ready),
     .answer_valid   (answer_valid)

@@ -18,6 +18,7 @@ module sea_bias
   localparam int unsigned REQ_HOST = BANKS;
   localparam int unsigned REQ_CONTEXT = BANKS + 1;
   localparam int unsigned REQ_IDX_W = $clog2(REQUESTERS);
+  localparam int unsigned OFFER_W = MSHR_IDX_W + PAGE_W + 2;
   localparam logic [PAGE_W-1:0] DEV_PAGES = PAGE_W'(2 ** DEV_PAGE_W);
 
   // requests into the cache
@@ -34,6 +35,24 @@ module sea_bias
   logic answer_device;
   logic answer_error;
 
+  // failed pages; flushed once a flip has cleared the device's copies
+  logic [FAILED_PAGES-1:0] failed_valid;
+  logic [FAILED_PAGES-1:0] failed_flushed;
+  logic [FAILED_PAGES-1:0][PAGE_W-1:0] failed_page;
+  logic [FAILED_PAGES-1:0] failed_match;
+  logic [FAILED_PAGES-1:0] failed_free;
+  logic [FAILED_PAGES-1:0] failed_alloc;
+  logic failed_hit;
+  logic failed_hit_flushed;
+  logic failed_full;
+  logic failed_set;
+  logic failed_clear;
+  logic failed_flush;
+  logic bank_device;
+  logic host_device;
+  logic [FLIP_CONTEXTS-1:0] context_device;
+  logic [FLIP_CONTEXTS-1:0] context_failed;
+
   // flip contexts
   logic [FLIP_CONTEXTS-1:0] start;
   logic [PAGE_W-1:0] host_start_page;
@@ -43,6 +62,9 @@ module sea_bias
   logic [FLIP_CONTEXTS-1:0][PAGE_W-1:0] mark_page;
   logic [FLIP_CONTEXTS-1:0] mark_target;
   logic [FLIP_CONTEXTS-1:0] finish;
+  logic [FLIP_CONTEXTS-1:0] flip_failed;
+  logic [FLIP_CONTEXTS-1:0] flip_flushed;
+  logic [FAILED_PAGES-1:0] failed_flushed_now;
   logic [FLIP_CONTEXTS-1:0] context_valid;
   logic [FLIP_CONTEXTS-1:0] context_ready;
   bias_request_t context_request[FLIP_CONTEXTS];
@@ -71,6 +93,11 @@ module sea_bias
   logic [BANKS-1:0][MSHR_IDX_W-1:0] bank_mshr;
   logic [BANKS-1:0][PAGE_W-1:0] bank_page;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
+  logic [REQUESTERS-1:0][OFFER_W-1:0] offer;
+  // verilator lint_on UNUSEDSIGNAL
+
   // requesters
   for (genvar b = 0; b < BANKS; b++) begin : g_lookup
     assign request[b] = lookup[b].lookup_valid;
@@ -80,7 +107,7 @@ module sea_bias
     assign lookup[b].answer_valid = answer_valid && answer.source == BSRC_BANK &&
         answer.bank == BANK_IDX_W'(b);
     assign lookup[b].answer_mshr = answer.id;
-    assign lookup[b].answer_device = answer_device;
+    assign lookup[b].answer_device = bank_device;
     assign lookup[b].dev_window = regs.dev_window;
     assign lookup[b].mark_valid = mark_valid;
     assign lookup[b].mark_page = mark_page;
@@ -91,6 +118,25 @@ module sea_bias
   for (genvar c = 0; c < FLIP_CONTEXTS; c++) begin : g_context_request
     assign request[REQ_CONTEXT+c] = context_valid[c];
     assign context_ready[c] = cache_ready && grant[REQ_CONTEXT+c];
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      offer[b] = {2'b00, bank_mshr[b], bank_page[b]};
+    end
+    offer[REQ_HOST] = {
+      2'b00,
+      MSHR_IDX_W'(devmem.host_lookup_slot),
+      devmem.host_lookup_line[LINE_ADDR_W-1:LINE_IN_PAGE_W]
+    };
+    for (int c = 0; c < FLIP_CONTEXTS; c++) begin
+      offer[REQ_CONTEXT+c] = {
+        context_request[c].update,
+        context_request[c].value,
+        context_request[c].id,
+        context_request[c].page
+      };
+    end
   end
 
   sea_rr_arb #(
@@ -136,6 +182,7 @@ module sea_bias
       .req_valid          (grant_any),
       .req_ready          (cache_ready),
       .req                (chosen),
+      .hold_errors        (failed_full && !failed_hit),
       .answer_valid       (answer_valid),
       .answer             (answer),
       .answer_device      (answer_device),
@@ -165,8 +212,81 @@ module sea_bias
   assign errors.err.word     = '0;
   assign errors.err.syndrome = '0;
 
+  assign answer_page = answer.page;
+
+  // failed pages
+  always_comb begin
+    failed_free = '0;
+    failed_alloc = '0;
+    for (int f = 0; f < FAILED_PAGES; f++) begin
+      failed_match[f] = failed_valid[f] && failed_page[f] == answer_page;
+      failed_free[f]  = !failed_valid[f];
+    end
+    for (int f = FAILED_PAGES - 1; f >= 0; f--) begin
+      if (failed_free[f]) begin
+        failed_alloc = '0;
+        failed_alloc[f] = 1'b1;
+      end
+    end
+  end
+  assign failed_hit = failed_match != '0;
+  assign failed_hit_flushed = (failed_match & failed_flushed) != '0;
+  assign failed_full = failed_free == '0;
+
+  // A read error enters the page. A flip's table update that fails marks it flushed, because
+  // the flip has already cleared the device's copies. A good read of host bias or a good
+  // update leaves the table and the cache agreeing, so the page leaves.
+  assign failed_set = answer_valid && answer_error;
+  assign failed_flush = failed_set && answer.source == BSRC_CONTEXT && answer.update;
+  assign failed_clear = answer_valid && !answer_error && failed_hit &&
+      (answer.update || !answer_device);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || regs.config_write) begin
+      failed_valid <= '0;
+    end else begin
+      for (int f = 0; f < FAILED_PAGES; f++) begin
+        if (failed_set && !failed_hit && failed_alloc[f]) begin
+          failed_valid[f] <= 1'b1;
+        end else if (failed_clear && failed_match[f]) begin
+          failed_valid[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // a flip that has flushed its page leaves no line the device read directly
+  always_comb begin
+    for (int f = 0; f < FAILED_PAGES; f++) begin
+      failed_flushed_now[f] = 1'b0;
+      for (int c = 0; c < FLIP_CONTEXTS; c++) begin
+        failed_flushed_now[f] |= flip_flushed[c] && failed_page[f] == mark_page[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < FAILED_PAGES; f++) begin
+      if (failed_set && !failed_hit && failed_alloc[f]) begin
+        failed_page[f]    <= answer_page;
+        failed_flushed[f] <= failed_flush;
+      end else if ((failed_flush && failed_match[f]) || failed_flushed_now[f]) begin
+        failed_flushed[f] <= 1'b1;
+      end
+    end
+  end
+
+  // Banks see a failed page as host bias. A host request flips it to host bias first unless a
+  // flip has flushed it, so no line the device read directly stays behind. A flip always
+  // flushes a failed page.
+  assign bank_device = answer_device && !failed_hit;
+  assign host_device = (answer_device || answer_error) && !failed_hit_flushed;
+  for (genvar c = 0; c < FLIP_CONTEXTS; c++) begin : g_context_device
+    assign context_failed[c] = answer_error || failed_hit;
+    assign context_device[c] = context_failed[c] ? !mark_target[c] : answer_device;
+  end
+
   // host requests: park behind a flip to host bias, or start one for a device-bias page
-  assign answer_page         = answer.page;
   always_comb begin
     marked_to_host   = 1'b0;
     marked_to_device = 1'b0;
@@ -181,10 +301,14 @@ module sea_bias
   assign host_answer = answer_valid && answer.source == BSRC_HOST;
   assign devmem.host_answer_valid = host_answer;
   assign devmem.host_answer_slot = HOST_SLOT_W'(answer.id);
-  assign devmem.host_answer_park = marked_to_host || (!marked_to_device && answer_device);
-  assign devmem.flip_release = |finish;
+  // During a flip to device bias host requests are served as host bias, but not before the
+  // flip has flushed a failed page. The end of each flush releases them, because the flip
+  // waits for the home, which waits for them.
+  assign devmem.host_answer_park = marked_to_host ||
+      (marked_to_device ? failed_hit && !failed_hit_flushed : host_device);
+  assign devmem.flip_release = |finish || |flip_flushed;
 
-  assign start[CONTEXT_HOST] = host_answer && answer_device && !marked_to_host &&
+  assign start[CONTEXT_HOST] = host_answer && host_device && !marked_to_host &&
       !marked_to_device && !busy[CONTEXT_HOST];
   assign host_start_page = answer_page;
 
@@ -210,6 +334,7 @@ module sea_bias
   assign regs.flip_refused = regs.flip_go && (busy[CONTEXT_SW] || go_outside);
   assign regs.flip_busy = busy[CONTEXT_SW];
   assign regs.flip_done = finish[CONTEXT_SW];
+  assign regs.flip_failed = finish[CONTEXT_SW] && flip_failed[CONTEXT_SW];
   assign regs.flip_active = |busy;
 
   // contexts
@@ -250,8 +375,10 @@ module sea_bias
         .request_ready   (context_ready[c]),
         .request         (context_request[c]),
         .answer_valid    (context_answer[c]),
-        .answer_device   (answer_device),
+        .answer_device   (context_device[c]),
         .answer_error    (answer_error),
+        .failed          (flip_failed[c]),
+        .flushed         (flip_flushed[c]),
         .table_done      (table_done[c]),
         .op_valid        (op_valid[c]),
         .op_ready        (op_ready[c]),

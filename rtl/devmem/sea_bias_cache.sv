@@ -12,6 +12,8 @@ module sea_bias_cache
     input  logic          req_valid,
     output logic          req_ready,
     input  bias_request_t req,
+    // a failed table read is retried instead of answered
+    input  logic          hold_errors,
 
     // answers are sunk by their requesters
     output logic          answer_valid,
@@ -73,6 +75,7 @@ module sea_bias_cache
   logic [TABLE_WORD_W-1:0] c_word;
   logic [BIAS_WAY_W-1:0] c_way;
   logic c_fill;
+  logic c_read_error;
   logic c_failed;
   logic c_stale;
   logic c_done;
@@ -226,7 +229,11 @@ module sea_bias_cache
         end
         WAIT_TABLE: begin
           if (table_data_valid) begin
-            c_state <= table_data_error ? LOOK_UP : INSTALL;
+            if (!table_data_error) begin
+              c_state <= INSTALL;
+            end else begin
+              c_state <= hold_errors ? READ_TABLE : LOOK_UP;
+            end
           end
         end
         default: begin
@@ -259,7 +266,8 @@ module sea_bias_cache
     end
   end
 
-  assign c_failed = c_state == WAIT_TABLE && table_data_valid && table_data_error;
+  assign c_read_error = c_valid && c_state == WAIT_TABLE && table_data_valid && table_data_error;
+  assign c_failed = c_read_error && !hold_errors;
   assign c_write = c_valid && c_state == INSTALL && !c_stale &&
       (!c_req.update || table_write_ready);
   assign c_done = c_valid && ((c_state == LOOK_UP && any_hit && !c_req.update) || c_failed ||
@@ -303,7 +311,7 @@ module sea_bias_cache
   assign hit = c_valid && c_state == LOOK_UP && any_hit;
   assign miss = c_valid && c_state == LOOK_UP && !any_hit;
 
-  assign err_valid = c_failed;
+  assign err_valid = c_read_error;
   assign err_line = c_line;
 
 endmodule

@@ -21,6 +21,10 @@ module sea_bias_flip
     output logic [PAGE_W-1:0] mark_page,
     output logic              mark_target,
     output logic              finish,
+    // the table update failed and the page stays in host bias
+    output logic              failed,
+    // every line of the page has been flushed
+    output logic              flushed,
 
     // bias lookups and the table update
     output logic          request_valid,
@@ -70,6 +74,7 @@ module sea_bias_flip
   assign busy = (state != FLIP_IDLE);
   assign mark_valid = busy;
   assign finish = (state == FLIP_FINISH);
+  assign flushed = (state == FLIP_FLUSH) && (done_count == DONE_W'(LINES_PER_PAGE));
 
   always_ff @(posedge clk) begin
     if (start && !busy) begin
@@ -106,7 +111,7 @@ module sea_bias_flip
           end
         end
         FLIP_FLUSH: begin
-          if (done_count == DONE_W'(LINES_PER_PAGE)) begin
+          if (flushed) begin
             state <= mark_target ? FLIP_ACQUIRE : FLIP_UPDATE;
           end
         end
@@ -127,7 +132,12 @@ module sea_bias_flip
         end
         FLIP_UPDATE_WAIT: begin
           if (answer_valid) begin
-            state <= answer_error ? FLIP_FINISH : FLIP_WRITE_WAIT;
+            // a failed update still ends the home's acquisition
+            if (!answer_error) begin
+              state <= FLIP_WRITE_WAIT;
+            end else begin
+              state <= mark_target ? FLIP_GRANT_ACK : FLIP_FINISH;
+            end
           end
         end
         FLIP_WRITE_WAIT: begin
@@ -144,6 +154,14 @@ module sea_bias_flip
           state <= FLIP_IDLE;
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == FLIP_IDLE) begin
+      failed <= 1'b0;
+    end else if (state == FLIP_UPDATE_WAIT && answer_valid && answer_error) begin
+      failed <= 1'b1;
     end
   end
 

@@ -80,6 +80,7 @@ module sea_devmem
   logic victim_done_cancelled;
 
   // host requests
+  logic host_data_accept;
   logic host_read_valid;
   logic host_read_ready;
   logic [LINE_ADDR_W-1:0] host_read_line;
@@ -160,7 +161,7 @@ module sea_devmem
       .victim_done             (victim_done),
       .victim_done_index       (victim_done_index),
       .victim_done_cancelled   (victim_done_cancelled),
-      .host_data_valid         (host.wdata_valid),
+      .host_data_valid         (host_data_accept),
       .host_data_tag           (host.wdata_tag),
       .host_data_beat          (host.wdata_beat),
       .host_data_poison        (host.wdata_poison),
@@ -268,6 +269,7 @@ module sea_devmem
       .wdata_tag      (host.wdata_tag),
       .wdata_beat     (host.wdata_beat),
       .wdata_mask     (host.wdata_mask),
+      .wdata_accept   (host_data_accept),
       .lookup_valid   (bias.host_lookup_valid),
       .lookup_ready   (bias.host_lookup_ready),
       .lookup_line    (bias.host_lookup_line),

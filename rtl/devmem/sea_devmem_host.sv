@@ -15,6 +15,8 @@ module sea_devmem_host
     input  logic     [HOST_TAG_W-1:0] wdata_tag,
     input  logic                      wdata_beat,
     input  logic     [  BEAT_W/8-1:0] wdata_mask,
+    // a beat that belongs to an open HostWr, the only ones stored
+    output logic                      wdata_accept,
 
     // bias decision
     output logic                   lookup_valid,
@@ -50,7 +52,7 @@ module sea_devmem_host
     input  logic     rsp_ready,
     output d2h_rsp_t rsp,
 
-    // protocol error of a request outside the window
+    // protocol errors: a request outside the window, host write data without its HostWr
     output logic                   err_valid,
     output logic [LINE_ADDR_W-1:0] err_line,
     input  logic                   err_taken
@@ -97,6 +99,15 @@ module sea_devmem_host
   logic [HOST_TAGS-1:0][BEATS_PER_LINE-1:0] beats_seen;
   logic [HOST_TAGS-1:0] mask_seen;
 
+  // HostWr open by tag, and beats that match none
+  localparam int unsigned STRAY_W = 4;
+  logic [HOST_TAGS-1:0] write_open;
+  logic write_arrives;
+  logic stray_beat;
+  logic [STRAY_W-1:0] stray_count;
+  logic stray_report;
+  logic stray_taken;
+
   // pickers
   logic [HOST_SLOTS-1:0] report_request;
   logic [HOST_SLOT_W-1:0] report_slot;
@@ -115,6 +126,17 @@ module sea_devmem_host
   logic [HOST_SLOTS-1:0] answer_request;
   logic [HOST_SLOT_W-1:0] answer_pick;
   logic answer_any;
+
+  // offers not yet taken, held on the same slot
+  logic lookup_held;
+  logic [HOST_SLOT_W-1:0] lookup_held_slot;
+  logic [HOST_SLOTS-1:0] lookup_offer;
+  logic read_held;
+  logic [HOST_SLOT_W-1:0] read_held_slot;
+  logic [HOST_SLOTS-1:0] read_offer;
+  logic write_held;
+  logic [HOST_SLOT_W-1:0] write_held_slot;
+  logic [HOST_SLOTS-1:0] write_offer;
 
   // response register
   logic rsp_load;
@@ -202,12 +224,44 @@ module sea_devmem_host
         beats_seen[slots[answer_pick].tag] <= '0;
         mask_seen[slots[answer_pick].tag]  <= 1'b0;
       end
-      if (wdata_valid) begin
+      if (wdata_accept) begin
         beats_seen[wdata_tag][wdata_beat] <= 1'b1;
         if (wdata_mask != '0) begin
           mask_seen[wdata_tag] <= 1'b1;
         end
       end
+    end
+  end
+
+  // Data may come in the cycle of its HostWr, so the request at the input counts as open.
+  assign write_arrives = req_valid && req.op == HREQ_WR && req.tag == wdata_tag;
+  assign stray_beat = wdata_valid && ((!write_open[wdata_tag] && !write_arrives) ||
+                                      beats_seen[wdata_tag][wdata_beat]);
+  assign wdata_accept = wdata_valid && !stray_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_open <= '0;
+    end else begin
+      if (rsp_load_host && slots[answer_pick].op == HREQ_WR) begin
+        write_open[slots[answer_pick].tag] <= 1'b0;
+      end
+      if (req_valid && req.op == HREQ_WR) begin
+        write_open[req.tag] <= 1'b1;
+      end
+    end
+  end
+
+  // stray beats wait for the error port, counted up to its limit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stray_count <= '0;
+    end else if (stray_beat && !stray_taken) begin
+      if (stray_count != '1) begin
+        stray_count <= stray_count + 1'b1;
+      end
+    end else if (!stray_beat && stray_taken) begin
+      stray_count <= stray_count - 1'b1;
     end
   end
 
@@ -238,15 +292,44 @@ module sea_devmem_host
     end
   end
 
-  assign err_valid = (report_request != '0);
-  assign err_line  = slots[report_slot].line;
+  assign stray_report = (report_request == '0) && (stray_count != '0);
+  assign stray_taken = stray_report && err_taken;
+  assign err_valid = (report_request != '0) || stray_report;
+  assign err_line = stray_report ? '0 : slots[report_slot].line;
+
+  // an offer stays on its slot until taken, so no later request takes its place
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_held <= 1'b0;
+      read_held   <= 1'b0;
+      write_held  <= 1'b0;
+    end else begin
+      lookup_held <= lookup_valid && !lookup_ready;
+      read_held   <= read_valid && !read_ready;
+      write_held  <= write_valid && !write_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_held_slot <= lookup_slot;
+    read_held_slot   <= read_slot;
+    write_held_slot  <= write_pick;
+  end
+
+  always_comb begin
+    for (int s = 0; s < HOST_SLOTS; s++) begin
+      lookup_offer[s] = lookup_held ? (lookup_held_slot == HOST_SLOT_W'(s)) : lookup_request[s];
+      read_offer[s]   = read_held ? (read_held_slot == HOST_SLOT_W'(s)) : read_request[s];
+      write_offer[s]  = write_held ? (write_held_slot == HOST_SLOT_W'(s)) : write_request[s];
+    end
+  end
 
   sea_rr_arb #(
       .N(HOST_SLOTS)
   ) u_lookup_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (lookup_request),
+      .req        (lookup_offer),
       .advance    (lookup_ready),
       .grant      (lookup_grant),
       .grant_index(lookup_slot),
@@ -258,7 +341,7 @@ module sea_devmem_host
   ) u_read_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (read_request),
+      .req        (read_offer),
       .advance    (read_ready),
       .grant      (read_grant),
       .grant_index(read_slot),
@@ -270,7 +353,7 @@ module sea_devmem_host
   ) u_write_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (write_request),
+      .req        (write_offer),
       .advance    (write_take),
       .grant      (write_grant),
       .grant_index(write_pick),

@@ -22,6 +22,9 @@ package sea_devmem_pkg;
   localparam int unsigned BIAS_SET_W = 8;
   localparam int unsigned BIAS_TAG_W = TABLE_ENTRY_W - BIAS_SET_W;
 
+  // pages whose table read failed, held in host bias
+  localparam int unsigned FAILED_PAGES = 4;
+
   // host request queue, one slot per h2d REQ credit
   localparam int unsigned HOST_SLOTS = H2D_REQ_CREDITS;
   localparam int unsigned HOST_SLOT_W = 3;

@@ -14,6 +14,8 @@ interface sea_bias_regs_if;
   logic                 flip_refused;
   logic                 flip_busy;
   logic                 flip_done;
+  // with flip_done: the table update failed
+  logic                 flip_failed;
   // either context runs a flip
   logic                 flip_active;
 
@@ -30,6 +32,7 @@ interface sea_bias_regs_if;
       input flip_refused,
       input flip_busy,
       input flip_done,
+      input flip_failed,
       input flip_active,
       input bias_hit,
       input bias_miss
@@ -44,6 +47,7 @@ interface sea_bias_regs_if;
       output flip_refused,
       output flip_busy,
       output flip_done,
+      output flip_failed,
       output flip_active,
       output bias_hit,
       output bias_miss

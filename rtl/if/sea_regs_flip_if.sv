@@ -15,6 +15,7 @@ interface sea_regs_flip_if;
 
   logic                   busy;
   logic                   done;
+  logic                   failed;
 
   // verilator lint_on UNUSEDSIGNAL
 
@@ -25,7 +26,8 @@ interface sea_regs_flip_if;
       output bias_base,
       output config_write,
       input busy,
-      input done
+      input done,
+      input failed
   );
   modport bias(
       input start,
@@ -34,6 +36,7 @@ interface sea_regs_flip_if;
       input bias_base,
       input config_write,
       output busy,
-      output done
+      output done,
+      output failed
   );
 endinterface

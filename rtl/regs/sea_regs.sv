@@ -511,7 +511,7 @@ module sea_regs
         end else if (flip_status_write && apb_pwdata[CMD_DONE]) begin
           flip_done <= 1'b0;
         end
-        if (flip_go && !flip_accept) begin
+        if ((flip_go && !flip_accept) || (flip.done && flip.failed)) begin
           flip_error <= 1'b1;
         end else if (flip_status_write && apb_pwdata[CMD_ERROR]) begin
           flip_error <= 1'b0;

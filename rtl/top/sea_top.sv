@@ -531,6 +531,7 @@ module sea_top
     assign bias_regs.flip_target  = regs_flip.target;
     assign regs_flip.busy         = bias_regs.flip_active;
     assign regs_flip.done         = bias_regs.flip_done;
+    assign regs_flip.failed       = bias_regs.flip_failed;
 
     sea_devmem #(
         .BANKS(BANKS)
@@ -644,6 +645,7 @@ module sea_top
     assign agent_err.err   = link_err.err;
     assign regs_flip.busy  = 1'b0;
     assign regs_flip.done  = 1'b0;
+    assign regs_flip.failed = 1'b0;
 
     assign m_axi_awvalid   = 1'b0;
     assign m_axi_awid      = '0;

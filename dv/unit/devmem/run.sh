@@ -19,7 +19,7 @@ common=(rtl/pkg/sea_pkg.sv rtl/common/sea_rr_arb.sv rtl/common/sea_ram_macro_pkg
   rtl/common/sea_ram_1p.sv rtl/common/sea_ram_1r1w.sv rtl/if/sea_hostmem_if.sv
   rtl/if/sea_err_if.sv rtl/if/sea_bank_op_if.sv)
 mapfile -t units < rtl/devmem.f
-checkers=(rtl/check/sea_devmem_checker.sv rtl/check/sea_devmem_read_checker.sv
+checkers=(rtl/check/sea_handshake_checker.sv rtl/check/sea_devmem_checker.sv rtl/check/sea_devmem_read_checker.sv
   rtl/check/sea_devmem_host_checker.sv rtl/check/sea_bias_checker.sv
   rtl/check/sea_bias_flip_checker.sv rtl/check/sea_devmem_binds.sv)
 bench=(dv/unit/devmem/sea_devmem_tb_if.sv dv/unit/devmem/sea_devmem_tb_pkg.sv

@@ -300,6 +300,7 @@ class sea_devmem_env;
       "flip_refused": test_flip_refused();
       "table_miss": test_table_miss();
       "table_error": test_table_error();
+      "failed_pages_full": test_failed_pages_full();
       "master_errors": test_master_errors();
       "outside_window": test_outside_window();
       "random": test_random();

@@ -120,6 +120,7 @@ module sea_devmem_tb;
         "flip_refused",
         "table_miss",
         "table_error",
+        "failed_pages_full",
         "master_errors",
         "outside_window",
         "random",

@@ -329,7 +329,9 @@ task test_table_miss();
   check(count_reads(table_line(page)) == reads_before + 1, "base write did not empty the cache");
 endtask
 
-// a table read error: logged, device misses see host bias, host requests are served
+// A table read error: logged, device misses see host bias. A host request to the page
+// flips it to host bias first, because the device may hold lines it read directly. The flip's
+// update fails too, so the flip ends with the page flushed, and the host request is served.
 task test_table_error();
   longint page = 30;
   line_t line = line_of(page, 1);
@@ -345,9 +347,48 @@ task test_table_error();
   wait_answered(tag);
   check(host.read_data[tag] == expected.read(line), "host request not served from memory");
   wait_quiet();
-  check(count_errors(ERR_BIAS_TABLE) == 2, "table errors not logged");
+  check_flush(page, OP_SRC_FLIP_HOST);
+  check(count_errors(ERR_BIAS_TABLE) >= 4, $sformatf(
+        "%0d table errors logged, expected at least the bank's, the host's, the check's and the update's",
+        count_errors(ERR_BIAS_TABLE)));
   check(count_errors(ERR_DECODE) == decode_before, "a table read error also logged as ERR_DECODE");
-  foreach (banks[b]) check(banks[b].ops_seen.size() == 0, "table error started a flip");
+
+  // the flushed page stays in host bias while its table cannot be read
+  foreach (banks[b]) banks[b].ops_seen.delete();
+  banks[0].lookups.push_back('{line_of(page, 2), 7'd4});
+  wait_lookup(0, 4);
+  check(banks[0].answer_device[4] == 0, "failed page answered device bias");
+  tag = host.send(HREQ_RD, line);
+  wait_answered(tag);
+  wait_quiet();
+  foreach (banks[b]) check(banks[b].ops_seen.size() == 0, "flushed failed page flipped again");
+
+  // once the table reads well, a device-bias answer still leaves bank misses in host bias
+  slave.read_resp.delete(table_line(page));
+  banks[0].lookups.push_back('{line_of(page, 3), 7'd5});
+  wait_lookup(0, 5);
+  check(banks[0].answer_device[5] == 0, "failed page left host bias on a good table read");
+endtask
+
+// five failed pages: four are held in host bias, and the fifth waits, reading its table line
+// again, until the read succeeds
+task test_failed_pages_full();
+  for (int i = 0; i < 5; i++) begin
+    longint page = 50 + i * 512;
+    set_bias(page, 1);
+    slave.read_resp[table_line(page)] = 2'b10;
+    banks[0].lookups.push_back('{line_of(page, 0), 7'(30 + i)});
+  end
+  for (int i = 0; i < 4; i++) begin
+    wait_lookup(0, 30 + i);
+    check(banks[0].answer_device[30+i] == 0, "failed page answered device bias");
+  end
+  wait_cycles(400);
+  check(!banks[0].answered.exists(34), "fifth failed page answered while four are held");
+  check(count_errors(ERR_BIAS_TABLE) > 5, "fifth page's table read not retried");
+  slave.read_resp.delete(table_line(50 + 4 * 512));
+  wait_lookup(0, 34);
+  check(banks[0].answer_device[34] == 1, "fifth page not answered device bias after a good read");
 endtask
 
 // master error responses and poison

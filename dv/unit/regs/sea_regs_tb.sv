@@ -44,6 +44,7 @@ module sea_regs_tb
 
   assign flip.busy            = tb.flip_busy;
   assign flip.done            = tb.flip_done;
+  assign flip.failed          = 1'b0;
   assign tb.flip_start        = flip.start;
   assign tb.flip_target       = flip.target;
   assign tb.flip_page         = flip.page;
