@@ -39,6 +39,8 @@ maint="$maint_one rnd_maint:2 rnd_flush_atomics:2"
 dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip_parking
 dir_victim_hostwr dir_devmem_errors dr03 dr04 dr06 dr12 perf_flip_bound"
 all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
+holes="dir_bias_error_page:1 dir_flip_table_error:1 dir_host_data_stray:1 dir_offer_mark:1
+dir_flip_held_upgrade:1 dir_reset_devmem:1"
 dmaint="dir_maint_devmem:1 dir_walker_host_bias:1 dir_dev_window_end:1 dir_bias_base:1"
 mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
 dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
@@ -75,7 +77,7 @@ case "$corner" in
     # perf_hit_rate, perf_stream_* and perf_prefetch carry the h build's targets, so they run
     # at the h corners only
     tests="$(seeds smoke 2) $(seeds rnd_coherence 2) $(seeds rnd_stress 2) $(seeds rnd_coherence_pf 2)
-$(seeds rnd_dmix 3) $(seeds rnd_bias 3) $all_dbuild $dmaint $maint_one"
+$(seeds rnd_dmix 3) $(seeds rnd_bias 3) $all_dbuild $dmaint $holes $maint_one"
     if [ "$corner" = d_small ]; then
       # one port leaves no other port for the fairness case to compete with; the acceptance
       # test gets more seeds where runs are short

@@ -1002,4 +1002,25 @@ class sea_ref_model extends sea_mem_observer;
             "%0d transactions never completed", in_flight.size())
     ));
   endfunction
+  // a reset that drops a line from the cache without writeback leaves memory's value as the
+  // line's only value; the line's history starts again from the source
+  function void restart_line(logic [LINE_ADDR_W-1:0] line);
+    for (int unsigned i = 0; i < LINE_BYTES; i++) begin
+      history.delete({line, 6'(i)});
+      final_value.delete({line, 6'(i)});
+    end
+    for (int unsigned w = 0; w < LINE_BYTES; w += 4) begin
+      word_writes.delete(word_key({line, 6'(w)}, 1'b0));
+      word_writes.delete(word_key({line, 6'(w)}, 1'b1));
+      word_mixed.delete(word_key({line, 6'(w)}, 1'b0));
+      word_mixed.delete(word_key({line, 6'(w)}, 1'b1));
+      amo_reads.delete(word_key({line, 6'(w)}, 1'b0));
+      amo_reads.delete(word_key({line, 6'(w)}, 1'b1));
+    end
+    line_known.delete(line);
+    line_poisoned.delete(line);
+    line_cleaned.delete(line);
+    init_line(line);
+  endfunction
+
 endclass

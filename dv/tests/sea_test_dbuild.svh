@@ -698,6 +698,8 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
   int unsigned alone_flips = 3;
   int unsigned flood_flips = 3;
   int unsigned host_flips = 2;
+  int unsigned evict_flips = 1;
+  int unsigned writeback_latency = 200;
   int unsigned flood_lines = 256;
   bit flood_one_bank = 1'b0;
   string test_name = "perf_flip_bound";
@@ -705,6 +707,8 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
   longint unsigned worst_alone;
   longint unsigned worst_flood;
   longint unsigned worst_host;
+  longint unsigned worst_evict;
+  int unsigned evicts_held;
 
   function new(sea_tb_env env);
     super.new(env);
@@ -723,17 +727,59 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
     return (a + b - 1) / b;
   endfunction
 
-  // T_flip with L_r = L_w = LATENCY and an always-ready memory
-  function longint unsigned flip_bound();
+  // T_flip with L_r = L_w = LATENCY and an always-ready memory; held is L_held, the wait for
+  // victim entries that other lines hold at the start
+  function longint unsigned flip_bound(int unsigned held = LATENCY);
     int unsigned banks;
     int unsigned round;
     banks = sea_tb_cfg::banks;
     round = 8 * banks > 16 ? 8 * banks : 16;
     return longint'(LATENCY + 16) + 4 * ceil_div(
         64, banks
-    ) + 16 + (ceil_div(
+    ) + 16 + ceil_div(
         64, 8 * banks
-    ) + 1) * (LATENCY + round + 8) + (LATENCY + 8);
+    ) * (LATENCY + round + 8) + (held + round + 8) + (LATENCY + 8);
+  endfunction
+
+  // dirty host memory lines, eight a bank in sets of their own, then as many misses to each
+  // set as it has ways, so their DirtyEvicts wait for WbAck as the flip starts
+  task prepare_evictions(output sea_axi_item misses[$]);
+    sea_axi_item items[$];
+    sea_axi_item item;
+    logic [LINE_ADDR_W-1:0] line;
+    longint unsigned span;
+    span = longint'(sea_tb_cfg::sets()) * sea_tb_cfg::banks;
+    for (int unsigned i = 0; i < 8 * sea_tb_cfg::banks; i++) begin
+      line = fresh_line(7000 + i / sea_tb_cfg::banks, i % sea_tb_cfg::banks);
+      env.model.init_line(line);
+      item = env.store_item({line, 6'd0}, random_beat());
+      env.masters[port_of(i)].post(item);
+      items.push_back(item);
+    end
+    foreach (items[i]) begin
+      items[i].wait_done();
+    end
+    misses.delete();
+    for (int unsigned w = 1; w <= sea_tb_cfg::ways; w++) begin
+      for (int unsigned i = 0; i < 8 * sea_tb_cfg::banks; i++) begin
+        line = fresh_line(7000 + i / sea_tb_cfg::banks, i % sea_tb_cfg::banks) +
+            LINE_ADDR_W'(longint'(w) * span);
+        env.model.init_line(line);
+        item = env.load_item({line, 6'd0}, 2);
+        env.masters[port_of(i)].post(item);
+        misses.push_back(item);
+      end
+    end
+  endtask
+
+  function int unsigned writebacks_open();
+    int unsigned count;
+    foreach (env.host.home.open_tags[tag]) begin
+      if (tag.victim) begin
+        count++;
+      end
+    end
+    return count;
   endfunction
 
   // the flip ends when FLIP_STATUS shows DONE; the poll that saw it started at most one
@@ -886,6 +932,54 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       dirty_page(alone_flips + flood_flips + round);
       host_timed_flip(alone_flips + flood_flips + round, cycles);
       worst_host = cycles > worst_host ? cycles : worst_host;
+    end
+
+    // the home answers writebacks late while they hold victim entries
+    for (int unsigned round = 0; round < evict_flips; round++) begin
+      sea_axi_item misses[$];
+      int unsigned page;
+      int unsigned rsp_min;
+      int unsigned rsp_max;
+      page = (alone_flips + flood_flips + host_flips + round) % DEV_PAGES;
+      if (!table_bit(page)) begin
+        longint started;
+        flip(page, 1'b1, started);
+        wait_flip();
+      end
+      dirty_page(page);
+      rsp_min = env.host.home.delay_min[H2D_RSP];
+      rsp_max = env.host.home.delay_max[H2D_RSP];
+      env.host.home.delay_min[H2D_RSP] = writeback_latency;
+      env.host.home.delay_max[H2D_RSP] = writeback_latency;
+      prepare_evictions(misses);
+      repeat (400) begin
+        if (writebacks_open() >= 4 * sea_tb_cfg::banks) begin
+          break;
+        end
+        env.wait_cycles(1);
+      end
+      evicts_held = writebacks_open() > evicts_held ? writebacks_open() : evicts_held;
+      timed_flip(page, cycles);
+      worst_evict = cycles > worst_evict ? cycles : worst_evict;
+      foreach (misses[i]) begin
+        misses[i].wait_done();
+      end
+      env.host.home.delay_min[H2D_RSP] = rsp_min;
+      env.host.home.delay_max[H2D_RSP] = rsp_max;
+    end
+    if (evict_flips != 0) begin
+      figure({test_name, "_writebacks_worst"}, real'(worst_evict), "cycles");
+      figure({test_name, "_writebacks_held"}, real'(evicts_held), "writebacks");
+      figure({test_name, "_writebacks_bound"}, real'(flip_bound(writeback_latency + 8)), "cycles");
+      void'(sea_tb_report::check(
+          evicts_held != 0 && worst_evict <= flip_bound(writeback_latency + 8),
+          test_name,
+          $sformatf(
+              "flip with %0d writebacks outstanding took %0d cycles, T_flip with L_wb is %0d",
+              evicts_held,
+              worst_evict,
+              flip_bound(writeback_latency + 8))
+      ));
     end
     if (alone_flips != 0) begin
       figure({test_name, "_alone_worst"}, real'(worst_alone), "cycles");
@@ -1087,6 +1181,7 @@ class sea_test_dr12 extends sea_test_perf_flip_bound;
     flood_flips = 2;
     flood_lines = 192;
     flood_one_bank = 1'b1;
+    evict_flips = 0;
     test_name = "dr12";
   endfunction
 endclass

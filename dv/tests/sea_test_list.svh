@@ -323,6 +323,30 @@ task automatic run_test(string name, longint unsigned seed);
       t.test_name = name;
       test = t;
     end
+    "dir_bias_error_page": begin
+      sea_test_dir_bias_error_page t = new(env);
+      test = t;
+    end
+    "dir_flip_table_error": begin
+      sea_test_dir_flip_table_error t = new(env);
+      test = t;
+    end
+    "dir_flip_held_upgrade": begin
+      sea_test_dir_flip_held_upgrade t = new(env);
+      test = t;
+    end
+    "dir_reset_devmem": begin
+      sea_test_dir_reset_devmem t = new(env);
+      test = t;
+    end
+    "dir_offer_mark": begin
+      sea_test_dir_offer_mark t = new(env);
+      test = t;
+    end
+    "dir_host_data_stray": begin
+      sea_test_dir_host_data_stray t = new(env);
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;

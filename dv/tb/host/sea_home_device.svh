@@ -555,7 +555,8 @@ class sea_home_device;
       error("BiasGrantAck with no BiasGrant outstanding");
       return;
     end
-    if (!(table_device.exists(page) && table_device[page])) begin
+    // a page whose table read fails stays in host bias, and its acquisition still ends
+    if (!(table_device.exists(page) && table_device[page]) && !table_error_pages.exists(page)) begin
       error($sformatf("BiasGrantAck for page 0x%0h before its table bit was written", page));
     end
     acquire_state.delete(page);
