@@ -527,8 +527,18 @@ have all strobes set. Host writes and bias table writes set only the strobes of
 the bytes written. IDs are chosen by the device, and the slave may reorder
 transactions with different IDs. The device does not rely on that order. A read
 or write to a line waits for the write response of each earlier write to that
-line that it must follow. The slave is reset together
-with the block.
+line that it must follow.
+
+The slave is reset together with the block. From the first clock edge with
+``rst_n`` low until the resynchronization ends, ``m_axi_awvalid``,
+``m_axi_wvalid`` and ``m_axi_arvalid`` are low, and ``m_axi_bready`` and
+``m_axi_rready`` are low while ``rst_n`` is low. Transfers outstanding at the
+reset are abandoned, including a write whose address or data alone was
+handshaken. Whether the slave performed an abandoned write is left to the slave,
+and it sends no B or R for one after the reset. After the reset every ID is free,
+and the master issues its first transfer for a table read, fill, host request or
+victim write that arrives after the reset. Lines the cache held dirty, and a flip
+that was running, are lost without writeback or table write.
 
 Address map
 -----------
@@ -938,7 +948,8 @@ Messages
      - HostWrAck, the write is in device memory
    * - d2h RSP
      - 2
-     - BiasGrantAck, the device has taken the page into device bias (tag zero)
+     - BiasGrantAck, the device has ended the acquisition (tag zero). The page
+       is in device bias, or in host bias after a failed table update.
 
 Requests and grants
 ~~~~~~~~~~~~~~~~~~~
@@ -1175,9 +1186,36 @@ miss reads the line holding the word over the master. Bias is looked up when a
 miss to a device window line is about to be sent and when a host request
 arrives. Hits need no lookup because cached lines carry their owner. A write to
 ``BIAS_BASE_*`` or ``DEV_*`` empties the bias cache. Software changes them only
-while no traffic uses the device window. A table read with an error response is
-logged as ERR_BIAS_TABLE, and the requests that needed it are answered as if the
-page were host bias (device misses) or served from device memory (host requests).
+while no traffic uses the device window.
+
+A table read with an error response is logged as ERR_BIAS_TABLE, and the page it
+was read for becomes a failed page. A failed page has one bias for device misses
+and host requests alike, host bias, until the table is read again without error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request to a failed page
+     - Handling
+   * - device miss
+     - Sent to the home, whatever a later table read gives.
+   * - host request, page not yet flushed
+     - Parked, and a flip to host bias of the page starts, because the device may
+       hold lines it read directly while the page was in device bias. The flip
+       flushes the page whatever the table gives. During a flip of the page to
+       device bias the request is parked only until that flip's flush ends.
+   * - host request, page flushed
+     - Served from device memory, whatever a later table read gives.
+   * - software flip
+     - Flushes the page whatever the table gives, then writes the table.
+
+A page is flushed once a flip of it has flushed its 64 lines. A page stops being failed when a table read without error gives
+host bias for it, when a flip's table update of it succeeds, or on a write to
+``BIAS_BASE_*`` or ``DEV_*``. A good read that gives device bias leaves it failed.
+The block holds four failed pages. While four are held, a lookup whose table read
+fails for another page is not answered; its read is repeated, each failure
+logged, until one succeeds, and all other lookups wait meanwhile.
 
 Bias rules
 ~~~~~~~~~~
@@ -1217,6 +1255,13 @@ BiasGrant arrives, HostRd and HostWr to the page are served as host bias. On
 BiasGrant the table is written. After its write response the mark is cleared and
 BiasGrantAck is sent.
 
+A flip's table update reads the table word first when the bias cache does not
+hold it. If that read fails, the flip ends without a table write: the page stays
+in the bias its table word holds, and becomes a failed page that is flushed, so
+it is served as host bias. A flip to device bias still sends BiasGrantAck, which
+ends the home's acquisition and lets it send HostRd and HostWr to the page again.
+A software flip that ends this way sets FLIP_STATUS.ERROR together with DONE.
+
 A mark holds only misses that have not been sent. A miss that the home answers
 with Retry while its page is marked is sent to the home again at once, because
 the flush may already wait for its fill.
@@ -1236,6 +1281,13 @@ A HostWr writes its two beats into one line write with the beats' byte masks as
 strobes, and HostWrAck is sent after the master's write response. A HostWr
 whose masks are empty is acknowledged without a write. Host requests do not wait
 on the link requests of the device.
+
+The home sends the two data beats of a HostWr in the cycle of the HostWr or later,
+each once, and a host tag's beats only while its HostWr is outstanding. A host
+write data beat that no outstanding HostWr waits for (no HostWr with its tag, or
+a beat already received) is a link protocol error. It is dropped and does not
+reach device memory or a later HostWr of the same tag. Up to 15 such beats wait
+for the error log, and reports beyond that are dropped.
 
 The device memory path keeps read-after-write and write-after-write order per
 line across victim writes, maintenance writes, host writes and fills. A victim
@@ -1369,7 +1421,8 @@ Handling
    * - link protocol error
      - An unexpected message (a snoop to a device-bias line, a response or grant
        data beat that matches no request under the rules of Requests and
-       grants, a host request outside the device window). The message changes
+       grants, a host request outside the device window, a host write data beat
+       that no HostWr waits for). The message changes
        nothing and its credit is returned. Logged ERR_PROTOCOL, once for each
        message.
    * - master error response
@@ -1377,8 +1430,8 @@ Handling
        ERR_DECODE. The write is not retried, and the line then holds whatever
        the slave left in it.
    * - bias table read error
-     - Logged ERR_BIAS_TABLE and nothing else. It is not also logged as
-       ERR_DECODE.
+     - Logged ERR_BIAS_TABLE, once for each failed read, and not also as
+       ERR_DECODE. The page is handled as the section Bias table states.
 
 A scrub reads the line and writes it back corrected, holding the line against
 other requests from its read to its write like a read-modify-write. A scrub
@@ -1880,7 +1933,7 @@ Fields
    * - MAINT_STATUS, FLIP_STATUS
      - [2]
      - ERROR
-     - W1C, a command was refused
+     - W1C, a command was refused, or (FLIP_STATUS) a flip's table update failed
    * - FLIP_CMD
      - [0]
      - TARGET
@@ -2118,8 +2171,12 @@ snoop's.
 The flip bound assumes a device memory that is always ready and answers reads in
 ``L_r`` cycles and writes in ``L_w`` cycles (last W beat to B), a master that
 carries no other traffic than the flip's and the victim writes of other lines, and
-victim entries of other lines that are released within one write latency. It is
-the sum of four terms.
+no eviction of another line that takes a victim entry while the flip runs. A
+victim entry that another line holds when the flip starts is released by the
+write response of a device memory line, or by the WbAck of a host memory line's
+DirtyEvict or WbClean. ``L_wb`` is the home's writeback latency, from the
+writeback request leaving the device to its WbAck arriving, which the home
+determines. The bound is the sum of four terms.
 
 1. Start. A bias cache miss reads the table line, and the flip looks up the page
    once more before it flushes. The read takes ``L_r`` and the queues and the two
@@ -2133,7 +2190,9 @@ the sum of four terms.
    latency. The master takes one line a cycle, and a bank sends one line every two
    cycles, so a round issues in ``max(8 * BANKS, 16)`` cycles. The write queue, the
    write response stage and the done take 8 more. One extra round covers victim
-   entries that other lines hold when the flip starts.
+   entries that other lines hold when the flip starts. It waits
+   ``L_held = max(L_w, L_wb)`` for them, because an entry held by a host memory
+   writeback is released only by its WbAck.
 4. Table write. The update passes the cache, takes the write queue and waits one
    write latency, 8 cycles beyond ``L_w``.
 
@@ -2141,10 +2200,12 @@ the sum of four terms.
 
    T_flip = (L_r + 16)
           + 4 * ceil(64 / BANKS) + 16
-          + (ceil(64 / (8 * BANKS)) + 1) * (L_w + max(8 * BANKS, 16) + 8)
+          + ceil(64 / (8 * BANKS)) * (L_w + max(8 * BANKS, 16) + 8)
+          + (L_held + max(8 * BANKS, 16) + 8)
           + (L_w + 8)
 
-With ``L_r = L_w = 40`` the default build (``BANKS = 4``) gives
+The figures below take ``L_wb <= L_w``, so ``L_held = L_w``. With
+``L_r = L_w = 40`` the default build (``BANKS = 4``) gives
 ``56 + 80 + 3 * 80 + 48 = 424`` cycles. The smallest corner (``BANKS = 1``) gives
 ``56 + 272 + 9 * 64 + 48 = 952`` cycles, two banks ``56 + 144 + 5 * 64 + 48 = 568``
 cycles and the largest corner (``BANKS = 8``) ``56 + 48 + 2 * 112 + 48 = 376``

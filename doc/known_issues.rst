@@ -313,28 +313,32 @@ Known weaknesses
        in a cycle without a link grant or data beat for that bank. A long run of
        link data into one bank therefore holds the read data stage of
        ``sea_devmem``, and with it device fills and host reads for every bank.
-       No bound on that wait is derived.
+       No bound on that wait is derived and none is checked. The length of such
+       a run depends on when the home answers the bank's requests, which the
+       specification does not bound, so a bound would need one on the home.
    * - device-bias snoops in buffers
      - A snoop to a device-bias line is answered as a protocol error only when
        the line is in the cache. A victim or fill buffer entry of such a line
        answers the snoop as it would for a host-bias line. The home never
        snoops device-bias lines, so only a faulty home reaches this case.
-   * - withdrawn bank offers
-     - A bias lookup or device memory read offered by a bank and not yet taken
-       is withdrawn when a flip marks its page, which departs from the AXI
-       rule that a valid is held until its ready.
    * - device memory unit
      - A write-queue head waiting on a same-line write blocks the whole queue
        for up to a write latency, flip writebacks included, and the read queue
        behaves the same way. Reads return at most a line every two cycles. A
-       bias-cache miss stalls all lookups for a table read. A host request
-       waiting for a busy host flip context has no derived bound. A table read
-       error during a flip to device bias ends the flip without a table write
-       and without an error in FLIP_STATUS. Unsolicited host write data are
-       ignored rather than logged.
-   * - flip bound conditions
-     - ``T_flip`` assumes that victim entries held by host-memory DirtyEvicts
-       free within one write latency, while they wait for the home's WbAck.
+       bias-cache miss stalls all lookups for a table read.
+   * - host requests behind the host flip context
+     - A host request to a device-bias page that finds the host flip context
+       busy is parked, and every parked request looks its page up again when a
+       flip ends. The first of them whose answer gives device bias starts the
+       next flip. The lookups are granted in a fixed round-robin order over the
+       host request slots, and a new request takes the lowest free slot, so a
+       request late in that order can lose to new requests for other
+       device-bias pages at every flip end. No bound on its wait is derived, and
+       rnd_bias does not check one. Found by reasoning, not seen in a test.
+   * - failed bias pages
+     - The block holds four pages whose table read failed. A fifth failed read
+       stalls every bias lookup, and so every device miss that needs one and
+       every host request, until a read of its table line succeeds.
    * - maintenance completion
      - Done pulses carry no identity, so a bank that sent a maintenance done
        for an operation it never took would miscount the command. Only the
@@ -387,8 +391,9 @@ Known weaknesses
    * - D-build test coverage
      - At the D corners the maintenance tests, the reset tests and every H
        directed test run with the device window closed, so they exercise host
-       memory only. No test resets the block while the device memory master
-       has reads or writes outstanding, or runs maintenance commands on device
+       memory only. dir_reset_devmem resets the block with device memory reads
+       and writes outstanding and a flip running, at every D corner, with the
+       second agent idle. No test runs maintenance commands on device
        memory lines under traffic or during a flip. The maintenance outcome
        model takes an invalidated line's value from the home's memory, which
        for a device memory line is not device memory, so rnd_maint would need
@@ -489,19 +494,6 @@ Known weaknesses
        entry fewer for engine requests than in the H build. The effect on the
        hit rate has not been measured, because the performance tests run at
        the H corners only.
-   * - two bias table read errors on one page
-     - After a table read error a miss goes to the home as host bias. The
-       home's HostRd for its grant looks the bias up again. If that read
-       fails too, the HostRd is served from device memory without a flip, and
-       the device installs a host-granted copy of a line whose page the table
-       gives as device bias, while the page's other lines are filled from
-       device memory directly. Found by reasoning. dir_devmem_errors fails the
-       table read once only.
-   * - flip operation against a held Upgrade
-     - A flip's flush passes a held miss only when the line does not hit in
-       the tag array. Whether an Upgrade held by a mark, whose shared copy has
-       moved to the fill buffer, can still hit there has not been checked. If
-       it can, that flush waits for the flip that holds the miss.
    * - stray responses
      - An MSHR counts as having sent its request once the request enters the
        bank's two-entry link request queue, so a stray grant or Retry that

@@ -589,6 +589,38 @@ Top-level tests
    * - dir_devmem_errors (D)
      - Master read and write error responses, poisoned read data, bias table
        read error. Runs in the D corners.
+   * - dir_bias_error_page (D)
+     - A device-bias page whose table read fails: the second agent's store
+       served by HostRd, then an engine load of that line, and two failed reads
+       on one miss (the bank's and the HostRd's). The device reads no line of
+       the page directly without a HostRd for it while the failure holds, the
+       later misses of the page go through the home, and every load matches
+       the model. Runs in the D corners.
+   * - dir_flip_table_error (D)
+     - A flip to device bias whose table update read fails after BiasGrant.
+       FLIP_STATUS shows DONE and ERROR, ERR_BIAS_TABLE is logged,
+       BiasGrantAck closes the home's acquisition, the table keeps host bias
+       and the page's misses go through the home, until a second flip writes
+       the table. Runs in the D corners.
+   * - dir_host_data_stray (D)
+     - Two host write data beats with no HostWr are logged as ERR_PROTOCOL,
+       one event each, and the second agent's later HostWr with the same tag
+       writes its own data. Runs in the D corners.
+   * - dir_offer_mark (D)
+     - Bias lookups queue behind a slow table read while a flip marks the page
+       of one of them. The bank's offers stay valid and stable until taken
+       (checked by the bound handshake checkers), and the flip and the loads
+       complete. Runs in the D corners.
+   * - dir_flip_held_upgrade (D)
+     - A flip to host bias of a failed page while an engine store upgrades a
+       shared copy of the page under the flip's mark. The flush passes the held
+       Upgrade, the flip ends, and the store is granted M without data after
+       it. Runs in the D corners.
+   * - dir_reset_devmem (D)
+     - Three resets, each with device memory reads and writes outstanding and
+       a flip running, then an access on every port for the first cycle of link
+       up, accepted within two cycles of LinkResetAck. Device memory lines
+       restart from device memory in the model. Runs in the D corners.
    * - dr03 (D)
      - Design review DR-03. Loads of host-bias lines granted E, each with a
        snoop sent right behind the grant. Every grant carries data read by
@@ -725,7 +757,9 @@ Top-level tests
        flight, three alone and three under a snoop flood into all banks, with
        ``L_r = L_w = 40`` and an always-ready memory. The time runs from the
        FLIP_CMD write to the first FLIP_STATUS read that shows DONE, and each
-       flip must end within ``T_flip``.
+       flip must end within ``T_flip``. One more flip starts with host memory
+       DirtyEvicts holding victim entries while the home answers writebacks in
+       200 cycles, and must end within ``T_flip`` with ``L_wb = 208``.
    * - perf_prefetch
      - Coverage and accuracy on the prefetch workload (six structures a port
        at the default corner), from the counters, with CNT_PF_ISSUED,
