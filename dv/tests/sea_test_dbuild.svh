@@ -741,29 +741,44 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
     ) * (LATENCY + round + 8) + (held + round + 8) + (LATENCY + 8);
   endfunction
 
-  // dirty host memory lines, eight a bank in sets of their own, then as many misses to each
-  // set as it has ways, so their DirtyEvicts wait for WbAck as the flip starts
-  task prepare_evictions(output sea_axi_item misses[$]);
+  // dirty host memory lines, eight a bank in sets of their own, each followed by one miss
+  // fewer to its set than it has ways, so that under tree pseudo-LRU the next miss to the set
+  // evicts it
+  task prepare_evictions();
     sea_axi_item items[$];
     sea_axi_item item;
     logic [LINE_ADDR_W-1:0] line;
+    for (int unsigned w = 0; w < sea_tb_cfg::ways; w++) begin
+      items.delete();
+      for (int unsigned i = 0; i < 8 * sea_tb_cfg::banks; i++) begin
+        line = eviction_line(i, w);
+        env.model.init_line(line);
+        item = w == 0 ? env.store_item({line, 6'd0}, random_beat()) : env.load_item({line, 6'd0},
+                                                                                        2);
+        env.masters[port_of(i)].post(item);
+        items.push_back(item);
+      end
+      foreach (items[i]) begin
+        items[i].wait_done();
+      end
+    end
+  endtask
+
+  function logic [LINE_ADDR_W-1:0] eviction_line(int unsigned index, int unsigned way);
     longint unsigned span;
     span = longint'(sea_tb_cfg::sets()) * sea_tb_cfg::banks;
-    for (int unsigned i = 0; i < 8 * sea_tb_cfg::banks; i++) begin
-      line = fresh_line(7000 + i / sea_tb_cfg::banks, i % sea_tb_cfg::banks);
-      env.model.init_line(line);
-      item = env.store_item({line, 6'd0}, random_beat());
-      env.masters[port_of(i)].post(item);
-      items.push_back(item);
-    end
-    foreach (items[i]) begin
-      items[i].wait_done();
-    end
+    return fresh_line(7000 + index / sea_tb_cfg::banks, index % sea_tb_cfg::banks) +
+        LINE_ADDR_W'(longint'(way) * span);
+  endfunction
+
+  // as many misses to each set as it has ways, which evict every line the set held
+  task start_evictions(output sea_axi_item misses[$]);
+    sea_axi_item item;
+    logic [LINE_ADDR_W-1:0] line;
     misses.delete();
-    for (int unsigned w = 1; w <= sea_tb_cfg::ways; w++) begin
+    for (int unsigned w = 0; w < sea_tb_cfg::ways; w++) begin
       for (int unsigned i = 0; i < 8 * sea_tb_cfg::banks; i++) begin
-        line = fresh_line(7000 + i / sea_tb_cfg::banks, i % sea_tb_cfg::banks) +
-            LINE_ADDR_W'(longint'(w) * span);
+        line = eviction_line(i, sea_tb_cfg::ways + w);
         env.model.init_line(line);
         item = env.load_item({line, 6'd0}, 2);
         env.masters[port_of(i)].post(item);
@@ -947,13 +962,14 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
         wait_flip();
       end
       dirty_page(page);
+      prepare_evictions();
       rsp_min = env.host.home.delay_min[H2D_RSP];
       rsp_max = env.host.home.delay_max[H2D_RSP];
       env.host.home.delay_min[H2D_RSP] = writeback_latency;
       env.host.home.delay_max[H2D_RSP] = writeback_latency;
-      prepare_evictions(misses);
-      repeat (400) begin
-        if (writebacks_open() >= 4 * sea_tb_cfg::banks) begin
+      start_evictions(misses);
+      repeat (5000) begin
+        if (writebacks_open() != 0) begin
           break;
         end
         env.wait_cycles(1);
