@@ -393,14 +393,11 @@ contexts mark. An MSHR whose entry matches is not sent to either memory and does
 not look up. If it is not yet sent, it also drops the bias it had, and asks again
 once the mark is gone. An answer to a lookup that was dropped in this way is
 ignored, so no miss leaves under a bias that a flip has changed. A lookup or a
-read that has been offered is held, with its line and MSHR index, until it is
-taken, also when a mark on its page arrives meanwhile. A lookup taken under a mark
-is answered and the answer ignored. A read on offer keeps its bias and counts as
-sent for the flip. A flip's clean-invalidate that meets a miss of its line
+read that has been offered is held until it is taken, except that a mark on its
+page withdraws it. A flip's clean-invalidate that meets a miss of its line
 which the mark holds unsent completes at once without touching it, since that
 miss would otherwise wait for the flip. One that meets a miss already sent to
-either memory, or a read still on offer, waits for its fill, as maintenance does.
-The read is taken because ``sea_devmem`` takes reads without regard to marks. A flip's operation is also
+either memory waits for its fill, as maintenance does. A flip's operation is also
 not held behind requests of its line that wait in the replay ring, because they
 may wait for an MSHR that only the end of the flip frees. Those requests are
 performed after the flip, under the new bias. For the same reason a killed or

@@ -316,6 +316,20 @@ Known weaknesses
        No bound on that wait is derived and none is checked. The length of such
        a run depends on when the home answers the bank's requests, which the
        specification does not bound, so a bound would need one on the home.
+   * - withdrawn bank offers
+     - A bias lookup or device memory read offered by a bank and not yet taken
+       is withdrawn when a flip marks its page, which departs from the AXI
+       rule that a valid is held until its ready. The host request unit holds
+       its lookup, read and write offers until taken, and its checkers assert
+       it. A fix for the bank was written and run at ``d_default``: the MSHR
+       slice keeps a lookup or read on offer under a mark (an answer to a
+       lookup taken under a mark is ignored, as now), and a read on offer
+       counts as sent for the flip's flush, which then waits for its fill.
+       ``sea_mshr_bias_checker`` asserts the withdrawal rule
+       (``read_device_bias``, ``lookup_unmarked``, ``read_held``,
+       ``lookup_held`` allow a mark to end an offer), so rnd_bias seeds 1 and
+       2 stopped on it. Changing that bank checker and verifying the fix under
+       rnd_bias did not fit, and the fix is not in this tree.
    * - device-bias snoops in buffers
      - A snoop to a device-bias line is answered as a protocol error only when
        the line is in the cache. A victim or fill buffer entry of such a line
@@ -339,6 +353,14 @@ Known weaknesses
      - The block holds four pages whose table read failed. A fifth failed read
        stalls every bias lookup, and so every device miss that needs one and
        every host request, until a read of its table line succeeds.
+   * - flip bound with writebacks outstanding
+     - ``T_flip`` now waits ``max(L_w, L_wb)`` for victim entries that other
+       lines hold at the start, ``L_wb`` being the home's writeback latency. A
+       phase of perf_flip_bound that starts a flip while DirtyEvicts hold
+       victim entries was written (``evict_flips``), and at ``d_default`` it
+       found no writeback outstanding when the flip started (the flip took 210
+       cycles against 592), so it is off and the bound with ``L_wb`` is not
+       measured.
    * - maintenance completion
      - Done pulses carry no identity, so a bank that sent a maintenance done
        for an operation it never took would miscount the command. Only the

@@ -606,11 +606,6 @@ Top-level tests
      - Two host write data beats with no HostWr are logged as ERR_PROTOCOL,
        one event each, and the second agent's later HostWr with the same tag
        writes its own data. Runs in the D corners.
-   * - dir_offer_mark (D)
-     - Bias lookups queue behind a slow table read while a flip marks the page
-       of one of them. The bank's offers stay valid and stable until taken
-       (checked by the bound handshake checkers), and the flip and the loads
-       complete. Runs in the D corners.
    * - dir_flip_held_upgrade (D)
      - A flip to host bias of a failed page while an engine store upgrades a
        shared copy of the page under the flip's mark. The flush passes the held
@@ -757,9 +752,7 @@ Top-level tests
        flight, three alone and three under a snoop flood into all banks, with
        ``L_r = L_w = 40`` and an always-ready memory. The time runs from the
        FLIP_CMD write to the first FLIP_STATUS read that shows DONE, and each
-       flip must end within ``T_flip``. One more flip starts with host memory
-       DirtyEvicts holding victim entries while the home answers writebacks in
-       200 cycles, and must end within ``T_flip`` with ``L_wb = 208``.
+       flip must end within ``T_flip``.
    * - perf_prefetch
      - Coverage and accuracy on the prefetch workload (six structures a port
        at the default corner), from the counters, with CNT_PF_ISSUED,

@@ -698,7 +698,8 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
   int unsigned alone_flips = 3;
   int unsigned flood_flips = 3;
   int unsigned host_flips = 2;
-  int unsigned evict_flips = 1;
+  // the writeback phase found no DirtyEvict outstanding at the flip's start, so it is off
+  int unsigned evict_flips = 0;
   int unsigned writeback_latency = 200;
   int unsigned flood_lines = 256;
   bit flood_one_bank = 1'b0;

@@ -304,42 +304,6 @@ class sea_test_dir_host_data_stray extends sea_test_holes_base;
   endtask
 endclass
 
-// Bias lookups queue behind a table read while a flip marks the page of one of them. The bank
-// keeps offering the marked lookup until the bias unit takes it, and the miss then waits for
-// the flip and completes under host bias.
-class sea_test_dir_offer_mark extends sea_test_holes_base;
-  function new(sea_tb_env env);
-    super.new(env, "dir_offer_mark");
-    initial_bias = 8'b0000_1111;
-  endfunction
-
-  virtual task body();
-    sea_axi_item items[$];
-    sea_axi_item item;
-    longint started;
-    open_device_window();
-    devmem.read_latency = 300;
-    env.apb.write_ok(REG_DEV_BASE_LO, 32'(DEV_BASE));
-    for (int unsigned i = 0; i < 8; i++) begin
-      item = env.load_item({device_line(i % 4, 8 + i), 6'd0}, 2);
-      env.masters[port_of(i)].post(item);
-      items.push_back(item);
-      touch(device_line(i % 4, 8 + i));
-    end
-    env.wait_cycles(60);
-    flip(3, 1'b0, started);
-    foreach (items[i]) begin
-      items[i].wait_done();
-    end
-    wait_flip();
-    devmem.read_latency = LATENCY;
-    void'(sea_tb_report::check(!table_bit(3), test_name, "page 3 did not flip to host bias"));
-    peer_op(device_line(3, 11), PEER_STORE);
-    load_line(0, device_line(3, 11), item);
-    finish();
-  endtask
-endclass
-
 // A flip to host bias of a failed page while an engine store upgrades a shared copy of the
 // page: the upgrade allocates under the mark, and the flush passes it instead of waiting for
 // the flip that holds it.

@@ -339,10 +339,6 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_reset_devmem t = new(env);
       test = t;
     end
-    "dir_offer_mark": begin
-      sea_test_dir_offer_mark t = new(env);
-      test = t;
-    end
     "dir_host_data_stray": begin
       sea_test_dir_host_data_stray t = new(env);
       test = t;

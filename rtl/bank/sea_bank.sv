@@ -351,7 +351,6 @@ module sea_bank
   logic         [          MSHRS_PER_BANK-1:0]                  mshr_valid;
   logic         [          MSHRS_PER_BANK-1:0][ MSHR_GEN_W-1:0] mshr_gen;
   logic         [          MSHRS_PER_BANK-1:0]                  mshr_sent;
-  logic         [          MSHRS_PER_BANK-1:0]                  mshr_offered;
   logic         [          MSHRS_PER_BANK-1:0]                  mshr_granted;
   logic         [          MSHRS_PER_BANK-1:0][ FILL_IDX_W-1:0] mshr_fill;
   logic                                                         grant_valid;
@@ -478,7 +477,7 @@ module sea_bank
     fill_held = '0;
     for (int unsigned m = 0; m < MSHRS_PER_BANK; m++) begin
       if (mshr_valid[m] && !mshr_sent[m] && !mshr_resend[m] && !mshr_granted[m]
-          && !mshr_offered[m] && fill_marked[mshr_fill[m][$clog2(
+          && fill_marked[mshr_fill[m][$clog2(
               FILLS
           )-1:0]]) begin
         fill_held[mshr_fill[m][$clog2(FILLS)-1:0]] = 1'b1;
@@ -1582,7 +1581,6 @@ module sea_bank
       .read_beat_data   (devmem.fill_data),
       .grant_owner      (grant_owner),
       .entry_device     (mshr_device),
-      .entry_offered    (mshr_offered),
       .entry_resend     (mshr_resend)
   );
 

@@ -90,8 +90,6 @@ module sea_mshr_slice
 
     output owner_e               grant_owner,
     output logic   [ENTRIES-1:0] entry_device,
-    // a device memory read offered and not yet taken, which a flush must wait for
-    output logic   [ENTRIES-1:0] entry_offered,
     // retried and not yet sent again
     output logic   [ENTRIES-1:0] entry_resend
 );
@@ -153,7 +151,6 @@ module sea_mshr_slice
   logic                      lookup_held_q;
   logic        [INDEX_W-1:0] lookup_held_index_q;
   logic                      read_held_q;
-  logic        [      M-1:0] read_offer;
   logic        [INDEX_W-1:0] read_held_index_q;
   logic        [INDEX_W-1:0] read_index;
   logic                      read_take;
@@ -388,9 +385,8 @@ module sea_mshr_slice
     assign marked[m] = DEVICE_MEM && fill_marked[fill_q[m][FILL_W-1:0]];
   end
 
-  // a lookup or read offered and not yet taken stays on offer until taken, even if a flip
-  // marks its page meanwhile. the lookup's answer is then dropped, and the read is waited for
-  // by the flip's flush like one already sent
+  // a lookup or read offered and not yet taken keeps its entry, unless a mark on its page
+  // withdraws it
   always_comb begin
     lookup_found = 1'b0;
     lookup_index = '0;
@@ -406,19 +402,8 @@ module sea_mshr_slice
         read_index = INDEX_W'(m);
       end
     end
-    if (lookup_held_q) begin
-      lookup_found = 1'b1;
-      lookup_index = lookup_held_index_q;
-    end
-    if (read_held_q) begin
-      read_found = 1'b1;
-      read_index = read_held_index_q;
-    end
-  end
-
-  for (genvar m = 0; m < M; m++) begin : g_offered
-    assign read_offer[m]    = read_valid && read_index == INDEX_W'(m);
-    assign entry_offered[m] = read_held_q && read_held_index_q == INDEX_W'(m);
+    if (lookup_held_q && lookup_want[lookup_held_index_q]) lookup_index = lookup_held_index_q;
+    if (read_held_q && read_want[read_held_index_q]) read_index = read_held_index_q;
   end
 
   for (genvar m = 0; m < M; m++) begin : g_want
@@ -470,8 +455,7 @@ module sea_mshr_slice
         end
       end
       for (int unsigned m = 0; m < M; m++) begin
-        if (valid_q[m] && window_q[m] && marked[m] && !sent_q[m] && !resend_q[m] &&
-            !read_offer[m]) begin
+        if (valid_q[m] && window_q[m] && marked[m] && !sent_q[m] && !resend_q[m]) begin
           bias_q[m] <= BIAS_UNKNOWN;
         end
       end

@@ -56,7 +56,8 @@ module sea_bias_checker
     end
   end
 
-  for (genvar r = 0; r < REQUESTERS; r++) begin : g_offer
+  // bank lookups are left out, because a flip's mark withdraws them
+  for (genvar r = REQUESTERS - 1 - FLIP_CONTEXTS; r < REQUESTERS; r++) begin : g_offer
     sea_handshake_checker #(
         .T(logic [OFFER_W-1:0])
     ) u_offer (

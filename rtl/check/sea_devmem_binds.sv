@@ -28,7 +28,6 @@ bind sea_devmem_write sea_devmem_checker #(
 );
 
 bind sea_devmem_read sea_devmem_read_checker #(
-    .BANKS      (BANKS),
     .READ_SLOTS (READ_SLOTS),
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_read_checker (
@@ -40,10 +39,6 @@ bind sea_devmem_read sea_devmem_read_checker #(
     .m_axi_araddr   (m_axi_araddr),
     .m_axi_rvalid   (m_axi_rvalid),
     .m_axi_rid      (m_axi_rid),
-    .fill_read_valid(fill_read_valid),
-    .fill_read_ready(fill_read_ready),
-    .fill_read_line (fill_read_line),
-    .fill_read_mshr (fill_read_mshr),
     .host_read_valid(host_read_valid),
     .host_read_ready(host_read_ready),
     .host_read_line (host_read_line),

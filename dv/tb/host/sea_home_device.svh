@@ -121,6 +121,10 @@ class sea_home_device;
 
   // the page is the device's: table bit set, or granted and not yet acknowledged
   function bit device_side(line_t page);
+    // a page whose table read fails is served as host bias
+    if (table_error_pages.exists(page)) begin
+      return 1'b0;
+    end
     return (table_device.exists(page) && table_device[page]) ||
         (acquire_state.exists(page) && acquire_state[page] == PAGE_GRANTED);
   endfunction
