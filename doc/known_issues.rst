@@ -400,28 +400,54 @@ Known weaknesses
        in a cycle without a link grant or data beat for that bank. A long run of
        link data into one bank therefore holds the read data stage of
        ``sea_devmem``, and with it device fills and host reads for every bank.
-       No bound on that wait is derived.
+       No bound on that wait is derived and none is checked. The length of such
+       a run depends on when the home answers the bank's requests, which the
+       specification does not bound, so a bound would need one on the home.
+   * - withdrawn bank offers
+     - A bias lookup or device memory read offered by a bank and not yet taken
+       is withdrawn when a flip marks its page, which departs from the AXI
+       rule that a valid is held until its ready. The host request unit holds
+       its lookup, read and write offers until taken, and its checkers assert
+       it. A fix for the bank was written and run at ``d_default``: the MSHR
+       slice keeps a lookup or read on offer under a mark (an answer to a
+       lookup taken under a mark is ignored, as now), and a read on offer
+       counts as sent for the flip's flush, which then waits for its fill.
+       ``sea_mshr_bias_checker`` asserts the withdrawal rule
+       (``read_device_bias``, ``lookup_unmarked``, ``read_held``,
+       ``lookup_held`` allow a mark to end an offer), so rnd_bias seeds 1 and
+       2 stopped on it. Changing that bank checker and verifying the fix under
+       rnd_bias did not fit, and the fix is not in this tree.
    * - device-bias snoops in buffers
      - A snoop to a device-bias line is answered as a protocol error only when
        the line is in the cache. A victim or fill buffer entry of such a line
        answers the snoop as it would for a host-bias line. The home never
        snoops device-bias lines, so only a faulty home reaches this case.
-   * - withdrawn bank offers
-     - A bias lookup or device memory read offered by a bank and not yet taken
-       is withdrawn when a flip marks its page, which departs from the AXI
-       rule that a valid is held until its ready.
    * - device memory unit
      - A write-queue head waiting on a same-line write blocks the whole queue
        for up to a write latency, flip writebacks included, and the read queue
        behaves the same way. Reads return at most a line every two cycles. A
-       bias-cache miss stalls all lookups for a table read. A host request
-       waiting for a busy host flip context has no derived bound. A table read
-       error during a flip to device bias ends the flip without a table write
-       and without an error in FLIP_STATUS. Unsolicited host write data are
-       ignored rather than logged.
-   * - flip bound conditions
-     - ``T_flip`` assumes that victim entries held by host-memory DirtyEvicts
-       free within one write latency, while they wait for the home's WbAck.
+       bias-cache miss stalls all lookups for a table read.
+   * - host requests behind the host flip context
+     - A host request to a device-bias page that finds the host flip context
+       busy is parked, and every parked request looks its page up again when a
+       flip ends. The first of them whose answer gives device bias starts the
+       next flip. The lookups are granted in a fixed round-robin order over the
+       host request slots, and a new request takes the lowest free slot, so a
+       request late in that order can lose to new requests for other
+       device-bias pages at every flip end. No bound on its wait is derived, and
+       rnd_bias does not check one. Found by reasoning, not seen in a test.
+   * - failed bias pages
+     - The block holds four pages whose table read failed. A fifth failed read
+       stalls every bias lookup, and so every device miss that needs one and
+       every host request, until a read of its table line succeeds.
+   * - flip bound with writebacks outstanding
+     - ``T_flip`` now waits ``max(L_w, L_wb)`` for victim entries that other
+       lines hold at the start, ``L_wb`` being the home's writeback latency. A
+       phase of perf_flip_bound that starts a flip while DirtyEvicts hold
+       victim entries was written (``evict_flips``), and at ``d_default`` it
+       found no writeback outstanding when the flip started (the flip took 210
+       cycles against 592), so it is off and the bound with ``L_wb`` is not
+       measured.
    * - maintenance completion
      - Done pulses carry no identity, so a bank that sent a maintenance done
        for an operation it never took would miscount the command. Only the
@@ -474,6 +500,18 @@ Known weaknesses
        has reads or writes outstanding. In the mixed random suite the second
        agent flips page 2 to host bias once, and no flip to device bias runs
        (rnd_bias and rnd_maint have both directions).
+     - At the D corners the maintenance tests, the reset tests and every H
+       directed test run with the device window closed, so they exercise host
+       memory only. dir_reset_devmem resets the block with device memory reads
+       and writes outstanding and a flip running, at every D corner, with the
+       second agent idle. No test runs maintenance commands on device
+       memory lines under traffic or during a flip. The maintenance outcome
+       model takes an invalidated line's value from the home's memory, which
+       for a device memory line is not device memory, so rnd_maint would need
+       a device-aware outcome before it could take device lines.
+       dir_maint_devmem sets that outcome itself, line by line. In the mixed
+       random suite the second agent flips page 2 to host bias once, and no
+       flip to device bias runs (rnd_bias has both directions).
    * - rnd_stress
      - It leaves out the slow snoop channel, where the home decides
        GrantPending as it generates a snoop. Only the directed test
@@ -593,6 +631,21 @@ Known weaknesses
        the tag array. Whether an Upgrade held by a mark, whose shared copy has
        moved to the fill buffer, can still hit there has not been checked. If
        it can, that flush waits for the flip that holds the miss.
+   * - maintenance during a flip
+     - A maintenance line operation that meets a miss held by a flip's mark
+       joins its wait list and keeps its wait entry until the flip ends. Port
+       requests leave only one wait entry to line operations, and
+       ``sea_bank_op_arb`` holds an offer until the bank takes it, so a
+       maintenance range over a page under a flip, with engine requests to
+       that page filling the rest of the wait buffer, can keep the flip's own
+       operations out for ever. Found by reasoning. No test runs maintenance
+       during flips.
+   * - wait entry kept for line operations
+     - In the D build a port request or prefetch is taken only while more
+       than two wait entries were free in the cycle before, so a bank has one
+       entry fewer for engine requests than in the H build. The effect on the
+       hit rate has not been measured, because the performance tests run at
+       the H corners only.
    * - stray responses
      - An MSHR counts as having sent its request once the request enters the
        bank's two-entry link request queue, so a stray grant or Retry that

@@ -40,6 +40,8 @@ maint_one="dir_maint_range:1 dir_maint_setway:1 dir_maint_inv_dirty:1 rnd_maint:
 dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip_parking
 dir_victim_hostwr dir_devmem_errors dr03 dr04 dr06 dr12 perf_flip_bound"
 all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
+holes="dir_bias_error_page:1 dir_flip_table_error:1 dir_host_data_stray:1
+dir_flip_held_upgrade:1 dir_reset_devmem:1"
 dmaint="dir_maint_devmem:1 dir_maint_flip:1 dir_walker_host_bias:1 dir_dev_window_end:1 dir_bias_base:1"
 mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
 dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
@@ -80,7 +82,7 @@ case "$corner" in
     # perf_hit_rate, perf_stream_* and perf_prefetch carry the h build's targets, so they run
     # at the h corners only
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 rnd_coherence_pf:1 rnd_dmix:1
-      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $maint_one"
+      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $holes $maint_one"
     more="smoke:2 rnd_stress:2 rnd_coherence_pf:2 $(seeds rnd_dmix 2 3) rnd_bias:3"
     if [ "$corner" = d_small ]; then
       # the acceptance test gets more seeds where runs are short; rnd_maint takes device memory

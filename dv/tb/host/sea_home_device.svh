@@ -121,6 +121,10 @@ class sea_home_device;
 
   // the page is the device's: table bit set, or granted and not yet acknowledged
   function bit device_side(line_t page);
+    // a page whose table read fails is served as host bias
+    if (table_error_pages.exists(page)) begin
+      return 1'b0;
+    end
     return (table_device.exists(page) && table_device[page]) ||
         (acquire_state.exists(page) && acquire_state[page] == PAGE_GRANTED);
   endfunction
@@ -555,7 +559,8 @@ class sea_home_device;
       error("BiasGrantAck with no BiasGrant outstanding");
       return;
     end
-    if (!(table_device.exists(page) && table_device[page])) begin
+    // a page whose table read fails stays in host bias, and its acquisition still ends
+    if (!(table_device.exists(page) && table_device[page]) && !table_error_pages.exists(page)) begin
       error($sformatf("BiasGrantAck for page 0x%0h before its table bit was written", page));
     end
     acquire_state.delete(page);
