@@ -32,3 +32,4 @@ rtl/check/sea_pf_stride_cover.sv
 rtl/check/sea_pf_walk_cover.sv
 rtl/check/sea_pf_walker_cover.sv
 rtl/check/sea_cover_binds.sv
+rtl/check/sea_pf_cover_binds.sv

@@ -35,7 +35,9 @@ mapfile -t common < rtl/common.f
 mapfile -t pf < rtl/pf.f
 rtl=(rtl/pkg/sea_pkg.sv "${common[@]}" "${pf[@]}")
 checkers=(rtl/check/sea_fifo_checker.sv rtl/check/sea_credit_checker.sv
-  rtl/check/sea_pf_stride_checker.sv rtl/check/sea_common_binds.sv rtl/check/sea_pf_binds.sv)
+  rtl/check/sea_pf_stride_checker.sv rtl/check/sea_common_binds.sv rtl/check/sea_pf_binds.sv
+  rtl/check/sea_pf_stride_cover.sv rtl/check/sea_pf_walk_cover.sv rtl/check/sea_pf_walker_cover.sv
+  rtl/check/sea_pf_cover_binds.sv)
 bench_files=("$bench/sea_pf_stride_tb_if.sv" "$bench/sea_pf_stride_tb_pkg.sv"
   "$bench/sea_pf_stride_ref_pkg.sv" "$bench/sea_pf_stride_tb.sv")
 
