@@ -291,6 +291,15 @@ Top-level tests
        in reset, the home poisons the lines it recorded as device-owned, and
        SLVERR is accepted only on lines poisoned during the access. Every load
        after the resets matches the scoreboard.
+   * - dir_reset_link_reset
+     - Six lines are stored, and the device is reset. The home holds
+       LinkResetAck back for 1,500 cycles, and while it waits STATUS reads
+       SWEEP_DONE without LINK_UP and no port is ready. A second reset then
+       comes before the ack. The second sweep ends in a third LinkReset, the
+       link stays down until its ack, and no ack reaches the device between
+       the two resets. The six lines were poisoned at the home and load with
+       SLVERR, and six fresh lines are stored and read back through the
+       model.
    * - dir_apb_regs
      - ID, CONFIG0, CONFIG1, STATUS and SWEEP refuse writes with PSLVERR and
        keep their values. HOST_LIMIT_LO takes only the bytes whose PSTRB bit is
@@ -416,6 +425,11 @@ Top-level tests
        data. The access gets OKAY, a fetch-add returns the granted word, and
        the line reads back as the granted data with the access performed on
        it.
+   * - dir_upgrade_shared
+     - Four rounds. A line loaded under GrantS takes a store or a swap, which
+       sends exactly one Upgrade and no read, and the home then records M.
+       Loads and a partial store after it hit with no request, and the second
+       agent's load gets the device's data. Every load matches the model.
    * - dir_retry
      - Four rounds of RdShared (a load), RdOwn (a partial store) and Upgrade (a
        store or a fetch-add to a line held S), each refused with Retry once or
@@ -452,6 +466,11 @@ Top-level tests
      - A double-bit error on a dirty line that a miss then evicts. Both
        DirtyEvict beats carry poison, ERR_DATA_UE names the victim line, and a
        reload gets SLVERR.
+   * - dir_clean_victim_dbe
+     - A double-bit error is injected into the fill of a line granted E, and
+       misses to its set then evict the line. The clean eviction sends nothing,
+       logs nothing and counts nothing, and a reload reads the line from the
+       home once and returns the model's value.
    * - dir_snoop_poison
      - A double-bit error injected into a dirty line, then the second agent's
        store. The SnpInv is answered RspIFwdM, both snoop data beats carry
@@ -621,6 +640,11 @@ Top-level tests
        timeout stops a walk that a 4,080-cycle one finishes, and a new hint
        with the same stream ID ends the old walk. Pointers into device memory
        are driven by dir_walker_host_bias.
+   * - dir_walker_poison
+     - A two-node list is walked to its child. The same list with its first
+       node poisoned in host memory is probed once, and the child it names is
+       never read. A demand load of the poisoned node then hits the prefetched
+       line, gets SLVERR and is logged ERR_POISON.
    * - dir_stride_engine
      - A stream of stride 3 lines, then two streams at once (strides 2 and
        -5) on two ports, 40 loads each with the host latency at 160 cycles. At

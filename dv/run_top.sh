@@ -42,18 +42,19 @@ all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
 dmaint="dir_maint_devmem:1 dir_walker_host_bias:1 dir_dev_window_end:1 dir_bias_base:1"
 mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
 dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
+cover="dir_upgrade_shared:1 dir_clean_victim_dbe:1 dir_walker_poison:1 dir_reset_link_reset:1"
 
 case "$corner" in
   h_small)
     # one port leaves no other port for the fairness case to compete with
     tests="$(seeds smoke 3) $(seeds rnd_coherence 6) $(seeds rnd_stress 2) $(echo "$all_directed" |
       grep -v dir_full_bank_fairness) $maint $mutant_kills"
-    tests="$tests $(seeds rnd_coherence_pf 2) perf_prefetch:1"
+    tests="$tests $(seeds rnd_coherence_pf 2) perf_prefetch:1 $cover"
     ;;
   h_default)
     tests="$(seeds smoke 3) $(seeds rnd_coherence 8) $(seeds rnd_stress 2) $all_directed perf_hit_rate:1
       perf_stream_miss:1 $maint"
-    tests="$tests $(seeds rnd_coherence_pf 2) $(seeds perf_prefetch 3)"
+    tests="$tests $(seeds rnd_coherence_pf 2) $(seeds perf_prefetch 3) $cover"
     ;;
   h_large)
     # one seed of each maintenance suite; they run longest here

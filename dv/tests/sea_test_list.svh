@@ -323,6 +323,22 @@ task automatic run_test(string name, longint unsigned seed);
       t.test_name = name;
       test = t;
     end
+    "dir_upgrade_shared": begin
+      sea_test_dir_upgrade_shared t = new(env);
+      test = t;
+    end
+    "dir_clean_victim_dbe": begin
+      sea_test_dir_clean_victim_dbe t = new(env);
+      test = t;
+    end
+    "dir_walker_poison": begin
+      sea_test_dir_walker_poison t = new(env);
+      test = t;
+    end
+    "dir_reset_link_reset": begin
+      sea_test_dir_reset_link_reset t = new(env);
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;

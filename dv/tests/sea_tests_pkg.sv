@@ -23,6 +23,7 @@ package sea_tests_pkg;
   `include "sea_test_prefetch.svh"
   `include "sea_test_mutant_kills.svh"
   `include "sea_test_dmaint.svh"
+  `include "sea_test_cover.svh"
   `include "sea_test_list.svh"
 
 endpackage

@@ -83,6 +83,7 @@ class sea_home_model;
   int unsigned credit_return_limit = 4;
   int unsigned beat_shuffle_percent = 0;
   int unsigned writeback_delay = 0;
+  int unsigned link_reset_ack_delay = 0;
   int unsigned credit_delay[CHANNELS] = '{0, 0, 0, 0};
   bit expect_dirty_writeback = 1'b0;
   longint unsigned request_watchdog = 20000;
@@ -129,6 +130,7 @@ class sea_home_model;
 
   // statistics
   int unsigned link_resets;
+  longint unsigned link_reset_cycle;
   int unsigned grants[3];
   int unsigned data_grants;
   int unsigned lost_copy_upgrades;
@@ -942,6 +944,7 @@ class sea_home_model;
   local function void link_reset();
     line_t waiting[$];
     link_resets++;
+    link_reset_cycle = cycle;
     phase = LINK_RESETTING;
     rsp_queue.delete();
     snp_queue.delete();
@@ -1023,7 +1026,7 @@ class sea_home_model;
 
     // link reset ack, then the device's initial credits from the next cycle
     host_request_allowed = phase == LINK_UP;
-    if (phase == LINK_RESETTING) begin
+    if (phase == LINK_RESETTING && cycle >= link_reset_cycle + link_reset_ack_delay) begin
       rsp.op = HRSP_LINK_RESET_ACK;
       rsp.with_data = 1'b0;
       rsp.tag = '0;
