@@ -159,9 +159,13 @@ Targets missed or not measured
        ``c_dbe_clean_victim``, ``c_err_decode``,
        ``c_engine_confidence_lowered``, ``c_walk_frontier_overflow``,
        ``c_walker_probe_poisoned`` and ``c_reset_during_link_reset`` were
-       missed at ``h_small``. ``make coverage`` fails on any missed point and
-       has no list of known misses, and it fails too if a runner leaves no
-       data.
+       missed at ``h_small``. Run again alone, five of those seven are hit
+       (verification plan, section Coverage). ``c_err_decode`` needs a
+       D build. ``c_dbe_clean_victim`` cannot be hit, because a clean victim
+       is dropped without a read of its data, so ``make coverage`` will report
+       it missed until the point is taken out of the plan. ``make coverage``
+       fails on any missed point and has no list of known misses, and it
+       fails too if a runner leaves no data.
    * - ``make formal``
      - Runs six unbounded SymbiYosys proofs of the credit counter, the FIFO and
        the round-robin arbiter with their bound checkers, and all six pass (8 s

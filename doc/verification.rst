@@ -880,7 +880,9 @@ Cover points
 
 Cover points are ``cover property`` statements in the modules
 ``rtl/check/sea_*_cover.sv``, which ``rtl/check/sea_cover_binds.sv`` binds
-into the design. Covergroups are not used, because Verilator's
+into the design, and ``rtl/check/sea_pf_cover_binds.sv`` into the stride and
+walker units. The stride and walker unit testbenches bind the prefetch points
+too. Covergroups are not used, because Verilator's
 ``get_coverage()`` returns 0. ``make coverage`` reads each point's count from
 the merged coverage data and reports it hit or missed. A point counts as hit
 when any instance in any test of any corner hits it. The first table lists the
@@ -1143,6 +1145,46 @@ link messages and flips (``c_host_rd``, ``c_host_wr``, ``c_host_rd_data``,
 ``c_mesi_s_to_m``, ``c_dbe_clean_victim``, ``c_err_decode``,
 ``c_engine_confidence_lowered``, ``c_walk_frontier_overflow``,
 ``c_walker_probe_poisoned`` and ``c_reset_during_link_reset`` at ``h_small``.
+
+Those seven points were then run alone with ``SEA_COVERAGE=1``, at ``h_small``
+through ``dv/run_top.sh`` and at the small corner of the unit testbenches
+through their ``run.sh``. The counts below are read from each run's data file.
+
+.. list-table:: Missed points run again
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Point
+     - Run
+     - Count
+   * - ``c_mesi_s_to_m``
+     - dir_upgrade_shared
+     - 4
+   * - ``c_reset_during_link_reset``
+     - dir_reset_link_reset
+     - 1
+   * - ``c_walker_probe_poisoned``
+     - dir_walker_poison, and walker unit answer_errors
+     - 1 and 2
+   * - ``c_walk_frontier_overflow``
+     - walker unit overflow, seed 12
+     - 192
+   * - ``c_engine_confidence_lowered``
+     - stride unit fsm_table
+     - 9
+   * - ``c_err_decode``
+     - dir_devmem_errors at ``d_small``
+     - not yet read
+   * - ``c_dbe_clean_victim``
+     - dir_clean_victim_dbe
+     - 0
+
+``c_dbe_clean_victim`` cannot be hit. A clean victim is dropped silently
+(interface specification, Requests and grants and Errors), so the data array is
+never read for it and no error can be found there. dir_clean_victim_dbe
+injects a double-bit error into a clean line, evicts it, and checks that
+nothing is sent, logged or counted. ``c_err_decode`` needs the device memory
+master, which the H build does not have.
 
 Mutants
 -------
