@@ -159,9 +159,9 @@ Targets missed or not measured
        ``c_dbe_clean_victim``, ``c_err_decode``,
        ``c_engine_confidence_lowered``, ``c_walk_frontier_overflow``,
        ``c_walker_probe_poisoned`` and ``c_reset_during_link_reset`` were
-       missed at ``h_small``. Run again alone, five of those seven are hit
-       (verification plan, section Coverage). ``c_err_decode`` needs a
-       D build. ``c_dbe_clean_victim`` cannot be hit, because a clean victim
+       missed at ``h_small``. Run again alone, six of those seven are hit,
+       ``c_err_decode`` at ``d_small`` (verification plan, section Coverage).
+       ``c_dbe_clean_victim`` cannot be hit, because a clean victim
        is dropped without a read of its data, so ``make coverage`` will report
        it missed until the point is taken out of the plan. ``make coverage``
        fails on any missed point and has no list of known misses, and it

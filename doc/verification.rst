@@ -1147,7 +1147,7 @@ link messages and flips (``c_host_rd``, ``c_host_wr``, ``c_host_rd_data``,
 ``c_walker_probe_poisoned`` and ``c_reset_during_link_reset`` at ``h_small``.
 
 Those seven points were then run alone with ``SEA_COVERAGE=1``, at ``h_small``
-through ``dv/run_top.sh`` and at the small corner of the unit testbenches
+(``d_small`` for ``c_err_decode``) through ``dv/run_top.sh`` and at the small corner of the unit testbenches
 through their ``run.sh``. The counts below are read from each run's data file.
 
 .. list-table:: Missed points run again
@@ -1174,7 +1174,7 @@ through their ``run.sh``. The counts below are read from each run's data file.
      - 9
    * - ``c_err_decode``
      - dir_devmem_errors at ``d_small``
-     - not yet read
+     - 3
    * - ``c_dbe_clean_victim``
      - dir_clean_victim_dbe
      - 0
@@ -1184,7 +1184,7 @@ through their ``run.sh``. The counts below are read from each run's data file.
 never read for it and no error can be found there. dir_clean_victim_dbe
 injects a double-bit error into a clean line, evicts it, and checks that
 nothing is sent, logged or counted. ``c_err_decode`` needs the device memory
-master, which the H build does not have.
+master, which the H build does not have, so it is hit only in the D build.
 
 Mutants
 -------
