@@ -1147,8 +1147,9 @@ link messages and flips (``c_host_rd``, ``c_host_wr``, ``c_host_rd_data``,
 ``c_walker_probe_poisoned`` and ``c_reset_during_link_reset`` at ``h_small``.
 
 Those seven points were then run alone with ``SEA_COVERAGE=1``, at ``h_small``
-(``d_small`` for ``c_err_decode``) through ``dv/run_top.sh`` and at the small corner of the unit testbenches
-through their ``run.sh``. The counts below are read from each run's data file.
+(``d_small`` for ``c_err_decode``) through ``dv/run_top.sh`` and at the small
+corner of the unit testbenches through their ``run.sh``. The counts below are
+read from each run's data file.
 
 .. list-table:: Missed points run again
    :header-rows: 1
