@@ -177,6 +177,28 @@ Targets missed or not measured
        c_reset_during_link_reset and c_walker_probe_poisoned. The planned
        points that are not yet written as cover properties (the verification
        plan, section Cover points) are not checked.
+     - Written, and not in CI. ``SEA_COVERAGE=1 make test`` builds all nine
+       top-level corners with coverage counters at once, and on this machine
+       (eight cores, 23 GB) their compilers filled the memory, so that no
+       corner had been built after 77 minutes and the run was stopped. The
+       runner has no limit on how many corners build together with coverage,
+       which is what is missing. Over the runners that finished in an earlier
+       partial run (every ``h_small`` test, and the register, host agent and
+       port testbenches) the report gives 98.5% of lines and 96.0% of
+       branches, and 101 of 120 cover points hit (``doc/verification.rst``,
+       section Coverage). The D build, the device memory unit and the other
+       corners and unit testbenches are not in that figure. Of the missed
+       points, twelve need a D build, and ``c_mesi_s_to_m``,
+       ``c_dbe_clean_victim``, ``c_err_decode``,
+       ``c_engine_confidence_lowered``, ``c_walk_frontier_overflow``,
+       ``c_walker_probe_poisoned`` and ``c_reset_during_link_reset`` were
+       missed at ``h_small``. Run again alone, six of those seven are hit,
+       ``c_err_decode`` at ``d_small`` (verification plan, section Coverage).
+       ``c_dbe_clean_victim`` cannot be hit, because a clean victim
+       is dropped without a read of its data, so ``make coverage`` will report
+       it missed until the point is taken out of the plan. ``make coverage``
+       fails on any missed point and has no list of known misses, and it
+       fails too if a runner leaves no data.
    * - ``make formal``
      - Proves per-ID order of R and B and the atomic R and B rules in the port's
        reorder buffers, the host agent's credit counts and link reset rule,

@@ -339,6 +339,15 @@ Top-level tests
        in reset, the home poisons the lines it recorded as device-owned, and
        SLVERR is accepted only on lines poisoned during the access. Every load
        after the resets matches the scoreboard.
+   * - dir_reset_link_reset
+     - Six lines are stored, and the device is reset. The home holds
+       LinkResetAck back for 1,500 cycles, and while it waits STATUS reads
+       SWEEP_DONE without LINK_UP and no port is ready. A second reset then
+       comes before the ack. The second sweep ends in a third LinkReset, the
+       link stays down until its ack, and no ack reaches the device between
+       the two resets. The six lines were poisoned at the home and load with
+       SLVERR, and six fresh lines are stored and read back through the
+       model.
    * - dir_apb_regs
      - ID, CONFIG0, CONFIG1, STATUS and SWEEP refuse writes with PSLVERR and
        keep their values. HOST_LIMIT_LO takes only the bytes whose PSTRB bit is
@@ -464,6 +473,11 @@ Top-level tests
        data. The access gets OKAY, a fetch-add returns the granted word, and
        the line reads back as the granted data with the access performed on
        it.
+   * - dir_upgrade_shared
+     - Four rounds. A line loaded under GrantS takes a store or a swap, which
+       sends exactly one Upgrade and no read, and the home then records M.
+       Loads and a partial store after it hit with no request, and the second
+       agent's load gets the device's data. Every load matches the model.
    * - dir_retry
      - Four rounds of RdShared (a load), RdOwn (a partial store) and Upgrade (a
        store or a fetch-add to a line held S), each refused with Retry once or
@@ -500,6 +514,11 @@ Top-level tests
      - A double-bit error on a dirty line that a miss then evicts. Both
        DirtyEvict beats carry poison, ERR_DATA_UE names the victim line, and a
        reload gets SLVERR.
+   * - dir_clean_victim_dbe
+     - A double-bit error is injected into the fill of a line granted E, and
+       misses to its set then evict the line. The clean eviction sends nothing,
+       logs nothing and counts nothing, and a reload reads the line from the
+       home once and returns the model's value.
    * - dir_snoop_poison
      - A double-bit error injected into a dirty line, then the second agent's
        store. The SnpInv is answered RspIFwdM, both snoop data beats carry
@@ -704,6 +723,11 @@ Top-level tests
        timeout stops a walk that a 4,080-cycle one finishes, and a new hint
        with the same stream ID ends the old walk. Pointers into device memory
        are driven by dir_walker_host_bias.
+   * - dir_walker_poison
+     - A two-node list is walked to its child. The same list with its first
+       node poisoned in host memory is probed once, and the child it names is
+       never read. A demand load of the poisoned node then hits the prefetched
+       line, gets SLVERR and is logged ERR_POISON.
    * - dir_stride_engine
      - A stream of stride 3 lines, then two streams at once (strides 2 and
        -5) on two ports, 40 loads each with the host latency at 160 cycles. At
@@ -959,7 +983,9 @@ Cover points
 
 Cover points are ``cover property`` statements in the modules
 ``rtl/check/sea_*_cover.sv``, which ``rtl/check/sea_cover_binds.sv`` binds
-into the design. Covergroups are not used, because Verilator's
+into the design, and ``rtl/check/sea_pf_cover_binds.sv`` into the stride and
+walker units. The stride and walker unit testbenches bind the prefetch points
+too. Covergroups are not used, because Verilator's
 ``get_coverage()`` returns 0. ``make coverage`` reads each point's count from
 the merged coverage data and reports it hit or missed. A point counts as hit
 when any instance in any test of any corner hits it. The first table lists the
@@ -1436,6 +1462,47 @@ In that data 121 of the 128 cover points were hit. The seven missed are
 ``c_flip_host_page_held_by_sw_flip``, ``c_flip_table_read_error``,
 ``c_probe_miss_device_memory``, ``c_reset_during_link_reset`` and
 ``c_walker_probe_poisoned``. The merge and report took 25 s.
+
+Those seven points were then run alone with ``SEA_COVERAGE=1``, at ``h_small``
+(``d_small`` for ``c_err_decode``) through ``dv/run_top.sh`` and at the small
+corner of the unit testbenches through their ``run.sh``. The counts below are
+read from each run's data file.
+
+.. list-table:: Missed points run again
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Point
+     - Run
+     - Count
+   * - ``c_mesi_s_to_m``
+     - dir_upgrade_shared
+     - 4
+   * - ``c_reset_during_link_reset``
+     - dir_reset_link_reset
+     - 1
+   * - ``c_walker_probe_poisoned``
+     - dir_walker_poison, and walker unit answer_errors
+     - 1 and 2
+   * - ``c_walk_frontier_overflow``
+     - walker unit overflow, seed 12
+     - 192
+   * - ``c_engine_confidence_lowered``
+     - stride unit fsm_table
+     - 9
+   * - ``c_err_decode``
+     - dir_devmem_errors at ``d_small``
+     - 3
+   * - ``c_dbe_clean_victim``
+     - dir_clean_victim_dbe
+     - 0
+
+``c_dbe_clean_victim`` cannot be hit. A clean victim is dropped silently
+(interface specification, Requests and grants and Errors), so the data array is
+never read for it and no error can be found there. dir_clean_victim_dbe
+injects a double-bit error into a clean line, evicts it, and checks that
+nothing is sent, logged or counted. ``c_err_decode`` needs the device memory
+master, which the H build does not have, so it is hit only in the D build.
 
 Mutants
 -------

@@ -47,17 +47,18 @@ mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 di
 dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
 # one port leaves no other port for the fairness case to compete with
 one_port_directed=$(echo "$all_directed" | grep -v dir_full_bank_fairness)
+cover="dir_upgrade_shared:1 dir_clean_victim_dbe:1 dir_walker_poison:1 dir_reset_link_reset:1"
 
 # the acceptance suites (rnd_coherence, rnd_flush_atomics, rnd_bias) keep two seeds in make test
 case "$corner" in
   h_small)
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $one_port_directed $maint_one
-      rnd_flush_atomics:2 $mutant_kills rnd_coherence_pf:1 perf_prefetch:1"
+      rnd_flush_atomics:2 $mutant_kills rnd_coherence_pf:1 perf_prefetch:1 $cover"
     more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 6) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2"
     ;;
   h_default)
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $all_directed perf_hit_rate:1
-      perf_stream_miss:1 $maint_one rnd_flush_atomics:2 rnd_coherence_pf:1 perf_prefetch:1"
+      perf_stream_miss:1 $maint_one rnd_flush_atomics:2 rnd_coherence_pf:1 perf_prefetch:1 $cover"
     more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 8) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2
       $(seeds perf_prefetch 2 3)"
     ;;
