@@ -1497,11 +1497,12 @@ read from each run's data file.
      - dir_clean_victim_dbe
      - 0
 
-``c_dbe_clean_victim`` cannot be hit. A clean victim is dropped silently
+``c_dbe_clean_victim`` cannot be hit, so it has been taken out of the plan and
+out of ``rtl/check/sea_bank_data_cover.sv``. A clean victim is dropped silently
 (interface specification, Requests and grants and Errors), so the data array is
-never read for it and no error can be found there. dir_clean_victim_dbe
-injects a double-bit error into a clean line, evicts it, and checks that
-nothing is sent, logged or counted. ``c_err_decode`` needs the device memory
+never read for it and no error can be found there. dir_clean_victim_dbe stays
+in the suite: it injects a double-bit error into a clean line, evicts it, and
+checks that nothing is sent, logged or counted. ``c_err_decode`` needs the device memory
 master, which the H build does not have, so it is hit only in the D build.
 
 Mutants

@@ -20,8 +20,6 @@ module sea_bank_data_cover
   // uncorrectable and corrected data errors by where they are found
   c_dbe_dirty_victim :
   cover property (@(posedge clk) disable iff (!rst_n) ue && dop == DOP_VICTIM && dirty);
-  c_dbe_clean_victim :
-  cover property (@(posedge clk) disable iff (!rst_n) ue && dop == DOP_VICTIM && !dirty);
   c_dbe_dirty_line :
   cover property (@(posedge clk) disable iff (!rst_n) ue_dirty);
   c_dbe_clean_line_refetch :
