@@ -223,8 +223,8 @@ Failing tests
    * - ``dir_fill_store_stream``, h_small seed 1
      - Stores with no gaps, two to each of 640 fresh lines, against a fixed
        160-cycle home. Each of the 79 times the full bank freed an MSHR, its
-       next request left 13 to 21 cycles after the fill's last data beat,
-       over the MSHR reuse bound of 12. At least 18 stores were outstanding
+       next request left more than 12 cycles after the fill's last data beat,
+       over the MSHR reuse bound, at most 22 (``dv/run_top.sh h_small``). At least 18 stores were outstanding
        at the port throughout, two more than the eight lines in MSHRs hold,
        so a store was waiting in the block. With one store to each line
        (``dir_store_stream_reuse``) the same stream keeps the bound, at 10
