@@ -130,13 +130,12 @@ Results
 -------
 
 ``make synth`` runs to a netlist at ``h_default`` with the flow's memory limit
-unchanged. The figures below come from ``make synth`` on the tree before the
-bank's line operations, prefetch and device memory paths were added, so they
-show the H build's datapath and pipeline without those hooks. The bank with
-them is synthesized alone under Bank unit below, and the whole tree with them
-only at ``h_pnr`` (see Layout and ``doc/known_issues.rst``). The layout
-build's figure comes from ``scripts/synth.sh h_pnr`` on an earlier tree of the
-same datapath.
+unchanged, with every unit in the tree: the banks with their line operations,
+prefetch intake and device memory paths, the stride engines, the walkers and
+the maintenance sequencer. The figures below come from ``make synth`` on the
+tree before the bank's outputs were registered and its S0 re-entry, replay ring
+and output queues became units of their own, so they do not show those changes.
+That run took about 1 hour 50 minutes on a machine shared with test builds.
 
 Cells and area
 ~~~~~~~~~~~~~~
@@ -150,65 +149,82 @@ counted under top level.
 
    * - Unit
      - Instances
-     - Cells each
+     - Cells, all instances
      - Budget each
-     - Macros each
+     - Macros, all instances
      - Cell area, all (um²)
    * - ``sea_bank``
      - 4
-     - 150,955
+     - 724,734 (about 181,200 each)
      - 80,000
-     - 94
-     - 75,113.9
+     - 376
+     - 89,566.4
    * - ``sea_port``
      - 4
-     - 53,829
+     - 160,551 (about 40,100 each)
      - 40,000
-     - 14
-     - 28,575.0
+     - 64
+     - 20,910.8
    * - ``sea_xbar``
      - 1
-     - 17,703
+     - 17,592
      - 20,000
      - 0
-     - 1,904.1
+     - 1,889.7
    * - ``sea_host_agent``
      - 1
-     - 12,913
+     - 13,284
      - 30,000
      - 0
-     - 1,787.3
+     - 1,814.0
    * - ``sea_regs``
      - 1
-     - 5,744
+     - 6,029
      - 6,000
      - 0
-     - 795.4
+     - 821.1
+   * - ``sea_maint``
+     - 1
+     - 4,623
+     - none given
+     - 0
+     - 565.3
+   * - ``sea_pf_stride``
+     - 1
+     - 39,774
+     - none given
+     - 0
+     - 5,405.1
+   * - ``sea_pf_walker``
+     - 1
+     - 123,456
+     - none given
+     - 0
+     - 17,288.0
    * - top level
      -
-     - 938
+     - 7,318
      -
      -
-     - 84.0
+     - 942.6
    * - total
      -
-     - 856,433
+     - 1,097,361
      -
-     - 432
-     - 108,259.8
+     - 440
+     - 139,203.0
 
 The netlist holds 64 ``fakeram7_2048x39``, 136 ``fakeregfile_128x64``,
-8 ``fakeregfile_32x46`` and 224 ``fakeregfile_64x64`` (304,100.3 um² of macro
-area). The bank and the port exceed their budgets. Most of the bank's cells are
-the fill buffer's per-entry state and the wait buffer's lists and replay ring,
-which are still in flops, and most of the port's are its order tables and
-reorder buffer state.
+16 ``fakeregfile_32x46`` and 224 ``fakeregfile_64x64`` (304,759.6 um² of macro
+area). The bank, the port and the registers exceed their budgets, the
+registers by 29 cells. Most of the bank's cells are the fill buffer's per-entry
+state and the wait buffer's lists and replay ring, which are still in flops.
+The walker's cells are mostly its frontier and hint queue, held in flops for
+every walker.
 
-The 64 KiB two-bank layout build (``h_pnr``) gives 330,727 cells: 108,382 a
-bank, about 46,560 a port, 5,922 in the crossbar, 8,973 in the host agent and 5,119
-in the registers, with 160 macros. The first H build gave 1.86 million cells at
-``h_default`` and about 0.9 million at ``h_pnr``. On the current tree, with the hooks,
-``scripts/synth.sh h_pnr`` gives 400,800 cells (see Layout).
+The 64 KiB two-bank layout build (``h_pnr``) gave 400,800 cells with the hooks
+(see Layout). The first H build gave 1.86 million cells at ``h_default`` and
+about 0.9 million at ``h_pnr``.
 
 Timing
 ~~~~~~
@@ -220,13 +236,13 @@ Timing
    * - Figure
      - Value
    * - Worst setup slack
-     - −1,037.4 ps
+     - −1,032.1 ps
    * - Total negative setup slack
-     - −10,816,484.1 ps
+     - −1,508,703.9 ps
    * - Failing endpoints
-     - 30,597 of 128,139
+     - 8,550 of 167,150
    * - Worst hold slack (ideal clock, before hold repair)
-     - −29.7 ps
+     - −36.6 ps
 
 .. list-table::
    :header-rows: 1
@@ -236,68 +252,81 @@ Timing
      - Levels
      - Start
      - End
-   * - ``sea_bank``
-     - −1,037.0
-     - 36
-     - ``u_fill/active_index_q``
-     - ``u_lookup/s3_entries``
-   * - ``sea_bank``
-     - −544.0
-     - 54
-     - ``u_victim/entry_valid``
-     - ``u_wait/ring_q``
-   * - ``sea_port``
-     - −1,011.0
-     - 54
-     - ``u_enq`` per-bank queue head
-     - ``u_wrob`` entry state
    * - ``sea_regs``
-     - −66.4
+     - −1,032.0
+     - 62
+     - bank ``u_lookup/s3_op``
+     - ``u_pf_counters/hidden_incr``
+   * - ``sea_pf_stride``
+     - −921.7
+     - 59
+     - bank ``u_lookup/s3_op``
+     - ``u_front/count``
+   * - ``sea_bank``
+     - −593.5
+     - 47
+     - host agent ``u_ingress`` bank response
+     - ``u_pf/pf_average_q``
+   * - ``sea_bank``
+     - −305.5
+     - 45
+     - ``reentry_origin``
+     - ``u_wait/next_q``
+   * - ``sea_pf_walker``
+     - −93.0
+     - 15
+     - ``rst_n``
+     - ``a1_answer``
+   * - ``sea_port``
+     - +7.6
      - 29
-     - bank ``u_fill/active_index_q``
-     - ``u_regs/inject``
+     - bank ``u_wait/alloc_entry_q``
+     - ``u_enq`` line buffer read enable
+   * - ``sea_maint``
+     - +69.3
+     - 10
+     - ``rst_n``
+     - ``remaining``
    * - ``sea_host_agent``
-     - 95.0
+     - +159.0
      - 6
      - ``rst_n``
      - ``u_snoop_buffer``
    * - ``sea_xbar``
-     - 200.3
-     - 4
+     - +205.8
+     - 7
      - ``rst_n``
      - ``priority_mask``
    * - top level
-     - −179.1
+     - +369.6
      - 3
      - ``rst_n``
-     - ``apb_pready``
+     - port ``rsp_valid``
 
-The worst bank paths run from the fill path's active entry, through the data
-array's fill slot decision, into the S2 hold and S3 registers of ``u_lookup``,
-and the injection path into the registers starts there too. The worst port paths
-run from the head of a per-bank queue through the store offer and the enqueue
-stage into the write reorder buffer and the AW split stage. The top-level path
-from ``rst_n`` to ``apb_pready`` was the gate that kept the APB port not ready
-in the cycle reset is asserted, and the raw ``rst_n`` net is unbuffered before
-placement. ``apb_pready`` now comes from a flop in ``sea_regs``, so that path is
-gone from the RTL, but ``make synth`` has not been rerun since.
+The worst paths cross unit boundaries. They start at S3's registered op in a
+bank and run through its decision into the training events and the prefetch
+counter events, which left the bank without a register, and on into the stride
+unit's intake and the registers' counters. The bank's own worst path starts at
+the host agent's response register and runs through the miss latency average.
+Both kinds are cut by the registered bank outputs and the register on the link
+response that the tree now has, which ``make synth`` has not timed yet. The
+port path of −1,011 ps that an earlier ``make synth`` showed (a per-bank queue
+head through the store offer into the write reorder buffer) is gone: the port
+meets the clock in the whole tree, by +7.6 ps.
 
 Stride unit
 -----------
 
-``sea_pf_stride`` is not yet instantiated in ``sea_top``, so it is synthesized
-alone at the largest build (``h_large``: 32 engines, 8 banks) by
-``make synth-stride``, which runs
-``scripts/synth.sh --unit pf_stride h_large SYNTH_MEMORY_MAX_BITS=8192``. The
-unit sits in a wrapper with flat ports (``syn/units/sea_pf_stride_syn.sv``) that
-synchronizes reset the way the top level does, and it is timed with the same
-constraints as the top level, so every unit port carries 30% of the cycle
-outside. The engine table (32 entries of 190 bits) is written at one index, and
-the state, stream and stride of every entry are read in the same cycle, so the
-table is kept in flops. Yosys infers it as one 6,080-bit memory, above the
-flow's 4,096-bit limit, so the run raises the limit for this unit only and the
-table is mapped to flops. Reports
-are in ``build/synth/pf_stride_h_large_custom/``.
+``make synth-stride`` synthesizes ``sea_pf_stride`` alone at the largest build
+(``h_large``: 32 engines, 8 banks) with ``scripts/synth.sh --unit pf_stride
+h_large``, with the flow's memory limit unchanged. The unit sits in a wrapper
+with flat ports (``syn/units/sea_pf_stride_syn.sv``) that synchronizes reset
+the way the top level does, and it is timed with the same constraints as the
+top level, so every unit port carries 30% of the cycle outside. The engine table
+(32 entries of 190 bits) is written at one index, and the state, stream and
+stride of every entry are read in the same cycle, so each engine is its own
+register and the flow never takes the table for a memory. Reports are in
+``build/synth/pf_stride_h_large/``.
 
 .. list-table::
    :header-rows: 1
@@ -306,21 +335,17 @@ are in ``build/synth/pf_stride_h_large_custom/``.
    * - Figure
      - Value
    * - Standard cells
-     - 74,002 (9,866.9 um²), no macro
+     - 79,869 (10,378.0 um²), no macro
    * - Worst setup slack
-     - +193.4 ps, 0 of 12,150 endpoints failing
+     - +176.1 ps, 0 of 12,148 endpoints failing
    * - Worst path
      - ``ctrl_fields`` bit 175 (``stride_en``) to the issue stage's
-       ``u_issue/i2_bank``, 23 levels, 1,046 ps after the 562.8 ps input delay
-   * - Worst register-to-register slack
-     - +361.5 ps, ``t2_index`` to ``u_issue/issue_line``, 31 cells
+       ``u_issue/i2_bank``, 24 levels, 1,063.2 ps after the input delay
    * - Worst hold slack (ideal clock, before hold repair)
      - −35.6 ps
 
 The unit meets 533 MHz at the slow corner after synthesis, with an ideal clock
-and no wires. At the default 16 engines the table is 3,040 bits and passes the
-flow's limit. A top-level synthesis of the largest build will stop on the
-32-engine table until the limit is raised for it too.
+and no wires.
 
 Layout
 ------
