@@ -230,22 +230,79 @@ buffer entry on entry, so no request is rejected for want of one.
      - Tag array read, both copies of all ways, PLRU read, and the wait buffer
        header read of a port request.
    * - S2
-     - Tag compare, tag syndromes, and the match against the registered MSHR,
-       fill and victim tables, the replay ring, S4 to S6 and the write queue.
-       A port request's header joins it.
+     - Tag compare, tag syndromes, the hit way, the victim way, and the owner
+       entry, from the registered MSHR, fill and victim tables, the replay
+       ring, S4 to S6 and the write queue, and the allocations S3 and S6 make
+       in the same cycle. A port request's header joins it.
    * - S3
-     - The match completed with the fill and victim entries allocated, the
-       replay queued by S6 and the data array command issued in the cycle
-       before. Matches on S4 to S6 and the write queue move with their entries
-       while the request waits. Way select, hit or miss, state update, victim choice, MSHR,
-       wait and victim allocation, data array command, and the wait buffer read
-       of a store's or atomic's data.
+     - The S2 choices confirmed against the live entry flags. Hit or miss,
+       state update, MSHR, wait and victim allocation, data array command, and
+       the wait buffer read of a store's or atomic's data.
    * - S4
      - Data array access through its one port. Store data joins here.
    * - S5
      - Data syndrome and correction.
    * - S6
      - Response, store merge and the atomic ALU.
+
+S3 selects from values that S2 computed and registered. It runs no owner
+priority encoder, no line compare against the entry tables and no PLRU tree,
+so its decision is a few levels of logic over registered flags. State keeps
+changing between S2 and S3, through S3's own decisions, the fill path, link
+ingress and write responses, and S3 sees each change as the table below gives.
+
+.. list-table:: Values computed in S2
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Value
+     - Changed before S3 by
+     - Seen in S3 through
+   * - hit way, one-hot and encoded, its entry, and the tag ECC result
+     - the tag write of the cycle the request moves to S3 (S3's own, a fill
+       install, an S6 invalidation or the sweep), and tag writes while it
+       waits in S3
+     - each write patches the S3 registers by set and way. An entry S3 writes
+       keeps the tag of S3's line, or of the entry it repairs, and those tags
+       are compared with the S2 line from registers, so the patch needs no
+       compare behind S3's decision. A rewritten way clears the ECC result
+   * - victim way and its entry: PLRU over the ways that no uninstalled fill
+       reserves and no array work bars, invalid ways first
+     - S3's data array command and allocation of the same cycle, work leaving
+       S4 to S6, an S6 invalidation
+     - the ways the request in S3 may use (its hit way, or its victim way if
+       it misses) are barred in S2 whenever both requests are in one set. S4,
+       S5, a write S6 queues and the write queue are barred as they will stand
+       in S3, and work only leaves them while the request waits. Tag writes
+       patch the victim entry
+   * - owner entry to join, one-hot, with the draining rule applied
+     - fills and victim entries allocated by S3 or S6 in the same cycle, an
+       entry that frees, starts draining, installs or is acknowledged, and an
+       S6 victim allocation while the request waits in S3
+     - an allocation of the same cycle is compared with the S2 line from
+       registers and only selected by S3's decision. S3 compares the valid,
+       draining, installed and acknowledged flags of every entry that S2
+       matched with their live values. A port request that finds one changed
+       is replayed, and a scrub is dropped
+   * - fill and victim entries a snoop answers from
+     - as the owner entry
+     - the live flags of the chosen entry (valid and not installed, or valid
+       and not acknowledged), because a line has at most one fill entry that
+       has not installed and one victim entry that is not acknowledged. An S6
+       victim allocation while the snoop waits retries it
+   * - the MSHR a GrantPending snoop names holds the snoop's line
+     - an MSHR that frees, is answered or sends its request again
+     - the MSHR's live valid, gen, sent and granted flags, and a flag per fill
+       entry set by a Retry and cleared when a GrantPending snoop naming its
+       MSHR arrives. A snoop parked in the cycle of the Retry is released by
+       it as well
+
+A way barred only by array work frees without an entry release, so a demand
+request that finds every way barred, but not every way reserved by a fill, is
+replayed without waiting for a release. S6 takes a victim entry ahead of S3
+when a dirty read finds an uncorrectable error, which is known late in the
+cycle, so S3 counts on a victim entry only where two are free or S6 reads no
+dirty line.
 
 Tag writes bypass to younger lookups of the same set. The tag arrays take each
 write a cycle after the port, from registers, so S3's decision reaches no macro
@@ -286,9 +343,10 @@ line are held out of S1 to S6 until the write. A scrub holds its line the same
 way from its read to its write. A way with a read-modify-write or a scrub in
 flight is barred from victim choice.
 
-When every victim entry is draining and the request at the head of a victim
-entry's wait list needs a victim entry for its own dirty eviction, it takes the
-entry it drains from, and the rest of that wait list moves behind it. This
+When S3 can count on no free victim entry and the request at the head of a
+draining victim entry's wait list needs a victim entry for its own dirty
+eviction, it takes the entry it drains from, and the rest of that wait list
+moves behind it. This
 avoids a livelock with all eight entries waiting for one another.
 
 Fill entries follow the same rule. When no fill entry is free and the request at

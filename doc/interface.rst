@@ -1094,8 +1094,9 @@ snoops to the line are answered from the cache alone, without data.
 
 Forwarded data is the line's current value, with poison on both beats if the line
 is poisoned or an uncorrectable error is found while reading it. A snoop to a
-device-bias line is a protocol error. It is logged and answered RspI, and
-nothing changes.
+device-bias line is a protocol error, whether the device holds the line in the
+cache, in a fill buffer entry or in a victim entry. It is logged and answered
+RspI, and nothing changes.
 
 A snoop with ``grant_pending`` = 1 is held only if MSHR ``grant_tag.index`` of bank
 ``grant_tag.bank`` is valid for the snoop's line, has the same gen, has sent its
@@ -1107,7 +1108,9 @@ is not known until the last beat. A snoop to a line whose grant has just
 completed waits until the oldest waiting request that the grant satisfies has
 been performed. If the oldest waiter is not satisfied, the snoop is answered
 right after the fill. A Retry releases a held snoop, which is
-then answered against the current state.
+then answered against the current state. A snoop that arrived before the Retry
+of the MSHR it names is not held, even where that MSHR has sent its request
+again by the time the snoop is looked up.
 
 Home obligations
 ~~~~~~~~~~~~~~~~

@@ -27,6 +27,20 @@ Features not built
        test runs maintenance commands on device memory lines under traffic
        or during a flip of their page. rnd_maint fails at h_b8m8 and h_b8p8m8
        (see Failing tests).
+   * - the rest of the S3 redesign
+     - S2 computes the hit way, the victim way and the owner entries, and S3
+       confirms them against live flags, as the architecture's bank pipeline
+       section describes. Not built yet: S3's outputs (tag write, entry tables,
+       wait-list updates, allocations and events) still take effect in S3's own
+       cycle rather than from a register a cycle later; same-line order against
+       replays in S1, S2, the hold register and S6 is still compared in S3; the
+       free MSHR, fill and wait entries are still found in S3's cycle by priority
+       encoders over registered valid flags, not chosen a cycle ahead (a victim
+       entry is counted on only where two are free or S6 reads no dirty line);
+       an entry named by a request in S2 or S3 can still free, and S3 replays
+       that request instead. The bank unit testbench passes its list at the
+       small, default and m8 corners on this tree; the top-level corners have
+       not been run on it.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
@@ -61,10 +75,23 @@ Targets missed or not measured
        the wait buffer's free entries through ``sea_bank_pf`` (the miss
        latency average, the training outputs, which leave without a
        register, and the prefetch intake), up to 1,119.5 ps over. S3's
-       decision alone takes about 1,500 ps, so the registers it feeds (the
+       decision alone took about 1,500 ps, so the registers it feeds (the
        S3 tag bypass, S3's hold of the S2 move, the release check, the entry
-       tables) miss by 72 to 275 ps, and the re-entry pop reaches the wait
-       list update 279 ps late. In the port the worst path runs from a
+       tables) missed by 72 to 275 ps, and the re-entry pop reached the wait
+       list update 279 ps late. S2 now computes S3's hit way, victim way and
+       owner entries. ``make synth-bank`` ran once on an earlier state of
+       that change, before S3 counted free victim entries itself and before
+       the snoop fixes that came with it: -1,085.6 ps, 2,077 of 26,802
+       endpoints failing, 181,612 cells. Its worst paths still start at input
+       ports (the link response into the miss latency average; the prefetch
+       control fields through S3's decision into the registers loaded on the
+       move from S2 to S3, up to 322.9 ps over) and at the registered re-entry
+       choice, whose S0 pick reaches the wait list update 394.8 ps late.
+       Between flops S3's paths ran from S6's uncorrectable-error flags
+       through the victim buffer's allocation into S3's decision, up to 170 ps
+       over. S3 now counts free victim entries from registers, which takes the
+       victim buffer's allocation off that path. This tree has not been
+       through ``make synth-bank``. In the port the worst path runs from a
        per-bank queue head through the store offer and enqueue stage into the
        write reorder buffer (54 levels). The reworked port alone meets the
        clock (``make synth-port``: +185.0 ps, 0 failing endpoints, ideal
@@ -267,7 +294,13 @@ Known weaknesses
        draining list, and each killed retry also replays the port requests
        behind it in S1 and S2. Found by reasoning and never seen: a fill
        entry's head whose miss evicts a dirty line, while every victim entry
-       drains a list that waits for a fill entry, would wait for ever.
+       drains a list that waits for a fill entry, would wait for ever. Seen in
+       the bank unit testbench at the m8 corner, in rnd_ops with two sets of
+       lines, 30% line operations and 15% snoops, on seeds outside the listed
+       ones: a victim entry's head waits for a fill entry while the draining
+       fill lists that would free one wait behind it, and the test stops on its
+       watchdog. Seeds 501 to 580 hang once in 80, on seed 534 before the S3
+       redesign and on seed 518 after it.
    * - replay ring and new requests
      - Re-entries and new requests are not held back while the replay ring
        waits for a resource, so they can take a freed MSHR ahead of it. Found
@@ -315,10 +348,19 @@ Known weaknesses
        ``sea_devmem``, and with it device fills and host reads for every bank.
        No bound on that wait is derived.
    * - device-bias snoops in buffers
-     - A snoop to a device-bias line is answered as a protocol error only when
-       the line is in the cache. A victim or fill buffer entry of such a line
-       answers the snoop as it would for a host-bias line. The home never
-       snoops device-bias lines, so only a faulty home reaches this case.
+     - A snoop to a device-bias line found in a fill or victim entry is
+       answered as a protocol error, as one found in the cache is, but no test
+       reaches the case. The home model never snoops device-bias lines, and the
+       bank unit testbench builds the H bank only, so the cover point
+       ``c_snoop_device_bias_entry`` is not hit.
+   * - S2 choices found out of date
+     - A port request whose owner entry changed between S2 and S3 (freed,
+       started draining, installed or acknowledged) is replayed, and so are
+       the port requests behind it in S1 and S2. A demand request that finds
+       every way of its set barred by array work replays at once without
+       waiting for a release. Neither was measured separately: the hit-rate,
+       streaming and snoop figures of the tests named under 533 MHz include
+       them.
    * - withdrawn bank offers
      - A bias lookup or device memory read offered by a bank and not yet taken
        is withdrawn when a flip marks its page, which departs from the AXI

@@ -642,10 +642,12 @@ Remaining failing paths of the bank, by register, after the changes:
      - −71.8 ps
      - from S3's decision into the entry tables and the registers S3 keeps while it waits
 
-S3's decision itself takes about 1,500 ps from the S3 registers, so every
-register that it feeds through more than a few gates misses. Shortening it needs
-the victim choice, its barred ways and the owner match split across S2 and S3,
-which has not been done.
+S3's decision itself took about 1,500 ps from the S3 registers in the tree
+measured above, so every register that it fed through more than a few gates
+missed. The victim choice, its barred ways, the hit way and the owner match have
+since moved to S2, and S3 confirms them against live flags. The one
+``make synth-bank`` run of that change, taken before it was complete, is
+described under 533 MHz in ``doc/known_issues.rst``.
 
 Port unit
 ---------

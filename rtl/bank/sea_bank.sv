@@ -93,11 +93,40 @@ module sea_bank
   logic                                                        s3_valid;
   pipe_op_t                                                    s3_op;
   tag_entry_t   [                   WAYS-1:0]                  s3_entries;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
   logic         [                   WAYS-1:0]                  s3_hits;
+  // verilator lint_on UNUSEDSIGNAL
   logic         [                   WAYS-2:0]                  s3_plru;
-  logic         [                  FILLS-1:0]                  s3_fill_match;
-  logic         [       VICTIMS_PER_BANK-1:0]                  s3_victim_match;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
   logic         [                   WAYS-1:0]                  s3_reserved;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                        s3_hit;
+  logic         [                  WAY_W-1:0]                  s3_hit_way;
+  tag_entry_t                                                  s3_hit_entry;
+  logic                                                        s3_victim_valid;
+  logic         [                  WAY_W-1:0]                  s3_victim_way;
+  logic                                                        s3_victim_busy;
+  tag_entry_t                                                  s3_victim_entry;
+  logic                                                        s3_owner_found;
+  owner_t                                                      s3_owner;
+  logic                                                        s3_fill_snoop_found;
+  logic         [             FILL_IDX_W-1:0]                  s3_fill_snoop_index;
+  logic                                                        s3_victim_snoop_found;
+  logic         [           VICTIM_IDX_W-1:0]                  s3_victim_snoop_index;
+  logic         [                  FILLS-1:0]                  s3_fill_seen;
+  logic         [                  FILLS-1:0]                  s3_fill_seen_draining;
+  logic         [                  FILLS-1:0]                  s3_fill_seen_settled;
+  logic         [       VICTIMS_PER_BANK-1:0]                  s3_victim_seen;
+  logic         [       VICTIMS_PER_BANK-1:0]                  s3_victim_seen_draining;
+  logic         [       VICTIMS_PER_BANK-1:0]                  s3_victim_seen_acked;
+  logic                                                        s3_owner_stale;
+  logic                                                        s3_entry_stale;
+  logic         [                  FILLS-1:0]                  fill_device_owner;
+  logic         [                  FILLS-1:0]                  fill_device_bias;
+  logic         [       VICTIMS_PER_BANK-1:0]                  victim_device_bias;
+  logic                                                        victim_alloc_device_bias;
   logic                                                        s3_error;
   logic                                                        s3_held_line;
   logic                                                        s3_error_uncorrectable;
@@ -114,6 +143,9 @@ module sea_bank
   logic                                                        s3_tag_write;
   logic         [                  WAY_W-1:0]                  s3_tag_way;
   tag_entry_t                                                  s3_tag_entry;
+  logic                                                        s3_tag_live;
+  logic                                                        tag_write_s3;
+  logic                                                        tag_write_install;
   logic                                                        plru_write;
   logic         [                   WAYS-2:0]                  plru_bits;
   logic                                                        fill_alloc;
@@ -315,6 +347,9 @@ module sea_bank
   logic                                                        victim_s6_available;
   logic         [           VICTIM_IDX_W-1:0]                  victim_s6_index;
   logic                                                        victim_s3_available;
+  logic                                                        victim_s3_room;
+  logic                                                        victim_free;
+  logic         [                  FILLS-1:0]                  fill_retried;
   logic         [           VICTIM_IDX_W-1:0]                  victim_s3_index;
   logic                                                        victim_send_valid;
   logic         [           VICTIM_IDX_W-1:0]                  victim_send_index;
@@ -471,6 +506,60 @@ module sea_bank
         fill_home_sent[mshr_fill[m][$clog2(FILLS)-1:0]] = 1'b1;
       end
     end
+  end
+
+  // d build: fill entries of device-bias lines, whose miss went to device memory or whose
+  // grant came from it, and victim entries of device-bias lines, kept from their allocation
+  always_comb begin
+    fill_device_bias = fill_device_owner;
+    for (int unsigned m = 0; m < MSHRS_PER_BANK; m++) begin
+      if (DEVICE_MEM && mshr_valid[m] && (mshr_sent[m] || mshr_resend[m]) && mshr_device[m]) begin
+        fill_device_bias[mshr_fill[m][$clog2(FILLS)-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      victim_device_bias <= '0;
+    end else begin
+      if (victim_alloc_s6)
+        victim_device_bias[victim_s6_index] <= DEVICE_MEM && stage_cmd[2].device_bias;
+      if (victim_alloc_s3) victim_device_bias[victim_alloc_s3_index] <= victim_alloc_device_bias;
+    end
+  end
+
+  // fill entries whose mshr took a retry after the grant-pending snoop naming it arrived. the
+  // retry answered the request that snoop names, so the snoop is answered at once, even where
+  // the mshr has sent its request again before the snoop reaches s3
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_retried <= '0;
+    end else begin
+      for (int unsigned m = 0; m < MSHRS_PER_BANK; m++) begin
+        if (snp.snp_valid && snp.snp_ready && snp.snp.grant_pending && !snp.snp.grant_tag.victim
+            && 32'(snp.snp.grant_tag.index) == m) begin
+          fill_retried[mshr_fill[m][$clog2(FILLS)-1:0]] <= 1'b0;
+        end
+      end
+      if (retry_valid) fill_retried[retry_fill[$clog2(FILLS)-1:0]] <= 1'b1;
+    end
+  end
+
+  // victim entry for s3: s6 takes a free entry first when a dirty read there finds an
+  // uncorrectable error, which is known late, so s3 counts on an entry only where two are free
+  // or s6 reads no dirty line
+  always_comb begin
+    logic [$clog2(VICTIMS_PER_BANK+1)-1:0] free;
+    logic                                  s6_may_take;
+    free = '0;
+    for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
+      free = free + ($clog2(VICTIMS_PER_BANK + 1))'(!victim_valid[v]);
+    end
+    s6_may_take = stage_valid[2] && stage_cmd[2].dirty
+                  && stage_cmd[2].dop inside {DOP_LOAD, DOP_RMW};
+    victim_s3_room = free >= 2 || (free == 1 && !s6_may_take);
+    victim_free = free != 0;
   end
 
   sea_bank_sweep #(
@@ -699,7 +788,7 @@ module sea_bank
   // a cycle takes it, and the data is there when the op reaches s4. only one that hits in the
   // tags can use the array in this pass, so one that misses does not ask
   assign s3_payload   = s3_valid && s3_op.kind == OP_PORT
-                        && (s3_op.req.op == REQ_STORE || s3_op.req.op == REQ_AMO) && s3_hits != '0;
+                        && (s3_op.req.op == REQ_STORE || s3_op.req.op == REQ_AMO) && s3_hit;
   assign read_pipe = s3_payload && (!fill_busy || payload_waited_q);
   assign payload_hold = s3_payload && !read_pipe;
 
@@ -712,6 +801,9 @@ module sea_bank
   end
 
   // tag write port: sweep, then s6, then a fill install, then s3 (the others hold s3)
+  assign tag_write_install = install_fire && !sweep_write && !s6_tag_write;
+  assign tag_write_s3      = s3_tag_write && !install_fire && !sweep_write && !s6_tag_write;
+
   always_comb begin
     tag_write       = 1'b0;
     tag_write_set   = s3_op.req.line[BANK_W+:SET_W];
@@ -756,65 +848,95 @@ module sea_bank
       .FILLS(FILLS),
       .MSHRS(MSHRS_PER_BANK)
   ) u_lookup (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .s0_valid              (s0_valid),
-      .s0_op                 (s0_op),
-      .s2_header             (s2_header),
-      .s1_free               (s1_free),
-      .s3_stall              (s3_stall),
-      .s3_kill               (s3_kill),
-      .squash                (squash),
-      .tag_write_valid       (tag_write),
-      .tag_write_set         (tag_write_set),
-      .tag_write_ways        (tag_write_ways),
-      .tag_write_entry       (tag_write_entry),
-      .inject_arm            (inject_tag),
-      .inject_double         (ctrl.inj.double_bit),
-      .inject_both           (ctrl.inj.both_copies),
-      .inject_bit0           (ctrl.inj.bit0),
-      .inject_bit1           (ctrl.inj.bit1),
-      .inject_applied        (tag_inject_applied),
-      .plru_write_valid      (plru_port_write),
-      .plru_write_set        (plru_port_set),
-      .plru_write_bits       (plru_port_bits),
-      .fill_valid            (fill_valid),
-      .fill_settled          (fill_settled),
-      .fill_line             (fill_line),
-      .fill_way              (fill_way),
-      .victim_valid          (victim_valid),
-      .victim_line           (victim_line),
-      .fill_alloc_valid      (fill_alloc),
-      .fill_alloc_index      (fill_alloc_index),
-      .fill_alloc_line       (s3_op.req.line),
-      .fill_alloc_way        (fill_alloc_way),
-      .victim_alloc_s3_valid (victim_alloc_s3),
-      .victim_alloc_s3_index (victim_alloc_s3_index),
-      .victim_alloc_s3_line  (victim_alloc_s3_line),
-      .victim_alloc_s6_valid (victim_alloc_s6),
-      .victim_alloc_s6_index (victim_s6_index),
-      .victim_alloc_s6_line  (victim_alloc_s6_line),
-      .mshr_valid            (mshr_valid),
-      .mshr_fill             (mshr_fill),
-      .s1_valid              (s1_valid),
-      .s1_op                 (s1_op),
-      .s2_valid              (s2_valid),
-      .s2_op                 (s2_op),
-      .s3_load               (s3_load),
-      .s3_valid              (s3_valid),
-      .s3_op                 (s3_op),
-      .s3_entries            (s3_entries),
-      .s3_hits               (s3_hits),
-      .s3_plru               (s3_plru),
-      .s3_fill_match         (s3_fill_match),
-      .s3_victim_match       (s3_victim_match),
-      .s3_reserved           (s3_reserved),
-      .s3_held_line          (s3_held_line),
-      .s3_error              (s3_error),
-      .s3_error_uncorrectable(s3_error_uncorrectable),
-      .s3_error_way          (s3_error_way),
-      .s3_error_entry        (s3_error_entry),
-      .s3_error_syndrome     (s3_error_syndrome)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s0_valid               (s0_valid),
+      .s0_op                  (s0_op),
+      .s2_header              (s2_header),
+      .s1_free                (s1_free),
+      .s3_stall               (s3_stall),
+      .s3_kill                (s3_kill),
+      .squash                 (squash),
+      .tag_write_valid        (tag_write),
+      .tag_write_set          (tag_write_set),
+      .tag_write_ways         (tag_write_ways),
+      .tag_write_entry        (tag_write_entry),
+      .tag_write_s3           (tag_write_s3),
+      .tag_write_live         (s3_tag_live),
+      .tag_write_install      (tag_write_install),
+      .install_entry          (install_entry),
+      .inject_arm             (inject_tag),
+      .inject_double          (ctrl.inj.double_bit),
+      .inject_both            (ctrl.inj.both_copies),
+      .inject_bit0            (ctrl.inj.bit0),
+      .inject_bit1            (ctrl.inj.bit1),
+      .inject_applied         (tag_inject_applied),
+      .plru_write_valid       (plru_port_write),
+      .plru_write_set         (plru_port_set),
+      .plru_write_bits        (plru_port_bits),
+      .fill_valid             (fill_valid),
+      .fill_settled           (fill_settled),
+      .fill_draining          (fill_draining),
+      .fill_line              (fill_line),
+      .fill_way               (fill_way),
+      .victim_valid           (victim_valid),
+      .victim_line            (victim_line),
+      .victim_draining        (victim_draining),
+      .victim_acked           (victim_acked),
+      .fill_alloc_valid       (fill_alloc),
+      .fill_alloc_index       (fill_alloc_index),
+      .fill_alloc_line        (s3_op.req.line),
+      .fill_alloc_way         (fill_alloc_way),
+      .victim_alloc_s3_valid  (victim_alloc_s3),
+      .victim_alloc_s3_index  (victim_alloc_s3_index),
+      .victim_alloc_s3_line   (victim_alloc_s3_line),
+      .victim_alloc_s6_valid  (victim_alloc_s6),
+      .victim_alloc_s6_index  (victim_s6_index),
+      .victim_alloc_s6_line   (victim_alloc_s6_line),
+      .mshr_valid             (mshr_valid),
+      .mshr_fill              (mshr_fill),
+      .stage_valid            (stage_valid),
+      .stage_cmd              (stage_cmd),
+      .queue_valid            (queue_valid),
+      .queue_entry            (queue_entry),
+      .s1_valid               (s1_valid),
+      .s1_op                  (s1_op),
+      .s2_valid               (s2_valid),
+      .s2_op                  (s2_op),
+      .s3_load                (s3_load),
+      .s3_valid               (s3_valid),
+      .s3_op                  (s3_op),
+      .s3_entries             (s3_entries),
+      .s3_hits                (s3_hits),
+      .s3_plru                (s3_plru),
+      .s3_reserved            (s3_reserved),
+      .s3_held_line           (s3_held_line),
+      .s3_error               (s3_error),
+      .s3_error_uncorrectable (s3_error_uncorrectable),
+      .s3_error_way           (s3_error_way),
+      .s3_error_entry         (s3_error_entry),
+      .s3_error_syndrome      (s3_error_syndrome),
+      .s3_hit                 (s3_hit),
+      .s3_hit_way             (s3_hit_way),
+      .s3_hit_entry           (s3_hit_entry),
+      .s3_victim_valid        (s3_victim_valid),
+      .s3_victim_way          (s3_victim_way),
+      .s3_victim_busy         (s3_victim_busy),
+      .s3_victim_entry        (s3_victim_entry),
+      .s3_owner_found         (s3_owner_found),
+      .s3_owner               (s3_owner),
+      .s3_fill_snoop_found    (s3_fill_snoop_found),
+      .s3_fill_snoop_index    (s3_fill_snoop_index),
+      .s3_victim_snoop_found  (s3_victim_snoop_found),
+      .s3_victim_snoop_index  (s3_victim_snoop_index),
+      .s3_fill_seen           (s3_fill_seen),
+      .s3_fill_seen_draining  (s3_fill_seen_draining),
+      .s3_fill_seen_settled   (s3_fill_seen_settled),
+      .s3_victim_seen         (s3_victim_seen),
+      .s3_victim_seen_draining(s3_victim_seen_draining),
+      .s3_victim_seen_acked   (s3_victim_seen_acked),
+      .s3_owner_stale         (s3_owner_stale),
+      .s3_entry_stale         (s3_entry_stale)
   );
 
   sea_bank_decide #(
@@ -826,124 +948,145 @@ module sea_bank
       .MSHRS     (MSHRS_PER_BANK),
       .DEVICE_MEM(DEVICE_MEM)
   ) u_decide (
-      .s3_valid              (s3_valid),
-      .s3_op                 (s3_op),
-      .s3_entries            (s3_entries),
-      .s3_hits               (s3_hits),
-      .s3_plru               (s3_plru),
-      .s3_fill_match         (s3_fill_match),
-      .s3_victim_match       (s3_victim_match),
-      .s3_reserved           (s3_reserved),
-      .s3_held_line          (s3_held_line),
-      .s3_error              (s3_error),
-      .s3_error_uncorrectable(s3_error_uncorrectable),
-      .s3_error_way          (s3_error_way),
-      .s3_error_entry        (s3_error_entry),
-      .s3_error_syndrome     (s3_error_syndrome),
-      .s2_valid              (s2_valid),
-      .s2_op                 (s2_op),
-      .s1_valid              (s1_valid),
-      .s1_op                 (s1_op),
-      .held_valid            (held_valid),
-      .held_op               (held_op),
-      .fill_valid            (fill_valid),
-      .fill_granted          (fill_granted),
-      .fill_draining         (fill_draining),
-      .fill_settled          (fill_settled),
-      .fill_upgrade          (fill_upgrade),
-      .fill_copy_lost        (fill_copy_lost),
-      .fill_available        (fill_available),
-      .fill_index            (fill_index),
-      .victim_valid          (victim_valid),
-      .victim_draining       (victim_draining),
-      .victim_snooped        (victim_snooped),
-      .victim_acked          (victim_acked),
-      .victim_available      (victim_s3_available),
-      .victim_index          (victim_s3_index),
-      .mshr_valid            (mshr_valid),
-      .mshr_gen              (mshr_gen),
-      .mshr_sent             (mshr_sent),
-      .mshr_granted          (mshr_granted),
-      .mshr_fill             (mshr_fill),
-      .mshr_available        (mshr_available),
-      .ring_match            (ring_match),
-      .stage_valid           (stage_valid),
-      .stage_cmd             (stage_cmd),
-      .queue_valid           (queue_valid),
-      .queue_entry           (queue_entry),
-      .queue_count           (queue_count),
-      .force_slot            (force_slot),
-      .install_fire          (install_fire),
-      .line_busy             (s3_line_busy),
-      .s6_tag_write          (s6_tag_write),
-      .copy_busy             (fill_copy_busy),
-      .payload_hold          (payload_hold),
-      .stall                 (s3_stall),
-      .kill                  (s3_kill),
-      .kill_for_resource     (kill_for_resource),
-      .cmd_valid             (cmd_valid),
-      .cmd                   (cmd),
-      .tag_write_valid       (s3_tag_write),
-      .tag_write_way         (s3_tag_way),
-      .tag_write_entry       (s3_tag_entry),
-      .plru_write_valid      (plru_write),
-      .plru_write_bits       (plru_bits),
-      .fill_alloc_valid      (fill_alloc),
-      .fill_alloc_index      (fill_alloc_index),
-      .fill_reuse_valid      (fill_reuse),
-      .fill_alloc_way        (fill_alloc_way),
-      .fill_alloc_upgrade    (fill_alloc_upgrade),
-      .mshr_alloc_valid      (mshr_alloc),
-      .mshr_alloc_op         (mshr_alloc_op),
-      .victim_alloc_valid    (victim_alloc_s3),
-      .victim_alloc_line     (victim_alloc_s3_line),
-      .victim_reuse_valid    (victim_reuse),
-      .victim_alloc_index    (victim_alloc_s3_index),
-      .splice_valid          (splice_valid),
-      .splice_owner          (splice_owner),
-      .append_valid          (append_valid),
-      .append_owner          (append_owner),
-      .append_index          (append_index),
-      .front_count           (kill_front_count),
-      .front_items           (kill_front_items),
-      .tail_count            (kill_tail_count),
-      .tail_items            (kill_tail_items),
-      .owner_front_valid     (owner_front_valid),
-      .owner_front_owner     (owner_front_owner),
-      .owner_front_index     (owner_front_index),
-      .reentry_done          (reentry_done),
-      .park_valid            (park_valid),
-      .park_index            (park_index),
-      .lost_valid            (lost_valid),
-      .lost_index            (lost_index),
-      .victim_snooped_valid  (victim_snooped_valid),
-      .victim_snooped_index  (victim_snooped_index),
-      .snoop_retry_valid     (snoop_retry_push),
-      .event_hit             (event_hit),
-      .event_miss            (event_miss),
-      .err_valid             (s3_err_valid),
-      .err                   (s3_err),
-      .victim_alloc_clean    (victim_alloc_clean),
-      .victim_alloc_op       (victim_alloc_op),
-      .victim_alloc_source   (victim_alloc_source),
-      .setway_found          (setway_found),
-      .setway_line           (setway_line),
-      .setway_retry          (setway_retry),
-      .setway_finish         (setway_finish),
-      .pf_room               (pf_room),
-      .fill_pf_open          (fill_pf_open),
-      .pf_issue              (pf_issue),
-      .pf_drop               (pf_drop),
-      .event_demand_miss     (event_demand_miss),
-      .event_merge           (event_merge),
-      .event_merge_fill      (event_merge_fill),
-      .event_use             (event_use),
-      .event_unused          (event_unused),
-      .event_entry           (event_entry),
-      .event_line            (event_line),
-      .fill_held             (fill_held),
-      .fill_home_sent        (fill_home_sent),
-      .flip_to_host          (~bias.mark_device)
+      .s3_valid                (s3_valid),
+      .s3_op                   (s3_op),
+      .s3_entries              (s3_entries),
+      .s3_plru                 (s3_plru),
+      .s3_held_line            (s3_held_line),
+      .s3_error                (s3_error),
+      .s3_error_uncorrectable  (s3_error_uncorrectable),
+      .s3_error_way            (s3_error_way),
+      .s3_error_entry          (s3_error_entry),
+      .s3_error_syndrome       (s3_error_syndrome),
+      .s3_hit                  (s3_hit),
+      .s3_hit_way              (s3_hit_way),
+      .s3_hit_entry            (s3_hit_entry),
+      .s3_victim_valid         (s3_victim_valid),
+      .s3_victim_way           (s3_victim_way),
+      .s3_victim_busy          (s3_victim_busy),
+      .s3_victim_entry         (s3_victim_entry),
+      .s3_owner_found          (s3_owner_found),
+      .s3_owner                (s3_owner),
+      .s3_fill_snoop_found     (s3_fill_snoop_found),
+      .s3_fill_snoop_index     (s3_fill_snoop_index),
+      .s3_victim_snoop_found   (s3_victim_snoop_found),
+      .s3_victim_snoop_index   (s3_victim_snoop_index),
+      .s3_fill_seen            (s3_fill_seen),
+      .s3_fill_seen_draining   (s3_fill_seen_draining),
+      .s3_fill_seen_settled    (s3_fill_seen_settled),
+      .s3_victim_seen          (s3_victim_seen),
+      .s3_victim_seen_draining (s3_victim_seen_draining),
+      .s3_victim_seen_acked    (s3_victim_seen_acked),
+      .s3_owner_stale          (s3_owner_stale),
+      .s3_entry_stale          (s3_entry_stale),
+      .s2_valid                (s2_valid),
+      .s2_op                   (s2_op),
+      .s1_valid                (s1_valid),
+      .s1_op                   (s1_op),
+      .held_valid              (held_valid),
+      .held_op                 (held_op),
+      .fill_valid              (fill_valid),
+      .fill_granted            (fill_granted),
+      .fill_draining           (fill_draining),
+      .fill_settled            (fill_settled),
+      .fill_upgrade            (fill_upgrade),
+      .fill_copy_lost          (fill_copy_lost),
+      .fill_available          (fill_available),
+      .fill_index              (fill_index),
+      .victim_valid            (victim_valid),
+      .victim_draining         (victim_draining),
+      .victim_snooped          (victim_snooped),
+      .victim_acked            (victim_acked),
+      .victim_available        (victim_s3_room),
+      .victim_free             (victim_free),
+      .fill_retried            (fill_retried),
+      .victim_index            (victim_s3_index),
+      .mshr_valid              (mshr_valid),
+      .mshr_gen                (mshr_gen),
+      .mshr_sent               (mshr_sent),
+      .mshr_granted            (mshr_granted),
+      .mshr_fill               (mshr_fill),
+      .mshr_available          (mshr_available),
+      .ring_match              (ring_match),
+      .stage_valid             (stage_valid),
+      .stage_cmd               (stage_cmd),
+      .queue_count             (queue_count),
+      .force_slot              (force_slot),
+      .install_fire            (install_fire),
+      .line_busy               (s3_line_busy),
+      .s6_tag_write            (s6_tag_write),
+      .copy_busy               (fill_copy_busy),
+      .payload_hold            (payload_hold),
+      .stall                   (s3_stall),
+      .kill                    (s3_kill),
+      .kill_for_resource       (kill_for_resource),
+      .cmd_valid               (cmd_valid),
+      .cmd                     (cmd),
+      .tag_write_valid         (s3_tag_write),
+      .tag_write_way           (s3_tag_way),
+      .tag_write_entry         (s3_tag_entry),
+      .tag_write_live          (s3_tag_live),
+      .plru_write_valid        (plru_write),
+      .plru_write_bits         (plru_bits),
+      .fill_alloc_valid        (fill_alloc),
+      .fill_alloc_index        (fill_alloc_index),
+      .fill_reuse_valid        (fill_reuse),
+      .fill_alloc_way          (fill_alloc_way),
+      .fill_alloc_upgrade      (fill_alloc_upgrade),
+      .mshr_alloc_valid        (mshr_alloc),
+      .mshr_alloc_op           (mshr_alloc_op),
+      .victim_alloc_valid      (victim_alloc_s3),
+      .victim_alloc_line       (victim_alloc_s3_line),
+      .victim_reuse_valid      (victim_reuse),
+      .victim_alloc_index      (victim_alloc_s3_index),
+      .splice_valid            (splice_valid),
+      .splice_owner            (splice_owner),
+      .append_valid            (append_valid),
+      .append_owner            (append_owner),
+      .append_index            (append_index),
+      .front_count             (kill_front_count),
+      .front_items             (kill_front_items),
+      .tail_count              (kill_tail_count),
+      .tail_items              (kill_tail_items),
+      .owner_front_valid       (owner_front_valid),
+      .owner_front_owner       (owner_front_owner),
+      .owner_front_index       (owner_front_index),
+      .reentry_done            (reentry_done),
+      .park_valid              (park_valid),
+      .park_index              (park_index),
+      .lost_valid              (lost_valid),
+      .lost_index              (lost_index),
+      .victim_snooped_valid    (victim_snooped_valid),
+      .victim_snooped_index    (victim_snooped_index),
+      .snoop_retry_valid       (snoop_retry_push),
+      .event_hit               (event_hit),
+      .event_miss              (event_miss),
+      .err_valid               (s3_err_valid),
+      .err                     (s3_err),
+      .victim_alloc_clean      (victim_alloc_clean),
+      .victim_alloc_op         (victim_alloc_op),
+      .victim_alloc_source     (victim_alloc_source),
+      .setway_found            (setway_found),
+      .setway_line             (setway_line),
+      .setway_retry            (setway_retry),
+      .setway_finish           (setway_finish),
+      .pf_room                 (pf_room),
+      .fill_pf_open            (fill_pf_open),
+      .pf_issue                (pf_issue),
+      .pf_drop                 (pf_drop),
+      .event_demand_miss       (event_demand_miss),
+      .event_merge             (event_merge),
+      .event_merge_fill        (event_merge_fill),
+      .event_use               (event_use),
+      .event_unused            (event_unused),
+      .event_entry             (event_entry),
+      .event_line              (event_line),
+      .fill_held               (fill_held),
+      .fill_home_sent          (fill_home_sent),
+      .flip_to_host            (~bias.mark_device),
+      .fill_device_bias        (fill_device_bias),
+      .victim_device_bias      (victim_device_bias),
+      .victim_alloc_device_bias(victim_alloc_device_bias)
   );
 
   sea_bank_data #(
@@ -1210,6 +1353,7 @@ module sea_bank
       .entry_copy_lost  (fill_copy_lost),
       .entry_settled    (fill_settled),
       .entry_parked     (fill_parked),
+      .entry_device_bias(fill_device_owner),
       .entry_released   (fill_released),
       .entry_prefetch   (fill_prefetch),
       .entry_pf_src     (fill_pf_src),

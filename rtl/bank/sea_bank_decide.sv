@@ -19,17 +19,35 @@ module sea_bank_decide
     input logic                              s3_valid,
     input pipe_op_t                          s3_op,
     input tag_entry_t [            WAYS-1:0] s3_entries,
-    input logic       [            WAYS-1:0] s3_hits,
     input logic       [            WAYS-2:0] s3_plru,
-    input logic       [           FILLS-1:0] s3_fill_match,
-    input logic       [VICTIMS_PER_BANK-1:0] s3_victim_match,
-    input logic       [            WAYS-1:0] s3_reserved,
     input logic                              s3_held_line,
     input logic                              s3_error,
     input logic                              s3_error_uncorrectable,
     input logic       [           WAY_W-1:0] s3_error_way,
     input tag_entry_t                        s3_error_entry,
     input logic       [                 7:0] s3_error_syndrome,
+    // precomputed in s2
+    input logic                              s3_hit,
+    input logic       [           WAY_W-1:0] s3_hit_way,
+    input tag_entry_t                        s3_hit_entry,
+    input logic                              s3_victim_valid,
+    input logic       [           WAY_W-1:0] s3_victim_way,
+    input logic                              s3_victim_busy,
+    input tag_entry_t                        s3_victim_entry,
+    input logic                              s3_owner_found,
+    input owner_t                            s3_owner,
+    input logic                              s3_fill_snoop_found,
+    input logic       [      FILL_IDX_W-1:0] s3_fill_snoop_index,
+    input logic                              s3_victim_snoop_found,
+    input logic       [    VICTIM_IDX_W-1:0] s3_victim_snoop_index,
+    input logic       [           FILLS-1:0] s3_fill_seen,
+    input logic       [           FILLS-1:0] s3_fill_seen_draining,
+    input logic       [           FILLS-1:0] s3_fill_seen_settled,
+    input logic       [VICTIMS_PER_BANK-1:0] s3_victim_seen,
+    input logic       [VICTIMS_PER_BANK-1:0] s3_victim_seen_draining,
+    input logic       [VICTIMS_PER_BANK-1:0] s3_victim_seen_acked,
+    input logic                              s3_owner_stale,
+    input logic                              s3_entry_stale,
     input logic                              s2_valid,
     input pipe_op_t                          s2_op,
     input logic                              s1_valid,
@@ -54,6 +72,10 @@ module sea_bank_decide
     input logic [VICTIMS_PER_BANK-1:0]                 victim_snooped,
     input logic [VICTIMS_PER_BANK-1:0]                 victim_acked,
     input logic                                        victim_available,
+    // some victim entry is free, though s3 may not count on it
+    input logic                                        victim_free,
+    // fill entries whose mshr took a retry since a grant-pending snoop naming it arrived
+    input logic [           FILLS-1:0]                 fill_retried,
     input logic [    VICTIM_IDX_W-1:0]                 victim_index,
     input logic [           MSHRS-1:0]                 mshr_valid,
     input logic [           MSHRS-1:0][MSHR_GEN_W-1:0] mshr_gen,
@@ -64,19 +86,20 @@ module sea_bank_decide
     input logic                                        ring_match,
 
     // data stages and array writes
-    input logic         [                  2:0] stage_valid,
-    input data_cmd_t    [                  2:0] stage_cmd,
-    input logic         [WRITE_QUEUE_DEPTH-1:0] queue_valid,
-    input array_write_t [WRITE_QUEUE_DEPTH-1:0] queue_entry,
-    input logic         [       WQ_COUNT_W-1:0] queue_count,
-    input logic                                 force_slot,
-    input logic                                 install_fire,
+    input logic      [           2:0] stage_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the data operation of a stage is read
+    input data_cmd_t [           2:0] stage_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic      [WQ_COUNT_W-1:0] queue_count,
+    input logic                       force_slot,
+    input logic                       install_fire,
     // same-line work in s4 to s6 or the write queue
-    input logic                                 line_busy,
-    input logic                                 s6_tag_write,
-    input logic                                 copy_busy,
+    input logic                       line_busy,
+    input logic                       s6_tag_write,
+    input logic                       copy_busy,
     // the s3 op's store data is not being read from the wait buffer this cycle
-    input logic                                 payload_hold,
+    input logic                       payload_hold,
 
     output logic stall,
     output logic kill,
@@ -88,6 +111,7 @@ module sea_bank_decide
     output logic                   tag_write_valid,
     output logic       [WAY_W-1:0] tag_write_way,
     output tag_entry_t             tag_write_entry,
+    output logic                   tag_write_live,
     output logic                   plru_write_valid,
     output logic       [ WAYS-2:0] plru_write_bits,
 
@@ -133,13 +157,13 @@ module sea_bank_decide
     output err_report_t err,
 
     // line operations: the victim entry of a writeback they cause, and a set/way tag read
-    output logic                      victim_alloc_clean,
-    output logic                      victim_alloc_op,
-    output op_src_e                   victim_alloc_source,
-    output logic                      setway_found,
-    output logic    [LINE_ADDR_W-1:0] setway_line,
-    output logic                      setway_retry,
-    output logic                      setway_finish,
+    output logic                         victim_alloc_clean,
+    output logic                         victim_alloc_op,
+    output op_src_e                      victim_alloc_source,
+    output logic                         setway_found,
+    output logic       [LINE_ADDR_W-1:0] setway_line,
+    output logic                         setway_retry,
+    output logic                         setway_finish,
     // prefetches and probes: more than the reserve of mshrs free, and the prefetch fill
     // entries no demand has joined yet
     input  logic                         pf_room,
@@ -156,99 +180,104 @@ module sea_bank_decide
 
     // d build: fill entries whose miss a flip's mark holds unsent, fill entries whose miss
     // waits for the home, and the target of each flip context
-    input logic [                        FILLS-1:0] fill_held,
-    input logic [                        FILLS-1:0] fill_home_sent,
-    input logic [sea_devmem_pkg::FLIP_CONTEXTS-1:0] flip_to_host
+    input  logic [                        FILLS-1:0] fill_held,
+    input  logic [                        FILLS-1:0] fill_home_sent,
+    input  logic [sea_devmem_pkg::FLIP_CONTEXTS-1:0] flip_to_host,
+    // d build: fill and victim entries of device-bias lines, and the bias of the line a victim
+    // entry allocated here takes
+    input  logic [                        FILLS-1:0] fill_device_bias,
+    input  logic [             VICTIMS_PER_BANK-1:0] victim_device_bias,
+    output logic                                     victim_alloc_device_bias
 );
 
   localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
   localparam int unsigned FILL_W = $clog2(FILLS);
 
-  logic        [     LINE_ADDR_W-1:0] line;
-  logic        [           SET_W-1:0] set;
-  logic        [           FILLS-1:0] fill_hit;
-  logic        [VICTIMS_PER_BANK-1:0] victim_hit;
-  logic        [           FILLS-1:0] fill_candidates;
-  logic        [VICTIMS_PER_BANK-1:0] victim_candidates;
-  logic                               owner_found;
-  owner_t                             owner;
-  logic                               fill_snoop_found;
-  logic        [          FILL_W-1:0] fill_snoop_index;
-  logic                               victim_found;
-  logic        [    VICTIM_IDX_W-1:0] victim_found_index;
+  logic        [ LINE_ADDR_W-1:0] line;
+  logic        [       SET_W-1:0] set;
+  logic                           owner_changed;
+  logic                           owner_found;
+  owner_t                         owner;
+  logic                           fill_snoop_found;
+  logic        [  FILL_IDX_W-1:0] fill_snoop_index;
+  logic                           victim_found;
+  logic        [VICTIM_IDX_W-1:0] victim_found_index;
 
-  logic                               hit;
-  logic        [           WAY_W-1:0] hit_way;
-  tag_entry_t                         hit_entry;
-  logic        [            WAYS-1:0] barred;
-  logic        [            WAYS-1:0] invalid_ways;
-  logic                               way_available;
-  logic        [           WAY_W-1:0] victim_way;
+  logic                           hit;
+  logic        [       WAY_W-1:0] hit_way;
+  tag_entry_t                     hit_entry;
+  logic                           way_available;
+  logic        [       WAY_W-1:0] victim_way;
   // verilator lint_off UNUSEDSIGNAL
   // victim choice reads only the state, tag and poison of the way
-  tag_entry_t                         victim_entry;
+  tag_entry_t                     victim_entry;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [     LINE_ADDR_W-1:0] evicted_line;
-  logic        [           WAY_W-1:0] touch_way;
-  logic        [            WAYS-2:0] touched_bits;
+  logic        [ LINE_ADDR_W-1:0] evicted_line;
+  logic        [       WAY_W-1:0] touch_way;
+  logic        [        WAYS-2:0] touched_bits;
+  // verilator lint_off UNUSEDSIGNAL
+  // the victim is chosen in s2; this tree only marks the touched way
+  logic                           touch_tree_valid;
+  logic        [       WAY_W-1:0] touch_tree_way;
+  // verilator lint_on UNUSEDSIGNAL
 
-  logic                               same_line_busy;
-  logic        [                 2:0] rmw_in_flight;
-  logic                               rmw_room;
-  logic                               order_blocked;
-  logic                               held;
-  logic                               upgrade_busy;
-  logic                               reuse_origin;
-  logic                               fill_reuse;
-  logic                               fill_room;
-  logic        [      FILL_IDX_W-1:0] fill_target;
-  logic                               want_reuse;
-  logic        [    MSHR_INDEX_W-1:0] held_mshr;
+  logic                           same_line_busy;
+  logic        [             2:0] rmw_in_flight;
+  logic                           rmw_room;
+  logic                           order_blocked;
+  logic                           held;
+  logic                           upgrade_busy;
+  logic                           reuse_origin;
+  logic                           fill_reuse;
+  logic                           fill_room;
+  logic        [  FILL_IDX_W-1:0] fill_target;
+  logic                           want_reuse;
+  logic        [MSHR_INDEX_W-1:0] held_mshr;
 
   // decision before the stall gate
-  logic                               want_kill;
-  logic                               want_resource;
-  logic                               want_rmw_slot;
-  logic                               want_cmd;
-  data_cmd_t                          want_cmd_fields;
-  logic                               want_tag;
-  logic        [           WAY_W-1:0] want_tag_way;
-  tag_entry_t                         want_tag_entry;
-  logic                               want_plru;
-  logic                               want_fill;
-  logic                               want_fill_upgrade;
-  logic        [           WAY_W-1:0] want_fill_way;
-  logic                               want_mshr;
-  d2h_req_op_e                        want_mshr_op;
-  logic                               want_victim;
-  logic                               want_join;
-  owner_t                             want_join_owner;
-  logic                               want_park;
-  logic        [      FILL_IDX_W-1:0] want_park_index;
-  logic                               want_lost;
-  logic                               want_victim_snooped;
-  logic                               want_snoop_retry;
-  logic                               want_hit_event;
-  logic                               want_miss_event;
-  logic                               want_protocol_error;
-  logic                               line_op;
-  logic                               flip_passes;
-  logic                               flip_context_to_host;
-  logic                               flip_op;
-  logic                               want_victim_clean;
-  logic                               want_setway_found;
-  logic                               want_setway_retry;
-  logic        [           WAY_W-1:0] setway_way;
+  logic                           want_kill;
+  logic                           want_resource;
+  logic                           want_rmw_slot;
+  logic                           want_cmd;
+  data_cmd_t                      want_cmd_fields;
+  logic                           want_tag;
+  logic        [       WAY_W-1:0] want_tag_way;
+  tag_entry_t                     want_tag_entry;
+  logic                           want_plru;
+  logic                           want_fill;
+  logic                           want_fill_upgrade;
+  logic        [       WAY_W-1:0] want_fill_way;
+  logic                           want_mshr;
+  d2h_req_op_e                    want_mshr_op;
+  logic                           want_victim;
+  logic                           want_join;
+  owner_t                         want_join_owner;
+  logic                           want_park;
+  logic        [  FILL_IDX_W-1:0] want_park_index;
+  logic                           want_lost;
+  logic                           want_victim_snooped;
+  logic                           want_snoop_retry;
+  logic                           want_hit_event;
+  logic                           want_miss_event;
+  logic                           want_protocol_error;
+  logic                           line_op;
+  logic                           flip_passes;
+  logic                           flip_context_to_host;
+  logic                           flip_op;
+  logic                           want_victim_clean;
+  logic                           want_setway_found;
+  logic                           want_setway_retry;
+  logic        [       WAY_W-1:0] setway_way;
   // verilator lint_off UNUSEDSIGNAL
   // a set/way read needs only the state and the tag
-  tag_entry_t                         setway_entry;
+  tag_entry_t                     setway_entry;
   // verilator lint_on UNUSEDSIGNAL
-  logic                               want_pf_drop;
-  logic                               want_use;
+  logic                           want_pf_drop;
+  logic                           want_use;
 
-  logic                               is_prefetch;
-  logic                               is_probe;
-  logic                               is_demand;
+  logic                           is_prefetch;
+  logic                           is_probe;
+  logic                           is_demand;
 
   function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [TAG_W-1:0] tag,
                                                      input logic [SET_W-1:0] set_index);
@@ -283,109 +312,47 @@ module sea_bank_decide
     setway_entry = s3_entries[setway_way];
   end
 
-  // live owner matches, from s2 and the allocations of the cycle before
-  always_comb begin
-    fill_hit = s3_fill_match & fill_valid;
-    for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
-      victim_hit[v] = s3_victim_match[v] && victim_valid[v];
-    end
-  end
+  // the owner chosen in s2 stands while every entry s2 matched keeps the flags s2 saw; an
+  // entry that freed, began draining, installed or was acknowledged since replays the op
+  assign owner_changed = s3_owner_stale
+                         || (s3_fill_seen & ~fill_valid) != '0
+                         || (s3_fill_seen & fill_draining) != s3_fill_seen_draining
+                         || (s3_fill_seen & fill_settled) != s3_fill_seen_settled
+                         || (s3_victim_seen & ~victim_valid) != '0
+                         || (s3_victim_seen & victim_draining) != s3_victim_seen_draining
+                         || (s3_victim_seen & victim_acked) != s3_victim_seen_acked;
 
-  // a re-entered op skips draining owners; others join a draining owner first
-  always_comb begin
-    if (s3_op.source == SRC_REENTRY) begin
-      fill_candidates   = fill_hit & ~fill_draining;
-      victim_candidates = victim_hit & ~victim_draining;
-    end else if ((fill_hit & fill_draining) != '0 || (victim_hit & victim_draining) != '0) begin
-      fill_candidates   = fill_hit & fill_draining;
-      victim_candidates = victim_hit & victim_draining;
-    end else begin
-      fill_candidates   = fill_hit;
-      victim_candidates = victim_hit;
-    end
-    owner_found = 1'b0;
-    owner       = '0;
-    for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
-      if (victim_candidates[v]) begin
-        owner_found  = 1'b1;
-        owner.victim = 1'b1;
-        owner.index  = FILL_IDX_W'(v);
-      end
-    end
-    for (int f = int'(FILLS) - 1; f >= 0; f--) begin
-      if (fill_candidates[f]) begin
-        owner_found  = 1'b1;
-        owner.victim = 1'b0;
-        owner.index  = FILL_IDX_W'(f);
-      end
-    end
-  end
+  assign owner_found = s3_owner_found;
+  assign owner = s3_owner;
+  // a line has one fill entry that has not installed and one victim entry that is not
+  // acknowledged, so the snoop's entry only needs its live flags
+  assign fill_snoop_index = s3_fill_snoop_index;
+  assign fill_snoop_found   = s3_fill_snoop_found && fill_valid[fill_snoop_index[FILL_W-1:0]]
+                              && !fill_settled[fill_snoop_index[FILL_W-1:0]];
+  assign victim_found_index = s3_victim_snoop_index;
+  assign victim_found       = s3_victim_snoop_found && victim_valid[victim_found_index]
+                              && !victim_acked[victim_found_index];
 
-  // snoops see a fill entry until it has installed, and a victim entry until its writeback is
-  // acknowledged; after that the home has the line
-  always_comb begin
-    fill_snoop_found = 1'b0;
-    fill_snoop_index = '0;
-    for (int f = int'(FILLS) - 1; f >= 0; f--) begin
-      if (fill_hit[f] && !fill_settled[f]) begin
-        fill_snoop_found = 1'b1;
-        fill_snoop_index = FILL_W'(f);
-      end
-    end
-    victim_found       = 1'b0;
-    victim_found_index = '0;
-    for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
-      if (victim_hit[v] && !victim_acked[v]) begin
-        victim_found       = 1'b1;
-        victim_found_index = VICTIM_IDX_W'(v);
-      end
-    end
-  end
-
-  always_comb begin
-    hit     = 1'b0;
-    hit_way = '0;
-    for (int w = int'(WAYS) - 1; w >= 0; w--) begin
-      if (s3_hits[w]) begin
-        hit     = 1'b1;
-        hit_way = WAY_W'(w);
-      end
-    end
-    hit_entry = s3_entries[hit_way];
-  end
-
-  // a way under a read, read-modify-write or scrub is no victim
-  always_comb begin
-    barred = '0;
-    for (int unsigned s = 0; s < 3; s++) begin
-      if (stage_valid[s] && (stage_cmd[s].array_read || stage_cmd[s].array_write)
-          && stage_cmd[s].set[SET_W-1:0] == set) begin
-        barred[stage_cmd[s].way[WAY_W-1:0]] = 1'b1;
-      end
-    end
-    for (int unsigned q = 0; q < WRITE_QUEUE_DEPTH; q++) begin
-      if (queue_valid[q] && queue_entry[q].set[SET_W-1:0] == set) begin
-        barred[queue_entry[q].way[WAY_W-1:0]] = 1'b1;
-      end
-    end
-    for (int unsigned w = 0; w < WAYS; w++) invalid_ways[w] = s3_entries[w].state == MESI_I;
-  end
-
+  assign hit = s3_hit;
+  assign hit_way = s3_hit_way;
+  assign hit_entry = s3_hit_entry;
+  assign way_available = s3_victim_valid;
+  assign victim_way = s3_victim_way;
+  assign victim_entry = s3_victim_entry;
   assign touch_way = hit ? hit_way : victim_way;
 
   sea_plru #(
       .WAYS(WAYS)
-  ) u_plru (
+  ) u_touch (
       .bits        (s3_plru),
-      .eligible    (~s3_reserved & ~barred),
-      .invalid     (invalid_ways),
-      .victim_valid(way_available),
-      .victim_way  (victim_way),
+      .eligible    ('1),
+      .invalid     ('0),
+      .victim_valid(touch_tree_valid),
+      .victim_way  (touch_tree_way),
       .touch_way   (touch_way),
       .touched_bits(touched_bits)
   );
 
-  assign victim_entry = s3_entries[victim_way];
   assign evicted_line = line_of(victim_entry.tag[TAG_W-1:0], set);
 
   // same-line work in s4 to s6 or a pending array write holds s3
@@ -423,48 +390,50 @@ module sea_bank_decide
            && 32'(s3_op.snp.grant_tag.index) < MSHRS
            && s3_held_line && mshr_valid[held_mshr]
            && mshr_gen[held_mshr] == s3_op.snp.grant_tag.gen
-           && mshr_sent[held_mshr] && !mshr_granted[held_mshr];
+           && mshr_sent[held_mshr] && !mshr_granted[held_mshr]
+           && !fill_retried[mshr_fill[held_mshr][FILL_W-1:0]];
   end
 
   always_comb begin
-    want_kill              = 1'b0;
-    want_resource          = 1'b0;
-    want_rmw_slot          = 1'b0;
-    want_cmd               = 1'b0;
-    want_cmd_fields        = '0;
-    want_tag               = 1'b0;
-    want_tag_way           = '0;
-    want_tag_entry         = '0;
-    want_plru              = 1'b0;
-    want_fill              = 1'b0;
-    want_fill_upgrade      = 1'b0;
-    want_fill_way          = victim_way;
-    want_mshr              = 1'b0;
-    want_mshr_op           = DREQ_RD_SHARED;
-    want_victim            = 1'b0;
-    want_reuse             = 1'b0;
-    want_join              = 1'b0;
-    want_join_owner        = owner;
-    want_park              = 1'b0;
-    want_park_index        = '0;
-    want_lost              = 1'b0;
-    want_victim_snooped    = 1'b0;
-    want_snoop_retry       = 1'b0;
-    want_hit_event         = 1'b0;
-    want_miss_event        = 1'b0;
-    want_protocol_error    = 1'b0;
-    want_victim_clean      = 1'b0;
-    want_setway_found      = 1'b0;
-    want_setway_retry      = 1'b0;
-    want_pf_drop           = 1'b0;
-    want_use               = 1'b0;
+    want_kill                   = 1'b0;
+    want_resource               = 1'b0;
+    want_rmw_slot               = 1'b0;
+    want_cmd                    = 1'b0;
+    want_cmd_fields             = '0;
+    want_tag                    = 1'b0;
+    want_tag_way                = '0;
+    want_tag_entry              = '0;
+    want_plru                   = 1'b0;
+    want_fill                   = 1'b0;
+    want_fill_upgrade           = 1'b0;
+    want_fill_way               = victim_way;
+    want_mshr                   = 1'b0;
+    want_mshr_op                = DREQ_RD_SHARED;
+    want_victim                 = 1'b0;
+    want_reuse                  = 1'b0;
+    want_join                   = 1'b0;
+    want_join_owner             = owner;
+    want_park                   = 1'b0;
+    want_park_index             = '0;
+    want_lost                   = 1'b0;
+    want_victim_snooped         = 1'b0;
+    want_snoop_retry            = 1'b0;
+    want_hit_event              = 1'b0;
+    want_miss_event             = 1'b0;
+    want_protocol_error         = 1'b0;
+    want_victim_clean           = 1'b0;
+    want_setway_found           = 1'b0;
+    want_setway_retry           = 1'b0;
+    want_pf_drop                = 1'b0;
+    want_use                    = 1'b0;
 
-    want_cmd_fields.op     = s3_op;
-    want_cmd_fields.set    = SET_IDX_W'(set);
-    want_cmd_fields.way    = WAY_IDX_W'(hit_way);
-    want_cmd_fields.resp   = RESP_OKAY;
-    want_cmd_fields.poison = hit_entry.poison;
-    want_cmd_fields.dirty  = hit_entry.state == MESI_M;
+    want_cmd_fields.op          = s3_op;
+    want_cmd_fields.set         = SET_IDX_W'(set);
+    want_cmd_fields.way         = WAY_IDX_W'(hit_way);
+    want_cmd_fields.resp        = RESP_OKAY;
+    want_cmd_fields.poison      = hit_entry.poison;
+    want_cmd_fields.dirty       = hit_entry.state == MESI_M;
+    want_cmd_fields.device_bias = DEVICE_MEM && hit_entry.owner == OWNER_DEVICE;
 
     // a tag error discards the lookup and rewrites the entry
     if (s3_error) begin
@@ -475,7 +444,7 @@ module sea_bank_decide
 
     unique case (s3_op.kind)
       OP_PORT: begin
-        if (order_blocked) begin
+        if (order_blocked || owner_changed) begin
           want_kill = 1'b1;
         end else if (owner_found && is_prefetch) begin
           // a prefetch of a line already on its way is discarded uncounted
@@ -498,7 +467,7 @@ module sea_bank_decide
             if (!victim_available && !reuse_origin) begin
               want_cmd      = 1'b0;
               want_kill     = 1'b1;
-              want_resource = 1'b1;
+              want_resource = !victim_free;
             end else begin
               want_victim                  = 1'b1;
               want_victim_clean            = s3_op.req.op == REQ_CLEAN;
@@ -591,9 +560,13 @@ module sea_bank_decide
           if (!mshr_available || !fill_room || !way_available
               || (victim_entry.state == MESI_M && !victim_available && !reuse_origin)
               || (!is_demand && !pf_room)) begin
+            // a way barred only by array work, or a free victim entry that s6 may take,
+            // frees without a release, so the op replays at once
             if (is_demand) begin
-              want_kill     = 1'b1;
-              want_resource = 1'b1;
+              want_kill = 1'b1;
+              want_resource = !mshr_available || !fill_room || (!way_available && !s3_victim_busy)
+                              || (victim_entry.state == MESI_M && !victim_available
+                                  && !reuse_origin && !victim_free);
             end else begin
               // a prefetch or probe finding no mshr beyond the reserve is dropped, and a
               // probe answers so
@@ -639,16 +612,26 @@ module sea_bank_decide
         want_cmd                     = 1'b1;
         want_cmd_fields.dop          = DOP_SNOOP;
         want_cmd_fields.snoop_answer = SRSP_I;
-        if (held) begin
+        if (s3_entry_stale) begin
+          want_cmd         = 1'b0;
+          want_snoop_retry = 1'b1;
+        end else if (DEVICE_MEM
+                     && ((fill_snoop_found && fill_device_bias[fill_snoop_index[FILL_W-1:0]])
+                         || (victim_found && victim_device_bias[victim_found_index])
+                         || (hit && !s3_error && hit_entry.owner == OWNER_DEVICE))) begin
+          // the host holds no copy of a device-bias line, wherever the device keeps it
+          want_protocol_error = 1'b1;
+        end else if (held) begin
           want_cmd        = 1'b0;
           want_park       = 1'b1;
           want_park_index = mshr_fill[held_mshr];
         end else if (fill_snoop_found) begin
-          if (fill_granted[fill_snoop_index]) begin
+          if (fill_granted[fill_snoop_index[FILL_W-1:0]]) begin
             want_cmd        = 1'b0;
             want_park       = 1'b1;
-            want_park_index = FILL_IDX_W'(fill_snoop_index);
-          end else if (fill_upgrade[fill_snoop_index] && !fill_copy_lost[fill_snoop_index]) begin
+            want_park_index = fill_snoop_index;
+          end else if (fill_upgrade[fill_snoop_index[FILL_W-1:0]]
+                     && !fill_copy_lost[fill_snoop_index[FILL_W-1:0]]) begin
             if (s3_op.snp.op == SNP_INV) want_lost = 1'b1;
             else want_cmd_fields.snoop_answer = SRSP_S;
           end
@@ -678,9 +661,7 @@ module sea_bank_decide
           want_cmd         = 1'b0;
           want_snoop_retry = 1'b1;
         end else if (hit) begin
-          if (DEVICE_MEM && hit_entry.owner == OWNER_DEVICE) begin
-            want_protocol_error = 1'b1;
-          end else if (hit_entry.state == MESI_M) begin
+          if (hit_entry.state == MESI_M) begin
             want_cmd_fields.snoop_data = 1'b1;
             want_cmd_fields.array_read = 1'b1;
             want_tag                   = 1'b1;
@@ -712,7 +693,7 @@ module sea_bank_decide
       end
 
       OP_SCRUB: begin
-        if (!s3_error && !owner_found && hit && hit_way == s3_op.scrub_way[WAY_W-1:0]) begin
+        if (!s3_error && !owner_changed && !owner_found && hit && hit_way == s3_op.scrub_way[WAY_W-1:0]) begin
           want_cmd                   = 1'b1;
           want_cmd_fields.dop        = DOP_SCRUB;
           want_cmd_fields.array_read = 1'b1;
@@ -774,6 +755,7 @@ module sea_bank_decide
   assign tag_write_valid = act && want_tag;
   assign tag_write_way = want_tag_way;
   assign tag_write_entry = want_tag_entry;
+  assign tag_write_live = want_tag_entry.state != MESI_I;
 
   assign plru_write_valid = act && want_plru;
   assign plru_write_bits = touched_bits;
@@ -789,6 +771,8 @@ module sea_bank_decide
   assign victim_alloc_line = line_op ? line : evicted_line;
   assign victim_alloc_clean = want_victim_clean;
   assign victim_alloc_op = line_op;
+  assign victim_alloc_device_bias = DEVICE_MEM && (line_op ? hit_entry.owner == OWNER_DEVICE
+                                                           : victim_entry.owner == OWNER_DEVICE);
   assign victim_alloc_source = op_src_e'(s3_op.req.port[1:0]);
 
   assign setway_found = act && s3_op.kind == OP_SETWAY && want_setway_found;
@@ -824,7 +808,7 @@ module sea_bank_decide
   assign park_valid = act && want_park;
   assign park_index = want_park_index;
   assign lost_valid = act && want_lost;
-  assign lost_index = FILL_IDX_W'(fill_snoop_index);
+  assign lost_index = fill_snoop_index;
   assign victim_snooped_valid = act && want_victim_snooped;
   assign victim_snooped_index = victim_found_index;
 

@@ -36,6 +36,14 @@ module sea_bank_lookup
     input  logic       [SET_W-1:0] tag_write_set,
     input  logic       [ WAYS-1:0] tag_write_ways,
     input  tag_entry_t             tag_write_entry,
+    // the writer of this cycle: s3 (with a valid entry or an invalidation) or a fill install
+    input  logic                   tag_write_s3,
+    input  logic                   tag_write_live,
+    input  logic                   tag_write_install,
+    // verilator lint_off UNUSEDSIGNAL
+    // an install is a hit by its state and tag
+    input  tag_entry_t             install_entry,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                   inject_arm,
     input  logic                   inject_double,
     input  logic                   inject_both,
@@ -50,10 +58,13 @@ module sea_bank_lookup
     // owner tables for the s2 match; this cycle's allocations are matched in s3 a cycle later
     input logic [           FILLS-1:0]                  fill_valid,
     input logic [           FILLS-1:0]                  fill_settled,
+    input logic [           FILLS-1:0]                  fill_draining,
     input logic [           FILLS-1:0][LINE_ADDR_W-1:0] fill_line,
     input logic [           FILLS-1:0][      WAY_W-1:0] fill_way,
     input logic [VICTIMS_PER_BANK-1:0]                  victim_valid,
     input logic [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_line,
+    input logic [VICTIMS_PER_BANK-1:0]                  victim_draining,
+    input logic [VICTIMS_PER_BANK-1:0]                  victim_acked,
     input logic                                         fill_alloc_valid,
     // verilator lint_off UNUSEDSIGNAL
     // sized for the largest configuration
@@ -71,88 +82,158 @@ module sea_bank_lookup
     input logic [           MSHRS-1:0]                  mshr_valid,
     input logic [           MSHRS-1:0][ FILL_IDX_W-1:0] mshr_fill,
 
+    // array work in s4 to s6 and the write queue, which bars its way from eviction
+    input logic         [                  2:0] stage_valid,
+    input data_cmd_t    [                  2:0] stage_cmd,
+    input logic         [WRITE_QUEUE_DEPTH-1:0] queue_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the set and way of a queued write are read
+    input array_write_t [WRITE_QUEUE_DEPTH-1:0] queue_entry,
+    // verilator lint_on UNUSEDSIGNAL
+
     output logic     s1_valid,
     output pipe_op_t s1_op,
     output logic     s2_valid,
     output pipe_op_t s2_op,
     output logic     s3_load,
 
-    output logic                              s3_valid,
-    output pipe_op_t                          s3_op,
-    output tag_entry_t [            WAYS-1:0] s3_entries,
-    output logic       [            WAYS-1:0] s3_hits,
-    output logic       [            WAYS-2:0] s3_plru,
-    output logic       [           FILLS-1:0] s3_fill_match,
-    output logic       [VICTIMS_PER_BANK-1:0] s3_victim_match,
-    output logic       [            WAYS-1:0] s3_reserved,
-    output logic                              s3_held_line,
-    output logic                              s3_error,
-    output logic                              s3_error_uncorrectable,
-    output logic       [           WAY_W-1:0] s3_error_way,
-    output tag_entry_t                        s3_error_entry,
-    output logic       [                 7:0] s3_error_syndrome
+    output logic                   s3_valid,
+    output pipe_op_t               s3_op,
+    output tag_entry_t [ WAYS-1:0] s3_entries,
+    output logic       [ WAYS-1:0] s3_hits,
+    output logic       [ WAYS-2:0] s3_plru,
+    output logic       [ WAYS-1:0] s3_reserved,
+    output logic                   s3_held_line,
+    output logic                   s3_error,
+    output logic                   s3_error_uncorrectable,
+    output logic       [WAY_W-1:0] s3_error_way,
+    output tag_entry_t             s3_error_entry,
+    output logic       [      7:0] s3_error_syndrome,
+
+    // precomputed in s2 for the s3 decision
+    output logic                              s3_hit,
+    output logic       [           WAY_W-1:0] s3_hit_way,
+    output tag_entry_t                        s3_hit_entry,
+    output logic                              s3_victim_valid,
+    output logic       [           WAY_W-1:0] s3_victim_way,
+    // every way barred, though not every one reserved by a fill
+    output logic                              s3_victim_busy,
+    output tag_entry_t                        s3_victim_entry,
+    output logic                              s3_owner_found,
+    output owner_t                            s3_owner,
+    output logic                              s3_fill_snoop_found,
+    output logic       [      FILL_IDX_W-1:0] s3_fill_snoop_index,
+    output logic                              s3_victim_snoop_found,
+    output logic       [    VICTIM_IDX_W-1:0] s3_victim_snoop_index,
+    // the owner flags as s2 saw them, for s3 to confirm against the live ones
+    output logic       [           FILLS-1:0] s3_fill_seen,
+    output logic       [           FILLS-1:0] s3_fill_seen_draining,
+    output logic       [           FILLS-1:0] s3_fill_seen_settled,
+    output logic       [VICTIMS_PER_BANK-1:0] s3_victim_seen,
+    output logic       [VICTIMS_PER_BANK-1:0] s3_victim_seen_draining,
+    output logic       [VICTIMS_PER_BANK-1:0] s3_victim_seen_acked,
+    output logic                              s3_owner_stale,
+    // an entry s2 matched was taken for another line, or one of the op's line was allocated
+    // under the op waiting in s3
+    output logic                              s3_entry_stale
 );
 
-  logic                                                             s2_fresh_q;
-  pipe_op_t                                                         s2_merged;
-  logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] ram_codes;
-  logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] s2_codes;
-  logic       [                 1:0][        WAYS-1:0][ CODE_W-1:0] s2_hold_q;
-  logic       [            WAYS-2:0]                                ram_plru;
-  logic       [            WAYS-2:0]                                s2_plru;
-  logic       [            WAYS-2:0]                                s2_plru_hold_q;
+  logic                                                     s2_fresh_q;
+  pipe_op_t                                                 s2_merged;
+  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] ram_codes;
+  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] s2_codes;
+  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] s2_hold_q;
+  logic       [            WAYS-2:0]                        ram_plru;
+  logic       [            WAYS-2:0]                        s2_plru;
+  logic       [            WAYS-2:0]                        s2_plru_hold_q;
 
-  logic                                                             write_q;
-  logic       [           SET_W-1:0]                                write_set_q;
-  logic       [            WAYS-1:0]                                write_ways_q;
-  tag_entry_t                                                       write_entry_q;
-  logic       [          CODE_W-1:0]                                write_code_q;
-  logic                                                             ram_write_q;
-  logic       [           SET_W-1:0]                                ram_write_set_q;
-  logic       [            WAYS-1:0]                                ram_write_ways_q;
-  logic       [          CODE_W-1:0]                                ram_write_code_q;
-  logic                                                             plru_write_q;
-  logic       [           SET_W-1:0]                                plru_set_q;
-  logic       [            WAYS-2:0]                                plru_bits_q;
+  logic                                                     write_q;
+  logic       [           SET_W-1:0]                        write_set_q;
+  logic       [            WAYS-1:0]                        write_ways_q;
+  tag_entry_t                                               write_entry_q;
+  logic       [          CODE_W-1:0]                        write_code_q;
+  logic                                                     ram_write_q;
+  logic       [           SET_W-1:0]                        ram_write_set_q;
+  logic       [            WAYS-1:0]                        ram_write_ways_q;
+  logic       [          CODE_W-1:0]                        ram_write_code_q;
+  logic                                                     plru_write_q;
+  logic       [           SET_W-1:0]                        plru_set_q;
+  logic       [            WAYS-2:0]                        plru_bits_q;
 
-  logic                                                             s3_leaves;
-  logic                                                             s2_moves;
-  logic                                                             s2_flushed;
-  logic                                                             s1_moves;
-  logic                                                             s1_flushed;
+  logic                                                     s3_leaves;
+  logic                                                     s2_moves;
+  logic                                                     s2_flushed;
+  logic                                                     s1_moves;
+  logic                                                     s1_flushed;
 
-  logic       [           SET_W-1:0]                                s1_set;
-  logic       [           SET_W-1:0]                                s2_set;
-  logic       [           SET_W-1:0]                                s3_set;
-  logic       [           TAG_W-1:0]                                s2_tag;
-  logic       [           TAG_W-1:0]                                s3_tag;
+  logic       [           SET_W-1:0]                        s1_set;
+  logic       [           SET_W-1:0]                        s2_set;
+  logic       [           SET_W-1:0]                        s3_set;
+  logic       [           TAG_W-1:0]                        s2_tag;
+  logic       [           TAG_W-1:0]                        s3_tag;
 
-  tag_entry_t [            WAYS-1:0]                                s2_entries;
-  logic       [            WAYS-1:0]                                s2_hits;
-  logic       [                 1:0][        WAYS-1:0][ENTRY_W-1:0] s2_corrected;
-  logic       [                 1:0][        WAYS-1:0][CHECK_W-1:0] s2_syndrome;
-  logic       [                 1:0][        WAYS-1:0]              s2_single;
-  logic       [                 1:0][        WAYS-1:0]              s2_double;
+  tag_entry_t [            WAYS-1:0]                        s2_entries;
+  logic       [            WAYS-1:0]                        s2_hits;
+  logic       [                 1:0][WAYS-1:0][ENTRY_W-1:0] s2_corrected;
+  logic       [                 1:0][WAYS-1:0][CHECK_W-1:0] s2_syndrome;
+  logic       [                 1:0][WAYS-1:0]              s2_single;
+  logic       [                 1:0][WAYS-1:0]              s2_double;
 
-  logic                                                             s2_error;
-  logic                                                             s2_error_uncorrectable;
-  logic       [           WAY_W-1:0]                                s2_error_way;
-  tag_entry_t                                                       s2_error_entry;
-  logic       [                 7:0]                                s2_error_syndrome;
-  logic       [           FILLS-1:0]                                s2_fill_match;
-  logic       [VICTIMS_PER_BANK-1:0]                                s2_victim_match;
-  logic       [            WAYS-1:0]                                s2_reserved;
-  logic                                                             s2_held_line;
-  logic       [           FILLS-1:0]                                s3_fill_match_q;
-  logic       [VICTIMS_PER_BANK-1:0]                                s3_victim_match_q;
-  logic       [            WAYS-1:0]                                s3_reserved_q;
-  logic                                                             fill_alloc_q;
-  logic       [   $clog2(FILLS)-1:0]                                fill_alloc_index_q;
-  logic       [     LINE_ADDR_W-1:0]                                fill_alloc_line_q;
-  logic       [           WAY_W-1:0]                                fill_alloc_way_q;
-  logic       [                 1:0]                                victim_alloc_q;
-  logic       [                 1:0][VICTIM_IDX_W-1:0]              victim_alloc_index_q;
-  logic       [                 1:0][ LINE_ADDR_W-1:0]              victim_alloc_line_q;
+  logic                                                     s2_error;
+  logic                                                     s2_error_uncorrectable;
+  logic       [           WAY_W-1:0]                        s2_error_way;
+  tag_entry_t                                               s2_error_entry;
+  logic       [                 7:0]                        s2_error_syndrome;
+  logic       [           FILLS-1:0]                        s2_fill_match;
+  logic       [VICTIMS_PER_BANK-1:0]                        s2_victim_match;
+  logic       [            WAYS-1:0]                        s2_reserved;
+  logic                                                     s2_held_line;
+  logic       [            WAYS-1:0]                        s3_reserved_q;
+
+  logic                                                     s2_hit;
+  logic       [           WAY_W-1:0]                        s2_hit_way;
+  tag_entry_t                                               s2_hit_entry;
+  logic       [            WAYS-1:0]                        s2_barred;
+  logic       [            WAYS-1:0]                        s2_invalid;
+  logic                                                     s2_victim_valid;
+  logic       [           WAY_W-1:0]                        s2_victim_way;
+  // verilator lint_off UNUSEDSIGNAL
+  // the pick reads no touch
+  logic       [            WAYS-2:0]                        s2_pick_touched;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                     s2_draining_first;
+  logic                                                     table_found;
+  owner_t                                                   table_owner;
+  logic                                                     table_fill_snoop;
+  logic       [          FILL_W-1:0]                        table_fill_snoop_index;
+  logic                                                     table_victim_snoop;
+  logic       [    VICTIM_IDX_W-1:0]                        table_victim_snoop_index;
+  logic                                                     fill_new;
+  logic                                                     victim_new_s3;
+  logic                                                     victim_new_s6;
+  logic                                                     s2_owner_found;
+  owner_t                                                   s2_owner;
+  logic                                                     s2_fill_snoop_found;
+  logic       [      FILL_IDX_W-1:0]                        s2_fill_snoop_index;
+  logic                                                     s2_victim_snoop_found;
+  logic       [    VICTIM_IDX_W-1:0]                        s2_victim_snoop_index;
+  logic       [           FILLS-1:0]                        s2_fill_seen;
+  logic       [           FILLS-1:0]                        s2_fill_seen_draining;
+  logic       [           FILLS-1:0]                        s2_fill_seen_settled;
+  logic       [VICTIMS_PER_BANK-1:0]                        s2_victim_seen;
+  logic       [VICTIMS_PER_BANK-1:0]                        s2_victim_seen_draining;
+  logic       [VICTIMS_PER_BANK-1:0]                        s2_victim_seen_acked;
+  logic                                                     s2_owner_stale;
+  logic                                                     s2_entry_stale;
+
+  logic                                                     write_s2;
+  logic                                                     write_s3;
+  logic                                                     write_hit_s2;
+  logic                                                     write_hit_s3;
+  logic       [           WAY_W-1:0]                        write_way;
+  logic                                                     fill_alloc_q;
+  logic       [           SET_W-1:0]                        fill_alloc_set_q;
+  logic       [           WAY_W-1:0]                        fill_alloc_way_q;
 
   function automatic tag_entry_t unpack_entry(input logic [ENTRY_W-1:0] bits);
     tag_entry_t entry;
@@ -388,84 +469,305 @@ module sea_bank_lookup
                    && s2_fill_match[mshr_fill[held][FILL_W-1:0]];
   end
 
-  // allocations of this cycle, compared in s3 in the next
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fill_alloc_q   <= 1'b0;
-      victim_alloc_q <= '0;
-    end else begin
-      fill_alloc_q   <= fill_alloc_valid;
-      victim_alloc_q <= {victim_alloc_s6_valid, victim_alloc_s3_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fill_alloc_index_q      <= fill_alloc_index[$clog2(FILLS)-1:0];
-    fill_alloc_line_q       <= fill_alloc_line;
-    fill_alloc_way_q        <= fill_alloc_way;
-    victim_alloc_index_q[0] <= victim_alloc_s3_index;
-    victim_alloc_line_q[0]  <= victim_alloc_s3_line;
-    victim_alloc_index_q[1] <= victim_alloc_s6_index;
-    victim_alloc_line_q[1]  <= victim_alloc_s6_line;
-  end
-
-  // an entry allocated in the cycle before takes the op's line or no longer holds the one
-  // matched in s2
+  // hit way, lowest first as a tag error may leave two
   always_comb begin
-    s3_fill_match   = s3_fill_match_q;
-    s3_victim_match = s3_victim_match_q;
-    s3_reserved     = s3_reserved_q;
-    if (fill_alloc_q) begin
-      s3_fill_match[fill_alloc_index_q] = fill_alloc_line_q == s3_op.req.line;
-      if (fill_alloc_line_q[BANK_W+:SET_W] == s3_set) s3_reserved[fill_alloc_way_q] = 1'b1;
+    s2_hit     = 1'b0;
+    s2_hit_way = '0;
+    for (int w = int'(WAYS) - 1; w >= 0; w--) begin
+      if (s2_hits[w]) begin
+        s2_hit     = 1'b1;
+        s2_hit_way = WAY_W'(w);
+      end
     end
-    for (int unsigned a = 0; a < 2; a++) begin
-      if (victim_alloc_q[a]) begin
-        s3_victim_match[victim_alloc_index_q[a]] = victim_alloc_line_q[a] == s3_op.req.line;
+    s2_hit_entry = s2_entries[s2_hit_way];
+  end
+
+  // ways barred from eviction when the op reaches s3: fills not yet installed, array work then
+  // in s4 to s6 and the write queue, and the ways the op now in s3 may use. s6 leaves before
+  // then, except for a write it queues
+  always_comb begin
+    s2_barred = s2_reserved;
+    for (int unsigned s = 0; s < 3; s++) begin
+      if (stage_valid[s] && (stage_cmd[s].array_read || stage_cmd[s].array_write)
+          && (s < 2 || stage_cmd[s].dop inside {DOP_RMW, DOP_SCRUB})
+          && stage_cmd[s].set[SET_W-1:0] == s2_set) begin
+        s2_barred[stage_cmd[s].way[WAY_W-1:0]] = 1'b1;
+      end
+    end
+    for (int unsigned q = 0; q < WRITE_QUEUE_DEPTH; q++) begin
+      if (queue_valid[q] && queue_entry[q].set[SET_W-1:0] == s2_set) begin
+        s2_barred[queue_entry[q].way[WAY_W-1:0]] = 1'b1;
+      end
+    end
+    if (s3_valid && s3_set == s2_set) begin
+      if (s3_hit) s2_barred[s3_hit_way] = 1'b1;
+      else if (s3_op.kind == OP_PORT && s3_victim_valid) s2_barred[s3_victim_way] = 1'b1;
+    end
+    for (int unsigned w = 0; w < WAYS; w++) s2_invalid[w] = s2_entries[w].state == MESI_I;
+  end
+
+  sea_plru #(
+      .WAYS(WAYS)
+  ) u_victim_pick (
+      .bits        (s2_plru),
+      .eligible    (~s2_barred),
+      .invalid     (s2_invalid),
+      .victim_valid(s2_victim_valid),
+      .victim_way  (s2_victim_way),
+      .touch_way   ('0),
+      .touched_bits(s2_pick_touched)
+  );
+
+  // owner in the tables: a re-entered op skips draining owners, others join a draining owner
+  // first, fills before victims and the lowest index first
+  always_comb begin
+    logic [           FILLS-1:0] fill_candidates;
+    logic [VICTIMS_PER_BANK-1:0] victim_candidates;
+    s2_draining_first = s2_op.source != SRC_REENTRY
+                        && ((s2_fill_match & fill_draining) != '0
+                            || (s2_victim_match & victim_draining) != '0);
+    if (s2_op.source == SRC_REENTRY) begin
+      fill_candidates   = s2_fill_match & ~fill_draining;
+      victim_candidates = s2_victim_match & ~victim_draining;
+    end else if (s2_draining_first) begin
+      fill_candidates   = s2_fill_match & fill_draining;
+      victim_candidates = s2_victim_match & victim_draining;
+    end else begin
+      fill_candidates   = s2_fill_match;
+      victim_candidates = s2_victim_match;
+    end
+    table_found = 1'b0;
+    table_owner = '0;
+    for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
+      if (victim_candidates[v]) begin
+        table_found        = 1'b1;
+        table_owner.victim = 1'b1;
+        table_owner.index  = FILL_IDX_W'(v);
+      end
+    end
+    for (int f = int'(FILLS) - 1; f >= 0; f--) begin
+      if (fill_candidates[f]) begin
+        table_found        = 1'b1;
+        table_owner.victim = 1'b0;
+        table_owner.index  = FILL_IDX_W'(f);
+      end
+    end
+
+    // snoops see a fill entry until it has installed, and a victim entry until its writeback
+    // is acknowledged
+    table_fill_snoop       = 1'b0;
+    table_fill_snoop_index = '0;
+    for (int f = int'(FILLS) - 1; f >= 0; f--) begin
+      if (s2_fill_match[f] && !fill_settled[f]) begin
+        table_fill_snoop       = 1'b1;
+        table_fill_snoop_index = FILL_W'(f);
+      end
+    end
+    table_victim_snoop       = 1'b0;
+    table_victim_snoop_index = '0;
+    for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
+      if (s2_victim_match[v] && !victim_acked[v]) begin
+        table_victim_snoop       = 1'b1;
+        table_victim_snoop_index = VICTIM_IDX_W'(v);
       end
     end
   end
 
-  // s3 registers, patched by tag writes and allocations while the op waits
+  // entries s3 and s6 allocate in this cycle reach the tables a cycle later
+  assign fill_new      = fill_alloc_valid && fill_alloc_line == s2_op.req.line;
+  assign victim_new_s3 = victim_alloc_s3_valid && victim_alloc_s3_line == s2_op.req.line;
+  assign victim_new_s6 = victim_alloc_s6_valid && victim_alloc_s6_line == s2_op.req.line;
+
+  // a new entry is joined only where the tables hold none; where the choice between the two
+  // is not the draining one, s3 replays the op
+  always_comb begin
+    s2_owner_found = table_found;
+    s2_owner = table_owner;
+    s2_fill_snoop_found = table_fill_snoop;
+    s2_fill_snoop_index = FILL_IDX_W'(table_fill_snoop_index);
+    s2_victim_snoop_found = table_victim_snoop;
+    s2_victim_snoop_index = table_victim_snoop_index;
+    s2_fill_seen = s2_fill_match;
+    s2_fill_seen_draining = s2_fill_match & fill_draining;
+    s2_fill_seen_settled = s2_fill_match & fill_settled;
+    s2_victim_seen = s2_victim_match;
+    s2_victim_seen_draining = s2_victim_match & victim_draining;
+    s2_victim_seen_acked = s2_victim_match & victim_acked;
+    s2_entry_stale          = (fill_alloc_valid && !fill_new
+                               && s2_fill_match[fill_alloc_index[FILL_W-1:0]])
+                              || (victim_alloc_s3_valid && !victim_new_s3
+                                  && s2_victim_match[victim_alloc_s3_index])
+                              || (victim_alloc_s6_valid && !victim_new_s6
+                                  && s2_victim_match[victim_alloc_s6_index]);
+    s2_owner_stale = s2_entry_stale;
+    if (table_found) begin
+      if ((fill_new || victim_new_s3 || victim_new_s6) && !s2_draining_first) begin
+        s2_owner_stale = 1'b1;
+      end
+    end else if (fill_new) begin
+      s2_owner_found = 1'b1;
+      s2_owner       = '{victim: 1'b0, index: fill_alloc_index};
+    end else if (victim_new_s3) begin
+      s2_owner_found = 1'b1;
+      s2_owner       = '{victim: 1'b1, index: FILL_IDX_W'(victim_alloc_s3_index)};
+    end else if (victim_new_s6) begin
+      s2_owner_found = 1'b1;
+      s2_owner       = '{victim: 1'b1, index: FILL_IDX_W'(victim_alloc_s6_index)};
+    end
+    if (!table_fill_snoop && fill_new) begin
+      s2_fill_snoop_found = 1'b1;
+      s2_fill_snoop_index = fill_alloc_index;
+    end
+    if (!table_victim_snoop && victim_new_s3) begin
+      s2_victim_snoop_found = 1'b1;
+      s2_victim_snoop_index = victim_alloc_s3_index;
+    end else if (!table_victim_snoop && victim_new_s6) begin
+      s2_victim_snoop_found = 1'b1;
+      s2_victim_snoop_index = victim_alloc_s6_index;
+    end
+    if (fill_new) begin
+      s2_fill_seen[fill_alloc_index[FILL_W-1:0]]          = 1'b1;
+      s2_fill_seen_draining[fill_alloc_index[FILL_W-1:0]] = 1'b0;
+      s2_fill_seen_settled[fill_alloc_index[FILL_W-1:0]]  = 1'b0;
+    end
+    if (victim_new_s3) begin
+      s2_victim_seen[victim_alloc_s3_index]          = 1'b1;
+      s2_victim_seen_draining[victim_alloc_s3_index] = 1'b0;
+      s2_victim_seen_acked[victim_alloc_s3_index]    = 1'b0;
+    end
+    if (victim_new_s6) begin
+      s2_victim_seen[victim_alloc_s6_index]          = 1'b1;
+      s2_victim_seen_draining[victim_alloc_s6_index] = 1'b0;
+      s2_victim_seen_acked[victim_alloc_s6_index]    = 1'b0;
+    end
+  end
+
+  // this cycle's tag write, seen by the op entering s3 and by the op staying there. an entry
+  // s3 writes keeps the tag of its own line, or of the entry it repairs, so a hit on the
+  // written way needs no compare behind the decision
+  assign write_s2 = tag_write_valid && tag_write_set == s2_set;
+  assign write_s3 = tag_write_valid && tag_write_set == s3_set;
+  assign write_hit_s2 = tag_write_s3
+                        ? tag_write_live && (s3_error ? s3_error_entry.tag[TAG_W-1:0] == s2_tag
+                                                      : s3_tag == s2_tag)
+                        : tag_write_install && install_entry.state != MESI_I
+                          && install_entry.tag[TAG_W-1:0] == s2_tag;
+  assign write_hit_s3 = !tag_write_s3 && tag_write_install && install_entry.state != MESI_I
+                        && install_entry.tag[TAG_W-1:0] == s3_tag;
+
+  always_comb begin
+    write_way = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (tag_write_ways[w]) write_way = write_way | WAY_W'(w);
+    end
+  end
+
+  // a fill allocated in the cycle before reserves its way
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_alloc_q <= 1'b0;
+    end else begin
+      fill_alloc_q <= fill_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fill_alloc_set_q <= fill_alloc_line[BANK_W+:SET_W];
+    fill_alloc_way_q <= fill_alloc_way;
+  end
+
+  always_comb begin
+    s3_reserved = s3_reserved_q;
+    if (fill_alloc_q && fill_alloc_set_q == s3_set) begin
+      s3_reserved[fill_alloc_way_q] = 1'b1;
+    end
+  end
+
+  // s3 registers, patched by tag writes while the op waits; an s6 victim allocation under a
+  // waiting op makes it replay
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_owner_stale <= 1'b0;
+      s3_entry_stale <= 1'b0;
+    end else if (s2_moves) begin
+      s3_owner_stale <= s2_owner_stale;
+      s3_entry_stale <= s2_entry_stale;
+    end else if (victim_alloc_s6_valid
+                 && (s3_victim_seen[victim_alloc_s6_index]
+                     || victim_alloc_s6_line == s3_op.req.line)) begin
+      s3_owner_stale <= 1'b1;
+      s3_entry_stale <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (s2_moves) begin
-      s3_entries             <= s2_entries;
-      s3_hits                <= s2_hits;
-      s3_plru                <= s2_plru;
-      s3_fill_match_q        <= s2_fill_match;
-      s3_victim_match_q      <= s2_victim_match;
-      s3_reserved_q          <= s2_reserved;
-      s3_held_line           <= s2_held_line;
-      s3_error               <= s2_error;
-      s3_error_uncorrectable <= s2_error_uncorrectable;
-      s3_error_way           <= s2_error_way;
-      s3_error_entry         <= s2_error_entry;
-      s3_error_syndrome      <= s2_error_syndrome;
-      if (tag_write_valid && tag_write_set == s2_set) begin
+      s3_entries              <= s2_entries;
+      s3_hits                 <= s2_hits;
+      s3_hit                  <= s2_hit;
+      s3_hit_way              <= s2_hit_way;
+      s3_hit_entry            <= s2_hit_entry;
+      s3_victim_valid         <= s2_victim_valid;
+      s3_victim_way           <= s2_victim_way;
+      s3_victim_busy          <= !s2_victim_valid && s2_reserved != '1;
+      s3_victim_entry         <= s2_entries[s2_victim_way];
+      s3_plru                 <= s2_plru;
+      s3_reserved_q           <= s2_reserved;
+      s3_owner_found          <= s2_owner_found;
+      s3_owner                <= s2_owner;
+      s3_fill_snoop_found     <= s2_fill_snoop_found;
+      s3_fill_snoop_index     <= s2_fill_snoop_index;
+      s3_victim_snoop_found   <= s2_victim_snoop_found;
+      s3_victim_snoop_index   <= s2_victim_snoop_index;
+      s3_fill_seen            <= s2_fill_seen;
+      s3_fill_seen_draining   <= s2_fill_seen_draining;
+      s3_fill_seen_settled    <= s2_fill_seen_settled;
+      s3_victim_seen          <= s2_victim_seen;
+      s3_victim_seen_draining <= s2_victim_seen_draining;
+      s3_victim_seen_acked    <= s2_victim_seen_acked;
+      s3_held_line            <= s2_held_line;
+      s3_error                <= s2_error;
+      s3_error_uncorrectable  <= s2_error_uncorrectable;
+      s3_error_way            <= s2_error_way;
+      s3_error_entry          <= s2_error_entry;
+      s3_error_syndrome       <= s2_error_syndrome;
+      if (write_s2) begin
         for (int unsigned w = 0; w < WAYS; w++) begin
           if (tag_write_ways[w]) begin
             s3_entries[w] <= tag_write_entry;
-            s3_hits[w]    <= tag_write_entry.state != MESI_I
-                             && tag_write_entry.tag[TAG_W-1:0] == s2_tag;
+            s3_hits[w]    <= write_hit_s2;
             if (s2_error_way == WAY_W'(w)) s3_error <= 1'b0;
           end
         end
+        if (write_hit_s2) begin
+          s3_hit       <= 1'b1;
+          s3_hit_way   <= write_way;
+          s3_hit_entry <= tag_write_entry;
+        end else if (tag_write_ways[s2_hit_way]) begin
+          s3_hit <= 1'b0;
+        end
+        if (tag_write_ways[s2_victim_way]) s3_victim_entry <= tag_write_entry;
       end
       if (plru_write_valid && plru_write_set == s2_set) s3_plru <= plru_write_bits;
     end else begin
-      if (tag_write_valid && tag_write_set == s3_set) begin
+      if (write_s3) begin
         for (int unsigned w = 0; w < WAYS; w++) begin
           if (tag_write_ways[w]) begin
             s3_entries[w] <= tag_write_entry;
-            s3_hits[w]    <= tag_write_entry.state != MESI_I
-                             && tag_write_entry.tag[TAG_W-1:0] == s3_tag;
+            s3_hits[w]    <= write_hit_s3;
             if (s3_error_way == WAY_W'(w)) s3_error <= 1'b0;
           end
         end
+        if (write_hit_s3) begin
+          s3_hit       <= 1'b1;
+          s3_hit_way   <= write_way;
+          s3_hit_entry <= tag_write_entry;
+        end else if (tag_write_ways[s3_hit_way]) begin
+          s3_hit <= 1'b0;
+        end
+        if (tag_write_ways[s3_victim_way]) s3_victim_entry <= tag_write_entry;
       end
-      s3_fill_match_q   <= s3_fill_match;
-      s3_victim_match_q <= s3_victim_match;
-      s3_reserved_q     <= s3_reserved;
+      s3_reserved_q <= s3_reserved;
     end
   end
 

@@ -152,6 +152,8 @@ package sea_bank_pkg;
     logic                      snoop_from_victim;
     logic [VICTIM_IDX_W-1:0]   victim_index;
     logic [FILL_IDX_W-1:0]     fill_index;
+    // the line is under device bias, for a victim entry s6 makes
+    logic                      device_bias;
     pipe_op_t                  op;
   } data_cmd_t;
 

@@ -116,6 +116,8 @@ module sea_fill_buf
     output logic [FILLS-1:0]                  entry_copy_lost,
     output logic [FILLS-1:0]                  entry_settled,
     output logic [FILLS-1:0]                  entry_parked,
+    // the line came, or comes, under device bias
+    output logic [FILLS-1:0]                  entry_device_bias,
     output logic                              entry_released,
 
     // an entry allocated by a prefetch or probe that no demand has joined installs its line
@@ -603,7 +605,9 @@ module sea_fill_buf
       end
 
       if (park_valid) parked_q[park_index[INDEX_W-1:0]] <= 1'b1;
-      if (retry_valid && parked_q[retry_fill[INDEX_W-1:0]]) begin
+      // a retry in the cycle its snoop parks releases it as well
+      if (retry_valid && (parked_q[retry_fill[INDEX_W-1:0]]
+                          || (park_valid && park_index == retry_fill))) begin
         release_q[retry_fill[INDEX_W-1:0]] <= 1'b1;
       end
       if (release_take) begin
@@ -680,7 +684,8 @@ module sea_fill_buf
   always_comb begin
     for (int unsigned f = 0; f < F; f++) begin
       entry_draining[f] = valid_q[f] && phase_q[f] == FILL_DRAIN;
-      entry_settled[f]  = valid_q[f] && (phase_q[f] == FILL_DRAIN || phase_q[f] == FILL_HOLD);
+      entry_settled[f] = valid_q[f] && (phase_q[f] == FILL_DRAIN || phase_q[f] == FILL_HOLD);
+      entry_device_bias[f] = valid_q[f] && owner_q[f] == OWNER_DEVICE;
     end
   end
 

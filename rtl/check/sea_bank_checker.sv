@@ -49,6 +49,19 @@ module sea_bank_checker
     input logic                                                   s3_stall,
     input logic                                                   s3_error,
     input logic         [             WAYS-1:0]                   s3_hits,
+    input tag_entry_t   [             WAYS-1:0]                   s3_entries,
+    input logic                                                   s3_hit,
+    input logic         [     $clog2(WAYS)-1:0]                   s3_hit_way,
+    input tag_entry_t                                             s3_hit_entry,
+    input logic                                                   s3_victim_valid,
+    input logic         [     $clog2(WAYS)-1:0]                   s3_victim_way,
+    input tag_entry_t                                             s3_victim_entry,
+    input logic                                                   s3_owner_found,
+    input owner_t                                                 s3_owner,
+    input logic         [            FILLS-1:0]                   s3_fill_seen,
+    input logic         [ VICTIMS_PER_BANK-1:0]                   s3_victim_seen,
+    input logic                                                   victim_s3_room,
+    input logic                                                   s3_entry_stale,
     input logic         [            MSHRS-1:0]                   mshr_valid,
     input logic         [            MSHRS-1:0][  FILL_IDX_W-1:0] mshr_fill,
     input logic         [            MSHRS-1:0][  MSHR_GEN_W-1:0] mshr_gen,
@@ -408,6 +421,50 @@ module sea_bank_checker
   assert_one_way_per_line :
   assert property (s3_valid && !s3_error |-> $onehot0(s3_hits));
 
+  // s3 values precomputed in s2 against the entries and tables s3 sees
+  logic [WAYS-1:0] s3_direct_hits;
+  logic [FILLS-1:0] s3_fill_direct;
+  logic [VICTIMS_PER_BANK-1:0] s3_victim_direct;
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      s3_direct_hits[w] = s3_entries[w].state != MESI_I
+                          && s3_entries[w].tag[LINE_ADDR_W-SET_LSB-SET_BITS-1:0]
+                             == s3_op.req.line[LINE_ADDR_W-1:SET_LSB+SET_BITS];
+    end
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      s3_fill_direct[f] = fill_valid[f] && fill_line[f] == s3_op.req.line;
+    end
+    for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
+      s3_victim_direct[v] = victim_valid[v] && victim_line[v] == s3_op.req.line;
+    end
+  end
+
+  assert_hits_direct :
+  assert property (s3_valid && !s3_error |-> s3_hits == s3_direct_hits);
+  assert_hit_way :
+  assert property (s3_valid && !s3_error |-> s3_hit == (s3_hits != '0)
+                   && (!s3_hit || s3_hits[s3_hit_way]));
+  assert_hit_entry :
+  assert property (s3_valid && s3_hit |-> s3_hit_entry == s3_entries[s3_hit_way]);
+  assert_victim_entry :
+  assert property (s3_valid && s3_victim_valid |-> s3_victim_entry == s3_entries[s3_victim_way]);
+  assert_victim_unreserved :
+  assert property (s3_valid && s3_victim_valid |-> !s3_reserved[s3_victim_way]);
+  assert_owner_seen :
+  assert property (s3_valid && s3_owner_found |-> (s3_owner.victim
+                   ? s3_victim_seen[s3_owner.index[$clog2(
+      VICTIMS_PER_BANK
+  )-1:0]] : s3_fill_seen[s3_owner.index[$clog2(
+      FILLS
+  )-1:0]]));
+  assert_fill_seen :
+  assert property (s3_valid |-> (s3_fill_direct & ~s3_fill_seen) == '0
+                   && (s3_fill_seen & fill_valid & ~s3_fill_direct) == '0);
+  assert_victim_seen :
+  assert property (s3_valid && !s3_entry_stale |-> (s3_victim_direct & ~s3_victim_seen) == '0
+                   && (s3_victim_seen & victim_valid & ~s3_victim_direct) == '0);
+
   // allocations only from free entries
   assert_mshr_alloc :
   assert property (mshr_alloc |-> mshr_available && fill_alloc);
@@ -415,10 +472,11 @@ module sea_bank_checker
   assert property (fill_alloc && !fill_reuse |-> fill_available);
   assert_victim_alloc_s3 :
   assert property (victim_alloc_s3 && !victim_reuse |-> victim_s3_available);
-  // an entry is taken again only by the head of its own list, and only with none free
+  // an entry is taken again only by the head of its own list, and only with none free that s3
+  // can count on
   assert_victim_reuse :
   assert property (victim_reuse |-> victim_alloc_s3 && (splice_valid || victim_alloc_op)
-                                   && !victim_s3_available);
+                                   && !victim_s3_room);
   assert_fill_reuse :
   assert property (fill_reuse |-> fill_alloc && !fill_available);
   assert_victim_alloc_s6 :
@@ -478,10 +536,11 @@ module sea_bank_checker
       listed_q  <= '0;
     end else begin
       if (wait_alloc) begin
-        arrival_q                           <= arrival_q + 1'b1;
-        stamp_q[wait_index[IDX_W-1:0]]      <= arrival_q;
-        flip_entry_q[wait_index[IDX_W-1:0]] <= is_line_op(wait_alloc_req.op)
-            && op_src_e'(wait_alloc_req.port[1:0]) != OP_SRC_MAINT;
+        arrival_q <= arrival_q + 1'b1;
+        stamp_q[wait_index[IDX_W-1:0]] <= arrival_q;
+        flip_entry_q[wait_index[IDX_W-1:0]] <= is_line_op(
+            wait_alloc_req.op
+        ) && op_src_e'(wait_alloc_req.port[1:0]) != OP_SRC_MAINT;
       end
       if (pop_a) listed_q[peek_a_index[IDX_W-1:0]] <= 1'b0;
       if (pop_b) listed_q[peek_b_index[IDX_W-1:0]] <= 1'b0;

@@ -11,7 +11,13 @@ module sea_bank_decide_cover
     input logic        grant_pending,
     input logic        held,
     input logic        park,
-    input logic        lost
+    input logic        lost,
+    input logic        hit,
+    input logic        owner_changed,
+    input logic        entry_stale,
+    input logic        way_busy,
+    input logic        kill,
+    input logic        protocol
 );
 
   logic snoop;
@@ -27,5 +33,16 @@ module sea_bank_decide_cover
   cover property (@(posedge clk) disable iff (!rst_n) snoop && !held && park);
   c_snoop_inv_upgrade_copy_lost :
   cover property (@(posedge clk) disable iff (!rst_n) snoop && snoop_op == SNP_INV && lost);
+
+  // s2 choices that s3 finds out of date
+  c_port_owner_changed :
+  cover property (@(posedge clk) disable iff (!rst_n) act && kind == OP_PORT && owner_changed);
+  c_snoop_entry_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop && entry_stale);
+  c_port_way_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) act && kind == OP_PORT && way_busy && kill);
+  // a snoop to a device-bias line that the device keeps outside its tags
+  c_snoop_device_bias_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop && protocol && !hit);
 
 endmodule

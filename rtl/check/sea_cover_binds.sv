@@ -73,7 +73,13 @@ bind sea_bank sea_bank_decide_cover u_decide_cover (
     .grant_pending(u_decide.s3_op.snp.grant_pending),
     .held         (u_decide.held),
     .park         (u_decide.want_park),
-    .lost         (u_decide.want_lost)
+    .lost         (u_decide.want_lost),
+    .hit          (u_decide.hit),
+    .owner_changed(u_decide.owner_changed),
+    .entry_stale  (u_decide.s3_entry_stale),
+    .way_busy     (u_decide.s3_victim_busy),
+    .kill         (u_decide.want_kill),
+    .protocol     (u_decide.want_protocol_error)
 );
 
 bind sea_bank_data sea_bank_data_cover u_cover (
