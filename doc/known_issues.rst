@@ -39,8 +39,9 @@ Features not built
        entry is counted on only where two are free or S6 reads no dirty line);
        an entry named by a request in S2 or S3 can still free, and S3 replays
        that request instead. The bank unit testbench passes its list at the
-       small, default and m8 corners on this tree; the top-level corners have
-       not been run on it.
+       small, default and m8 corners on this tree, and
+       ``dv/run_top.sh h_small`` passes its list apart from its listed known
+       failure. The other top-level corners have not been run on it.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
