@@ -27,6 +27,21 @@ Features not built
        biases with no other traffic, dir_maint_flip cleans a page under its
        flip, and rnd_maint runs its commands on device memory lines of both
        biases under traffic and software flips.
+   * - the rest of the S3 redesign
+     - S2 computes the hit way, the victim way and the owner entries, and S3
+       confirms them against live flags, as the architecture's bank pipeline
+       section describes. Not built yet: S3's outputs (tag write, entry tables,
+       wait-list updates, allocations and events) still take effect in S3's own
+       cycle rather than from a register a cycle later; same-line order against
+       replays in S1, S2, the hold register and S6 is still compared in S3; the
+       free MSHR, fill and wait entries are still found in S3's cycle by priority
+       encoders over registered valid flags, not chosen a cycle ahead (a victim
+       entry is counted on only where two are free or S6 reads no dirty line);
+       an entry named by a request in S2 or S3 can still free, and S3 replays
+       that request instead. The bank unit testbench passes its list at the
+       small, default and m8 corners on this tree, and
+       ``dv/run_top.sh h_small`` passes its list apart from its listed known
+       failure. The other top-level corners have not been run on it.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
@@ -60,16 +75,24 @@ Targets missed or not measured
        updates were retimed. Its worst paths now run from input ports and
        the wait buffer's free entries through ``sea_bank_pf`` (the miss
        latency average, the training outputs, which leave without a
-       register, and the prefetch intake), up to 1,119.5 ps over. Since then
-       the fill completions are registered before the latency average, the
-       training, event, injection and error outputs and the line operation
-       and prefetch readies leave from flops, and the prefetch intake starts
-       from registered heads and the registered count of free wait entries.
-       ``make synth-bank`` has not been rerun with these changes. S3's
-       decision alone takes about 1,500 ps, so the registers it feeds (the
+       register, and the prefetch intake), up to 1,119.5 ps over. S3's
+       decision alone took about 1,500 ps, so the registers it feeds (the
        S3 tag bypass, S3's hold of the S2 move, the release check, the entry
-       tables) miss by 72 to 275 ps, and the re-entry pop reaches the wait
-       list update 279 ps late. In the port the worst path runs from a
+       tables) missed by 72 to 275 ps, and the re-entry pop reached the wait
+       list update 279 ps late. S2 now computes S3's hit way, victim way and
+       owner entries. ``make synth-bank`` ran once on an earlier state of
+       that change, before S3 counted free victim entries itself and before
+       the snoop fixes that came with it: -1,085.6 ps, 2,077 of 26,802
+       endpoints failing, 181,612 cells. Its worst paths still start at input
+       ports (the link response into the miss latency average; the prefetch
+       control fields through S3's decision into the registers loaded on the
+       move from S2 to S3, up to 322.9 ps over) and at the registered re-entry
+       choice, whose S0 pick reaches the wait list update 394.8 ps late.
+       Between flops S3's paths ran from S6's uncorrectable-error flags
+       through the victim buffer's allocation into S3's decision, up to 170 ps
+       over. S3 now counts free victim entries from registers, which takes the
+       victim buffer's allocation off that path. This tree has not been
+       through ``make synth-bank``. In the port the worst path runs from a
        per-bank queue head through the store offer and enqueue stage into the
        write reorder buffer (54 levels). The reworked port alone meets the
        clock (``make synth-port``: +185.0 ps, 0 failing endpoints, ideal
@@ -267,29 +290,6 @@ Failing tests
        over the MSHR reuse bound of 12, while the other 389 reuses keep it.
        At the default corner (24 MSHRs a bank) 14 of 376 reuses exceed the
        bound, the worst taking 39 cycles. The m8 corner (two MSHRs a bank)
-       keeps it, at 7 cycles at most. Not yet diagnosed.
-   * - bank unit ``dir_retry_in_snoop_s2``, all three corners
-     - The design review's DR-22 with a Retry. A GrantPending SnpInv or
-       SnpShared naming an outstanding Upgrade arrives 1 to 8 cycles before
-       the home's Retry of that Upgrade, and the home answers the re-issued
-       Upgrade 60 cycles later. Each snoop must be answered within 40 cycles of
-       the Retry. A snoop that arrives 3 or 1 cycles before the Retry is
-       answered 71 cycles after it, once the re-issued Upgrade has had its own
-       Retry, so it waits a host latency as the review describes. The other
-       arrivals are answered 5 to 8 cycles after the Retry. The fix is part of
-       the S3 redesign, which this RTL does not have.
-   * - ``rnd_maint``, h_b8m8 seeds 1 to 3 and h_b8p8m8 seed 1
-     - One of its commands cleans a range of 3,073 lines from the start of
-       the pool while the random traffic runs, and was still BUSY when the
-       test's limit of 19,901 cycles after GO ran out (at seed 1 DONE came
-       after more than 32,000 cycles). Cause: with one MSHR a bank the
-       random traffic keeps a bank's wait buffer full, and a line operation
-       got a wait entry only in turns with port requests. Each entry the
-       port took was held for a miss latency, so the range advanced about
-       one line a fill. Banks now keep an entry for line operations while
-       they run, and rnd_maint checks each range against ``T_range``. The
-       changed bank has not yet been run at these corners, so the listing
-       stays until it passes there.
        keeps it, at 7 cycles at most. The cause, traced in this test, is the
        fill path. It takes four cycles a line (pick, perform, install offer,
        install) while back-to-back grants free an MSHR every two cycles, and a
@@ -305,36 +305,33 @@ Failing tests
      - Stores with no gaps, two to each of 640 fresh lines, against a fixed
        160-cycle home. Each of the 79 times the full bank freed an MSHR, its
        next request left more than 12 cycles after the fill's last data beat,
-       over the MSHR reuse bound, at most 22 (``dv/run_top.sh h_small``). At least 18 stores were outstanding
-       at the port throughout, two more than the eight lines in MSHRs hold,
-       so a store was waiting in the block. With one store to each line
-       (``dir_store_stream_reuse``) the same stream keeps the bound, at 10
-       cycles at most, so the delay comes with the waiting store that the
-       fill merges. Not yet diagnosed.
-       fill merges. The same stream in the bank unit testbench (two 32-byte
-       stores a line, 160-cycle home, not a listed test) shows three causes.
-       Both stores of every line in an MSHR fill the wait buffer (``MSHRS/BANKS
-       + 8`` entries), so the next line's stores enter the bank only as the
-       fill path performs waiters. Each new line costs S3 three cycles, its
-       two stores and a fill install, which holds S3 for the tag write port.
-       The fill path takes one cycle more for the second waiter, so fill
-       entries run out as well. With the two-cycle fill path above, 8 more
-       wait entries a bank, 2 more fill entries and an install that holds S3
-       only for an op that writes a tag, a snoop or a line operation, the
-       worst reuse there was 7 cycles, against 16 with the two-cycle fill
-       path alone. None of these is in the tree.
-   * - ``rnd_maint``, h_b8m8 seeds 1 to 3 and h_b8p8m8 seed 1
+       over the MSHR reuse bound, at most 22 (``dv/run_top.sh h_small``).
+       With one store to each line (``dir_store_stream_reuse``) the same
+       stream keeps the bound, at 10 cycles at most, so the delay comes with
+       the waiting store that the fill merges. The same stream in the bank
+       unit testbench (two 32-byte stores a line, 160-cycle home, not a listed
+       test) shows three causes. Both stores of every line in an MSHR fill the
+       wait buffer (``MSHRS/BANKS + 8`` entries), so the next line's stores
+       enter the bank only as the fill path performs waiters. Each new line
+       costs S3 three cycles, its two stores and a fill install, which holds
+       S3 for the tag write port. The fill path takes one cycle more for the
+       second waiter, so fill entries run out as well. With the two-cycle
+       fill path above, 8 more wait entries a bank, 2 more fill entries and an
+       install that holds S3 only for an op that writes a tag, a snoop or a
+       line operation, the worst reuse there was 7 cycles, against 16 with
+       the two-cycle fill path alone. None of these is in the tree.
+   * - ``rnd_maint``, h_b8m8 seeds 1 to 3 and h_b8p8m8 seed 1 (``make regress``)
      - One of its commands cleans a range of 3,073 lines from the start of
-       the pool, over every set of every bank three times and through the
-       conflict lines of bank 0, set 0, while the random traffic and snoops
-       run. At h_b8m8 (one MSHR a bank) it is still BUSY when the test's
-       limit of 19,901 cycles after GO runs out (about 52 cycles for each
-       line of a bank). At seed 1 GO is at cycle 2,959 and DONE is set
-       between cycles 35,467 and 38,170, so the command took more than 32,000
-       cycles. h_b8p8m8 seed 1 fails the same way (GO at cycle 2,003). Every
-       command written meanwhile is refused with ERROR, as the specification
-       asks. The same command finishes within the limit at h_small,
-       h_default, h_large and d_small. Not yet diagnosed.
+       the pool while the random traffic runs, and was still BUSY when the
+       test's limit of 19,901 cycles after GO ran out (at seed 1 DONE came
+       after more than 32,000 cycles). Cause: with one MSHR a bank the
+       random traffic keeps a bank's wait buffer full, and a line operation
+       got a wait entry only in turns with port requests. Each entry the
+       port took was held for a miss latency, so the range advanced about
+       one line a fill. Banks now keep an entry for line operations while
+       they run, and rnd_maint checks each range against ``T_range``. The
+       changed bank has not yet been run at these corners, which are in
+       ``make regress`` only, so the listing stays until it passes there.
 
 Planned tests not written
 -------------------------
@@ -376,7 +373,13 @@ Known weaknesses
        draining list, and each killed retry also replays the port requests
        behind it in S1 and S2. Found by reasoning and never seen: a fill
        entry's head whose miss evicts a dirty line, while every victim entry
-       drains a list that waits for a fill entry, would wait for ever.
+       drains a list that waits for a fill entry, would wait for ever. Seen in
+       the bank unit testbench at the m8 corner, in rnd_ops with two sets of
+       lines, 30% line operations and 15% snoops, on seeds outside the listed
+       ones: a victim entry's head waits for a fill entry while the draining
+       fill lists that would free one wait behind it, and the test stops on its
+       watchdog. Seeds 501 to 580 hang once in 80, on seed 534 before the S3
+       redesign and on seed 518 after it.
    * - replay ring and new requests
      - Re-entries and new requests are not held back while the replay ring
        waits for a resource, so they can take a freed MSHR ahead of it. Found
@@ -440,10 +443,19 @@ Known weaknesses
        2 stopped on it. Changing that bank checker and verifying the fix under
        rnd_bias did not fit, and the fix is not in this tree.
    * - device-bias snoops in buffers
-     - A snoop to a device-bias line is answered as a protocol error only when
-       the line is in the cache. A victim or fill buffer entry of such a line
-       answers the snoop as it would for a host-bias line. The home never
-       snoops device-bias lines, so only a faulty home reaches this case.
+     - A snoop to a device-bias line found in a fill or victim entry is
+       answered as a protocol error, as one found in the cache is, but no test
+       reaches the case. The home model never snoops device-bias lines, and the
+       bank unit testbench builds the H bank only, so the cover point
+       ``c_snoop_device_bias_entry`` is not hit.
+   * - S2 choices found out of date
+     - A port request whose owner entry changed between S2 and S3 (freed,
+       started draining, installed or acknowledged) is replayed, and so are
+       the port requests behind it in S1 and S2. A demand request that finds
+       every way of its set barred by array work replays at once without
+       waiting for a release. Neither was measured separately: the hit-rate,
+       streaming and snoop figures of the tests named under 533 MHz include
+       them.
    * - device memory unit
      - A write-queue head waiting on a same-line write blocks the whole queue
        for up to a write latency, flip writebacks included, and the read queue
