@@ -65,65 +65,35 @@ Targets missed or not measured
        each port, which its walk starts together with its engine, is a third
        of the workload.
    * - 533 MHz at the slow corner
-     - Missed after the third attempt. ``make synth`` gave a worst setup
-       slack of -1,037.4 ps with 30,597 of 128,139 endpoints failing on a
-       tree before the bank's hooks (the first attempt gave -1,369.7 ps), and
-       has not been rerun since. The bank alone with its hooks
-       (``make synth-bank``) went from -1,105.9 ps with 6,311 of 25,672
-       endpoints failing to -1,119.5 ps with 2,000 of 26,673 failing, after
-       its fill slot decision, tag write port, re-entry choice and wait list
-       updates were retimed. Its worst paths now run from input ports and
-       the wait buffer's free entries through ``sea_bank_pf`` (the miss
-       latency average, the training outputs, which leave without a
-       register, and the prefetch intake), up to 1,119.5 ps over. S3's
-       decision alone took about 1,500 ps, so the registers it feeds (the
-       S3 tag bypass, S3's hold of the S2 move, the release check, the entry
-       tables) missed by 72 to 275 ps, and the re-entry pop reached the wait
-       list update 279 ps late. S2 now computes S3's hit way, victim way and
-       owner entries. ``make synth-bank`` ran once on an earlier state of
-       that change, before S3 counted free victim entries itself and before
-       the snoop fixes that came with it: -1,085.6 ps, 2,077 of 26,802
-       endpoints failing, 181,612 cells. Its worst paths still start at input
-       ports (the link response into the miss latency average; the prefetch
-       control fields through S3's decision into the registers loaded on the
-       move from S2 to S3, up to 322.9 ps over) and at the registered re-entry
-       choice, whose S0 pick reaches the wait list update 394.8 ps late.
-       Between flops S3's paths ran from S6's uncorrectable-error flags
-       through the victim buffer's allocation into S3's decision, up to 170 ps
-       over. S3 now counts free victim entries from registers, which takes the
-       victim buffer's allocation off that path. This tree has not been
-       through ``make synth-bank``. In the port the worst path runs from a
-       per-bank queue head through the store offer and enqueue stage into the
-       write reorder buffer (54 levels). The reworked port alone meets the
-       clock (``make synth-port``: +185.0 ps, 0 failing endpoints, ideal
-       clock and no wires). ``apb_pready`` now comes from a flop. ``make
-       synth`` has not been rerun with these changes.
-       ``doc/synthesis.rst`` has the figures.
+     - Missed. ``make synth`` of the whole default H build with every unit
+       (the banks with their hooks, stride engines, walkers, maintenance)
+       gave a worst setup slack of -1,032.1 ps with 8,550 of 167,150 endpoints
+       failing, on the tree before the bank's outputs were registered and
+       before the S2 and S3 change. Its worst paths start at S3's registered
+       op in a bank and run through the decision into the training and
+       prefetch counter events, which then left the bank without a register,
+       and on into the stride unit's intake (-921.7 ps) and the registers'
+       counters (-1,032.0 ps). The bank's own worst path ran from the host
+       agent's response register through the miss latency average
+       (-593.5 ps). The port meets the clock in the whole tree (+7.6 ps). The
+       bank alone (``make synth-bank``) gave -1,119.5 ps with 2,000 of 26,673
+       endpoints failing on the same tree, and -1,085.6 ps with 2,077 of
+       26,802 failing on an earlier state of the S2 and S3 change. Since then
+       every bank output the training, event, injection and error paths use
+       leaves from a flop, the link response is registered before the latency
+       average, the prefetch intake starts from registers, and S2 precomputes
+       the hit way, victim way and owner entries for S3. Neither ``make
+       synth`` nor ``make synth-bank`` has been run on that tree, and the
+       default D build (``sea_devmem``, ``sea_bias``) has not been through
+       synthesis at all. ``doc/synthesis.rst`` has the figures and paths.
    * - cell budgets
-     - Missed for the bank and the port. ``make synth`` at ``h_default`` gives
-       150,955 standard cells a bank (budget 80,000) and 53,829 a port (budget
-       40,000). The reworked port alone gives 41,566 (``make synth-port``),
-       still 1,566 over its budget. The crossbar (17,703), host agent (12,913) and registers
-       (5,744) are within theirs. The bank alone with its hooks
-       (``make synth-bank``) has 179,179 cells, of which about 5,500 build the
-       wait list update twice for the late fill pop. The bank's fill buffer state and wait-buffer
-       lists and replay ring are still in flops, after a second attempt that
-       moved the MSHR lines and the wait-buffer request fields into RAM. The
-       port grew by a two-beat answer queue for the hit-rate target.
-   * - synthesis of the hooked bank
-     - The bank with its line operations, prefetch and probe intake, training
-       events and D-build device paths has been synthesized alone at the
-       default H build only (``make synth-bank``). The prefetch units,
-       ``sea_maint``, ``sea_devmem`` and ``sea_bias`` at the top have not been
-       through ``make synth``, and the top-level figures above are those of the
-       tree without them. ``make synth`` of the tree with them was started
-       twice on a machine shared with many test builds, and both runs were
-       stopped in ABC mapping (the first killed for lack of memory, the
-       second after two hours), so no figure came out. The whole tree with
-       them has been synthesized at ``h_pnr`` (400,800 cells, see
-       ``doc/synthesis.rst``). A top-level synthesis of the
-       largest build will stop on the stride unit's 6,080-bit engine table,
-       which the flow's memory limit refuses.
+     - Missed for the bank, the port and the registers. ``make synth`` at
+       ``h_default`` (tree before the bank's registered outputs) gives about
+       181,200 standard cells a bank (budget 80,000), about 40,100 a port
+       (budget 40,000) and 6,029 for the registers (budget 6,000). The crossbar
+       (17,592) and the host agent (13,284) are within theirs. The bank's fill
+       buffer state, wait-buffer lists and replay ring are still in flops. The
+       walker has 123,456 cells, and no budget is given for it.
    * - ``make pnr``
      - Does not pass. ``scripts/pnr.sh`` takes the 64 KiB two-bank build unit
        by unit (400,800 cells in all). The crossbar failed setup by 27.0 ps at
@@ -150,13 +120,6 @@ Targets missed or not measured
        counts outputs as control outputs by name, and an unknown data output
        does not fail it. The synthesized netlist of the whole build has not
        run a top-level test.
-   * - stride unit timing
-     - ``sea_pf_stride`` at 32 engines meets 533 MHz after synthesis alone
-       (``make synth-stride``: 74,002 cells, worst slack +193.4 ps) with an
-       ideal clock and no wires, and has not been placed. Its 6,080-bit engine
-       table is above the flow's 4,096-bit memory limit, which that run raises
-       for the unit, so a top-level ``scripts/synth.sh h_large`` would stop on
-       it once the unit is instantiated.
    * - CI time
      - ``.ci/run`` has not been run as a whole on this tree, so its time
        against the 25-minute aim on this machine (eight cores, 24 GB) and the

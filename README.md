@@ -145,21 +145,23 @@ figures a test checks make it fail below the target.
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 77.7% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
 | RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.6% and 98.8% (every unit at least 94.8%), 121 of 128 points, without the default and 8-MSHR corners | `scripts/coverage.sh` over a partial `make test` |
-| worst setup slack at 533 MHz, slow corner, default H build | at least 0 ps | -1,037.4 ps | `make synth` |
-| standard cells a bank, default H build | at most 80,000 | 150,955 | `make synth` |
-| worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | -1,119.5 ps | `make synth-bank` |
-| standard cells, one bank with its hooks, default H build | at most 80,000 | 179,179 | `make synth-bank` |
-| standard cells a port, default H build | at most 40,000 | 53,829 | `make synth` |
+| worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | -1,032.1 ps (8,550 of 167,150 endpoints failing), tree before the bank's registered outputs | `make synth` |
+| standard cells a bank, default H build | at most 80,000 | about 181,200 (724,734 for four), same tree | `make synth` |
+| worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | -1,119.5 ps, tree before the S2 and S3 change and the registered bank outputs | `make synth-bank` |
+| standard cells, one bank with its hooks, default H build | at most 80,000 | 179,179, same tree | `make synth-bank` |
+| standard cells a port, default H build | at most 40,000 | about 40,100 (160,551 for four), tree before the bank's registered outputs | `make synth` |
+| worst setup slack at 533 MHz, port in the whole default H build | at least 0 ps | +7.6 ps, same tree | `make synth` |
 | standard cells a port, port alone, default H build | at most 40,000 | 41,566 | `make synth-port` |
 | worst setup slack at 533 MHz, slow corner, port alone, default H build | at least 0 ps | +185.0 ps | `make synth-port` |
-| standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,703, 12,913, 5,744 | `make synth` |
+| standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,592, 13,284, 6,029, tree before the bank's registered outputs | `make synth` |
+| worst setup slack at 533 MHz, stride unit alone at 32 engines, flow's memory limit unchanged | at least 0 ps | +176.1 ps (79,869 cells) | `make synth-stride` |
 | standard cells, 64 KiB two-bank layout build | none given | 400,800 | `scripts/synth.sh h_pnr` |
 | place and route of the layout build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: the crossbar fails setup by 27.0 ps at WC after global routing, the registers fail hold by 54.7 ps in clock tree synthesis, three units not run | `scripts/pnr.sh xbar regs host_agent pf_stride pf_walker` and `scripts/pnr.sh regs` |
 
-The clock is missed and the bank and port cell budgets are exceeded. The
-`make synth` figures predate the bank's maintenance, prefetch and device memory
-hooks. The bank with them is synthesized alone by `make synth-bank`, and the
-whole tree with them only in the layout build.
+The clock is missed and the bank, port and register cell budgets are exceeded.
+The `make synth` and `make synth-bank` figures come from the tree before the
+bank's outputs were registered and before S2 began to precompute S3's hit way,
+victim way and owner entries; neither has been run on the current tree.
 `doc/synthesis.rst` gives the per-unit figures and worst paths, and
 `doc/known_issues.rst` lists these with every unfinished feature, every failing
 test and every known weakness.
