@@ -310,6 +310,18 @@ Known weaknesses
 
    * - Item
      - Status
+   * - file size
+     - ``sea_bank_decide.sv`` (903 lines) and ``sea_bank_lookup.sv`` (774
+       lines) are past the 600 lines of logic at which a module is split.
+       ``sea_bank.sv`` (1,649 lines) is mostly declarations and port maps,
+       with about 75 lines of logic, after its S0 re-entry, replay ring and
+       output queues became units of their own.
+   * - mutants of the bank redesign
+     - The lines of bank rows M16 and M34 are gone from the RTL after the S2
+       and S3 change, and the old text of M36 now matches two lines. Their
+       replacements have not been drawn. The bank rows are not in
+       ``make mutants``'s CI set, and M12 still survives the bank unit
+       testbench.
    * - D build test gaps
      - The bank unit testbench builds the H bank only, so the bank's device
        paths are tested only at the top. rnd_bias runs seeds 1 to 8 at
