@@ -10,7 +10,7 @@ bind sea_bank_ops sea_maint_ops_checker #(
     .claim       (claim),
     .entry_alloc (entry_alloc),
     .entry_source(source_q),
-    .op_source   (op.op.source)
+    .op_source   (head.source)
 );
 
 bind sea_bank_op_arb sea_maint_arb_checker #(
