@@ -857,8 +857,13 @@ Top-level tests
      - Coverage and accuracy on the prefetch workload (six structures a port
        at the default corner), from the counters, with CNT_PF_ISSUED,
        CNT_PF_USED plus CNT_PF_LATE and CNT_DEMAND_MISS equal to the
-       scoreboard's count. The targets are checked in the default build, and
-       the figures are printed at ``h_small`` and ``h_large`` too.
+       scoreboard's count. A read sent within 8 cycles of the acceptance of a
+       demand to its line may be a demand miss or a prefetch that the demand
+       joined late, because the link does not show which reached the bank
+       first, so each such read may move from the scoreboard's demand misses
+       to the counters' issued and late prefetches. The targets are checked
+       in the default build, and the figures are printed at ``h_small`` and
+       ``h_large`` too.
 
 Each counterexample of the protocol models becomes a directed test of its own.
 

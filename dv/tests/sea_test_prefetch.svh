@@ -243,6 +243,7 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
     real accuracy;
     real sb_coverage;
     real sb_accuracy;
+    longint shift;
     int unsigned nodes = 0;
 
     // the workload, stored before any access
@@ -316,20 +317,27 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
     figure("perf_prefetch scoreboard_coverage", sb_coverage * 100.0, "%");
     figure("perf_prefetch scoreboard_accuracy", sb_accuracy * 100.0, "%");
 
-    // the counters against the scoreboard's own count
+    // the counters against the scoreboard's own count. a demand accepted within the margin
+    // before a read of its line may have reached the bank after the prefetch that sent it, so
+    // each such read may be a late prefetch in the counters and a demand miss in the scoreboard
+    shift = counter["issued"] - longint'(scoreboard.issued);
     void'(sea_tb_report::check(
-        counter["issued"] == longint'(scoreboard.issued),
+        shift >= 0 && shift <= longint'(scoreboard.near_issue),
         "perf_prefetch",
         $sformatf(
-            "CNT_PF_ISSUED %0d, scoreboard %0d", counter["issued"], scoreboard.issued)
+            "CNT_PF_ISSUED %0d, scoreboard %0d (%0d demand misses near their issue)",
+            counter["issued"],
+            scoreboard.issued,
+            scoreboard.near_issue)
     ));
     void'(sea_tb_report::check(
-        counter["used"] + counter["late"] == longint'(scoreboard.used + scoreboard.late),
+        counter["used"] + counter["late"] == longint'(scoreboard.used + scoreboard.late) + shift,
         "perf_prefetch",
         $sformatf(
-            "CNT_PF_USED + CNT_PF_LATE %0d, scoreboard %0d",
+            "CNT_PF_USED + CNT_PF_LATE %0d, scoreboard %0d, %0d counted as late prefetches",
             counter["used"] + counter["late"],
-            scoreboard.used + scoreboard.late)
+            scoreboard.used + scoreboard.late,
+            shift)
     ));
     void'(sea_tb_report::check(
         counter["used"] == longint'(scoreboard.used) ||
@@ -343,10 +351,13 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
             scoreboard.near_grant)
     ));
     void'(sea_tb_report::check(
-        counter["demand_miss"] == longint'(scoreboard.demand_misses),
+        counter["demand_miss"] == longint'(scoreboard.demand_misses) - shift,
         "perf_prefetch",
         $sformatf(
-            "CNT_DEMAND_MISS %0d, scoreboard %0d", counter["demand_miss"], scoreboard.demand_misses)
+            "CNT_DEMAND_MISS %0d, scoreboard %0d, %0d counted as late prefetches",
+            counter["demand_miss"],
+            scoreboard.demand_misses,
+            shift)
     ));
 
     // the targets, in the default build

@@ -93,6 +93,7 @@ module sea_bank_ops
   logic                                        slot_push;
   logic                                        slot_pop;
   logic                                        pick;
+  logic                                        maint_held;
   logic                                        head_valid;
   logic                                        head_ready;
   line_op_t                                    head;
@@ -113,7 +114,12 @@ module sea_bank_ops
   // operations enter through two registers, so the ready leaves from a flop. a maintenance op
   // that waits for the wait entry kept for flips lets a flip's op behind it go first, because
   // that op may be what frees the entries
-  assign op.ready = !(slot_valid_q[0] && slot_valid_q[1]);
+  // in the d build the registers hold one maintenance op at most, so two held maintenance ops
+  // never keep a flip's op out of them
+  assign maint_held = (slot_valid_q[0] && slot_q[0].source == OP_SRC_MAINT)
+                      || (slot_valid_q[1] && slot_q[1].source == OP_SRC_MAINT);
+  assign op.ready = !(slot_valid_q[0] && slot_valid_q[1])
+                    && !(DEVICE_MEM && maint_held && op.op.source == OP_SRC_MAINT);
   assign slot_push = op.valid && op.ready;
 
   assign slot_want[0] = op_wanted(slot_q[0].source, slot_q[0].by_setway);
