@@ -340,10 +340,14 @@ state was reviewed by a reviewer who had no part in it. The plan had assumed tha
 only S3's own decision of the cycle before changes state under S2. The fill
 path, link ingress and write responses change it too, and the faults below
 follow from that. The architecture carries each fix. The bank unit tests named
-here were run on the pipeline that precedes the redesign at all three bank unit
-corners. They all pass there except dir_retry_in_snoop_s2, which shows the Retry
-case of DR-22 on that pipeline and is in the known-issues list. They have not
-yet been run on the redesign, so no fix below is shown to work.
+here were run at all three bank unit corners on the pipeline that precedes the
+redesign, where all pass but dir_retry_in_snoop_s2, which shows the Retry case
+of DR-22 there. They pass, dir_retry_in_snoop_s2 included, on the present
+pipeline, in which S2 computes S3's hit way, victim way and owner entries and a
+Retry releases a held snoop (``make test``). The rest of the redesign (S3's
+outputs from a register, entries chosen a cycle ahead) is not built, so the
+fixes below that rest on it are described and not yet in the RTL
+(``doc/known_issues.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -379,8 +383,8 @@ yet been run on the redesign, so no fix below is shown to work.
      - The hold is confirmed in S3 against M's live awaiting-response flag. A
        parked snoop is released whenever its MSHR has been answered, and M
        does not free while a snoop in S2 or S3 names it.
-     - bank unit dir_grant_in_snoop_s2 and dir_retry_in_snoop_s2 (fails on
-       the present RTL), the snoop latency check of every bank unit test
+     - bank unit dir_grant_in_snoop_s2 and dir_retry_in_snoop_s2, the snoop
+       latency check of every bank unit test
    * - DR-23
      - high
      - A tag write decided in S3 reaches the register file a cycle later, so
