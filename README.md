@@ -128,7 +128,10 @@ for the gate-level reset check of `make pnr`.
 ## Measured results
 
 Figures come from the tests and flows named in each row, on fixed seeds. The
-figures a test checks make it fail below the target.
+figures a test checks make it fail below the target. The `make test` figures
+at h_default and h_large are those of the current tree. The 8-MSHR and 8-bank
+streaming and reuse figures and the flip bound come from the tree before its
+latest bank changes, and are rerun by every `make test`.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
@@ -137,12 +140,12 @@ figures a test checks make it fail below the target.
 | streaming read data with 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_m8` at h_m8 |
 | streaming read data with 8 banks and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8m8` at h_b8m8 |
 | streaming read data with 8 banks, 8 ports and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8p8m8` at h_b8p8m8 |
-| snoop answer, random suite, default build | at most 40 cycles | 22 cycles (1,020 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
+| snoop answer, random suite, default build | at most 40 cycles | 20 cycles (1,011 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
 | snoop answer, 8 snoops forwarding dirty lines of one bank, largest build | at most 40 cycles | 19 cycles | `make test`, `dir_snoop_dirty_burst` at h_large |
 | MSHR reuse beyond the host latency, 8 MSHRs | at most 12 cycles | 10 cycles | `make test`, `perf_stream_m8` at h_m8 |
 | port share during a snoop flood | at least 1 in 4 cycles | 0.34 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 561 cycles (561 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
-| prefetch coverage, hinted lists and trees, default H build | at least 50% | 77.7% | `make test`, `perf_prefetch` at h_default |
+| prefetch coverage, hinted lists and trees, default H build | at least 50% | 75.4% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
 | RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.6% and 98.8% (every unit at least 94.8%), 121 of 128 points, without the default and 8-MSHR corners | `scripts/coverage.sh` over a partial `make test` |
 | worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | -1,032.1 ps (8,550 of 167,150 endpoints failing), tree before the bank's registered outputs | `make synth` |
