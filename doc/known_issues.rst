@@ -15,18 +15,6 @@ Features not built
 
    * - Item
      - Status
-   * - maintenance operations
-     - ``sea_maint`` drives the banks' line operations through
-       ``sea_bank_op_arb``, and the bank performs them (bank unit dir_op_line,
-       dir_op_owner, dir_op_setway, dir_op_clean_snoop, dir_op_setway_atomic,
-       dir_op_poison, rnd_op_flood and rnd_ops). The top-level maintenance
-       tests (dir_maint_range, dir_maint_setway, dir_maint_inv_dirty,
-       rnd_maint, rnd_flush_atomics and rnd_ecc) run at every corner on host
-       memory lines. At the D corners dir_maint_devmem cleans,
-       clean-invalidates and invalidates dirty device memory lines of both
-       biases with no other traffic, dir_maint_flip cleans a page under its
-       flip, and rnd_maint runs its commands on device memory lines of both
-       biases under traffic and software flips.
    * - the rest of the S3 redesign
      - S2 computes the hit way, the victim way and the owner entries, and S3
        confirms them against live flags, as the architecture's bank pipeline
@@ -283,18 +271,6 @@ Failing tests
        install that holds S3 only for an op that writes a tag, a snoop or a
        line operation, the worst reuse there was 7 cycles, against 16 with
        the two-cycle fill path alone. None of these is in the tree.
-   * - ``rnd_maint``, h_b8m8 seeds 1 to 3 and h_b8p8m8 seed 1 (``make regress``)
-     - One of its commands cleans a range of 3,073 lines from the start of
-       the pool while the random traffic runs, and was still BUSY when the
-       test's limit of 19,901 cycles after GO ran out (at seed 1 DONE came
-       after more than 32,000 cycles). Cause: with one MSHR a bank the
-       random traffic keeps a bank's wait buffer full, and a line operation
-       got a wait entry only in turns with port requests. Each entry the
-       port took was held for a miss latency, so the range advanced about
-       one line a fill. Banks now keep an entry for line operations while
-       they run, and rnd_maint checks each range against ``T_range``. The
-       changed bank has not yet been run at these corners, which are in
-       ``make regress`` only, so the listing stays until it passes there.
 
 Planned tests not written
 -------------------------
@@ -609,13 +585,11 @@ Known weaknesses
        during maintenance has not been measured, and the performance tests
        run at the H corners only.
    * - maintenance runs not yet made
-     - With the bank's current wait entry reserve the whole h_small and
-       d_small lists pass, among them dir_maint_flip, dir_maint_inv_dirty and
-       rnd_maint in the D build on seeds 1 to 3. rnd_maint has not yet been
-       run at h_b8m8 and h_b8p8m8, the maintenance tests not at h_default,
-       and the performance tests not with this bank. dir_maint_flip has not
-       been run on the bank without the reserve, so it is not shown to fail
-       there.
+     - dir_maint_flip has not been run on a bank without the wait entry kept
+       for line operations, so it is not shown to fail there. The maintenance
+       tests at h_m8, h_b8m8 and h_b8p8m8 (rnd_maint seeds 1 to 3 at h_b8m8,
+       seed 1 elsewhere) ran by hand on the present bank and passed; in
+       ``make regress`` they are not yet run as one list.
    * - maintenance behind flips
      - A flip's operations go ahead of maintenance at every bank, so flips
        that follow one another without a gap keep a maintenance command from
