@@ -1641,10 +1641,11 @@ entries of the table in the section Builds and corners on the same binaries:
 553 top-level runs against 360, and the same unit testbenches. It is not part
 of CI.
 
-``make regress`` has not been run on this tree, and none of its entries
-beyond those of ``make test`` ran, so it has no result yet (runs, passes and
-known failures). Its known failures are those of ``make test`` and rnd_maint
-at ``h_b8m8`` and ``h_b8p8m8`` (``dv/tests/known_failures.txt``).
+``make regress`` has not been run on this tree as one list, so it has no
+result yet (runs, passes and known failures). Of its entries beyond those of
+``make test``, only the maintenance tests at ``h_m8``, ``h_b8m8`` and
+``h_b8p8m8`` ran, by hand, and passed. Its known failures are those of
+``make test`` (``dv/tests/known_failures.txt``).
 
 Measured times
 ~~~~~~~~~~~~~~
