@@ -109,32 +109,20 @@ Targets missed or not measured
        does not fail it. The synthesized netlist of the whole build has not
        run a top-level test.
    * - CI time
-     - ``.ci/run`` has not been run as a whole on this tree, so its time
-       against the 25-minute aim on this machine (eight cores, 24 GB) and the
-       two-hour bound on two cores is not measured. Its targets were timed
-       apart on this machine while other builds held its load average between
-       20 and 42, so every figure here is pessimistic. ``make lint`` took
-       749 s (250 CPU seconds), ``make elab`` 195 s (168 CPU seconds) and
-       ``make formal`` 24 s with an empty home folder. ``make test`` was run
-       once, and not to its end. ``scripts/test.sh`` with ``TEST_SLOTS=2``
-       started ``h_large`` and ``d_large`` (two make jobs, four runs at once),
-       and the other runners were then started with the same commands and
-       settings as the machine allowed. ``h_large`` built in 1,907 s (1,395
-       CPU seconds) and ran its 48 tests in 3,849 s in all, of which 38
-       passed and 10 ran past the 300 s wall-clock limit then in force.
-       ``d_large`` built in 2,140 s (1,502 CPU seconds) and took 4,956 s in
-       all, with 45 of 66 passed and 21 past the limit. Every failure of both
-       was such a time-out, which is why ``dv/run_top.sh`` now allows 900 s.
-       ``h_default`` and ``d_default`` had not finished building after 43
-       minutes and were stopped, and ``h_m8``, ``h_b8m8`` and ``h_b8p8m8``
-       were not run. ``h_small`` (55 passed, the known failure
-       dir_fill_store_stream) took 1,491 s, ``d_small`` (65 passed) 1,529 s,
-       and the unit testbenches and self-tests all passed (bank 2,692 s, the
-       others 44 s to 1,178 s). The ten ``h_large`` tests that had timed out
-       all passed when run again on the same binary with a 1,500 s limit.
-       ``make mutants`` was not run with the new runner. The two largest builds alone take about 48 CPU minutes, so on
-       two cores the builds of ``make test`` take well over an hour, and
-       whether ``.ci/run`` stays inside two hours there is not shown.
+     - Missed: ``.ci/run`` took 2,630 s (43.8 minutes) on this machine (eight
+       cores, 23 GB) against the 25-minute aim, run once as a whole from a
+       clean clone with an empty home folder, while other test builds ran
+       beside it. ``make test`` took 2,098 s, ``make mutants`` 532 s, and
+       ``make lint`` (240 s), ``make elab`` (351 s) and ``make formal``
+       (202 s) ran beside ``make test``. The runners that set the time are the
+       large and default corners (``h_large`` 1,117 s, ``d_large`` 1,137 s,
+       ``h_default`` 1,068 s) and the 8-bank corners, which build a whole
+       top level for two tests (``h_b8p8m8`` 960 s, ``h_b8m8`` 744 s). The
+       run used 239 CPU minutes, so on two cores ``.ci/run`` would take about
+       two hours, at the limit. That run was of a tree since changed by a
+       checker connection and one bank change, after which the failing D
+       corner tests were run again and passed; ``.ci/run`` has not been run
+       as a whole since.
    * - ``make coverage``
      - Not in CI, because it has not passed on this tree: the data of
        ``h_default``, ``d_default``, ``h_m8``, ``h_b8m8`` and ``h_b8p8m8`` is
