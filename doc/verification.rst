@@ -1650,10 +1650,11 @@ result yet (runs, passes and known failures). Of its entries beyond those of
 Measured times
 ~~~~~~~~~~~~~~
 
-``.ci/run`` has not been run as a whole on this tree. Its targets were timed
-apart on this machine (eight cores, 24 GB) while other builds held its load
-average between 20 and 42, so the times are pessimistic. The known issues
-(CI time) give the details.
+``.ci/run`` was run once as a whole, from a clean clone with an empty home
+folder, on this machine (eight cores, 23 GB) while other test builds ran
+beside it. It took 2,630 s and 239 CPU minutes. The tree it ran has since
+changed by a checker connection and one bank change, after which the D corner
+tests that had failed were run again and passed (known issues, CI time).
 
 .. list-table::
    :header-rows: 1
@@ -1663,21 +1664,21 @@ average between 20 and 42, so the times are pessimistic. The known issues
      - Time
      - Notes
    * - ``make lint``
-     - 749 s
-     - 250 CPU seconds, all 12 checks clean
+     - 240 s
+     - beside ``make test``, all 12 checks clean
    * - ``make elab``
-     - 195 s
-     - 168 CPU seconds, 4 corners clean
+     - 351 s
+     - beside ``make test``, 4 corners clean
    * - ``make formal``
-     - 24 s
-     - 6 proofs, empty home folder
+     - 202 s
+     - beside ``make test``, 13 proofs
    * - ``make test``
-     - not finished
-     - ``h_large`` 3,849 s and ``d_large`` 4,956 s as runners, with tests
-       past the then 300 s limit; default and 8-MSHR corners not run
+     - 2,098 s
+     - 20 runners four at a time; ``h_large`` 1,117 s, ``d_large``
+       1,137 s, ``h_default`` 1,068 s, ``h_b8p8m8`` 960 s
    * - ``make mutants``
-     - not run
-     -
+     - 532 s
+     - 21 rows killed, 2 waived
    * - ``make coverage``
      - 25 s
-     - merge and report of the partial data, not in CI
+     - merge and report of an earlier partial run, not in CI
