@@ -124,43 +124,24 @@ Targets missed or not measured
        corner tests were run again and passed; ``.ci/run`` has not been run
        as a whole since.
    * - ``make coverage``
-     - Not in CI, because it has not passed on this tree: the data of
-       ``h_default``, ``d_default``, ``h_m8``, ``h_b8m8`` and ``h_b8p8m8`` is
-       missing (see CI time), and 19 ``d_large`` runs that timed out left no
-       data. Over the data there is (``scripts/coverage.sh`` with the missing
-       folders let through) every unit is above 90%: bank 99.1% of lines and
-       98.8% of branches, common 100% and 100%, devmem 100% and 98.7%, host
-       100% and 100%, maint 99.1% and 97.6%, pf_stride 100% and 94.8%,
-       pf_walker 100% and 98.8%, port 100% and 100%, regs 100% and 98.5%, top
-       and xbar 100% and 100%, in all 99.6% and 98.8%. Of the 128 cover
-       points 121 were hit. The missed points are c_dbe_clean_victim,
-       c_engine_confidence_lowered, c_flip_host_page_held_by_sw_flip,
-       c_flip_table_read_error, c_probe_miss_device_memory,
-       c_reset_during_link_reset and c_walker_probe_poisoned. The planned
-       points that are not yet written as cover properties (the verification
-       plan, section Cover points) are not checked.
-     - Written, and not in CI. ``SEA_COVERAGE=1 make test`` builds all nine
-       top-level corners with coverage counters at once, and on this machine
-       (eight cores, 23 GB) their compilers filled the memory, so that no
-       corner had been built after 77 minutes and the run was stopped. The
-       runner has no limit on how many corners build together with coverage,
-       which is what is missing. Over the runners that finished in an earlier
-       partial run (every ``h_small`` test, and the register, host agent and
-       port testbenches) the report gives 98.5% of lines and 96.0% of
-       branches, and 101 of 120 cover points hit (``doc/verification.rst``,
-       section Coverage). The D build, the device memory unit and the other
-       corners and unit testbenches are not in that figure. Of the missed
-       points, twelve need a D build, and ``c_mesi_s_to_m``,
-       ``c_dbe_clean_victim``, ``c_err_decode``,
-       ``c_engine_confidence_lowered``, ``c_walk_frontier_overflow``,
-       ``c_walker_probe_poisoned`` and ``c_reset_during_link_reset`` were
-       missed at ``h_small``. Run again alone, six of those seven are hit,
-       ``c_err_decode`` at ``d_small`` (verification plan, section Coverage).
-       ``c_dbe_clean_victim`` cannot be hit, because a clean victim
-       is dropped without a read of its data, so ``make coverage`` will report
-       it missed until the point is taken out of the plan. ``make coverage``
-       fails on any missed point and has no list of known misses, and it
-       fails too if a runner leaves no data.
+     - Not in CI, because it fails on five cover points. Over the data of the
+       one whole ``.ci/run`` (CI time), every unit is above 90%: bank 99.1% of
+       lines and 98.9% of branches, common 100% and 100%, devmem 100% and
+       98.9%, host 100% and 100%, maint 99.1% and 97.6%, pf_stride 100% and
+       94.9%, pf_walker 100% and 98.8%, port 100% and 100%, regs 100% and
+       98.6%, top and xbar 100% and 100%, in all 99.6% and 98.8%
+       (``make coverage``). Of the 131 cover points 126 were hit. The missed
+       points are c_flip_host_page_held_by_sw_flip,
+       c_flip_sw_page_held_by_host_flip, c_probe_miss_device_memory,
+       c_snoop_device_bias_entry (a snoop to a device-bias line in a fill or
+       victim entry, which only a faulty home sends) and c_snoop_entry_stale
+       (a snoop whose entry changed between S2 and S3). No test yet aims at
+       any of them. The 24 runs of that CI run that stopped on a checker
+       connection since corrected left no data, and their reruns were built
+       without counters. ``make coverage`` fails on any missed point and has
+       no list of known misses, and it fails too if a runner leaves no data.
+       The planned points that are not yet written as cover properties (the
+       verification plan, section Cover points) are not checked.
    * - ``make formal``
      - Proves per-ID order of R and B and the atomic R and B rules in the port's
        reorder buffers, the host agent's credit counts and link reset rule,

@@ -147,7 +147,7 @@ latest bank changes, and are rerun by every `make test`.
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 561 cycles (561 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 75.4% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
-| RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.6% and 98.8% (every unit at least 94.8%), 121 of 128 points, without the default and 8-MSHR corners | `scripts/coverage.sh` over a partial `make test` |
+| RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.6% and 98.8% (every unit at least 94.9%), 126 of 131 points | `make coverage` over one whole `.ci/run` |
 | worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | -1,032.1 ps (8,550 of 167,150 endpoints failing), tree before the bank's registered outputs | `make synth` |
 | standard cells a bank, default H build | at most 80,000 | about 181,200 (724,734 for four), same tree | `make synth` |
 | worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | -1,119.5 ps, tree before the S2 and S3 change and the registered bank outputs | `make synth-bank` |
