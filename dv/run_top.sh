@@ -154,7 +154,7 @@ build_started=$SECONDS
 echo "top-$corner: building"
 if [ -n "${TOP_NO_BUILD:-}" ] && [ -x "$build/obj/Vsea_tb_top" ]; then
   :
-elif ! scripts/mem_gate.sh "$memory" verilator --binary --timing --assert -Wno-fatal \
+elif ! scripts/mem_gate.sh "$memory" --cores "$build_jobs" verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique \
     --timescale 1ns/1ps --top-module sea_tb_top --build-jobs "$build_jobs" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0" \
@@ -199,7 +199,7 @@ run_one() {
   local log=$build/$test.$seed.log
   local started=$SECONDS
   rm -f "$build/coverage/$test.$seed.dat"
-  timeout "$limit" "$build/obj/Vsea_tb_top" +TEST="$test" +SEED="$seed" \
+  scripts/mem_gate.sh 0 --cores 1 timeout "$limit" "$build/obj/Vsea_tb_top" +TEST="$test" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+"$rand_reset" \
     +verilator+coverage+file+"$build/coverage/$test.$seed.dat" > "$log" 2>&1
   local code=$?
@@ -220,7 +220,12 @@ run_one() {
 export -f run_one
 export build limit rand_reset
 
-results=$(for t in $tests; do echo "$t"; done | xargs -P "$jobs" -I{} bash -c 'run_one {}')
+# the random suites and measurements first, because they run longest
+ordered=$(
+  printf '%s\n' $tests | grep -E '^(rnd|perf)_'
+  printf '%s\n' $tests | grep -vE '^(rnd|perf)_'
+)
+results=$(echo "$ordered" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
 
 passed=0
 failed=0

@@ -1,46 +1,66 @@
 #!/usr/bin/env bash
-# usage: scripts/mem_gate.sh <gigabytes> command [argument ...]
+# usage: scripts/mem_gate.sh <gigabytes> [--cores N] command [argument ...]
 # runs the command once its gigabytes fit beside the other gated commands of make lint, elab,
-# test, coverage and mutants; a command alone always runs, whatever it asks for
+# test, coverage and mutants, and its cores beside the other commands that ask for cores; a
+# command alone always runs, whatever it asks for
 set -u
 
 need=$1
 shift
+cores=0
+if [ "${1:-}" = --cores ]; then
+  cores=$2
+  shift 2
+fi
 gate=${SEA_GATE_DIR:-$(cd "$(dirname "$0")/.." && pwd)/build/gate}
 mkdir -p "$gate"
 memory_gb=$(awk '/^MemTotal:/ { print int($2 / 1048576) }' /proc/meminfo)
 # simulations, the shell and the page cache keep the last 3 GB
 budget=${SEA_MEMORY_GB:-$((memory_gb > 6 ? memory_gb - 3 : memory_gb))}
+core_budget=${SEA_CORES:-$(nproc)}
 
-# holders: "pid gigabytes", one a line; a holder whose process has ended frees its share
-ledger=$gate/holders
+# holders: "pid share", one a line, gigabytes in holders and cores in cores; a holder whose
+# process has ended frees its share
+read_ledger() {
+  local pid size
+  taken=0
+  live=()
+  if [ -f "$1" ]; then
+    while read -r pid size; do
+      if kill -0 "$pid" 2> /dev/null; then
+        live+=("$pid $size")
+        taken=$((taken + size))
+      fi
+    done < "$1"
+  fi
+}
+
 exec {lock}> "$gate/lock"
 waited=0
 while true; do
   flock "$lock"
-  used=0
-  live=()
-  if [ -f "$ledger" ]; then
-    while read -r pid size; do
-      if kill -0 "$pid" 2> /dev/null; then
-        live+=("$pid $size")
-        used=$((used + size))
-      fi
-    done < "$ledger"
-  fi
-  if [ ${#live[@]} -eq 0 ] || [ $((used + need)) -le "$budget" ]; then
-    live+=("$$ $need")
-    printf '%s\n' "${live[@]}" > "$ledger"
+  read_ledger "$gate/holders"
+  held=("${live[@]}")
+  used=$taken
+  read_ledger "$gate/cores"
+  busy=("${live[@]}")
+  if { [ "$need" -eq 0 ] || [ ${#held[@]} -eq 0 ] || [ $((used + need)) -le "$budget" ]; } &&
+    { [ "$cores" -eq 0 ] || [ ${#busy[@]} -eq 0 ] || [ $((taken + cores)) -le "$core_budget" ]; }; then
+    [ "$need" -gt 0 ] && held+=("$$ $need")
+    [ "$cores" -gt 0 ] && busy+=("$$ $cores")
+    printf '%s\n' "${held[@]}" > "$gate/holders"
+    printf '%s\n' "${busy[@]}" > "$gate/cores"
     flock -u "$lock"
     break
   fi
-  printf '%s\n' "${live[@]}" > "$ledger"
+  printf '%s\n' "${held[@]}" > "$gate/holders"
+  printf '%s\n' "${busy[@]}" > "$gate/cores"
   flock -u "$lock"
-  if [ "$waited" -eq 0 ]; then
-    echo "memory gate: waiting for $need GB, $used of $budget GB taken" >&2
+  if [ "$waited" -eq 0 ] && [ "$need" -gt 0 ]; then
+    echo "memory gate: waiting for $need GB and $cores cores, $used of $budget GB taken" >&2
   fi
   waited=1
-  sleep 3
+  sleep 1
 done
 exec {lock}>&-
 

@@ -30,38 +30,38 @@ done
 runners+=("dv/tb/host/selftest/run.sh")
 runners+=("dv/tb/devmem/selftest/run.sh")
 
-# two runners a core pair, each compiling and running two at a time; the compiles that run
-# together are held to the memory by scripts/mem_gate.sh
+# every runner starts at once. Each compile asks scripts/mem_gate.sh for its memory and its make
+# jobs in cores, and each test run for one core, so the gate holds the whole to the machine and
+# hands a freed core to whichever runner asks next.
 cores=$(nproc)
-slots=${TEST_SLOTS:-$((cores / 2))}
-[ "$slots" -ge 1 ] || slots=1
-share=$((cores / slots))
-[ "$share" -ge 2 ] || share=2
-export SEA_BUILD_JOBS=${SEA_BUILD_JOBS:-$share}
-export TOP_JOBS=${TOP_JOBS:-$share}
-# the largest corners run their long tests on twice the share, because they finish last
-large_jobs=$((TOP_JOBS * 2))
-[ "$large_jobs" -le "$cores" ] || large_jobs=$cores
-echo "test: ${#runners[@]} runners of the $list list, $slots at a time, $SEA_BUILD_JOBS compile jobs and $TOP_JOBS runs each"
+export SEA_CORES=${SEA_CORES:-$cores}
+export SEA_BUILD_JOBS=${SEA_BUILD_JOBS:-2}
+[ "$SEA_BUILD_JOBS" -le "$SEA_CORES" ] || SEA_BUILD_JOBS=$SEA_CORES
+# the largest corners set the time, so they compile with more jobs and keep more runs waiting
+large_build_jobs=$((SEA_CORES / 2))
+[ "$large_build_jobs" -ge "$SEA_BUILD_JOBS" ] || large_build_jobs=$SEA_BUILD_JOBS
+echo "test: ${#runners[@]} runners of the $list list on $SEA_CORES cores," \
+  "$large_build_jobs compile jobs at the largest corners and $SEA_BUILD_JOBS elsewhere"
 
 started=$SECONDS
 logs=()
 for runner in "${runners[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$slots" ]; do
-    wait -n
-  done
   log="$out/$(echo "$runner" | tr ' /' '__').txt"
   logs+=("$log")
   (
     begun=$SECONDS
     case "$runner" in
-      *_large) TOP_JOBS=$large_jobs $runner > "$log" 2>&1 ;;
-      *) $runner > "$log" 2>&1 ;;
+      *_large) SEA_BUILD_JOBS=$large_build_jobs TOP_JOBS=$SEA_CORES $runner > "$log" 2>&1 ;;
+      *_default) TOP_JOBS=$(((SEA_CORES + 1) / 2)) $runner > "$log" 2>&1 ;;
+      */selftest/*) scripts/mem_gate.sh 0 --cores 1 $runner > "$log" 2>&1 ;;
+      *) TOP_JOBS=2 $runner > "$log" 2>&1 ;;
     esac
     code=$?
     echo "time: $((SECONDS - begun)) s" >> "$log"
     echo "exit: $code" >> "$log"
   ) &
+  # the gate is polled, so a short pause lets the largest builds take their cores first
+  sleep 0.2
 done
 wait
 
@@ -69,7 +69,7 @@ total_passed=0
 total_failed=0
 for log in "${logs[@]}"; do
   echo "== $(basename "$log" .txt) ($(sed -n 's/^time: //p' "$log" | tail -1))"
-  grep -E "PASS|FAIL|KNOWN|figure:|passed, [0-9]+ failed" "$log" | tail -60
+  grep -E "PASS|FAIL|KNOWN|figure:|passed, [0-9]+ failed|built in" "$log" | tail -60
   summary=$(grep -E "^[A-Za-z0-9_-]+: [0-9]+ passed, [0-9]+ failed" "$log" | tail -1)
   code=$(sed -n 's/^exit: //p' "$log" | tail -1)
   if [ -z "$summary" ]; then

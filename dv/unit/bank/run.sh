@@ -103,7 +103,7 @@ record() {
 for corner in small default m8; do
   dir=$build/$corner
   # shellcheck disable=SC2086
-  if ! scripts/mem_gate.sh 2 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
+  if ! scripts/mem_gate.sh 2 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
     "${coverage[@]}" --top-module sea_bank_tb ${corners[$corner]} -I"$bench" --Mdir "$dir" -o sea_bank_tb \
     "${sources[@]}" > "$build/build_$corner.log" 2>&1; then
     failed=$((failed + 1))
@@ -124,7 +124,7 @@ for corner in small default m8; do
       extra+=("+$option")
     done
     log=$build/${corner}_${test}_$seed.log
-    timeout 1200 "$dir/sea_bank_tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
+    scripts/mem_gate.sh 0 --cores 1 timeout 1200 "$dir/sea_bank_tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
       +verilator+coverage+file+"$build/coverage/${corner}_${test}_$seed.dat" \
       +verilator+rand+reset+2 "${extra[@]}" > "$log" 2>&1
     status=$?
@@ -139,13 +139,13 @@ done
 
 # the operation arbiter alone, three sequencers into one bank model
 dir=$build/op_arb
-if scripts/mem_gate.sh 2 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
+if scripts/mem_gate.sh 2 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
   "${coverage[@]}" --top-module sea_bank_op_arb_tb --Mdir "$dir" -o sea_bank_op_arb_tb rtl/pkg/sea_pkg.sv \
   rtl/if/sea_bank_op_if.sv rtl/common/sea_rr_arb.sv rtl/bank/sea_bank_op_arb.sv \
   "$bench/sea_bank_op_arb_tb.sv" > "$build/build_op_arb.log" 2>&1; then
   for seed in 1 2 3; do
     log=$build/op_arb_$seed.log
-    timeout 300 "$dir/sea_bank_op_arb_tb" +seed="$seed" \
+    scripts/mem_gate.sh 0 --cores 1 timeout 300 "$dir/sea_bank_op_arb_tb" +seed="$seed" \
       +verilator+coverage+file+"$build/coverage/op_arb_$seed.dat" > "$log" 2>&1
     if grep -q "^RESULT op_arb PASS" "$log"; then
       record PASS arb "op_arb:$seed"

@@ -125,13 +125,13 @@ simulate() {
   local top=$2
   shift 2
   local dir=$build/$name
-  if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-lint -Wno-style \
+  if ! scripts/mem_gate.sh 1 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-lint -Wno-style \
     "${coverage[@]}" --Mdir "$dir" --top-module "$top" -o "$top" "$@" > "$build/build_$name.log" 2>&1; then
     fail "build_$name"
     grep -E '%Error' "$build/build_$name.log" | head -5
     return
   fi
-  "$dir/$top" +verilator+coverage+file+"$build/coverage/$name.dat" > "$build/run_$name.log" 2>&1
+  scripts/mem_gate.sh 0 --cores 1 "$dir/$top" +verilator+coverage+file+"$build/coverage/$name.dat" > "$build/run_$name.log" 2>&1
   local status=$?
   while read -r _ test result; do
     if [ "$result" = PASS ]; then
@@ -158,7 +158,7 @@ simulate ram_macros sea_ram_tb -DSEA_ASAP7_MACROS "$package" "${cells[@]}" "${ma
   dv/unit/common/sea_ram_tb.sv
 
 # every checker rule must fire on a violation of it
-if scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-lint -Wno-style \
+if scripts/mem_gate.sh 1 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-lint -Wno-style \
   --Mdir "$build/checker" --top-module sea_checker_tb -o sea_checker_tb "${checkers[@]}" \
   dv/unit/common/sea_checker_tb.sv > "$build/build_checker.log" 2>&1; then
   if "$build/checker/sea_checker_tb" +scenario=none > "$build/run_checker_none.log" 2>&1; then

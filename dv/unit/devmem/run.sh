@@ -73,7 +73,7 @@ done
 
 for banks in 4 1 8; do
   dir="$out/banks$banks"
-  if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint \
+  if ! scripts/mem_gate.sh 1 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint \
       -Wno-style --x-assign unique --x-initial unique --timescale 1ns/1ps "${coverage[@]}" \
       --top-module sea_devmem_tb -GBANKS="$banks" \
       -GSEED=$((banks * 11 + 3)) -Idv/unit/devmem --Mdir "$dir" -o tb \
@@ -84,14 +84,14 @@ for banks in 4 1 8; do
     continue
   fi
   # state that reset does not clear starts random
-  timeout 600 "$dir/tb" +verilator+rand+reset+2 +verilator+seed+$((banks + 5)) \
+  scripts/mem_gate.sh 0 --cores 1 timeout 600 "$dir/tb" +verilator+rand+reset+2 +verilator+seed+$((banks + 5)) \
     +verilator+coverage+file+"$out/coverage/banks$banks.dat" \
     > "$dir.run.txt" 2>&1
   code=$?
   # more seeds of the random test at the default bank count
   if [ "$banks" -eq 4 ] && [ "$code" -eq 0 ]; then
     for seed in 101 202 303; do
-      timeout 600 "$dir/tb" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed \
+      scripts/mem_gate.sh 0 --cores 1 timeout 600 "$dir/tb" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed \
         +verilator+coverage+file+"$out/coverage/banks${banks}_seed$seed.dat" \
         +test=random > "$dir.seed$seed.txt" 2>&1
       extra=$?

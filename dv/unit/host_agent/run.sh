@@ -16,7 +16,7 @@ for build in 4:0 1:0 8:0 4:1 1:1 8:1; do
   banks=${build%:*}
   device_mem=${build#*:}
   dir="$out/banks${banks}_dm$device_mem"
-  if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-MULTIDRIVEN \
+  if ! scripts/mem_gate.sh 1 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-MULTIDRIVEN \
       "${coverage[@]}" --top-module tb_host_agent -GBANKS="$banks" -GDEVICE_MEM="$device_mem" \
       -GSEED=$((banks * 7 + device_mem * 3 + 1)) \
       -Idv/unit/host_agent --Mdir "$dir" -o tb \
@@ -33,7 +33,7 @@ for build in 4:0 1:0 8:0 4:1 1:1 8:1; do
     failed=$((failed + 1))
     continue
   fi
-  "$dir/tb" +verilator+coverage+file+"$out/coverage/banks${banks}_dm$device_mem.dat" \
+  scripts/mem_gate.sh 0 --cores 1 "$dir/tb" +verilator+coverage+file+"$out/coverage/banks${banks}_dm$device_mem.dat" \
     > "$dir.run.txt" 2>&1
   code=$?
   grep -E "^(PASS|FAIL)" "$dir.run.txt" | sed "s/^/banks $banks device_mem $device_mem: /"

@@ -91,7 +91,7 @@ fi
 for corner in small default large; do
   dir=$build/$corner
   # shellcheck disable=SC2086
-  if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
+  if ! scripts/mem_gate.sh 1 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
     "${coverage[@]}" \
     --top-module sea_pf_stride_tb ${corners[$corner]} -I"$bench" --Mdir "$dir" -o tb \
     "${rtl[@]}" "${checkers[@]}" "${bench_files[@]}" > "$build/build_$corner.log" 2>&1; then
@@ -105,7 +105,7 @@ for corner in small default large; do
     IFS=: read -r test seed <<< "$entry"
     [ -z "$seed" ] && seed=$index
     log=$build/${corner}_${test}_$seed.log
-    timeout 600 "$dir/tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
+    scripts/mem_gate.sh 0 --cores 1 timeout 600 "$dir/tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
       +verilator+coverage+file+"$build/coverage/${corner}_${test}_$seed.dat" > "$log" 2>&1
     status=$?
     if [ $status -eq 0 ] && grep -q "^RESULT $test PASS" "$log"; then

@@ -59,7 +59,7 @@ record() {
   fi
 }
 
-if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
+if ! scripts/mem_gate.sh 1 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
   "${coverage[@]}" --Mdir "$build/obj" --top-module sea_port_tb -o sea_port_tb "${sources[@]}" \
   > "$build/build.log" 2>&1; then
   grep -E '%Error' "$build/build.log" | head -10
@@ -73,7 +73,7 @@ for entry in "${tests[@]}"; do
   seed=1
   [ "$entry" != "$test" ] && seed=${entry#*:}
   log=$build/$(echo "$entry" | tr ':' '_').log
-  if timeout 600 "$build/obj/sea_port_tb" +test="$test" +seed="$seed" \
+  if scripts/mem_gate.sh 0 --cores 1 timeout 600 "$build/obj/sea_port_tb" +test="$test" +seed="$seed" \
     +verilator+coverage+file+"$build/coverage/${test}_$seed.dat" > "$log" 2>&1 &&
     grep -q "^TEST $test PASS" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
     record PASS "$entry"

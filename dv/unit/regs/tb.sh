@@ -13,7 +13,7 @@ regs_tb() {
   local expected=$3
   shift 3
   local dir=$build/$name
-  if ! scripts/mem_gate.sh 1 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
+  if ! scripts/mem_gate.sh 1 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
     +incdir+dv/tb +incdir+dv/unit/regs +incdir+dv/unit/maint --Mdir "$dir" "${coverage[@]}" \
     --top-module sea_regs_tb -o sea_regs_tb "$@" "${regs_tb_sources[@]}" \
     > "$build/build_$name.log" 2>&1; then
@@ -21,7 +21,7 @@ regs_tb() {
     grep -E '%Error' "$build/build_$name.log" | head -5
     return
   fi
-  timeout 600 "$dir/sea_regs_tb" +TESTS="$prefix" +SEED=1 \
+  scripts/mem_gate.sh 0 --cores 1 timeout 600 "$dir/sea_regs_tb" +TESTS="$prefix" +SEED=1 \
     +verilator+coverage+file+"$build/coverage/$name.dat" > "$build/run_$name.log" 2>&1
   local status=$?
   while read -r _ test result _; do
