@@ -50,6 +50,7 @@ one_port_directed=$(echo "$all_directed" | grep -v dir_full_bank_fairness)
 cover="dir_upgrade_shared:1 dir_clean_victim_dbe:1 dir_walker_poison:1 dir_reset_link_reset:1"
 
 # the acceptance suites (rnd_coherence, rnd_flush_atomics, rnd_bias) keep two seeds in make test
+# below the largest corners
 case "$corner" in
   h_small)
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $one_port_directed $maint_one
@@ -99,6 +100,19 @@ case "$corner" in
     exit 2
     ;;
 esac
+# a run of the largest corners takes minutes, so their second seed of the acceptance suites runs in
+# make regress
+if [ "${corner#*_}" = large ]; then
+  tests=$(echo $tests)
+  for entry in rnd_coherence:2 rnd_bias:2; do
+    case " $tests " in
+      *" $entry "*)
+        tests=$(echo " $tests " | sed "s/ $entry / /")
+        more="$more $entry"
+        ;;
+    esac
+  done
+fi
 case "${TOP_LIST:-ci}" in
   ci) ;;
   regress) tests="$tests $more" ;;
@@ -130,8 +144,10 @@ build=${TOP_BUILD_ROOT:-build/dv_top}/$corner
 mkdir -p "$build/coverage"
 # runs of one binary at once; make test sets this and the compile jobs from its share of the cores
 jobs=${TOP_JOBS:-2}
-# a compile job of a default or large corner takes up to 3 GB, one of a small corner 1.5 GB
+# a compile job of a default or large corner takes up to 3 GB, one of a small corner 1.5 GB; the
+# model is split into one group a job, so a job of more than two takes less
 memory=$((build_jobs * 3))
+[ "$build_jobs" -gt 2 ] && memory=$((build_jobs * 2))
 case "$corner" in
   *_small) memory=$(((build_jobs * 3 + 1) / 2)) ;;
 esac
