@@ -108,7 +108,8 @@ last column. Other seeds run on the same binary when named, for example
 ``dv/run_top.sh h_b8p8m8 $(seq -f rnd_coherence:%g 1 10)``.
 
 In ``make test`` every test runs on seed 1, and the acceptance suites run on
-seeds 1 and 2 as the table shows. dir_full_bank_fairness does not run at
+seeds 1 and 2 as the table shows, except at the largest corners, where a run
+takes minutes and the second seed runs in ``make regress``. dir_full_bank_fairness does not run at
 ``h_small`` and ``d_small``, which have one port. The directed tests written
 for mutants of the port and the bank (dir_snoop_poison, dir_tag_syndrome,
 dir_atomic_decerr_stall, dir_upgrade_no_mshr, dir_fill_store_stream,
@@ -140,9 +141,8 @@ dir_store_stream_reuse, dir_snoop_answer_hold) run at ``h_small`` only.
    * - ``h_large``
      - largest
      - every directed test, smoke, rnd_stress, perf_prefetch (figures only),
-       rnd_maint, rnd_flush_atomics and rnd_ecc, rnd_coherence on seeds 1 and
-       2
-     - smoke on seeds 2 and 3, rnd_coherence on seeds 3 and 4
+       rnd_maint, rnd_flush_atomics, rnd_ecc and rnd_coherence
+     - smoke on seeds 2 and 3, rnd_coherence on seeds 2 to 4
    * - ``h_m8``
      - default with 8 MSHRs
      - perf_stream_m8, dir_prefetch_yield, rnd_coherence
@@ -164,12 +164,14 @@ dir_store_stream_reuse, dir_snoop_answer_hold) run at ``h_small`` only.
      - smallest, default and largest, ``DEVICE_MEM=1``
      - every D test and every directed test, smoke, rnd_stress,
        rnd_coherence_pf, rnd_dmix, rnd_maint, rnd_flush_atomics and rnd_ecc,
-       rnd_coherence and rnd_bias on seeds 1 and 2. The random suite runs with
+       rnd_coherence and rnd_bias on seeds 1 and 2 (seed 1 at ``d_large``).
+       The random suite runs with
        device memory lines in its pool. perf_hit_rate, the perf_stream tests
        and perf_prefetch carry the H build's targets and run at the H corners
        only.
      - smoke, rnd_stress and rnd_coherence_pf on seed 2, rnd_dmix on seeds 2
-       and 3, rnd_bias on seed 3 (seeds 3 to 8 at ``d_small``)
+       and 3, rnd_bias on seed 3 (seeds 3 to 8 at ``d_small``), and at
+       ``d_large`` rnd_coherence and rnd_bias on seed 2
    * - layout (64 KiB, 2 banks)
      - layout
      - one top-level test on the synthesized netlist
@@ -1566,24 +1568,37 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the packages it uses (``apt-get update`` first, then make,
-g++, python3, ccache and the tools of the machine image it checks for), runs
-``make test`` with ``make lint``, ``make elab`` and ``make formal`` beside it,
-then ``make mutants``, and prints the time of each target. Every target runs,
-so one run reports all failures, and any failure fails the run. It needs no
-home folder of its own.
+g++, python3, ccache and the tools of the machine image it checks for) and runs
+every CI target: ``make test``, with ``make lint``, ``make elab`` and ``make
+formal`` beside it, ``make mutants`` as soon as the runners that give its
+baselines have finished, and ``make coverage`` after ``make test``. Every
+target runs, so one run reports all failures, and any failure fails the run.
+The run prints the wall time and the CPU time (user and system, of the target
+and all its processes) of every target, and of the whole run at its end. It
+needs no home folder of its own.
 
-Parallelism comes from the machine. ``make test`` runs ``nproc / 2`` runners
-at once (``TEST_SLOTS`` overrides), the longest first: the largest corners,
-the default corners, the bank testbench, the small corners, the corners with
-8 MSHRs, then the other unit testbenches and the self-tests. Each runner
-takes its share of the cores, at least two, as its make jobs and as the tests
-of its binary it runs at once. The largest corners run twice as many tests at
-once, because they finish last. A test that runs past 900 s of wall-clock time
-fails (``TOP_TIMEOUT``). Every compile of
-``make lint``, ``make elab``, ``make test`` and ``make mutants``
-(Verilator, slang and Yosys) passes ``scripts/mem_gate.sh``, which starts it
-only when its share fits beside the others within ``MemTotal`` less 3 GB. The
-shares are written beside each call.
+Parallelism comes from the machine. Every compile and every test run of
+``make test``, ``make regress`` and ``make mutants`` asks ``scripts/mem_gate.sh``
+for its share before it starts: its memory in gigabytes, and its cores (its
+make jobs for a compile, one for a test run). The gate starts a command only
+when its memory fits beside the others within ``MemTotal`` less 3 GB and its
+cores within ``nproc`` (``SEA_CORES`` overrides), and a command alone always
+starts. ``make lint`` and ``make elab`` hold one core of the gate for their
+whole run and ``make formal`` two, and their own compiles ask for memory only.
+``make test`` starts all of its runners at once, the longest first, so a core
+that a finished run frees goes to whichever runner asks next and no core is
+held for a runner that has nothing to run. The largest corners compile with
+half the cores as make jobs and keep up to ``nproc`` of their tests asking for
+a core, the default corners half as many and every other corner two. Each
+corner is compiled once and all its tests and seeds run on that binary, the
+random suites and measurements first. On two cores the same rules give every
+compile two make jobs and two tests at a time. A test that runs past 900 s of
+wall-clock time fails (``TOP_TIMEOUT``).
+
+Verilator splits the C++ of a build into as many groups as it has make jobs
+(``--output-groups``), so a compile job of a large corner compiles a quarter
+of its model at four jobs and half of it at two. The memory shares follow
+from the peaks below.
 
 .. list-table::
    :header-rows: 1
@@ -1592,12 +1607,15 @@ shares are written beside each call.
    * - Compile
      - Share
      - Peak seen
-   * - top-level default or large corner, a make job
-     - 3 GB
-     - 2.7 GB (``h_large``)
+   * - top-level default or large corner, up to two make jobs
+     - 3 GB a job
+     - 2.7 GB (``h_large``, two jobs)
+   * - top-level default or large corner, more than two make jobs
+     - 2 GB a job
+     - see Measured times
    * - top-level small corner, a make job
      - 1.5 GB
-     - 1.4 GB (``h_small``)
+     - 1.6 GB (``h_small``, two jobs)
    * - bank unit testbench build
      - 2 GB
      -
@@ -1606,7 +1624,7 @@ shares are written beside each call.
      -
    * - ``make lint``, one corner
      - 1 GB
-     - 0.8 GB
+     - 0.9 GB
    * - ``make elab``, a default corner (small corner)
      - 2 GB (1 GB)
      - 1.4 GB
@@ -1622,15 +1640,25 @@ testbench came from the cache, and its build and 18 tests took 58 s against
 
 The model code compiles with ``-O1`` and the code that runs once
 (construction and initial blocks) with ``-O0``. At ``h_small`` with the
-coverage counters and an empty cache, the build and the eight tests named in
-the section Coverage took 351 CPU seconds with ``-O0`` for the model code
-against 373 with ``-O1`` (346 to build, 27 to run), and the tests alone ran
-227 s against 30 s, one at a time. ``make test`` runs 56 tests on that
-binary, so ``-O1`` is kept at every corner. Verilator groups the C++ of a
-build into as many files as it has make jobs (``--output-groups``). Compiling
-every file apart (``--output-groups 0``) was tried at ``h_small`` and had
-spent 276 CPU seconds on 51 of its 519 files when it was stopped, against 346
-for the whole grouped build, so the grouping is kept.
+coverage counters and an empty cache (section Measured times), ``-O0`` for the
+model code cut the compile from 310 to 184 CPU seconds, but the tests ran
+three to five times slower (rnd_coherence 14.9 s against 2.9 s, rnd_stress
+49.9 s against 9.6 s). ``make test`` runs 62 tests on that binary, so ``-O1``
+is kept at every corner. The corners with 8 MSHRs run two or three tests each,
+where ``-O0`` might save time, but their tests have not been timed at ``-O0``,
+so they keep ``-O1`` as well.
+
+Verilator groups the C++ of a build into as many files as it has make jobs
+(``--output-groups``). At ``h_small``, four groups cost 16% more CPU time
+than two (360 against 310 seconds) and halved the peak memory of a compile
+job (0.81 GB against 1.55 GB), and eight groups cost 23% more (381 seconds).
+Only the largest corners, whose builds start the longest chain of CI, compile
+with more jobs and groups than two. Compiling every file apart
+(``--output-groups 0``) was tried at ``h_small`` and had spent 276 CPU
+seconds on 51 of its 519 files when it was stopped, so the grouping is kept.
+Debian's clang 14 could not compile the model as installed, because the
+Verilator runtime's make rules pass gcc's ``-fcoroutines``, and it was not
+taken further.
 
 Regression
 ~~~~~~~~~~
@@ -1638,14 +1666,15 @@ Regression
 ``make regress`` (``scripts/test.sh --regress``) builds what ``make test``
 builds and runs the list of ``make test`` and the further seeds and corner
 entries of the table in the section Builds and corners on the same binaries:
-553 top-level runs against 360, and the same unit testbenches. It is not part
-of CI.
+599 top-level runs against the 397 of ``make test``, and the same unit
+testbenches. It is not part of CI. It is run once for every landing that
+changes RTL, and its result (runs, passes and known failures) is kept here.
 
 ``make regress`` has not been run on this tree as one list, so it has no
-result yet (runs, passes and known failures). Of its entries beyond those of
-``make test``, only the maintenance tests at ``h_m8``, ``h_b8m8`` and
-``h_b8p8m8`` ran, by hand, and passed. Its known failures are those of
-``make test`` (``dv/tests/known_failures.txt``).
+result yet. Of its entries beyond those of ``make test``, only the
+maintenance tests at ``h_m8``, ``h_b8m8`` and ``h_b8p8m8`` ran, by hand, and
+passed. Its known failures are those of ``make test``
+(``dv/tests/known_failures.txt``).
 
 Measured times
 ~~~~~~~~~~~~~~

@@ -44,20 +44,45 @@ while true; do
   used=$taken
   read_ledger "$gate/cores"
   busy=("${live[@]}")
-  if { [ "$need" -eq 0 ] || [ ${#held[@]} -eq 0 ] || [ $((used + need)) -le "$budget" ]; } &&
-    { [ "$cores" -eq 0 ] || [ ${#busy[@]} -eq 0 ] || [ $((taken + cores)) -le "$core_budget" ]; }; then
+  running=$taken
+
+  # compiles whose memory fits and that wait for cores, in waiting as "pid gigabytes"; a command
+  # without memory of its own (a test run) gives way to them, or the runs that free one core at
+  # a time would hold off a compile of several jobs for good
+  read_ledger "$gate/waiting"
+  queued=()
+  compile_waits=0
+  for entry in "${live[@]}"; do
+    [ "${entry%% *}" = "$$" ] && continue
+    queued+=("$entry")
+    [ $((used + ${entry#* })) -le "$budget" ] && compile_waits=1
+  done
+
+  memory_fits=0
+  if [ "$need" -eq 0 ] || [ ${#held[@]} -eq 0 ] || [ $((used + need)) -le "$budget" ]; then
+    memory_fits=1
+  fi
+  cores_fit=0
+  if [ "$cores" -eq 0 ] || [ ${#busy[@]} -eq 0 ] || [ $((running + cores)) -le "$core_budget" ]; then
+    cores_fit=1
+  fi
+  [ "$cores" -gt 0 ] && [ "$need" -eq 0 ] && [ "$compile_waits" -eq 1 ] && cores_fit=0
+
+  if [ "$memory_fits" -eq 1 ] && [ "$cores_fit" -eq 1 ]; then
     [ "$need" -gt 0 ] && held+=("$$ $need")
     [ "$cores" -gt 0 ] && busy+=("$$ $cores")
-    printf '%s\n' "${held[@]}" > "$gate/holders"
-    printf '%s\n' "${busy[@]}" > "$gate/cores"
-    flock -u "$lock"
-    break
+  elif [ "$memory_fits" -eq 1 ] && [ "$need" -gt 0 ]; then
+    queued+=("$$ $need")
   fi
   printf '%s\n' "${held[@]}" > "$gate/holders"
   printf '%s\n' "${busy[@]}" > "$gate/cores"
+  printf '%s\n' "${queued[@]}" > "$gate/waiting"
   flock -u "$lock"
+  [ "$memory_fits" -eq 1 ] && [ "$cores_fit" -eq 1 ] && break
+
   if [ "$waited" -eq 0 ] && [ "$need" -gt 0 ]; then
-    echo "memory gate: waiting for $need GB and $cores cores, $used of $budget GB taken" >&2
+    echo "memory gate: waiting for $need GB and $cores cores, $used of $budget GB and $running of" \
+      "$core_budget cores taken" >&2
   fi
   waited=1
   sleep 1
