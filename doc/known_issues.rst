@@ -124,24 +124,27 @@ Targets missed or not measured
        corner tests were run again and passed; ``.ci/run`` has not been run
        as a whole since.
    * - ``make coverage``
-     - Not in CI, because it fails on five cover points. Over the data of the
-       one whole ``.ci/run`` (CI time), every unit is above 90%: bank 99.1% of
-       lines and 98.9% of branches, common 100% and 100%, devmem 100% and
-       98.9%, host 100% and 100%, maint 99.1% and 97.6%, pf_stride 100% and
-       94.9%, pf_walker 100% and 98.8%, port 100% and 100%, regs 100% and
-       98.6%, top and xbar 100% and 100%, in all 99.6% and 98.8%
-       (``make coverage``). Of the 131 cover points 126 were hit. The missed
-       points are c_flip_host_page_held_by_sw_flip,
+     - Runs in CI after ``make test`` and reads the data files of its runs,
+       so it builds nothing. It will fail on this tree, and with it
+       ``.ci/run``, because no test yet aims at the five cover points that
+       the one whole ``.ci/run`` missed: c_flip_host_page_held_by_sw_flip,
        c_flip_sw_page_held_by_host_flip, c_probe_miss_device_memory,
-       c_snoop_device_bias_entry (a snoop to a device-bias line in a fill or
-       victim entry, which only a faulty home sends) and c_snoop_entry_stale
-       (a snoop whose entry changed between S2 and S3). No test yet aims at
-       any of them. The 24 runs of that CI run that stopped on a checker
+       c_snoop_device_bias_entry (a snoop to a
+       device-bias line in a fill or victim entry, which only a faulty home
+       sends) and c_snoop_entry_stale (a snoop whose entry changed between S2
+       and S3). Over the data of the one whole ``.ci/run`` (CI time), every
+       unit is above 90%: bank 99.1% of lines and 98.9% of branches, common
+       100% and 100%, devmem 100% and 98.9%, host 100% and 100%, maint 99.1%
+       and 97.6%, pf_stride 100% and 94.9%, pf_walker 100% and 98.8%, port
+       100% and 100%, regs 100% and 98.6%, top and xbar 100% and 100%, in all
+       99.6% and 98.8% (``make coverage``), and 126 of the 131 cover points
+       were hit. The 24 runs of that CI run that stopped on a checker
        connection since corrected left no data, and their reruns were built
-       without counters. ``make coverage`` fails on any missed point and has
-       no list of known misses, and it fails too if a runner leaves no data.
-       The planned points that are not yet written as cover properties (the
-       verification plan, section Cover points) are not checked.
+       without counters. ``make coverage`` has not been run over the data of
+       a whole ``make test`` since it joined CI. It has no list of known
+       misses, and it fails too if a runner leaves no data. The planned
+       points that are not yet written as cover properties (the verification
+       plan, section Cover points) are not checked.
    * - ``make formal``
      - Proves per-ID order of R and B and the atomic R and B rules in the port's
        reorder buffers, the host agent's credit counts and link reset rule,

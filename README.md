@@ -81,7 +81,7 @@ known weaknesses.
 
 The test command, which CI (`.ci/run`) runs target by target, is
 
-    make lint elab test formal mutants
+    make lint elab test formal mutants coverage
 
 `make lint` runs Verilator `-Wall` and slang on both builds at the smallest,
 default and largest corners. `make elab` reads the design into Yosys and fails on
@@ -95,19 +95,15 @@ cover-property counters, and `make coverage` merges the data of the last
 per unit and every cover point. `make formal` runs the SymbiYosys proofs.
 `make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv`
 one at a time to copies of the tree and runs the test named for each.
-`make coverage` is not yet in CI, because it has not passed on this tree
-(`doc/known_issues.rst`).
-
 `.ci/run` installs the packages it uses, runs `make lint`, `make elab` and
-`make formal` beside `make test`, then `make mutants`, and prints the time of
-each target. `make test` takes its parallelism from `nproc`: it runs half as
-many runners as there are cores at once, each compiling and running two at a
-time. Every Verilator, slang and Yosys compile of these targets passes
-`scripts/mem_gate.sh`, which holds the compiles running at once within the
-memory (`MemTotal`) less 3 GB, counting 3 GB a compile job at a default or
-large corner. Compiles go through ccache, with its cache in `build/ccache`,
-so the mutant copies of the tree recompile only the C++ files that a mutant
-changes.
+`make formal` beside `make test`, `make mutants` once the runners that give
+its baselines have finished, and `make coverage` after `make test`, and prints
+the wall and CPU time of each target and of the whole run. Every compile and
+test run of these targets passes `scripts/mem_gate.sh`, which starts it only
+when its memory fits within `MemTotal` less 3 GB and its cores (make jobs for
+a compile, one for a test run) within `nproc` beside the others. Compiles go
+through ccache, with its cache in `build/ccache`, so the mutant copies of the
+tree recompile only the C++ files that a mutant changes.
 
 `make model` runs the rumur models, `make synth` synthesizes the default H build
 and times it at the slow corner, `make synth-stride` does the same for the
