@@ -109,20 +109,30 @@ Targets missed or not measured
        does not fail it. The synthesized netlist of the whole build has not
        run a top-level test.
    * - CI time
-     - Missed: ``.ci/run`` took 2,630 s (43.8 minutes) on this machine (eight
-       cores, 23 GB) against the 25-minute aim, run once as a whole from a
-       clean clone with an empty home folder, while other test builds ran
-       beside it. ``make test`` took 2,098 s, ``make mutants`` 532 s, and
-       ``make lint`` (240 s), ``make elab`` (351 s) and ``make formal``
-       (202 s) ran beside ``make test``. The runners that set the time are the
-       large and default corners (``h_large`` 1,117 s, ``d_large`` 1,137 s,
-       ``h_default`` 1,068 s) and the 8-bank corners, which build a whole
-       top level for two tests (``h_b8p8m8`` 960 s, ``h_b8m8`` 744 s). The
-       run used 239 CPU minutes, so on two cores ``.ci/run`` would take about
-       two hours, at the limit. That run was of a tree since changed by a
-       checker connection and one bank change, after which the failing D
-       corner tests were run again and passed; ``.ci/run`` has not been run
-       as a whole since.
+     - Not met by projection. ``.ci/run`` has not been run as a whole since
+       every compile and test run began to ask the gate for cores. Its one
+       whole run before that took 2,630 s and 239 CPU minutes on this machine
+       (eight cores, 23 GB) while other test builds ran beside it. The
+       changes since then move work in time and add none, apart from four
+       compile groups instead of two at the two largest corners (16% more
+       compile time at ``h_small``), so the CPU time is projected to stay
+       near 239 minutes. Eight cores then need at least 239 / 8, about 30
+       minutes, with every core busy, against the 25-minute aim, and two
+       cores about two hours against the 120-minute limit. The pieces were
+       timed apart on the loaded machine (verification plan, section
+       Measured times). The top-level builds and the tests of the largest
+       corners take most of the time. The ``h_large`` compile alone took
+       1,272 CPU seconds, and 26 of its 49 tests took 1,255 s. These cuts
+       were measured and not made. dir_atomic_contention takes 191 s at
+       ``h_large`` because it runs 40 atomics a port, and capping its total
+       at eight ports as rnd_coherence does would halve it there and at
+       ``d_large``. perf_prefetch takes 133 s at ``h_large``, where it only
+       reports figures. The four-bank builds of the host agent testbench add
+       no covered line or branch to its one- and eight-bank builds, but
+       moving them to ``make regress`` needs the host agent's mutants run
+       again first. ``-O0`` for the model code at the corners with 8 MSHRs
+       would save between about 100 and 500 CPU seconds a corner (verification
+       plan, section Continuous integration).
    * - ``make coverage``
      - Runs in CI after ``make test`` and reads the data files of its runs,
        so it builds nothing. It will fail on this tree, and with it

@@ -1612,10 +1612,10 @@ from the peaks below.
      - 2.7 GB (``h_large``, two jobs)
    * - top-level default or large corner, more than two make jobs
      - 2 GB a job
-     - see Measured times
+     - not timed (4.57 GB for one group at ``h_large``)
    * - top-level small corner, a make job
      - 1.5 GB
-     - 1.6 GB (``h_small``, two jobs)
+     - 1.55 GB (``h_small``, two jobs)
    * - bank unit testbench build
      - 2 GB
      -
@@ -1644,9 +1644,14 @@ coverage counters and an empty cache (section Measured times), ``-O0`` for the
 model code cut the compile from 310 to 184 CPU seconds, but the tests ran
 three to five times slower (rnd_coherence 14.9 s against 2.9 s, rnd_stress
 49.9 s against 9.6 s). ``make test`` runs 62 tests on that binary, so ``-O1``
-is kept at every corner. The corners with 8 MSHRs run two or three tests each,
-where ``-O0`` might save time, but their tests have not been timed at ``-O0``,
-so they keep ``-O1`` as well.
+is kept at every corner. The corners with 8 MSHRs run two or three tests
+each, where ``-O0`` might pay. At ``h_b8p8m8`` the ``-O0`` compile took 452
+CPU seconds and perf_stream_b8p8m8 ran 107 s (3.072 bytes a cycle, as at
+``-O1``). The ``-O1`` compile there was not timed. Scaled from ``h_small``
+by the ``-O0`` ratio it would take about 770 s, and scaled from ``h_default``
+by the size of its C++ about 1,150 s, while its tests would run three to five
+times faster. The saving would be between about 100 and 600 CPU seconds a
+corner, so ``-O1`` is kept there too.
 
 Verilator groups the C++ of a build into as many files as it has make jobs
 (``--output-groups``). At ``h_small``, four groups cost 16% more CPU time
@@ -1679,35 +1684,148 @@ passed. Its known failures are those of ``make test``
 Measured times
 ~~~~~~~~~~~~~~
 
-``.ci/run`` was run once as a whole, from a clean clone with an empty home
-folder, on this machine (eight cores, 23 GB) while other test builds ran
-beside it. It took 2,630 s and 239 CPU minutes. The tree it ran has since
-changed by a checker connection and one bank change, after which the D corner
-tests that had failed were run again and passed (known issues, CI time).
+The pieces of CI were timed apart with ``/usr/bin/time``, several at once, on
+this machine (eight cores, 23 GB), which seven other engineers and a synthesis
+run shared at a load average of 14 to 24. Wall times were two to
+five times the CPU times there, so the table gives CPU time (user and system)
+and the peak memory of the largest process. The Verilator step and the C++
+compile were run apart, with the arguments of ``dv/run_top.sh`` and the
+coverage counters, ``-O1`` for the model code, an empty compiler cache and one
+or two make jobs. Tests ran on those binaries with the arguments of
+``dv/run_top.sh``, one or two at a time.
 
-.. list-table::
+.. list-table:: CPU time of the pieces of CI, timed apart on the loaded machine
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 56 28 16
 
-   * - Target
-     - Time
-     - Notes
-   * - ``make lint``
-     - 240 s
-     - beside ``make test``, all 12 checks clean
-   * - ``make elab``
-     - 351 s
-     - beside ``make test``, 4 corners clean
-   * - ``make formal``
-     - 202 s
-     - beside ``make test``, 13 proofs
-   * - ``make test``
-     - 2,098 s
-     - 20 runners four at a time; ``h_large`` 1,117 s, ``d_large``
-       1,137 s, ``h_default`` 1,068 s, ``h_b8p8m8`` 960 s
-   * - ``make mutants``
-     - 532 s
-     - 21 rows killed, 2 waived
-   * - ``make coverage``
-     - 25 s
-     - merge and report of an earlier partial run, not in CI
+   * - Piece
+     - CPU time
+     - Peak memory
+   * - ``h_small``, Verilator
+     - 15 s
+     - 0.18 GB
+   * - ``h_small``, C++, two groups, two jobs
+     - 310 s
+     - 1.55 GB
+   * - ``h_small``, C++, four groups
+     - 360 s
+     - 0.81 GB
+   * - ``h_small``, C++, eight groups
+     - 381 s
+     - 0.80 GB
+   * - ``h_small``, C++, ``-O0`` for the model code, one group
+     - 184 s
+     - 1.24 GB
+   * - ``h_small``, the 62 tests of ``make test``
+     - 167 s, rnd_stress the longest at 9.6 s
+     - 0.15 GB
+   * - ``h_default``, Verilator
+     - 56 s
+     - 0.54 GB
+   * - ``h_default``, C++, one group, compiler cache on (the model files missed it)
+     - 686 s
+     - 2.67 GB
+   * - ``h_default``, 11 of the 58 tests
+     - 166 s, rnd_stress the longest at 27 s
+     - 0.06 GB
+   * - ``h_large``, Verilator
+     - 101 s
+     - 1.10 GB
+   * - ``h_large``, C++, one group
+     - 1,272 s
+     - 4.57 GB
+   * - ``h_large``, 26 of the 49 tests
+     - 1,255 s, dir_rmw_evict the longest at 195 s
+     - 0.07 GB
+   * - ``d_large``, Verilator
+     - 119 s
+     - 1.17 GB
+   * - ``d_large``, C++, one group
+     - 1,347 s
+     - 3.93 GB
+   * - ``d_large``, 4 of the 72 tests
+     - 205 s, rnd_bias the longest at 128 s
+     - 0.06 GB
+   * - ``h_b8p8m8``, Verilator
+     - 83 s
+     - 0.85 GB
+   * - ``h_b8p8m8``, C++, ``-O0`` for the model code, one group
+     - 452 s
+     - 3.03 GB
+   * - ``h_b8p8m8``, its two tests at ``-O0``
+     - B8TESTS
+     - 0.06 GB
+   * - bank unit testbench, ``dv/unit/bank/run.sh``
+     - 644 s
+     - 0.73 GB
+   * - host agent unit testbench, ``dv/unit/host_agent/run.sh``
+     - 611 s
+     - 0.39 GB
+   * - device memory unit testbench, ``dv/unit/devmem/run.sh``
+     - 394 s
+     - 0.51 GB
+   * - common cells, ``dv/unit/common/run.sh``
+     - 288 s
+     - 0.31 GB
+   * - maintenance sequencer, ``dv/unit/maint/run.sh``
+     - 183 s
+     - 0.45 GB
+   * - walker unit testbench, ``dv/unit/pf_walker/run.sh``
+     - 244 s
+     - 0.35 GB
+   * - stride unit testbench, two of its three builds, ``dv/unit/pf_stride/run.sh``
+     - 183 s
+     - 0.46 GB
+   * - port unit testbench, ``dv/unit/port/run.sh``
+     - 161 s
+     - 0.52 GB
+   * - ``make lint`` (``scripts/lint.sh``)
+     - 246 s
+     - 0.86 GB
+   * - ``make elab`` (``scripts/elab.sh``)
+     - 168 s
+     - 1.37 GB
+   * - ``make formal`` (``scripts/formal.sh``), 13 proofs, two jobs
+     - 362 s
+     - 0.11 GB
+   * - ``verilator_coverage --write`` of the 62 ``h_small`` data files
+     - 2.4 s
+     - 0.01 GB
+
+The ``h_large`` sample holds its random suites and its longest directed
+tests: dir_rmw_evict took 195 s, dir_atomic_contention 191 s,
+rnd_flush_atomics 151 s, perf_prefetch 133 s and dir_scrub_evict 132 s. At
+``h_small`` none of its 62 tests took 10 s. Not timed were the builds of
+``d_small``, ``d_default``, ``h_m8`` and ``h_b8m8`` and of ``h_b8p8m8`` at
+``-O1``, the other tests of ``h_default``, ``h_large`` and ``d_large``, every
+test of ``d_small``, ``d_default``, ``h_m8`` and ``h_b8m8``, the default build
+of the stride unit testbench (its figure covers the two other builds and
+their tests), the port and register testbenches and the self-tests, ``make
+mutants``, ``make coverage`` over the data of a whole run, and the compile of
+a large corner in four groups, which ``make test`` uses on eight cores.
+
+``.ci/run`` was run once as a whole before its compiles and runs asked the
+gate for cores, from a clean clone with an empty home folder, on this machine
+while other test builds ran beside it. It took 2,630 s and 239 CPU minutes.
+``make test`` took 2,098 s, with ``make lint`` (240 s), ``make elab`` (351 s)
+and ``make formal`` (202 s) beside it, and ``make mutants`` 532 s after it.
+The tree has changed since by a checker connection and one bank change.
+
+``.ci/run`` has not been run as a whole since, so its time is a projection.
+The changes since that run move work in time and add none, except four
+compile groups instead of two at the two largest corners (16% more compile
+time at ``h_small``) and ``make coverage``, while three runs of the largest
+corners moved to ``make regress``. The CPU time is therefore projected at
+about 240 minutes, as in that run. The pieces above add up to more, about 385
+CPU minutes, when each untimed build is taken as its nearest timed one scaled
+by the size of its generated C++, each untimed test list as the mean of its
+corner's sample (or of the nearest corner's) times its number of tests, and
+``make mutants`` as four jobs for the 532 s of that run. The samples hold the
+longest tests, so this sum is high. In it the nine top-level builds take 37%,
+the top-level tests 36%, the unit testbenches 15%, ``make mutants`` 9% and
+lint, elab and formal 3%. With every core busy, eight cores need at least
+240 / 8 = 30 minutes, above the 25-minute aim, and two cores about two hours,
+at the 120-minute limit. The longest chain of ``make test`` on eight cores is
+shorter than that: the ``h_large`` Verilator step (101 s), the largest of its
+four compile groups (about 1,272 × 1.16 / 4 = 370 s) and its longest test
+(195 s), in CPU seconds of the loaded machine.
