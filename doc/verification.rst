@@ -1577,14 +1577,18 @@ The run prints the wall time and the CPU time (user and system, of the target
 and all its processes) of every target, and of the whole run at its end. It
 needs no home folder of its own.
 
-Parallelism comes from the machine. Every compile and every test run of
+Parallelism comes from the machine. Every testbench compile and test run of
 ``make test``, ``make regress`` and ``make mutants`` asks ``scripts/mem_gate.sh``
 for its share before it starts: its memory in gigabytes, and its cores (its
 make jobs for a compile, one for a test run). The gate starts a command only
 when its memory fits beside the others within ``MemTotal`` less 3 GB and its
 cores within ``nproc`` (``SEA_CORES`` overrides), and a command alone always
-starts. ``make lint`` and ``make elab`` hold one core of the gate for their
-whole run and ``make formal`` two, and their own compiles ask for memory only.
+starts. A test run gives way to a compile whose memory fits and that waits
+for cores, because runs free one core at a time and would otherwise hold off
+a compile of several jobs. ``make lint`` and ``make elab`` hold one core of
+the gate for their whole run, ``make formal`` two and each self-test runner
+one, and their own steps ask for memory only.
+The lint and Yosys steps of the unit testbenches ask for nothing.
 ``make test`` starts all of its runners at once, the longest first, so a core
 that a finished run frees goes to whichever runner asks next and no core is
 held for a runner that has nothing to run. The largest corners compile with
