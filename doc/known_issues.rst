@@ -131,8 +131,8 @@ Targets missed or not measured
        no covered line or branch to its one- and eight-bank builds, but
        moving them to ``make regress`` needs the host agent's mutants run
        again first. ``-O0`` for the model code at the corners with 8 MSHRs
-       would save between about 100 and 500 CPU seconds a corner (verification
-       plan, section Continuous integration).
+       would save at most a few hundred CPU seconds a corner, or nothing
+       (verification plan, section Continuous integration).
    * - ``make coverage``
      - Runs in CI after ``make test`` and reads the data files of its runs,
        so it builds nothing. It will fail on this tree, and with it

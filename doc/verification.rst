@@ -109,8 +109,9 @@ last column. Other seeds run on the same binary when named, for example
 
 In ``make test`` every test runs on seed 1, and the acceptance suites run on
 seeds 1 and 2 as the table shows, except at the largest corners, where a run
-takes minutes and the second seed runs in ``make regress``. dir_full_bank_fairness does not run at
-``h_small`` and ``d_small``, which have one port. The directed tests written
+takes minutes and the second seed runs in ``make regress``.
+dir_full_bank_fairness does not run at ``h_small`` and ``d_small``, which have
+one port. The directed tests written
 for mutants of the port and the bank (dir_snoop_poison, dir_tag_syndrome,
 dir_atomic_decerr_stall, dir_upgrade_no_mshr, dir_fill_store_stream,
 dir_store_stream_reuse, dir_snoop_answer_hold) run at ``h_small`` only.
@@ -165,8 +166,7 @@ dir_store_stream_reuse, dir_snoop_answer_hold) run at ``h_small`` only.
      - every D test and every directed test, smoke, rnd_stress,
        rnd_coherence_pf, rnd_dmix, rnd_maint, rnd_flush_atomics and rnd_ecc,
        rnd_coherence and rnd_bias on seeds 1 and 2 (seed 1 at ``d_large``).
-       The random suite runs with
-       device memory lines in its pool. perf_hit_rate, the perf_stream tests
+       The random suite runs with device memory lines in its pool. perf_hit_rate, the perf_stream tests
        and perf_prefetch carry the H build's targets and run at the H corners
        only.
      - smoke, rnd_stress and rnd_coherence_pf on seed 2, rnd_dmix on seeds 2
@@ -1587,9 +1587,9 @@ starts. A test run gives way to a compile whose memory fits and that waits
 for cores, because runs free one core at a time and would otherwise hold off
 a compile of several jobs. ``make lint`` and ``make elab`` hold one core of
 the gate for their whole run, ``make formal`` two and each self-test runner
-one, and their own steps ask for memory only.
-The lint and Yosys steps of the unit testbenches ask for nothing.
-``make test`` starts all of its runners at once, the longest first, so a core
+one, and their own steps ask for memory only. The lint and Yosys steps of the
+unit testbenches ask for nothing. ``make test`` starts all of its runners at
+once, the longest first, so a core
 that a finished run frees goes to whichever runner asks next and no core is
 held for a runner that has nothing to run. The largest corners compile with
 half the cores as make jobs and keep up to ``nproc`` of their tests asking for
@@ -1650,12 +1650,13 @@ three to five times slower (rnd_coherence 14.9 s against 2.9 s, rnd_stress
 49.9 s against 9.6 s). ``make test`` runs 62 tests on that binary, so ``-O1``
 is kept at every corner. The corners with 8 MSHRs run two or three tests
 each, where ``-O0`` might pay. At ``h_b8p8m8`` the ``-O0`` compile took 452
-CPU seconds and perf_stream_b8p8m8 ran 107 s (3.072 bytes a cycle, as at
-``-O1``). The ``-O1`` compile there was not timed. Scaled from ``h_small``
-by the ``-O0`` ratio it would take about 770 s, and scaled from ``h_default``
-by the size of its C++ about 1,150 s, while its tests would run three to five
-times faster. The saving would be between about 100 and 600 CPU seconds a
-corner, so ``-O1`` is kept there too.
+CPU seconds, perf_stream_b8p8m8 ran 107 s (3.072 bytes a cycle, as at
+``-O1``) and rnd_coherence B8RC. The ``-O1`` compile there was not timed.
+Scaled from ``h_small`` by the ``-O0`` ratio it would take about 770 s, and
+scaled from ``h_default`` by the size of its C++ about 1,150 s, while its
+tests would run three to five times faster. ``-O0`` would therefore save at
+most a few hundred CPU seconds a corner, or nothing, so ``-O1`` is kept there
+too.
 
 Verilator groups the C++ of a build into as many files as it has make jobs
 (``--output-groups``). At ``h_small``, four groups cost 16% more CPU time
@@ -1731,7 +1732,7 @@ or two make jobs. Tests ran on those binaries with the arguments of
      - 2.67 GB
    * - ``h_default``, 11 of the 58 tests
      - 166 s, rnd_stress the longest at 27 s
-     - 0.06 GB
+     - 0.23 GB
    * - ``h_large``, Verilator
      - 101 s
      - 1.10 GB
@@ -1740,16 +1741,16 @@ or two make jobs. Tests ran on those binaries with the arguments of
      - 4.57 GB
    * - ``h_large``, 26 of the 49 tests
      - 1,255 s, dir_rmw_evict the longest at 195 s
-     - 0.07 GB
+     - 0.14 GB
    * - ``d_large``, Verilator
      - 119 s
      - 1.17 GB
    * - ``d_large``, C++, one group
      - 1,347 s
      - 3.93 GB
-   * - ``d_large``, 4 of the 72 tests
-     - 205 s, rnd_bias the longest at 128 s
-     - 0.06 GB
+   * - ``d_large``, 8 of the 72 tests
+     - 342 s, rnd_bias the longest at 128 s
+     - 0.11 GB
    * - ``h_b8p8m8``, Verilator
      - 83 s
      - 0.85 GB
@@ -1757,8 +1758,8 @@ or two make jobs. Tests ran on those binaries with the arguments of
      - 452 s
      - 3.03 GB
    * - ``h_b8p8m8``, its two tests at ``-O0``
-     - B8TESTS
-     - 0.06 GB
+     - B8TESTS_ROW
+     - 0.10 GB
    * - bank unit testbench, ``dv/unit/bank/run.sh``
      - 644 s
      - 0.73 GB
@@ -1783,6 +1784,15 @@ or two make jobs. Tests ran on those binaries with the arguments of
    * - port unit testbench, ``dv/unit/port/run.sh``
      - 161 s
      - 0.52 GB
+   * - register block testbench, ``dv/unit/regs/run.sh``
+     - 178 s
+     - 0.43 GB
+   * - host model self-test, ``dv/tb/host/selftest/run.sh``
+     - 86 s
+     - 0.65 GB
+   * - device memory model self-test, ``dv/tb/devmem/selftest/run.sh``
+     - 55 s
+     - 0.55 GB
    * - ``make lint`` (``scripts/lint.sh``)
      - 246 s
      - 0.86 GB
@@ -1796,17 +1806,17 @@ or two make jobs. Tests ran on those binaries with the arguments of
      - 2.4 s
      - 0.01 GB
 
-The ``h_large`` sample holds its random suites and its longest directed
-tests: dir_rmw_evict took 195 s, dir_atomic_contention 191 s,
-rnd_flush_atomics 151 s, perf_prefetch 133 s and dir_scrub_evict 132 s. At
-``h_small`` none of its 62 tests took 10 s. Not timed were the builds of
-``d_small``, ``d_default``, ``h_m8`` and ``h_b8m8`` and of ``h_b8p8m8`` at
-``-O1``, the other tests of ``h_default``, ``h_large`` and ``d_large``, every
-test of ``d_small``, ``d_default``, ``h_m8`` and ``h_b8m8``, the default build
-of the stride unit testbench (its figure covers the two other builds and
-their tests), the port and register testbenches and the self-tests, ``make
-mutants``, ``make coverage`` over the data of a whole run, and the compile of
-a large corner in four groups, which ``make test`` uses on eight cores.
+The ``h_large`` sample holds its random suites and measurement, smoke and the
+first 18 of its directed tests, of which dir_rmw_evict took 195 s,
+dir_atomic_contention 191 s and dir_scrub_evict 132 s. At ``h_small`` none of
+its 62 tests took 10 s. Not timed were the builds of ``d_small``,
+``d_default``, ``h_m8`` and ``h_b8m8`` and of ``h_b8p8m8`` at ``-O1``, the
+other tests of ``h_default``, ``h_large`` and ``d_large``, every test of
+``d_small``, ``d_default``, ``h_m8`` and ``h_b8m8``, the default build of the
+stride unit testbench (its figure covers the two other builds and their
+tests), ``make mutants``, ``make coverage`` over the data of a whole run, and
+the compile of a large corner in four groups, which ``make test`` uses on
+eight cores.
 
 ``.ci/run`` was run once as a whole before its compiles and runs asked the
 gate for cores, from a clean clone with an empty home folder, on this machine
@@ -1820,14 +1830,14 @@ The changes since that run move work in time and add none, except four
 compile groups instead of two at the two largest corners (16% more compile
 time at ``h_small``) and ``make coverage``, while three runs of the largest
 corners moved to ``make regress``. The CPU time is therefore projected at
-about 240 minutes, as in that run. The pieces above add up to more, about 385
+about 240 minutes, as in that run. The pieces above add up to more, about 380
 CPU minutes, when each untimed build is taken as its nearest timed one scaled
 by the size of its generated C++, each untimed test list as the mean of its
 corner's sample (or of the nearest corner's) times its number of tests, and
 ``make mutants`` as four jobs for the 532 s of that run. The samples hold the
-longest tests, so this sum is high. In it the nine top-level builds take 37%,
-the top-level tests 36%, the unit testbenches 15%, ``make mutants`` 9% and
-lint, elab and formal 3%. With every core busy, eight cores need at least
+random suites, which run longest, so this sum is high. In it the nine
+top-level builds take 37%, the top-level tests 36%, the unit testbenches 14%,
+``make mutants`` 9% and lint, elab and formal 3%. With every core busy, eight cores need at least
 240 / 8 = 30 minutes, above the 25-minute aim, and two cores about two hours,
 at the 120-minute limit. The longest chain of ``make test`` on eight cores is
 shorter than that: the ``h_large`` Verilator step (101 s), the largest of its

@@ -30,9 +30,8 @@ done
 runners+=("dv/tb/host/selftest/run.sh")
 runners+=("dv/tb/devmem/selftest/run.sh")
 
-# every runner starts at once. Each compile asks scripts/mem_gate.sh for its memory and its make
-# jobs in cores, and each test run for one core, so the gate holds the whole to the machine and
-# hands a freed core to whichever runner asks next.
+# all runners start at once, and scripts/mem_gate.sh holds their compiles (memory and make jobs)
+# and test runs (one core each) to the machine
 cores=$(nproc)
 export SEA_CORES=${SEA_CORES:-$cores}
 export SEA_BUILD_JOBS=${SEA_BUILD_JOBS:-2}
