@@ -1651,7 +1651,8 @@ three to five times slower (rnd_coherence 14.9 s against 2.9 s, rnd_stress
 is kept at every corner. The corners with 8 MSHRs run two or three tests
 each, where ``-O0`` might pay. At ``h_b8p8m8`` the ``-O0`` compile took 452
 CPU seconds, perf_stream_b8p8m8 ran 107 s (3.072 bytes a cycle, as at
-``-O1``) and rnd_coherence B8RC. The ``-O1`` compile there was not timed.
+``-O1``), and rnd_coherence had run 384 s when it was stopped. The ``-O1``
+compile there was not timed.
 Scaled from ``h_small`` by the ``-O0`` ratio it would take about 770 s, and
 scaled from ``h_default`` by the size of its C++ about 1,150 s, while its
 tests would run three to five times faster. ``-O0`` would therefore save at
@@ -1758,7 +1759,7 @@ or two make jobs. Tests ran on those binaries with the arguments of
      - 452 s
      - 3.03 GB
    * - ``h_b8p8m8``, its two tests at ``-O0``
-     - B8TESTS_ROW
+     - perf_stream_b8p8m8 107 s, rnd_coherence more than 384 s (stopped)
      - 0.10 GB
    * - bank unit testbench, ``dv/unit/bank/run.sh``
      - 644 s
