@@ -398,10 +398,18 @@ Misses, fills, waits and victims
        written back to the fill buffer until it resumes. The entry
        reserves its way only until it installs or gives the line up, and keeps
        the order of the line until its wait list is empty. The install request
-       (set, way and tag entry) and its offer are registered from the active
-       entry. An idle entry offers its install in the next cycle unless it is
-       granted, a snoop parks in it, its copy is lost or a waiter joins its
-       list in the current cycle.
+       (set, way, tag entry and the state after the cycle's waiter) and its
+       offer are registered from the active entry. The entry offers its install
+       in the cycle after it performs its last waiter, or after it has no
+       waiter left to perform, unless in that cycle it is granted, a snoop parks
+       in it, its copy is lost or a waiter joins its list. During the offer the
+       line and the wait list head of the next ready entry are read, and that
+       entry takes the path in the cycle the install is granted, so a line with
+       one waiter takes two cycles (perform, install) and each further waiter
+       one more. The install holds S3 only for an op that writes a tag, a snoop
+       or a line operation. Any other op goes on, and one that joins the
+       installing entry's list in that cycle re-enters from it after the
+       install.
    * - wait buffer
      - ``MSHRS/BANKS + 8`` entries per bank. The line, list pointers and
        flags are held in flops, since the replay ring is matched on the line

@@ -261,6 +261,7 @@ module sea_bank
   logic         [             WAIT_IDX_W-1:0]                  wait_index;
   logic         [               FILL_IDX_W:0]                  peek_a_owner;
   logic                                                        peek_a_valid;
+  logic                                                        peek_a_last;
   logic         [             WAIT_IDX_W-1:0]                  peek_a_index;
   pipe_req_t                                                   peek_a_req;
   logic                                                        pop_a;
@@ -317,6 +318,7 @@ module sea_bank
   logic                                                        fill_err_valid;
   err_report_t                                                 fill_err;
   logic                                                        install_valid;
+  logic         [             FILL_IDX_W-1:0]                  install_index;
   logic         [                  SET_W-1:0]                  install_set;
   logic         [                  WAY_W-1:0]                  install_way;
   tag_entry_t                                                  install_entry;
@@ -341,6 +343,7 @@ module sea_bank
   logic                                                        s6_pf_op;
   logic                                                        fill_pf_op;
   logic         [               FILL_IDX_W:0]                  fill_next_owner;
+  logic         [               FILL_IDX_W:0]                  fill_pick_owner;
 
   // victim buffer
   logic                                                        victim_s6_available;
@@ -1235,7 +1238,9 @@ module sea_bank
       .front_index       (list_front_index),
       .peek_a_owner      (peek_a_owner),
       .peek_a_next_owner (fill_next_owner),
+      .peek_a_pick_owner (fill_pick_owner),
       .peek_a_valid      (peek_a_valid),
+      .peek_a_last       (peek_a_last),
       .peek_a_index      (peek_a_index),
       .peek_a_req        (peek_a_req),
       .peek_a_req_valid  (peek_a_req_valid),
@@ -1303,7 +1308,9 @@ module sea_bank
       .release_take     (release_take),
       .peek_owner       (peek_a_owner),
       .peek_next_owner  (fill_next_owner),
+      .peek_pick_owner  (fill_pick_owner),
       .peek_valid       (peek_a_valid),
+      .peek_last        (peek_a_last),
       .peek_index       (peek_a_index),
       .peek_req         (peek_a_req),
       .peek_req_valid   (peek_a_req_valid),
@@ -1326,6 +1333,7 @@ module sea_bank
       .err_valid        (fill_err_valid),
       .err              (fill_err),
       .install_valid    (install_valid),
+      .install_index    (install_index),
       .install_set      (install_set),
       .install_way      (install_way),
       .install_entry    (install_entry),
@@ -1542,7 +1550,7 @@ module sea_bank
       .event_use(event_use),
       .event_unused(event_unused),
       .install_fire(install_fire),
-      .install_owner(peek_a_owner),
+      .install_owner({1'b0, install_index}),
       .event_entry(event_entry),
       .event_line(event_line),
       .done_fills(done_fills),

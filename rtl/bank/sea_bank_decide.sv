@@ -261,6 +261,7 @@ module sea_bank_decide
   logic                           want_miss_event;
   logic                           want_protocol_error;
   logic                           line_op;
+  logic                           install_hold;
   logic                           flip_passes;
   logic                           flip_context_to_host;
   logic                           flip_op;
@@ -736,8 +737,11 @@ module sea_bank_decide
     end
   end
 
-  // hold s3 for same-line work ahead, a forced array write or another tag writer
-  assign stall = s3_valid && (same_line_busy || force_slot || install_fire || s6_tag_write
+  // hold s3 for same-line work ahead, a forced array write or another tag writer. an install
+  // holds only an op that writes a tag, a snoop and a line operation, which must meet the line
+  // in the cache once the fill entry has settled
+  assign install_hold = install_fire && (want_tag || s3_op.kind != OP_PORT || line_op);
+  assign stall = s3_valid && (same_line_busy || force_slot || install_hold || s6_tag_write
                               || payload_hold
                               || (want_rmw_slot && !rmw_room)
                               || (want_fill_upgrade && upgrade_busy));

@@ -61,7 +61,11 @@ module sea_fill_buf
     // wait list of the entry being filled
     output logic       [  FILL_IDX_W:0] peek_owner,
     output logic       [  FILL_IDX_W:0] peek_next_owner,
+    // the list read instead when the last waiter of the active list is performed
+    output logic       [  FILL_IDX_W:0] peek_pick_owner,
     input  logic                        peek_valid,
+    // the head is the last waiter of the list
+    input  logic                        peek_last,
     input  logic       [WAIT_IDX_W-1:0] peek_index,
     input  pipe_req_t                   peek_req,
     // the head's request fields, read from the wait buffer a cycle ahead. after a change of the
@@ -90,6 +94,7 @@ module sea_fill_buf
 
     // install through the tag write port and the data array
     output logic                    install_valid,
+    output logic       [FILL_IDX_W-1:0] install_index,
     output logic       [ SET_W-1:0] install_set,
     output logic       [ WAY_W-1:0] install_way,
     output tag_entry_t              install_entry,
@@ -180,6 +185,8 @@ module sea_fill_buf
   logic                                         active_q;
   logic          [INDEX_W-1:0]                  active_index_q;
   logic                                         pick_valid;
+  logic          [      F-1:0]                  pick_ready;
+  logic                                         pick_read;
   logic          [INDEX_W-1:0]                  release_index;
   logic          [INDEX_W-1:0]                  pick_index;
 
@@ -212,6 +219,26 @@ module sea_fill_buf
 
   logic                                         install_idle;
   logic                                         install_want;
+  logic                                         install_last;
+  mesi_e                                        install_state;
+  logic          [ LINE_W-1:0]                  install_line;
+  logic          [ LINE_W-1:0]                  install_data_q;
+  logic          [INDEX_W-1:0]                  offer_index_q;
+  logic          [INDEX_W-1:0]                  offer_entry;
+  logic                                         detached_q;
+  logic                                         offer_busy;
+  logic                                         offer_new;
+  logic                                         offer_cancel;
+  logic                                         handoff;
+  logic                                         attached_grant;
+  logic                                         detached_grant;
+  logic                                         lost_active;
+  logic                                         arrival_active;
+  logic                                         finish_valid;
+  logic          [INDEX_W-1:0]                  finish_index;
+  logic                                         restore_q;
+  logic          [        1:0]                  restore_left_q;
+  logic          [        1:0]                  restore_write;
   logic                                         install_offer_q;
   logic                                         hold_valid;
   logic          [INDEX_W-1:0]                  hold_index;
@@ -246,34 +273,42 @@ module sea_fill_buf
     end
   end
 
+  // engine: one entry at a time, one waiter a cycle; an entry with a parked snoop goes first,
+  // so a burst of grants does not push the snoop past its bound. an entry whose install is
+  // offered or whose line goes back to the ram waits outside the pick
   always_comb begin
     for (int unsigned f = 0; f < F; f++) begin
-      parked_ready[f] = valid_q[f] && phase_q[f] == FILL_READY && parked_q[f];
+      pick_ready[f] = valid_q[f] && phase_q[f] == FILL_READY
+                      && !(active_q && active_index_q == INDEX_W'(f))
+                      && !((install_offer_q || restore_q) && offer_index_q == INDEX_W'(f));
+      parked_ready[f] = pick_ready[f] && parked_q[f];
     end
-  end
-
-  // engine: one entry at a time, one waiter a cycle; an entry with a parked snoop goes first,
-  // so a burst of grants does not push the snoop past its bound
-  always_comb begin
     pick_valid = 1'b0;
     pick_index = '0;
     for (int f = int'(F) - 1; f >= 0; f--) begin
-      if (valid_q[f] && phase_q[f] == FILL_READY) begin
+      if (pick_ready[f]) begin
         pick_valid = 1'b1;
         pick_index = INDEX_W'(f);
       end
     end
     for (int f = int'(F) - 1; f >= 0; f--) begin
-      if (valid_q[f] && phase_q[f] == FILL_READY && parked_q[f]) pick_index = INDEX_W'(f);
+      if (pick_ready[f] && parked_q[f]) pick_index = INDEX_W'(f);
     end
   end
 
+  // the next entry's line is read whenever the active list may end in this cycle. the active
+  // line is in the working register by then, so a read that goes unused costs nothing
+  assign pick_read     = pick_valid && (!active_q || install_idle
+                                        || (peek_valid && peek_last
+                                            && !unsatisfied_q[active_index_q]));
   assign engine_busy   = active_q || pick_valid;
   assign active_state  = state_q[active_index_q];
   assign active_poison = |poison_q[active_index_q];
   assign active_data   = loaded_q ? work_q : ram_data;
   assign peek_owner    = (FILL_IDX_W + 1)'(active_index_q);
-  assign peek_next_owner = (FILL_IDX_W + 1)'(active_q ? active_index_q : pick_index);
+  assign peek_next_owner = (FILL_IDX_W + 1)'((!active_q || install_idle) ? pick_index
+                                                                         : active_index_q);
+  assign peek_pick_owner = (FILL_IDX_W + 1)'(pick_index);
 
   // line data in two half-line rams; grant beats take the write port of their half, and an
   // upgrade's shared copy fills the ports the beats leave free
@@ -289,6 +324,10 @@ module sea_fill_buf
         ram_write[h]       = 1'b1;
         ram_write_index[h] = active_index_q;
         ram_write_data[h]  = active_data[h*BEAT_W+:BEAT_W];
+      end else if (restore_write[h]) begin
+        ram_write[h]       = 1'b1;
+        ram_write_index[h] = offer_index_q;
+        ram_write_data[h]  = install_data_q[h*BEAT_W+:BEAT_W];
       end else if (copy_q && copy_left_q[h]) begin
         ram_write[h]       = 1'b1;
         copy_write[h]      = 1'b1;
@@ -299,7 +338,7 @@ module sea_fill_buf
   end
 
   // the entry taken up next is read once; its waiters then work on a register copy
-  assign ram_read       = !active_q && pick_valid;
+  assign ram_read       = pick_read;
   assign ram_read_index = pick_index;
 
   for (genvar h = 0; h < 2; h++) begin : g_half
@@ -377,6 +416,8 @@ module sea_fill_buf
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
       save_write[h] = yield && !saved_q[h] && !(beat_valid && beat_index == 1'(h));
+      restore_write[h] = restore_q && restore_left_q[h] && !(beat_valid && beat_index == 1'(h))
+                         && !save_write[h];
     end
   end
   assign yield_done = yield && (saved_q | save_write) == 2'b11;
@@ -404,15 +445,19 @@ module sea_fill_buf
           do_perform  = rsp_ready;
           rsp_waiting = !rsp_ready;
         end
-      end else if ((active_state == MESI_I && !park_active) || install_grant) begin
+      end else if ((active_state == MESI_I && !park_active && !detached_grant)
+                   || attached_grant) begin
         do_finish = 1'b1;
       end
     end
   end
 
-  // a line finishes into drain only while no other owner of it drains
+  // one entry finishes a cycle, the active one or the one whose install left the engine. a
+  // line finishes into drain only while no other owner of it drains
+  assign finish_valid = do_finish || detached_grant;
+  assign finish_index = detached_grant ? offer_index_q : active_index_q;
   assign finish_drain = !line_draining(
-      line_q[active_index_q], valid_q, phase_q, line_q, victim_draining, victim_lines
+      line_q[finish_index], valid_q, phase_q, line_q, victim_draining, victim_lines
   );
 
   always_comb begin
@@ -428,42 +473,88 @@ module sea_fill_buf
         line_draining(line_q[hold_index], valid_q, phase_q, line_q, victim_draining, victim_lines);
   end
 
-  assign hold_release = hold_valid && !hold_blocked && !do_finish;
-  assign drain_start = (do_finish && finish_drain) || hold_release;
+  assign hold_release = hold_valid && !hold_blocked && !finish_valid;
+  assign drain_start = (finish_valid && finish_drain) || hold_release;
 
-  // install request, offered from a register so that the active entry's muxes and the wait
-  // list heads stay off the array slot, the tag write port and the s3 hold. an idle entry
-  // offers its install in the next cycle unless it is granted now, or a snoop parks, its copy
-  // is lost or a waiter joins its list in this cycle; nothing else can end the idle state
-  // between the two cycles
+  // install request, offered from registers so that the active entry's muxes and the wait
+  // list heads stay off the array slot, the tag write port and the s3 hold. an idle entry, or
+  // one performing its last waiter, offers its install in the next cycle unless it is granted
+  // now, or a snoop parks, its copy is lost or a waiter joins its list in this cycle
   assign install_idle = active_q && !parked_q[active_index_q]
                         && !(peek_valid && !unsatisfied_q[active_index_q]);
-  assign install_want = install_idle && active_state != MESI_I;
+  assign install_last = do_perform && peek_last && !parked_q[active_index_q];
+  assign install_want = (install_idle || install_last) && install_state != MESI_I;
   assign install_valid = install_offer_q;
+  assign install_index = FILL_IDX_W'(offer_index_q);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) install_offer_q <= 1'b0;
-    else begin
-      install_offer_q <= install_want && !install_grant && !park_active
-                         && !(lost_valid && lost_index[INDEX_W-1:0] == active_index_q)
-                         && !(list_arrival[active_index_q] && !unsatisfied_q[active_index_q]);
+  assign lost_active    = lost_valid && lost_index[INDEX_W-1:0] == active_index_q;
+  assign arrival_active = list_arrival[active_index_q] && !unsatisfied_q[active_index_q];
+  assign attached_grant = install_grant && !detached_q;
+  assign detached_grant = install_grant && detached_q;
+
+  // an offered entry hands the engine to the next ready entry and installs from the offer
+  // registers. until that install is granted, or while a cancelled one writes its line back,
+  // no other entry offers. a waiter that joins a handed-off entry re-enters after the install,
+  // but a snoop that parks in it or the loss of its copy cancels the offer, and the line goes
+  // back to the ram before the entry can be picked again
+  assign offer_busy = (install_offer_q && detached_q && !install_grant) || restore_q;
+  assign offer_new = active_q && install_want && !offer_busy && !attached_grant && !park_active
+                     && !lost_active && !arrival_active;
+  assign handoff = offer_new && pick_valid;
+  assign offer_cancel = install_offer_q && detached_q && !install_grant
+                        && ((park_valid && park_index[INDEX_W-1:0] == offer_index_q)
+                            || (lost_valid && lost_index[INDEX_W-1:0] == offer_index_q));
+  assign offer_entry = offer_new ? active_index_q : offer_index_q;
+
+  // state and line after this cycle's perform
+  always_comb begin
+    install_state = active_state;
+    install_line  = active_data;
+    if (do_perform && peek_req.op inside {REQ_STORE, REQ_AMO} && !active_poison) begin
+      install_state = MESI_M;
+      install_line  = alu_line;
     end
   end
 
   always_ff @(posedge clk) begin
-    install_set              <= line_q[active_index_q][BANK_W+:SET_W];
-    install_way              <= way_q[active_index_q];
-    install_entry            <= '0;
-    install_entry.tag        <= TAG_MAX_W'(line_q[active_index_q] >> (SET_W + BANK_W));
-    install_entry.state      <= active_state;
-    install_entry.owner      <= owner_q[active_index_q];
-    install_entry.poison     <= active_poison;
-    install_entry.prefetched <= entry_prefetch[active_index_q];
-    install_entry.pf_src     <= pf_src_e'(entry_pf_src[active_index_q]);
-    install_entry.pf_stream  <= entry_pf_stream[active_index_q];
+    if (!rst_n) begin
+      install_offer_q <= 1'b0;
+      detached_q      <= 1'b0;
+      restore_q       <= 1'b0;
+      restore_left_q  <= '0;
+    end else begin
+      install_offer_q <= offer_new
+                         || (install_offer_q && detached_q && !install_grant && !offer_cancel);
+      detached_q <= offer_new ? handoff
+                              : detached_q && install_offer_q && !install_grant && !offer_cancel;
+      if (offer_cancel) begin
+        restore_q      <= 1'b1;
+        restore_left_q <= '1;
+      end else if (restore_q) begin
+        restore_left_q <= restore_left_q & ~restore_write;
+        if ((restore_left_q & ~restore_write) == '0) restore_q <= 1'b0;
+      end
+    end
   end
 
-  assign install_data = active_data;
+  always_ff @(posedge clk) begin
+    if (offer_new) begin
+      offer_index_q  <= active_index_q;
+      install_data_q <= install_line;
+    end
+    install_set              <= line_q[offer_entry][BANK_W+:SET_W];
+    install_way              <= way_q[offer_entry];
+    install_entry            <= '0;
+    install_entry.tag        <= TAG_MAX_W'(line_q[offer_entry] >> (SET_W + BANK_W));
+    install_entry.state      <= offer_new ? install_state : state_q[offer_index_q];
+    install_entry.owner      <= owner_q[offer_entry];
+    install_entry.poison     <= |poison_q[offer_entry];
+    install_entry.prefetched <= entry_prefetch[offer_entry];
+    install_entry.pf_src     <= pf_src_e'(entry_pf_src[offer_entry]);
+    install_entry.pf_stream  <= entry_pf_stream[offer_entry];
+  end
+
+  assign install_data = install_data_q;
 
   // waiter completion
   assign pop          = do_perform;
@@ -647,11 +738,15 @@ module sea_fill_buf
           end
         end
         if (do_unsatisfied) unsatisfied_q[active_index_q] <= 1'b1;
-        if (do_finish) begin
-          active_q                <= 1'b0;
-          phase_q[active_index_q] <= finish_drain ? FILL_DRAIN : FILL_HOLD;
+        // the next entry's line was read in this cycle
+        if (do_finish || handoff) begin
+          active_q       <= pick_valid;
+          active_index_q <= pick_index;
+          loaded_q       <= 1'b0;
+          saved_q        <= '0;
         end
       end
+      if (finish_valid) phase_q[finish_index] <= finish_drain ? FILL_DRAIN : FILL_HOLD;
       if (hold_release) phase_q[hold_index] <= FILL_DRAIN;
     end
   end

@@ -53,7 +53,10 @@ module sea_wait_buf
 
     input  logic      [  FILL_IDX_W:0] peek_a_owner,
     input  logic      [  FILL_IDX_W:0] peek_a_next_owner,
+    // the list whose head is read when the last waiter of list a is popped
+    input  logic      [  FILL_IDX_W:0] peek_a_pick_owner,
     output logic                       peek_a_valid,
+    output logic                       peek_a_last,
     output logic      [WAIT_IDX_W-1:0] peek_a_index,
     output pipe_req_t                  peek_a_req,
     output logic                       peek_a_req_valid,
@@ -95,6 +98,7 @@ module sea_wait_buf
   logic         [      OWN_W-1:0]            front_to;
   logic         [      OWN_W-1:0]            peek_a_from;
   logic         [      OWN_W-1:0]            peek_a_next_from;
+  logic         [      OWN_W-1:0]            peek_a_pick_from;
   logic         [      IDX_W-1:0]            read_entry;
   logic         [      IDX_W-1:0]            ram_read_entry;
   logic         [      IDX_W-1:0]            fill_read_entry;
@@ -131,6 +135,7 @@ module sea_wait_buf
   assign front_to         = front_owner[OWN_W-1:0];
   assign peek_a_from      = peek_a_owner[OWN_W-1:0];
   assign peek_a_next_from = peek_a_next_owner[OWN_W-1:0];
+  assign peek_a_pick_from = peek_a_pick_owner[OWN_W-1:0];
   assign read_entry       = read_index[IDX_W-1:0];
   assign peek_b_from      = peek_b_owner[OWN_W-1:0];
   assign splice_from      = splice_owner[OWN_W-1:0];
@@ -233,7 +238,8 @@ module sea_wait_buf
   // store data, mask and compare value, written once at arrival
   // the fill path reads its next head from its own pop alone, so the address is off the s3
   // and s0 paths; the data is used only if the entry read is still the head a cycle later
-  assign fill_read_entry = pop_a ? next_q[head_q[peek_a_from]] : head_q[peek_a_next_from];
+  assign fill_read_entry = !pop_a ? head_q[peek_a_next_from]
+                         : peek_a_last ? head_q[peek_a_pick_from] : next_q[head_q[peek_a_from]];
   assign ram_read_entry  = read_pipe ? read_entry : fill_read_entry;
 
   always_ff @(posedge clk) begin
@@ -337,6 +343,7 @@ module sea_wait_buf
 
   assign peek_a_valid = nonempty_q[peek_a_from];
   assign peek_a_index = WAIT_IDX_W'(head_q[peek_a_from]);
+  assign peek_a_last = head_q[peek_a_from] == tail_q[peek_a_from];
   assign peek_a_req = with_header(line_q[head_q[peek_a_from]], fill_header);
   assign peek_b_valid = nonempty_q[peek_b_from];
   assign peek_b_index = WAIT_IDX_W'(head_q[peek_b_from]);

@@ -287,3 +287,30 @@ bind sea_wait_buf sea_wait_buf_formal_checker #(
     .peek_b_index   (peek_b_index),
     .pop_b          (pop_b)
 );
+
+bind sea_fill_buf sea_fill_buf_checker #(
+    .FILLS(FILLS)
+) u_fill_buf_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .valid        (valid_q),
+    .parked       (parked_q),
+    .pick_ready   (pick_ready),
+    .active       (active_q),
+    .active_index (active_index_q),
+    .loaded       (loaded_q),
+    .pick_read    (pick_read),
+    .pick_index   (pick_index),
+    .perform      (do_perform),
+    .snoop_done   (do_snoop),
+    .take_next    ((!active_q || do_finish || handoff) && pick_valid),
+    .finish       (finish_valid),
+    .finish_index (finish_index),
+    .install_valid(install_offer_q),
+    .install_index(offer_index_q),
+    .install_ready(phase_q[offer_index_q] == FILL_READY),
+    .install_grant(install_grant),
+    .install_state(install_entry.state),
+    .detached     (detached_q),
+    .restore      (restore_q)
+);

@@ -107,7 +107,11 @@ bind sea_fill_buf sea_fill_buf_cover #(
     .retry_fill  (retry_fill[INDEX_W-1:0]),
     .parked      (parked_q),
     .snoop_done  (do_snoop),
-    .active_index(active_index_q)
+    .active_index(active_index_q),
+    .handoff     (handoff),
+    .install     (install_offer_q && install_grant),
+    .detached    (detached_q),
+    .offer_cancel(offer_cancel)
 );
 
 bind sea_mshr_slice sea_mshr_cover #(

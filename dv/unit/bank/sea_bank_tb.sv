@@ -77,7 +77,7 @@ module sea_bank_tb;
 
   sea_bank_settings settings;
   sea_bank_env env;
-  sea_bank_review_tests tests;
+  sea_bank_fill_tests tests;
   sea_bank_pf_agent pf_agent;
   sea_bank_pf_tests pf_tests;
   string name;
