@@ -398,18 +398,20 @@ Misses, fills, waits and victims
        written back to the fill buffer until it resumes. The entry
        reserves its way only until it installs or gives the line up, and keeps
        the order of the line until its wait list is empty. The install request
-       (set, way, tag entry and the state after the cycle's waiter) and its
-       offer are registered from the active entry. The entry offers its install
-       in the cycle after it performs its last waiter, or after it has no
-       waiter left to perform, unless in that cycle it is granted, a snoop parks
-       in it, its copy is lost or a waiter joins its list. During the offer the
-       line and the wait list head of the next ready entry are read, and that
-       entry takes the path in the cycle the install is granted, so a line with
-       one waiter takes two cycles (perform, install) and each further waiter
-       one more. The install holds S3 only for an op that writes a tag, a snoop
-       or a line operation. Any other op goes on, and one that joins the
-       installing entry's list in that cycle re-enters from it after the
-       install.
+       (set, way, tag entry and line) and its offer are registered. An entry
+       offers its install in the cycle after it performs its last waiter, or
+       after it has no waiter left to perform, unless in that cycle it is
+       granted, a snoop parks in it, its copy is lost or a waiter joins its
+       list. In that cycle the line and wait list head of the next ready
+       entry are read, and that entry takes the fill path in the cycle the
+       install is first offered, while the install waits for its slot. A line therefore costs the
+       fill path one cycle a waiter. One install is offered at a time, so an
+       entry that ends its list while another install is offered waits for
+       that grant. A waiter that joins an entry after it has handed on the fill
+       path re-enters after the install. A snoop that parks in it, or the loss
+       of its copy, cancels the install, and its line is written back to the
+       fill buffer before the entry can be taken up again. The install holds
+       S3 only for an op that writes a tag, a snoop or a line operation.
    * - wait buffer
      - ``MSHRS/BANKS + 8`` entries per bank. The line, list pointers and
        flags are held in flops, since the replay ring is matched on the line
@@ -421,8 +423,9 @@ Misses, fills, waits and victims
        with an MSHR, fill or victim entry joins that entry's wait list in
        arrival order, even if it would hit. Waiters the grant does not satisfy
        replay with everything behind them. The fill path reads its header RAM,
-       and the data RAM when S3 leaves it free, at the head its own pop leaves,
-       and uses the result only if that entry is still the head in the next
+       and the data RAM when S3 leaves it free, at the head its own pop leaves
+       (the next entry's head when the pop empties the list), and uses the
+       result only if that entry is still the head in the next
        cycle. The header RAM is read every cycle, so
        a waiter waits a cycle for its header only after a change of the head
        that the fill path's own pop or pick did not cause, such as an append to

@@ -256,6 +256,10 @@ Unit testbenches
        dir_store_miss_reuse queues 400 full-line store misses against a
        home of fixed 60-cycle latency and checks every MSHR reuse against
        the bound.
+       dir_store_pair_reuse queues two half-line stores to each of 640
+       fresh lines against a home of fixed 160-cycle latency, so every fill
+       performs a waiting store after the one that missed, and checks every
+       MSHR reuse against the bound.
        dir_fill_livelock runs at the two-MSHR corner only, because its case
        fills the wait buffer of a bank with few MSHRs. Below, these are named
        "bank unit" followed by the test.

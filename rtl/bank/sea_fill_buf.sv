@@ -93,13 +93,13 @@ module sea_fill_buf
     output err_report_t              err,
 
     // install through the tag write port and the data array
-    output logic                    install_valid,
+    output logic                        install_valid,
     output logic       [FILL_IDX_W-1:0] install_index,
-    output logic       [ SET_W-1:0] install_set,
-    output logic       [ WAY_W-1:0] install_way,
-    output tag_entry_t              install_entry,
-    output logic       [LINE_W-1:0] install_data,
-    input  logic                    install_grant,
+    output logic       [     SET_W-1:0] install_set,
+    output logic       [     WAY_W-1:0] install_way,
+    output tag_entry_t                  install_entry,
+    output logic       [    LINE_W-1:0] install_data,
+    input  logic                        install_grant,
 
     // draining and release
     input  logic   [           FILLS-1:0]                  list_nonempty,
@@ -296,16 +296,17 @@ module sea_fill_buf
     end
   end
 
+  assign engine_busy = active_q || pick_valid;
+  assign active_state = state_q[active_index_q];
+  assign active_poison = |poison_q[active_index_q];
+  assign active_data = loaded_q ? work_q : ram_data;
+  assign peek_owner = (FILL_IDX_W + 1)'(active_index_q);
+
   // the next entry's line is read whenever the active list may end in this cycle. the active
   // line is in the working register by then, so a read that goes unused costs nothing
-  assign pick_read     = pick_valid && (!active_q || install_idle
-                                        || (peek_valid && peek_last
-                                            && !unsatisfied_q[active_index_q]));
-  assign engine_busy   = active_q || pick_valid;
-  assign active_state  = state_q[active_index_q];
-  assign active_poison = |poison_q[active_index_q];
-  assign active_data   = loaded_q ? work_q : ram_data;
-  assign peek_owner    = (FILL_IDX_W + 1)'(active_index_q);
+  assign pick_read = pick_valid && (!active_q || install_idle
+                                    || (peek_valid && peek_last
+                                        && !unsatisfied_q[active_index_q]));
   assign peek_next_owner = (FILL_IDX_W + 1)'((!active_q || install_idle) ? pick_index
                                                                          : active_index_q);
   assign peek_pick_owner = (FILL_IDX_W + 1)'(pick_index);
@@ -487,7 +488,7 @@ module sea_fill_buf
   assign install_valid = install_offer_q;
   assign install_index = FILL_IDX_W'(offer_index_q);
 
-  assign lost_active    = lost_valid && lost_index[INDEX_W-1:0] == active_index_q;
+  assign lost_active = lost_valid && lost_index[INDEX_W-1:0] == active_index_q;
   assign arrival_active = list_arrival[active_index_q] && !unsatisfied_q[active_index_q];
   assign attached_grant = install_grant && !detached_q;
   assign detached_grant = install_grant && detached_q;

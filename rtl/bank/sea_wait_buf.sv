@@ -240,7 +240,8 @@ module sea_wait_buf
   // and s0 paths; the data is used only if the entry read is still the head a cycle later
   assign fill_read_entry = !pop_a ? head_q[peek_a_next_from]
                          : peek_a_last ? head_q[peek_a_pick_from] : next_q[head_q[peek_a_from]];
-  assign ram_read_entry  = read_pipe ? read_entry : fill_read_entry;
+
+  assign ram_read_entry = read_pipe ? read_entry : fill_read_entry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) fill_read_q <= 1'b0;

@@ -29,6 +29,8 @@ module sea_fill_buf_checker
     input logic                restore
 );
 
+  logic [INDEX_W-1:0] pick_index_q;
+
   // an install is offered for a ready entry, either the active one, which performs nothing
   // meanwhile, or one that has handed the engine on
   assert_install_of_ready_entry :
@@ -54,8 +56,11 @@ module sea_fill_buf_checker
   assert_pick_other_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_next |-> pick_read && pick_ready[pick_index]);
+
+  always_ff @(posedge clk) pick_index_q <= pick_index;
+
   assert_next_entry_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_next |=> active && !loaded && active_index == $past(pick_index));
+      take_next |=> active && !loaded && active_index == pick_index_q);
 
 endmodule

@@ -100,13 +100,9 @@ class sea_bank_fill_tests extends sea_bank_review_tests;
       end
       last_request[index] = k;
     end
-    sea_bank_log::info($sformatf(
-                       "%0d mshr reuses, worst %0d cycles, %0d over %0d",
-                       reuses,
-                       worst,
-                       late,
-                       REUSE_BOUND
-                       ));
+    sea_bank_log::info(
+        $sformatf(
+        "%0d mshr reuses, worst %0d cycles, %0d over %0d", reuses, worst, late, REUSE_BOUND));
     check(reuses >= 200, $sformatf("only %0d mshr reuses measured", reuses));
   endtask
 endclass
