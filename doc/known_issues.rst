@@ -202,44 +202,25 @@ Failing tests
 
    * - Test
      - Reason
-   * - bank unit ``dir_store_miss_reuse``, small and default corners
-     - 400 full-line store misses to fresh lines, queued at once against a
-       home that answers in 60 cycles. At the small corner the first eight
-       fills arrive back to back, and the last MSHRs of that round to free
-       send their next request 13 to 18 cycles after their last data beat,
-       over the MSHR reuse bound of 12, while the other 389 reuses keep it.
-       At the default corner (24 MSHRs a bank) 14 of 376 reuses exceed the
-       bound, the worst taking 39 cycles. The m8 corner (two MSHRs a bank)
-       keeps it, at 7 cycles at most. The cause, traced in this test, is the
-       fill path. It takes four cycles a line (pick, perform, install offer,
-       install) while back-to-back grants free an MSHR every two cycles, and a
-       new miss needs a free fill entry as well as an MSHR, with only two fill
-       entries beyond the MSHRs. The later MSHRs of a round therefore wait
-       for fill entries. A fill path that offers the install with the last
-       waiter's perform and reads the next entry during the offer took two
-       cycles a line and brought the worst reuse to 8 cycles at all three
-       corners, but with it ``rnd_bias`` seed 6 hangs at ``d_small`` (no
-       response for 20,000 cycles from cycle 8,615), for a reason not yet
-       found, so it is not in the tree.
    * - ``dir_fill_store_stream``, h_small seed 1
      - Stores with no gaps, two to each of 640 fresh lines, against a fixed
        160-cycle home. Each of the 79 times the full bank freed an MSHR, its
        next request left more than 12 cycles after the fill's last data beat,
-       over the MSHR reuse bound, at most 22 (``dv/run_top.sh h_small``).
-       With one store to each line (``dir_store_stream_reuse``) the same
-       stream keeps the bound, at 10 cycles at most, so the delay comes with
-       the waiting store that the fill merges. The same stream in the bank
-       unit testbench (two 32-byte stores a line, 160-cycle home, not a listed
-       test) shows three causes. Both stores of every line in an MSHR fill the
-       wait buffer (``MSHRS/BANKS + 8`` entries), so the next line's stores
-       enter the bank only as the fill path performs waiters. Each new line
-       costs S3 three cycles, its two stores and a fill install, which holds
-       S3 for the tag write port. The fill path takes one cycle more for the
-       second waiter, so fill entries run out as well. With the two-cycle
-       fill path above, 8 more wait entries a bank, 2 more fill entries and an
-       install that holds S3 only for an op that writes a tag, a snoop or a
-       line operation, the worst reuse there was 7 cycles, against 16 with
-       the two-cycle fill path alone. None of these is in the tree.
+       over the MSHR reuse bound, at most 22
+       (``dv/run_top.sh h_small dir_fill_store_stream:1``). With one store to
+       each line (``dir_store_stream_reuse``) the same stream keeps the bound,
+       at 10 cycles at most. The delay lies outside the fill path. The fill
+       path now performs a waiter a cycle and its install holds S3 only for a
+       tag write, a snoop or a line operation, and this figure stayed at 22
+       cycles, while the bank unit test ``dir_store_pair_reuse`` (the same
+       stream at the bank's ports) keeps the bound, at 9 cycles at most at the
+       small corner. Both stores of every line in an MSHR fill the wait buffer
+       (``MSHRS/BANKS + 8`` entries), so the next line's stores can enter the
+       bank only after the fill path has performed waiters of a freed MSHR,
+       and at the top level they then cross the port and the crossbar before
+       S0. That path has not been traced cycle by cycle. More wait entries
+       would remove the wait, but the bank is already above its cell budget
+       (Synthesis and timing, cells and area), so none were added.
 
 Planned tests not written
 -------------------------
