@@ -738,8 +738,8 @@ module sea_bank_decide
   end
 
   // hold s3 for same-line work ahead, a forced array write or another tag writer. an install
-  // holds only an op that writes a tag, a snoop and a line operation, which must meet the line
-  // in the cache once the fill entry has settled
+  // holds only an op that writes a tag, a snoop or a line operation, since a snoop or line
+  // operation would act on the fill entry in the cycle it settles
   assign install_hold = install_fire && (want_tag || s3_op.kind != OP_PORT || line_op);
   assign stall = s3_valid && (same_line_busy || force_slot || install_hold || s6_tag_write
                               || payload_hold
