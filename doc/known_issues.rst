@@ -248,6 +248,14 @@ Known weaknesses
        replacements have not been drawn. The bank rows are not in
        ``make mutants``'s CI set, and M12 still survives the bank unit
        testbench.
+   * - cancelled fill install
+     - A snoop that parks in a fill entry after the entry has handed the fill
+       path on, or the loss of its copy then, cancels its install, and the line
+       is written back to the fill buffer. No directed test sets this up. In
+       the top-level runs of ``h_small`` and ``d_small`` the cover point
+       ``c_handed_off_install_cancelled`` was reached twice, in
+       ``dir_snoop_burst`` and ``rnd_coherence`` seed 1 at ``h_small``, and
+       both passed. The bank unit testbench does not bind the cover points.
    * - D build test gaps
      - The bank unit testbench builds the H bank only, so the bank's device
        paths are tested only at the top. rnd_bias runs seeds 1 to 8 at
