@@ -44,3 +44,8 @@ rtl/check/sea_pf_walk_cover.sv
 rtl/check/sea_pf_walker_cover.sv
 rtl/check/sea_cover_binds.sv
 rtl/check/sea_pf_cover_binds.sv
+rtl/check/sea_port_order_formal_checker.sv
+rtl/check/sea_mshr_formal_checker.sv
+rtl/check/sea_fill_formal_checker.sv
+rtl/check/sea_victim_formal_checker.sv
+rtl/check/sea_formal_binds.sv

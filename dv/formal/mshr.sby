@@ -12,6 +12,8 @@ abc pdr
 h_build: read_slang -G ENTRIES=4 -G FILLS=5 -G DEVICE_MEM=0 sea_pkg.sv sea_bank_pkg.sv sea_lreq_if.sv sea_lrsp_if.sv sea_fifo.sv sea_mshr_slice.sv sea_mshr_formal_checker.sv sea_mshr_formal.sv --top sea_mshr_formal
 d_build: read_slang -G ENTRIES=4 -G FILLS=5 -G DEVICE_MEM=1 sea_pkg.sv sea_bank_pkg.sv sea_lreq_if.sv sea_lrsp_if.sv sea_fifo.sv sea_mshr_slice.sv sea_mshr_formal_checker.sv sea_mshr_formal.sv --top sea_mshr_formal
 prep -top sea_mshr_formal
+memory_map
+opt_clean
 
 [files]
 ../../rtl/pkg/sea_pkg.sv

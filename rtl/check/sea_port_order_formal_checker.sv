@@ -65,7 +65,6 @@ module sea_port_order_formal_checker
 );
 
   localparam int unsigned N = ORDER_ENTRIES;
-  localparam int unsigned LINE_W = PAGE_OFF_W - LINE_OFF_W;
 
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
@@ -78,8 +77,8 @@ module sea_port_order_formal_checker
   typedef struct packed {
     logic              touches;
     logic [PAGE_W-1:0] page;
-    logic [LINE_W-1:0] first;
-    logic [LINE_W-1:0] last;
+    logic [LINE_IN_PAGE_W-1:0] first;
+    logic [LINE_IN_PAGE_W-1:0] last;
   } lines_t;
 
   lines_t [N-1:0]          read_of;
@@ -103,33 +102,36 @@ module sea_port_order_formal_checker
 
   // a burst's lines: none for a malformed one, else its first and last line in the page
   function automatic logic well_formed(burst_t b);
-    logic [15:0] last_byte;
-    logic        aligned;
-    last_byte = 16'(b.addr[PAGE_OFF_W-1:0] & ~((PAGE_OFF_W'(1) << b.size) - 1'b1))
-              + ((16'(b.len) + 16'd1) << b.size) - 16'd1;
+    logic [          15:0] last_byte;
+    logic [PAGE_OFF_W-1:0] beat_mask;
+    logic [PAGE_OFF_W-1:0] start;
+    logic                  aligned;
+    beat_mask = (PAGE_OFF_W'(1) << b.size) - PAGE_OFF_W'(1);
+    start = b.addr[PAGE_OFF_W-1:0] & ~beat_mask;
+    last_byte = 16'(start) + ((16'(b.len) + 16'd1) << b.size) - 16'd1;
     aligned = (b.addr[4:0] & ((5'd1 << b.size) - 5'd1)) == '0;
     unique case (b.burst)
-      AXI_BURST_INCR: return b.size <= 3'd5 && last_byte < 16'(1 << PAGE_OFF_W);
+      AXI_BURST_INCR: return b.size <= 3'd5 && last_byte < 16'd4096;
       AXI_BURST_WRAP:
       return b.size <= 3'd5 && aligned && b.len inside {8'd1, 8'd3, 8'd7, 8'd15};
       default: return 1'b0;
     endcase
   endfunction
 
-  function automatic logic [LINE_W-1:0] first_line(burst_t b);
+  function automatic logic [LINE_IN_PAGE_W-1:0] first_line(burst_t b);
     logic [PAGE_OFF_W-1:0] bytes;
     bytes = PAGE_OFF_W'((12'(b.len) + 12'd1) << b.size);
-    if (b.burst == AXI_BURST_WRAP) return LINE_W'((b.addr[PAGE_OFF_W-1:0] & ~(bytes - 1'b1)) >> LINE_OFF_W);
+    if (b.burst == AXI_BURST_WRAP) return LINE_IN_PAGE_W'((b.addr[PAGE_OFF_W-1:0] & ~(bytes - 1'b1)) >> LINE_OFF_W);
     return b.addr[PAGE_OFF_W-1:LINE_OFF_W];
   endfunction
 
-  function automatic logic [LINE_W-1:0] last_line(burst_t b);
+  function automatic logic [LINE_IN_PAGE_W-1:0] last_line(burst_t b);
     logic [PAGE_OFF_W-1:0] bytes;
     logic [PAGE_OFF_W-1:0] start;
     bytes = PAGE_OFF_W'((12'(b.len) + 12'd1) << b.size);
     if (b.burst == AXI_BURST_WRAP) start = b.addr[PAGE_OFF_W-1:0] & ~(bytes - 1'b1);
     else start = b.addr[PAGE_OFF_W-1:0] & ~((PAGE_OFF_W'(1) << b.size) - 1'b1);
-    return LINE_W'((start + bytes - 1'b1) >> LINE_OFF_W);
+    return LINE_IN_PAGE_W'((start + bytes - 1'b1) >> LINE_OFF_W);
   endfunction
 
   function automatic lines_t lines_of(burst_t b);
@@ -137,8 +139,8 @@ module sea_port_order_formal_checker
   endfunction
 
   function automatic logic has_line(lines_t b, logic [LINE_ADDR_W-1:0] line);
-    return b.touches && b.page == line[LINE_ADDR_W-1:LINE_W] && line[LINE_W-1:0] >= b.first
-        && line[LINE_W-1:0] <= b.last;
+    return b.touches && b.page == line[LINE_ADDR_W-1:LINE_IN_PAGE_W] && line[LINE_IN_PAGE_W-1:0] >= b.first
+        && line[LINE_IN_PAGE_W-1:0] <= b.last;
   endfunction
 
   function automatic logic share_line(lines_t a, lines_t b);
@@ -210,7 +212,7 @@ module sea_port_order_formal_checker
   // the tables hold the bursts and their order as the model does, and each known entry's
   // range holds every line of its burst
   function automatic logic covers(lines_t b, logic [PAGE_TAG_W-1:0] page,
-                                  logic [LINE_W-1:0] first, logic [LINE_W-1:0] last);
+                                  logic [LINE_IN_PAGE_W-1:0] first, logic [LINE_IN_PAGE_W-1:0] last);
     return !b.touches || (page == b.page[PAGE_TAG_W-1:0] && first <= b.first && last >= b.last);
   endfunction
 
