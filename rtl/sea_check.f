@@ -48,4 +48,5 @@ rtl/check/sea_port_order_formal_checker.sv
 rtl/check/sea_mshr_formal_checker.sv
 rtl/check/sea_fill_formal_checker.sv
 rtl/check/sea_victim_formal_checker.sv
+rtl/check/sea_bias_context_formal_checker.sv
 rtl/check/sea_formal_binds.sv

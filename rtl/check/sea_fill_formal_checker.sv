@@ -53,6 +53,7 @@ module sea_fill_formal_checker
   logic [FILLS-1:0] retried_q;
   logic [FILLS-1:0] same_line;
   logic             lines_distinct;
+  logic [FILLS-1:0] open_entries;
 
   assign alloc_bit = alloc_valid ? FILLS'(1) << alloc_target[INDEX_W-1:0] : '0;
   assign park_bit  = park_valid ? FILLS'(1) << park_index[INDEX_W-1:0] : '0;
@@ -60,12 +61,15 @@ module sea_fill_formal_checker
   assign grant_bit = grant_valid ? FILLS'(1) << grant_fill[INDEX_W-1:0] : '0;
   assign beat_bit  = beat_valid ? FILLS'(1) << beat_fill[INDEX_W-1:0] : '0;
 
+  // entries that have not installed their line
+  assign open_entries = entry_valid & ~entry_settled;
+
   always_comb begin
     lines_distinct = 1'b1;
     for (int f = 0; f < FILLS; f++) begin
-      same_line[f] = entry_valid[f] && entry_line[f] == alloc_line;
+      same_line[f] = open_entries[f] && entry_line[f] == alloc_line;
       for (int g = f + 1; g < FILLS; g++) begin
-        if (entry_valid[f] && entry_valid[g] && entry_line[f] == entry_line[g]) begin
+        if (open_entries[f] && open_entries[g] && entry_line[f] == entry_line[g]) begin
           lines_distinct = 1'b0;
         end
       end
@@ -106,7 +110,7 @@ module sea_fill_formal_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (valid_q & ~entry_valid & ~drain_empty_q) == '0);
 
-  // one entry per line
+  // one entry per line still to install
   fill_one_entry_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) lines_distinct);
 
@@ -126,8 +130,11 @@ module sea_fill_formal_checker
     assume property (@(posedge clk) disable iff (!rst_n)
         !alloc_valid || (32'(alloc_target) < FILLS
                          && (!entry_valid[alloc_target[INDEX_W-1:0]]
-                             || entry_draining[alloc_target[INDEX_W-1:0]])
-                         && (same_line & ~alloc_bit) == '0));
+                             || entry_draining[alloc_target[INDEX_W-1:0]])));
+
+    fill_alloc_of_new_line :
+    assume property (@(posedge clk) disable iff (!rst_n)
+        !alloc_valid || (same_line & ~alloc_bit) == '0);
 
     fill_park_in_unsettled_entry :
     assume property (@(posedge clk) disable iff (!rst_n)
@@ -157,8 +164,11 @@ module sea_fill_formal_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         !alloc_valid || (32'(alloc_target) < FILLS
                          && (!entry_valid[alloc_target[INDEX_W-1:0]]
-                             || entry_draining[alloc_target[INDEX_W-1:0]])
-                         && (same_line & ~alloc_bit) == '0));
+                             || entry_draining[alloc_target[INDEX_W-1:0]])));
+
+    fill_alloc_of_new_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !alloc_valid || (same_line & ~alloc_bit) == '0);
 
     fill_park_in_unsettled_entry :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -136,3 +136,13 @@ bind sea_victim_buf sea_victim_formal_checker #(
     .write_done          (write_done),
     .write_done_victim   (write_done_victim)
 );
+
+bind sea_bias sea_bias_context_formal_checker u_context_formal_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .mark_valid (mark_valid),
+    .mark_page  (mark_page),
+    .check_valid(context_valid & ~{context_request[CONTEXT_HOST].update,
+                                   context_request[CONTEXT_SW].update}),
+    .check_ready(context_ready)
+);
