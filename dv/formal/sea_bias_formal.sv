@@ -102,7 +102,10 @@ module sea_bias_formal
       .mark_valid (mark_valid),
       .mark_page  (mark_page),
       .check_valid(context_valid & ~{context_request[1].update, context_request[0].update}),
-      .check_ready(context_ready)
+      .check_ready(context_ready),
+      // 4'd1 is FLIP_CHECK, the sequencer's state while it waits for its check
+      .checking   ({g_context[CONTEXT_HOST].u_flip.state == 4'd1,
+                    g_context[CONTEXT_SW].u_flip.state == 4'd1})
   );
 
 endmodule

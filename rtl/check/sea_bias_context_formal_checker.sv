@@ -9,7 +9,9 @@ module sea_bias_context_formal_checker
     input logic [FLIP_CONTEXTS-1:0][PAGE_W-1:0] mark_page,
     // the bias check that lets a context start work on its page
     input logic [FLIP_CONTEXTS-1:0]             check_valid,
-    input logic [FLIP_CONTEXTS-1:0]             check_ready
+    input logic [FLIP_CONTEXTS-1:0]             check_ready,
+    // each context's sequencer is waiting for its check
+    input logic [FLIP_CONTEXTS-1:0]             checking
 );
 
   logic [FLIP_CONTEXTS-1:0] checked_q;
@@ -23,10 +25,21 @@ module sea_bias_context_formal_checker
     end
   end
 
-  // both contexts may mark one page, but only one of them works on it
+  // the model follows the sequencers
+  checked_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (checked_q & checking) == '0 && (mark_valid & ~checked_q & ~checking) == '0);
+
+  // both contexts may mark one page, but one of them waits at its check until the other ends
   flip_page_in_one_context :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(mark_valid[CONTEXT_SW] && mark_valid[CONTEXT_HOST]
-        && mark_page[CONTEXT_SW] == mark_page[CONTEXT_HOST] && checked_q != '0));
+        && mark_page[CONTEXT_SW] == mark_page[CONTEXT_HOST] && checked_q == '1));
+
+  // the one that waits is the software context, since a host flip never starts on a marked page
+  flip_software_context_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mark_valid[CONTEXT_SW] && mark_valid[CONTEXT_HOST]
+        && mark_page[CONTEXT_SW] == mark_page[CONTEXT_HOST] && checked_q[CONTEXT_SW]));
 
 endmodule

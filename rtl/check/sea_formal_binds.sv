@@ -144,5 +144,8 @@ bind sea_bias sea_bias_context_formal_checker u_context_formal_checker (
     .mark_page  (mark_page),
     .check_valid(context_valid & ~{context_request[CONTEXT_HOST].update,
                                    context_request[CONTEXT_SW].update}),
-    .check_ready(context_ready)
+    .check_ready(context_ready),
+    // 4'd1 is FLIP_CHECK, the sequencer's state while it waits for its check
+    .checking   ({g_context[CONTEXT_HOST].u_flip.state == 4'd1,
+                  g_context[CONTEXT_SW].u_flip.state == 4'd1})
 );
