@@ -143,21 +143,29 @@ Targets missed or not measured
        The planned points that are not yet written as cover properties (the
        verification plan, section Cover points) are not checked.
    * - ``make formal``
-     - Proves per-ID order of R and B and the atomic R and B rules in the port's
-       reorder buffers, the host agent's credit counts and link reset rule,
-       the wait buffer's entry count and list order, and (bounded, 18 cycles)
-       the flip sequencer's completion rule, besides the common cells
-       (``doc/verification.rst``, section Formal). Not proved: the port's order
-       tables (no request passes an earlier one to its line), one fill or
-       victim entry per line and the fill, victim and MSHR entry counts, the
-       GrantPending hold rule and one flip context per page. Per-ID order is
-       proved at 2 and 3 read slots and 2 write bursts only, because larger
-       sizes did not finish. The host agent's credit counts run in the proof
+     - Proves, besides the common cells, per-ID order of R and B and the atomic
+       R and B rules in the port's reorder buffers, same-line order in the
+       port's order tables, the MSHR slice's entry count, the fill and victim
+       buffers' entry rules and one entry per line, the hold of a parked
+       snoop until its MSHR is answered, the host agent's credit counts and
+       link reset rule, the wait buffer's entry count and list order, the
+       flip's table write rule and one flip context per page
+       (``doc/verification.rst``, section Formal). Not proved: the
+       GrantPending condition at the park itself (S3 parks only while the
+       MSHR named has sent its request and has no answer), which the fill
+       buffer's contract leaves to S3 and no assertion checks yet. The flip's
+       line operation rules are bounded at 18 cycles. Per-ID order is proved
+       at 2 and 3 read slots and 2 write bursts only, because larger sizes did
+       not finish, and the bank buffers, the order tables and the flip
+       contexts are proved at the small sizes of that section only. The port
+       order and flip context proofs use invariants over internal signals of
+       ``sea_port_order`` and ``sea_bias_flip``, so a rename there breaks the
+       bind and harness. The host agent's credit counts run in the proof
        only, because the host agent testbench returns early credit pulses
-       that can run past the LinkResetAck. The flip proof's bound of 18
-       cycles does not reach the finish of a flip that writes the table.
-       ``make formal`` took 991 s of wall time (354 s of CPU time) on the
-       loaded machine and has not been timed on two idle cores.
+       that can run past the LinkResetAck. The checkers of
+       ``rtl/check/sea_formal_binds.sv`` run in the top-level tests only,
+       because the unit testbench runners list their own bind files.
+       @formaltime@
    * - ``make mutants``
      - The table holds 38 deliberate test bugs (``dv/mutants/``): 30 drawn
        over the first units and eight more, two each, for the stride unit, the

@@ -9,37 +9,37 @@ module sea_bias_formal
     input logic clk,
     input logic rst_n,
 
-    input logic [BANKS-1:0]                 lookup_valid,
-    input logic [BANKS-1:0][PAGE_BITS-1:0]  lookup_page,
-    input logic [BANKS-1:0][MSHR_IDX_W-1:0] lookup_mshr,
-    input logic [BANKS-1:0]                 op_ready,
-    input logic [BANKS-1:0]                 op_done,
-    input op_src_e [BANKS-1:0]              op_done_source,
-    input logic                             table_read_ready,
-    input logic                             table_data_valid,
-    input logic                             table_data_error,
-    input logic                             table_write_ready,
-    input logic                             table_write_done,
-    input logic                             table_write_done_context,
-    input logic                             host_lookup_valid,
-    input logic [PAGE_BITS-1:0]             host_lookup_page,
-    input logic [HOST_SLOT_W-1:0]           host_lookup_slot,
-    input logic                             acquire_ready,
-    input logic                             bias_grant,
-    input logic                             grant_ack_ready,
-    input logic                             config_write,
-    input logic                             flip_go,
-    input logic [PAGE_BITS-1:0]             flip_page,
-    input logic                             flip_target
+    input logic    [      BANKS-1:0]                 lookup_valid,
+    input logic    [      BANKS-1:0][ PAGE_BITS-1:0] lookup_page,
+    input logic    [      BANKS-1:0][MSHR_IDX_W-1:0] lookup_mshr,
+    input logic    [      BANKS-1:0]                 op_ready,
+    input logic    [      BANKS-1:0]                 op_done,
+    input op_src_e [      BANKS-1:0]                 op_done_source,
+    input logic                                      table_read_ready,
+    input logic                                      table_data_valid,
+    input logic                                      table_data_error,
+    input logic                                      table_write_ready,
+    input logic                                      table_write_done,
+    input logic                                      table_write_done_context,
+    input logic                                      host_lookup_valid,
+    input logic    [  PAGE_BITS-1:0]                 host_lookup_page,
+    input logic    [HOST_SLOT_W-1:0]                 host_lookup_slot,
+    input logic                                      acquire_ready,
+    input logic                                      bias_grant,
+    input logic                                      grant_ack_ready,
+    input logic                                      config_write,
+    input logic                                      flip_go,
+    input logic    [  PAGE_BITS-1:0]                 flip_page,
+    input logic                                      flip_target
 );
 
   logic reset_seen = 1'b0;
 
-  sea_bias_bank_if   lookup[BANKS] ();
-  sea_bank_op_if     ops   [BANKS] ();
+  sea_bias_bank_if lookup[BANKS] ();
+  sea_bank_op_if ops[BANKS] ();
   sea_bias_devmem_if devmem ();
-  sea_bias_regs_if   regs ();
-  sea_err_if         errors ();
+  sea_bias_regs_if regs ();
+  sea_err_if errors ();
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign lookup[b].lookup_valid = lookup_valid[b];
@@ -97,15 +97,16 @@ module sea_bias_formal
   );
 
   bind sea_bias sea_bias_context_formal_checker u_context_formal_checker (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .mark_valid (mark_valid),
-      .mark_page  (mark_page),
+      .clk(clk),
+      .rst_n(rst_n),
+      .mark_valid(mark_valid),
+      .mark_page(mark_page),
       .check_valid(context_valid & ~{context_request[1].update, context_request[0].update}),
       .check_ready(context_ready),
       // 4'd1 is FLIP_CHECK, the sequencer's state while it waits for its check
-      .checking   ({g_context[CONTEXT_HOST].u_flip.state == 4'd1,
-                    g_context[CONTEXT_SW].u_flip.state == 4'd1})
+      .checking({
+        g_context[CONTEXT_HOST].u_flip.state == 4'd1, g_context[CONTEXT_SW].u_flip.state == 4'd1
+      })
   );
 
 endmodule

@@ -9,71 +9,71 @@ module sea_mshr_formal
     input logic clk,
     input logic rst_n,
 
-    input logic                                    alloc_valid,
-    input d2h_req_op_e                             alloc_op,
-    input logic        [   FILL_IDX_W-1:0]         alloc_fill,
-    input logic        [        FILLS-1:0]         fill_local_ready,
-    input logic                                    victim_send_valid,
-    input logic        [ VICTIM_IDX_W-1:0]         victim_send_index,
-    input logic                                    victim_send_clean,
-    input logic        [VICTIMS_PER_BANK-1:0]      victim_unacked,
-    input logic                                    lreq_ready,
-    input logic                                    lrsp_valid,
-    input h2d_rsp_t                                lrsp,
-    input logic                                    lrsp_data_valid,
-    input link_tag_t                               lrsp_data_tag,
-    input logic                                    lrsp_data_beat,
-    input logic                                    lrsp_data_poison,
-    input logic                                    alloc_device,
-    input logic        [        FILLS-1:0]         fill_marked,
-    input logic                                    lookup_ready,
-    input logic                                    answer_valid,
-    input logic        [   MSHR_IDX_W-1:0]         answer_mshr,
-    input logic                                    answer_device,
-    input logic                                    read_ready,
-    input logic                                    read_beat_valid,
-    input logic                                    read_beat_index,
-    input logic        [   MSHR_IDX_W-1:0]         read_beat_mshr,
-    input logic                                    read_beat_poison
+    input logic                               alloc_valid,
+    input d2h_req_op_e                        alloc_op,
+    input logic        [      FILL_IDX_W-1:0] alloc_fill,
+    input logic        [           FILLS-1:0] fill_local_ready,
+    input logic                               victim_send_valid,
+    input logic        [    VICTIM_IDX_W-1:0] victim_send_index,
+    input logic                               victim_send_clean,
+    input logic        [VICTIMS_PER_BANK-1:0] victim_unacked,
+    input logic                               lreq_ready,
+    input logic                               lrsp_valid,
+    input h2d_rsp_t                           lrsp,
+    input logic                               lrsp_data_valid,
+    input link_tag_t                          lrsp_data_tag,
+    input logic                               lrsp_data_beat,
+    input logic                               lrsp_data_poison,
+    input logic                               alloc_device,
+    input logic        [           FILLS-1:0] fill_marked,
+    input logic                               lookup_ready,
+    input logic                               answer_valid,
+    input logic        [      MSHR_IDX_W-1:0] answer_mshr,
+    input logic                               answer_device,
+    input logic                               read_ready,
+    input logic                               read_beat_valid,
+    input logic                               read_beat_index,
+    input logic        [      MSHR_IDX_W-1:0] read_beat_mshr,
+    input logic                               read_beat_poison
 );
 
-  logic                                   alloc_available;
-  logic [ENTRIES-1:0]                     entry_valid;
-  logic [ENTRIES-1:0][    MSHR_GEN_W-1:0] entry_gen;
-  logic [ENTRIES-1:0]                     entry_sent;
-  logic [ENTRIES-1:0]                     entry_out;
-  logic [ENTRIES-1:0]                     entry_granted;
-  logic [ENTRIES-1:0][    FILL_IDX_W-1:0] entry_fill;
-  logic [ENTRIES-1:0]                     entry_device;
-  logic [ENTRIES-1:0]                     entry_resend;
-  logic                                   victim_send_taken;
-  logic                                   victim_ack_valid;
-  logic [ VICTIM_IDX_W-1:0]               victim_ack_index;
-  logic                                   grant_valid;
-  logic [   FILL_IDX_W-1:0]               grant_fill;
-  mesi_e                                  grant_state;
-  owner_e                                 grant_owner;
-  logic                                   done_valid;
-  logic [        FILLS-1:0]               done_fills;
-  logic                                   beat_valid;
-  logic [   FILL_IDX_W-1:0]               beat_fill;
-  logic                                   beat_index;
-  logic [       BEAT_W-1:0]               beat_data;
-  logic                                   beat_poison;
-  logic                                   retry_valid;
-  logic [   FILL_IDX_W-1:0]               retry_fill;
-  logic                                   event_writeback;
-  logic                                   event_retry;
-  logic                                   stray_rsp;
-  logic                                   stray_data;
-  logic                                   lookup_valid;
-  logic [  LINE_ADDR_W-1:0]               lookup_line;
-  logic [   MSHR_IDX_W-1:0]               lookup_mshr;
-  logic                                   read_valid;
-  logic [  LINE_ADDR_W-1:0]               read_line;
-  logic [   MSHR_IDX_W-1:0]               read_mshr;
-  logic                                   read_beat_ready;
-  logic                                   reset_seen = 1'b0;
+  logic                                      alloc_available;
+  logic   [     ENTRIES-1:0]                 entry_valid;
+  logic   [     ENTRIES-1:0][MSHR_GEN_W-1:0] entry_gen;
+  logic   [     ENTRIES-1:0]                 entry_sent;
+  logic   [     ENTRIES-1:0]                 entry_out;
+  logic   [     ENTRIES-1:0]                 entry_granted;
+  logic   [     ENTRIES-1:0][FILL_IDX_W-1:0] entry_fill;
+  logic   [     ENTRIES-1:0]                 entry_device;
+  logic   [     ENTRIES-1:0]                 entry_resend;
+  logic                                      victim_send_taken;
+  logic                                      victim_ack_valid;
+  logic   [VICTIM_IDX_W-1:0]                 victim_ack_index;
+  logic                                      grant_valid;
+  logic   [  FILL_IDX_W-1:0]                 grant_fill;
+  mesi_e                                     grant_state;
+  owner_e                                    grant_owner;
+  logic                                      done_valid;
+  logic   [       FILLS-1:0]                 done_fills;
+  logic                                      beat_valid;
+  logic   [  FILL_IDX_W-1:0]                 beat_fill;
+  logic                                      beat_index;
+  logic   [      BEAT_W-1:0]                 beat_data;
+  logic                                      beat_poison;
+  logic                                      retry_valid;
+  logic   [  FILL_IDX_W-1:0]                 retry_fill;
+  logic                                      event_writeback;
+  logic                                      event_retry;
+  logic                                      stray_rsp;
+  logic                                      stray_data;
+  logic                                      lookup_valid;
+  logic   [ LINE_ADDR_W-1:0]                 lookup_line;
+  logic   [  MSHR_IDX_W-1:0]                 lookup_mshr;
+  logic                                      read_valid;
+  logic   [ LINE_ADDR_W-1:0]                 read_line;
+  logic   [  MSHR_IDX_W-1:0]                 read_mshr;
+  logic                                      read_beat_ready;
+  logic                                      reset_seen = 1'b0;
 
   sea_lreq_if lreq ();
   sea_lrsp_if lresp ();

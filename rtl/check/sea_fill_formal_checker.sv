@@ -56,10 +56,10 @@ module sea_fill_formal_checker
   logic [FILLS-1:0] open_entries;
 
   assign alloc_bit = alloc_valid ? FILLS'(1) << alloc_target[INDEX_W-1:0] : '0;
-  assign park_bit  = park_valid ? FILLS'(1) << park_index[INDEX_W-1:0] : '0;
+  assign park_bit = park_valid ? FILLS'(1) << park_index[INDEX_W-1:0] : '0;
   assign retry_bit = retry_valid ? FILLS'(1) << retry_fill[INDEX_W-1:0] : '0;
   assign grant_bit = grant_valid ? FILLS'(1) << grant_fill[INDEX_W-1:0] : '0;
-  assign beat_bit  = beat_valid ? FILLS'(1) << beat_fill[INDEX_W-1:0] : '0;
+  assign beat_bit = beat_valid ? FILLS'(1) << beat_fill[INDEX_W-1:0] : '0;
 
   // entries that have not installed their line
   assign open_entries = entry_valid & ~entry_settled;
@@ -86,13 +86,12 @@ module sea_fill_formal_checker
       open_q        <= '0;
       granted_q     <= '0;
     end else begin
-      open_q        <= (open_q & ~done_fills) | alloc_bit;
-      granted_q     <= (granted_q & ~done_fills & ~alloc_bit) | grant_bit;
-      valid_q       <= entry_valid;
+      open_q <= (open_q & ~done_fills) | alloc_bit;
+      granted_q <= (granted_q & ~done_fills & ~alloc_bit) | grant_bit;
+      valid_q <= entry_valid;
       drain_empty_q <= entry_draining & ~list_nonempty;
-      alloc_q       <= alloc_bit;
-      retried_q     <= (retried_q & ~park_bit & ~alloc_bit)
-                     | (retry_bit & (entry_parked | park_bit));
+      alloc_q <= alloc_bit;
+      retried_q <= (retried_q & ~park_bit & ~alloc_bit) | (retry_bit & (entry_parked | park_bit));
     end
   end
 

@@ -138,14 +138,15 @@ bind sea_victim_buf sea_victim_formal_checker #(
 );
 
 bind sea_bias sea_bias_context_formal_checker u_context_formal_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .mark_valid (mark_valid),
-    .mark_page  (mark_page),
+    .clk(clk),
+    .rst_n(rst_n),
+    .mark_valid(mark_valid),
+    .mark_page(mark_page),
     .check_valid(context_valid & ~{context_request[CONTEXT_HOST].update,
                                    context_request[CONTEXT_SW].update}),
     .check_ready(context_ready),
     // 4'd1 is FLIP_CHECK, the sequencer's state while it waits for its check
-    .checking   ({g_context[CONTEXT_HOST].u_flip.state == 4'd1,
-                  g_context[CONTEXT_SW].u_flip.state == 4'd1})
+    .checking({
+      g_context[CONTEXT_HOST].u_flip.state == 4'd1, g_context[CONTEXT_SW].u_flip.state == 4'd1
+    })
 );

@@ -38,19 +38,19 @@ module sea_mshr_formal_checker
     input logic [MSHR_IDX_W-1:0] read_beat_mshr
 );
 
-  logic [COUNT_W-1:0] used_q;
-  logic [COUNT_W-1:0] valid_count;
-  logic [COUNT_W-1:0] done_count;
-  logic               alloc_q;
-  logic [ FILL_W-1:0] alloc_fill_q;
-  logic [ENTRIES-1:0] valid_before_q;
-  logic [  FILLS-1:0] owned;
-  logic [  FILLS-1:0] owned_granted;
-  logic               fills_distinct;
-  logic [ENTRIES-1:0] new_entry;
-  logic [ENTRIES-1:0] read_open_q;
+  logic [COUNT_W-1:0]      used_q;
+  logic [COUNT_W-1:0]      valid_count;
+  logic [COUNT_W-1:0]      done_count;
+  logic                    alloc_q;
+  logic [ FILL_W-1:0]      alloc_fill_q;
+  logic [ENTRIES-1:0]      valid_before_q;
+  logic [  FILLS-1:0]      owned;
+  logic [  FILLS-1:0]      owned_granted;
+  logic                    fills_distinct;
+  logic [ENTRIES-1:0]      new_entry;
+  logic [ENTRIES-1:0]      read_open_q;
   logic [ENTRIES-1:0][1:0] read_beats_q;
-  logic [INDEX_W-1:0] beat_entry;
+  logic [INDEX_W-1:0]      beat_entry;
 
   always_comb begin
     valid_count = '0;

@@ -39,29 +39,29 @@ module sea_port_order_formal_checker
     input logic [ORDER_W-1:0] write_done_order,
 
     // the tables' state, which makes the properties inductive
-    input logic [ORDER_ENTRIES-1:0]                     table_read_live,
-    input logic [ORDER_ENTRIES-1:0]                     table_write_live,
-    input logic [ORDER_ENTRIES-1:0]                     table_read_known,
-    input logic [ORDER_ENTRIES-1:0]                     table_write_known,
-    input logic [ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] table_read_page,
-    input logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] table_read_first,
-    input logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] table_read_last,
-    input logic [ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] table_write_page,
-    input logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] table_write_first,
-    input logic [ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] table_write_last,
-    input logic                                         read_fresh_valid,
-    input logic [      ORDER_W-1:0]                     read_fresh_index,
-    input logic [   PAGE_TAG_W-1:0]                     read_fresh_page,
-    input logic [LINE_IN_PAGE_W-1:0]                    read_fresh_first,
-    input logic [LINE_IN_PAGE_W-1:0]                    read_fresh_last,
-    input logic                                         write_fresh_valid,
-    input logic [      ORDER_W-1:0]                     write_fresh_index,
-    input logic [   PAGE_TAG_W-1:0]                     write_fresh_page,
-    input logic [LINE_IN_PAGE_W-1:0]                    write_fresh_first,
-    input logic [LINE_IN_PAGE_W-1:0]                    write_fresh_last,
-    input logic [ORDER_ENTRIES-1:0][ORDER_ENTRIES-1:0]  older_writes,
-    input logic [ORDER_ENTRIES-1:0][ORDER_ENTRIES-1:0]  older_reads,
-    input logic [ORDER_ENTRIES-1:0][ORDER_ENTRIES-1:0]  burst_blockers
+    input logic [ ORDER_ENTRIES-1:0]                     table_read_live,
+    input logic [ ORDER_ENTRIES-1:0]                     table_write_live,
+    input logic [ ORDER_ENTRIES-1:0]                     table_read_known,
+    input logic [ ORDER_ENTRIES-1:0]                     table_write_known,
+    input logic [ ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] table_read_page,
+    input logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] table_read_first,
+    input logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] table_read_last,
+    input logic [ ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] table_write_page,
+    input logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] table_write_first,
+    input logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] table_write_last,
+    input logic                                          read_fresh_valid,
+    input logic [       ORDER_W-1:0]                     read_fresh_index,
+    input logic [    PAGE_TAG_W-1:0]                     read_fresh_page,
+    input logic [LINE_IN_PAGE_W-1:0]                     read_fresh_first,
+    input logic [LINE_IN_PAGE_W-1:0]                     read_fresh_last,
+    input logic                                          write_fresh_valid,
+    input logic [       ORDER_W-1:0]                     write_fresh_index,
+    input logic [    PAGE_TAG_W-1:0]                     write_fresh_page,
+    input logic [LINE_IN_PAGE_W-1:0]                     write_fresh_first,
+    input logic [LINE_IN_PAGE_W-1:0]                     write_fresh_last,
+    input logic [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_writes,
+    input logic [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_reads,
+    input logic [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] burst_blockers
 );
 
   localparam int unsigned N = ORDER_ENTRIES;
@@ -75,30 +75,30 @@ module sea_port_order_formal_checker
 
   // lines a burst touches, none for a malformed one
   typedef struct packed {
-    logic              touches;
-    logic [PAGE_W-1:0] page;
+    logic                      touches;
+    logic [PAGE_W-1:0]         page;
     logic [LINE_IN_PAGE_W-1:0] first;
     logic [LINE_IN_PAGE_W-1:0] last;
   } lines_t;
 
-  lines_t [N-1:0]          read_of;
-  lines_t [N-1:0]          write_of;
-  lines_t                  read_lines;
-  lines_t                  write_lines;
-  logic   [N-1:0]          read_live;
-  logic   [N-1:0]          write_live;
+  lines_t [N-1:0]        read_of;
+  lines_t [N-1:0]        write_of;
+  lines_t                read_lines;
+  lines_t                write_lines;
+  logic   [N-1:0]        read_live;
+  logic   [N-1:0]        write_live;
   // write bursts accepted before each read burst, and read bursts before each write burst
-  logic   [N-1:0][N-1:0]   writes_before;
-  logic   [N-1:0][N-1:0]   reads_before;
+  logic   [N-1:0][N-1:0] writes_before;
+  logic   [N-1:0][N-1:0] reads_before;
 
-  logic   [N-1:0]          read_new;
-  logic   [N-1:0]          write_new;
-  logic   [N-1:0]          read_done;
-  logic   [N-1:0]          write_done;
-  logic   [N-1:0]          write_has_query_line;
-  logic   [N-1:0]          read_meets_query_write;
-  logic   [N-1:0][N-1:0]   write_meets_read;
-  logic   [N-1:0]          read_conflicts;
+  logic   [N-1:0]        read_new;
+  logic   [N-1:0]        write_new;
+  logic   [N-1:0]        read_done;
+  logic   [N-1:0]        write_done;
+  logic   [N-1:0]        write_has_query_line;
+  logic   [N-1:0]        read_meets_query_write;
+  logic   [N-1:0][N-1:0] write_meets_read;
+  logic   [N-1:0]        read_conflicts;
 
   // a burst's lines: none for a malformed one, else its first and last line in the page
   function automatic logic well_formed(burst_t b);
@@ -112,8 +112,7 @@ module sea_port_order_formal_checker
     aligned = (b.addr[4:0] & ((5'd1 << b.size) - 5'd1)) == '0;
     unique case (b.burst)
       AXI_BURST_INCR: return b.size <= 3'd5 && last_byte < 16'd4096;
-      AXI_BURST_WRAP:
-      return b.size <= 3'd5 && aligned && b.len inside {8'd1, 8'd3, 8'd7, 8'd15};
+      AXI_BURST_WRAP: return b.size <= 3'd5 && aligned && b.len inside {8'd1, 8'd3, 8'd7, 8'd15};
       default: return 1'b0;
     endcase
   endfunction
@@ -121,7 +120,8 @@ module sea_port_order_formal_checker
   function automatic logic [LINE_IN_PAGE_W-1:0] first_line(burst_t b);
     logic [PAGE_OFF_W-1:0] bytes;
     bytes = PAGE_OFF_W'((12'(b.len) + 12'd1) << b.size);
-    if (b.burst == AXI_BURST_WRAP) return LINE_IN_PAGE_W'((b.addr[PAGE_OFF_W-1:0] & ~(bytes - 1'b1)) >> LINE_OFF_W);
+    if (b.burst == AXI_BURST_WRAP)
+      return LINE_IN_PAGE_W'((b.addr[PAGE_OFF_W-1:0] & ~(bytes - 1'b1)) >> LINE_OFF_W);
     return b.addr[PAGE_OFF_W-1:LINE_OFF_W];
   endfunction
 
@@ -212,7 +212,8 @@ module sea_port_order_formal_checker
   // the tables hold the bursts and their order as the model does, and each known entry's
   // range holds every line of its burst
   function automatic logic covers(lines_t b, logic [PAGE_TAG_W-1:0] page,
-                                  logic [LINE_IN_PAGE_W-1:0] first, logic [LINE_IN_PAGE_W-1:0] last);
+                                  logic [LINE_IN_PAGE_W-1:0] first,
+                                  logic [LINE_IN_PAGE_W-1:0] last);
     return !b.touches || (page == b.page[PAGE_TAG_W-1:0] && first <= b.first && last >= b.last);
   endfunction
 
@@ -223,14 +224,11 @@ module sea_port_order_formal_checker
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      read_covered[i] = !(read_live[i] && table_read_known[i])
-                     || covers(read_of[i], table_read_page[i], table_read_first[i],
-                               table_read_last[i]);
-      write_covered[i] = !(write_live[i] && table_write_known[i])
-                      || covers(write_of[i], table_write_page[i], table_write_first[i],
-                                table_write_last[i]);
-      read_unknown_blocked[i] = !read_live[i] || table_read_known[i]
-                             || burst_blockers[i] == '1;
+      read_covered[i] = !(read_live[i] && table_read_known[i]) ||
+          covers(read_of[i], table_read_page[i], table_read_first[i], table_read_last[i]);
+      write_covered[i] = !(write_live[i] && table_write_known[i]) ||
+          covers(write_of[i], table_write_page[i], table_write_first[i], table_write_last[i]);
+      read_unknown_blocked[i] = !read_live[i] || table_read_known[i] || burst_blockers[i] == '1;
       read_blockers_kept[i] = !read_live[i]
                            || (writes_before[i] & write_meets_read[i] & ~burst_blockers[i]) == '0;
     end
@@ -245,8 +243,11 @@ module sea_port_order_formal_checker
       older_writes == writes_before && older_reads == reads_before);
 
   order_of_live_bursts :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      only_live(writes_before, write_live) && only_live(reads_before, read_live));
+  assert property (@(posedge clk) disable iff (!rst_n) only_live(
+      writes_before, write_live
+  ) && only_live(
+      reads_before, read_live
+  ));
 
   function automatic logic only_live(logic [N-1:0][N-1:0] rows, logic [N-1:0] live);
     logic ok;
@@ -256,8 +257,7 @@ module sea_port_order_formal_checker
   endfunction
 
   table_range_covers :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_covered == '1 && write_covered == '1);
+  assert property (@(posedge clk) disable iff (!rst_n) read_covered == '1 && write_covered == '1);
 
   table_unknown_only_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -273,10 +273,11 @@ module sea_port_order_formal_checker
   table_fresh_covers :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!(read_fresh_valid && read_live[read_fresh_index])
-       || covers(read_of[read_fresh_index], read_fresh_page, read_fresh_first, read_fresh_last))
-      && (!(write_fresh_valid && write_live[write_fresh_index])
-          || covers(write_of[write_fresh_index], write_fresh_page, write_fresh_first,
-                    write_fresh_last)));
+       || covers(
+      read_of[read_fresh_index], read_fresh_page, read_fresh_first, read_fresh_last
+  )) && (!(write_fresh_valid && write_live[write_fresh_index]) || covers(
+      write_of[write_fresh_index], write_fresh_page, write_fresh_first, write_fresh_last
+  )));
 
   table_unknown_read_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
