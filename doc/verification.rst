@@ -1108,16 +1108,18 @@ Formal
 ------
 
 ``make formal`` runs ``scripts/formal.sh``, which runs every task of every
-SymbiYosys file in ``dv/formal``, two tasks at a time. A task passes only when
-its proof is complete, or for a bounded proof when no assertion fails up to its
-stated depth. A failed, undecided or timed-out task (900 s) fails the target.
-Each harness in ``dv/formal`` drives the module's inputs freely, starts in
-reset and binds the module's checker, so the properties proved are the
-checker's own assertions, which the simulations run wherever the bind files
-bind that checker (see In simulation below). Yosys reads only clocked assertions of one expression, so the checkers
-write each property that way over helper state. CI runs ``make formal``.
+SymbiYosys file in ``dv/formal``, two tasks at a time, each under its own
+wall-time limit set in the script. A task passes only when its proof is
+complete, or for a bounded proof when no assertion fails up to its stated
+depth. A failed or undecided task fails the target, and so does a task that
+runs past its limit or has none. Each harness in ``dv/formal`` drives the
+module's inputs freely, starts in reset and binds the module's checker, so the
+properties proved are the checker's own assertions, which the simulations run
+wherever the bind files bind that checker (see In simulation below). Yosys
+reads only clocked assertions of one expression, so the checkers write each
+property that way over helper state. CI runs ``make formal``.
 
-The checkers of the port, host agent, wait buffer and flip sequencer
+The checkers of the port, bank buffers, host agent and flip sequencer
 (``rtl/check/sea_*_formal_checker.sv``) have a parameter ``ASSUME_INPUTS``.
 The harness sets it, and the checker's contract on the module's inputs then
 becomes ``assume``. In simulation it stays ``assert``, so every run checks that
@@ -1143,7 +1145,7 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_fifo``, depth 3 and 4, 2-bit entries, with flush
      - abc pdr
      - unbounded
-     - under 1 s each
+     - under 1 s, 1 s
    * - a grant goes to one requester that requests, and a held request is
        granted before N − 1 grants to others are taken (``wait_bounded``)
      - ``sea_rr_arb``, 3 and 4 requesters
@@ -1155,7 +1157,7 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_port_rrob``, 2 and 3 slots, 2 atomic slots
      - abc pdr
      - unbounded
-     - 2 s, 104 s
+     - 2 s, 155 s
    * - B of one ID leaves in acceptance order (``b_in_id_order``); an atomic's
        R beat names its own burst, comes once, with its completion, and before
        the burst's B (``amo_r_of_its_burst``, ``amo_r_once``,
@@ -1164,7 +1166,62 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_port_wrob``, 2 bursts, 2 store slots
      - abc pdr
      - unbounded
-     - 12 s
+     - 13 s
+   * - a read line is held by every earlier write burst that has still to
+       queue a line of it (``read_line_after_earlier_writes``), a write burst
+       by every earlier read burst that has still to queue a line it shares
+       (``write_after_earlier_reads``), and a read burst counts as clear only
+       when no such write burst is left (``read_clear_after_earlier_writes``)
+     - ``sea_port_order``, 8 read and 8 write bursts, addresses in two pages
+       (task ``tables``)
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - 18 s
+   * - each order table's line range holds every line its burst touches
+       (``table_fresh_covers``)
+     - ``sea_port_order`` (task ``range``)
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - 3 s
+   * - entries in use equal allocations less completed requests, a free entry
+       is offered while there is one, an allocation takes one free entry for
+       its fill entry, live entries have their own fill entries, and grants,
+       retries and completions name live entries, a completion after its
+       grant (``mshr_entries_counted``, ``mshr_alloc_of_free_entry``,
+       ``mshr_fills_distinct``, ``mshr_answer_of_live_entry``,
+       ``mshr_done_after_grant``)
+     - ``sea_mshr_slice``, 4 entries, 5 fill entries, H and D build
+     - abc pdr
+     - unbounded
+     - 3 s, 26 s
+   * - the offered entry is free, an entry comes only by allocation and leaves
+       only once drained with an empty wait list, and no two entries that
+       have not installed hold one line (``fill_alloc_of_free_entry``,
+       ``fill_entry_by_alloc``, ``fill_entry_kept_until_drained``,
+       ``fill_one_entry_per_line``)
+     - ``sea_fill_buf``, 3 entries, lines in four values
+     - abc pdr
+     - unbounded
+     - 6 s
+   * - a parked snoop is held only until its MSHR is answered: its entry has
+       not installed (``fill_parked_before_install``), and after a Retry it is
+       offered back to the pipeline in every cycle until taken
+       (``fill_parked_released_after_retry``)
+     - ``sea_fill_buf``, as above
+     - abc pdr
+     - unbounded
+     - (above)
+   * - the offered S6 and S3 entries are free and differ, an entry comes only
+       by allocation, is acknowledged only by its own WbAck or write done, and
+       leaves only once acknowledged and drained with an empty wait list, and
+       no two unacknowledged entries hold one line
+       (``victim_alloc_of_free_entry``, ``victim_entry_by_alloc``,
+       ``victim_acked_by_answer``, ``victim_entry_kept_until_drained``,
+       ``victim_one_open_entry_per_line``)
+     - ``sea_victim_buf``, 8 entries, lines in four values, H and D build
+     - abc pdr
+     - unbounded
+     - 24 s, 24 s
    * - every transmit credit is with the device, on the wire or with the home,
        and no count passes its maximum (``*_credits_kept``,
        ``credits_in_range``); while the link is down only LinkReset leaves
@@ -1172,7 +1229,7 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_host_agent``, 1 bank, H and D build
      - abc pdr
      - unbounded
-     - 4 s, 6 s
+     - 5 s, 5 s
    * - free count plus entries in use is the total and no entry is allocated
        twice (``entries_counted``, ``alloc_of_free_entry``); each list gives
        its head in arrival order, fronts first, and loses no entry
@@ -1181,31 +1238,61 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_wait_buf``, 4 entries, 2 lists
      - abc pdr
      - unbounded
-     - 207 s
+     - 208 s
+   * - a flip finishes only after its table write is answered
+       (``finish_after_table_write``)
+     - ``sea_bias_flip``, 8 banks (task ``table8``)
+     - abc pdr
+     - unbounded
+     - 1 s
    * - a flip operates on each line of its page once, and finishes only after
-       every line operation is done and its table write is answered
-       (``op_of_page_once``, ``finish_after_line_ops``,
-       ``finish_after_table_write``)
-     - ``sea_bias_flip``, 8 banks
+       every line operation is done (``op_of_page_once``,
+       ``finish_after_line_ops``)
+     - ``sea_bias_flip``, 8 banks (task ``banks8``)
      - smtbmc yices
      - 18 cycles
-     - 11 s
+     - 12 s
+   * - no page is worked on by both flip contexts: where both mark one page,
+       the software context waits at its check (``flip_page_in_one_context``,
+       ``flip_software_context_waits``)
+     - ``sea_bias``, 1 bank, page numbers in four values
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - 2 s
 
 The times are the CPU (user) times of each task in one ``make formal`` run on
-the shared machine, which was loaded to about 30 runnable processes on eight
-cores at the time. That run took 991 s of wall time and 354 s of CPU time in
-all, with two jobs. On two idle cores it should take about as long as its
-longest task, the wait buffer's 207 s, because the other twelve tasks
-together take 147 s, but this was not measured.
+the shared machine, which had a load average of about 17 on its eight cores at
+the time. That run took 391 s of wall time and 508 s of CPU time in
+all, with two jobs, and passed all 22 tasks. The wait buffer (208 s) and the
+3-slot read reorder buffer (155 s) take 71% of the CPU time. The wall-time
+limits in ``scripts/formal.sh`` are at least twice the wall times of that
+run.
 
-The flip proof is bounded at 18 cycles. Its harness reaches the first finish
-of a flip that flushes its page at cycle 17 at the earliest (reset, start,
-table check, eight flush cycles and the last done), so the bound covers one
-flip through its flush with no stall. A flip that also writes the table
-finishes at cycle 19 at the earliest, beyond the bound, so
-``finish_after_table_write`` is in effect checked only in simulation. Each
-cycle past 18 took several minutes on the loaded machine, and ``abc pdr`` on
-the same harness did not finish in ten minutes at 2 and 8 banks.
+The ``banks8`` flip proof is bounded at 18 cycles. Its harness reaches the
+first finish of a flip that flushes its page at cycle 17 at the earliest
+(reset, start, table check, eight flush cycles and the last done), so the
+bound covers one flip through its flush with no stall. ``abc pdr`` on that
+harness did not finish in ten minutes at 2 and 8 banks. The table write rule
+of the same harness is proved on its own in ``table8``, without a bound.
+
+Two proofs are split so that each part is small. The port's ``range`` task
+proves ``table_fresh_covers`` on the real order tables. The ``tables`` task
+turns that assertion into an assumption and cuts the tables' range logic
+(Yosys ``cutpoint``), so the order rules are proved for any range that covers
+its burst. The ``sea_bias`` proof cuts the bias cache's answer and ready
+signals, so it holds for any bias the cache reports at any time.
+
+The k-induction proofs need invariants that tie the checker's model to the
+module's state. The port order checker asserts that the tables' live, known,
+range, order and blocker registers (``older_writes``, ``older_reads``,
+``burst_blockers`` and the tables' outputs) agree with its model
+(``table_*``, ``order_of_live_bursts``). The flip context checker asserts
+that its record of a context past its check agrees with the sequencer's state
+(``checked_kept``), which the bind reads as ``g_context[c].u_flip.state``
+against the encoding of ``FLIP_CHECK``. These invariants run in simulation
+too, and they name internal signals, so a rename in ``sea_port_order`` or
+``sea_bias_flip`` must follow in the bind and harness files. The bank buffer
+checkers read only the modules' ports.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1234,6 +1321,42 @@ simulation, apart from the host agent's home contract (see below).
        already joined that slot. An answer's store slot was booked at least a
        cycle earlier and gets no merge in its cycle or the cycle after, and a
        completion follows its answer by one cycle.
+   * - ``sea_port_order``
+     - A burst is taken only while its table has room, and a burst's last line
+       is reported only for a live burst, once (``read_take_with_room``,
+       ``write_take_with_room``, ``read_done_of_live_burst``,
+       ``write_done_of_live_burst``). The harness ties the windows to zero,
+       since they only set the window verdicts, and the ``tables`` task
+       assumes ``table_fresh_covers``, which ``range`` proves.
+   * - ``sea_mshr_slice``
+     - The bank allocates only while an entry is free and names a fill entry
+       that no live MSHR holds (``mshr_alloc_when_available``,
+       ``mshr_alloc_of_unowned_fill``). The device memory path sends each beat
+       of a read once, only for a read it took (``mshr_beat_of_open_read``).
+       Link responses and data are free, and the slice's own tag and
+       generation match is what the proof relies on. The harness ties the
+       line and data values to zero, as they only pass through.
+   * - ``sea_fill_buf``
+     - The bank allocates a free entry, or a draining one taken again, for a
+       line that no other entry still to install holds
+       (``fill_alloc_of_free_or_own_entry``, ``fill_alloc_of_new_line``). It
+       parks a snoop only in a live entry that has not installed, is not
+       allocated in that cycle and does not install in that cycle
+       (``fill_park_in_unsettled_entry``), and takes a released snoop only
+       while one is offered (``fill_release_taken_when_offered``). The MSHR
+       slice grants, retries, sends beats and completes only for an entry
+       allocated since its last completion, grants once, completes after the
+       grant and retries before it (``fill_answer_of_open_entry``,
+       ``fill_retry_of_live_entry``), and the data array grants an install
+       only while one is offered (``fill_install_granted_when_offered``). The
+       harness ties line data to zero and narrows line addresses to two bits.
+   * - ``sea_victim_buf``
+     - S6 allocates only while an entry is free, S3 a free entry or a
+       draining one taken again, each for a line that no unacknowledged entry
+       holds and not both for one line (``victim_alloc_when_available``).
+       WbAcks and device write dones come only for unacknowledged entries,
+       one per entry and cycle (``victim_answer_of_open_entry``). The harness
+       ties line data to zero and narrows line addresses to two bits.
    * - ``sea_host_agent``
      - Once the link is up the home returns only credits it holds (it holds
        all of them after reset and gets one back with every message). A bank
@@ -1248,6 +1371,9 @@ simulation, apart from the host agent's home contract (see below).
    * - ``sea_bias_flip``
      - A bank reports a line operation done only when it has one of this flip
        outstanding.
+   * - ``sea_bias``
+     - None beyond the cut bias cache. The harness places the device window
+       over four pages and narrows page numbers to two bits.
 
 The host agent's credit counts (``*_credits_kept``) and its home contract are
 checked in the proof only. The host agent testbench returns early credit
@@ -1260,8 +1386,11 @@ Planted faults
 
 The proofs were run against planted faults. These are deliberate test bugs,
 applied by script to a scratch copy of the file, never to the tree, and run
-with the same harness and task. They are not part of the target. The first
-three rows were run when those proofs were written and were not run again.
+with the same harness. They are not part of the target. The first three rows
+were run when those proofs were written and were not run again. The rows of
+the port order tables, the bank buffers and the flip contexts were run as
+BMC of 6 to 10 cycles on the task's harness, so that a failure shows as a
+trace rather than as a failed induction step.
 
 .. list-table::
    :header-rows: 1
@@ -1302,6 +1431,34 @@ three rows were run when those proofs were written and were not run again.
    * - ``sea_port_wrob``
      - a burst retires with one line still pending
      - ``b_after_amo_r``
+   * - ``sea_port_order``
+     - a read line is not held by a write burst whose range is not yet known
+     - ``read_line_after_earlier_writes`` (cycle 3)
+   * - ``sea_port_order``
+     - a read burst taken with a write burst does not count it as earlier
+     - ``table_order_kept`` (cycle 3)
+   * - ``sea_port_order_table``
+     - a WRAP burst's region takes three bits of AxLEN instead of four
+     - ``table_fresh_covers`` (cycle 3)
+   * - ``sea_port_order``
+     - a write burst is held only by earlier read bursts whose range is known
+     - none: no earlier read burst is still unknown when a write burst
+       queries, so the fault is equivalent
+   * - ``sea_mshr_slice``
+     - the free entry search takes a live entry
+     - ``mshr_entries_counted``
+   * - ``sea_fill_buf``
+     - a Retry in the cycle its snoop parks does not release it
+     - ``fill_parked_released_after_retry``
+   * - ``sea_fill_buf``
+     - a draining entry frees with waiters still on its list
+     - ``fill_entry_kept_until_drained``
+   * - ``sea_victim_buf``
+     - S3's free entry search ignores the entry S6 takes in the same cycle
+     - ``victim_alloc_of_free_entry``
+   * - ``sea_victim_buf``
+     - a reused entry's line is written to the free entry instead
+     - ``victim_one_open_entry_per_line``
    * - ``sea_host_agent``
      - a snoop response with data spends no credit
      - ``snprsp_credits_kept``
@@ -1322,24 +1479,56 @@ three rows were run when those proofs were written and were not run again.
      - ``op_of_page_once``
    * - ``sea_bias_flip``
      - the flip does not wait for the table write to be answered
-     - not found within the bound of 18 cycles, as the flip that reaches it
-       is longer
+     - not found: ``banks8`` does not reach it within 18 cycles, and
+       ``table8`` did not decide within 300 s, as the shortest failing trace
+       is about 20 cycles long
+   * - ``sea_bias``
+     - the software context does not wait for the host context's page
+     - ``flip_software_context_waits`` (cycle 5)
 
 The faults in the ``wrob`` and ``rrob`` rows were run at the sizes of the
 table of proofs. No fault was planted for ``release_of_live_line``,
 ``b_of_live_burst``, ``amo_r_once``, ``amo_r_with_completion``,
-``credits_in_range``, ``alloc_of_free_entry``, ``head_a_in_order`` and
-``head_b_in_order`` on their own.
+``credits_in_range``, ``alloc_of_free_entry``, ``head_a_in_order``,
+``head_b_in_order``, ``write_after_earlier_reads``,
+``read_clear_after_earlier_writes``, ``mshr_fills_distinct``,
+``mshr_answer_of_live_entry``, ``mshr_done_after_grant``,
+``fill_entry_by_alloc``, ``fill_one_entry_per_line``,
+``fill_parked_before_install``, ``victim_entry_by_alloc`` and
+``victim_acked_by_answer`` on their own.
 
 In simulation
 ~~~~~~~~~~~~~
 
 The checkers are bound into the design by ``rtl/check/sea_port_binds.sv``
 (``sea_port_rrob``, ``sea_port_wrob``), ``rtl/check/sea_host_binds.sv``
-(``sea_host_agent``), ``rtl/check/sea_bank_binds.sv`` (``sea_wait_buf``) and
-``rtl/check/sea_devmem_binds.sv`` (``sea_bias_flip``), and listed in
-``rtl/sea_check.f``. The port, host agent, bank and device memory unit
-testbenches read them too.
+(``sea_host_agent``), ``rtl/check/sea_bank_binds.sv`` (``sea_wait_buf``),
+``rtl/check/sea_devmem_binds.sv`` (``sea_bias_flip``) and
+``rtl/check/sea_formal_binds.sv`` (``sea_port_order``, ``sea_mshr_slice``,
+``sea_fill_buf``, ``sea_victim_buf``, ``sea_bias``), all listed in
+``rtl/sea_check.f``, which every top-level run reads. The port, host agent,
+bank and device memory unit testbenches read the first four bind files. Their
+runners list their own bind files and do not read
+``rtl/check/sea_formal_binds.sv``, so its checkers run only at the top level.
+
+.. list-table:: Runs with the checkers of ``rtl/check/sea_formal_binds.sv``
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Command
+     - Result
+   * - bank unit testbench, small corner only, from a scratch copy of
+       ``dv/unit/bank/run.sh`` that also reads the MSHR, fill and victim
+       bindings
+     - 74 passed, ``dir_store_miss_reuse`` failed as listed in its known
+       failures, no assertion of these checkers fired. The default and
+       ``m8`` corners and the operation arbiter bench were not run.
+   * - ``dv/run_top.sh h_small``
+     - not run on the final checkers: the build waited on the shared memory
+       gate until the deadline
+   * - ``dv/run_top.sh d_small``
+     - not run: the build waited on the shared memory gate until the
+       deadline
 
 Not proved
 ~~~~~~~~~~
@@ -1347,18 +1536,20 @@ Not proved
 These properties of the formal plan are checked only in simulation or not at
 all, and are listed in the known issues:
 
-- the port's order tables (``sea_port_order``): no request passes an earlier
-  accepted request to the same line. Simulation checks it at the port's bank
-  queues in ``sea_port_checker`` (same-line order).
-- one fill or victim entry per line, and the fill, victim and MSHR entry
-  counts, in ``sea_fill_buf``, ``sea_victim_buf`` and ``sea_mshr_slice``.
-- the GrantPending hold: a held snoop is parked in the fill buffer by the
-  bank's S3, which is being redesigned, and the hold rule is not in the
-  submodules above.
-- one flip context per page (``sea_bias``).
+- the GrantPending condition at the park itself: S3 holds a GrantPending snoop
+  only while the MSHR it names has sent its request and has no answer. S3 is
+  being redesigned, and the fill buffer's contract (``sea_fill_buf`` above)
+  asks only that the entry is live and has not installed, because a snoop
+  that meets a granted fill also parks. The proof covers the hold from the
+  park on.
+- line operations of a flip beyond 18 cycles (``finish_after_line_ops`` and
+  ``op_of_page_once`` are bounded).
 - per-ID order at more than 3 read slots and 2 write bursts. ``abc pdr`` did
   not finish in 7 to 15 minutes at 4 read slots or 4 write bursts on the loaded
   machine, and ``smtbmc`` reached about 10 cycles in two minutes there.
+- the bank buffers and the flip contexts at their shipped sizes, and the
+  port order tables at more than two pages. The proofs run at the sizes in the
+  table of proofs.
 
 Coverage
 --------
