@@ -165,7 +165,7 @@ Targets missed or not measured
        that can run past the LinkResetAck. The checkers of
        ``rtl/check/sea_formal_binds.sv`` run in the top-level tests only,
        because the unit testbench runners list their own bind files.
-       ``make formal`` took 391 s of wall time and 508 s of CPU time with two
+       ``make formal`` took 473 s of wall time and 364 s of CPU time with two
        jobs on the loaded machine (22 tasks), and has not been timed on two
        idle cores.
    * - ``make mutants``

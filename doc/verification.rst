@@ -1145,7 +1145,7 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_fifo``, depth 3 and 4, 2-bit entries, with flush
      - abc pdr
      - unbounded
-     - under 1 s, 1 s
+     - under 1 s each
    * - a grant goes to one requester that requests, and a held request is
        granted before N − 1 grants to others are taken (``wait_bounded``)
      - ``sea_rr_arb``, 3 and 4 requesters
@@ -1157,7 +1157,7 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_port_rrob``, 2 and 3 slots, 2 atomic slots
      - abc pdr
      - unbounded
-     - 2 s, 155 s
+     - 1 s, 104 s
    * - B of one ID leaves in acceptance order (``b_in_id_order``); an atomic's
        R beat names its own burst, comes once, with its completion, and before
        the burst's B (``amo_r_of_its_burst``, ``amo_r_once``,
@@ -1166,7 +1166,7 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_port_wrob``, 2 bursts, 2 store slots
      - abc pdr
      - unbounded
-     - 13 s
+     - 10 s
    * - a read line is held by every earlier write burst that has still to
        queue a line of it (``read_line_after_earlier_writes``), a write burst
        by every earlier read burst that has still to queue a line it shares
@@ -1176,13 +1176,13 @@ the rest of the design keeps the contract the proof relies on.
        (task ``tables``)
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 18 s
+     - 14 s
    * - each order table's line range holds every line its burst touches
        (``table_fresh_covers``)
      - ``sea_port_order`` (task ``range``)
      - smtbmc bitwuzla, k-induction
      - unbounded
-     - 3 s
+     - 2 s
    * - entries in use equal allocations less completed requests, a free entry
        is offered while there is one, an allocation takes one free entry for
        its fill entry, live entries have their own fill entries, and grants,
@@ -1193,7 +1193,7 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_mshr_slice``, 4 entries, 5 fill entries, H and D build
      - abc pdr
      - unbounded
-     - 3 s, 26 s
+     - 4 s, 17 s
    * - the offered entry is free, an entry comes only by allocation and leaves
        only once drained with an empty wait list, and no two entries that
        have not installed hold one line (``fill_alloc_of_free_entry``,
@@ -1221,7 +1221,7 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_victim_buf``, 8 entries, lines in four values, H and D build
      - abc pdr
      - unbounded
-     - 24 s, 24 s
+     - 21 s, 22 s
    * - every transmit credit is with the device, on the wire or with the home,
        and no count passes its maximum (``*_credits_kept``,
        ``credits_in_range``); while the link is down only LinkReset leaves
@@ -1229,7 +1229,7 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_host_agent``, 1 bank, H and D build
      - abc pdr
      - unbounded
-     - 5 s, 5 s
+     - 4 s, 5 s
    * - free count plus entries in use is the total and no entry is allocated
        twice (``entries_counted``, ``alloc_of_free_entry``); each list gives
        its head in arrival order, fronts first, and loses no entry
@@ -1238,7 +1238,7 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_wait_buf``, 4 entries, 2 lists
      - abc pdr
      - unbounded
-     - 208 s
+     - 142 s
    * - a flip finishes only after its table write is answered
        (``finish_after_table_write``)
      - ``sea_bias_flip``, 8 banks (task ``table8``)
@@ -1251,7 +1251,7 @@ the rest of the design keeps the contract the proof relies on.
      - ``sea_bias_flip``, 8 banks (task ``banks8``)
      - smtbmc yices
      - 18 cycles
-     - 12 s
+     - 9 s
    * - no page is worked on by both flip contexts: where both mark one page,
        the software context waits at its check (``flip_page_in_one_context``,
        ``flip_software_context_waits``)
@@ -1261,12 +1261,11 @@ the rest of the design keeps the contract the proof relies on.
      - 2 s
 
 The times are the CPU (user) times of each task in one ``make formal`` run on
-the shared machine, which had a load average of about 17 on its eight cores at
-the time. That run took 391 s of wall time and 508 s of CPU time in
-all, with two jobs, and passed all 22 tasks. The wait buffer (208 s) and the
-3-slot read reorder buffer (155 s) take 71% of the CPU time. The wall-time
-limits in ``scripts/formal.sh`` are at least twice the wall times of that
-run.
+the shared machine, which had a load average of about 15 on its eight cores at
+the time. That run took 473 s of wall time and 364 s of CPU time in all, with
+two jobs, and passed all 22 tasks. The wait buffer (142 s) and the 3-slot read
+reorder buffer (104 s) take two thirds of the CPU time. The wall-time limits in
+``scripts/formal.sh`` are at least three times the wall times of that run.
 
 The ``banks8`` flip proof is bounded at 18 cycles. Its harness reaches the
 first finish of a flip that flushes its page at cycle 17 at the earliest

@@ -33,13 +33,13 @@ declare -A limit=(
   [port_order_range]=120
   [port_order_tables]=180
   [port_rrob_slots2]=120
-  [port_rrob_slots3]=450
+  [port_rrob_slots3]=900
   [port_wrob_bursts2]=180
   [rr_arb_n3]=60
   [rr_arb_n4]=60
-  [victim_buf_h_build]=180
-  [victim_buf_d_build]=180
-  [wait_buf_waits4]=720
+  [victim_buf_h_build]=300
+  [victim_buf_d_build]=300
+  [wait_buf_waits4]=1200
 )
 
 # one proof task; an engine that runs past its limit leaves the proof undecided, which fails
