@@ -21,6 +21,7 @@ module sea_mshr_slice
 
     output logic [ENTRIES-1:0]                 entry_valid,
     output logic [ENTRIES-1:0][MSHR_GEN_W-1:0] entry_gen,
+    // sent, or a device memory read on offer
     output logic [ENTRIES-1:0]                 entry_sent,
     // the request is on the link, not waiting in the queue for it
     output logic [ENTRIES-1:0]                 entry_out,
@@ -158,6 +159,7 @@ module sea_mshr_slice
   logic                      lookup_held_q;
   logic        [INDEX_W-1:0] lookup_held_index_q;
   logic                      read_held_q;
+  logic        [      M-1:0] read_offered;
   logic        [INDEX_W-1:0] read_held_index_q;
   logic        [INDEX_W-1:0] read_index;
   logic                      read_take;
@@ -372,7 +374,7 @@ module sea_mshr_slice
   assign entry_resend  = resend_q;
   assign entry_valid   = valid_q;
   assign entry_gen     = gen_q;
-  assign entry_sent    = sent_q;
+  assign entry_sent    = sent_q | read_offered;
   assign entry_out     = out_q;
   assign entry_granted = granted_q;
   assign entry_fill    = fill_q;
@@ -440,8 +442,9 @@ module sea_mshr_slice
     assign marked[m] = DEVICE_MEM && fill_marked[fill_q[m][FILL_W-1:0]];
   end
 
-  // a lookup or read offered and not yet taken keeps its entry, unless a mark on its page
-  // withdraws it
+  // a lookup or read offered and not yet taken stays on offer until taken, even if a flip
+  // marks its page meanwhile. the answer to a lookup taken under a mark is dropped, and a read
+  // on offer counts as sent, so the flip's flush waits for its fill
   always_comb begin
     lookup_found = 1'b0;
     lookup_index = '0;
@@ -457,8 +460,18 @@ module sea_mshr_slice
         read_index = INDEX_W'(m);
       end
     end
-    if (lookup_held_q && lookup_want[lookup_held_index_q]) lookup_index = lookup_held_index_q;
-    if (read_held_q && read_want[read_held_index_q]) read_index = read_held_index_q;
+    if (lookup_held_q) begin
+      lookup_found = 1'b1;
+      lookup_index = lookup_held_index_q;
+    end
+    if (read_held_q) begin
+      read_found = 1'b1;
+      read_index = read_held_index_q;
+    end
+  end
+
+  for (genvar m = 0; m < M; m++) begin : g_offered
+    assign read_offered[m] = read_held_q && read_held_index_q == INDEX_W'(m);
   end
 
   for (genvar m = 0; m < M; m++) begin : g_want
@@ -510,7 +523,8 @@ module sea_mshr_slice
         end
       end
       for (int unsigned m = 0; m < M; m++) begin
-        if (valid_q[m] && window_q[m] && marked[m] && !sent_q[m] && !resend_q[m]) begin
+        if (valid_q[m] && window_q[m] && marked[m] && !sent_q[m] && !resend_q[m] &&
+            !read_offered[m]) begin
           bias_q[m] <= BIAS_UNKNOWN;
         end
       end

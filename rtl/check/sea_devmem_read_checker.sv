@@ -2,6 +2,7 @@ module sea_devmem_read_checker
   import sea_pkg::*;
   import sea_devmem_pkg::*;
 #(
+    parameter int unsigned BANKS       = 4,
     parameter int unsigned READ_SLOTS  = 32,
     parameter int unsigned QUEUE_DEPTH = 16
 ) (
@@ -15,7 +16,11 @@ module sea_devmem_read_checker
     input logic                    m_axi_rvalid,
     input logic [DEV_AXI_ID_W-1:0] m_axi_rid,
 
-    // reads offered by the host request unit
+    // reads offered by the banks and the host request unit
+    input logic [BANKS-1:0]                  fill_read_valid,
+    input logic [BANKS-1:0]                  fill_read_ready,
+    input logic [BANKS-1:0][LINE_ADDR_W-1:0] fill_read_line,
+    input logic [BANKS-1:0][ MSHR_IDX_W-1:0] fill_read_mshr,
     input logic                              host_read_valid,
     input logic                              host_read_ready,
     input logic [LINE_ADDR_W-1:0]            host_read_line,
@@ -52,6 +57,18 @@ module sea_devmem_read_checker
       host_data_valid && !host_data_ready |=> host_data_valid && $stable(
       host_data
   ));
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    sea_handshake_checker #(
+        .T(logic [LINE_ADDR_W+MSHR_IDX_W-1:0])
+    ) u_fill_read (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (fill_read_valid[b]),
+        .ready  (fill_read_ready[b]),
+        .payload({fill_read_line[b], fill_read_mshr[b]})
+    );
+  end
 
   sea_handshake_checker #(
       .T(logic [LINE_ADDR_W+HOST_TAG_W+HOST_SLOT_W-1:0])

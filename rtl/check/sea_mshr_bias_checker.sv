@@ -32,30 +32,39 @@ module sea_mshr_bias_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       fifo_push && !pick_victim |-> !marked[mshr_send_index] || resend[mshr_send_index]);
 
-  // a device memory read is only for a device-bias entry whose page is free
+  // a device memory read is only for a device-bias entry, and a lookup for a window entry
   read_device_bias :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid |-> entry_device[read_index] && window[read_index] && !marked[read_index]);
+      read_valid |-> entry_device[read_index] && window[read_index]);
+
+  lookup_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid |-> window[lookup_index]);
+
+  // an offer starts only on a page no flip marks
+  read_unmarked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && !$past(
+      read_valid && !read_ready
+  ) |-> !marked[read_index]);
 
   lookup_unmarked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid |-> window[lookup_index] && !marked[lookup_index]);
+      lookup_valid && !$past(
+      lookup_valid && !lookup_ready
+  ) |-> !marked[lookup_index]);
 
-  // an offer stays until taken, unless a mark withdraws it
+  // an offer stays until taken, a mark on its page included
   read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid && !read_ready |=> (read_valid && $stable(
+      read_valid && !read_ready |=> read_valid && $stable(
       read_index
-  )) || marked[$past(
-      read_index
-  )]);
+  ));
 
   lookup_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid && !lookup_ready |=> (lookup_valid && $stable(
+      lookup_valid && !lookup_ready |=> lookup_valid && $stable(
       lookup_index
-  )) || marked[$past(
-      lookup_index
-  )]);
+  ));
 
 endmodule
