@@ -2,6 +2,7 @@ module sea_bias_checker
   import sea_pkg::*;
   import sea_devmem_pkg::*;
 #(
+    parameter int unsigned BANKS      = 4,
     parameter int unsigned REQUESTERS = 7,
     parameter int unsigned OFFER_W    = 8
 ) (
@@ -30,7 +31,18 @@ module sea_bias_checker
 
     input logic grant_any,
     input logic cache_ready,
-    input logic answer_valid
+    input logic answer_valid,
+
+    // flip operations offered to the banks
+    input logic [BANKS-1:0]                  bank_op_valid,
+    input logic [BANKS-1:0]                  bank_op_ready,
+    input logic [BANKS-1:0][LINE_ADDR_W-1:0] bank_op_line,
+    input logic [BANKS-1:0]                  bank_op_host,
+
+    // host requests waiting for the host flip context
+    input logic [ HOST_SLOTS-1:0] flip_waiting,
+    input logic                   host_flip_start,
+    input logic [HOST_SLOT_W-1:0] host_flip_slot
 );
 
   localparam int unsigned COUNT_W = 3;
@@ -56,8 +68,7 @@ module sea_bias_checker
     end
   end
 
-  // bank lookups are left out, because a flip's mark withdraws them
-  for (genvar r = REQUESTERS - 1 - FLIP_CONTEXTS; r < REQUESTERS; r++) begin : g_offer
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_offer
     sea_handshake_checker #(
         .T(logic [OFFER_W-1:0])
     ) u_offer (
@@ -66,6 +77,33 @@ module sea_bias_checker
         .valid  (request[r]),
         .ready  (grant[r] && cache_ready),
         .payload(offer[r])
+    );
+  end
+
+  // a waiting host request sees at most HOST_SLOTS - 1 other host flips start before its own
+  for (genvar s = 0; s < HOST_SLOTS; s++) begin : g_waiter
+    logic [3:0] passed;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !flip_waiting[s]) passed <= '0;
+      else if (host_flip_start && host_flip_slot != HOST_SLOT_W'(s) && passed != '1)
+        passed <= passed + 1'b1;
+    end
+
+    host_flip_wait_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(passed) <= HOST_SLOTS - 1);
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_op
+    sea_handshake_checker #(
+        .T(logic [LINE_ADDR_W:0])
+    ) u_bank_op (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (bank_op_valid[b]),
+        .ready  (bank_op_ready[b]),
+        .payload({bank_op_host[b], bank_op_line[b]})
     );
   end
 

@@ -28,6 +28,7 @@ bind sea_devmem_write sea_devmem_checker #(
 );
 
 bind sea_devmem_read sea_devmem_read_checker #(
+    .BANKS      (BANKS),
     .READ_SLOTS (READ_SLOTS),
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_read_checker (
@@ -39,6 +40,10 @@ bind sea_devmem_read sea_devmem_read_checker #(
     .m_axi_araddr   (m_axi_araddr),
     .m_axi_rvalid   (m_axi_rvalid),
     .m_axi_rid      (m_axi_rid),
+    .fill_read_valid(fill_read_valid),
+    .fill_read_ready(fill_read_ready),
+    .fill_read_line (fill_read_line),
+    .fill_read_mshr (fill_read_mshr),
     .host_read_valid(host_read_valid),
     .host_read_ready(host_read_ready),
     .host_read_line (host_read_line),
@@ -74,6 +79,7 @@ bind sea_devmem_host sea_devmem_host_checker u_host_checker (
 );
 
 bind sea_bias sea_bias_checker #(
+    .BANKS     (BANKS),
     .REQUESTERS(REQUESTERS),
     .OFFER_W   (OFFER_W)
 ) u_bias_checker (
@@ -95,7 +101,14 @@ bind sea_bias sea_bias_checker #(
     .failed_page    (failed_page),
     .grant_any      (grant_any),
     .cache_ready    (cache_ready),
-    .answer_valid   (answer_valid)
+    .answer_valid   (answer_valid),
+    .bank_op_valid  (bank_op_valid),
+    .bank_op_ready  (bank_op_ready),
+    .bank_op_line   (bank_op_line),
+    .bank_op_host   (op_pick_host),
+    .flip_waiting   (flip_waiting),
+    .host_flip_start(start[CONTEXT_HOST]),
+    .host_flip_slot (host_slot)
 );
 
 bind sea_bias_flip sea_bias_flip_checker #(

@@ -75,6 +75,9 @@ module sea_bias
   logic [FLIP_CONTEXTS-1:0][BANKS-1:0][LINE_ADDR_W-1:0] op_line;
   logic [FLIP_CONTEXTS-1:0][BANKS-1:0] op_done;
   logic [BANKS-1:0] op_turn;
+  logic [BANKS-1:0] op_held;
+  logic [BANKS-1:0] op_held_host;
+  logic [BANKS-1:0] op_pick_host;
   logic [FLIP_CONTEXTS-1:0] acquire_valid;
   logic [FLIP_CONTEXTS-1:0][LINE_ADDR_W-1:0] acquire_line;
   logic [FLIP_CONTEXTS-1:0] grant_ack_valid;
@@ -90,12 +93,24 @@ module sea_bias
   logic marked_to_device;
   logic host_answer;
 
+  // host requests waiting for the host flip context, in age order
+  logic [HOST_SLOTS-1:0] flip_waiting;
+  logic [HOST_SLOTS-1:0][HOST_SLOTS-1:0] flip_ahead;
+  logic [HOST_SLOT_W-1:0] host_slot;
+  logic host_wants_flip;
+  logic host_first;
+  logic host_joins;
+  logic waiter_left;
+
   logic [BANKS-1:0][MSHR_IDX_W-1:0] bank_mshr;
   logic [BANKS-1:0][PAGE_W-1:0] bank_page;
 
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
   logic [REQUESTERS-1:0][OFFER_W-1:0] offer;
+  logic [BANKS-1:0] bank_op_valid;
+  logic [BANKS-1:0] bank_op_ready;
+  logic [BANKS-1:0][LINE_ADDR_W-1:0] bank_op_line;
   // verilator lint_on UNUSEDSIGNAL
 
   // requesters
@@ -205,6 +220,7 @@ module sea_bias
       .err_line           (errors.err.line)
   );
 
+  assign errors.lost         = 1'b0;
   assign errors.err.kind     = ERR_BIAS_TABLE;
   assign errors.err.bank     = '0;
   assign errors.err.set      = '0;
@@ -306,11 +322,39 @@ module sea_bias
   // waits for the home, which waits for them.
   assign devmem.host_answer_park = marked_to_host ||
       (marked_to_device ? failed_hit && !failed_hit_flushed : host_device);
-  assign devmem.flip_release = |finish || |flip_flushed;
+  assign devmem.flip_release = |finish || |flip_flushed || waiter_left;
 
-  assign start[CONTEXT_HOST] = host_answer && host_device && !marked_to_host &&
-      !marked_to_device && !busy[CONTEXT_HOST];
+  // Only the oldest request waiting for the host context may start a flip, so a request
+  // waits for the flips of at most HOST_SLOTS - 1 others. A waiter that leaves without a flip
+  // releases the parked requests, because the next oldest may have been refused meanwhile.
+  assign host_slot = HOST_SLOT_W'(answer.id);
+  assign host_wants_flip = host_answer && host_device && !marked_to_host && !marked_to_device;
+  assign host_first = flip_waiting[host_slot] ? (flip_waiting & flip_ahead[host_slot]) == '0 :
+      flip_waiting == '0;
+  assign start[CONTEXT_HOST] = host_wants_flip && host_first && !busy[CONTEXT_HOST];
+  assign host_joins = host_wants_flip && !start[CONTEXT_HOST] && !flip_waiting[host_slot];
+  assign waiter_left = host_answer && flip_waiting[host_slot] && !host_wants_flip;
   assign host_start_page = answer_page;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flip_waiting <= '0;
+    end else if (host_answer) begin
+      flip_waiting[host_slot] <= host_wants_flip && !start[CONTEXT_HOST];
+    end
+  end
+
+  // a request joining the wait is behind every request already waiting
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flip_ahead <= '0;
+    end else if (host_joins) begin
+      for (int s = 0; s < HOST_SLOTS; s++) begin
+        flip_ahead[s][host_slot] <= 1'b0;
+      end
+      flip_ahead[host_slot] <= flip_waiting;
+    end
+  end
 
   // software command
   assign go_outside = (regs.flip_page < regs.dev_window.base) || (regs.flip_page >= window_end);
@@ -398,28 +442,36 @@ module sea_bias
   assign devmem.acquire_line    = acquire_line[CONTEXT_SW];
   assign devmem.grant_ack_valid = grant_ack_valid[CONTEXT_SW];
 
-  // line operations: the contexts take turns at a bank both want
+  // line operations: the contexts take turns at a bank both want, and an offer stays with its
+  // context until the bank takes it
   for (genvar b = 0; b < BANKS; b++) begin : g_ops
-    logic pick_host;
-
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         op_turn[b] <= 1'b0;
-      end else if (ops[b].valid && ops[b].ready) begin
-        op_turn[b] <= !op_turn[b];
+        op_held[b] <= 1'b0;
+        op_held_host[b] <= 1'b0;
+      end else begin
+        if (ops[b].valid && ops[b].ready) op_turn[b] <= !op_turn[b];
+        op_held[b] <= ops[b].valid && !ops[b].ready;
+        op_held_host[b] <= op_pick_host[b];
       end
     end
 
-    assign pick_host = op_valid[CONTEXT_HOST][b] && (!op_valid[CONTEXT_SW][b] || op_turn[b]);
+    assign op_pick_host[b] = op_held[b] ? op_held_host[b] :
+        op_valid[CONTEXT_HOST][b] && (!op_valid[CONTEXT_SW][b] || op_turn[b]);
     assign ops[b].valid = op_valid[CONTEXT_SW][b] || op_valid[CONTEXT_HOST][b];
     assign ops[b].op.kind = MAINT_CLEAN_INV;
     assign ops[b].op.by_setway = 1'b0;
-    assign ops[b].op.line = pick_host ? op_line[CONTEXT_HOST][b] : op_line[CONTEXT_SW][b];
+    assign ops[b].op.line = op_pick_host[b] ? op_line[CONTEXT_HOST][b] : op_line[CONTEXT_SW][b];
     assign ops[b].op.set = '0;
     assign ops[b].op.way = '0;
-    assign ops[b].op.source = pick_host ? OP_SRC_FLIP_HOST : OP_SRC_FLIP_SW;
-    assign op_ready[CONTEXT_SW][b] = ops[b].ready && !pick_host;
-    assign op_ready[CONTEXT_HOST][b] = ops[b].ready && pick_host;
+    assign ops[b].op.source = op_pick_host[b] ? OP_SRC_FLIP_HOST : OP_SRC_FLIP_SW;
+    assign op_ready[CONTEXT_SW][b] = ops[b].ready && !op_pick_host[b];
+    assign op_ready[CONTEXT_HOST][b] = ops[b].ready && op_pick_host[b];
+
+    assign bank_op_valid[b] = ops[b].valid;
+    assign bank_op_ready[b] = ops[b].ready;
+    assign bank_op_line[b] = ops[b].op.line;
   end
 
 endmodule

@@ -308,6 +308,7 @@ class sea_devmem_env;
       "flip_time": test_flip_time();
       "flip_contexts": test_flip_contexts();
       "host_write_poison": test_host_write_poison();
+      "host_flip_order": test_host_flip_order();
       default: check(0, "unknown test");
     endcase
     if (test_errors == 0) begin

@@ -127,7 +127,8 @@ module sea_devmem_tb;
         "reset_mid_traffic",
         "flip_time",
         "flip_contexts",
-        "host_write_poison"
+        "host_write_poison",
+        "host_flip_order"
     };
     foreach (names[i]) begin
       if (only == "" || only == names[i]) env.run_one(names[i]);

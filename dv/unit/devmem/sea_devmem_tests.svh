@@ -726,3 +726,50 @@ task test_host_write_poison();
   wait_answered(tag);
   check(host.read_poison[tag], "poisoned line read back without poison");
 endtask
+
+// host requests to sixteen device-bias pages under slow flushes, each sent once the one before
+// it has parked: the host context flips the pages in the order their requests began to wait
+task test_host_flip_order();
+  localparam int unsigned PAGES = 16;
+  longint first_page = 300;
+  int tags[PAGES];
+  longint flipped[$];
+  bit seen[longint];
+  int sent = 0;
+  for (int i = 0; i < PAGES; i++) begin
+    set_bias(first_page + i, 1);
+    preload(line_of(first_page + i, 0), pattern());
+  end
+  foreach (banks[b]) banks[b].op_ready_percent = 20;
+
+  // every host slot taken, then a new request each time one is answered
+  while (sent < HOST_SLOTS) begin
+    tags[sent] = host.send(HREQ_RD, line_of(first_page + sent, 0));
+    sent++;
+    wait_cycles(200);
+  end
+  for (int done = 0; done < PAGES; done++) begin
+    wait_answered(tags[done], 60000);
+    check(host.read_data[tags[done]] == expected.read(line_of(first_page + done, 0)),
+          "read of a flipped page wrong");
+    if (sent < PAGES) begin
+      tags[sent] = host.send(HREQ_RD, line_of(first_page + sent, 0));
+      sent++;
+    end
+  end
+  wait_quiet();
+
+  foreach (banks[0].ops_seen[i]) begin
+    longint page = longint'(banks[0].ops_seen[i].line / LINES_PER_PAGE) - longint'(DEV_BASE);
+    if (!seen.exists(page)) begin
+      seen[page] = 1;
+      flipped.push_back(page);
+    end
+  end
+  check(flipped.size() == PAGES, $sformatf("%0d pages flipped, expected %0d", flipped.size(),
+                                           PAGES));
+  foreach (flipped[i]) begin
+    check(flipped[i] == first_page + i, $sformatf(
+          "flip %0d was of page %0d, expected page %0d", i, flipped[i], first_page + i));
+  end
+endtask
