@@ -300,7 +300,8 @@ module sea_devmem
       .rsp            (host.rsp),
       .err_valid      (host_err_valid),
       .err_line       (host_err_line),
-      .err_taken      (host_err_taken)
+      .err_taken      (host_err_taken),
+      .err_lost       (errors.lost)
   );
 
   // bias handshake with the home

@@ -55,7 +55,9 @@ module sea_devmem_host
     // protocol errors: a request outside the window, host write data without its HostWr
     output logic                   err_valid,
     output logic [LINE_ADDR_W-1:0] err_line,
-    input  logic                   err_taken
+    input  logic                   err_taken,
+    // a stray beat found the count of waiting reports full
+    output logic                   err_lost
 );
 
   typedef enum logic [2:0] {
@@ -253,6 +255,11 @@ module sea_devmem_host
   end
 
   // stray beats wait for the error port, counted up to its limit
+  always_ff @(posedge clk) begin
+    if (!rst_n) err_lost <= 1'b0;
+    else err_lost <= stray_beat && !stray_taken && stray_count == '1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stray_count <= '0;

@@ -432,7 +432,8 @@ module sea_host_agent
       .snoop_error     (snoop_error),
       .snoop_error_line(snoop_error_line),
       .err_valid       (err.valid),
-      .err             (err.err)
+      .err             (err.err),
+      .err_lost        (err.lost)
   );
 
 endmodule

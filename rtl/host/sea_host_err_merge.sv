@@ -12,7 +12,8 @@ module sea_host_err_merge
     input  logic                          snoop_error,
     input  logic        [LINE_ADDR_W-1:0] snoop_error_line,
     output logic                          err_valid,
-    output err_report_t                   err
+    output err_report_t                   err,
+    output logic                          err_lost
 );
 
   localparam int unsigned SOURCES = 3;
@@ -56,9 +57,11 @@ module sea_host_err_merge
     if (!rst_n) begin
       slot_valid <= '0;
       err_valid  <= 1'b0;
+      err_lost   <= 1'b0;
     end else begin
       slot_valid <= (slot_valid & ~drain) | incoming;
       err_valid  <= (slot_valid != '0);
+      err_lost   <= (incoming & slot_valid & ~drain) != '0;
     end
   end
 

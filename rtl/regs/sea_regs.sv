@@ -154,7 +154,7 @@ module sea_regs
   err_report_t                      report               [REPORTERS];
   logic                             record_valid;
   logic                             record_overflow;
-  logic         [        BANKS-1:0] report_lost;
+  logic         [    REPORTERS-1:0] report_lost;
   logic                             clear_lost;
   logic                             record_lost;
   logic                             record_uncorrectable;
@@ -606,6 +606,7 @@ module sea_regs
   end
 
   assign report_valid[BANKS] = agent_err.valid;
+  assign report_lost[BANKS] = agent_err.lost;
   assign report[BANKS] = agent_err.err;
 
   assign clear_record = write_enable && (apb_paddr == REG_ERR_STATUS) && apb_pstrb[0] &&

@@ -643,6 +643,7 @@ module sea_top
 
     assign agent_err.valid = link_err.valid;
     assign agent_err.err   = link_err.err;
+    assign agent_err.lost  = link_err.lost;
     assign regs_flip.busy  = 1'b0;
     assign regs_flip.done  = 1'b0;
     assign regs_flip.failed = 1'b0;

@@ -18,6 +18,7 @@ module sea_top_err_merge
   logic        [SOURCES-1:0] drain;
   logic                      out_valid;
   err_report_t               out_err;
+  logic                      out_lost;
 
   assign incoming = {bias_err.valid, devmem_err.valid, link_err.valid};
   assign report[0] = link_err.err;
@@ -32,9 +33,12 @@ module sea_top_err_merge
     if (!rst_n) begin
       slot_valid <= '0;
       out_valid  <= 1'b0;
+      out_lost   <= 1'b0;
     end else begin
       slot_valid <= (slot_valid & ~drain) | incoming;
       out_valid  <= slot_valid != '0;
+      out_lost   <= (incoming & slot_valid & ~drain) != '0 || link_err.lost || devmem_err.lost
+                    || bias_err.lost;
     end
   end
 
@@ -47,5 +51,6 @@ module sea_top_err_merge
 
   assign merged.valid = out_valid;
   assign merged.err   = out_err;
+  assign merged.lost  = out_lost;
 
 endmodule

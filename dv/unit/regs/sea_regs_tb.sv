@@ -42,6 +42,7 @@ module sea_regs_tb
 
   assign agent_err.valid      = 1'b0;
   assign agent_err.err        = '0;
+  assign agent_err.lost       = 1'b0;
 
   assign flip.busy            = tb.flip_busy;
   assign flip.done            = tb.flip_done;
