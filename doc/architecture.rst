@@ -451,8 +451,10 @@ contexts mark. An MSHR whose entry matches is not sent to either memory and does
 not look up. If it is not yet sent, it also drops the bias it had, and asks again
 once the mark is gone. An answer to a lookup that was dropped in this way is
 ignored, so no miss leaves under a bias that a flip has changed. A lookup or a
-read that has been offered is held until it is taken, except that a mark on its
-page withdraws it. A flip's clean-invalidate that meets a miss of its line
+read that has been offered is held until it is taken, a mark on its page
+included. The answer to a lookup taken under a mark is ignored as above, and a
+read on offer keeps its device bias and counts as sent, so a flip's flush of its
+line waits for its fill. A flip's clean-invalidate that meets a miss of its line
 which the mark holds unsent completes at once without touching it, since that
 miss would otherwise wait for the flip. One that meets a miss already sent to
 either memory waits for its fill, as maintenance does. A flip's operation is also

@@ -1044,9 +1044,14 @@ A response or a grant data beat is taken only when it matches a request that
 waits for it. Every other one is a link protocol error. It is dropped, changes
 no state, has its credit returned, and is logged as one ERR_PROTOCOL event with
 the bank of its tag and a zero line address, set and way. A request counts as
-sent once it has been on d2h REQ. A request that still waits in the device for
-a credit or for its turn has not been sent, and no response matches it. The
-rules for a match are these:
+sent from the cycle in which the host agent takes it from its bank, which is the
+cycle before it is on d2h REQ. A response or grant data beat reaches the bank two
+cycles after it is on h2d RSP or h2d DATA, so one that is on the link one or two
+cycles before the request, or in the same cycle, still matches it. A home that
+answers only requests it has received never sends such a message, and the
+device does not detect it. A request that still waits in the device for a
+credit or for its turn has not been sent, and no response matches it. The rules
+for a match are these:
 
 - A grant or Retry matches when its tag names an MSHR of the bank that is
   allocated with the same gen, has sent its request and has received neither a
@@ -1272,14 +1277,26 @@ it is served as host bias. A flip to device bias still sends BiasGrantAck, which
 ends the home's acquisition and lets it send HostRd and HostWr to the page again.
 A software flip that ends this way sets FLIP_STATUS.ERROR together with DONE.
 
-A mark holds only misses that have not been sent. A miss that the home answers
-with Retry while its page is marked is sent to the home again at once, because
-the flush may already wait for its fill.
+A mark holds only misses that have not been sent. A device memory read counts as
+sent once the bank has offered it to the device memory path, so a read on offer
+when the mark is set is still issued on the master and installs its line with
+owner device, and the flip's flush of that line waits for the fill and then
+flushes it. A bias lookup on offer when the mark is set is still made, its
+answer is dropped, and the miss looks its page up again after the flip. A miss
+that the home answers with Retry while its page is marked is sent to the home
+again at once, because the flush may already wait for its fill.
 
 Software flips and host-triggered flips have separate contexts, and one of each
 can run at once, on different pages. A flip to the bias the page already has
 completes at once. A host request that waits for a flip is parked. Requests to
 other pages proceed, and requests to one line are served in arrival order.
+
+A host request to a device-bias page that finds the host context busy, or finds
+an older request waiting for it, waits for the host context. Waiting requests
+start their flips in the order in which they began to wait, and a new request
+waits behind all of them. At most ``HOST_SLOTS`` (8, one for each h2d REQ
+credit) host requests are in the device, so a waiting request sees at most
+``HOST_SLOTS - 1`` other host-triggered flips start before its own.
 
 Host requests
 ~~~~~~~~~~~~~
@@ -1297,7 +1314,8 @@ each once, and a host tag's beats only while its HostWr is outstanding. A host
 write data beat that no outstanding HostWr waits for (no HostWr with its tag, or
 a beat already received) is a link protocol error. It is dropped and does not
 reach device memory or a later HostWr of the same tag. Up to 15 such beats wait
-for the error log, and reports beyond that are dropped.
+for the error log, and a report beyond that is dropped and sets
+``ERR_STATUS.LOST``.
 
 The device memory path keeps read-after-write and write-after-write order per
 line across victim writes, maintenance writes, host writes and fills. A victim
@@ -1469,10 +1487,15 @@ ERR_UE_COUNT, which saturate at ``0xFFFFFFFF``. An uncorrectable event also sets
 
 Each bank passes its events to the log through a queue of four entries, one
 event a cycle. The queue takes new events only into the entries free at the
-start of the cycle. An event that finds it full is dropped: it fills no record
-and adds to no count, and it sets ``ERR_STATUS.LOST``. LOST stays set until
-software writes 1 to it, and a drop in the same cycle as that write sets it
-again. Clearing VALID leaves LOST as it is.
+start of the cycle. The other units pass theirs through one register for each
+source (the host agent's response, data and snoop checks, the device memory
+path and the bias unit), each drained one event a cycle in that order of
+priority, and the device memory path counts up to 15 host write data beats
+that no HostWr waits for. An event that finds its queue, register or count
+full is dropped: it fills no record and adds to no count, and it sets
+``ERR_STATUS.LOST`` one to three cycles later. LOST stays set until software
+writes 1 to it, and a drop that reaches it in the same cycle as that write
+sets it again. Clearing VALID leaves LOST as it is.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -1680,17 +1703,30 @@ meets a miss held by a flip's mark waits for the end of that flip.
 Invalidate of a modified line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An invalidate drops a modified host memory line without a message, so the home
-still records the device as holding the line in M. The home takes the device's
-next message for the line as the end of that copy.
+An invalidate drops a modified host memory line, or a modified host-bias line
+of device memory, without a message, so the home still records the device as
+holding the line in M. The device sends nothing more about that copy: no
+DirtyEvict, WbClean or snoop data. The home takes the device's next message for
+the line as the end of that copy, and neither of the following is a protocol
+error.
 
-- A snoop is answered RspI without data. Memory keeps its value, and the home
-  records the device as I.
-- A RdShared or RdOwn is served as a request from I, with a grant that carries
-  the memory value. The home does not wait for a writeback, since none comes.
+- A snoop to the device, SnpInv or SnpShared, is answered RspI without data.
+  The home records the device as I, keeps the memory value (for a host-bias line
+  of device memory, the value in device memory) and completes the snoop's
+  transaction with it, as for any owner that answers RspI.
+- A RdShared or RdOwn from the device, with no snoop in between, is served as a
+  request from I. The home records the device as I before it handles the
+  request, sends the device no snoop for it, and grants with the memory value
+  (after a HostRd for a host-bias line of device memory). It does not wait for a
+  writeback, since none comes. If a GrantPending snoop of the line to the device
+  is unanswered when the request arrives, the home answers the request with
+  Retry as rule 8 of Home obligations states.
 
 In both cases the writes that the device performed on the line and had not
-written back are lost, as the command asks.
+written back are lost, as the command asks, and every agent then reads the
+memory value. An invalidate of a line the device holds in S or E changes the
+home's view in the same way, and the home already handles it as a silent
+eviction.
 
 Registers
 ---------
@@ -2059,7 +2095,7 @@ Fields
    * - ERR_STATUS
      - [3]
      - LOST
-     - W1C, a bank's error queue was full and dropped an event
+     - W1C, an error queue was full and dropped an event
    * - ERR_TYPE
      - [3:0]
      - TYPE
@@ -2229,6 +2265,10 @@ Bounds
      - ``T_flip`` below, for a page with no misses in flight.
    * - maintenance range
      - ``T_range`` under Maintenance, progress under traffic.
+   * - host request waiting for the host flip context
+     - ``T_host`` below.
+   * - device memory read data stage
+     - ``T_stage`` below, for a home whose latency is at least ``T_stage``.
 
 The snoop bound holds in the worst case that the snoop credits allow. All 8
 outstanding snoops go to one bank and each forwards dirty data, so 16 snoop data
@@ -2321,7 +2361,42 @@ request that triggered the flip, to the clearing of the page's mark. The bound i
 for a flip that runs alone and requires ``WRITE_SLOTS`` of at least ``8 * BANKS``.
 A second flip at the same time takes every other flip slot of a bank both flush
 and shares the victim entries and the master, which at most doubles the flush and
-writeback terms. A host request that finds the host context busy with another
-page is parked and asks again each time a flip ends, and its own flip is timed
-from the moment it starts. A flip to device bias has the same bound plus the time
+writeback terms. A flip to device bias has the same bound plus the time
 from BiasAcquire to BiasGrant, which the home determines.
+
+A host request that must wait for the host flip context (section Flips) first
+waits for the flip that is running, then for at most ``HOST_SLOTS - 1`` flips of
+older waiting requests, and then runs its own. A waiting request looks its page
+up again when a flip ends, which takes at most ``L_r + 16`` cycles before the next
+flip starts. For flips that run alone under the assumptions of ``T_flip``, the
+time from the request's arrival to the clearing of its own page's mark is at
+most
+
+.. code-block:: text
+
+   T_host = T_flip + HOST_SLOTS * (L_r + 16 + T_flip)
+
+which is ``424 + 8 * 480 = 4,264`` cycles in the default build with
+``L_r = L_w = 40``. A software flip of the same page parks the request behind
+its own mark instead, which adds one ``T_flip``.
+
+Device memory read data enters the banks one 32-byte beat a cycle, and a bank
+takes a device memory beat only in a cycle in which it takes no link response
+or grant data beat that matches one of its requests. A line at the read data
+stage therefore waits only for its own bank's link traffic. Each of the bank's
+``MSHRS / BANKS`` requests brings at most a response and two data beats, and a
+request sent while the line waits is not answered within the wait when the
+home's latency, from the request on d2h REQ to its response on h2d RSP, is at
+least ``T_stage``. The line then leaves the stage within
+
+.. code-block:: text
+
+   T_stage = 3 * MSHRS / BANKS + 2
+
+cycles of reaching it (74 cycles in the default build, 26 at the smallest
+corner). The stage holds one line at a time for every bank, the host reads and
+the table reads, so a read waits there behind at most ``READ_SLOTS - 1`` (31)
+lines that the slave returns ahead of it, each within ``T_stage``. HostRdData
+beats leave the stage as d2h DATA takes them, after snoop data. A home faster
+than ``T_stage`` can keep one bank's link traffic going and hold the stage
+without a bound.

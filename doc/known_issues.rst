@@ -342,12 +342,12 @@ Known weaknesses
        ignores an h2d REQ instead of logging it.
    * - device memory fills
      - A bank takes one fill beat a cycle, and a device memory beat enters only
-       in a cycle without a link grant or data beat for that bank. A long run of
-       link data into one bank therefore holds the read data stage of
-       ``sea_devmem``, and with it device fills and host reads for every bank.
-       No bound on that wait is derived and none is checked. The length of such
-       a run depends on when the home answers the bank's requests, which the
-       specification does not bound, so a bound would need one on the home.
+       in a cycle without a link response or grant data beat for that bank, so
+       the read data stage of ``sea_devmem``, shared by every bank and by host
+       reads, waits for the link traffic of the bank its line goes to. The
+       interface specification bounds that wait by ``T_stage`` for a home
+       whose latency is at least ``T_stage``. A faster home can hold the stage
+       without a bound, and no test checks ``T_stage``.
    * - withdrawn bank offers
      - A bias lookup or device memory read offered by a bank and not yet taken
        is withdrawn when a flip marks its page, which departs from the AXI
@@ -362,6 +362,16 @@ Known weaknesses
        ``lookup_held`` allow a mark to end an offer), so rnd_bias seeds 1 and
        2 stopped on it. Changing that bank checker and verifying the fix under
        rnd_bias did not fit, and the fix is not in this tree.
+   * - maintenance offers at the bank
+     - ``sea_bank_op_arb`` moves its offer to a flip's operation that arrives
+       while a maintenance operation is on offer and not yet taken, so the
+       bank's operation input sees its payload change without a ready. The
+       bank refuses a second maintenance operation while one waits in its
+       input registers, and the move is what lets the flip's operations past
+       it. Holding the offer would need the bank to state before the offer
+       whether it takes a maintenance operation, and the bank unit test
+       ``op_arb`` checks the move as it is now. Every other line operation
+       interface holds its offer until taken.
    * - device-bias snoops in buffers
      - A snoop to a device-bias line found in a fill or victim entry is
        answered as a protocol error, as one found in the cache is, but no test
@@ -381,19 +391,13 @@ Known weaknesses
        for up to a write latency, flip writebacks included, and the read queue
        behaves the same way. Reads return at most a line every two cycles. A
        bias-cache miss stalls all lookups for a table read.
-   * - host requests behind the host flip context
-     - A host request to a device-bias page that finds the host flip context
-       busy is parked, and every parked request looks its page up again when a
-       flip ends. The first of them whose answer gives device bias starts the
-       next flip. The lookups are granted in a fixed round-robin order over the
-       host request slots, and a new request takes the lowest free slot, so a
-       request late in that order can lose to new requests for other
-       device-bias pages at every flip end. No bound on its wait is derived, and
-       rnd_bias does not check one. Found by reasoning, not seen in a test.
    * - failed bias pages
-     - The block holds four pages whose table read failed. A fifth failed read
-       stalls every bias lookup, and so every device miss that needs one and
-       every host request, until a read of its table line succeeds.
+     - The block holds four pages whose table read failed, as the interface
+       specification states. A fifth failed read stalls every bias lookup, and
+       so every device miss that needs one and every host request, until a
+       read of its table line succeeds. A table that keeps failing therefore
+       stops device memory traffic. The devmem unit test
+       ``failed_pages_full`` covers the stall and its end.
    * - flip bound with writebacks outstanding
      - ``T_flip`` now waits ``max(L_w, L_wb)`` for victim entries that other
        lines hold at the start, ``L_wb`` being the home's writeback latency. A
@@ -450,22 +454,11 @@ Known weaknesses
      - At the D corners the reset tests and every H directed test run with
        the device window closed, so they exercise host memory only, as do
        the maintenance tests other than dir_maint_devmem, dir_maint_flip and
-       rnd_maint. No test resets the block while the device memory master
-       has reads or writes outstanding. In the mixed random suite the second
-       agent flips page 2 to host bias once, and no flip to device bias runs
-       (rnd_bias and rnd_maint have both directions).
-     - At the D corners the maintenance tests, the reset tests and every H
-       directed test run with the device window closed, so they exercise host
-       memory only. dir_reset_devmem resets the block with device memory reads
+       rnd_maint. dir_reset_devmem resets the block with device memory reads
        and writes outstanding and a flip running, at every D corner, with the
-       second agent idle. No test runs maintenance commands on device
-       memory lines under traffic or during a flip. The maintenance outcome
-       model takes an invalidated line's value from the home's memory, which
-       for a device memory line is not device memory, so rnd_maint would need
-       a device-aware outcome before it could take device lines.
-       dir_maint_devmem sets that outcome itself, line by line. In the mixed
-       random suite the second agent flips page 2 to host bias once, and no
-       flip to device bias runs (rnd_bias has both directions).
+       second agent idle. In the mixed random suite the second agent flips
+       page 2 to host bias once, and no flip to device bias runs (rnd_bias and
+       rnd_maint have both directions).
    * - rnd_stress
      - It leaves out the slow snoop channel, where the home decides
        GrantPending as it generates a snoop. Only the directed test
@@ -570,48 +563,11 @@ Known weaknesses
        one kept for flips, the operations of a bank pass through that entry
        one at a time, about ``T_line`` each. Found by reasoning, not
        measured.
-   * - two bias table read errors on one page
-     - After a table read error a miss goes to the home as host bias. The
-       home's HostRd for its grant looks the bias up again. If that read
-       fails too, the HostRd is served from device memory without a flip, and
-       the device installs a host-granted copy of a line whose page the table
-       gives as device bias, while the page's other lines are filled from
-       device memory directly. Found by reasoning. dir_devmem_errors fails the
-       table read once only.
    * - flip operation against a held Upgrade
      - A flip's flush passes a held miss only when the line does not hit in
        the tag array. Whether an Upgrade held by a mark, whose shared copy has
        moved to the fill buffer, can still hit there has not been checked. If
        it can, that flush waits for the flip that holds the miss.
-   * - maintenance during a flip
-     - A maintenance line operation that meets a miss held by a flip's mark
-       joins its wait list and keeps its wait entry until the flip ends. Port
-       requests leave only one wait entry to line operations, and
-       ``sea_bank_op_arb`` holds an offer until the bank takes it, so a
-       maintenance range over a page under a flip, with engine requests to
-       that page filling the rest of the wait buffer, can keep the flip's own
-       operations out for ever. Found by reasoning. No test runs maintenance
-       during flips.
-   * - wait entry kept for line operations
-     - In the D build a port request or prefetch is taken only while more
-       than two wait entries were free in the cycle before, so a bank has one
-       entry fewer for engine requests than in the H build. The effect on the
-       hit rate has not been measured, because the performance tests run at
-       the H corners only.
-   * - stray responses
-     - An MSHR counts as having sent its request once the request enters the
-       bank's two-entry link request queue, so a stray grant or Retry that
-       names it in the few cycles before the request reaches the link is taken
-       as its answer. A Retry is taken even after grant beats of the MSHR
-       have arrived, which a home that keeps its obligations never does. The
-       beats stay, and the beats of the grant that follows the re-issue are
-       then reported as strays. A grant's state is not checked against the
-       request (a GrantS for RdOwn is taken). Found by reasoning, not tested.
-   * - protocol error reports
-     - The bank's error queue drains one report a cycle and drops reports
-       beyond its four entries, so a home that sends a stray response and a
-       stray beat in every cycle loses reports. Found by reasoning, not
-       tested.
    * - link response rules at the top level
      - Responses to a request that has not yet left on the link, grants in a
        state the request does not allow and a Retry after a grant beat are

@@ -288,7 +288,20 @@ Unit testbenches
        routing_by_address, credit_starvation, data_credit_starvation,
        writeback_order, writeback_pairing, snoop_data_priority,
        snoop_credit_timing, eight_snoop_credits, device_memory_routing,
-       protocol_errors, reset_in_traffic, request_rate and random_mix.
+       protocol_errors, error_overrun (H build), reset_in_traffic,
+       request_rate and random_mix. In error_overrun a stray response and a
+       stray write data beat arrive together for six cycles, and every error
+       must be either reported or counted on the error port's lost signal.
+   * - device memory unit (``dv/unit/devmem``)
+     - ``sea_devmem`` and ``sea_bias`` at 1, 4 and 8 banks against bank, host
+       and AXI slave stand-ins: host_read_write, raw_waw_reorder,
+       host_write_behind_victim, victim_cancel, flip_to_host,
+       host_flip_parking, flip_to_device, flip_same_bias, flip_refused,
+       table_miss, table_error, failed_pages_full, master_errors,
+       outside_window, random, reset_mid_traffic, flip_time, flip_contexts,
+       host_write_poison and host_flip_order. In host_flip_order sixteen host
+       requests to device-bias pages, each sent once the one before it has
+       parked, must be flipped in the order they were sent.
    * - host models (``dv/tb/host/selftest``)
      - The home model, the second agent and the link checkers against a
        behavioural device in fixed, race, random, stress and reset modes, and

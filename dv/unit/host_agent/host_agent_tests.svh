@@ -74,6 +74,7 @@ task automatic reset_all();
   beat_log.delete();
   snp_credit_log.delete();
   error_log.delete();
+  errors_lost = 0;
   for (int b = 0; b < BANKS; b++) begin
     lreq_todo[b].delete();
     answer_jobs[b].delete();
@@ -649,6 +650,26 @@ task automatic test_protocol_errors();
   end_test();
 endtask
 
+// stray responses and stray write data beats in the same cycles: the response errors drain
+// first, so the data errors after the first find their register full, and each drop is
+// reported lost
+task automatic test_error_overrun();
+  localparam int unsigned STRAYS = 6;
+  start_test("error_overrun");
+  bring_up(1'b1);
+  for (int i = 0; i < STRAYS; i++) begin
+    push_rsp(h2d_rsp_op_e'(4'd9), random_tag(0), 1'b0, 1'b1);
+    push_data(HDATA_HOST_WR, random_tag(0), 1'b0);
+  end
+  drain("stray messages");
+  check(errors_lost > 0, "no report lost under a burst of two errors a cycle");
+  check(error_log.size() + errors_lost == 2 * STRAYS, $sformatf(
+        "%0d errors reported and %0d lost, %0d sent", error_log.size(), errors_lost,
+        2 * STRAYS));
+  foreach (error_log[i]) check(error_log[i].kind == ERR_PROTOCOL, "error kind");
+  end_test();
+endtask
+
 // reset in mid-traffic, then the link comes up again and works
 task automatic test_reset_in_traffic();
   int serial;
@@ -883,6 +904,7 @@ initial begin
   test_eight_snoop_credits();
   test_device_memory_routing();
   test_protocol_errors();
+  if (!DEVICE_MEM) test_error_overrun();
   test_reset_in_traffic();
   test_request_rate();
   test_random_mix();

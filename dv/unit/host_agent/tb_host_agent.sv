@@ -327,6 +327,7 @@ module tb_host_agent;
   beat_log_t                         beat_log              [          $];
   longint                            snp_credit_log        [          $];
   err_report_t                       error_log             [          $];
+  int                                errors_lost;
   int                                link_resets;
   int                                rsp_credits_seen;
   int                                data_credits_seen;
@@ -881,6 +882,7 @@ module tb_host_agent;
       if (error_port.valid) begin
         error_log.push_back(error_port.err);
       end
+      if (error_port.lost) errors_lost++;
     end
   end
 
