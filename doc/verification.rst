@@ -300,8 +300,10 @@ Unit testbenches
        table_miss, table_error, failed_pages_full, master_errors,
        outside_window, random, reset_mid_traffic, flip_time, flip_contexts,
        host_write_poison and host_flip_order. In host_flip_order sixteen host
-       requests to device-bias pages, each sent once the one before it has
-       parked, must be flipped in the order they were sent.
+       reads of device-bias pages, sent 200 cycles apart with at most eight
+       outstanding while the bank stand-ins take a line operation in one cycle
+       of five, must be flipped in the order they were sent and read the
+       preloaded lines.
    * - host models (``dv/tb/host/selftest``)
      - The home model, the second agent and the link checkers against a
        behavioural device in fixed, race, random, stress and reset modes, and

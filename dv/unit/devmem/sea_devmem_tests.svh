@@ -727,36 +727,47 @@ task test_host_write_poison();
   check(host.read_poison[tag], "poisoned line read back without poison");
 endtask
 
-// host requests to sixteen device-bias pages under slow flushes, each sent once the one before
-// it has parked: the host context flips the pages in the order their requests began to wait
+// host requests to sixteen device-bias pages under slow flushes, each sent 200 cycles after the
+// one before so that it has parked first, and at most one for each host slot outstanding: the
+// host context flips the pages in the order their requests began to wait
 task test_host_flip_order();
   localparam int unsigned PAGES = 16;
+  localparam int unsigned GAP = 200;
   longint first_page = 300;
   int tags[PAGES];
+  bit done[PAGES];
   longint flipped[$];
   bit seen[longint];
   int sent = 0;
+  int answers = 0;
+  int since_send = GAP;
+  int waited = 0;
   for (int i = 0; i < PAGES; i++) begin
     set_bias(first_page + i, 1);
     preload(line_of(first_page + i, 0), pattern());
   end
   foreach (banks[b]) banks[b].op_ready_percent = 20;
 
-  // every host slot taken, then a new request each time one is answered
-  while (sent < HOST_SLOTS) begin
-    tags[sent] = host.send(HREQ_RD, line_of(first_page + sent, 0));
-    sent++;
-    wait_cycles(200);
-  end
-  for (int done = 0; done < PAGES; done++) begin
-    wait_answered(tags[done], 60000);
-    check(host.read_data[tags[done]] == expected.read(line_of(first_page + done, 0)),
-          "read of a flipped page wrong");
-    if (sent < PAGES) begin
+  // answers are taken before the next send, which may reuse their tags
+  while (answers < PAGES && waited < 400000) begin
+    for (int i = 0; i < sent; i++) begin
+      if (!done[i] && host.answered(tags[i])) begin
+        done[i] = 1;
+        answers++;
+        check(host.read_data[tags[i]] == expected.read(line_of(first_page + i, 0)),
+              $sformatf("read of page %0d wrong", first_page + i));
+      end
+    end
+    if (sent < PAGES && sent - answers < HOST_SLOTS && since_send >= GAP) begin
       tags[sent] = host.send(HREQ_RD, line_of(first_page + sent, 0));
       sent++;
+      since_send = 0;
     end
+    wait_cycles(1);
+    since_send++;
+    waited++;
   end
+  check(answers == PAGES, $sformatf("%0d of %0d host requests answered", answers, PAGES));
   wait_quiet();
 
   foreach (banks[0].ops_seen[i]) begin
