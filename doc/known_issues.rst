@@ -348,20 +348,6 @@ Known weaknesses
        interface specification bounds that wait by ``T_stage`` for a home
        whose latency is at least ``T_stage``. A faster home can hold the stage
        without a bound, and no test checks ``T_stage``.
-   * - withdrawn bank offers
-     - A bias lookup or device memory read offered by a bank and not yet taken
-       is withdrawn when a flip marks its page, which departs from the AXI
-       rule that a valid is held until its ready. The host request unit holds
-       its lookup, read and write offers until taken, and its checkers assert
-       it. A fix for the bank was written and run at ``d_default``: the MSHR
-       slice keeps a lookup or read on offer under a mark (an answer to a
-       lookup taken under a mark is ignored, as now), and a read on offer
-       counts as sent for the flip's flush, which then waits for its fill.
-       ``sea_mshr_bias_checker`` asserts the withdrawal rule
-       (``read_device_bias``, ``lookup_unmarked``, ``read_held``,
-       ``lookup_held`` allow a mark to end an offer), so rnd_bias seeds 1 and
-       2 stopped on it. Changing that bank checker and verifying the fix under
-       rnd_bias did not fit, and the fix is not in this tree.
    * - maintenance offers at the bank
      - ``sea_bank_op_arb`` moves its offer to a flip's operation that arrives
        while a maintenance operation is on offer and not yet taken, so the
