@@ -2366,19 +2366,22 @@ from BiasAcquire to BiasGrant, which the home determines.
 
 A host request that must wait for the host flip context (section Flips) first
 waits for the flip that is running, then for at most ``HOST_SLOTS - 1`` flips of
-older waiting requests, and then runs its own. A waiting request looks its page
-up again when a flip ends, which takes at most ``L_r + 16`` cycles before the next
-flip starts. For flips that run alone under the assumptions of ``T_flip``, the
-time from the request's arrival to the clearing of its own page's mark is at
-most
+older waiting requests, and then runs its own. Every waiting request looks its
+page up again when a flip ends. The bias cache takes one lookup a cycle in turn
+from the ``BANKS`` banks, the host requests and the two flip contexts, and the
+host requests take their turns in slot order, so the oldest request's lookup is
+answered within ``T_look`` cycles and the next flip starts then.
 
 .. code-block:: text
 
-   T_host = T_flip + HOST_SLOTS * (L_r + 16 + T_flip)
+   T_look = L_r + 16 + HOST_SLOTS * (BANKS + 3)
+   T_host = T_flip + HOST_SLOTS * (T_look + T_flip)
 
-which is ``424 + 8 * 480 = 4,264`` cycles in the default build with
-``L_r = L_w = 40``. A software flip of the same page parks the request behind
-its own mark instead, which adds one ``T_flip``.
+``T_host`` runs from the request's arrival to the clearing of its own page's
+mark, for flips that run alone under the assumptions of ``T_flip``. The default
+build with ``L_r = L_w = 40`` gives ``T_look = 112`` and
+``T_host = 424 + 8 * 536 = 4,712`` cycles. A software flip of the same page parks
+the request behind its own mark instead, which adds one ``T_flip``.
 
 Device memory read data enters the banks one 32-byte beat a cycle, and a bank
 takes a device memory beat only in a cycle in which it takes no link response

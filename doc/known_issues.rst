@@ -377,6 +377,12 @@ Known weaknesses
        for up to a write latency, flip writebacks included, and the read queue
        behaves the same way. Reads return at most a line every two cycles. A
        bias-cache miss stalls all lookups for a table read.
+   * - host flip wait bound
+     - ``T_host`` of the interface specification is derived, and no test
+       measures it. ``sea_bias_checker`` asserts in every D-build run that at
+       most ``HOST_SLOTS - 1`` other host-triggered flips start while a host
+       request waits for the host context (``host_flip_wait_bounded``), and
+       the devmem unit test ``host_flip_order`` checks the order of the flips.
    * - failed bias pages
      - The block holds four pages whose table read failed, as the interface
        specification states. A fifth failed read stalls every bias lookup, and
