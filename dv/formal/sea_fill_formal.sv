@@ -234,7 +234,6 @@ module sea_fill_formal
       .retry_fill     (retry_fill),
       .install_valid  (install_valid),
       .install_grant  (install_grant),
-      .peek_owner     (peek_owner),
       .park_valid     (park_valid),
       .park_index     (park_index),
       .release_valid  (release_valid),

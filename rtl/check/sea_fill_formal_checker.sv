@@ -32,8 +32,6 @@ module sea_fill_formal_checker
     input logic [FILL_IDX_W-1:0] retry_fill,
     input logic                  install_valid,
     input logic                  install_grant,
-    // the entry the fill path works on, whose line an install writes
-    input logic [  FILL_IDX_W:0] peek_owner,
     input logic                  park_valid,
     input logic [FILL_IDX_W-1:0] park_index,
     input logic                  release_valid,
@@ -135,12 +133,13 @@ module sea_fill_formal_checker
     assume property (@(posedge clk) disable iff (!rst_n)
         !alloc_valid || (same_line & ~alloc_bit) == '0);
 
+    // s3 holds a snoop in the cycle an install is granted, whichever entry installs
     fill_park_in_unsettled_entry :
     assume property (@(posedge clk) disable iff (!rst_n)
         !park_valid || (32'(park_index) < FILLS && entry_valid[park_index[INDEX_W-1:0]]
                         && !entry_settled[park_index[INDEX_W-1:0]]
                         && !(alloc_valid && alloc_target == park_index)
-                        && !(install_grant && peek_owner == (FILL_IDX_W + 1)'(park_index))));
+                        && !install_grant));
 
     fill_retry_of_live_entry :
     assume property (@(posedge clk) disable iff (!rst_n)
@@ -174,7 +173,7 @@ module sea_fill_formal_checker
         !park_valid || (32'(park_index) < FILLS && entry_valid[park_index[INDEX_W-1:0]]
                         && !entry_settled[park_index[INDEX_W-1:0]]
                         && !(alloc_valid && alloc_target == park_index)
-                        && !(install_grant && peek_owner == (FILL_IDX_W + 1)'(park_index))));
+                        && !install_grant));
 
     fill_retry_of_live_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
