@@ -277,8 +277,13 @@ def candidates(units=UNITS):
             folder = os.path.dirname(path)
             packages = glob.glob(os.path.join(folder, "*_pkg.sv")) + ["rtl/pkg/sea_pkg.sv"]
             dimensions = declared_dimensions(sorted(set(packages) - {path}) + [path])
+            with open(path) as handle:
+                texts = [code_of(text).strip() for text in handle.read().split("\n")]
             for number, kind, code, offset in logic_lines(path, dimensions):
                 logic_count[unit] += 1
+                # a line whose text occurs twice could not be placed once it moves
+                if texts.count(code.strip()) > 1:
+                    continue
                 # data reset values and defaults are mostly overwritten, so their faults are
                 # nearly always equivalent
                 if kind == "data" and CONSTANT_VALUE.match(code[offset:]):
@@ -299,12 +304,13 @@ def apportion(total, weights):
     return shares
 
 
-def split_kinds(shares, count, available):
-    # an odd share gives its extra line to the kind that keeps the draw at half each
+def split_kinds(shares, count, available, table_control=0, table_rows=0):
+    # an odd share gives its extra line to the kind that keeps the table at half each
     units = list(shares)
     split = {unit: {"control": shares[unit] // 2, "data": shares[unit] // 2} for unit in units}
     odd = [unit for unit in units if shares[unit] % 2]
-    control_extras = count // 2 - sum(split[unit]["control"] for unit in units)
+    control_extras = ((table_rows + count) // 2 - table_control
+                      - sum(split[unit]["control"] for unit in units))
     odd.sort(key=lambda unit: (min(available[unit].values()) > split[unit]["data"],
                                UNITS.index(unit)))
     for unit in odd:
@@ -379,7 +385,8 @@ def draw(args):
     shares = apportion(args.count, logic_count)
     available = {unit: {kind: sum(1 for item in pool if item[0] == unit and item[3] == kind)
                         for kind in ("control", "data")} for unit in units}
-    quota = split_kinds(shares, args.count, available)
+    table_control = sum(1 for row in rows if row["kind"] == "control")
+    quota = split_kinds(shares, args.count, available, table_control, len(rows))
     print("logic lines: " + ", ".join("%s %d" % (unit, logic_count[unit]) for unit in units))
     print("shares: " + ", ".join("%s %d+%d" % (unit, quota[unit]["control"], quota[unit]["data"])
                                  for unit in units))
