@@ -675,22 +675,44 @@ def newest_source():
     return newest
 
 
-def passed_in_tests(command, newest):
-    # the log make test left for the command's runner, when it is newer than every source file
+def make_test_result(command, newest):
+    # what the log of make test's runner says about the command: passed, failed, running (make
+    # test runs beside make mutants and has not finished the runner), or none (no log newer than
+    # every source file, or the runner did not run the command's entries)
     words = shlex.split(command)
     runner = words[:2] if words[0] == "dv/run_top.sh" else words[:1]
     log = os.path.join(TEST_LOGS, " ".join(runner).replace(" ", "_").replace("/", "_") + ".txt")
     if not os.path.exists(log) or os.path.getmtime(log) < newest:
-        return None
+        return "none", log
     with open(log, errors="replace") as handle:
         text = handle.read()
-    if words[0] != "dv/run_top.sh":
-        return log if re.search(r"^exit: 0$", text, re.MULTILINE) else None
-    for entry in words[2:]:
-        name = entry if ":" in entry else entry + ":1"
-        if not re.search(r"^PASS %s( |$)" % re.escape(name), text, re.MULTILINE):
-            return None
-    return log
+    finished = re.search(r"^exit: \d+$", text, re.MULTILINE)
+    if words[0] == "dv/run_top.sh":
+        names = [entry if ":" in entry else entry + ":1" for entry in words[2:]]
+    elif len(words) > 2:
+        # a unit runner named with a corner and entries prints "PASS <corner> <entry>"
+        names = ["%s %s" % (words[1], entry) for entry in words[2:]]
+    else:
+        if not finished:
+            return "running", log
+        return ("passed" if re.search(r"^exit: 0$", text, re.MULTILINE) else "none"), log
+    # a unit runner's entry may carry its seed and options after the test name
+    tail = "(:\\S*)?" if words[0] != "dv/run_top.sh" else ""
+    for name in names:
+        if re.search(r"^(FAIL|KNOWN) %s%s(:| |$)" % (re.escape(name), tail), text, re.MULTILINE):
+            return "failed", log
+        if not re.search(r"^PASS %s%s( |$)" % (re.escape(name), tail), text, re.MULTILINE):
+            return ("none" if finished else "running"), log
+    return "passed", log
+
+
+def wait_for_make_test(command, newest, timeout):
+    deadline = time.time() + timeout
+    state, log = make_test_result(command, newest)
+    while state == "running" and time.time() < deadline:
+        time.sleep(10)
+        state, log = make_test_result(command, newest)
+    return state, log
 
 
 def selected_rows(args, rows):
@@ -734,16 +756,32 @@ def run(args):
     commands = sorted({row["test"] for row in selected}) if args.baseline else []
     # a test that passed in make test on this tree needs no run of its own without the mutant
     newest = newest_source()
+    awaited = []
+    baselines = []
     for command in list(commands):
-        log = passed_in_tests(command, newest)
-        if log:
-            print("baseline passed in make test: %s (%s)" % (command, log))
-            commands.remove(command)
+        state, log = make_test_result(command, newest)
+        if state == "none":
+            continue
+        commands.remove(command)
+        if state == "running":
+            awaited.append(command)
+        else:
+            baselines.append((command, state == "passed", log))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         baseline_jobs = [pool.submit(run_baseline, command, args.timeout) for command in commands]
         mutant_jobs = [pool.submit(run_mutant, row, args.timeout, args.full) for row in selected]
-        baselines = [job.result() for job in baseline_jobs]
+        # make test running beside this run gives the baselines of its runners when it ends
+        for command in awaited:
+            state, log = wait_for_make_test(command, newest, args.timeout)
+            if state == "none":
+                baseline_jobs.append(pool.submit(run_baseline, command, args.timeout))
+            else:
+                baselines.append((command, state == "passed", log))
+        baselines += [job.result() for job in baseline_jobs]
         results = [job.result() for job in mutant_jobs]
+    for command, passed, log in baselines:
+        if passed and log.startswith(TEST_LOGS):
+            print("baseline passed in make test: %s (%s)" % (command, log))
     broken = {command for command, passed, _ in baselines if not passed}
     for command, passed, log in baselines:
         if not passed:

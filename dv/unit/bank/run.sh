@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # bank unit testbench at the smallest corner, at one bank of the default build and at one bank of
 # the build with two mshrs a bank
+# usage: dv/unit/bank/run.sh [corner [test[:seed[:sets[:options]]] ...]]
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -10,8 +11,16 @@ build=build/vbank
 mkdir -p "$build"
 
 source scripts/build_env.sh
+
+# one corner and some of its entries, each run with the seed it has in the whole list
+only_corner=${1:-}
+[ $# -gt 0 ] && shift
+only_entries=("$@")
+declare -A matched=()
+
+# a run of some entries keeps the coverage data of the last whole run
 mkdir -p "$build/coverage"
-rm -f "$build"/coverage/*.dat
+[ -z "$only_corner" ] && rm -f "$build"/coverage/*.dat
 
 passed=0
 failed=0
@@ -40,7 +49,8 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   dir_snoop_fill_merge:81 dir_join_fill_install:82 dir_join_victim_ack:83 dir_grant_in_snoop_s2:84
   dir_set_misses_after_reset:85 dir_snoop_then_store:86 dir_wait_last_entry:87
   dir_tag_error_twice:88 dir_retry_in_snoop_s2:89
-  dir_stray_unsent:74 dir_stray_retry_beat:75 dir_stray_grant_state:76)
+  dir_stray_unsent:74 dir_stray_retry_beat:75 dir_stray_grant_state:76
+  dir_snoop_beats_busy:91)
 
 # cases that only fit the wait buffer of a bank with few mshrs; dir_fill_livelock builds its case
 # only with the request timing of some seeds, so it keeps the seed it was written with
@@ -100,7 +110,16 @@ record() {
   fi
 }
 
-for corner in small default m8; do
+run_corners=(small default m8)
+if [ -n "$only_corner" ]; then
+  if [ -z "${corners[$only_corner]:-}" ]; then
+    echo "no corner named $only_corner"
+    exit 2
+  fi
+  run_corners=("$only_corner")
+fi
+
+for corner in "${run_corners[@]}"; do
   dir=$build/$corner
   # shellcheck disable=SC2086
   if ! scripts/mem_gate.sh 2 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
@@ -116,6 +135,16 @@ for corner in small default m8; do
   [ "$corner" = m8 ] && entries+=("${few_mshr_tests[@]}")
   for entry in "${entries[@]}"; do
     index=$((index + 1))
+    if [ ${#only_entries[@]} -gt 0 ]; then
+      wanted=0
+      for only in "${only_entries[@]}"; do
+        if [ "$only" = "$entry" ] || [ "$only" = "${entry%%:*}" ]; then
+          wanted=1
+          matched[$only]=1
+        fi
+      done
+      [ $wanted -eq 1 ] || continue
+    fi
     IFS=: read -r test seed sets options <<< "$entry"
     [ -z "$seed" ] && seed=$index
     extra=()
@@ -139,7 +168,9 @@ done
 
 # the operation arbiter alone, three sequencers into one bank model
 dir=$build/op_arb
-if scripts/mem_gate.sh 2 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
+if [ -n "$only_corner" ]; then
+  :
+elif scripts/mem_gate.sh 2 verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
   "${coverage[@]}" --top-module sea_bank_op_arb_tb --Mdir "$dir" -o sea_bank_op_arb_tb rtl/pkg/sea_pkg.sv \
   rtl/if/sea_bank_op_if.sv rtl/common/sea_rr_arb.sv rtl/bank/sea_bank_op_arb.sv \
   "$bench/sea_bank_op_arb_tb.sv" > "$build/build_op_arb.log" 2>&1; then
@@ -159,6 +190,14 @@ else
   echo "FAIL arb build"
   grep -E '%Error' "$build/build_op_arb.log" | head -10
 fi
+
+# an entry asked for that is not in the list fails
+for only in "${only_entries[@]}"; do
+  if [ -z "${matched[$only]:-}" ]; then
+    failed=$((failed + 1))
+    echo "FAIL $only_corner $only (no such entry)"
+  fi
+done
 
 [ $known -gt 0 ] && echo "$known known failures, listed in $bench/known_failures.txt"
 echo "bank: $passed passed, $failed failed"

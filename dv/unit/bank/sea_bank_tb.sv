@@ -78,6 +78,7 @@ module sea_bank_tb;
   sea_bank_settings settings;
   sea_bank_env env;
   sea_bank_review_tests tests;
+  sea_bank_rule_tests rule_tests;
   sea_bank_pf_agent pf_agent;
   sea_bank_pf_tests pf_tests;
   string name;
@@ -118,7 +119,9 @@ module sea_bank_tb;
     pf_agent = new(tb_if, stride_pf, walker_pf, probe, answer, train);
     pf_tests = new(env, pf_agent);
     env.model.trace = $test$plusargs("trace");
-    if (!tests.known(name) && !pf_tests.known(name)) begin
+    // built only for its own tests, so the others keep their random streams
+    if (sea_bank_rule_tests::owns(name)) rule_tests = new(env);
+    if (!tests.known(name) && !pf_tests.known(name) && !sea_bank_rule_tests::owns(name)) begin
       $display("RESULT %s FAIL (no such test)", name);
       $fatal(1, "no test named %s", name);
     end
@@ -132,7 +135,8 @@ module sea_bank_tb;
     repeat (8) @(negedge tb_if.clk);
     #2 tb_if.rst_n = 1'b1;
     fork
-      if (pf_tests.known(name)) pf_tests.run(name);
+      if (rule_tests != null) rule_tests.run(name);
+      else if (pf_tests.known(name)) pf_tests.run(name);
       else tests.run(name);
       begin
         while (!env.stopped) begin

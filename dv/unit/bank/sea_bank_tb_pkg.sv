@@ -111,5 +111,6 @@ package sea_bank_tb_pkg;
   `include "sea_bank_snoop_tests.svh"
   `include "sea_bank_bound_tests.svh"
   `include "sea_bank_review_tests.svh"
+  `include "sea_bank_rule_tests.svh"
 
 endpackage
