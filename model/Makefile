@@ -7,7 +7,7 @@ CC ?= cc
 RUMUR_FLAGS := --threads $(THREADS) --deadlock-detection stuttering
 CFLAGS_MODEL := -O2 -mcx16
 
-RUNS := link_h link_d pipeline_two_ways pipeline_one_way
+RUNS := link_h link_d pipeline_two_ways pipeline_one_way pipeline_flip
 
 .PHONY: all clean $(RUNS)
 .SECONDARY:
@@ -28,6 +28,9 @@ $(BUILD)/pipeline_two_ways.m: $(MODEL_DIR)pipeline.m | $(BUILD)
 
 $(BUILD)/pipeline_one_way.m: $(MODEL_DIR)pipeline.m | $(BUILD)
 	sed 's/^  WAYS: .*;/  WAYS: 1;/' $< > $@
+
+$(BUILD)/pipeline_flip.m: $(MODEL_DIR)pipeline.m | $(BUILD)
+	sed 's/^  WAYS: .*;/  WAYS: 1;/; s/^  MSHRS: .*;/  MSHRS: 1;/; s/^  FLIPS: .*;/  FLIPS: true;/' $< > $@
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<

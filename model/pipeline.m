@@ -1,5 +1,6 @@
--- seaside-acc bank pipeline, one rule a cycle: two lines of one set, one port
+-- seaside-acc bank pipeline, one rule a cycle: two lines of one set (one page), one port
 -- s0 arbitration, s1 tag read, s2 match, s3 decide; s4 to s6 appear as the read-modify-write window
+-- FLIPS true adds a flip of the page, whose clean-invalidate operations enter s0 ahead of the port
 
 const
   WAYS: 2;
@@ -7,9 +8,10 @@ const
   WAITS: 2;
   REPLAYS: 6;
   RMW_CYCLES: 2;
-  SEQS: 4;
+  SEQS: 3;
   VALUES: 2;
   IN_FLIGHT: 2;
+  FLIPS: false;
 
 type
   line_t: 0..1;
@@ -17,7 +19,7 @@ type
   mshr_index_t: 0..MSHRS-1;
   seq_t: 0..SEQS-1;
   value_t: 0..VALUES-1;
-  op_t: enum {LOAD, STORE, ATOMIC};
+  op_t: enum {LOAD, STORE, ATOMIC, FLUSH};
   state_t: enum {T_S, T_E, T_M};
   stage_t: 1..3;
 
@@ -31,9 +33,11 @@ type
   -- what the s2 match found, carried into s3
   match_t: enum {MATCH_NONE, MATCH_MSHR, MATCH_FILL, MATCH_VICTIM};
 
+  -- s2 precomputes the match and the hit way; s3 only confirms them
   stage_entry_t: record
     request: request_t;
     match: match_t;
+    way: 0..WAYS;
   end;
 
   tag_t: record
@@ -94,6 +98,15 @@ var
   in_flight: array [line_t] of 0..SEQS;
   latest: array [line_t] of value_t;
   draining: boolean;
+
+  -- a kill or a return of waiters in the cycle before holds s0
+  kill_q: boolean;
+  killed_now: boolean;
+
+  -- flip of the page: misses stall in their mshrs until both lines are flushed
+  flipping: boolean;
+  flush_waiting: array [line_t] of boolean;
+  flush_pending: array [line_t] of boolean;
 
 -- reference checks
 
@@ -182,6 +195,29 @@ begin
   clear_request(wait_list[WAITS - 1]);
 end;
 
+-- a flip's operations go to the front of the ring, ahead of every request, because the
+-- requests they would follow may wait for an mshr that only the end of the flip frees
+procedure flush_first();
+var moved: array [0..REPLAYS-1] of request_t;
+    n: 0..REPLAYS;
+begin
+  n := 0;
+  for k := 0 to REPLAYS - 1 do clear_request(moved[k]); end;
+  for k := 0 to REPLAYS - 1 do
+    if replay[k].valid & replay[k].op = FLUSH then
+      moved[n] := replay[k];
+      n := n + 1;
+    end;
+  end;
+  for k := 0 to REPLAYS - 1 do
+    if replay[k].valid & replay[k].op != FLUSH then
+      moved[n] := replay[k];
+      n := n + 1;
+    end;
+  end;
+  replay := moved;
+end;
+
 -- every waiter of a line goes to the head of the replay queue in order, ahead of requests
 -- killed from the pipeline, which passed s3 after the waiters did
 procedure replay_waiters(l: line_t);
@@ -209,6 +245,8 @@ begin
     end;
   end;
   replay := moved;
+  flush_first();
+  killed_now := true;
 end;
 
 function oldest_waiter(l: line_t): 0..WAITS;
@@ -319,7 +357,10 @@ begin
 end;
 
 -- kill stage k and everything younger; they re-enter in their original order at the head
--- of the replay queue, because anything already waiting to replay is younger
+-- of the replay queue, because anything already waiting to replay is younger. the kill
+-- reaches s0 through a register: s0 holds in the next cycle, and the op it issues in the
+-- kill cycle is squashed and put back where it came from, which the model shows as s0
+-- issuing nothing in the kill cycle
 procedure kill_from(k: stage_t);
 begin
   for s := 1 to 3 do
@@ -327,8 +368,10 @@ begin
       prepend_replay(stage[s].request);
       undefine stage[s];
       stage[s].request.valid := false;
+      killed_now := true;
     end;
   end;
+  flush_first();
 end;
 
 -- younger requests to a line under read-modify-write or scrub are held out of the pipeline
@@ -350,10 +393,42 @@ var r: request_t;
 begin
   r := stage[3].request;
   match := stage[3].match;
-  w := hit_way(r.line);
+  w := stage[3].way;
 
   if reject then
     kill_from(3);
+    return;
+  end;
+
+  -- the way s2 found has lost the line since (snoop): replay
+  if w != WAYS & !(tag[w].valid & tag[w].line = r.line) then
+    kill_from(3);
+    return;
+  end;
+  -- s2 saw no way, so any way that gained the line since came from an entry s2 matched
+  assert w != WAYS | match != MATCH_NONE | hit_way(r.line) = WAYS "line installed between s2 and s3 without a match";
+
+  if r.op = FLUSH then
+    -- an mshr held by the flip is passed; a fill or victim entry is waited for
+    if match = MATCH_FILL | match = MATCH_VICTIM then kill_from(3); return; end;
+    if match = MATCH_MSHR & match_of(r.line) != MATCH_MSHR then kill_from(3); return; end;
+    if match = MATCH_NONE & match_of(r.line) != MATCH_NONE then kill_from(3); return; end;
+    if w != WAYS then
+      if tag[w].state = T_M then
+        assert tag[w].value = latest[r.line] "flush writes back a stale value";
+        memory[r.line] := tag[w].value;
+      end;
+      if !(exists m: mshr_index_t do fill[m].valid & fill[m].way = w endexists) then
+        undefine tag[w];
+        tag[w].valid := false;
+      end;
+    end;
+    flush_pending[r.line] := false;
+    if !flush_pending[0] & !flush_pending[1] & !flush_waiting[0] & !flush_waiting[1] then
+      flipping := false;
+    end;
+    undefine stage[3];
+    stage[3].request.valid := false;
     return;
   end;
 
@@ -550,32 +625,43 @@ begin
   return (forall s: stage_t do !stage[s].request.valid endforall)
     & (forall m: mshr_index_t do !mshr[m].valid & !fill[m].valid endforall)
     & (forall i: 0..WAITS-1 do !wait_list[i].valid endforall)
-    & replay_count() = 0 & !rmw.valid & !victim.valid;
+    & replay_count() = 0 & !rmw.valid & !victim.valid & !kill_q & !flipping;
 end;
 
 -- one rule firing is one clock cycle; the parameters are this cycle's inputs
 -- arrive: 0 none, 1 to 6 a new port request (op, line)
 -- event: 0 none, 1 and 2 a grant beat to mshr 0 or 1, 3 and 4 the same as a shared grant,
--- 5 and 6 a snoop invalidate of line 0 or 1, 7 the victim write completes
-ruleset arrive: 0..6; reject: boolean; event: 0..7; scrub: boolean do
+-- 5 and 6 a snoop invalidate of line 0 or 1, 7 the victim write completes, 8 a flip starts
+ruleset arrive: 0..6; reject: boolean; event: 0..8; scrub: boolean; share: boolean do
 rule "cycle"
   (arrive != 0 -> (!draining & in_flight[(arrive - 1) % 2] < SEQS - 1 & in_flight[0] + in_flight[1] < IN_FLIGHT))
-  & (reject -> stage[3].request.valid)
-  & ((event >= 1 & event <= 2) -> mshr[event - 1].valid)
-  & ((event >= 3 & event <= 4) -> (mshr[event - 3].valid & !mshr[event - 3].exclusive & mshr[event - 3].beats = 1))
+  & (reject -> (!FLIPS & stage[3].request.valid))
+  & ((event >= 1 & event <= 2) -> (event - 1 < MSHRS & !flipping & mshr[event - 1].valid))
+  & ((event >= 3 & event <= 4) -> (event - 3 < MSHRS & !flipping & mshr[event - 3].valid & !mshr[event - 3].exclusive & mshr[event - 3].beats = 1))
+  & (event = 8 -> (FLIPS & !draining & !flipping))
+  & (share -> (FLIPS & replay_count() > 0 & exists k: line_t do flush_waiting[k] endexists))
   & ((event >= 5 & event <= 6) -> (!draining & snoop_allowed(event - 5)))
   & (event = 7 -> victim.valid)
-  & (scrub -> (stage[3].request.valid & stage[3].request.op = LOAD & !rmw.valid))
+  & (scrub -> (!FLIPS & stage[3].request.valid & stage[3].request.op = LOAD & !rmw.valid))
 ==>
 var r: request_t;
     l: line_t;
     w: 0..WAYS;
     load_hit: boolean;
+    hold: boolean;
 begin
+  -- the kill of the cycle before reaches s0
+  hold := kill_q;
+  killed_now := false;
+
   if event >= 1 & event <= 2 then grant_beat(event - 1, false); end;
   if event >= 3 & event <= 4 then grant_beat(event - 3, true); end;
   if event >= 5 & event <= 6 then snoop(event - 5); end;
   if event = 7 then victim_drain(); end;
+  if event = 8 then
+    flipping := true;
+    for k: line_t do flush_waiting[k] := true; flush_pending[k] := true; end;
+  end;
 
   fill_step();
   rmw_step();
@@ -583,8 +669,9 @@ begin
   -- s3
   if stage[3].request.valid then
     r := stage[3].request;
-    w := hit_way(r.line);
-    load_hit := !reject & stage[3].match = MATCH_NONE & w != WAYS & r.op = LOAD;
+    w := stage[3].way;
+    load_hit := !reject & stage[3].match = MATCH_NONE & w != WAYS & r.op = LOAD
+      & tag[w].valid & tag[w].line = r.line;
     decide(reject);
     -- a corrected data error on a load hit schedules a scrub of the way
     if scrub & load_hit & !rmw.valid then
@@ -601,10 +688,11 @@ begin
     end;
   end;
 
-  -- s2 to s3; the match sees the entry s3 allocated this cycle
+  -- s2 to s3; the match and the way see what s3 decided this cycle (bypass by set)
   if !stage[3].request.valid & stage[2].request.valid then
-    stage[3].request := stage[2].request;
+    stage[3] := stage[2];
     stage[3].match := match_of(stage[2].request.line);
+    stage[3].way := hit_way(stage[2].request.line);
     undefine stage[2];
     stage[2].request.valid := false;
   end;
@@ -615,13 +703,28 @@ begin
     stage[1].request.valid := false;
   end;
 
-  -- s0: replays first, then the port; a line under read-modify-write is held out
-  if !stage[1].request.valid then
-    if replay_count() > 0 then
+  -- s0: replays first, then flip operations, then the port; a line under read-modify-write
+  -- is held out. share stands for the slot in four that the arbitration share leaves a flip
+  -- operation while the ring is not empty
+  if !stage[1].request.valid & !hold & !killed_now then
+    if replay_count() > 0 & !(share & exists k: line_t do flush_waiting[k] endexists) then
       if !line_busy(replay[0].line) then
         stage[1].request := replay[0];
         undefine stage[1].match;
+        undefine stage[1].way;
         pop_replay();
+      end;
+    elsif exists k: line_t do flush_waiting[k] endexists then
+      l := flush_waiting[0] ? 0 : 1;
+      if !line_busy(l) then
+        r.valid := true;
+        r.line := l;
+        r.op := FLUSH;
+        r.seq := 0;
+        flush_waiting[l] := false;
+        stage[1].request := r;
+        undefine stage[1].match;
+        undefine stage[1].way;
       end;
     elsif arrive != 0 then
       l := (arrive - 1) % 2;
@@ -634,9 +737,12 @@ begin
         in_flight[l] := in_flight[l] + 1;
         stage[1].request := r;
         undefine stage[1].match;
+        undefine stage[1].way;
       end;
     end;
   end;
+  kill_q := killed_now;
+  killed_now := false;
 end;
 end;
 
@@ -684,6 +790,13 @@ begin
     latest[l] := 0;
   end;
   draining := false;
+  kill_q := false;
+  killed_now := false;
+  flipping := false;
+  for l: line_t do
+    flush_waiting[l] := false;
+    flush_pending[l] := false;
+  end;
 end;
 
 invariant "one mshr per line"

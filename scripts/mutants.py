@@ -552,8 +552,18 @@ def verdict_top(work, output, corner):
     return kills, builds, timeouts
 
 
+def verdict_eqy(work, output):
+    # an equivalence proof of the row against the unchanged tree: a pass proves the fault
+    # equivalent, which counts with the kills
+    if re.search(r"DONE \(PASS, rc=0\)", output):
+        return ["equivalence proved by eqy"], [], []
+    return [], re.findall(r"^ERROR.*$", output, re.MULTILINE)[:1], []
+
+
 def verdict(row, work, output):
     command = shlex.split(row["test"])
+    if command[0] == "eqy":
+        return verdict_eqy(work, output)
     if command[0] == "dv/unit/common/run.sh":
         return verdict_common(work, output)
     if command[0] == "dv/unit/host_agent/run.sh":
@@ -637,6 +647,9 @@ def run_mutant(row, timeout, full):
     landed = apply_row(row, work)
     if landed is None:
         return row, "line gone", ""
+    if row["test"].startswith("eqy "):
+        # the proof reads the unchanged design beside the planted copy
+        shutil.copytree("rtl", os.path.join(work, "gold", "rtl"), symlinks=True)
     start = time.time()
     killed = None if full else (lambda output: bool(verdict(row, work, output)[0]))
     code, timed_out, output = execute(row["test"], work, work + ".log", timeout, killed)
@@ -645,11 +658,13 @@ def run_mutant(row, timeout, full):
         return row, "timeout", "after %d s" % seconds
     kills, builds, timeouts = verdict(row, work, output)
     moved = "" if landed == int(row["line"]) else ", line now %d" % landed
+    if kills and row["test"].startswith("eqy "):
+        return row, "proved", "equivalent, eqy passed in %d s%s" % (seconds, moved)
     if kills:
         kills = list(dict.fromkeys(kills))
         more = ", ..." if len(kills) > 3 else ""
         return row, "killed", "by %s%s in %d s%s" % (", ".join(kills[:3]), more, seconds, moved)
-    if code == 0:
+    if code == 0 or (row["test"].startswith("eqy ") and "DONE (FAIL" in output):
         return row, "survived", "test passed in %d s%s" % (seconds, moved)
     if builds:
         return row, "no build", ", ".join(builds[:3])
@@ -753,7 +768,9 @@ def run(args):
     selected = [row for row in selected if row not in skipped]
     os.makedirs(WORK, exist_ok=True)
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
-    commands = sorted({row["test"] for row in selected}) if args.baseline else []
+    # an equivalence proof compares with the unchanged tree itself and needs no baseline
+    commands = sorted({row["test"] for row in selected
+                       if not row["test"].startswith("eqy ")}) if args.baseline else []
     # a test that passed in make test on this tree needs no run of its own without the mutant
     newest = newest_source()
     awaited = []
@@ -793,7 +810,7 @@ def run(args):
         line = "%s %s %s:%s %s" % (row["id"], row["unit"], row["file"], row["line"], status)
         if detail:
             line += " (%s)" % detail
-        if status == "killed":
+        if status in ("killed", "proved"):
             killed += 1
         elif status == "survived" and row["waived"].strip():
             waived += 1
