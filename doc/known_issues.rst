@@ -160,38 +160,23 @@ Targets missed or not measured
        loaded machine and has not been timed on two idle cores.
    * - ``make mutants``
      - The table holds 38 deliberate test bugs (``dv/mutants/``): 30 drawn
-       over the first units and eight more, two each, for the stride unit, the
-       walker unit, the device memory path and the maintenance sequencer. Of the
-       38, 35 are killed, M41 and M43 are waived as equivalent, and M12
-       (bank) survives. It only delays snoop admission, and the bank unit test
-       ``dir_snoop_hit_stream`` sees the same answer times with it as without.
-       A scratch bank unit test, not kept, held the snoop answer channel not
-       ready for 10 and for 30 cycles while eight SnpShared waited and hits
-       entered every cycle. With M12 the last of the eight was answered 3
-       cycles later (12 against 9 cycles after the channel opened) and the
-       other seven in the same cycles. A 2,000-cycle stream of SnpShared under
-       periodic answer stalls was answered alike (757 snoops either way). No
-       bound of the interface specification tells the two apart, so M12 has
-       no test that kills it. The whole bank unit run, with the cases of the
-       S3 redesign review, gave the same results at all three corners on a copy
-       with M12 planted as on the unchanged tree. It cannot be waived, because two rows already
-       are. No eqy proof was attempted, and the mutant is not equivalent
-       cycle for cycle. ``dv/mutants/README.rst`` gives the tests
-       each survived. M05 and M39 are killed by ``dir_dev_window_end:1`` and
-       ``dir_bias_base:1`` at d_small (``scripts/mutants.py run M05 M39 M20
-       --jobs 1 --no-baseline``), M18 by the bank unit test
-       ``dir_upgrade_wait_share`` and M34 by the bank unit entry
-       ``rnd_bank:14:1`` at the m8 corner, whose watchdog fires. CI runs the common, host, stride, walker,
-       device memory, maintenance, port and regs rows. The bank rows stay out
-       until M12 is killed or proved, and the crossbar has no row.
-       ``scripts/mutants.py run --ci --jobs 2`` took 826 s before the port and
-       regs rows joined, well above the three-minute aim. With them it has not
-       been timed: two runs were stopped, after 31 and 26 minutes, with their
-       first two baseline builds unfinished, because the machine had run out
-       of memory.
-       Eight of the new rows (the seven port rows and M39) and five
-       baselines are top-level builds, so the target will take several times
-       longer.
+       over the first units, with later draws for rows whose lines went, and
+       eight more, two each, for the stride unit, the walker unit, the device
+       memory path and the maintenance sequencer. Of the 38, 34 are killed, M49
+       (bank) is proved equivalent with eqy, M41 and M43 are waived as
+       equivalent, and M12 (bank) survives. M12 only delays snoop admission. The
+       bank unit tests ``dir_snoop_hit_stream`` and ``dir_snoop_beats_busy``
+       see the same answer times with it as without, and in the worst case that
+       the snoop credits allow the answers drain faster than the fault holds
+       admission back. By reasoning, it shows only while answers are held back
+       beyond what the specification allows the home, where no bound applies.
+       No test kills it, eqy cannot prove it because it is not equivalent cycle
+       for cycle, and it cannot be waived because two rows already are. CI runs
+       the common, host, stride, walker, device memory, maintenance, port and
+       regs rows. The bank rows stay out until M12 is killed or proved, and the
+       crossbar has no row. Two bank rows, M18 and M20, sit in
+       ``sea_bank_decide.sv`` and ``sea_bank_lookup.sv``, which a rework of the
+       bank's S3 can remove.
 
 Failing tests
 -------------
@@ -244,7 +229,14 @@ Failing tests
 Planned tests not written
 -------------------------
 
-Every test the verification plan (``doc/verification.rst``) names exists.
+Every test the verification plan (``doc/verification.rst``) names exists. Two
+counterexamples of the message model have no directed test of their own:
+BiasAcquire overtaking BiasGrantAck (a page flipped to device bias, back to host
+bias and towards device bias again before the home has the ack), and the write
+order on the device memory path (a HostWr of older data issued before the
+device upgrades, stores and evicts the line, with the victim write answered
+first). ``rnd_bias`` flips pages every few hundred cycles and can meet both, but
+no test places them.
 
 Known weaknesses
 ----------------
@@ -261,12 +253,6 @@ Known weaknesses
        ``sea_bank.sv`` (1,649 lines) is mostly declarations and port maps,
        with about 75 lines of logic, after its S0 re-entry, replay ring and
        output queues became units of their own.
-   * - mutants of the bank redesign
-     - The lines of bank rows M16 and M34 are gone from the RTL after the S2
-       and S3 change, and the old text of M36 now matches two lines. Their
-       replacements have not been drawn. The bank rows are not in
-       ``make mutants``'s CI set, and M12 still survives the bank unit
-       testbench.
    * - D build test gaps
      - The bank unit testbench builds the H bank only, so the bank's device
        paths are tested only at the top. rnd_bias runs seeds 1 to 8 at
@@ -639,7 +625,11 @@ Known weaknesses
        Cover points are bound only in the top-level build, so the unit
        testbenches add to the line and branch figures but hit no point.
    * - protocol models
-     - The message model leaves out credits, LinkReset, poison and timing; the
-       pipeline model runs with at most two requests in flight. Progress is
-       checked by draining, which finds deadlocks but not livelocks
-       (``model/README.rst``). Neither model covers the reworked S3-to-S0 loop.
+     - The message model leaves out credits, LinkReset, poison and timing. The
+       pipeline model runs with at most two requests in flight, takes the bypass
+       of S3's registered outputs into S2 as complete rather than modelling its
+       register timing, chooses victim ways and free entries in S3, and models
+       the arbitration share for flip operations only. Progress is checked by
+       draining, which finds deadlocks but not livelocks, so the model keeps the
+       ring-front rule for a flip's operations without showing that it is
+       needed (``model/README.rst``).

@@ -19,9 +19,7 @@ class sea_bank_rule_tests extends sea_bank_review_tests;
     env.driver.idle_percent = 0;
     env.monitor.ready_percent = 100;
     snooper.ready_percent = 100;
-    case (name)
-      default: dir_snoop_beats_busy();
-    endcase
+    if (name == "dir_snoop_beats_busy") dir_snoop_beats_busy();
     env.wait_idle();
   endtask
 
