@@ -1130,9 +1130,9 @@ names the test of each counterexample. Every run passed.
      - 1,027 s
    * - pipeline_two_ways
      - two ways
-     - not finished
-     - not finished
-     - not finished
+     - 3,813,048
+     - 605 s
+     - 632 s
    * - pipeline_one_way
      - one way
      - 1,198,944

@@ -792,6 +792,10 @@ def run(args):
             state, log = wait_for_make_test(command, newest, args.timeout)
             if state == "none":
                 baseline_jobs.append(pool.submit(run_baseline, command, args.timeout))
+            elif state == "running":
+                print("make test did not finish the runner of %s within %d s" %
+                      (command, args.timeout))
+                baselines.append((command, False, log))
             else:
                 baselines.append((command, state == "passed", log))
         baselines += [job.result() for job in baseline_jobs]
