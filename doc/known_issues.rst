@@ -632,4 +632,10 @@ Known weaknesses
        the arbitration share for flip operations only. Progress is checked by
        draining, which finds deadlocks but not livelocks, so the model keeps the
        ring-front rule for a flip's operations without showing that it is
-       needed (``model/README.rst``).
+       needed (``model/README.rst``). Timed one at a time under a machine load
+       of 10 to 23 on eight cores, ``make -C model`` took 271 s for link_h,
+       1,027 s for link_d, 632 s for pipeline_two_ways, 252 s for
+       pipeline_one_way and 312 s for pipeline_flip, so three runs passed the
+       five-minute limit. They were not cut, because link_d's verifier took
+       291 s under a lighter load, and no run has been timed on an idle
+       machine.

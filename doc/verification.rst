@@ -1141,14 +1141,15 @@ names the test of each counterexample. Every run passed.
    * - pipeline_flip
      - one way, one MSHR, flips
      - 2,922,984
-     - 616 s (two threads, outside make)
-     - not run by make
+     - 296 s
+     - 312 s
 
 The target time is that of ``make -C model <run>`` (generation, compilation
 and the verifier with four threads). The runs were timed one at a time on this
 machine while other builds and a synthesis run kept its load between 10 and 23
-on eight cores. link_d's verifier took 291 s in an earlier measurement with a
-lighter load and 817 s in this one. 
+on eight cores. Under that load link_d, pipeline_two_ways and pipeline_flip ran
+past five minutes. link_d's verifier took 291 s in an earlier measurement with
+a lighter load and 817 s in this one, so the runs were not cut.
 
 Formal
 ------
