@@ -176,7 +176,10 @@ Targets missed or not measured
        regs rows. The bank rows stay out until M12 is killed or proved, and the
        crossbar has no row. Two bank rows, M18 and M20, sit in
        ``sea_bank_decide.sv`` and ``sea_bank_lookup.sv``, which a rework of the
-       bank's S3 can remove.
+       bank's S3 can remove. The bank rows and the top-level rows run their one
+       killing test. The other unit runners (common, host agent, stride,
+       walker, device memory, maintenance, registers) take no test argument, so
+       their rows build and run the whole runner up to the first kill.
 
 Failing tests
 -------------
