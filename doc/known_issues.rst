@@ -180,6 +180,12 @@ Targets missed or not measured
        killing test. The other unit runners (common, host agent, stride,
        walker, device memory, maintenance, registers) take no test argument, so
        their rows build and run the whole runner up to the first kill.
+       ``scripts/mutants.py run --ci --jobs 2 --no-baseline`` took 3,204 s
+       (21 killed, 2 waived) on this machine under a load of 14 to 17 with the
+       memory gate full, against 532 s for ``make mutants`` in the last whole
+       CI run. Most of the time went to the eight top-level copies, which
+       waited for room at the gate. The run with its own baselines was not
+       timed to its end.
 
 Failing tests
 -------------
