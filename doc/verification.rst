@@ -1579,7 +1579,9 @@ shown equivalent with eqy or mcy (M49 is proved with ``dv/mutants/M49.eqy``, whi
 each with its reason. A unit's rows join CI (``dv/mutants/units_in_ci.txt``)
 once its tests pass and every one of its rows is killed or waived.
 ``dv/mutants/README.rst`` gives the draw, the operators, the verdicts and the
-waivers.
+waivers. The bank's rows stay out of CI while M12 survives. The CI set took
+3,204 s with ``scripts/mutants.py run --ci --jobs 2 --no-baseline`` on this
+machine while other builds filled its memory gate (21 killed, 2 waived).
 
 ``make mutants`` applies no testbench faults. The host model's self-test
 (``dv/tb/host/selftest``) has two of them, a home that grants M to the peer while
