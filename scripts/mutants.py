@@ -277,8 +277,13 @@ def candidates(units=UNITS):
             folder = os.path.dirname(path)
             packages = glob.glob(os.path.join(folder, "*_pkg.sv")) + ["rtl/pkg/sea_pkg.sv"]
             dimensions = declared_dimensions(sorted(set(packages) - {path}) + [path])
+            with open(path) as handle:
+                texts = [code_of(text).strip() for text in handle.read().split("\n")]
             for number, kind, code, offset in logic_lines(path, dimensions):
                 logic_count[unit] += 1
+                # a line whose text occurs twice could not be placed once it moves
+                if texts.count(code.strip()) > 1:
+                    continue
                 # data reset values and defaults are mostly overwritten, so their faults are
                 # nearly always equivalent
                 if kind == "data" and CONSTANT_VALUE.match(code[offset:]):
@@ -299,12 +304,13 @@ def apportion(total, weights):
     return shares
 
 
-def split_kinds(shares, count, available):
-    # an odd share gives its extra line to the kind that keeps the draw at half each
+def split_kinds(shares, count, available, table_control=0, table_rows=0):
+    # an odd share gives its extra line to the kind that keeps the table at half each
     units = list(shares)
     split = {unit: {"control": shares[unit] // 2, "data": shares[unit] // 2} for unit in units}
     odd = [unit for unit in units if shares[unit] % 2]
-    control_extras = count // 2 - sum(split[unit]["control"] for unit in units)
+    control_extras = ((table_rows + count) // 2 - table_control
+                      - sum(split[unit]["control"] for unit in units))
     odd.sort(key=lambda unit: (min(available[unit].values()) > split[unit]["data"],
                                UNITS.index(unit)))
     for unit in odd:
@@ -379,7 +385,8 @@ def draw(args):
     shares = apportion(args.count, logic_count)
     available = {unit: {kind: sum(1 for item in pool if item[0] == unit and item[3] == kind)
                         for kind in ("control", "data")} for unit in units}
-    quota = split_kinds(shares, args.count, available)
+    table_control = sum(1 for row in rows if row["kind"] == "control")
+    quota = split_kinds(shares, args.count, available, table_control, len(rows))
     print("logic lines: " + ", ".join("%s %d" % (unit, logic_count[unit]) for unit in units))
     print("shares: " + ", ".join("%s %d+%d" % (unit, quota[unit]["control"], quota[unit]["data"])
                                  for unit in units))
@@ -545,8 +552,18 @@ def verdict_top(work, output, corner):
     return kills, builds, timeouts
 
 
+def verdict_eqy(work, output):
+    # an equivalence proof of the row against the unchanged tree: a pass proves the fault
+    # equivalent, which counts with the kills
+    if re.search(r"DONE \(PASS, rc=0\)", output):
+        return ["equivalence proved by eqy"], [], []
+    return [], re.findall(r"^ERROR.*$", output, re.MULTILINE)[:1], []
+
+
 def verdict(row, work, output):
     command = shlex.split(row["test"])
+    if command[0] == "eqy":
+        return verdict_eqy(work, output)
     if command[0] == "dv/unit/common/run.sh":
         return verdict_common(work, output)
     if command[0] == "dv/unit/host_agent/run.sh":
@@ -630,6 +647,9 @@ def run_mutant(row, timeout, full):
     landed = apply_row(row, work)
     if landed is None:
         return row, "line gone", ""
+    if row["test"].startswith("eqy "):
+        # the proof reads the unchanged design beside the planted copy
+        shutil.copytree("rtl", os.path.join(work, "gold", "rtl"), symlinks=True)
     start = time.time()
     killed = None if full else (lambda output: bool(verdict(row, work, output)[0]))
     code, timed_out, output = execute(row["test"], work, work + ".log", timeout, killed)
@@ -638,11 +658,13 @@ def run_mutant(row, timeout, full):
         return row, "timeout", "after %d s" % seconds
     kills, builds, timeouts = verdict(row, work, output)
     moved = "" if landed == int(row["line"]) else ", line now %d" % landed
+    if kills and row["test"].startswith("eqy "):
+        return row, "proved", "equivalent, eqy passed in %d s%s" % (seconds, moved)
     if kills:
         kills = list(dict.fromkeys(kills))
         more = ", ..." if len(kills) > 3 else ""
         return row, "killed", "by %s%s in %d s%s" % (", ".join(kills[:3]), more, seconds, moved)
-    if code == 0:
+    if code == 0 or (row["test"].startswith("eqy ") and "DONE (FAIL" in output):
         return row, "survived", "test passed in %d s%s" % (seconds, moved)
     if builds:
         return row, "no build", ", ".join(builds[:3])
@@ -668,22 +690,44 @@ def newest_source():
     return newest
 
 
-def passed_in_tests(command, newest):
-    # the log make test left for the command's runner, when it is newer than every source file
+def make_test_result(command, newest):
+    # what the log of make test's runner says about the command: passed, failed, running (make
+    # test runs beside make mutants and has not finished the runner), or none (no log newer than
+    # every source file, or the runner did not run the command's entries)
     words = shlex.split(command)
     runner = words[:2] if words[0] == "dv/run_top.sh" else words[:1]
     log = os.path.join(TEST_LOGS, " ".join(runner).replace(" ", "_").replace("/", "_") + ".txt")
     if not os.path.exists(log) or os.path.getmtime(log) < newest:
-        return None
+        return "none", log
     with open(log, errors="replace") as handle:
         text = handle.read()
-    if words[0] != "dv/run_top.sh":
-        return log if re.search(r"^exit: 0$", text, re.MULTILINE) else None
-    for entry in words[2:]:
-        name = entry if ":" in entry else entry + ":1"
-        if not re.search(r"^PASS %s( |$)" % re.escape(name), text, re.MULTILINE):
-            return None
-    return log
+    finished = re.search(r"^exit: \d+$", text, re.MULTILINE)
+    if words[0] == "dv/run_top.sh":
+        names = [entry if ":" in entry else entry + ":1" for entry in words[2:]]
+    elif len(words) > 2:
+        # a unit runner named with a corner and entries prints "PASS <corner> <entry>"
+        names = ["%s %s" % (words[1], entry) for entry in words[2:]]
+    else:
+        if not finished:
+            return "running", log
+        return ("passed" if re.search(r"^exit: 0$", text, re.MULTILINE) else "none"), log
+    # a unit runner's entry may carry its seed and options after the test name
+    tail = "(:\\S*)?" if words[0] != "dv/run_top.sh" else ""
+    for name in names:
+        if re.search(r"^(FAIL|KNOWN) %s%s(:| |$)" % (re.escape(name), tail), text, re.MULTILINE):
+            return "failed", log
+        if not re.search(r"^PASS %s%s( |$)" % (re.escape(name), tail), text, re.MULTILINE):
+            return ("none" if finished else "running"), log
+    return "passed", log
+
+
+def wait_for_make_test(command, newest, timeout):
+    deadline = time.time() + timeout
+    state, log = make_test_result(command, newest)
+    while state == "running" and time.time() < deadline:
+        time.sleep(10)
+        state, log = make_test_result(command, newest)
+    return state, log
 
 
 def selected_rows(args, rows):
@@ -724,19 +768,41 @@ def run(args):
     selected = [row for row in selected if row not in skipped]
     os.makedirs(WORK, exist_ok=True)
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
-    commands = sorted({row["test"] for row in selected}) if args.baseline else []
+    # an equivalence proof compares with the unchanged tree itself and needs no baseline
+    commands = sorted({row["test"] for row in selected
+                       if not row["test"].startswith("eqy ")}) if args.baseline else []
     # a test that passed in make test on this tree needs no run of its own without the mutant
     newest = newest_source()
+    awaited = []
+    baselines = []
     for command in list(commands):
-        log = passed_in_tests(command, newest)
-        if log:
-            print("baseline passed in make test: %s (%s)" % (command, log))
-            commands.remove(command)
+        state, log = make_test_result(command, newest)
+        if state == "none":
+            continue
+        commands.remove(command)
+        if state == "running":
+            awaited.append(command)
+        else:
+            baselines.append((command, state == "passed", log))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         baseline_jobs = [pool.submit(run_baseline, command, args.timeout) for command in commands]
         mutant_jobs = [pool.submit(run_mutant, row, args.timeout, args.full) for row in selected]
-        baselines = [job.result() for job in baseline_jobs]
+        # make test running beside this run gives the baselines of its runners when it ends
+        for command in awaited:
+            state, log = wait_for_make_test(command, newest, args.timeout)
+            if state == "none":
+                baseline_jobs.append(pool.submit(run_baseline, command, args.timeout))
+            elif state == "running":
+                print("make test did not finish the runner of %s within %d s" %
+                      (command, args.timeout))
+                baselines.append((command, False, log))
+            else:
+                baselines.append((command, state == "passed", log))
+        baselines += [job.result() for job in baseline_jobs]
         results = [job.result() for job in mutant_jobs]
+    for command, passed, log in baselines:
+        if passed and log.startswith(TEST_LOGS):
+            print("baseline passed in make test: %s (%s)" % (command, log))
     broken = {command for command, passed, _ in baselines if not passed}
     for command, passed, log in baselines:
         if not passed:
@@ -748,7 +814,7 @@ def run(args):
         line = "%s %s %s:%s %s" % (row["id"], row["unit"], row["file"], row["line"], status)
         if detail:
             line += " (%s)" % detail
-        if status == "killed":
+        if status in ("killed", "proved"):
             killed += 1
         elif status == "survived" and row["waived"].strip():
             waived += 1
