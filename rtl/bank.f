@@ -12,8 +12,11 @@ rtl/bank/sea_wait_buf.sv
 rtl/bank/sea_victim_buf.sv
 rtl/bank/sea_mshr_slice.sv
 rtl/bank/sea_fill_buf.sv
+rtl/bank/sea_bank_match.sv
 rtl/bank/sea_bank_lookup.sv
+rtl/bank/sea_bank_confirm.sv
 rtl/bank/sea_bank_decide.sv
+rtl/bank/sea_bank_return.sv
 rtl/bank/sea_bank_data.sv
 rtl/bank/sea_bank_arb.sv
 rtl/bank/sea_bank_ops.sv

@@ -36,6 +36,7 @@ module sea_bank
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned WAY_W = $clog2(WAYS);
   localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned TAG_W = LINE_ADDR_W - SET_W - BANK_W;
   localparam int unsigned MSHRS_PER_BANK = MSHRS / BANKS;
   localparam int unsigned FILLS = MSHRS_PER_BANK + FILL_EXTRA;
   localparam int unsigned WAITS = MSHRS_PER_BANK + WAIT_EXTRA;
@@ -134,7 +135,16 @@ module sea_bank
   tag_entry_t                                                  s3_error_entry;
   logic         [                        7:0]                  s3_error_syndrome;
 
-  // decide
+  // confirm and decide
+  logic                                                        owner_changed;
+  logic                                                        fill_snoop_found;
+  logic                                                        victim_found;
+  logic                                                        snoop_held;
+  logic         [             FILL_IDX_W-1:0]                  snoop_held_fill;
+  logic                                                        order_blocked;
+  logic                                                        flip_passes;
+  logic                                                        rmw_room;
+  logic                                                        upgrade_busy;
   logic                                                        s3_stall;
   logic                                                        s3_kill;
   logic                                                        kill_for_resource;
@@ -143,17 +153,21 @@ module sea_bank
   logic                                                        s3_tag_write;
   logic         [                  WAY_W-1:0]                  s3_tag_way;
   tag_entry_t                                                  s3_tag_entry;
-  logic                                                        s3_tag_live;
   logic                                                        tag_write_s3;
+  logic                                                        s3_write_q;
+  logic         [                  SET_W-1:0]                  s3_write_set_q;
+  logic         [                  WAY_W-1:0]                  s3_write_way_q;
+  tag_entry_t                                                  s3_write_entry_q;
+  logic                                                        s3_write_pending;
+  logic                                                        plru_write_q;
+  logic         [                  SET_W-1:0]                  plru_write_set_q;
+  logic         [                   WAYS-2:0]                  plru_write_bits_q;
   logic                                                        tag_write_install;
   logic                                                        plru_write;
   logic         [                   WAYS-2:0]                  plru_bits;
   logic                                                        fill_alloc;
   logic         [             FILL_IDX_W-1:0]                  fill_alloc_index;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the bound checker
   logic                                                        fill_reuse;
-  // verilator lint_on UNUSEDSIGNAL
   logic         [                  WAY_W-1:0]                  fill_alloc_way;
   logic                                                        fill_alloc_upgrade;
   logic                                                        mshr_alloc;
@@ -186,6 +200,8 @@ module sea_bank
   logic                                                        event_miss;
   logic                                                        s3_err_valid;
   err_report_t                                                 s3_err;
+  logic                                                        s3_err_valid_q;
+  err_report_t                                                 s3_err_q;
 
   // prefetch
   logic                                                        pf_room;
@@ -269,6 +285,9 @@ module sea_bank
   logic         [             WAIT_IDX_W-1:0]                  peek_b_index;
   logic         [                 OWNERS-1:0]                  owner_nonempty;
   logic         [                 OWNERS-1:0]                  owner_busy;
+  logic         [                 OWNERS-1:0]                  owner_pinned;
+  logic         [                  FILLS-1:0]                  s2_fill_pin;
+  logic         [       VICTIMS_PER_BANK-1:0]                  s2_victim_pin;
   logic         [                        2:0]                  ring_front_count;
   logic         [                        4:0][ WAIT_IDX_W-1:0] ring_front_items;
   logic         [                        2:0]                  ring_tail_count;
@@ -372,7 +391,7 @@ module sea_bank
   logic         [         MSHRS_PER_BANK-1:0]                  mshr_valid;
   logic         [         MSHRS_PER_BANK-1:0][ MSHR_GEN_W-1:0] mshr_gen;
   logic         [         MSHRS_PER_BANK-1:0]                  mshr_sent;
-  logic         [          MSHRS_PER_BANK-1:0]                  mshr_out;
+  logic         [         MSHRS_PER_BANK-1:0]                  mshr_out;
   logic         [         MSHRS_PER_BANK-1:0]                  mshr_granted;
   logic         [         MSHRS_PER_BANK-1:0][ FILL_IDX_W-1:0] mshr_fill;
   logic                                                        grant_valid;
@@ -457,6 +476,11 @@ module sea_bank
   logic                                                        inject_data;
   logic                                                        tag_inject_applied;
   logic                                                        data_inject_applied;
+
+  function automatic logic [$clog2(OWNERS)-1:0] owner_number(owner_t owner);
+    return owner.victim ?
+        ($clog2(OWNERS))'(FILLS) + ($clog2(OWNERS))'(owner.index) : ($clog2(OWNERS))'(owner.index);
+  endfunction
 
   // device window lines and the fill entries whose page a flip holds
   function automatic logic in_device_window(window_t window, logic [PAGE_W-1:0] page);
@@ -660,7 +684,7 @@ module sea_bank
 
   // requests and snoops are taken into queues whose room is known at the start of the
   // cycle, so neither ready depends on the pipeline's stall or kill
-  assign req.ready = sweep_done && port_wait_room && arrival_room && !op_claim && !op_block;
+  assign req.ready   = sweep_done && port_wait_room && arrival_room && !op_claim && !op_block;
   assign port_accept = req.valid && req.ready;
 
   sea_bank_ops #(
@@ -675,13 +699,13 @@ module sea_bank
       .enable           (sweep_done),
       .op               (op),
       .wait_available   (wait_available),
-      .wait_free     (wait_free),
+      .wait_free        (wait_free),
       .wait_index       (wait_index),
       .port_valid       (req.valid),
       .port_queued      (arrival_valid),
       .claim            (op_claim),
       .claim_unless_full(op_claim_unless_full),
-      .port_room     (port_wait_room),
+      .port_room        (port_wait_room),
       .port_block       (op_block),
       .alloc_valid      (op_alloc),
       .alloc_op         (op_alloc_code),
@@ -795,18 +819,56 @@ module sea_bank
     end
   end
 
+  // s3 output register for the tag and pseudo-lru writes. a tag write waits there while s6, a
+  // fill install or the sweep has the port, and s3 is held meanwhile by the same events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_write_q   <= 1'b0;
+      plru_write_q <= 1'b0;
+    end else begin
+      if (s3_tag_write) s3_write_q <= 1'b1;
+      else if (tag_write_s3) s3_write_q <= 1'b0;
+      plru_write_q <= plru_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_tag_write) begin
+      s3_write_set_q   <= s3_op.req.line[BANK_W+:SET_W];
+      s3_write_way_q   <= s3_tag_way;
+      s3_write_entry_q <= s3_tag_entry;
+    end
+    if (plru_write) begin
+      plru_write_set_q  <= s3_op.req.line[BANK_W+:SET_W];
+      plru_write_bits_q <= plru_bits;
+    end
+  end
+
+  // the op that entered s3 behind the write was read without it. it waits for the patch where
+  // the write touches a way its decision reads: its hit way, its tag error's way, the way a
+  // set/way op reads, or a way the write leaves holding its line. its victim way is barred
+  // from the ways of the op ahead
+  assign s3_write_pending = s3_write_q && s3_write_set_q == s3_op.req.line[BANK_W+:SET_W]
+                            && ((s3_write_entry_q.state != MESI_I
+                                 && s3_write_entry_q.tag[TAG_W-1:0]
+                                    == s3_op.req.line[LINE_ADDR_W-1:BANK_W+SET_W])
+                                || (s3_hit && s3_write_way_q == s3_hit_way)
+                                || (s3_error && s3_write_way_q == s3_error_way)
+                                || (s3_op.kind == OP_SETWAY
+                                    && s3_write_way_q == s3_op.scrub_way[WAY_W-1:0]));
+
   // tag write port: sweep, then s6, then a fill install, then s3 (the others hold s3)
   assign tag_write_install = install_fire && !sweep_write && !s6_tag_write;
-  assign tag_write_s3      = s3_tag_write && !install_fire && !sweep_write && !s6_tag_write;
+  assign tag_write_s3 = s3_write_q && !install_fire && !sweep_write && !s6_tag_write;
 
   always_comb begin
     tag_write       = 1'b0;
-    tag_write_set   = s3_op.req.line[BANK_W+:SET_W];
+    tag_write_set   = s3_write_set_q;
     tag_write_ways  = '0;
-    tag_write_entry = s3_tag_entry;
-    plru_port_write = plru_write;
-    plru_port_set   = s3_op.req.line[BANK_W+:SET_W];
-    plru_port_bits  = plru_bits;
+    tag_write_entry = s3_write_entry_q;
+    plru_port_write = plru_write_q;
+    plru_port_set   = plru_write_set_q;
+    plru_port_bits  = plru_write_bits_q;
     if (sweep_write) begin
       tag_write       = 1'b1;
       tag_write_set   = sweep_set;
@@ -825,9 +887,9 @@ module sea_bank
       tag_write_set   = install_set;
       tag_write_ways  = WAYS'(1) << install_way;
       tag_write_entry = install_entry;
-    end else if (s3_tag_write) begin
+    end else if (s3_write_q) begin
       tag_write      = 1'b1;
-      tag_write_ways = WAYS'(1) << s3_tag_way;
+      tag_write_ways = WAYS'(1) << s3_write_way_q;
     end
   end
 
@@ -843,73 +905,75 @@ module sea_bank
       .FILLS(FILLS),
       .MSHRS(MSHRS_PER_BANK)
   ) u_lookup (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .s0_valid              (s0_valid),
-      .s0_op                 (s0_op),
-      .s2_header             (s2_header),
-      .s1_free               (s1_free),
-      .s3_stall              (s3_stall),
-      .s3_kill               (s3_kill),
-      .squash                (squash),
-      .tag_write_valid       (tag_write),
-      .tag_write_set         (tag_write_set),
-      .tag_write_ways        (tag_write_ways),
-      .tag_write_entry       (tag_write_entry),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s0_valid               (s0_valid),
+      .s0_op                  (s0_op),
+      .s2_header              (s2_header),
+      .s1_free                (s1_free),
+      .s3_stall               (s3_stall),
+      .s3_kill                (s3_kill),
+      .squash                 (squash),
+      .tag_write_valid        (tag_write),
+      .tag_write_set          (tag_write_set),
+      .tag_write_ways         (tag_write_ways),
+      .tag_write_entry        (tag_write_entry),
       .tag_write_s3           (tag_write_s3),
-      .tag_write_live         (s3_tag_live),
+      .s3_write_entry         (s3_write_entry_q),
       .tag_write_install      (tag_write_install),
       .install_entry          (install_entry),
-      .inject_arm            (inject_tag),
-      .inject_double         (ctrl.inj.double_bit),
-      .inject_both           (ctrl.inj.both_copies),
-      .inject_bit0           (ctrl.inj.bit0),
-      .inject_bit1           (ctrl.inj.bit1),
-      .inject_applied        (tag_inject_applied),
-      .plru_write_valid      (plru_port_write),
-      .plru_write_set        (plru_port_set),
-      .plru_write_bits       (plru_port_bits),
-      .fill_valid            (fill_valid),
-      .fill_settled          (fill_settled),
+      .inject_arm             (inject_tag),
+      .inject_double          (ctrl.inj.double_bit),
+      .inject_both            (ctrl.inj.both_copies),
+      .inject_bit0            (ctrl.inj.bit0),
+      .inject_bit1            (ctrl.inj.bit1),
+      .inject_applied         (tag_inject_applied),
+      .plru_write_valid       (plru_port_write),
+      .plru_write_set         (plru_port_set),
+      .plru_write_bits        (plru_port_bits),
+      .fill_valid             (fill_valid),
+      .fill_settled           (fill_settled),
       .fill_draining          (fill_draining),
-      .fill_line             (fill_line),
-      .fill_way              (fill_way),
-      .victim_valid          (victim_valid),
-      .victim_line           (victim_line),
+      .fill_line              (fill_line),
+      .fill_way               (fill_way),
+      .victim_valid           (victim_valid),
+      .victim_line            (victim_line),
       .victim_draining        (victim_draining),
       .victim_acked           (victim_acked),
-      .fill_alloc_valid      (fill_alloc),
-      .fill_alloc_index      (fill_alloc_index),
-      .fill_alloc_line       (s3_op.req.line),
-      .fill_alloc_way        (fill_alloc_way),
-      .victim_alloc_s3_valid (victim_alloc_s3),
-      .victim_alloc_s3_index (victim_alloc_s3_index),
-      .victim_alloc_s3_line  (victim_alloc_s3_line),
-      .victim_alloc_s6_valid (victim_alloc_s6),
-      .victim_alloc_s6_index (victim_s6_index),
-      .victim_alloc_s6_line  (victim_alloc_s6_line),
-      .mshr_valid            (mshr_valid),
-      .mshr_fill             (mshr_fill),
+      .fill_alloc_valid       (fill_alloc),
+      .fill_alloc_index       (fill_alloc_index),
+      .fill_alloc_line        (s3_op.req.line),
+      .fill_alloc_way         (fill_alloc_way),
+      .victim_alloc_s3_valid  (victim_alloc_s3),
+      .victim_alloc_s3_index  (victim_alloc_s3_index),
+      .victim_alloc_s3_line   (victim_alloc_s3_line),
+      .victim_alloc_s6_valid  (victim_alloc_s6),
+      .victim_alloc_s6_index  (victim_s6_index),
+      .victim_alloc_s6_line   (victim_alloc_s6_line),
+      .mshr_valid             (mshr_valid),
+      .mshr_fill              (mshr_fill),
       .stage_valid            (stage_valid),
       .stage_cmd              (stage_cmd),
       .queue_valid            (queue_valid),
       .queue_entry            (queue_entry),
-      .s1_valid              (s1_valid),
-      .s1_op                 (s1_op),
-      .s2_valid              (s2_valid),
-      .s2_op                 (s2_op),
-      .s3_load               (s3_load),
-      .s3_valid              (s3_valid),
-      .s3_op                 (s3_op),
-      .s3_entries            (s3_entries),
-      .s3_hits               (s3_hits),
-      .s3_plru               (s3_plru),
-      .s3_reserved           (s3_reserved),
-      .s3_held_line          (s3_held_line),
-      .s3_error              (s3_error),
-      .s3_error_uncorrectable(s3_error_uncorrectable),
-      .s3_error_way          (s3_error_way),
-      .s3_error_entry        (s3_error_entry),
+      .s1_valid               (s1_valid),
+      .s1_op                  (s1_op),
+      .s2_valid               (s2_valid),
+      .s2_op                  (s2_op),
+      .s3_load                (s3_load),
+      .s2_fill_pin            (s2_fill_pin),
+      .s2_victim_pin          (s2_victim_pin),
+      .s3_valid               (s3_valid),
+      .s3_op                  (s3_op),
+      .s3_entries             (s3_entries),
+      .s3_hits                (s3_hits),
+      .s3_plru                (s3_plru),
+      .s3_reserved            (s3_reserved),
+      .s3_held_line           (s3_held_line),
+      .s3_error               (s3_error),
+      .s3_error_uncorrectable (s3_error_uncorrectable),
+      .s3_error_way           (s3_error_way),
+      .s3_error_entry         (s3_error_entry),
       .s3_error_syndrome      (s3_error_syndrome),
       .s3_hit                 (s3_hit),
       .s3_hit_way             (s3_hit_way),
@@ -934,25 +998,75 @@ module sea_bank
       .s3_entry_stale         (s3_entry_stale)
   );
 
+  sea_bank_confirm #(
+      .BANK_INDEX(BANK_INDEX),
+      .FILLS     (FILLS),
+      .MSHRS     (MSHRS_PER_BANK),
+      .DEVICE_MEM(DEVICE_MEM)
+  ) u_confirm (
+      .s3_op                  (s3_op),
+      .s3_hit                 (s3_hit),
+      .s3_owner               (s3_owner),
+      .s3_owner_stale         (s3_owner_stale),
+      .s3_held_line           (s3_held_line),
+      .s3_fill_snoop_found    (s3_fill_snoop_found),
+      .s3_fill_snoop_index    (s3_fill_snoop_index),
+      .s3_victim_snoop_found  (s3_victim_snoop_found),
+      .s3_victim_snoop_index  (s3_victim_snoop_index),
+      .s3_fill_seen           (s3_fill_seen),
+      .s3_fill_seen_draining  (s3_fill_seen_draining),
+      .s3_fill_seen_settled   (s3_fill_seen_settled),
+      .s3_victim_seen         (s3_victim_seen),
+      .s3_victim_seen_draining(s3_victim_seen_draining),
+      .s3_victim_seen_acked   (s3_victim_seen_acked),
+      .ring_match             (ring_match),
+      .fill_valid             (fill_valid),
+      .fill_draining          (fill_draining),
+      .fill_settled           (fill_settled),
+      .fill_retried           (fill_retried),
+      .victim_valid           (victim_valid),
+      .victim_draining        (victim_draining),
+      .victim_acked           (victim_acked),
+      .mshr_valid             (mshr_valid),
+      .mshr_gen               (mshr_gen),
+      .mshr_sent              (mshr_out),
+      .mshr_granted           (mshr_granted),
+      .mshr_fill              (mshr_fill),
+      .stage_valid            (stage_valid),
+      .stage_cmd              (stage_cmd),
+      .queue_count            (queue_count),
+      .copy_busy              (fill_copy_busy),
+      .fill_held              (fill_held),
+      .fill_home_sent         (fill_home_sent),
+      .flip_to_host           (~bias.mark_device),
+      .owner_changed          (owner_changed),
+      .fill_snoop_found       (fill_snoop_found),
+      .victim_found           (victim_found),
+      .held                   (snoop_held),
+      .held_fill              (snoop_held_fill),
+      .order_blocked          (order_blocked),
+      .flip_passes            (flip_passes),
+      .rmw_room               (rmw_room),
+      .upgrade_busy           (upgrade_busy)
+  );
+
   sea_bank_decide #(
       .BANK_INDEX(BANK_INDEX),
       .SETS      (SETS),
       .WAYS      (WAYS),
       .BANKS     (BANKS),
       .FILLS     (FILLS),
-      .MSHRS     (MSHRS_PER_BANK),
       .DEVICE_MEM(DEVICE_MEM)
   ) u_decide (
-      .s3_valid              (s3_valid),
-      .s3_op                 (s3_op),
-      .s3_entries            (s3_entries),
-      .s3_plru               (s3_plru),
-      .s3_held_line          (s3_held_line),
-      .s3_error              (s3_error),
-      .s3_error_uncorrectable(s3_error_uncorrectable),
-      .s3_error_way          (s3_error_way),
-      .s3_error_entry        (s3_error_entry),
-      .s3_error_syndrome     (s3_error_syndrome),
+      .s3_valid                (s3_valid),
+      .s3_op                   (s3_op),
+      .s3_entries              (s3_entries),
+      .s3_plru                 (s3_plru),
+      .s3_error                (s3_error),
+      .s3_error_uncorrectable  (s3_error_uncorrectable),
+      .s3_error_way            (s3_error_way),
+      .s3_error_entry          (s3_error_entry),
+      .s3_error_syndrome       (s3_error_syndrome),
       .s3_hit                  (s3_hit),
       .s3_hit_way              (s3_hit_way),
       .s3_hit_entry            (s3_hit_entry),
@@ -962,126 +1076,114 @@ module sea_bank
       .s3_victim_entry         (s3_victim_entry),
       .s3_owner_found          (s3_owner_found),
       .s3_owner                (s3_owner),
-      .s3_fill_snoop_found     (s3_fill_snoop_found),
       .s3_fill_snoop_index     (s3_fill_snoop_index),
-      .s3_victim_snoop_found   (s3_victim_snoop_found),
       .s3_victim_snoop_index   (s3_victim_snoop_index),
-      .s3_fill_seen            (s3_fill_seen),
-      .s3_fill_seen_draining   (s3_fill_seen_draining),
-      .s3_fill_seen_settled    (s3_fill_seen_settled),
-      .s3_victim_seen          (s3_victim_seen),
-      .s3_victim_seen_draining (s3_victim_seen_draining),
-      .s3_victim_seen_acked    (s3_victim_seen_acked),
-      .s3_owner_stale          (s3_owner_stale),
       .s3_entry_stale          (s3_entry_stale),
-      .s2_valid              (s2_valid),
-      .s2_op                 (s2_op),
-      .s1_valid              (s1_valid),
-      .s1_op                 (s1_op),
-      .held_valid            (held_valid),
-      .held_op               (held_op),
-      .fill_valid            (fill_valid),
-      .fill_granted          (fill_granted),
-      .fill_draining         (fill_draining),
-      .fill_settled          (fill_settled),
-      .fill_upgrade          (fill_upgrade),
-      .fill_copy_lost        (fill_copy_lost),
-      .fill_available        (fill_available),
-      .fill_index            (fill_index),
-      .victim_valid          (victim_valid),
-      .victim_draining       (victim_draining),
-      .victim_snooped        (victim_snooped),
-      .victim_acked          (victim_acked),
+      .owner_changed           (owner_changed),
+      .fill_snoop_found        (fill_snoop_found),
+      .victim_found            (victim_found),
+      .held                    (snoop_held),
+      .held_fill               (snoop_held_fill),
+      .order_blocked           (order_blocked),
+      .flip_passes             (flip_passes),
+      .rmw_room                (rmw_room),
+      .upgrade_busy            (upgrade_busy),
+      .fill_granted            (fill_granted),
+      .fill_upgrade            (fill_upgrade),
+      .fill_copy_lost          (fill_copy_lost),
+      .fill_available          (fill_available),
+      .fill_index              (fill_index),
+      .victim_snooped          (victim_snooped),
       .victim_available        (victim_s3_room),
       .victim_free             (victim_free),
-      .fill_retried            (fill_retried),
-      .victim_index          (victim_s3_index),
-      .mshr_valid            (mshr_valid),
-      .mshr_gen              (mshr_gen),
-      .mshr_sent             (mshr_out),
-      .mshr_granted          (mshr_granted),
-      .mshr_fill             (mshr_fill),
-      .mshr_available        (mshr_available),
-      .ring_match            (ring_match),
-      .stage_valid           (stage_valid),
-      .stage_cmd             (stage_cmd),
-      .queue_count           (queue_count),
-      .force_slot            (force_slot),
-      .install_fire          (install_fire),
-      .line_busy             (s3_line_busy),
-      .s6_tag_write          (s6_tag_write),
-      .copy_busy             (fill_copy_busy),
-      .payload_hold          (payload_hold),
-      .stall                 (s3_stall),
-      .kill                  (s3_kill),
-      .kill_for_resource     (kill_for_resource),
-      .cmd_valid             (cmd_valid),
-      .cmd                   (cmd),
-      .tag_write_valid       (s3_tag_write),
-      .tag_write_way         (s3_tag_way),
-      .tag_write_entry       (s3_tag_entry),
-      .tag_write_live          (s3_tag_live),
-      .plru_write_valid      (plru_write),
-      .plru_write_bits       (plru_bits),
-      .fill_alloc_valid      (fill_alloc),
-      .fill_alloc_index      (fill_alloc_index),
-      .fill_reuse_valid      (fill_reuse),
-      .fill_alloc_way        (fill_alloc_way),
-      .fill_alloc_upgrade    (fill_alloc_upgrade),
-      .mshr_alloc_valid      (mshr_alloc),
-      .mshr_alloc_op         (mshr_alloc_op),
-      .victim_alloc_valid    (victim_alloc_s3),
-      .victim_alloc_line     (victim_alloc_s3_line),
-      .victim_reuse_valid    (victim_reuse),
-      .victim_alloc_index    (victim_alloc_s3_index),
-      .splice_valid          (splice_valid),
-      .splice_owner          (splice_owner),
-      .append_valid          (append_valid),
-      .append_owner          (append_owner),
-      .append_index          (append_index),
-      .front_count           (kill_front_count),
-      .front_items           (kill_front_items),
-      .tail_count            (kill_tail_count),
-      .tail_items            (kill_tail_items),
-      .owner_front_valid     (owner_front_valid),
-      .owner_front_owner     (owner_front_owner),
-      .owner_front_index     (owner_front_index),
-      .reentry_done          (reentry_done),
-      .park_valid            (park_valid),
-      .park_index            (park_index),
-      .lost_valid            (lost_valid),
-      .lost_index            (lost_index),
-      .victim_snooped_valid  (victim_snooped_valid),
-      .victim_snooped_index  (victim_snooped_index),
-      .snoop_retry_valid     (snoop_retry_push),
-      .event_hit             (event_hit),
-      .event_miss            (event_miss),
-      .err_valid             (s3_err_valid),
-      .err                   (s3_err),
-      .victim_alloc_clean    (victim_alloc_clean),
-      .victim_alloc_op       (victim_alloc_op),
-      .victim_alloc_source   (victim_alloc_source),
-      .setway_found          (setway_found),
-      .setway_line           (setway_line),
-      .setway_retry          (setway_retry),
-      .setway_finish         (setway_finish),
-      .pf_room               (pf_room),
-      .fill_pf_open          (fill_pf_open),
-      .pf_issue              (pf_issue),
-      .pf_drop               (pf_drop),
-      .event_demand_miss     (event_demand_miss),
-      .event_merge           (event_merge),
-      .event_merge_fill      (event_merge_fill),
-      .event_use             (event_use),
-      .event_unused          (event_unused),
-      .event_entry           (event_entry),
-      .event_line            (event_line),
-      .fill_held             (fill_held),
-      .fill_home_sent        (fill_home_sent),
-      .flip_to_host            (~bias.mark_device),
+      .victim_index            (victim_s3_index),
+      .mshr_available          (mshr_available),
+      .force_slot              (force_slot),
+      .install_fire            (install_fire),
+      .line_busy               (s3_line_busy),
+      .s6_tag_write            (s6_tag_write),
+      .payload_hold            (payload_hold),
+      .write_pending           (s3_write_pending),
+      .stall                   (s3_stall),
+      .kill                    (s3_kill),
+      .kill_for_resource       (kill_for_resource),
+      .cmd_valid               (cmd_valid),
+      .cmd                     (cmd),
+      .tag_write_valid         (s3_tag_write),
+      .tag_write_way           (s3_tag_way),
+      .tag_write_entry         (s3_tag_entry),
+      .plru_write_valid        (plru_write),
+      .plru_write_bits         (plru_bits),
+      .fill_alloc_valid        (fill_alloc),
+      .fill_alloc_index        (fill_alloc_index),
+      .fill_reuse_valid        (fill_reuse),
+      .fill_alloc_way          (fill_alloc_way),
+      .fill_alloc_upgrade      (fill_alloc_upgrade),
+      .mshr_alloc_valid        (mshr_alloc),
+      .mshr_alloc_op           (mshr_alloc_op),
+      .victim_alloc_valid      (victim_alloc_s3),
+      .victim_alloc_line       (victim_alloc_s3_line),
+      .victim_reuse_valid      (victim_reuse),
+      .victim_alloc_index      (victim_alloc_s3_index),
+      .splice_valid            (splice_valid),
+      .splice_owner            (splice_owner),
+      .append_valid            (append_valid),
+      .append_owner            (append_owner),
+      .append_index            (append_index),
+      .park_valid              (park_valid),
+      .park_index              (park_index),
+      .lost_valid              (lost_valid),
+      .lost_index              (lost_index),
+      .victim_snooped_valid    (victim_snooped_valid),
+      .victim_snooped_index    (victim_snooped_index),
+      .snoop_retry_valid       (snoop_retry_push),
+      .event_hit               (event_hit),
+      .event_miss              (event_miss),
+      .err_valid               (s3_err_valid),
+      .err                     (s3_err),
+      .victim_alloc_clean      (victim_alloc_clean),
+      .victim_alloc_op         (victim_alloc_op),
+      .victim_alloc_source     (victim_alloc_source),
+      .setway_found            (setway_found),
+      .setway_line             (setway_line),
+      .setway_retry            (setway_retry),
+      .setway_finish           (setway_finish),
+      .pf_room                 (pf_room),
+      .fill_pf_open            (fill_pf_open),
+      .pf_issue                (pf_issue),
+      .pf_drop                 (pf_drop),
+      .event_demand_miss       (event_demand_miss),
+      .event_merge             (event_merge),
+      .event_merge_fill        (event_merge_fill),
+      .event_use               (event_use),
+      .event_unused            (event_unused),
+      .event_entry             (event_entry),
+      .event_line              (event_line),
       .fill_device_bias        (fill_device_bias),
       .victim_device_bias      (victim_device_bias),
       .victim_alloc_device_bias(victim_alloc_device_bias)
+  );
+
+  sea_bank_return #(
+      .FILLS(FILLS)
+  ) u_return (
+      .s3_valid         (s3_valid),
+      .s3_op            (s3_op),
+      .s2_valid         (s2_valid),
+      .s2_op            (s2_op),
+      .s1_valid         (s1_valid),
+      .s1_op            (s1_op),
+      .s3_stall         (s3_stall),
+      .kill             (s3_kill),
+      .fill_reuse_valid (fill_reuse),
+      .front_count      (kill_front_count),
+      .front_items      (kill_front_items),
+      .tail_count       (kill_tail_count),
+      .tail_items       (kill_tail_items),
+      .owner_front_valid(owner_front_valid),
+      .owner_front_owner(owner_front_owner),
+      .owner_front_index(owner_front_index),
+      .reentry_done     (reentry_done)
   );
 
   sea_bank_data #(
@@ -1152,6 +1254,22 @@ module sea_bank
       .op_done               (s6_op_done)
   );
 
+  // owners named by the ops in s1 to s3: the entries s2 and s3 matched, and the list a
+  // re-entered op came from, which a kill returns it to
+  always_comb begin
+    owner_pinned = {s2_victim_pin, s2_fill_pin};
+    if (s3_valid) owner_pinned = owner_pinned | {s3_victim_seen, s3_fill_seen};
+    if (s1_valid && s1_op.kind == OP_PORT && s1_op.source == SRC_REENTRY) begin
+      owner_pinned[owner_number(s1_op.origin)] = 1'b1;
+    end
+    if (s2_valid && s2_op.kind == OP_PORT && s2_op.source == SRC_REENTRY) begin
+      owner_pinned[owner_number(s2_op.origin)] = 1'b1;
+    end
+    if (s3_valid && s3_op.kind == OP_PORT && s3_op.source == SRC_REENTRY) begin
+      owner_pinned[owner_number(s3_op.origin)] = 1'b1;
+    end
+  end
+
   sea_bank_replay #(
       .FILLS     (FILLS),
       .WAITS     (WAITS),
@@ -1177,6 +1295,10 @@ module sea_bank
       .squash           (squash),
       .s1_valid         (s1_valid),
       .s1_op            (s1_op),
+      .s2_valid         (s2_valid),
+      .s2_op            (s2_op),
+      .held_valid       (held_valid),
+      .held_op          (held_op),
       .s3_load          (s3_load),
       .s2_ring_match    (s2_ring_match),
       .s3_line          (s3_op.req.line),
@@ -1199,6 +1321,7 @@ module sea_bank
       .list_front_index (list_front_index),
       .list_reentry_done(list_reentry_done),
       .owner_nonempty   (owner_nonempty),
+      .owner_pinned     (owner_pinned),
       .fill_arrival     (fill_arrival),
       .owner_busy       (owner_busy)
   );
@@ -1558,6 +1681,19 @@ module sea_bank
       .answer_in_line(s6_rsp_valid ? s6_rsp_data : fill_rsp_data)
   );
 
+  // s3's error reports join the others from its output register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_err_valid_q <= 1'b0;
+    end else begin
+      s3_err_valid_q <= s3_err_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_err_q <= s3_err;
+  end
+
   // output queues and error reports
   sea_bank_outq #(
       .BANK_INDEX(BANK_INDEX)
@@ -1618,8 +1754,8 @@ module sea_bank
       .stray_data        (stray_data),
       .fill_err_valid    (fill_err_valid),
       .fill_err          (fill_err),
-      .s3_err_valid      (s3_err_valid),
-      .s3_err            (s3_err),
+      .s3_err_valid      (s3_err_valid_q),
+      .s3_err            (s3_err_q),
       .s6_err_valid      (s6_err_valid),
       .s6_err            (s6_err),
       .err_valid         (ctrl.err_valid),

@@ -7,99 +7,70 @@ module sea_bank_decide
     parameter  int unsigned WAYS       = 8,
     parameter  int unsigned BANKS      = 4,
     parameter  int unsigned FILLS      = 10,
-    parameter  int unsigned MSHRS      = 8,
     parameter  bit          DEVICE_MEM = 1'b0,
     localparam int unsigned SET_W      = $clog2(SETS),
     localparam int unsigned WAY_W      = $clog2(WAYS),
     localparam int unsigned BANK_W     = $clog2(BANKS),
-    localparam int unsigned TAG_W      = LINE_ADDR_W - SET_W - BANK_W,
-    localparam int unsigned WQ_COUNT_W = $clog2(WRITE_QUEUE_DEPTH + 1)
+    localparam int unsigned TAG_W      = LINE_ADDR_W - SET_W - BANK_W
 ) (
-    // s3 and the ops behind it
-    input logic                              s3_valid,
-    input pipe_op_t                          s3_op,
-    input tag_entry_t [            WAYS-1:0] s3_entries,
-    input logic       [            WAYS-2:0] s3_plru,
-    input logic                              s3_held_line,
-    input logic                              s3_error,
-    input logic                              s3_error_uncorrectable,
-    input logic       [           WAY_W-1:0] s3_error_way,
-    input tag_entry_t                        s3_error_entry,
-    input logic       [                 7:0] s3_error_syndrome,
+    // the s3 op and its tag view
+    input logic                          s3_valid,
+    input pipe_op_t                      s3_op,
+    input tag_entry_t [        WAYS-1:0] s3_entries,
+    input logic       [        WAYS-2:0] s3_plru,
+    input logic                          s3_error,
+    input logic                          s3_error_uncorrectable,
+    input logic       [       WAY_W-1:0] s3_error_way,
+    input tag_entry_t                    s3_error_entry,
+    input logic       [             7:0] s3_error_syndrome,
     // precomputed in s2
-    input logic                              s3_hit,
-    input logic       [           WAY_W-1:0] s3_hit_way,
-    input tag_entry_t                        s3_hit_entry,
-    input logic                              s3_victim_valid,
-    input logic       [           WAY_W-1:0] s3_victim_way,
-    input logic                              s3_victim_busy,
-    input tag_entry_t                        s3_victim_entry,
-    input logic                              s3_owner_found,
-    input owner_t                            s3_owner,
-    input logic                              s3_fill_snoop_found,
-    input logic       [      FILL_IDX_W-1:0] s3_fill_snoop_index,
-    input logic                              s3_victim_snoop_found,
-    input logic       [    VICTIM_IDX_W-1:0] s3_victim_snoop_index,
-    input logic       [           FILLS-1:0] s3_fill_seen,
-    input logic       [           FILLS-1:0] s3_fill_seen_draining,
-    input logic       [           FILLS-1:0] s3_fill_seen_settled,
-    input logic       [VICTIMS_PER_BANK-1:0] s3_victim_seen,
-    input logic       [VICTIMS_PER_BANK-1:0] s3_victim_seen_draining,
-    input logic       [VICTIMS_PER_BANK-1:0] s3_victim_seen_acked,
-    input logic                              s3_owner_stale,
-    input logic                              s3_entry_stale,
-    input logic                              s2_valid,
-    input pipe_op_t                          s2_op,
-    input logic                              s1_valid,
-    input pipe_op_t                          s1_op,
-    // the op s0 holds for s1, of which only the kind, source and line are read
-    input logic                              held_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    input pipe_op_t                          held_op,
-    // verilator lint_on UNUSEDSIGNAL
+    input logic                          s3_hit,
+    input logic       [       WAY_W-1:0] s3_hit_way,
+    input tag_entry_t                    s3_hit_entry,
+    input logic                          s3_victim_valid,
+    input logic       [       WAY_W-1:0] s3_victim_way,
+    input logic                          s3_victim_busy,
+    input tag_entry_t                    s3_victim_entry,
+    input logic                          s3_owner_found,
+    input owner_t                        s3_owner,
+    input logic       [  FILL_IDX_W-1:0] s3_fill_snoop_index,
+    input logic       [VICTIM_IDX_W-1:0] s3_victim_snoop_index,
+    input logic                          s3_entry_stale,
+
+    // s2's choices confirmed against the live flags
+    input logic                  owner_changed,
+    input logic                  fill_snoop_found,
+    input logic                  victim_found,
+    input logic                  held,
+    input logic [FILL_IDX_W-1:0] held_fill,
+    input logic                  order_blocked,
+    input logic                  flip_passes,
+    input logic                  rmw_room,
+    input logic                  upgrade_busy,
 
     // owners and resources
-    input logic [           FILLS-1:0]                 fill_valid,
-    input logic [           FILLS-1:0]                 fill_granted,
-    input logic [           FILLS-1:0]                 fill_draining,
-    input logic [           FILLS-1:0]                 fill_settled,
-    input logic [           FILLS-1:0]                 fill_upgrade,
-    input logic [           FILLS-1:0]                 fill_copy_lost,
-    input logic                                        fill_available,
-    input logic [      FILL_IDX_W-1:0]                 fill_index,
-    input logic [VICTIMS_PER_BANK-1:0]                 victim_valid,
-    input logic [VICTIMS_PER_BANK-1:0]                 victim_draining,
-    input logic [VICTIMS_PER_BANK-1:0]                 victim_snooped,
-    input logic [VICTIMS_PER_BANK-1:0]                 victim_acked,
-    input logic                                        victim_available,
+    input logic [           FILLS-1:0] fill_granted,
+    input logic [           FILLS-1:0] fill_upgrade,
+    input logic [           FILLS-1:0] fill_copy_lost,
+    input logic                        fill_available,
+    input logic [      FILL_IDX_W-1:0] fill_index,
+    input logic [VICTIMS_PER_BANK-1:0] victim_snooped,
+    input logic                        victim_available,
     // some victim entry is free, though s3 may not count on it
-    input logic                                        victim_free,
-    // fill entries whose mshr took a retry since a grant-pending snoop naming it arrived
-    input logic [           FILLS-1:0]                 fill_retried,
-    input logic [    VICTIM_IDX_W-1:0]                 victim_index,
-    input logic [           MSHRS-1:0]                 mshr_valid,
-    input logic [           MSHRS-1:0][MSHR_GEN_W-1:0] mshr_gen,
-    input logic [           MSHRS-1:0]                 mshr_sent,
-    input logic [           MSHRS-1:0]                 mshr_granted,
-    input logic [           MSHRS-1:0][FILL_IDX_W-1:0] mshr_fill,
-    input logic                                        mshr_available,
-    input logic                                        ring_match,
+    input logic                        victim_free,
+    input logic [    VICTIM_IDX_W-1:0] victim_index,
+    input logic                        mshr_available,
 
     // data stages and array writes
-    input logic      [           2:0] stage_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // only the data operation of a stage is read
-    input data_cmd_t [           2:0] stage_cmd,
-    // verilator lint_on UNUSEDSIGNAL
-    input logic      [WQ_COUNT_W-1:0] queue_count,
-    input logic                       force_slot,
-    input logic                       install_fire,
+    input logic force_slot,
+    input logic install_fire,
     // same-line work in s4 to s6 or the write queue
-    input logic                       line_busy,
-    input logic                       s6_tag_write,
-    input logic                       copy_busy,
+    input logic line_busy,
+    input logic s6_tag_write,
     // the s3 op's store data is not being read from the wait buffer this cycle
-    input logic                       payload_hold,
+    input logic payload_hold,
+    // a tag write of s3's output register to the s3 op's set, not yet in its registers
+    input logic write_pending,
 
     output logic stall,
     output logic kill,
@@ -111,7 +82,6 @@ module sea_bank_decide
     output logic                   tag_write_valid,
     output logic       [WAY_W-1:0] tag_write_way,
     output tag_entry_t             tag_write_entry,
-    output logic                   tag_write_live,
     output logic                   plru_write_valid,
     output logic       [ WAYS-2:0] plru_write_bits,
 
@@ -132,16 +102,6 @@ module sea_bank_decide
     output logic                  append_valid,
     output logic [  FILL_IDX_W:0] append_owner,
     output logic [WAIT_IDX_W-1:0] append_index,
-
-    // killed ops: replays to the ring front, fresh ops to its tail, re-entries to their owner
-    output logic [           1:0]                 front_count,
-    output logic [           2:0][WAIT_IDX_W-1:0] front_items,
-    output logic [           1:0]                 tail_count,
-    output logic [           2:0][WAIT_IDX_W-1:0] tail_items,
-    output logic                                  owner_front_valid,
-    output logic [  FILL_IDX_W:0]                 owner_front_owner,
-    output logic [WAIT_IDX_W-1:0]                 owner_front_index,
-    output logic                                  reentry_done,
 
     output logic                    park_valid,
     output logic [  FILL_IDX_W-1:0] park_index,
@@ -178,29 +138,20 @@ module sea_bank_decide
     output tag_entry_t                   event_entry,
     output logic       [LINE_ADDR_W-1:0] event_line,
 
-    // d build: fill entries whose miss a flip's mark holds unsent, fill entries whose miss
-    // waits for the home, and the target of each flip context
-    input  logic [                        FILLS-1:0] fill_held,
-    input  logic [                        FILLS-1:0] fill_home_sent,
-    input  logic [sea_devmem_pkg::FLIP_CONTEXTS-1:0] flip_to_host,
     // d build: fill and victim entries of device-bias lines, and the bias of the line a victim
     // entry allocated here takes
-    input  logic [                        FILLS-1:0] fill_device_bias,
-    input  logic [             VICTIMS_PER_BANK-1:0] victim_device_bias,
-    output logic                                     victim_alloc_device_bias
+    input  logic [           FILLS-1:0] fill_device_bias,
+    input  logic [VICTIMS_PER_BANK-1:0] victim_device_bias,
+    output logic                        victim_alloc_device_bias
 );
 
-  localparam int unsigned MSHR_INDEX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
   localparam int unsigned FILL_W = $clog2(FILLS);
 
   logic        [ LINE_ADDR_W-1:0] line;
   logic        [       SET_W-1:0] set;
-  logic                           owner_changed;
   logic                           owner_found;
   owner_t                         owner;
-  logic                           fill_snoop_found;
   logic        [  FILL_IDX_W-1:0] fill_snoop_index;
-  logic                           victim_found;
   logic        [VICTIM_IDX_W-1:0] victim_found_index;
 
   logic                           hit;
@@ -221,18 +172,11 @@ module sea_bank_decide
   logic        [       WAY_W-1:0] touch_tree_way;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                           same_line_busy;
-  logic        [             2:0] rmw_in_flight;
-  logic                           rmw_room;
-  logic                           order_blocked;
-  logic                           held;
-  logic                           upgrade_busy;
   logic                           reuse_origin;
   logic                           fill_reuse;
   logic                           fill_room;
   logic        [  FILL_IDX_W-1:0] fill_target;
   logic                           want_reuse;
-  logic        [MSHR_INDEX_W-1:0] held_mshr;
 
   // decision before the stall gate
   logic                           want_kill;
@@ -261,9 +205,6 @@ module sea_bank_decide
   logic                           want_miss_event;
   logic                           want_protocol_error;
   logic                           line_op;
-  logic                           flip_passes;
-  logic                           flip_context_to_host;
-  logic                           flip_op;
   logic                           want_victim_clean;
   logic                           want_setway_found;
   logic                           want_setway_retry;
@@ -293,18 +234,6 @@ module sea_bank_decide
   assign is_prefetch = s3_op.req.op == REQ_PREFETCH;
   assign is_probe = s3_op.req.op == REQ_PROBE;
   assign is_demand = s3_op.req.op inside {REQ_LOAD, REQ_STORE, REQ_AMO};
-  // a flip's flush passes a miss that the flip's mark holds unsent, which would otherwise wait
-  // for the flip. it waits for a device memory read already sent. a flush to host bias also
-  // passes a miss already sent to the home, whose grant may need a HostRd that waits for this
-  // flip; the line then arrives under host bias, which is where the page is going
-  assign flip_context_to_host = op_src_e'(s3_op.req.port[1:0]) == OP_SRC_FLIP_HOST
-                                ? flip_to_host[sea_devmem_pkg::CONTEXT_HOST]
-                                : flip_to_host[sea_devmem_pkg::CONTEXT_SW];
-  assign flip_passes = DEVICE_MEM && line_op && !owner.victim
-                       && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT && !hit
-                       && (fill_held[owner.index[FILL_W-1:0]]
-                           || (flip_context_to_host && fill_home_sent[owner.index[FILL_W-1:0]]));
-
   // line operations and the way a set/way one reads
   always_comb begin
     line_op      = s3_op.kind == OP_PORT && is_line_op(s3_op.req.op);
@@ -312,26 +241,10 @@ module sea_bank_decide
     setway_entry = s3_entries[setway_way];
   end
 
-  // the owner chosen in s2 stands while every entry s2 matched keeps the flags s2 saw; an
-  // entry that freed, began draining, installed or was acknowledged since replays the op
-  assign owner_changed = s3_owner_stale
-                         || (s3_fill_seen & ~fill_valid) != '0
-                         || (s3_fill_seen & fill_draining) != s3_fill_seen_draining
-                         || (s3_fill_seen & fill_settled) != s3_fill_seen_settled
-                         || (s3_victim_seen & ~victim_valid) != '0
-                         || (s3_victim_seen & victim_draining) != s3_victim_seen_draining
-                         || (s3_victim_seen & victim_acked) != s3_victim_seen_acked;
-
   assign owner_found = s3_owner_found;
   assign owner = s3_owner;
-  // a line has one fill entry that has not installed and one victim entry that is not
-  // acknowledged, so the snoop's entry only needs its live flags
   assign fill_snoop_index = s3_fill_snoop_index;
-  assign fill_snoop_found   = s3_fill_snoop_found && fill_valid[fill_snoop_index[FILL_W-1:0]]
-                              && !fill_settled[fill_snoop_index[FILL_W-1:0]];
   assign victim_found_index = s3_victim_snoop_index;
-  assign victim_found       = s3_victim_snoop_found && victim_valid[victim_found_index]
-                              && !victim_acked[victim_found_index];
 
   assign hit = s3_hit;
   assign hit_way = s3_hit_way;
@@ -354,45 +267,6 @@ module sea_bank_decide
   );
 
   assign evicted_line = line_of(victim_entry.tag[TAG_W-1:0], set);
-
-  // same-line work in s4 to s6 or a pending array write holds s3
-  always_comb begin
-    same_line_busy = line_busy;
-    rmw_in_flight  = '0;
-    for (int unsigned s = 0; s < 3; s++) begin
-      if (stage_valid[s] && stage_cmd[s].dop inside {DOP_RMW, DOP_SCRUB}) begin
-        rmw_in_flight = rmw_in_flight + 1'b1;
-      end
-    end
-  end
-
-  assign rmw_room = (WQ_COUNT_W + 1)'(queue_count) + (WQ_COUNT_W + 1)'(rmw_in_flight)
-                    < (WQ_COUNT_W + 1)'(WRITE_QUEUE_DEPTH);
-
-  // a fresh op never passes a replay of its line
-  // a flip's operation is not held behind requests of its line waiting to replay: they may wait
-  // for an MSHR that only the end of the flip frees, and they are performed after the flip
-  assign flip_op = DEVICE_MEM && line_op && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT;
-  assign order_blocked = s3_op.source == SRC_FRESH && !flip_op
-                         && (ring_match
-                             || (s2_valid && s2_op.kind == OP_PORT && s2_op.source == SRC_REPLAY
-                                 && s2_op.req.line == line)
-                             || (s1_valid && s1_op.kind == OP_PORT && s1_op.source == SRC_REPLAY
-                                 && s1_op.req.line == line)
-                             || (held_valid && held_op.kind == OP_PORT
-                                 && held_op.source == SRC_REPLAY && held_op.req.line == line));
-
-  // grant pending snoop waits in the named mshr only while that request is unanswered
-  always_comb begin
-    held_mshr = s3_op.snp.grant_tag.index[MSHR_INDEX_W-1:0];
-    held = s3_op.snp.grant_pending && !s3_op.snp.grant_tag.victim
-           && s3_op.snp.grant_tag.bank == BANK_IDX_W'(BANK_INDEX)
-           && 32'(s3_op.snp.grant_tag.index) < MSHRS
-           && s3_held_line && mshr_valid[held_mshr]
-           && mshr_gen[held_mshr] == s3_op.snp.grant_tag.gen
-           && mshr_sent[held_mshr] && !mshr_granted[held_mshr]
-           && !fill_retried[mshr_fill[held_mshr][FILL_W-1:0]];
-  end
 
   always_comb begin
     want_kill                   = 1'b0;
@@ -624,7 +498,7 @@ module sea_bank_decide
         end else if (held) begin
           want_cmd        = 1'b0;
           want_park       = 1'b1;
-          want_park_index = mshr_fill[held_mshr];
+          want_park_index = held_fill;
         end else if (fill_snoop_found) begin
           if (fill_granted[fill_snoop_index[FILL_W-1:0]]) begin
             want_cmd        = 1'b0;
@@ -728,17 +602,10 @@ module sea_bank_decide
     end
   end
 
-  // an upgrade's shared copy goes to the fill buffer; one copy at a time is in flight
-  always_comb begin
-    upgrade_busy = copy_busy;
-    for (int unsigned s = 0; s < 3; s++) begin
-      if (stage_valid[s] && stage_cmd[s].dop == DOP_UPGRADE) upgrade_busy = 1'b1;
-    end
-  end
-
-  // hold s3 for same-line work ahead, a forced array write or another tag writer
-  assign stall = s3_valid && (same_line_busy || force_slot || install_fire || s6_tag_write
-                              || payload_hold
+  // hold s3 for same-line work ahead, a forced array write, another tag writer or its own
+  // pending tag write
+  assign stall = s3_valid && (line_busy || force_slot || install_fire || s6_tag_write
+                              || payload_hold || write_pending
                               || (want_rmw_slot && !rmw_room)
                               || (want_fill_upgrade && upgrade_busy));
 
@@ -755,7 +622,6 @@ module sea_bank_decide
   assign tag_write_valid = act && want_tag;
   assign tag_write_way = want_tag_way;
   assign tag_write_entry = want_tag_entry;
-  assign tag_write_live = want_tag_entry.state != MESI_I;
 
   assign plru_write_valid = act && want_plru;
   assign plru_write_bits = touched_bits;
@@ -830,55 +696,6 @@ module sea_bank_decide
                         && s3_entries[want_tag_way].prefetched;
   assign event_entry = want_use ? hit_entry : s3_entries[want_tag_way];
   assign event_line = line_of(event_entry.tag[TAG_W-1:0], set);
-
-  // killed group placement in original order
-  always_comb begin
-    logic     [2:0] killed;
-    pipe_op_t [2:0] ops;
-    front_count       = '0;
-    front_items       = '0;
-    tail_count        = '0;
-    tail_items        = '0;
-    owner_front_valid = 1'b0;
-    owner_front_owner = '0;
-    owner_front_index = '0;
-    ops               = {s3_op, s2_op, s1_op};
-    killed[2]         = kill;
-    killed[1]         = kill && s2_valid && s2_op.kind == OP_PORT;
-    killed[0]         = kill && s1_valid && s1_op.kind == OP_PORT;
-    for (int k = 2; k >= 0; k--) begin
-      if (killed[k]) begin
-        unique case (ops[k].source)
-          SRC_REPLAY: begin
-            front_items[front_count] = ops[k].wait_index;
-            front_count              = front_count + 1'b1;
-          end
-          SRC_REENTRY: begin
-            owner_front_valid = 1'b1;
-            owner_front_owner = ops[k].origin.victim
-                                ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(ops[k].origin.index)
-                                : (FILL_IDX_W + 1)'(ops[k].origin.index);
-            owner_front_index = ops[k].wait_index;
-          end
-          default: begin
-            tail_items[tail_count] = ops[k].wait_index;
-            tail_count             = tail_count + 1'b1;
-          end
-        endcase
-      end
-    end
-    if (fill_reuse_valid) begin
-      owner_front_valid = 1'b1;
-      owner_front_owner = (FILL_IDX_W + 1)'(s3_op.origin.index);
-      owner_front_index = s3_op.wait_index;
-    end
-  end
-
-  assign reentry_done = (act && s3_op.kind == OP_PORT && s3_op.source == SRC_REENTRY)
-                        || (kill && s2_valid && s2_op.kind == OP_PORT
-                            && s2_op.source == SRC_REENTRY)
-                        || (kill && s1_valid && s1_op.kind == OP_PORT
-                            && s1_op.source == SRC_REENTRY);
 
   // tag error and protocol error reports
   always_comb begin

@@ -7,8 +7,6 @@ module sea_bank_lookup
     parameter int unsigned BANKS = 4,
     parameter int unsigned FILLS = 10,
     parameter int unsigned MSHRS = 8,
-    localparam int unsigned MSHR_W = (MSHRS > 1) ? $clog2(MSHRS) : 1,
-    localparam int unsigned FILL_W = $clog2(FILLS),
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned WAY_W = $clog2(WAYS),
     localparam int unsigned BANK_W = $clog2(BANKS),
@@ -36,12 +34,12 @@ module sea_bank_lookup
     input  logic       [SET_W-1:0] tag_write_set,
     input  logic       [ WAYS-1:0] tag_write_ways,
     input  tag_entry_t             tag_write_entry,
-    // the writer of this cycle: s3 (with a valid entry or an invalidation) or a fill install
+    // the writer of this cycle: s3's output register or a fill install
     input  logic                   tag_write_s3,
-    input  logic                   tag_write_live,
     input  logic                   tag_write_install,
     // verilator lint_off UNUSEDSIGNAL
-    // an install is a hit by its state and tag
+    // either write is a hit by its state and tag
+    input  tag_entry_t             s3_write_entry,
     input  tag_entry_t             install_entry,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                   inject_arm,
@@ -66,10 +64,7 @@ module sea_bank_lookup
     input logic [VICTIMS_PER_BANK-1:0]                  victim_draining,
     input logic [VICTIMS_PER_BANK-1:0]                  victim_acked,
     input logic                                         fill_alloc_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // sized for the largest configuration
     input logic [      FILL_IDX_W-1:0]                  fill_alloc_index,
-    // verilator lint_on UNUSEDSIGNAL
     input logic [     LINE_ADDR_W-1:0]                  fill_alloc_line,
     input logic [           WAY_W-1:0]                  fill_alloc_way,
     input logic                                         victim_alloc_s3_valid,
@@ -91,11 +86,14 @@ module sea_bank_lookup
     input array_write_t [WRITE_QUEUE_DEPTH-1:0] queue_entry,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic     s1_valid,
-    output pipe_op_t s1_op,
-    output logic     s2_valid,
-    output pipe_op_t s2_op,
-    output logic     s3_load,
+    output logic                            s1_valid,
+    output pipe_op_t                        s1_op,
+    output logic                            s2_valid,
+    output pipe_op_t                        s2_op,
+    output logic                            s3_load,
+    // entries the s2 op matched, which do not free while it is there
+    output logic     [           FILLS-1:0] s2_fill_pin,
+    output logic     [VICTIMS_PER_BANK-1:0] s2_victim_pin,
 
     output logic                   s3_valid,
     output pipe_op_t               s3_op,
@@ -184,11 +182,10 @@ module sea_bank_lookup
   logic       [           WAY_W-1:0]                        s2_error_way;
   tag_entry_t                                               s2_error_entry;
   logic       [                 7:0]                        s2_error_syndrome;
-  logic       [           FILLS-1:0]                        s2_fill_match;
-  logic       [VICTIMS_PER_BANK-1:0]                        s2_victim_match;
   logic       [            WAYS-1:0]                        s2_reserved;
   logic                                                     s2_held_line;
   logic       [            WAYS-1:0]                        s3_reserved_q;
+  logic       [            WAYS-2:0]                        s3_plru_q;
 
   logic                                                     s2_hit;
   logic       [           WAY_W-1:0]                        s2_hit_way;
@@ -201,16 +198,6 @@ module sea_bank_lookup
   // the pick reads no touch
   logic       [            WAYS-2:0]                        s2_pick_touched;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                     s2_draining_first;
-  logic                                                     table_found;
-  owner_t                                                   table_owner;
-  logic                                                     table_fill_snoop;
-  logic       [          FILL_W-1:0]                        table_fill_snoop_index;
-  logic                                                     table_victim_snoop;
-  logic       [    VICTIM_IDX_W-1:0]                        table_victim_snoop_index;
-  logic                                                     fill_new;
-  logic                                                     victim_new_s3;
-  logic                                                     victim_new_s6;
   logic                                                     s2_owner_found;
   owner_t                                                   s2_owner;
   logic                                                     s2_fill_snoop_found;
@@ -447,27 +434,55 @@ module sea_bank_lookup
     end
   end
 
-  // s2 match against the registered fill, victim and mshr tables
-  always_comb begin
-    logic [MSHR_W-1:0] held;
-    for (int unsigned f = 0; f < FILLS; f++) begin
-      s2_fill_match[f] = fill_valid[f] && fill_line[f] == s2_op.req.line;
-    end
-    for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
-      s2_victim_match[v] = victim_valid[v] && victim_line[v] == s2_op.req.line;
-    end
-    // a way is reserved until its fill installs or gives up; a settled entry only keeps its
-    // line's order, and its waiters may need that very way when they miss again
-    s2_reserved = '0;
-    for (int unsigned f = 0; f < FILLS; f++) begin
-      if (fill_valid[f] && !fill_settled[f] && fill_line[f][BANK_W+:SET_W] == s2_set) begin
-        s2_reserved[fill_way[f]] = 1'b1;
-      end
-    end
-    held = s2_op.snp.grant_tag.index[MSHR_W-1:0];
-    s2_held_line = 32'(s2_op.snp.grant_tag.index) < MSHRS && mshr_valid[held]
-                   && s2_fill_match[mshr_fill[held][FILL_W-1:0]];
-  end
+  // s2 match against the registered fill, victim and mshr tables, and the owner to join
+  sea_bank_match #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .BANKS(BANKS),
+      .FILLS(FILLS),
+      .MSHRS(MSHRS)
+  ) u_match (
+      .s2_valid               (s2_valid),
+      .s2_op                  (s2_op),
+      .fill_valid             (fill_valid),
+      .fill_settled           (fill_settled),
+      .fill_draining          (fill_draining),
+      .fill_line              (fill_line),
+      .fill_way               (fill_way),
+      .victim_valid           (victim_valid),
+      .victim_line            (victim_line),
+      .victim_draining        (victim_draining),
+      .victim_acked           (victim_acked),
+      .mshr_valid             (mshr_valid),
+      .mshr_fill              (mshr_fill),
+      .fill_alloc_valid       (fill_alloc_valid),
+      .fill_alloc_index       (fill_alloc_index),
+      .fill_alloc_line        (fill_alloc_line),
+      .victim_alloc_s3_valid  (victim_alloc_s3_valid),
+      .victim_alloc_s3_index  (victim_alloc_s3_index),
+      .victim_alloc_s3_line   (victim_alloc_s3_line),
+      .victim_alloc_s6_valid  (victim_alloc_s6_valid),
+      .victim_alloc_s6_index  (victim_alloc_s6_index),
+      .victim_alloc_s6_line   (victim_alloc_s6_line),
+      .fill_pin               (s2_fill_pin),
+      .victim_pin             (s2_victim_pin),
+      .s2_reserved            (s2_reserved),
+      .s2_held_line           (s2_held_line),
+      .s2_owner_found         (s2_owner_found),
+      .s2_owner               (s2_owner),
+      .s2_fill_snoop_found    (s2_fill_snoop_found),
+      .s2_fill_snoop_index    (s2_fill_snoop_index),
+      .s2_victim_snoop_found  (s2_victim_snoop_found),
+      .s2_victim_snoop_index  (s2_victim_snoop_index),
+      .s2_fill_seen           (s2_fill_seen),
+      .s2_fill_seen_draining  (s2_fill_seen_draining),
+      .s2_fill_seen_settled   (s2_fill_seen_settled),
+      .s2_victim_seen         (s2_victim_seen),
+      .s2_victim_seen_draining(s2_victim_seen_draining),
+      .s2_victim_seen_acked   (s2_victim_seen_acked),
+      .s2_owner_stale         (s2_owner_stale),
+      .s2_entry_stale         (s2_entry_stale)
+  );
 
   // hit way, lowest first as a tag error may leave two
   always_comb begin
@@ -518,142 +533,18 @@ module sea_bank_lookup
       .touched_bits(s2_pick_touched)
   );
 
-  // owner in the tables: a re-entered op skips draining owners, others join a draining owner
-  // first, fills before victims and the lowest index first
-  always_comb begin
-    logic [           FILLS-1:0] fill_candidates;
-    logic [VICTIMS_PER_BANK-1:0] victim_candidates;
-    s2_draining_first = s2_op.source != SRC_REENTRY
-                        && ((s2_fill_match & fill_draining) != '0
-                            || (s2_victim_match & victim_draining) != '0);
-    if (s2_op.source == SRC_REENTRY) begin
-      fill_candidates   = s2_fill_match & ~fill_draining;
-      victim_candidates = s2_victim_match & ~victim_draining;
-    end else if (s2_draining_first) begin
-      fill_candidates   = s2_fill_match & fill_draining;
-      victim_candidates = s2_victim_match & victim_draining;
-    end else begin
-      fill_candidates   = s2_fill_match;
-      victim_candidates = s2_victim_match;
-    end
-    table_found = 1'b0;
-    table_owner = '0;
-    for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
-      if (victim_candidates[v]) begin
-        table_found        = 1'b1;
-        table_owner.victim = 1'b1;
-        table_owner.index  = FILL_IDX_W'(v);
-      end
-    end
-    for (int f = int'(FILLS) - 1; f >= 0; f--) begin
-      if (fill_candidates[f]) begin
-        table_found        = 1'b1;
-        table_owner.victim = 1'b0;
-        table_owner.index  = FILL_IDX_W'(f);
-      end
-    end
-
-    // snoops see a fill entry until it has installed, and a victim entry until its writeback
-    // is acknowledged
-    table_fill_snoop       = 1'b0;
-    table_fill_snoop_index = '0;
-    for (int f = int'(FILLS) - 1; f >= 0; f--) begin
-      if (s2_fill_match[f] && !fill_settled[f]) begin
-        table_fill_snoop       = 1'b1;
-        table_fill_snoop_index = FILL_W'(f);
-      end
-    end
-    table_victim_snoop       = 1'b0;
-    table_victim_snoop_index = '0;
-    for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
-      if (s2_victim_match[v] && !victim_acked[v]) begin
-        table_victim_snoop       = 1'b1;
-        table_victim_snoop_index = VICTIM_IDX_W'(v);
-      end
-    end
-  end
-
-  // entries s3 and s6 allocate in this cycle reach the tables a cycle later
-  assign fill_new      = fill_alloc_valid && fill_alloc_line == s2_op.req.line;
-  assign victim_new_s3 = victim_alloc_s3_valid && victim_alloc_s3_line == s2_op.req.line;
-  assign victim_new_s6 = victim_alloc_s6_valid && victim_alloc_s6_line == s2_op.req.line;
-
-  // a new entry is joined only where the tables hold none; where the choice between the two
-  // is not the draining one, s3 replays the op
-  always_comb begin
-    s2_owner_found = table_found;
-    s2_owner = table_owner;
-    s2_fill_snoop_found = table_fill_snoop;
-    s2_fill_snoop_index = FILL_IDX_W'(table_fill_snoop_index);
-    s2_victim_snoop_found = table_victim_snoop;
-    s2_victim_snoop_index = table_victim_snoop_index;
-    s2_fill_seen = s2_fill_match;
-    s2_fill_seen_draining = s2_fill_match & fill_draining;
-    s2_fill_seen_settled = s2_fill_match & fill_settled;
-    s2_victim_seen = s2_victim_match;
-    s2_victim_seen_draining = s2_victim_match & victim_draining;
-    s2_victim_seen_acked = s2_victim_match & victim_acked;
-    s2_entry_stale          = (fill_alloc_valid && !fill_new
-                               && s2_fill_match[fill_alloc_index[FILL_W-1:0]])
-                              || (victim_alloc_s3_valid && !victim_new_s3
-                                  && s2_victim_match[victim_alloc_s3_index])
-                              || (victim_alloc_s6_valid && !victim_new_s6
-                                  && s2_victim_match[victim_alloc_s6_index]);
-    s2_owner_stale = s2_entry_stale;
-    if (table_found) begin
-      if ((fill_new || victim_new_s3 || victim_new_s6) && !s2_draining_first) begin
-        s2_owner_stale = 1'b1;
-      end
-    end else if (fill_new) begin
-      s2_owner_found = 1'b1;
-      s2_owner       = '{victim: 1'b0, index: fill_alloc_index};
-    end else if (victim_new_s3) begin
-      s2_owner_found = 1'b1;
-      s2_owner       = '{victim: 1'b1, index: FILL_IDX_W'(victim_alloc_s3_index)};
-    end else if (victim_new_s6) begin
-      s2_owner_found = 1'b1;
-      s2_owner       = '{victim: 1'b1, index: FILL_IDX_W'(victim_alloc_s6_index)};
-    end
-    if (!table_fill_snoop && fill_new) begin
-      s2_fill_snoop_found = 1'b1;
-      s2_fill_snoop_index = fill_alloc_index;
-    end
-    if (!table_victim_snoop && victim_new_s3) begin
-      s2_victim_snoop_found = 1'b1;
-      s2_victim_snoop_index = victim_alloc_s3_index;
-    end else if (!table_victim_snoop && victim_new_s6) begin
-      s2_victim_snoop_found = 1'b1;
-      s2_victim_snoop_index = victim_alloc_s6_index;
-    end
-    if (fill_new) begin
-      s2_fill_seen[fill_alloc_index[FILL_W-1:0]]          = 1'b1;
-      s2_fill_seen_draining[fill_alloc_index[FILL_W-1:0]] = 1'b0;
-      s2_fill_seen_settled[fill_alloc_index[FILL_W-1:0]]  = 1'b0;
-    end
-    if (victim_new_s3) begin
-      s2_victim_seen[victim_alloc_s3_index]          = 1'b1;
-      s2_victim_seen_draining[victim_alloc_s3_index] = 1'b0;
-      s2_victim_seen_acked[victim_alloc_s3_index]    = 1'b0;
-    end
-    if (victim_new_s6) begin
-      s2_victim_seen[victim_alloc_s6_index]          = 1'b1;
-      s2_victim_seen_draining[victim_alloc_s6_index] = 1'b0;
-      s2_victim_seen_acked[victim_alloc_s6_index]    = 1'b0;
-    end
-  end
-
-  // this cycle's tag write, seen by the op entering s3 and by the op staying there. an entry
-  // s3 writes keeps the tag of its own line, or of the entry it repairs, so a hit on the
-  // written way needs no compare behind the decision
+  // this cycle's tag write, seen by the op entering s3 and by the op staying there. both
+  // writers come from registers, so the compare meets no decision of this cycle
   assign write_s2 = tag_write_valid && tag_write_set == s2_set;
   assign write_s3 = tag_write_valid && tag_write_set == s3_set;
-  assign write_hit_s2 = tag_write_s3
-                        ? tag_write_live && (s3_error ? s3_error_entry.tag[TAG_W-1:0] == s2_tag
-                                                      : s3_tag == s2_tag)
-                        : tag_write_install && install_entry.state != MESI_I
-                          && install_entry.tag[TAG_W-1:0] == s2_tag;
-  assign write_hit_s3 = !tag_write_s3 && tag_write_install && install_entry.state != MESI_I
-                        && install_entry.tag[TAG_W-1:0] == s3_tag;
+  assign write_hit_s2 = (tag_write_s3 && s3_write_entry.state != MESI_I
+                         && s3_write_entry.tag[TAG_W-1:0] == s2_tag)
+                        || (tag_write_install && install_entry.state != MESI_I
+                            && install_entry.tag[TAG_W-1:0] == s2_tag);
+  assign write_hit_s3 = (tag_write_s3 && s3_write_entry.state != MESI_I
+                         && s3_write_entry.tag[TAG_W-1:0] == s3_tag)
+                        || (tag_write_install && install_entry.state != MESI_I
+                            && install_entry.tag[TAG_W-1:0] == s3_tag);
 
   always_comb begin
     write_way = '0;
@@ -675,6 +566,10 @@ module sea_bank_lookup
     fill_alloc_set_q <= fill_alloc_line[BANK_W+:SET_W];
     fill_alloc_way_q <= fill_alloc_way;
   end
+
+  // the pseudo-lru write of s3's output register reaches the op behind it here, as the bits
+  // only steer the next touch
+  assign s3_plru = (plru_write_valid && plru_write_set == s3_set) ? plru_write_bits : s3_plru_q;
 
   always_comb begin
     s3_reserved = s3_reserved_q;
@@ -711,7 +606,7 @@ module sea_bank_lookup
       s3_victim_way           <= s2_victim_way;
       s3_victim_busy          <= !s2_victim_valid && s2_reserved != '1;
       s3_victim_entry         <= s2_entries[s2_victim_way];
-      s3_plru                 <= s2_plru;
+      s3_plru_q               <= s2_plru;
       s3_reserved_q           <= s2_reserved;
       s3_owner_found          <= s2_owner_found;
       s3_owner                <= s2_owner;
@@ -748,7 +643,7 @@ module sea_bank_lookup
         end
         if (tag_write_ways[s2_victim_way]) s3_victim_entry <= tag_write_entry;
       end
-      if (plru_write_valid && plru_write_set == s2_set) s3_plru <= plru_write_bits;
+      if (plru_write_valid && plru_write_set == s2_set) s3_plru_q <= plru_write_bits;
     end else begin
       if (write_s3) begin
         for (int unsigned w = 0; w < WAYS; w++) begin
@@ -768,6 +663,7 @@ module sea_bank_lookup
         if (tag_write_ways[s3_victim_way]) s3_victim_entry <= tag_write_entry;
       end
       s3_reserved_q <= s3_reserved;
+      s3_plru_q     <= s3_plru;
     end
   end
 

@@ -50,6 +50,8 @@ module sea_bank_reentry
 
   logic               replay_wait_q;
   logic               released_q;
+  logic               flip_killed;
+  logic               flip_kill;
   logic               op_wait_q;
   logic   [WAITS-1:0] flip_entry_q;
 
@@ -122,15 +124,16 @@ module sea_bank_reentry
   end
 
   // replays killed for want of an mshr, fill entry, way or victim entry wait for one to free.
-  // a release is seen a cycle late, because s3's joins keep an entry from releasing and that
-  // path would otherwise end here behind the kill
+  // a release is seen here a cycle late, and the free mshr and fill picks see it a cycle late
+  // as well, so a kill in the cycle that sees a release does not wait: its resource may be the
+  // one released
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       replay_wait_q <= 1'b0;
       released_q    <= 1'b0;
     end else begin
       released_q <= done_valid || fill_released || victim_released;
-      if (kill_for_resource) replay_wait_q <= 1'b1;
+      if (kill_for_resource && !released_q) replay_wait_q <= 1'b1;
       else if (released_q) replay_wait_q <= 1'b0;
     end
   end
@@ -156,10 +159,12 @@ module sea_bank_reentry
   // a flip's operation at the ring's head passes the wait of the requests behind it, which may
   // wait for an mshr that only the end of the flip frees. it waits only after its own kill for
   // a resource
+  assign flip_killed = s3_op.kind == OP_PORT && flip_entry(s3_op.wait_index);
+  assign flip_kill   = kill_for_resource && !released_q && flip_killed;
+
   always_ff @(posedge clk) begin
     if (!rst_n) op_wait_q <= 1'b0;
-    else if (kill_for_resource && s3_op.kind == OP_PORT && flip_entry(s3_op.wait_index))
-      op_wait_q <= 1'b1;
+    else if (flip_kill) op_wait_q <= 1'b1;
     else if (released_q) op_wait_q <= 1'b0;
   end
 

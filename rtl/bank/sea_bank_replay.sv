@@ -28,14 +28,18 @@ module sea_bank_replay
     output logic                                  kill_q,
     output logic                                  squash,
 
-    // s1 op squashed after a kill
-    input logic     s1_valid,
+    // s1 op squashed after a kill, and the replays behind s3
     // verilator lint_off UNUSEDSIGNAL
-    // only the kind, source, origin and wait entry are read
+    // only the kind, source, origin, line and wait entry are read
+    input logic     s1_valid,
     input pipe_op_t s1_op,
+    input logic     s2_valid,
+    input pipe_op_t s2_op,
+    input logic     held_valid,
+    input pipe_op_t held_op,
     // verilator lint_on UNUSEDSIGNAL
 
-    // same-line order against queued replays
+    // same-line order against replays behind s3 and queued ones
     input  logic                   s3_load,
     input  logic                   s2_ring_match,
     input  logic [LINE_ADDR_W-1:0] s3_line,
@@ -64,8 +68,9 @@ module sea_bank_replay
     output logic [WAIT_IDX_W-1:0]                 list_front_index,
     output logic                                  list_reentry_done,
 
-    // owners with waiters
+    // owners with waiters, and owners that ops in s1 to s3 name
     input  logic [OWNERS-1:0] owner_nonempty,
+    input  logic [OWNERS-1:0] owner_pinned,
     output logic [ FILLS-1:0] fill_arrival,
     output logic [OWNERS-1:0] owner_busy
 );
@@ -73,6 +78,7 @@ module sea_bank_replay
   localparam int unsigned WAIT_W = $clog2(WAITS);
 
   logic                                   s3_ring_match_q;
+  logic                                   replay_behind;
   logic                                   s6_replay_q;
   logic [LINE_ADDR_W-1:0]                 s6_replay_line_q;
   logic [            1:0]                 kill_front_count_q;
@@ -96,8 +102,22 @@ module sea_bank_replay
                          : (FILL_IDX_W + 1)'(origin.index);
   endfunction
 
-  // a replay of the line still queued, matched in s2; a fresh op reaching s3 cannot have
-  // been behind a kill, so only an s6 replay of the cycle before can add one
+  // a replay of the line behind the op or still queued, matched as the op moves into s3 and
+  // kept while it waits there. the ring is matched in s2, and an op that s0 issues meanwhile
+  // comes from the ring or the hold register, whose replays are matched a cycle before. a fresh
+  // op reaching s3 cannot have been behind a kill, so only an s6 replay of the cycle before can
+  // add one
+  always_comb begin
+    logic [LINE_ADDR_W-1:0] line;
+    line = s3_load ? s2_op.req.line : s3_line;
+    replay_behind = (s1_valid && s1_op.kind == OP_PORT && s1_op.source == SRC_REPLAY
+                     && s1_op.req.line == line)
+                    || (held_valid && held_op.kind == OP_PORT && held_op.source == SRC_REPLAY
+                        && held_op.req.line == line)
+                    || (!s3_load && s2_valid && s2_op.kind == OP_PORT
+                        && s2_op.source == SRC_REPLAY && s2_op.req.line == line);
+  end
+
   assign ring_match = s3_ring_match_q || (s6_replay_q && s6_replay_line_q == s3_line);
 
   always_ff @(posedge clk) begin
@@ -105,8 +125,8 @@ module sea_bank_replay
       s3_ring_match_q <= 1'b0;
       s6_replay_q     <= 1'b0;
     end else begin
-      s3_ring_match_q <= s3_load ? s2_ring_match : ring_match;
-      s6_replay_q     <= s6_replay;
+      s3_ring_match_q <= s3_load ? (s2_ring_match || replay_behind) : (ring_match || replay_behind);
+      s6_replay_q <= s6_replay;
     end
   end
 
@@ -226,11 +246,11 @@ module sea_bank_replay
     end
   end
 
-  // an owner with a waiter joining now or in the next cycle is not released
+  // an owner that an op in s1 to s3 names, or with a waiter joining in the next cycle, is not
+  // released. s3's joins and returns of this cycle name only pinned owners, so the release does
+  // not wait for s3's decision
   always_comb begin
-    owner_busy = owner_nonempty;
-    if (append_valid) owner_busy[append_owner[$clog2(OWNERS)-1:0]] = 1'b1;
-    if (owner_front_valid) owner_busy[owner_front_owner[$clog2(OWNERS)-1:0]] = 1'b1;
+    owner_busy = owner_nonempty | owner_pinned;
     if (list_append_valid) owner_busy[list_append_owner[$clog2(OWNERS)-1:0]] = 1'b1;
     if (list_front_valid) owner_busy[list_front_owner[$clog2(OWNERS)-1:0]] = 1'b1;
   end

@@ -180,6 +180,11 @@ module sea_fill_buf
   logic                                         active_q;
   logic          [INDEX_W-1:0]                  active_index_q;
   logic                                         pick_valid;
+  logic                                         pick_first_valid;
+  logic          [INDEX_W-1:0]                  pick_first;
+  logic                                         pick_other_valid;
+  logic          [INDEX_W-1:0]                  pick_other;
+  logic                                         pick_taken;
   logic          [INDEX_W-1:0]                  release_index;
   logic          [INDEX_W-1:0]                  pick_index;
 
@@ -235,14 +240,37 @@ module sea_fill_buf
     return found;
   endfunction
 
+  // free entry chosen a cycle ahead: the lowest free one, or the lowest other one when this
+  // cycle allocates the one chosen. an entry freed in this cycle is chosen from the next
   always_comb begin
-    alloc_available = 1'b0;
-    alloc_index     = '0;
+    logic [F-1:0] others;
+    others = ~valid_q;
+    others[alloc_index[INDEX_W-1:0]] = 1'b0;
+    pick_first_valid = 1'b0;
+    pick_first = '0;
+    pick_other_valid = 1'b0;
+    pick_other = '0;
     for (int f = int'(F) - 1; f >= 0; f--) begin
       if (!valid_q[f]) begin
-        alloc_available = 1'b1;
-        alloc_index     = FILL_IDX_W'(f);
+        pick_first_valid = 1'b1;
+        pick_first       = INDEX_W'(f);
       end
+      if (others[f]) begin
+        pick_other_valid = 1'b1;
+        pick_other       = INDEX_W'(f);
+      end
+    end
+  end
+
+  assign pick_taken = alloc_valid && alloc_target == alloc_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_available <= 1'b0;
+      alloc_index     <= '0;
+    end else begin
+      alloc_available <= pick_taken ? pick_other_valid : pick_first_valid;
+      alloc_index     <= FILL_IDX_W'(pick_taken ? pick_other : pick_first);
     end
   end
 

@@ -106,7 +106,7 @@ module sea_mshr_slice
   logic        [      M-1:0]                 granted_q;
   logic        [      M-1:0]                 with_data_q;
   logic        [      M-1:0][           1:0] beats_q;
-  d2h_req_op_e                               op_q            [M];
+  d2h_req_op_e                               op_q             [M];
   logic        [      M-1:0][MSHR_GEN_W-1:0] gen_q;
   logic        [      M-1:0][FILL_IDX_W-1:0] fill_q;
 
@@ -133,6 +133,10 @@ module sea_mshr_slice
   bank_lreq_t                                fifo_in;
 
   logic        [INDEX_W-1:0]                 alloc_index;
+  logic                                      pick_first_valid;
+  logic        [INDEX_W-1:0]                 pick_first;
+  logic                                      pick_other_valid;
+  logic        [INDEX_W-1:0]                 pick_other;
 
   // bias of each entry's line: host memory and host-bias lines go to the home, device-bias
   // lines to device memory
@@ -174,14 +178,35 @@ module sea_mshr_slice
   logic        [INDEX_W-1:0] any_beat_index;
   logic                      any_beat_number;
 
+  // free entry chosen a cycle ahead: the lowest free one, or the lowest other one when this
+  // cycle allocates the one chosen. an entry freed in this cycle is chosen from the next
   always_comb begin
-    alloc_available = 1'b0;
-    alloc_index     = '0;
+    logic [M-1:0] others;
+    others = ~valid_q;
+    others[alloc_index] = 1'b0;
+    pick_first_valid = 1'b0;
+    pick_first = '0;
+    pick_other_valid = 1'b0;
+    pick_other = '0;
     for (int m = int'(M) - 1; m >= 0; m--) begin
       if (!valid_q[m]) begin
-        alloc_available = 1'b1;
-        alloc_index     = INDEX_W'(m);
+        pick_first_valid = 1'b1;
+        pick_first       = INDEX_W'(m);
       end
+      if (others[m]) begin
+        pick_other_valid = 1'b1;
+        pick_other       = INDEX_W'(m);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_available <= 1'b0;
+      alloc_index     <= '0;
+    end else begin
+      alloc_available <= alloc_valid ? pick_other_valid : pick_first_valid;
+      alloc_index     <= alloc_valid ? pick_other : pick_first;
     end
   end
 

@@ -85,6 +85,8 @@ module sea_bank_checker
     input logic                                        mshr_available,
     input logic                                        fill_alloc,
     input logic                                        fill_available,
+    input logic      [                 FILL_IDX_W-1:0] fill_pick,
+    input logic      [                 FILL_IDX_W-1:0] mshr_pick,
     input logic                                        fill_reuse,
     input logic                                        victim_alloc_s3,
     input logic                                        victim_reuse,
@@ -122,6 +124,9 @@ module sea_bank_checker
     input logic                                        install_valid,
     input logic                                        install_fire,
     input logic                                        s6_tag_write,
+    input logic                                        s3_tag_write,
+    input logic                                        s3_write_q,
+    input logic                                        tag_write_s3,
 
     input pipe_op_t                                         s3_op,
     input logic                                             cmd_valid,
@@ -470,6 +475,11 @@ module sea_bank_checker
   assert property (mshr_alloc |-> mshr_available && fill_alloc);
   assert_fill_alloc :
   assert property (fill_alloc && !fill_reuse |-> fill_available);
+  // the free entries chosen a cycle ahead are still free
+  assert_fill_pick :
+  assert property (fill_available |-> !fill_valid[fill_pick[$clog2(FILLS)-1:0]]);
+  assert_mshr_pick :
+  assert property (mshr_available |-> !mshr_valid[mshr_pick[MSHR_W-1:0]]);
   assert_victim_alloc_s3 :
   assert property (victim_alloc_s3 && !victim_reuse |-> victim_s3_available);
   // an entry is taken again only by the head of its own list, and only with none free that s3
@@ -508,6 +518,10 @@ module sea_bank_checker
 
   assert_fill_array_bound :
   assert property (install_valid && install_waited_q >= 2'd2 && !s6_tag_write |-> install_fire);
+
+  // s3's output register holds one tag write, which leaves before the next is decided
+  assert_s3_write_one :
+  assert property (s3_tag_write |-> !s3_write_q || tag_write_s3);
 
   // wait lists stay in arrival order: each request is stamped when the port hands it over;
   // an entry joining a list must be younger than every entry in it, and an entry put back at
