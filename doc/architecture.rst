@@ -246,12 +246,14 @@ buffer entry on entry, so no request is rejected for want of one.
      - Response, store merge and the atomic ALU.
 
 S3 selects from values that S2 computed and registered. It runs no owner
-priority encoder, no line compare against the entry tables and no PLRU tree,
-so its decision is a few levels of logic over registered flags. State keeps
-changing between S2 and S3, through S3's own decisions, the fill path, link
-ingress and write responses, and S3 sees each change as the table below gives.
+priority encoder, no line compare against the entry tables and no PLRU victim
+tree, so its decision is a few levels of logic over registered flags. Its tag
+write, its pseudo-LRU write and its error reports leave through S3's output
+register and take effect a cycle later. State keeps changing between S2 and S3,
+through S3's own decisions, the fill path, link ingress and write responses,
+and S3 sees each change as the table below gives.
 
-.. list-table:: Values computed in S2
+.. list-table:: Values computed ahead of S3
    :header-rows: 1
    :widths: 22 38 40
 
@@ -259,31 +261,45 @@ ingress and write responses, and S3 sees each change as the table below gives.
      - Changed before S3 by
      - Seen in S3 through
    * - hit way, one-hot and encoded, its entry, and the tag ECC result
-     - the tag write of the cycle the request moves to S3 (S3's own, a fill
-       install, an S6 invalidation or the sweep), and tag writes while it
-       waits in S3
-     - each write patches the S3 registers by set and way. An entry S3 writes
-       keeps the tag of S3's line, or of the entry it repairs, and those tags
-       are compared with the S2 line from registers, so the patch needs no
-       compare behind S3's decision. A rewritten way clears the ECC result
+     - every tag write not yet in the rows the op read: the writes of the two
+       cycles before its S2 cycle, the write of its S2 cycle (S3's output
+       register, a fill install, an S6 invalidation or the sweep), and tag
+       writes while it waits in S3
+     - S2 patches the rows with the two older writes, and the write of the S2
+       cycle patches the S3 registers by set and way as the op moves. Every
+       writer comes from a register, and its entry's state and tag tell
+       whether it leaves a hit on the op's line. A rewritten way clears the
+       ECC result. The write that S3's output register holds when the op
+       enters S3 was decided after the op's S2 cycle, so the op waits one cycle
+       in S3 for its patch where the write touches its hit way, the way of
+       its tag error, the way a set/way op reads, or leaves a valid entry of
+       its line
    * - victim way and its entry: PLRU over the ways that no uninstalled fill
        reserves and no array work bars, invalid ways first
      - S3's data array command and allocation of the same cycle, work leaving
        S4 to S6, an S6 invalidation
-     - the ways the request in S3 may use (its hit way, or its victim way if
-       it misses) are barred in S2 whenever both requests are in one set. S4,
-       S5, a write S6 queues and the write queue are barred as they will stand
-       in S3, and work only leaves them while the request waits. Tag writes
-       patch the victim entry
+     - the ways the op in S3 may use (its hit way, or its victim way if it
+       misses) are barred in S2 whenever both ops are in one set, and S3's
+       tag writes only touch those ways or its error way. S4, S5, a write S6
+       queues and the write queue are barred as they will stand in S3, and
+       work only leaves them while the op waits. Tag writes patch the victim
+       entry
+   * - pseudo-LRU bits of the set
+     - S3's output register
+     - the bits that register writes to the op's set replace the registered
+       bits at the touch, as the bits only steer the next victim choice
    * - owner entry to join, one-hot, with the draining rule applied
      - fills and victim entries allocated by S3 or S6 in the same cycle, an
-       entry that frees, starts draining, installs or is acknowledged, and an
-       S6 victim allocation while the request waits in S3
+       entry that starts draining, installs or is acknowledged, and an S6
+       victim allocation while the op waits in S3
      - an allocation of the same cycle is compared with the S2 line from
-       registers and only selected by S3's decision. S3 compares the valid,
-       draining, installed and acknowledged flags of every entry that S2
-       matched with their live values. A port request that finds one changed
-       is replayed, and a scrub is dropped
+       registers and only selected by S3's decision. No fill or victim entry
+       is released while an op in S1, S2 or S3 names it (an entry S2 or S3
+       matched, or the list a re-entered op came from), so an owner S2 chose
+       is still valid in S3. S3 compares the valid, draining, installed and
+       acknowledged flags of every entry that S2 matched with their live
+       values. A port request that finds one changed is replayed, and a
+       scrub is dropped
    * - fill and victim entries a snoop answers from
      - as the owner entry
      - the live flags of the chosen entry (valid and not installed, or valid
@@ -296,6 +312,19 @@ ingress and write responses, and S3 sees each change as the table below gives.
        entry set by a Retry and cleared when a GrantPending snoop naming its
        MSHR arrives. A snoop parked in the cycle of the Retry is released by
        it as well
+   * - same-line replays behind a fresh op: in S1, S2, the hold register and
+       the replay ring
+     - replays that S0 issues or S6 returns while the op waits
+     - the ring is matched on the S2 line, and S1 and the hold register as the
+       op moves into S3, in one registered flag. While the op waits the flag
+       takes S2, S1, the hold register and an S6 replay of the cycle before.
+       A replay that S0 issues comes from the ring or the hold register, which
+       the flag already covers
+   * - the free MSHR and fill entry
+     - S3's allocation, and frees
+     - a registered pick of a free entry, chosen a cycle ahead from the
+       registered valid flags, and past the one S3 allocates in that cycle. An
+       entry freed in a cycle can be chosen from the next one
 
 A way barred only by array work frees without an entry release, so a demand
 request that finds every way barred, but not every way reserved by a fill, is
@@ -305,12 +334,15 @@ cycle, so S3 counts on a victim entry only where two are free or S6 reads no
 dirty line.
 
 Tag writes bypass to younger lookups of the same set. The tag arrays take each
-write a cycle after the port, from registers, so S3's decision reaches no macro
-pin. A fresh S2 read is patched with the writes of the two cycles before it,
-older first, and a request held in S2 with the write of the cycle before. When S3 cannot complete a
-request (tag ECC replay, no MSHR, no wait entry, no victim entry), that request
-and every younger request in the pipeline are killed and replayed in their
-original order, ahead of new requests.
+write a cycle after the port, from registers, so no S3 decision reaches a macro
+pin. The port takes the sweep first, then an S6 invalidation, a fill install and
+S3's output register. A write of S3 waits in that register while another writer
+has the port, and S3 is held by the same events meanwhile, so the register holds
+at most one write. A fresh S2 read is patched with the writes of the two cycles
+before it, older first, and an op held in S2 with the write of the cycle before.
+When S3 cannot complete an op (tag ECC replay, no MSHR, no wait entry, no victim
+entry), that op and every younger op in the pipeline are killed and replayed in
+their original order, ahead of new requests.
 
 S3's decisions reach S0 and the wait lists only through a register, so the loop
 from S3 to S0 takes two cycles. The kill itself flushes S1 and S2 in its own
@@ -318,11 +350,10 @@ cycle. In the next cycle S0 issues nothing, the port request that S0 issued in
 the kill cycle is squashed from S1, and the killed requests return to the replay
 ring or to their owner's wait list, followed by the squashed one. Wait-list
 appends and splices decided in S3 are applied in the same registered cycle. An
-owner with an append in either cycle is not released. S0 takes a request from
-its queue whenever its hold register is empty. A request that S1 cannot take in
-that cycle waits in the hold register and enters S1 first, so no queue pointer
-depends on S3's hold. A new request in S3 is kept behind a replay of its line in
-the hold register as it is behind one in S1 or S2.
+owner with an append in that cycle is not released. S0 takes a request from its
+queue whenever its hold register is empty. A request that S1 cannot take in that
+cycle waits in the hold register and enters S1 first, so no queue pointer
+depends on S3's hold.
 
 The stages before the data array carry no line data. From S0 to S2 a port
 request carries only its line and its wait buffer entry. Its other fields
@@ -357,7 +388,9 @@ Draining lists re-enter lowest entry first, so without the rule that head would
 be retried for ever while the other lists waited behind it. The choice of the
 list is registered, and it is taken only while its owner still drains and its
 list holds a waiter. A replay waiting for a resource sees a release a cycle
-late.
+late. The free MSHR and fill picks see it a cycle late as well, so a request
+killed for a resource in the cycle that sees a release does not wait for the
+next one.
 
 Each tag entry is stored twice, and each copy has SECDED bits. A correctable
 error in the first copy rewrites both and replays. An uncorrectable first copy is

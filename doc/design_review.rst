@@ -339,15 +339,15 @@ The redesign in which S3 selects from values computed in S2 from registered
 state was reviewed by a reviewer who had no part in it. The plan had assumed that
 only S3's own decision of the cycle before changes state under S2. The fill
 path, link ingress and write responses change it too, and the faults below
-follow from that. The architecture carries each fix. The bank unit tests named
-here were run at all three bank unit corners on the pipeline that precedes the
-redesign, where all pass but dir_retry_in_snoop_s2, which shows the Retry case
-of DR-22 there. They pass, dir_retry_in_snoop_s2 included, on the present
-pipeline, in which S2 computes S3's hit way, victim way and owner entries and a
-Retry releases a held snoop (``make test``). The rest of the redesign (S3's
-outputs from a register, entries chosen a cycle ahead) is not built, so the
-fixes below that rest on it are described and not yet in the RTL
-(``doc/known_issues.rst``).
+follow from that. The architecture carries each fix. Of the fixes, S3's tag
+write from its output register with the set bypass, the registered free MSHR
+and fill picks, the rule that no fill or victim entry is released while an op
+in S1 to S3 names it, and the confirmation of every S2 choice against the live
+flags are in the RTL. S3's allocations still take effect in its own cycle, and
+an MSHR named by a snoop in S2 or S3 can still free (``doc/known_issues.rst``,
+the rest of the S3 redesign). The bank unit tests named below pass at the
+small, default and m8 corners on this tree (``dv/unit/bank/run.sh``), and
+rnd_ecc passes at ``h_small`` (``dv/run_top.sh h_small``).
 
 .. list-table::
    :header-rows: 1

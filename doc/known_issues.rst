@@ -16,20 +16,26 @@ Features not built
    * - Item
      - Status
    * - the rest of the S3 redesign
-     - S2 computes the hit way, the victim way and the owner entries, and S3
-       confirms them against live flags, as the architecture's bank pipeline
-       section describes. Not built yet: S3's outputs (tag write, entry tables,
-       wait-list updates, allocations and events) still take effect in S3's own
-       cycle rather than from a register a cycle later; same-line order against
-       replays in S1, S2, the hold register and S6 is still compared in S3; the
-       free MSHR, fill and wait entries are still found in S3's cycle by priority
-       encoders over registered valid flags, not chosen a cycle ahead (a victim
-       entry is counted on only where two are free or S6 reads no dirty line);
-       an entry named by a request in S2 or S3 can still free, and S3 replays
-       that request instead. The bank unit testbench passes its list at the
-       small, default and m8 corners on this tree, and
-       ``dv/run_top.sh h_small`` passes its list apart from its listed known
-       failure. The other top-level corners have not been run on it.
+     - Built, as the architecture's bank pipeline section describes: S3's tag
+       write, pseudo-LRU write and error reports leave through S3's output
+       register and take effect a cycle later, and every pending tag write is
+       bypassed into S2 by set. The free MSHR and fill entries are registered
+       picks chosen a cycle ahead. No fill or victim entry is released while
+       an op in S1, S2 or S3 names it. Same-line order against replays in S1,
+       S2, the hold register and the ring is registered as the op enters S3.
+       Not built yet: S3's fill, MSHR and victim allocations and its entry
+       flag updates (a parked snoop, a lost copy, a snooped victim) still take
+       effect at the end of S3's own cycle, and the prefetch unit takes S3's
+       training events in that cycle too. The free victim entry is still found
+       in S3's cycle by a priority encoder, and counted on only where two are
+       free or S6 reads no dirty line. An MSHR named by a GrantPending snoop
+       in S2 or S3 can still free, and S3 then answers the snoop against the
+       current state. S3 still compares its pending tag write's set and tag
+       with its op for the one-cycle hold, and touches the pseudo-LRU bits
+       with the update tree. The bank unit testbench passes its list at the
+       small, default and m8 corners on this tree apart from its listed known
+       failures, and ``dv/run_top.sh h_small`` and ``dv/run_top.sh d_small`` pass
+       their whole lists apart from the listed known failure.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
@@ -70,8 +76,15 @@ Targets missed or not measured
        every bank output the training, event, injection and error paths use
        leaves from a flop, the link response is registered before the latency
        average, the prefetch intake starts from registers, and S2 precomputes
-       the hit way, victim way and owner entries for S3. Neither ``make
-       synth`` nor ``make synth-bank`` has been run on that tree, and the
+       the hit way, victim way and owner entries for S3. On the present tree,
+       with S3's tag write from its output register, the registered free
+       MSHR and fill picks and the entries that ops in S1 to S3 name kept
+       from release, ``make synth-bank`` gives -249.5 ps with 553 of 27,818
+       endpoints failing (190,467 cells). Its worst paths run from S0's hold
+       register through the S0 pick into the wait list update (-249.5 ps),
+       from the live fill flags through S3's kill into the move from S2 to S3
+       (-121.0 ps), and through S2's tag syndromes into the S3 registers
+       (-65.3 ps). ``make synth`` has not been run on that tree, and the
        default D build (``sea_devmem``, ``sea_bias``) has not been through
        synthesis at all. ``doc/synthesis.rst`` has the figures and paths.
    * - cell budgets
@@ -208,8 +221,8 @@ Failing tests
        fills arrive back to back, and the last MSHRs of that round to free
        send their next request 13 to 18 cycles after their last data beat,
        over the MSHR reuse bound of 12, while the other 389 reuses keep it.
-       At the default corner (24 MSHRs a bank) 14 of 376 reuses exceed the
-       bound, the worst taking 39 cycles. The m8 corner (two MSHRs a bank)
+       At the default corner (24 MSHRs a bank) 13 of 376 reuses exceed the
+       bound, the worst taking 38 cycles. The m8 corner (two MSHRs a bank)
        keeps it, at 7 cycles at most. The cause, traced in this test, is the
        fill path. It takes four cycles a line (pick, perform, install offer,
        install) while back-to-back grants free an MSHR every two cycles, and a
@@ -256,11 +269,14 @@ Known weaknesses
    * - Item
      - Status
    * - file size
-     - ``sea_bank_decide.sv`` (903 lines) and ``sea_bank_lookup.sv`` (774
-       lines) are past the 600 lines of logic at which a module is split.
-       ``sea_bank.sv`` (1,649 lines) is mostly declarations and port maps,
-       with about 75 lines of logic, after its S0 re-entry, replay ring and
-       output queues became units of their own.
+     - No bank file is past the 600 lines of logic at which a module is split.
+       S2's entry match (``sea_bank_match.sv``), S3's confirmation against the
+       live flags (``sea_bank_confirm.sv``) and the return of killed ops
+       (``sea_bank_return.sv``) are units of their own. That leaves
+       ``sea_bank_decide.sv`` at 720 lines, about 540 of them logic after its
+       ports and declarations, and ``sea_bank_lookup.sv`` at 670 lines, about
+       500 of them logic. ``sea_bank.sv`` is mostly declarations and port
+       maps.
    * - mutants of the bank redesign
      - The lines of bank rows M16 and M34 are gone from the RTL after the S2
        and S3 change, and the old text of M36 now matches two lines. Their
@@ -369,13 +385,15 @@ Known weaknesses
        bank unit testbench builds the H bank only, so the cover point
        ``c_snoop_device_bias_entry`` is not hit.
    * - S2 choices found out of date
-     - A port request whose owner entry changed between S2 and S3 (freed,
-       started draining, installed or acknowledged) is replayed, and so are
-       the port requests behind it in S1 and S2. A demand request that finds
-       every way of its set barred by array work replays at once without
-       waiting for a release. Neither was measured separately: the hit-rate,
-       streaming and snoop figures of the tests named under 533 MHz include
-       them.
+     - A port request whose owner entry changed between S2 and S3 (started
+       draining, installed or acknowledged) is replayed, and so are the port
+       requests behind it in S1 and S2. An entry no longer frees under such a
+       request. A demand request that finds every way of its set barred by
+       array work replays at once without waiting for a release. A request
+       that entered S3 behind a tag write of its set waits there one cycle
+       when that write touches a way its decision reads. None of these was
+       measured separately: the hit-rate, streaming and snoop figures of the
+       tests named under 533 MHz include them.
    * - device memory unit
      - A write-queue head waiting on a same-line write blocks the whole queue
        for up to a write latency, flip writebacks included, and the read queue

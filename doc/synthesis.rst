@@ -561,7 +561,8 @@ carries 30% of the cycle outside and a path from an input port to a flop has
 ``build/synth/bank_h_default/``.
 
 The first column below is the tree before the timing changes listed after the
-table, the second is this tree. Both come from ``make synth-bank``. The worst
+table, the second the tree after them, before the S2 and S3 change. Both come
+from ``make synth-bank``. The worst
 paths start at input ports, so the worst path between two flops is listed as well.
 
 .. list-table::
@@ -673,6 +674,71 @@ missed. The victim choice, its barred ways, the hit way and the owner match have
 since moved to S2, and S3 confirms them against live flags. The one
 ``make synth-bank`` run of that change, taken before it was complete, is
 described under 533 MHz in ``doc/known_issues.rst``.
+
+These later changes cut the paths of the table above that ran from S3's
+decision. The table after the list gives ``make synth-bank`` on the tree with
+all of them.
+
+- S3's tag and pseudo-LRU writes leave from S3's output register, so the patch
+  of the S3 registers (``u_lookup/s3_entries``, ``s3_hits``, ``s3_error``)
+  starts from registers. The op behind a write of its set is held a cycle in
+  S3 where the write touches a way it reads. That hold compares the write's
+  set and tag with the S3 op, both from registers, and joins S3's hold.
+- S3's error reports reach the error queue from that register.
+- A fill or victim entry is not released while an op in S1 to S3 names it, so
+  the release (``released_q``, ``u_fill/valid_q``, ``u_victim/valid_q``) no
+  longer waits for S3's joins. It waits for S2's line match instead.
+- The free MSHR and fill entries are picked a cycle ahead into registers, so
+  their priority encoders run beside S3 and S3's allocation only selects
+  between two of their results.
+- Same-line order against replays behind S3 is a register, so S3 no longer
+  compares its line with the ops in S1, S2 and the hold register.
+
+.. list-table:: ``make synth-bank`` with S3's registered tag write, picks and pins
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 190,467 (23,528.2 um²)
+   * - Macros
+     - 94 (72,814.5 um²)
+   * - Worst setup slack
+     - −249.5 ps
+   * - Total negative setup slack
+     - −79,065.4 ps
+   * - Failing endpoints
+     - 553 of 27,818, none at the bank's ports
+   * - Worst hold slack (ideal clock, before hold repair)
+     - −44.1 ps
+
+No path from an input port fails, and the worst path from a flop to an output
+port has +255.4 ps. The worst paths between flops:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 10 48
+
+   * - Endpoint
+     - Slack
+     - Levels
+     - Path
+   * - ``u_wait/ring_q``, ``next_q``, ``tail_q``, ``owner_nonempty``
+     - −249.5 ps
+     - 45
+     - from S0's hold register (``u_arb.held_valid``) through the S0 pick and
+       its pop of the ring or a draining list into the wait list update
+   * - ``u_replay/s3_ring_match_q``
+     - −121.0 ps
+     - 42
+     - from a fill entry's valid flag through S3's confirmation, its kill and
+       the move from S2 to S3
+   * - ``u_lookup/s3_error``, ``s3_error_entry``
+     - −65.3 ps
+     - 39
+     - from S2's fresh read select through the tag syndromes and the first
+       error way into the S3 registers
 
 Port unit
 ---------
