@@ -39,6 +39,11 @@ Testbench
        buffer depth of the design package. It checks
        every device message against the link protocol (one request per line,
        tags and gens, credit use, legal answers).
+       A faulty home mode sends stray link messages that match nothing the
+       device waits for (grants and Retry for MSHRs it guesses have not sent,
+       a Retry after grant beats, a GrantS for RdOwn, a snoop to a line of
+       the tests' choosing and host write data with no HostWr), and the link
+       checker lets exactly those pass.
    * - second caching agent
      - Issues loads and stores to a small shared pool through the home model, so
        the device is snooped and the home sees competing owners.
@@ -113,6 +118,8 @@ seeds 1 and 2 as the table shows. dir_full_bank_fairness does not run at
 for mutants of the port and the bank (dir_snoop_poison, dir_tag_syndrome,
 dir_atomic_decerr_stall, dir_upgrade_no_mshr, dir_fill_store_stream,
 dir_store_stream_reuse, dir_snoop_answer_hold) run at ``h_small`` only.
+dir_home_stray, dir_err_overflow and dir_snoop_entry_stale run at ``h_small``,
+``h_default`` and the D corners, and perf_hit_rate_stores at ``h_default``.
 
 .. list-table::
    :header-rows: 1
@@ -430,6 +437,13 @@ Top-level tests
        than ways, its DirtyEvict leaves and the home holds back the WbAck. A
        SnpInv or SnpShared of the second agent meets the victim entry and is
        answered RspIFwdM. The home discards the late writeback data.
+   * - dir_snoop_entry_stale
+     - 24 rounds in which a modified line is evicted, the home holds its WbAck
+       for 300 cycles after the DirtyEvict, and the second agent's store
+       snoops the line 1 to 24 cycles before the WbAck leaves, so the snoop
+       meets the victim entry as the WbAck frees it. Every snoop meets its
+       bound, at least one forwards the victim's data, and the lines read back
+       as the model says. Runs at ``h_small``, ``h_default`` and the D corners.
    * - dir_snoop_burst
      - Snoops to 40 dirty lines at once, then stores to 40 shared lines, each
        Upgrade raced by a snoop. Every snoop meets its bound.
@@ -574,6 +588,28 @@ Top-level tests
        16 events at least 8 and at most 12 are counted, LOST is set, and so
        are VALID, OVERFLOW and UE. W1C of LOST clears only LOST. After a
        second burst, W1C of VALID leaves LOST set, and W1C of LOST clears it.
+   * - dir_err_overflow
+     - One stray grant beat a cycle to an idle MSHR of bank 0 for 32 cycles.
+       The bank's error queue passes one event a cycle, so ERR_UE_COUNT rises
+       by exactly 32 and LOST stays clear. The record keeps the first event
+       (ERR_PROTOCOL, bank 0, zero line) with VALID, OVERFLOW and UE. Writing
+       1 to OVERFLOW and a later store and load without errors leave OVERFLOW
+       set, and W1C of VALID clears it. A second burst of six sets it again.
+   * - dir_home_stray
+     - The faulty home mode of the home model sends each kind of stray link
+       message. With the request credits held back, misses wait in allocated
+       MSHRs, and the home guesses two of them (MSHRs whose last request is
+       answered, with the next gen) and sends one a GrantE and the other a
+       Retry. A Retry follows the grant beats of a RdShared, and a GrantS with
+       data comes ahead of the GrantM of a RdOwn. In the D build the home also
+       snoops a device-bias line held M and one held E, which must be answered
+       RspI and stay present (the next loads hit), and sends two host write
+       data beats of a tag with no HostWr. Each message is one ERR_PROTOCOL
+       event (ERR_STATUS, ERR_TYPE, the bank in ERR_LOC, a zero line for a
+       response, ERR_UE_COUNT), every miss sends its request once and
+       completes with the home's own grant, and loads, stores and second-agent
+       accesses on the same lines then match the model. Runs at ``h_small``,
+       ``h_default`` and the D corners.
    * - dir_link_credits
      - d2h DATA credits withheld while dirty evictions wait (six a bank in up
        to four banks), then d2h SNPRSP credits withheld while the second agent
@@ -691,6 +727,35 @@ Top-level tests
        a flip running, then an access on every port for the first cycle of link
        up, accepted within two cycles of LinkResetAck. Device memory lines
        restart from device memory in the model. Runs in the D corners.
+   * - dir_reset_devmem_host (D)
+     - As dir_reset_devmem, with the second agent's loads of a host-bias page
+       waiting on HostRd and engine loads and stores of both device-bias pages
+       at each reset. The first access on every port after each reset goes to
+       host memory, a host-bias line or a device-bias line (a load, a partial
+       store or a fetch-add) and is accepted within two cycles of
+       LinkResetAck. The host loads finish after link up, and device memory
+       and every load match the model.
+   * - dir_flip_same_page (D)
+     - The second agent loads and stores a page while a software flip takes
+       it to host bias, with 16 dirty lines and 300-cycle writes so the flip
+       runs long. Then the second agent's store starts a host-triggered flip
+       of another device-bias page (seen in STATUS.FLIP_BUSY), and software
+       writes a flip of the same page to host bias. Both software flips end
+       DONE without ERROR, the table holds host bias for both pages, the host
+       requests finish, and later engine and host traffic on the pages and
+       device memory match the model.
+   * - dir_walker_devmem_probe (D)
+     - A hint whose root node lies in a device-bias page and names one child
+       in the same page. The root probe and the child prefetch each read
+       device memory once and send nothing on the link, CNT_PF_ISSUED rises by
+       2, and loads of both lines then hit and return device memory's values.
+   * - dir_snoop_device_victim (D)
+     - A modified device-bias line is clean-invalidated with 800-cycle device
+       memory writes. While its write waits for the response, the faulty home
+       sends a SnpInv (first round) or a SnpShared (second round) to it. The
+       answer is RspI, one ERR_PROTOCOL event is logged for the line's bank,
+       the command ends, and the reload and device memory hold the stored
+       data.
    * - dr03 (D)
      - Design review DR-03. Loads of host-bias lines granted E, each with a
        snoop sent right behind the grant. Every grant carries data read by
@@ -836,6 +901,10 @@ Top-level tests
    * - perf_hit_rate
      - Single-beat loads to 1,024 written lines from every port, with no gaps,
        over 4,000 cycles.
+   * - perf_hit_rate_stores
+     - As perf_hit_rate, with every third access of a port a store of a whole
+       32-byte beat, which writes whole words and needs no read of the line.
+       Runs at ``h_default``.
    * - perf_stream_miss
      - Host read data occupancy with streaming misses from every port and a
        fixed 160-cycle host latency. The MSHR reuse time is reported.
@@ -884,6 +953,11 @@ target is missed.
    * - random hits, four ports, single-beat whole-word accesses, default build
      - at least 2.6 accesses a cycle
      - perf_hit_rate
+     - ``make test``
+   * - random hits, four ports, one access in three a whole-beat store, default
+       build
+     - at least 2.6 accesses a cycle
+     - perf_hit_rate_stores
      - ``make test``
    * - streaming misses, 160-cycle host latency, default build
      - host read data channel at least 90% busy

@@ -48,17 +48,28 @@ dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
 # one port leaves no other port for the fairness case to compete with
 one_port_directed=$(echo "$all_directed" | grep -v dir_full_bank_fairness)
 cover="dir_upgrade_shared:1 dir_clean_victim_dbe:1 dir_walker_poison:1 dir_reset_link_reset:1"
+# stray link messages of a faulty home, the error log's overflow and the cover points that the
+# other lists miss; the d corners add their device memory cases
+stray="dir_home_stray:1 dir_err_overflow:1 dir_snoop_entry_stale:1"
+case "$corner" in
+  d_*)
+    stray="$stray dir_flip_same_page:1 dir_walker_devmem_probe:1 dir_snoop_device_victim:1
+      dir_reset_devmem_host:1"
+    ;;
+  h_default) stray="$stray perf_hit_rate_stores:1" ;;
+esac
 
 # the acceptance suites (rnd_coherence, rnd_flush_atomics, rnd_bias) keep two seeds in make test
 case "$corner" in
   h_small)
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $one_port_directed $maint_one
-      rnd_flush_atomics:2 $mutant_kills rnd_coherence_pf:1 perf_prefetch:1 $cover"
+      rnd_flush_atomics:2 $mutant_kills rnd_coherence_pf:1 perf_prefetch:1 $cover $stray"
     more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 6) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2"
     ;;
   h_default)
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $all_directed perf_hit_rate:1
-      perf_stream_miss:1 $maint_one rnd_flush_atomics:2 rnd_coherence_pf:1 perf_prefetch:1 $cover"
+      perf_stream_miss:1 $maint_one rnd_flush_atomics:2 rnd_coherence_pf:1 perf_prefetch:1 $cover
+      $stray"
     more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 8) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2
       $(seeds perf_prefetch 2 3)"
     ;;
@@ -83,7 +94,7 @@ case "$corner" in
     # perf_hit_rate, perf_stream_* and perf_prefetch carry the h build's targets, so they run
     # at the h corners only
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 rnd_coherence_pf:1 rnd_dmix:1
-      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $holes $maint_one"
+      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $holes $maint_one $stray"
     more="smoke:2 rnd_stress:2 rnd_coherence_pf:2 $(seeds rnd_dmix 2 3) rnd_bias:3"
     if [ "$corner" = d_small ]; then
       # the acceptance test gets more seeds where runs are short; rnd_maint takes device memory

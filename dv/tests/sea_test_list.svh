@@ -376,6 +376,42 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_reset_link_reset t = new(env);
       test = t;
     end
+    "dir_home_stray": begin
+      sea_test_dir_home_stray t = new(env);
+      test = t;
+    end
+    "dir_err_overflow": begin
+      sea_test_dir_err_overflow t = new(env);
+      test = t;
+    end
+    "dir_flip_same_page": begin
+      sea_test_dir_flip_same_page t = new(env);
+      test = t;
+    end
+    "dir_walker_devmem_probe": begin
+      sea_test_dir_walker_devmem_probe t = new(env);
+      test = t;
+    end
+    "dir_snoop_device_victim": begin
+      sea_test_dir_snoop_device_victim t = new(env);
+      test = t;
+    end
+    "dir_snoop_entry_stale": begin
+      sea_test_dir_snoop_entry_stale t = new(env);
+      test = t;
+    end
+    "dir_reset_devmem_host": begin
+      sea_test_dir_reset_devmem_host t = new(env);
+      test = t;
+    end
+    "dir_maint_flip_bound": begin
+      sea_test_dir_maint_flip_bound t = new(env);
+      test = t;
+    end
+    "perf_hit_rate_stores": begin
+      sea_test_perf_hit_rate_stores t = new(env);
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;

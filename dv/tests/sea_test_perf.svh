@@ -1,6 +1,7 @@
 // uniformly random single-beat hits from every port
 class sea_test_perf_hit_rate extends sea_test_base;
   real target = 2.6;
+  string figure_name = "hit_rate";
   int unsigned line_count = 1024;
   int unsigned warm_cycles = 500;
   int unsigned window = 4000;
@@ -24,7 +25,7 @@ class sea_test_perf_hit_rate extends sea_test_base;
     end
   endfunction
 
-  task port_loop(int unsigned port, ref bit running);
+  virtual task port_loop(int unsigned port, ref bit running);
     while (running) begin
       sea_axi_item item;
       logic [LINE_ADDR_W-1:0] line;
@@ -77,7 +78,7 @@ class sea_test_perf_hit_rate extends sea_test_base;
     running = 1'b0;
     env.wait_ports_idle();
     rate = real'(end_count - start_count) / real'(window);
-    figure("hit_rate", rate, "accesses/cycle");
+    figure(figure_name, rate, "accesses/cycle");
     void'(sea_tb_report::check(
         rate >= target, "perf", $sformatf("%0.3f hits a cycle, target %0.2f", rate, target)
     ));

@@ -26,6 +26,10 @@ package sea_tests_pkg;
   `include "sea_test_dmaint.svh"
   `include "sea_test_holes.svh"
   `include "sea_test_cover.svh"
+  `include "sea_test_stray.svh"
+  `include "sea_test_cover_points.svh"
+  `include "sea_test_perf_stores.svh"
+  `include "sea_test_dreset.svh"
   `include "sea_test_list.svh"
 
 endpackage

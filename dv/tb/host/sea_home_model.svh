@@ -92,6 +92,9 @@ class sea_home_model;
   bit fault_grant_peer_over_device = 1'b0;
   bit fault_withhold_data_credit = 1'b0;
 
+  // faulty home mode: stray link responses, none of which the device may take
+  sea_home_faults faults;
+
   // environment
   string name = "home";
   longint unsigned seed;
@@ -114,6 +117,7 @@ class sea_home_model;
   line_t grant_slots[bit [BANK_IDX_W+MSHR_IDX_W-1:0]];
   longint unsigned open_tags[link_tag_t];
   line_t snoop_backlog[$];
+  link_tag_t last_tag[bit [BANK_IDX_W+MSHR_IDX_W-1:0]];
   longint unsigned watchdog_reported[link_tag_t];
   link_tag_t waiting_writebacks[$];
 
@@ -352,6 +356,9 @@ class sea_home_model;
             ));
     end
     open_tags[request.tag] = cycle;
+    if (!request.tag.victim) begin
+      last_tag[{request.tag.bank, request.tag.index}] = request.tag;
+    end
     line.open_requests++;
     line.grant_pending = 1'b0;
 
@@ -547,6 +554,9 @@ class sea_home_model;
       push_grant_data(request.tag, request.line, data_ready, fixed_latency ? arrival + latency : 0);
       if (device != null) begin
         device.note_grant(request.tag, request.line);
+      end
+      if (faults != null) begin
+        rsp_ready = faults.before_grant(request, data_ready, rsp_ready);
       end
     end
     push_rsp(message, request.line, rsp_ready, 1'b1);
@@ -1134,6 +1144,16 @@ class sea_home_model;
     if (lines.exists(address) && lines[address].open_requests != 0) begin
       lines[address].open_requests--;
     end
+  endfunction
+
+  // a response that closes no request of the home's, for the faulty home mode
+  function void push_stray_rsp(h2d_rsp_t message, longint unsigned ready);
+    push_rsp(message, '0, ready, 1'b0);
+  endfunction
+
+  // a snoop the home's rules do not call for, answered and closed as any other
+  function bit push_stray_snoop(line_t address, h2d_snp_op_e op);
+    return issue_snoop(address, op, 1'b0);
   endfunction
 
   // device memory: BiasGrant and the data beats of a HostWr

@@ -22,6 +22,14 @@ class sea_host_env;
     protocol = new(banks, mshrs);
   endfunction
 
+  // the faulty home mode, for tests of the device's link protocol errors
+  function sea_home_faults attach_faults();
+    if (home.faults == null) begin
+      home.faults = new(home, protocol);
+    end
+    return home.faults;
+  endfunction
+
   function link_cycle_t sample ();
     link_cycle_t value;
     value.cycle = cycle;
@@ -89,6 +97,9 @@ class sea_host_env;
       return;
     end
     protocol.observe(value);
+    if (home.faults != null) begin
+      value = home.faults.hide_strays(value);
+    end
     coherence.observe(value);
     snoop_latency.observe(value);
     home.receive(value);

@@ -5,6 +5,8 @@ package sea_host_tb_pkg;
   typedef class sea_peer_agent;
   typedef class sea_home_device;
   typedef class sea_coherence_checker;
+  typedef class sea_home_faults;
+  typedef class sea_link_protocol_monitor;
 
   `include "sea_host_types.svh"
   `include "sea_host_random.svh"
@@ -15,6 +17,7 @@ package sea_host_tb_pkg;
   `include "sea_coherence_checker.svh"
   `include "sea_snoop_latency_checker.svh"
   `include "sea_link_protocol_monitor.svh"
+  `include "sea_home_faults.svh"
   `include "sea_host_env.svh"
 
 endpackage

@@ -16,6 +16,8 @@ class sea_link_protocol_monitor;
   int unsigned            bias_acquires;
   int unsigned            stray_responses_expected;
   int unsigned            stray_beats_expected;
+  int unsigned            stray_live_expected          [link_tag_t];
+  int unsigned            stray_retries_before_beats;
 
   longint unsigned        cycle;
   link_phase_e            phase;
@@ -217,6 +219,7 @@ class sea_link_protocol_monitor;
     grant_beats.delete();
     grant_expected.delete();
     grant_origin.delete();
+    stray_live_expected.delete();
     snoop_lines.delete();
     snoop_answered.delete();
     snoop_forward.delete();
@@ -445,6 +448,19 @@ class sea_link_protocol_monitor;
         violation("BiasGrant without a BiasAcquire");
       end else begin
         bias_acquires--;
+      end
+      return;
+    end
+    if (stray_live_expected.exists(response.tag)) begin
+      // the faulty home mode answers a live request wrongly; the home's own answer follows
+      if (response.op == HRSP_RETRY && !(grant_beats.exists(
+              response.tag
+          ) && grant_beats[response.tag] != 2'b00)) begin
+        stray_retries_before_beats++;
+      end
+      stray_live_expected[response.tag]--;
+      if (stray_live_expected[response.tag] == 0) begin
+        stray_live_expected.delete(response.tag);
       end
       return;
     end
