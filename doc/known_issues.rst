@@ -613,11 +613,19 @@ Known weaknesses
        stray beat in every cycle loses reports. Found by reasoning, not
        tested.
    * - link response rules at the top level
-     - Responses to a request that has not yet left on the link, grants in a
-       state the request does not allow and a Retry after a grant beat are
-       sent only by the bank unit testbench's home (dir_stray_unsent,
-       dir_stray_retry_beat and dir_stray_grant_state). The top-level home
-       model has no mode that sends them.
+     - The top-level home's faulty mode (dir_home_stray) cannot see which
+       MSHRs are allocated and unsent. It holds the request credits back so
+       that misses wait in MSHRs, and names an MSHR whose last request is
+       answered with the next gen, which is the waiting miss's tag only if
+       that MSHR was allocated again. A response in the few cycles between a
+       request entering the bank's link request queue and leaving on the
+       link is sent only by the bank unit testbench's home
+       (dir_stray_unsent).
+   * - host request bound
+     - The interface specification states no bound for a HostRd or HostWr
+       (its Bounds section names the snoop answer, the MSHR reuse, the
+       arbitration share, ``T_flip`` and ``T_range``), so rnd_bias checks
+       host requests only against the testbench watchdog.
    * - coverage figures
      - Verilator's line coverage counts the statements of procedural blocks
        and the decision arms, not continuous assignments or the terms of a

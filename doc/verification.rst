@@ -438,12 +438,17 @@ Top-level tests
        SnpInv or SnpShared of the second agent meets the victim entry and is
        answered RspIFwdM. The home discards the late writeback data.
    * - dir_snoop_entry_stale
-     - 24 rounds in which a modified line is evicted, the home holds its WbAck
-       for 300 cycles after the DirtyEvict, and the second agent's store
-       snoops the line 1 to 24 cycles before the WbAck leaves, so the snoop
-       meets the victim entry as the WbAck frees it. Every snoop meets its
-       bound, at least one forwards the victim's data, and the lines read back
-       as the model says. Runs at ``h_small``, ``h_default`` and the D corners.
+     - Two sweeps of 24 rounds. In the first a modified line is evicted, the
+       home holds its WbAck for 300 cycles after the DirtyEvict, and the
+       second agent's store snoops the line 1 to 24 cycles before the WbAck
+       leaves, so the snoop meets the victim entry as the WbAck frees it. At
+       least one snoop must forward the victim's data. In the second a load
+       miss is granted after the fixed 160-cycle latency and the home snoops
+       the line from 12 cycles before the grant leaves to 11 cycles after it,
+       so the snoop meets the MSHR as it is granted and the fill entry as it
+       installs, and the answer is RspI or RspS. Every snoop meets its bound
+       and the lines read back as the model says. Runs at ``h_small``,
+       ``h_default`` and the D corners.
    * - dir_snoop_burst
      - Snoops to 40 dirty lines at once, then stores to 40 shared lines, each
        Upgrade raced by a snoop. Every snoop meets its bound.
@@ -736,14 +741,14 @@ Top-level tests
        LinkResetAck. The host loads finish after link up, and device memory
        and every load match the model.
    * - dir_flip_same_page (D)
-     - The second agent loads and stores a page while a software flip takes
-       it to host bias, with 16 dirty lines and 300-cycle writes so the flip
-       runs long. Then the second agent's store starts a host-triggered flip
-       of another device-bias page (seen in STATUS.FLIP_BUSY), and software
-       writes a flip of the same page to host bias. Both software flips end
-       DONE without ERROR, the table holds host bias for both pages, the host
-       requests finish, and later engine and host traffic on the pages and
-       device memory match the model.
+     - 24 rounds on one device-bias page with four dirty lines. The second
+       agent's load or store of the page, which starts a host-triggered flip,
+       and software's flip of the page to host bias come 12 cycles apart with
+       the host first, then one cycle closer each round, up to 11 cycles
+       apart with software first. Each software flip ends DONE without
+       ERROR, the table holds host bias, the host access finishes, and a flip
+       to device bias returns the page for the next round. Later engine and
+       host traffic on the page and device memory match the model.
    * - dir_walker_devmem_probe (D)
      - A hint whose root node lies in a device-bias page and names one child
        in the same page. The root probe and the child prefetch each read
@@ -856,6 +861,17 @@ Top-level tests
        mark and fill the wait buffer, and a clean of the whole page meets
        the held misses. The flip, the clean and every request finish, and the
        table shows host bias.
+   * - dir_maint_flip_bound (D)
+     - As dir_maint_flip with an always-ready memory of ``L_r = L_w = 40``:
+       16 dirty lines of a device-bias page, its flip to host bias, 40 engine
+       requests to 16 absent lines of the page held by the mark, and a range
+       clean of the whole page. The flip must end within ``T_flip``, timed
+       from the FLIP_CMD write to the first FLIP_STATUS read that shows DONE.
+       The clean must end within ``T_range`` (64 lines, 32 of them counted in
+       ``n``, the home's longest latency in the test as ``L``) plus the flip's
+       ``T_line`` terms and the flip's measured time, because the clean waits
+       on the held misses until the flip ends. Every request finishes, the
+       table holds host bias and device memory matches the model.
    * - dir_maint_inv_dirty
      - Invalidate of a modified host line, after which the home still records
        the device in M. The device's next read misses, is served from memory
