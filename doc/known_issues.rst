@@ -447,25 +447,19 @@ Known weaknesses
        stay), because the device returns them within a few cycles and the
        home cannot hold its buffers.
    * - D-build test coverage
-     - At the D corners the reset tests and every H directed test run with
-       the device window closed, so they exercise host memory only, as do
-       the maintenance tests other than dir_maint_devmem, dir_maint_flip and
-       rnd_maint. No test resets the block while the device memory master
-       has reads or writes outstanding. In the mixed random suite the second
-       agent flips page 2 to host bias once, and no flip to device bias runs
-       (rnd_bias and rnd_maint have both directions).
-     - At the D corners the maintenance tests, the reset tests and every H
-       directed test run with the device window closed, so they exercise host
-       memory only. dir_reset_devmem resets the block with device memory reads
-       and writes outstanding and a flip running, at every D corner, with the
-       second agent idle. No test runs maintenance commands on device
-       memory lines under traffic or during a flip. The maintenance outcome
-       model takes an invalidated line's value from the home's memory, which
-       for a device memory line is not device memory, so rnd_maint would need
-       a device-aware outcome before it could take device lines.
-       dir_maint_devmem sets that outcome itself, line by line. In the mixed
-       random suite the second agent flips page 2 to host bias once, and no
-       flip to device bias runs (rnd_bias has both directions).
+     - At the D corners the reset tests of the H suite (dir_reset_first_access,
+       dir_reset_midtraffic, dir_reset_link_reset, rnd_reset) and every H
+       directed test run with the device window closed, so they exercise
+       host memory only. dir_reset_devmem and dir_reset_devmem_host reset the
+       block with the window open, device memory reads and writes outstanding
+       and a flip running, and dir_reset_devmem_host also with engine traffic
+       to both device-bias pages and the second agent's loads waiting on
+       HostRd. The second agent only loads there, because a modified copy it
+       kept across the device's reset would be newer than device memory,
+       which the model restarts from. No reset test runs random traffic with
+       the window open. In the mixed random suite the second agent flips
+       page 2 to host bias once, and no flip to device bias runs (rnd_bias
+       and rnd_maint have both directions).
    * - rnd_stress
      - It leaves out the slow snoop channel, where the home decides
        GrantPending as it generates a snoop. Only the directed test

@@ -438,14 +438,16 @@ Top-level tests
        SnpInv or SnpShared of the second agent meets the victim entry and is
        answered RspIFwdM. The home discards the late writeback data.
    * - dir_snoop_entry_stale
-     - Two sweeps of 24 rounds. In the first a modified line is evicted, the
-       home holds its WbAck for 300 cycles after the DirtyEvict, and the
-       second agent's store snoops the line 1 to 24 cycles before the WbAck
-       leaves, so the snoop meets the victim entry as the WbAck frees it. At
-       least one snoop must forward the victim's data. In the second a load
-       miss is granted after the fixed 160-cycle latency and the home snoops
-       the line from 12 cycles before the grant leaves to 11 cycles after it,
-       so the snoop meets the MSHR as it is granted and the fill entry as it
+     - Three sweeps of 24 rounds. In the first two a modified line is
+       evicted, the home holds its WbAck for 300 cycles after the DirtyEvict,
+       and the second agent's store snoops the line 1 to 24 cycles before the
+       WbAck leaves, so the snoop meets the victim entry as the WbAck frees
+       it. In the second sweep every port also sends partial-store hits
+       (read-modify-writes) to other lines of the bank meanwhile. At least one
+       snoop must forward the victim's data. In the third a load miss is
+       granted after the fixed 160-cycle latency and the home snoops the line
+       from 12 cycles before the grant leaves to 11 cycles after it, so the
+       snoop meets the MSHR as it is granted and the fill entry as it
        installs, and the answer is RspI or RspS. Every snoop meets its bound
        and the lines read back as the model says. Runs at ``h_small``,
        ``h_default`` and the D corners.
@@ -741,14 +743,17 @@ Top-level tests
        LinkResetAck. The host loads finish after link up, and device memory
        and every load match the model.
    * - dir_flip_same_page (D)
-     - 24 rounds on one device-bias page with four dirty lines. The second
-       agent's load or store of the page, which starts a host-triggered flip,
-       and software's flip of the page to host bias come 12 cycles apart with
-       the host first, then one cycle closer each round, up to 11 cycles
-       apart with software first. Each software flip ends DONE without
-       ERROR, the table holds host bias, the host access finishes, and a flip
-       to device bias returns the page for the next round. Later engine and
-       host traffic on the page and device memory match the model.
+     - Rounds on one device-bias page, in each of which the second agent's
+       access to the page, which starts a host-triggered flip, and a software
+       flip of the page come a swept number of cycles apart, either first.
+       In 12 rounds the software flip is to device bias, which the page
+       already has, and the page may end in either bias. In 24 more the page
+       has four dirty lines and the software flip is to host bias, from 12
+       cycles after the host access to 11 cycles before it, and the table
+       must hold host bias after both. Every software flip ends DONE without
+       ERROR and every host access finishes. A flip to device bias returns
+       the page before each round. Later engine and host traffic on the page
+       and device memory match the model.
    * - dir_walker_devmem_probe (D)
      - A hint whose root node lies in a device-bias page and names one child
        in the same page. The root probe and the child prefetch each read

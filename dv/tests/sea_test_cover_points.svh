@@ -52,10 +52,47 @@ class sea_test_dir_flip_same_page extends sea_test_dbuild_base;
     touch(line);
   endtask
 
+  // software's flip of a device-bias page to device bias, which has nothing to do, raced with
+  // the host access that flips the page to host bias; the page may end in either bias
+  task same_bias_rounds();
+    bit slverr;
+    for (int round = 0; round < ROUNDS / 2; round++) begin
+      logic [LINE_ADDR_W-1:0] line;
+      longint started;
+      int offset;
+      if (!table_bit(PAGE)) begin
+        flip(PAGE, 1'b1, started);
+        wait_flip();
+      end
+      line = device_line(PAGE, 32 + round % 16);
+      offset = round - ROUNDS / 4;
+      env.apb.write(REG_FLIP_PAGE_LO, 32'(DEV_BASE + PAGE), slverr);
+      env.apb.write(REG_FLIP_PAGE_HI, 32'((DEV_BASE + PAGE) >> 32), slverr);
+      fork
+        begin
+          if (offset < 0) begin
+            env.wait_cycles(-offset);
+          end
+          env.apb.write(REG_FLIP_CMD, 32'h8000_0001, slverr);
+        end
+        begin
+          if (offset > 0) begin
+            env.wait_cycles(offset);
+          end
+          env.host.peer.start(line, PEER_LOAD);
+        end
+      join
+      touch(line);
+      wait_flip();
+      peer_wait($sformatf("same-bias round %0d", round));
+    end
+  endtask
+
   virtual task body();
     sea_axi_item item;
     longint started;
     open_device_window();
+    same_bias_rounds();
     for (int round = 0; round < ROUNDS; round++) begin
       // back to device bias, then dirty lines for the flush to write
       if (!table_bit(PAGE)) begin
@@ -309,10 +346,13 @@ class sea_test_dir_snoop_entry_stale extends sea_test_base;
   localparam int FILL_LEAD = 12;
 
   sea_home_faults faults;
+  bit traffic_running;
+  bit traffic_active;
+  sea_axi_item traffic_items[$];
 
   function new(sea_tb_env env);
     super.new(env);
-    budget = 400000;
+    budget = 600000;
     faults = env.host.attach_faults();
   endfunction
 
@@ -390,9 +430,47 @@ class sea_test_dir_snoop_entry_stale extends sea_test_base;
     end
   endtask
 
+  // partial-store hits to other lines of a bank from every port, each a read-modify-write that
+  // takes the data array twice, so snoops move through the pipeline with stalls
+  task bank_traffic(int unsigned bank);
+    int unsigned count;
+    count = 0;
+    traffic_active = 1'b1;
+    while (traffic_running) begin
+      logic [LINE_ADDR_W-1:0] line;
+      sea_axi_item item;
+      line = env.conflict_line(200 + count % 4, bank, 100 + count % 4);
+      env.model.init_line(line);
+      touch(line);
+      item = env.store_item({line, 6'(count % 2 * 32)}, random_beat(), 32'h0000_0070);
+      env.masters[port_of(count)].post(item);
+      traffic_items.push_back(item);
+      count++;
+      env.wait_cycles(2);
+    end
+    traffic_active = 1'b0;
+  endtask
+
   virtual task body();
     int unsigned forwarded;
     int unsigned answered_empty;
+    victim_rounds(1'b0, 8, forwarded, answered_empty);
+    victim_rounds(1'b1, 140, forwarded, answered_empty);
+    fill_rounds();
+    sea_tb_report::info("dir_snoop_entry_stale", $sformatf(
+                        "%0d snoops met the victim entry, %0d found the line gone", forwarded,
+                        answered_empty));
+    void'(sea_tb_report::check(
+        forwarded != 0 && forwarded + answered_empty <= 2 * ROUNDS,
+        "dir_snoop_entry_stale",
+        $sformatf(
+            "%0d of %0d snoops forwarded the victim's data", forwarded, 2 * ROUNDS)
+    ));
+    env.final_readback(touched);
+  endtask
+
+  task victim_rounds(bit busy_bank, int unsigned first_set, inout int unsigned forwarded,
+                     inout int unsigned answered_empty);
     for (int unsigned round = 0; round < ROUNDS; round++) begin
       sea_axi_item item;
       sea_axi_item loads[$];
@@ -404,7 +482,7 @@ class sea_test_dir_snoop_entry_stale extends sea_test_base;
       longint since;
       longint snoop_at;
       bank  = round % sea_tb_cfg::banks;
-      set   = (8 + round) % sea_tb_cfg::sets();
+      set   = (first_set + round) % sea_tb_cfg::sets();
       line  = env.conflict_line(0, bank, set);
       env.model.init_line(line);
       since = longint'(sea_tb_report::cycle);
@@ -437,10 +515,21 @@ class sea_test_dir_snoop_entry_stale extends sea_test_base;
       while (longint'(sea_tb_report::cycle) < snoop_at) begin
         env.wait_cycles(1);
       end
+      traffic_running = busy_bank;
+      if (busy_bank) begin
+        fork
+          bank_traffic(bank);
+        join_none
+        env.wait_cycles(8);
+      end
       since = longint'(sea_tb_report::cycle);
       env.host.peer.start(line, PEER_STORE);
       touch(line);
       sea_test_steps::wait_snoop(env, line, since, 2000, snoop_index);
+      traffic_running = 1'b0;
+      while (traffic_active) begin
+        env.wait_cycles(1);
+      end
       if (snoop_index >= 0) begin
         if (env.watch.snoops[snoop_index].answer == SRSP_I_FWD_M) begin
           forwarded++;
@@ -457,17 +546,10 @@ class sea_test_dir_snoop_entry_stale extends sea_test_base;
       foreach (loads[i]) begin
         loads[i].wait_done();
       end
+      foreach (traffic_items[i]) begin
+        traffic_items[i].wait_done();
+      end
+      traffic_items.delete();
     end
-    fill_rounds();
-    sea_tb_report::info("dir_snoop_entry_stale", $sformatf(
-                        "%0d snoops met the victim entry, %0d found the line gone", forwarded,
-                        answered_empty));
-    void'(sea_tb_report::check(
-        forwarded != 0 && forwarded + answered_empty <= ROUNDS,
-        "dir_snoop_entry_stale",
-        $sformatf(
-            "%0d of %0d snoops forwarded the victim's data", forwarded, ROUNDS)
-    ));
-    env.final_readback(touched);
   endtask
 endclass
