@@ -52,6 +52,10 @@ Targets missed or not measured
        measured, is that with three structures a port the first structure of
        each port, which its walk starts together with its engine, is a third
        of the workload.
+   * - random hits with one access in three a store
+     - Not measured. ``perf_hit_rate_stores`` is in the ``h_default`` list
+       of ``make test`` but has not been run on this tree, so its figure
+       against the 2.6 accesses a cycle is not known.
    * - 533 MHz at the slow corner
      - Missed. ``make synth`` of the whole default H build with every unit
        (the banks with their hooks, stride engines, walkers, maintenance)
@@ -240,6 +244,22 @@ Failing tests
        install that holds S3 only for an op that writes a tag, a snoop or a
        line operation, the worst reuse there was 7 cycles, against 16 with
        the two-cycle fill path alone. None of these is in the tree.
+
+   * - ``dir_flip_same_bias``, D corners
+     - A page in device bias with no line of it cached. The second agent's
+       load of one of its lines (a HostRd) and a software flip of the page
+       to device bias, the bias it already has, come a few cycles apart.
+       The specification expects the host request to flip the page to host
+       bias, or to wait, and to be answered only once the table holds host
+       bias, and the software flip to complete at once. At ``d_small``
+       (seed 1) the HostRd was answered at cycle 413 of the first round (the
+       host load 6 cycles ahead of the FLIP_CMD write) while the table still
+       held device bias, so the second agent held the line S while the page
+       stayed in device bias, where the engines write its lines without
+       asking the host. It happened in the rounds with the host load 6, 3, 2
+       and 1 cycles ahead of the write, in the same cycle and 1 cycle behind
+       it, and not with the load 5 or 4 cycles ahead or 2 to 5 cycles
+       behind. Not run at ``d_default`` and ``d_large``.
 
 Planned tests not written
 -------------------------
@@ -600,7 +620,12 @@ Known weaknesses
        have arrived, which a home that keeps its obligations never does. The
        beats stay, and the beats of the grant that follows the re-issue are
        then reported as strays. A grant's state is not checked against the
-       request (a GrantS for RdOwn is taken). Found by reasoning, not tested.
+       request (a GrantS for RdOwn is taken). Found by reasoning. The
+       top-level test dir_home_stray sends a Retry after the grant beats of a
+       RdShared and a GrantS with data ahead of the GrantM of a RdOwn, and at
+       ``d_small`` (seed 1) each was logged as one ERR_PROTOCOL event, the
+       request was sent once, and the access completed with the home's own
+       grant, so neither case showed there.
    * - protocol error reports
      - The bank's error queue drains one report a cycle and drops reports
        beyond its four entries, so a home that sends a stray response and a

@@ -743,17 +743,22 @@ Top-level tests
        LinkResetAck. The host loads finish after link up, and device memory
        and every load match the model.
    * - dir_flip_same_page (D)
-     - Rounds on one device-bias page, in each of which the second agent's
-       access to the page, which starts a host-triggered flip, and a software
-       flip of the page come a swept number of cycles apart, either first.
-       In 12 rounds the software flip is to device bias, which the page
-       already has, and the page may end in either bias. In 24 more the page
-       has four dirty lines and the software flip is to host bias, from 12
-       cycles after the host access to 11 cycles before it, and the table
-       must hold host bias after both. Every software flip ends DONE without
-       ERROR and every host access finishes. A flip to device bias returns
-       the page before each round. Later engine and host traffic on the page
-       and device memory match the model.
+     - 24 rounds on one device-bias page with four dirty lines. The second
+       agent's load or store of the page, which starts a host-triggered flip,
+       and a software flip of the page to host bias come a swept number of
+       cycles apart, from the host access 12 cycles first to the software
+       flip 11 cycles first. Every software flip ends DONE without ERROR,
+       the host access finishes, and the table holds host bias. A flip to
+       device bias returns the page before each round. Later engine and host
+       traffic on the page and device memory match the model.
+   * - dir_flip_same_bias (D)
+     - As dir_flip_same_page for 12 rounds, with the software flip to device
+       bias, which the page already has and which therefore completes at
+       once, from the host load 6 cycles first to the flip 5 cycles first.
+       The page may end in either bias, but the host load must be answered
+       only once the table holds host bias, and no line may be writable on
+       one side while valid on the other. Known failure (see the known
+       issues).
    * - dir_walker_devmem_probe (D)
      - A hint whose root node lies in a device-bias page and names one child
        in the same page. The root probe and the child prefetch each read
@@ -1188,6 +1193,24 @@ written as cover properties.
        device memory probe miss, whichever its bias), every engine
        transition, density replacement, prefetch dropped for reserve and
        window, hint queue full
+
+Five collected points need a directed case of their own. At ``d_small``
+(seed 1) dir_flip_same_page hits ``c_flip_sw_page_held_by_host_flip`` (a
+software flip that starts while the host context flips its page),
+dir_walker_devmem_probe hits ``c_probe_miss_device_memory`` and
+dir_snoop_device_victim hits ``c_snoop_device_bias_entry``. Two points were hit
+by no run. ``c_flip_host_page_held_by_sw_flip`` (a host-triggered flip that
+starts while the software context marks its page) stayed at zero in
+dir_flip_same_page and dir_flip_same_bias, whose host accesses came from 12
+cycles before to 11 cycles after the software flip's GO write. The interface
+specification parks a host request to a page that a flip to host bias marks
+and serves it as host bias during a flip to device bias, so no host request
+should need a flip of a page that the software context marks, unless the
+design looks the bias up before it sees the mark. ``c_snoop_entry_stale`` stayed at
+zero in dir_snoop_entry_stale, whose snoops met a victim entry as its WbAck
+freed it, with and without read-modify-write traffic in the bank, and an MSHR
+and fill entry as their grant arrived, each swept one cycle at a time. No
+legal or faulty-home stimulus that reached it was found.
 
 Protocol models
 ---------------

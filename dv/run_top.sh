@@ -53,8 +53,8 @@ cover="dir_upgrade_shared:1 dir_clean_victim_dbe:1 dir_walker_poison:1 dir_reset
 stray="dir_home_stray:1 dir_err_overflow:1 dir_snoop_entry_stale:1"
 case "$corner" in
   d_*)
-    stray="$stray dir_flip_same_page:1 dir_walker_devmem_probe:1 dir_snoop_device_victim:1
-      dir_reset_devmem_host:1 dir_maint_flip_bound:1"
+    stray="$stray dir_flip_same_page:1 dir_flip_same_bias:1 dir_walker_devmem_probe:1
+      dir_snoop_device_victim:1 dir_reset_devmem_host:1 dir_maint_flip_bound:1"
     ;;
   h_default) stray="$stray perf_hit_rate_stores:1" ;;
 esac

@@ -92,7 +92,6 @@ class sea_test_dir_flip_same_page extends sea_test_dbuild_base;
     sea_axi_item item;
     longint started;
     open_device_window();
-    same_bias_rounds();
     for (int round = 0; round < ROUNDS; round++) begin
       // back to device bias, then dirty lines for the flush to write
       if (!table_bit(PAGE)) begin
@@ -122,6 +121,20 @@ class sea_test_dir_flip_same_page extends sea_test_dbuild_base;
       touch(device_line(PAGE, 56 + i));
       peer_wait("host requests after the flips");
     end
+    finish();
+  endtask
+endclass
+
+// dir_flip_same_page's race with a software flip to device bias of the device-bias page,
+// which has nothing to do: the host access must still be answered only under host bias
+class sea_test_dir_flip_same_bias extends sea_test_dir_flip_same_page;
+  function new(sea_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    open_device_window();
+    same_bias_rounds();
     finish();
   endtask
 endclass

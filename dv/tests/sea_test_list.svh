@@ -388,6 +388,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_flip_same_page t = new(env);
       test = t;
     end
+    "dir_flip_same_bias": begin
+      sea_test_dir_flip_same_bias t = new(env);
+      test = t;
+    end
     "dir_walker_devmem_probe": begin
       sea_test_dir_walker_devmem_probe t = new(env);
       test = t;
