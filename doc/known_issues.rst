@@ -623,7 +623,7 @@ Known weaknesses
        request (a GrantS for RdOwn is taken). Found by reasoning. The
        top-level test dir_home_stray sends a Retry after the grant beats of a
        RdShared and a GrantS with data ahead of the GrantM of a RdOwn, and at
-       ``d_small`` (seed 1) each was logged as one ERR_PROTOCOL event, the
+       ``d_small`` and ``h_small`` (seed 1) each was logged as one ERR_PROTOCOL event, the
        request was sent once, and the access completed with the home's own
        grant, so neither case showed there.
    * - protocol error reports

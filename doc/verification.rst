@@ -1195,7 +1195,8 @@ written as cover properties.
        window, hint queue full
 
 Five collected points need a directed case of their own. At ``d_small``
-(seed 1) dir_flip_same_page hits ``c_flip_sw_page_held_by_host_flip`` (a
+(seed 1, ``dv/run_top.sh d_small``, counts read from the coverage data of each
+run) dir_flip_same_page hits ``c_flip_sw_page_held_by_host_flip`` (a
 software flip that starts while the host context flips its page),
 dir_walker_devmem_probe hits ``c_probe_miss_device_memory`` and
 dir_snoop_device_victim hits ``c_snoop_device_bias_entry``. Two points were hit
