@@ -139,8 +139,14 @@ Targets missed or not measured
        c_flip_sw_page_held_by_host_flip, c_probe_miss_device_memory,
        c_snoop_device_bias_entry (a snoop to a device-bias line in a fill or
        victim entry, which only a faulty home sends) and c_snoop_entry_stale
-       (a snoop whose entry changed between S2 and S3). No test yet aims at
-       any of them. The 24 runs of that CI run that stopped on a checker
+       (a snoop whose entry changed between S2 and S3). Since then
+       dir_flip_same_page, dir_walker_devmem_probe and dir_snoop_device_victim
+       hit c_flip_sw_page_held_by_host_flip, c_probe_miss_device_memory and
+       c_snoop_device_bias_entry at ``d_small``. c_flip_host_page_held_by_sw_flip
+       and c_snoop_entry_stale are hit by no test, for the reasons the
+       verification plan gives (section Cover points), and ``make coverage``
+       still fails on them. The new tests have not run at ``d_default`` or
+       ``d_large``. The 24 runs of that CI run that stopped on a checker
        connection since corrected left no data, and their reruns were built
        without counters. ``make coverage`` fails on any missed point and has
        no list of known misses, and it fails too if a runner leaves no data.
@@ -384,10 +390,11 @@ Known weaknesses
        rnd_bias did not fit, and the fix is not in this tree.
    * - device-bias snoops in buffers
      - A snoop to a device-bias line found in a fill or victim entry is
-       answered as a protocol error, as one found in the cache is, but no test
-       reaches the case. The home model never snoops device-bias lines, and the
-       bank unit testbench builds the H bank only, so the cover point
-       ``c_snoop_device_bias_entry`` is not hit.
+       answered as a protocol error, as one found in the cache is. The faulty
+       home mode's snoops in dir_snoop_device_victim reach the victim entry
+       case (answered RspI and logged, cover point
+       ``c_snoop_device_bias_entry``). No test snoops a device-bias line held
+       in a fill entry, and the bank unit testbench builds the H bank only.
    * - S2 choices found out of date
      - A port request whose owner entry changed between S2 and S3 (freed,
        started draining, installed or acknowledged) is replayed, and so are
