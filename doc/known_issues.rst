@@ -52,10 +52,6 @@ Targets missed or not measured
        measured, is that with three structures a port the first structure of
        each port, which its walk starts together with its engine, is a third
        of the workload.
-   * - random hits with one access in three a store
-     - Not measured. ``perf_hit_rate_stores`` is in the ``h_default`` list
-       of ``make test`` but has not been run on this tree, so its figure
-       against the 2.6 accesses a cycle is not known.
    * - 533 MHz at the slow corner
      - Missed. ``make synth`` of the whole default H build with every unit
        (the banks with their hooks, stride engines, walkers, maintenance)
@@ -630,7 +626,7 @@ Known weaknesses
        request (a GrantS for RdOwn is taken). Found by reasoning. The
        top-level test dir_home_stray sends a Retry after the grant beats of a
        RdShared and a GrantS with data ahead of the GrantM of a RdOwn, and at
-       ``d_small`` and ``h_small`` (seed 1) each was logged as one ERR_PROTOCOL event, the
+       ``d_small``, ``h_small`` and ``h_default`` (seed 1) each was logged as one ERR_PROTOCOL event, the
        request was sent once, and the access completed with the home's own
        grant, so neither case showed there.
    * - protocol error reports

@@ -930,7 +930,9 @@ Top-level tests
    * - perf_hit_rate_stores
      - As perf_hit_rate, with every third access of a port a store of a whole
        32-byte beat, which writes whole words and needs no read of the line.
-       Runs at ``h_default``.
+       Runs at ``h_default``, where seed 1 measures 3.109 accesses a cycle
+       against 3.312 for perf_hit_rate in the same build
+       (``dv/run_top.sh h_default perf_hit_rate perf_hit_rate_stores``).
    * - perf_stream_miss
      - Host read data occupancy with streaming misses from every port and a
        fixed 160-cycle host latency. The MSHR reuse time is reported.
