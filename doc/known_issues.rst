@@ -157,16 +157,16 @@ Targets missed or not measured
        ``.ci/run``, because no test yet aims at the five cover points that
        the one whole ``.ci/run`` missed: c_flip_host_page_held_by_sw_flip,
        c_flip_sw_page_held_by_host_flip, c_probe_miss_device_memory,
-       c_snoop_device_bias_entry (a snoop to a
-       device-bias line in a fill or victim entry, which only a faulty home
-       sends) and c_snoop_entry_stale (a snoop whose entry changed between S2
-       and S3). Over the data of the one whole ``.ci/run`` (CI time), every
-       unit is above 90%: bank 99.1% of lines and 98.9% of branches, common
-       100% and 100%, devmem 100% and 98.9%, host 100% and 100%, maint 99.1%
-       and 97.6%, pf_stride 100% and 94.9%, pf_walker 100% and 98.8%, port
-       100% and 100%, regs 100% and 98.6%, top and xbar 100% and 100%, in all
-       99.6% and 98.8% (``make coverage``), and 126 of the 131 cover points
-       were hit. The 24 runs of that CI run that stopped on a checker
+       c_snoop_device_bias_entry (a snoop to a device-bias line in a fill or
+       victim entry, which only a faulty home sends) and c_snoop_entry_stale
+       (a snoop whose entry changed between S2 and S3). Since then
+       dir_flip_same_page, dir_walker_devmem_probe and dir_snoop_device_victim
+       hit c_flip_sw_page_held_by_host_flip, c_probe_miss_device_memory and
+       c_snoop_device_bias_entry at ``d_small``. c_flip_host_page_held_by_sw_flip
+       and c_snoop_entry_stale are hit by no test, for the reasons the
+       verification plan gives (section Cover points), and ``make coverage``
+       still fails on them. The new tests have not run at ``d_default`` or
+       ``d_large``. The 24 runs of that CI run that stopped on a checker
        connection since corrected left no data, and their reruns were built
        without counters. ``make coverage`` has not been run over the data of
        a whole ``make test`` since it joined CI. It has no list of known
@@ -256,6 +256,22 @@ Failing tests
        S0. That path has not been traced cycle by cycle. More wait entries
        would remove the wait, but the bank is already above its cell budget
        (Synthesis and timing, cells and area), so none were added.
+
+   * - ``dir_flip_same_bias``, D corners
+     - A page in device bias with no line of it cached. The second agent's
+       load of one of its lines (a HostRd) and a software flip of the page
+       to device bias, the bias it already has, come a few cycles apart.
+       The specification expects the host request to flip the page to host
+       bias, or to wait, and to be answered only once the table holds host
+       bias, and the software flip to complete at once. At ``d_small``
+       (seed 1) the HostRd was answered at cycle 413 of the first round (the
+       host load 6 cycles ahead of the FLIP_CMD write) while the table still
+       held device bias, so the second agent held the line S while the page
+       stayed in device bias, where the engines write its lines without
+       asking the host. It happened in the rounds with the host load 6, 3, 2
+       and 1 cycles ahead of the write, in the same cycle and 1 cycle behind
+       it, and not with the load 5 or 4 cycles ahead or 2 to 5 cycles
+       behind. Not run at ``d_default`` and ``d_large``.
 
 Planned tests not written
 -------------------------
@@ -388,10 +404,11 @@ Known weaknesses
        interface holds its offer until taken.
    * - device-bias snoops in buffers
      - A snoop to a device-bias line found in a fill or victim entry is
-       answered as a protocol error, as one found in the cache is, but no test
-       reaches the case. The home model never snoops device-bias lines, and the
-       bank unit testbench builds the H bank only, so the cover point
-       ``c_snoop_device_bias_entry`` is not hit.
+       answered as a protocol error, as one found in the cache is. The faulty
+       home mode's snoops in dir_snoop_device_victim reach the victim entry
+       case (answered RspI and logged, cover point
+       ``c_snoop_device_bias_entry``). No test snoops a device-bias line held
+       in a fill entry, and the bank unit testbench builds the H bank only.
    * - S2 choices found out of date
      - A port request whose owner entry changed between S2 and S3 (started
        draining, installed or acknowledged) is replayed, and so are the port
@@ -473,14 +490,19 @@ Known weaknesses
        stay), because the device returns them within a few cycles and the
        home cannot hold its buffers.
    * - D-build test coverage
-     - At the D corners the reset tests and every H directed test run with
-       the device window closed, so they exercise host memory only, as do
-       the maintenance tests other than dir_maint_devmem, dir_maint_flip and
-       rnd_maint. dir_reset_devmem resets the block with device memory reads
-       and writes outstanding and a flip running, at every D corner, with the
-       second agent idle. In the mixed random suite the second agent flips
-       page 2 to host bias once, and no flip to device bias runs (rnd_bias and
-       rnd_maint have both directions).
+     - At the D corners the reset tests of the H suite (dir_reset_first_access,
+       dir_reset_midtraffic, dir_reset_link_reset, rnd_reset) and every H
+       directed test run with the device window closed, so they exercise
+       host memory only. dir_reset_devmem and dir_reset_devmem_host reset the
+       block with the window open, device memory reads and writes outstanding
+       and a flip running, and dir_reset_devmem_host also with engine traffic
+       to both device-bias pages and the second agent's loads waiting on
+       HostRd. The second agent only loads there, because a modified copy it
+       kept across the device's reset would be newer than device memory,
+       which the model restarts from. No reset test runs random traffic with
+       the window open. In the mixed random suite the second agent flips
+       page 2 to host bias once, and no flip to device bias runs (rnd_bias
+       and rnd_maint have both directions).
    * - rnd_stress
      - It leaves out the slow snoop channel, where the home decides
        GrantPending as it generates a snoop. Only the directed test
@@ -591,11 +613,19 @@ Known weaknesses
        moved to the fill buffer, can still hit there has not been checked. If
        it can, that flush waits for the flip that holds the miss.
    * - link response rules at the top level
-     - Responses to a request that has not yet left on the link, grants in a
-       state the request does not allow and a Retry after a grant beat are
-       sent only by the bank unit testbench's home (dir_stray_unsent,
-       dir_stray_retry_beat and dir_stray_grant_state). The top-level home
-       model has no mode that sends them.
+     - The top-level home's faulty mode (dir_home_stray) cannot see which
+       MSHRs are allocated and unsent. It holds the request credits back so
+       that misses wait in MSHRs, and names an MSHR whose last request is
+       answered with the next gen, which is the waiting miss's tag only if
+       that MSHR was allocated again. A response in the few cycles between a
+       request entering the bank's link request queue and leaving on the
+       link is sent only by the bank unit testbench's home
+       (dir_stray_unsent).
+   * - host request bound
+     - The interface specification states no bound for a HostRd or HostWr
+       (its Bounds section names the snoop answer, the MSHR reuse, the
+       arbitration share, ``T_flip`` and ``T_range``), so rnd_bias checks
+       host requests only against the testbench watchdog.
    * - coverage figures
      - Verilator's line coverage counts the statements of procedural blocks
        and the decision arms, not continuous assignments or the terms of a

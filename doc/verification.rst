@@ -39,6 +39,11 @@ Testbench
        buffer depth of the design package. It checks
        every device message against the link protocol (one request per line,
        tags and gens, credit use, legal answers).
+       A faulty home mode sends stray link messages that match nothing the
+       device waits for (grants and Retry for MSHRs it guesses have not sent,
+       a Retry after grant beats, a GrantS for RdOwn, a snoop to a line of
+       the tests' choosing and host write data with no HostWr), and the link
+       checker lets exactly those pass.
    * - second caching agent
      - Issues loads and stores to a small shared pool through the home model, so
        the device is snooped and the home sees competing owners.
@@ -115,6 +120,8 @@ one port. The directed tests written
 for mutants of the port and the bank (dir_snoop_poison, dir_tag_syndrome,
 dir_atomic_decerr_stall, dir_upgrade_no_mshr, dir_fill_store_stream,
 dir_store_stream_reuse, dir_snoop_answer_hold) run at ``h_small`` only.
+dir_home_stray, dir_err_overflow and dir_snoop_entry_stale run at ``h_small``,
+``h_default`` and the D corners, and perf_hit_rate_stores at ``h_default``.
 
 .. list-table::
    :header-rows: 1
@@ -451,6 +458,20 @@ Top-level tests
        than ways, its DirtyEvict leaves and the home holds back the WbAck. A
        SnpInv or SnpShared of the second agent meets the victim entry and is
        answered RspIFwdM. The home discards the late writeback data.
+   * - dir_snoop_entry_stale
+     - Three sweeps of 24 rounds. In the first two a modified line is
+       evicted, the home holds its WbAck for 300 cycles after the DirtyEvict,
+       and the second agent's store snoops the line 1 to 24 cycles before the
+       WbAck leaves, so the snoop meets the victim entry as the WbAck frees
+       it. In the second sweep every port also sends partial-store hits
+       (read-modify-writes) to other lines of the bank meanwhile. At least one
+       snoop must forward the victim's data. In the third a load miss is
+       granted after the fixed 160-cycle latency and the home snoops the line
+       from 12 cycles before the grant leaves to 11 cycles after it, so the
+       snoop meets the MSHR as it is granted and the fill entry as it
+       installs, and the answer is RspI or RspS. Every snoop meets its bound
+       and the lines read back as the model says. Runs at ``h_small``,
+       ``h_default`` and the D corners.
    * - dir_snoop_burst
      - Snoops to 40 dirty lines at once, then stores to 40 shared lines, each
        Upgrade raced by a snoop. Every snoop meets its bound.
@@ -595,6 +616,28 @@ Top-level tests
        16 events at least 8 and at most 12 are counted, LOST is set, and so
        are VALID, OVERFLOW and UE. W1C of LOST clears only LOST. After a
        second burst, W1C of VALID leaves LOST set, and W1C of LOST clears it.
+   * - dir_err_overflow
+     - One stray grant beat a cycle to an idle MSHR of bank 0 for 32 cycles.
+       The bank's error queue passes one event a cycle, so ERR_UE_COUNT rises
+       by exactly 32 and LOST stays clear. The record keeps the first event
+       (ERR_PROTOCOL, bank 0, zero line) with VALID, OVERFLOW and UE. Writing
+       1 to OVERFLOW and a later store and load without errors leave OVERFLOW
+       set, and W1C of VALID clears it. A second burst of six sets it again.
+   * - dir_home_stray
+     - The faulty home mode of the home model sends each kind of stray link
+       message. With the request credits held back, misses wait in allocated
+       MSHRs, and the home guesses two of them (MSHRs whose last request is
+       answered, with the next gen) and sends one a GrantE and the other a
+       Retry. A Retry follows the grant beats of a RdShared, and a GrantS with
+       data comes ahead of the GrantM of a RdOwn. In the D build the home also
+       snoops a device-bias line held M and one held E, which must be answered
+       RspI and stay present (the next loads hit), and sends two host write
+       data beats of a tag with no HostWr. Each message is one ERR_PROTOCOL
+       event (ERR_STATUS, ERR_TYPE, the bank in ERR_LOC, a zero line for a
+       response, ERR_UE_COUNT), every miss sends its request once and
+       completes with the home's own grant, and loads, stores and second-agent
+       accesses on the same lines then match the model. Runs at ``h_small``,
+       ``h_default`` and the D corners.
    * - dir_link_credits
      - d2h DATA credits withheld while dirty evictions wait (six a bank in up
        to four banks), then d2h SNPRSP credits withheld while the second agent
@@ -712,6 +755,43 @@ Top-level tests
        a flip running, then an access on every port for the first cycle of link
        up, accepted within two cycles of LinkResetAck. Device memory lines
        restart from device memory in the model. Runs in the D corners.
+   * - dir_reset_devmem_host (D)
+     - As dir_reset_devmem, with the second agent's loads of a host-bias page
+       waiting on HostRd and engine loads and stores of both device-bias pages
+       at each reset. The first access on every port after each reset goes to
+       host memory, a host-bias line or a device-bias line (a load, a partial
+       store or a fetch-add) and is accepted within two cycles of
+       LinkResetAck. The host loads finish after link up, and device memory
+       and every load match the model.
+   * - dir_flip_same_page (D)
+     - 24 rounds on one device-bias page with four dirty lines. The second
+       agent's load or store of the page, which starts a host-triggered flip,
+       and a software flip of the page to host bias come a swept number of
+       cycles apart, from the host access 12 cycles first to the software
+       flip 11 cycles first. Every software flip ends DONE without ERROR,
+       the host access finishes, and the table holds host bias. A flip to
+       device bias returns the page before each round. Later engine and host
+       traffic on the page and device memory match the model.
+   * - dir_flip_same_bias (D)
+     - As dir_flip_same_page for 12 rounds, with the software flip to device
+       bias, which the page already has and which therefore completes at
+       once, from the host load 6 cycles first to the flip 5 cycles first.
+       The page may end in either bias, but the host load must be answered
+       only once the table holds host bias, and no line may be writable on
+       one side while valid on the other. Known failure (see the known
+       issues).
+   * - dir_walker_devmem_probe (D)
+     - A hint whose root node lies in a device-bias page and names one child
+       in the same page. The root probe and the child prefetch each read
+       device memory once and send nothing on the link, CNT_PF_ISSUED rises by
+       2, and loads of both lines then hit and return device memory's values.
+   * - dir_snoop_device_victim (D)
+     - A modified device-bias line is clean-invalidated with 800-cycle device
+       memory writes. While its write waits for the response, the faulty home
+       sends a SnpInv (first round) or a SnpShared (second round) to it. The
+       answer is RspI, one ERR_PROTOCOL event is logged for the line's bank,
+       the command ends, and the reload and device memory hold the stored
+       data.
    * - dr03 (D)
      - Design review DR-03. Loads of host-bias lines granted E, each with a
        snoop sent right behind the grant. Every grant carries data read by
@@ -812,6 +892,17 @@ Top-level tests
        mark and fill the wait buffer, and a clean of the whole page meets
        the held misses. The flip, the clean and every request finish, and the
        table shows host bias.
+   * - dir_maint_flip_bound (D)
+     - As dir_maint_flip with an always-ready memory of ``L_r = L_w = 40``:
+       16 dirty lines of a device-bias page, its flip to host bias, 40 engine
+       requests to 16 absent lines of the page held by the mark, and a range
+       clean of the whole page. The flip must end within ``T_flip``, timed
+       from the FLIP_CMD write to the first FLIP_STATUS read that shows DONE.
+       The clean must end within ``T_range`` (64 lines, 32 of them counted in
+       ``n``, the home's longest latency in the test as ``L``) plus the flip's
+       ``T_line`` terms and the flip's measured time, because the clean waits
+       on the held misses until the flip ends. Every request finishes, the
+       table holds host bias and device memory matches the model.
    * - dir_maint_inv_dirty
      - Invalidate of a modified host line, after which the home still records
        the device in M. The device's next read misses, is served from memory
@@ -857,6 +948,12 @@ Top-level tests
    * - perf_hit_rate
      - Single-beat loads to 1,024 written lines from every port, with no gaps,
        over 4,000 cycles.
+   * - perf_hit_rate_stores
+     - As perf_hit_rate, with every third access of a port a store of a whole
+       32-byte beat, which writes whole words and needs no read of the line.
+       Runs at ``h_default``, where seed 1 measures 3.109 accesses a cycle
+       against 3.312 for perf_hit_rate in the same build
+       (``dv/run_top.sh h_default perf_hit_rate perf_hit_rate_stores``).
    * - perf_stream_miss
      - Host read data occupancy with streaming misses from every port and a
        fixed 160-cycle host latency. The MSHR reuse time is reported.
@@ -905,6 +1002,11 @@ target is missed.
    * - random hits, four ports, single-beat whole-word accesses, default build
      - at least 2.6 accesses a cycle
      - perf_hit_rate
+     - ``make test``
+   * - random hits, four ports, one access in three a whole-beat store, default
+       build
+     - at least 2.6 accesses a cycle
+     - perf_hit_rate_stores
      - ``make test``
    * - streaming misses, 160-cycle host latency, default build
      - host read data channel at least 90% busy
@@ -1114,6 +1216,25 @@ written as cover properties.
        device memory probe miss, whichever its bias), every engine
        transition, density replacement, prefetch dropped for reserve and
        window, hint queue full
+
+Five collected points need a directed case of their own. At ``d_small``
+(seed 1, ``dv/run_top.sh d_small``, counts read from the coverage data of each
+run) dir_flip_same_page hits ``c_flip_sw_page_held_by_host_flip`` (a
+software flip that starts while the host context flips its page),
+dir_walker_devmem_probe hits ``c_probe_miss_device_memory`` and
+dir_snoop_device_victim hits ``c_snoop_device_bias_entry``. Two points were hit
+by no run. ``c_flip_host_page_held_by_sw_flip`` (a host-triggered flip that
+starts while the software context marks its page) stayed at zero in
+dir_flip_same_page and dir_flip_same_bias, whose host accesses came from 12
+cycles before to 11 cycles after the software flip's GO write. The interface
+specification parks a host request to a page that a flip to host bias marks
+and serves it as host bias during a flip to device bias, so no host request
+should need a flip of a page that the software context marks, unless the
+design looks the bias up before it sees the mark. ``c_snoop_entry_stale`` stayed at
+zero in dir_snoop_entry_stale, whose snoops met a victim entry as its WbAck
+freed it, with and without read-modify-write traffic in the bank, and an MSHR
+and fill entry as their grant arrived, each swept one cycle at a time. No
+legal or faulty-home stimulus that reached it was found.
 
 Protocol models
 ---------------
