@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test regress elab coverage model synth synth-stride synth-bank synth-port pnr mutants formal clean
+.PHONY: all lint test regress elab coverage model synth synth-stride synth-bank synth-port synth-layout pnr gate mutants formal clean
 
 all: lint elab test
 
@@ -31,6 +31,11 @@ synth:
 pnr:
 	scripts/pnr.sh
 
+# the whole layout build, synthesized, then its reset check from X in icarus
+gate: synth-layout
+	scripts/gate.sh top build/synth/d_pnr/results/asap7/sea_top_d_pnr/base/1_2_yosys.v sea_top \
+	  build/gate
+
 mutants:
 	scripts/mutants.py run --ci
 
@@ -45,6 +50,9 @@ synth-bank:
 
 synth-port:
 	scripts/synth.sh --unit port h_default
+
+synth-layout:
+	scripts/synth.sh d_pnr
 
 clean:
 	rm -rf build

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# openroad flow place and route of the 64 KiB two-bank build, unit by unit, checked at the slow
+# openroad flow place and route of the 64 KiB two-bank d build, unit by unit, checked at the slow
 # and fast corners; with unit names it takes only those, in the order of syn/pnr/units.txt
 set -euo pipefail
 cd "$(dirname "$0")/.."
@@ -12,27 +12,35 @@ fail() {
 }
 
 [ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not hold the openroad flow"
-for tool in yosys openroad python3 iverilog vvp; do
+for tool in yosys openroad python3; do
   command -v "$tool" > /dev/null || fail "$tool is not on PATH"
 done
 
-corner=h_pnr
+corner=d_pnr
 [ -n "${SEA_CORNERS[$corner]:-}" ] || fail "scripts/corners.sh names no $corner build"
 root=$PWD
 platform=$FLOW_HOME/platforms/asap7
 cell_limit=40000
 
-# unit table
-declare -A unit_macros unit_changes
+# unit table, and its macros against the build's list
+declare -A unit_module unit_macros
 order=()
-while read -r unit macros changes; do
+while read -r unit module _ macros; do
   [ -z "$unit" ] && continue
   [ "${unit:0:1}" = "#" ] && continue
+  [ -n "$macros" ] || fail "syn/pnr/units.txt: $unit needs module, part of and macros"
   order+=("$unit")
+  unit_module[$unit]=$module
   unit_macros[$unit]=$macros
-  unit_changes[$unit]=$changes
 done < syn/pnr/units.txt
 [ "${#order[@]}" -gt 0 ] || fail "syn/pnr/units.txt lists no unit"
+macro_list=syn/macros.$corner.txt
+[ -f "$macro_list" ] || fail "no macro list $macro_list"
+build_macros=$(sed -n 's/^macro: //p' "$macro_list" | sort | xargs)
+table_macros=$(for unit in "${order[@]}"; do tr ',' '\n' <<< "${unit_macros[$unit]}"; done \
+  | grep -v '^-$' | sort -u | xargs)
+[ "$table_macros" = "$build_macros" ] \
+  || fail "syn/pnr/units.txt holds '$table_macros', $macro_list '$build_macros'"
 
 selected=("$@")
 if [ "${#selected[@]}" -eq 0 ]; then
@@ -48,65 +56,10 @@ printf '%-12s %-9s %8s %10s %9s %9s %9s %9s %9s %9s %5s %8s  %s\n' unit result c
   "area um2" "wns WC" "tns WC" "whs WC" "wns BC" "tns BC" "whs BC" drc unrouted reason \
   > "$summary"
 
-# the synthesized netlist of a unit, started from X in icarus, must leave reset with every
-# control output known; unknown data outputs are counted in the log
-gate_check() {
-  local unit=$1
-  local top=sea_${unit}_syn
-  local out=$root/build/pnr/$unit
-  local netlist=$out/results/asap7/${top}_$corner/base/1_2_yosys.v
-  local cells=$platform/verilog/stdcell
-  [ -s "$netlist" ] || { echo "no synthesized netlist"; return 1; }
-  # the testbench holds every input low but the clock and rst_n, and checks the outputs in the
-  # last cycle of reset and the 32 cycles after it; control outputs are told apart by name
-  python3 - "$netlist" "$top" > "$out/gate_tb.v" <<'EOF' \
-    || { echo "no testbench from the netlist ports"; return 1; }
-import re, sys
-netlist, top = sys.argv[1], sys.argv[2]
-text = open(netlist).read()
-match = re.search(rf"^module {top}\s*\(.*?\);(.*?)^endmodule", text, re.M | re.S)
-if not match:
-    sys.exit(f"no module {top}")
-ports = re.findall(r"^\s*(input|output)\s*(\[\d+:\d+\])?\s*(\w+)\s*;", match.group(1), re.M)
-outputs = [(width, name) for kind, width, name in ports if kind == "output"]
-inputs = [(width, name) for kind, width, name in ports if kind == "input"]
-if not outputs or {"clk", "rst_n"} - {name for _, name in inputs}:
-    sys.exit("port list lacks outputs, clk or rst_n")
-control = re.compile(r"valid|ready|credit|irq|pready|pslverr|link_up|enable|start|write")
-if not any(control.search(name) for _, name in outputs):
-    sys.exit("no control output")
-lines = ["`timescale 1ns/1ps", "module gate_tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;",
-         "  integer cycle;", "  integer unknown = 0;", "  integer unknown_data = 0;"]
-lines += [f"  reg {width} {name} = 0;" for width, name in inputs if name not in ("clk", "rst_n")]
-lines += [f"  wire {width} {name};" for width, name in outputs]
-lines += [f"  {top} dut ("]
-lines += [",\n".join(f"    .{name}({name})" for _, name in inputs + outputs), "  );"]
-lines += ["  always #0.938 clk = ~clk;", "  initial begin", "    repeat (8) @(posedge clk);",
-          "    for (cycle = 0; cycle <= 32; cycle = cycle + 1) begin", "      @(negedge clk);"]
-for _, name in outputs:
-    kind, counter = ("control", "unknown") if control.search(name) else ("data", "unknown_data")
-    lines += [f"      if (^{name} === 1'bx) begin",
-              f"        $display(\"gate: cycle %0d {kind} output {name} = %b\", cycle, {name});",
-              f"        {counter} = {counter} + 1;", "      end"]
-controls = sum(1 for _, name in outputs if control.search(name))
-lines += ["      if (cycle == 0) rst_n = 1'b1;", "    end",
-          "    $display(\"gate: %0d unknown data output samples\", unknown_data);",
-          f"    if (unknown == 0) $display(\"gate: control outputs known, {controls} ports\");",
-          "    else $display(\"gate: %0d unknown control output samples\", unknown);", "    $finish;",
-          "  end", "endmodule"]
-print("\n".join(lines))
-EOF
-  iverilog -g2005 -o "$out/gate.vvp" -s gate_tb "$out/gate_tb.v" "$netlist" \
-    "$cells"/*RVT*.v "$cells/empty.v" > "$out/gate.log" 2>&1 \
-    || { echo "icarus compile, see $out/gate.log"; return 1; }
-  vvp -n "$out/gate.vvp" >> "$out/gate.log" 2>&1 || { echo "icarus run, see $out/gate.log"; return 1; }
-  grep -q '^gate: control outputs known' "$out/gate.log" || { echo "see $out/gate.log"; return 1; }
-}
-
 # one unit through the flow; prints its figures and returns nonzero on any unmet check
 run_unit() {
   local unit=$1
-  local top=sea_${unit}_syn
+  local top=${unit_module[$unit]}_syn
   local file_list=syn/units/$top.f
   local out=$root/build/pnr/$unit
   local nickname=${top}_$corner
@@ -120,20 +73,9 @@ run_unit() {
   local files
   files=$(scripts/flist.sh "$file_list" | sed "s|^|$root/|" | tr '\n' ' ')
 
-  # h_pnr parameters with the unit's reduced sizes, if any
   local names=(CAPACITY WAYS BANKS PORTS MSHRS STRIDE_ENGINES WALKERS DEVICE_MEM)
-  local values
+  local values params="" i
   read -r -a values <<< "${SEA_CORNERS[$corner]}"
-  local params="" i change
-  if [ "${unit_changes[$unit]}" != "-" ]; then
-    for change in ${unit_changes[$unit]//,/ }; do
-      for i in "${!names[@]}"; do
-        if [ "${names[$i]}" = "${change%%=*}" ]; then
-          values[$i]=${change#*=}
-        fi
-      done
-    done
-  fi
   for i in "${!names[@]}"; do
     params+="${names[$i]} ${values[$i]} "
   done
@@ -197,16 +139,17 @@ print(f"utilization: {utilization:.2f}")
 EOF
   # the reset check needs only the synthesized netlist, so it runs whatever the layout gives
   local gate
-  if gate=$(gate_check "$unit" 2>&1 | tail -n 1; exit "${PIPESTATUS[0]}"); then
+  if gate=$(scripts/gate.sh "$unit" "$netlist" "$top" "$out" 2>&1 | tail -n 1
+    exit "${PIPESTATUS[0]}"); then
     echo "gate: passed" >> "$out/figures.txt"
   else
-    echo "gate: failed, $gate" >> "$out/figures.txt"
+    echo "gate: failed, ${gate#gate: FAILED: }" >> "$out/figures.txt"
   fi
 
   local cells
   cells=$(sed -n 's/^cells: //p' "$out/figures.txt")
   [ "$cells" -le "$cell_limit" ] \
-    || { echo "$cells cells, past $cell_limit: give reduced sizes in syn/pnr/units.txt"; return 1; }
+    || { echo "$cells cells, past $cell_limit: take its modules in syn/pnr/units.txt"; return 1; }
 
   utilization=$(sed -n 's/^utilization: //p' "$out/figures.txt")
   flow finish CORE_UTILIZATION="$utilization" >> "$out/flow.log" 2>&1 \
@@ -230,7 +173,7 @@ if not os.path.exists(route_metrics):
 drc = json.load(open(route_metrics)).get("detailedroute__route__drc_errors")
 if drc is None:
     sys.exit("the router reported no DRC count")
-expected = ["unrouted_nets"] + [f"{kind}_{corner}" for corner in ("WC", "BC")
+expected = ["unrouted_nets", "endpoints"] + [f"{kind}_{corner}" for corner in ("WC", "BC")
                                 for kind in ("setup_ws", "setup_tns", "hold_ws")]
 missing = [name for name in expected if name not in figures]
 if missing:
@@ -240,6 +183,8 @@ with open(f"{out}/figures.txt", "a") as channel:
         channel.write(f"{name}: {figures[name]}\n")
     channel.write(f"drc: {drc}\n")
 failures = []
+if int(figures["endpoints"]) <= 0:
+    failures.append("no timed endpoint")
 if int(figures["unrouted_nets"]) != 0:
     failures.append(f"{figures['unrouted_nets']} unrouted nets")
 if int(drc) != 0:

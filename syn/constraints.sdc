@@ -8,11 +8,51 @@ set_clock_uncertainty 50 [get_clocks clk]
 set port_max_delay [expr {0.3 * $clk_period}]
 set port_min_delay 20
 
+# Port delays are referred to the clock pin of the first reset synchronizer
+# flop, which every unit and the top level hold. With the propagated clock
+# after clock tree synthesis a port then sees the clock as the unit's flops
+# see it, so an input that reaches a flop through little logic does not fail
+# hold by the insertion delay. Before that the clock is ideal and nothing
+# changes.
+set reference_flop [get_cells -quiet {u_rst_sync.stages\[0\]*}]
+if {[llength $reference_flop] != 1} {
+  set reference_flop [get_cells -quiet {u_rst_sync/stages\[0\]*}]
+}
+if {[llength $reference_flop] != 1} {
+  error "constraints: reset synchronizer flop u_rst_sync stages\[0\] not found"
+}
+set reference_pin [get_pins -quiet "[get_full_name $reference_flop]/CLK"]
+if {[llength $reference_pin] != 1} {
+  error "constraints: no clock pin on [get_full_name $reference_flop]"
+}
+
 set non_clock_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max $port_max_delay -clock clk $non_clock_inputs
-set_input_delay -min $port_min_delay -clock clk $non_clock_inputs
-set_output_delay -max $port_max_delay -clock clk [all_outputs]
-set_output_delay -min $port_min_delay -clock clk [all_outputs]
+set all_outputs [all_outputs]
+
+proc port_delays {inputs outputs input_max output_max} {
+  global port_min_delay reference_pin
+  if {[llength $inputs]} {
+    set_input_delay -max $input_max -clock clk -reference_pin $reference_pin $inputs
+    set_input_delay -min $port_min_delay -clock clk -reference_pin $reference_pin $inputs
+  }
+  if {[llength $outputs]} {
+    set_output_delay -max $output_max -clock clk -reference_pin $reference_pin $outputs
+    set_output_delay -min $port_min_delay -clock clk -reference_pin $reference_pin $outputs
+  }
+}
+
+port_delays $non_clock_inputs $all_outputs $port_max_delay $port_max_delay
+
+# The crossbar passes a port's queue head to its bank and a bank's response
+# beat to its port, and the readies back, without a register. At the top
+# level the queue head and the beat leave flops through a read mux and the
+# receiving unit registers them behind a decode, so the crossbar alone keeps
+# all but 20% of the cycle on each side of these ports.
+if {[current_design] eq "sea_xbar_syn"} {
+  set pass_delay [expr {0.2 * $clk_period}]
+  set pass_inputs [delete_from_list $non_clock_inputs [get_ports rst_n]]
+  port_delays $pass_inputs $all_outputs $pass_delay $pass_delay
+}
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $non_clock_inputs
-set_load 2.0 [all_outputs]
+set_load 2.0 $all_outputs

@@ -21,6 +21,7 @@ foreach net [[ord::get_db_block] getNets] {
 puts $channel "unrouted_nets: $unrouted"
 
 read_spef $::env(RESULTS_DIR)/6_final.spef
+puts $channel "endpoints: [sta::endpoint_count]"
 foreach corner $::env(CORNERS) {
   puts $channel "setup_ws_$corner: [sta::worst_slack -max -corner $corner]"
   puts $channel "setup_tns_$corner: [sta::total_negative_slack -max -corner $corner]"

@@ -107,13 +107,29 @@ module sea_host_agent_syn
     input  logic                   h2d_req_opcode,
     input  logic [ HOST_TAG_W-1:0] h2d_req_tag,
     input  logic [LINE_ADDR_W-1:0] h2d_req_line,
-    output logic                   h2d_req_credit
-);
+    output logic                   h2d_req_credit,
 
-  // the device memory side is tied off as the h build's top level ties it
-  if (DEVICE_MEM) begin : g_bad_build
-    $error("sea_host_agent_syn: only the h build is wrapped");
-  end
+    // device memory path, d build
+    output logic                        dev_req_valid,
+    output h2d_req_t                    dev_req,
+    input  logic                        dev_req_free,
+    output logic                        dev_wdata_valid,
+    output logic      [ HOST_TAG_W-1:0] dev_wdata_tag,
+    output logic                        dev_wdata_beat,
+    output logic                        dev_wdata_poison,
+    output logic      [   BEAT_W/8-1:0] dev_wdata_mask,
+    output logic      [     BEAT_W-1:0] dev_wdata,
+    input  logic                        dev_rsp_valid,
+    output logic                        dev_rsp_ready,
+    input  d2h_rsp_t                    dev_rsp,
+    input  logic                        dev_rdata_valid,
+    output logic                        dev_rdata_ready,
+    input  d2h_data_t                   dev_rdata,
+    input  logic                        dev_acquire_valid,
+    output logic                        dev_acquire_ready,
+    input  logic      [LINE_ADDR_W-1:0] dev_acquire_line,
+    output logic                        dev_bias_grant
+);
 
   logic rst_n_delayed;
   logic rst_n_sync;
@@ -166,13 +182,25 @@ module sea_host_agent_syn
   assign err_valid              = errors.valid;
   assign err                    = errors.err;
 
-  assign host_mem.req_free      = 1'b0;
-  assign host_mem.rsp_valid     = 1'b0;
-  assign host_mem.rsp           = '0;
-  assign host_mem.rdata_valid   = 1'b0;
-  assign host_mem.rdata         = '0;
-  assign host_mem.acquire_valid = 1'b0;
-  assign host_mem.acquire_line  = '0;
+  assign dev_req_valid          = host_mem.req_valid;
+  assign dev_req                = host_mem.req;
+  assign host_mem.req_free      = dev_req_free;
+  assign dev_wdata_valid        = host_mem.wdata_valid;
+  assign dev_wdata_tag          = host_mem.wdata_tag;
+  assign dev_wdata_beat         = host_mem.wdata_beat;
+  assign dev_wdata_poison       = host_mem.wdata_poison;
+  assign dev_wdata_mask         = host_mem.wdata_mask;
+  assign dev_wdata              = host_mem.wdata;
+  assign host_mem.rsp_valid     = dev_rsp_valid;
+  assign dev_rsp_ready          = host_mem.rsp_ready;
+  assign host_mem.rsp           = dev_rsp;
+  assign host_mem.rdata_valid   = dev_rdata_valid;
+  assign dev_rdata_ready        = host_mem.rdata_ready;
+  assign host_mem.rdata         = dev_rdata;
+  assign host_mem.acquire_valid = dev_acquire_valid;
+  assign dev_acquire_ready      = host_mem.acquire_ready;
+  assign host_mem.acquire_line  = dev_acquire_line;
+  assign dev_bias_grant         = host_mem.bias_grant;
 
   sea_host_agent #(
       .BANKS     (BANKS),
