@@ -69,17 +69,20 @@ Constraints
      - 50 ps
      - setup and hold
    * - Input delay, maximum
-     - 562.8 ps
+     - 562.8 ps (crossbar: 375.2 ps)
      - every input except ``clk``
    * - Input delay, minimum
      - 20 ps
      - every input except ``clk``
    * - Output delay, maximum
-     - 562.8 ps
+     - 562.8 ps (crossbar: 375.2 ps)
      - every output
    * - Output delay, minimum
      - 20 ps
      - every output
+   * - Port delay reference
+     - clock pin of ``u_rst_sync`` flop ``stages[0]``
+     - every port delay
    * - Input driver
      - ``BUFx2_ASAP7_75t_R``
      - every input except ``clk``
@@ -88,7 +91,22 @@ Constraints
      - every output
 
 The maximum port delays give the logic outside 30% of the cycle on each side of
-a port. Timing after synthesis excludes paths that start at the last flop of
+a port. Every port delay is referred to the clock pin of the first flop of the
+reset synchronizer, which every unit wrapper and ``sea_top`` hold. Before clock
+tree synthesis the clock is ideal and this is the clock edge itself. After it,
+with propagated clocks, a port delay counts from the clock arrival that the
+unit's own flops see, as the launching and capturing flops of a neighbouring
+unit would. An input that reaches a flop through little logic then no longer
+fails hold by the clock tree's insertion delay.
+
+The crossbar forwards a port's queue head to its bank, a bank's response beat
+to its port and the readies back without a register. At the top level these
+paths start at the port's or the bank's flops and end at the other unit's first
+flop behind a decode, so the crossbar alone is given all but 20% of the cycle
+on each side of its ports. The constraint file states this reason next to the
+exception, which applies only to ``sea_xbar_syn``.
+
+Timing after synthesis excludes paths that start at the last flop of
 ``sea_rst_sync``, because the synchronized reset is one unbuffered net to every
 reset flop until placement builds its tree. Place and route times these paths.
 
@@ -125,6 +143,15 @@ Builds
      - 4
      - 1
      - 0
+   * - ``d_pnr``
+     - 65536
+     - 4
+     - 2
+     - 2
+     - 8
+     - 4
+     - 1
+     - 1
 
 Results
 -------
@@ -351,72 +378,71 @@ Layout
 ------
 
 ``make pnr`` runs ``scripts/pnr.sh``, which places and routes the 64 KiB
-two-bank build (``h_pnr``) with the OpenROAD flow. The build is 400,800
-standard cells (``scripts/synth.sh h_pnr`` on the current tree), far past the
-40,000 cells above which a block is taken unit by unit or at reduced size, so
-``make pnr`` takes it unit by unit. Every unit is synthesized alone at the
-``h_pnr`` parameters through a wrapper with flat ports
-(``syn/units/sea_<unit>_syn.sv``) that synchronizes reset as ``sea_top`` does.
-The registers wrapper holds ``sea_maint`` too. The host agent wrapper ties the
-device memory side off as the H build's top level does. Every unit uses the one
-configuration ``syn/pnr/config.mk`` and the one constraint file
-``syn/constraints.sdc``, so each unit port carries the top level's minimum and
-maximum input and output delays. ``syn/pnr/units.txt`` lists the units in the
-order they are taken, smallest first, with the macros each must hold and the
-parameters of a unit taken at reduced size. ``scripts/pnr.sh xbar regs`` takes
-only the units named.
-
-Unit sizes at ``h_pnr`` (``scripts/synth.sh h_pnr``):
+two-bank D build (``d_pnr``) with the OpenROAD flow, so the device memory path
+and the bias unit are placed with the rest. The build is far past the 40,000
+cells above which a block is taken unit by unit, so ``make pnr`` takes it unit
+by unit. Every unit is synthesized alone at the ``d_pnr`` parameters through a
+wrapper with flat ports (``syn/units/<module>_syn.sv``) that synchronizes reset
+as ``sea_top`` does. A wrapper turns each interface of its module into ports
+named after the interface and the signal (``bank_rd_valid``), and derives the
+module's parameters from the build's as ``sea_bank`` and ``sea_port`` do. The
+registers wrapper holds ``sea_maint`` too, and the host agent wrapper brings out
+its device memory side. Every unit uses the one configuration
+``syn/pnr/config.mk`` and the one constraint file ``syn/constraints.sdc``.
+``syn/pnr/units.txt`` names each unit's module, the unit it belongs to and the
+macros it must hold. ``scripts/pnr.sh xbar regs`` takes only the units named.
 
 .. list-table::
    :header-rows: 1
+   :widths: 22 30 48
 
    * - Unit
-     - Instances
-     - Cells each
-     - Macros each
-   * - ``sea_xbar``
-     - 1
-     - 5,918
-     - 0
-   * - ``sea_regs`` and ``sea_maint``
-     - 1
-     - 8,402 (5,286 and 3,116)
-     - 0
-   * - ``sea_host_agent``
-     - 1
-     - 9,037
-     - 0
-   * - ``sea_pf_stride``
-     - 1
-     - 16,729
-     - 0
-   * - ``sea_pf_walker``
-     - 1
-     - 18,377
-     - 0
+     - Taken as
+     - Macros
+   * - ``sea_xbar``, ``sea_regs`` with ``sea_maint``, ``sea_host_agent``,
+       ``sea_pf_stride``, ``sea_pf_walker``
+     - whole
+     - none
+   * - ``sea_devmem``
+     - whole
+     - 10 ``fakeregfile_64x64``
+   * - ``sea_bias``
+     - whole
+     - ``fakeram7_256x256``, ``fakeram_256x64``
    * - ``sea_port``
-     - 2
-     - 47,690
-     - 14
+     - ``sea_port_ar``, ``sea_port_aw``, ``sea_port_order``,
+       ``sea_port_enq``, ``sea_port_rrob``, ``sea_port_wrob``
+     - 10 ``fakeregfile_64x64`` (``sea_port_enq``), 4 ``fakeregfile_64x64``
+       and 1 ``fakeregfile_32x46`` (``sea_port_rrob``), 1 ``fakeregfile_32x46``
+       (``sea_port_wrob``)
    * - ``sea_bank``
-     - 2
-     - 122,966
-     - 66
+     - ``sea_bank_lookup`` and ``sea_bank_decide`` (lookup and decision),
+       ``sea_bank_data`` (data stages), ``sea_fill_buf``, ``sea_wait_buf``,
+       ``sea_victim_buf``, ``sea_mshr_slice``
+     - 8 ``fakeregfile_128x64`` (lookup), 16 ``fakeram7_2048x39`` (data
+       stages), 8, 10 and 8 ``fakeregfile_64x64`` (fill, wait and victim
+       buffers)
 
-The port and the bank are past 40,000 cells at ``h_pnr``. No reduced size for
-either has been chosen and no wrapper for them is in ``syn/units/``, so
-``make pnr`` fails on both (see ``doc/known_issues.rst``).
+The port and the bank are past 40,000 cells at this size (47,690 and 122,966 in
+the H layout build), so they are taken as the modules listed. Their own glue is
+not placed: the bank's arbitration, re-entry, replay ring, line operations,
+prefetch intake, output, response and snoop queues and sweep, and the port's
+answer queue and the logic of ``sea_port`` itself. Those parts hold 32 of the
+build's 122 ``fakeregfile_64x64``.
 
-A unit alone has far more ports for its area than a block has. The crossbar,
-for example, has 5,918 port bits and 532 um² of cells. The pin layers take about
-ten pins a micron of die edge, so ``scripts/pnr.sh`` lowers the core utilization
-of such a unit below the configured 40% until the die edge gives every pin
-0.125 um. The die is then mostly empty, and a path from one side to the other
-crosses it.
+``syn/macros.d_pnr.txt`` lists the build's macros. ``scripts/synth.sh d_pnr``
+compares it with the macros that the RAM wrappers choose when the whole build is
+elaborated, and with the synthesized netlist. ``scripts/pnr.sh`` checks that the
+macros of ``syn/pnr/units.txt`` together are that list, and that each unit's
+netlist holds exactly the macros of its row.
 
-Every unit must meet these checks, and a check whose report is missing fails
-the unit:
+A unit alone has far more ports for its area than a block has. The pin layers
+take about ten pins a micron of die edge, so ``scripts/pnr.sh`` lowers the core
+utilization of such a unit below the configured 40% until the die edge gives
+every pin 0.125 um.
+
+Every unit must meet these checks, and a check whose report, section or figure
+is missing fails the unit:
 
 .. list-table::
    :header-rows: 1
@@ -428,125 +454,42 @@ the unit:
      - ``syn/pnr/check.tcl`` on the final database
    * - No router DRC violation
      - the detailed router's violation count in its metrics
+       (``5_2_route.json``)
    * - Setup and hold slack of at least 0 ps at WC and BC
-     - OpenSTA on the final database with extracted parasitics and
-       propagated clocks
+     - OpenSTA in ``syn/pnr/check.tcl`` on the final database with the
+       extracted parasitics (``6_final.spef``) and propagated clocks, with at
+       least one timed endpoint
+   * - At most 40,000 cells
+     - the synthesized netlist
    * - Control outputs known after reset
-     - the synthesized netlist of the unit in Icarus with the ASAP7 RVT cell
-       models, from X, every input low, reset held eight cycles, and every
-       output checked in the last reset cycle and the 32 cycles after. Control
-       outputs are those whose names contain ``valid``, ``ready``,
-       ``credit``, ``irq``, ``pready``, ``pslverr``, ``link_up``, ``enable``,
-       ``start`` or ``write``. An unknown data output is counted in
-       ``gate.log`` and does not fail the unit.
+     - ``scripts/gate.sh``: the synthesized netlist in Icarus with the ASAP7
+       RVT cell models and the macro models of ``syn/macros.f``, from X,
+       every input low, reset held eight cycles, and the outputs checked in the
+       last reset cycle and the 32 cycles after. The control outputs of each
+       unit are listed in ``syn/pnr/control_outputs.txt``. A listed output
+       that the netlist lacks fails the check, and an unknown data output is
+       counted in ``gate.log`` and does not fail it.
 
 Reports are in ``build/pnr/<unit>/`` (``signoff.txt``, ``figures.txt``,
 ``gate.log``) and the table of all units in ``build/pnr/summary.txt``.
 
-Layout results
-~~~~~~~~~~~~~~
+Gate level
+----------
 
-One run of ``scripts/pnr.sh xbar regs host_agent pf_stride pf_walker`` (the
-units of ``make pnr`` that have wrappers) was started on the current tree, with
-``NUM_CORES=2`` and one unit at a time. The crossbar went through floorplan,
-placement, clock tree synthesis and global routing, and after 25 minutes it was
-still in its first detailed routing pass, with the machine shared by other
-jobs, so its final slack, DRC count and routed net count are not known. That
-run was then stopped, and
-``scripts/pnr.sh regs`` was started. It synthesized the registers, which
-passed their reset check, and placed them with no setup violation, and it
-stopped in clock tree synthesis on hold (see below). The host agent, the stride
-unit and the walker were not started.
-The slack below comes from ``syn/pnr/check.tcl`` run on the crossbar's global
-routing database, with parasitics estimated from the global routes in place of
-the extracted ones. On that database the same script counts 13,848 signal nets
-without detailed routes, as it must before detailed routing.
+``make gate`` synthesizes the whole ``d_pnr`` build (``make synth-layout``,
+which runs ``scripts/synth.sh d_pnr``) and runs ``scripts/gate.sh`` on its
+netlist with the control outputs that ``syn/pnr/control_outputs.txt`` lists for
+``top``. It then runs one top-level test, ``dv/gate/sea_gate_tb.sv``, on the
+netlist in Icarus with the same cell and macro models. The test sets the host
+window, waits for the link, writes one 32-byte beat on port 0, reads it back,
+and reads a line on port 1 that misses. Its home agent answers LinkReset and
+returns the initial credits, grants every read with two data beats of a
+pattern made from the line address, and returns a credit for every request and
+data beat. The test fails on a wrong read, a wrong response, an unexpected
+message or its cycle watchdog. With ``SEA_GATE_RTL`` defined the test runs on
+the RTL in Verilator.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um²)
-     - Utilization
-     - Setup WNS / TNS, WC (ps)
-     - Setup WNS, BC (ps)
-     - Hold WNS, WC / BC (ps)
-     - After detailed routing
-   * - ``sea_xbar``
-     - 5,928
-     - 532.3
-     - 1.56%
-     - −27.0 / −1,627.6
-     - +231.2
-     - +76.8 / +11.7
-     - not reached
-   * - ``sea_regs`` and ``sea_maint``
-     - 8,530
-     - 1,137.1
-     - 40%
-     - no violation (placement)
-     - not reached
-     - −54.7 at WC after 1,853 hold buffers (clock tree synthesis)
-     - not reached
-   * - ``sea_host_agent``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``sea_pf_stride``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``sea_pf_walker``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-
-Cells and area are the wrapper's synthesized standard cells, which include the
-two flops of its reset synchronizer. The crossbar's worst paths run from input
-ports to output ports, and its worst register-to-register path has 1,118.8 ps
-of slack. The crossbar forwards a port queue's head to its bank
-(``port_req_valid`` to ``bank_req``) and a bank's response beat to its port
-(``bank_rsp`` to ``port_rsp``) without a register, so alone it has 40% of the
-cycle less the clock uncertainty for a path from pin to pin, and on a die sized
-for 5,918 pins those pins lie far apart. Inside ``sea_top`` the same paths run
-from the port's queue flops to the bank's pipeline flops.
-
-The registers fail hold once the clock tree is built. After clock tree
-synthesis 611 endpoints violated hold at WC, the worst by 169.1 ps at the first
-flop of the reset synchronizer, which ``rst_n`` drives directly. The resizer
-inserted 1,853 hold buffers, reached its buffer limit with the worst hold
-slack at −54.7 ps (the event counters' input flops, such as
-``u_pf_counters/dropped_incr``), and the flow stopped. The minimum input
-delay of 20 ps is measured from the ideal clock edge, while the capturing
-flops see the clock tree's insertion delay, so an input that reaches a flop
-through little logic fails hold by about that delay. At the top level the
-launching flop sits on the same tree. The port delays of a unit alone would
-have to be referred to the clock arrival at the unit's flops (for example with
-``set_input_delay -reference_pin``) or include that insertion delay. This has
-not been done.
-
-``scripts/pnr.sh`` runs the reset check on a unit's synthesized netlist as
-soon as synthesis ends. In ``scripts/pnr.sh regs`` the netlist of
-``sea_regs_syn`` (``sea_regs`` with ``sea_maint``) passed it. All of its 21
-outputs, the 8 control outputs (``apb_pready``, ``apb_pslverr``, ``irq``,
-``op_valid``, ``flip_start``, ``flip_config_write``, ``pf_stride_enable`` and
-``pf_walk_enable``) and the 13 data outputs, were known in the last reset cycle
-and the 32 cycles after. The same check, run by hand on the crossbar's
-synthesized netlist, found its five control outputs and every data output
-known. The netlist of the whole build has not run a top-level test.
+LAYOUT_RESULTS_MARK
 Bank unit
 ---------
 

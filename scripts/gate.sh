@@ -3,6 +3,7 @@
 # low and reset held eight cycles, the control outputs that syn/pnr/control_outputs.txt lists for
 # the unit must be known in the last reset cycle and the 32 cycles after it
 # usage: scripts/gate.sh <unit or top> <netlist> <module> <report folder>
+# for the whole build (top) the netlist then runs the store, load and miss test of dv/gate
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -71,3 +72,14 @@ iverilog -g2005 -o "$out/gate.vvp" -s gate_tb "$out/gate_tb.v" "$netlist" "$cell
 timeout 3600 vvp -n "$out/gate.vvp" >> "$out/gate.log" 2>&1 || fail "icarus run, see $out/gate.log"
 grep -q '^gate: control outputs known' "$out/gate.log" || fail "see $out/gate.log"
 echo "gate: $unit passed, $(grep -c '^gate: cycle .* data output' "$out/gate.log" || true) unknown data samples"
+
+# whole build: one top-level test on the netlist
+if [ "$unit" = top ]; then
+  iverilog -g2012 -o "$out/test.vvp" -s sea_gate_tb dv/gate/sea_gate_tb.sv "$netlist" \
+    "$cells"/*RVT*.v "$cells/empty.v" "${models[@]}" > "$out/test.log" 2>&1 \
+    || fail "icarus compile of the top-level test, see $out/test.log"
+  timeout 7200 vvp -n "$out/test.vvp" >> "$out/test.log" 2>&1 \
+    || fail "icarus run of the top-level test, see $out/test.log"
+  grep -q '^gate test: passed' "$out/test.log" || fail "top-level test, see $out/test.log"
+  echo "gate: top-level test passed"
+fi

@@ -14,16 +14,18 @@ set port_min_delay 20
 # see it, so an input that reaches a flop through little logic does not fail
 # hold by the insertion delay. Before that the clock is ideal and nothing
 # changes.
-set reference_flop [get_cells -quiet {u_rst_sync.stages\[0\]*}]
-if {[llength $reference_flop] != 1} {
-  set reference_flop [get_cells -quiet {u_rst_sync/stages\[0\]*}]
+set reference_pin {}
+foreach cell [get_cells -quiet {u_rst_sync* u_rst_sync/*}] {
+  if {[regexp {stages\\?\[0\\?\]} [get_full_name $cell]]} {
+    foreach pin [get_pins -quiet -of_objects $cell] {
+      if {[regexp {/CLK$} [get_full_name $pin]]} {
+        lappend reference_pin $pin
+      }
+    }
+  }
 }
-if {[llength $reference_flop] != 1} {
-  error "constraints: reset synchronizer flop u_rst_sync stages\[0\] not found"
-}
-set reference_pin [get_pins -quiet "[get_full_name $reference_flop]/CLK"]
 if {[llength $reference_pin] != 1} {
-  error "constraints: no clock pin on [get_full_name $reference_flop]"
+  error "constraints: no single clock pin of the reset synchronizer flop u_rst_sync stages\[0\]"
 }
 
 set non_clock_inputs [delete_from_list [all_inputs] [get_ports clk]]
