@@ -355,6 +355,11 @@ stride of every entry are read in the same cycle, so each engine is its own
 register and the flow never takes the table for a memory. Reports are in
 ``build/synth/pf_stride_h_large/``.
 
+The figures below come from ``make synth-stride`` on the current tree, with
+the constraint file described under Constraints. The stride unit testbench
+(``dv/unit/pf_stride/run.sh``) passed all 64 of its runs at the smallest,
+default and largest corners on the same tree.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 50
@@ -364,15 +369,26 @@ register and the flow never takes the table for a memory. Reports are in
    * - Standard cells
      - 79,869 (10,378.0 um²), no macro
    * - Worst setup slack
-     - +176.1 ps, 0 of 12,148 endpoints failing
+     - +176.1 ps
+   * - Total negative setup slack
+     - 0 ps
+   * - Failing endpoints
+     - 0 of 12,148
    * - Worst path
      - ``ctrl_fields`` bit 175 (``stride_en``) to the issue stage's
        ``u_issue/i2_bank``, 24 levels, 1,063.2 ps after the input delay
    * - Worst hold slack (ideal clock, before hold repair)
      - −35.6 ps
+   * - Memories the flow inferred
+     - 11 of 4,000 bits in all, the largest 1,344 bits (the issue stage's
+       next lines); the engine table is not among them
 
-The unit meets 533 MHz at the slow corner after synthesis, with an ideal clock
-and no wires.
+The flow's memory report (``mem.json`` read by the flow's ``mem_dump.py``)
+lists the arrays read at one index: the per-engine access interval
+(32 by 20 bits), the issue stage's next lines and slots, and the training
+queues. Each is under the 4,096-bit limit, and the flow maps it onto flops. The
+unit meets 533 MHz at the slow corner after synthesis, with an ideal clock and
+no wires.
 
 Layout
 ------

@@ -113,17 +113,21 @@ changes.
 and times it at the slow corner, `make synth-stride` does the same for the
 stride unit alone at 32 engines, `make synth-bank` for one bank alone at the
 default H build, and `make synth-port` for one port alone. `make pnr` places and routes the 64 KiB
-two-bank build unit by unit, because the build is past 40,000 cells: the
-crossbar, the registers with the maintenance sequencer, the host agent, the
-stride unit, the walker, the port and the bank, each whole at the build's own
-sizes through its wrapper in `syn/units/`, with one configuration
-(`syn/pnr/config.mk`) and one constraint file (`syn/constraints.sdc`). The port
-and the bank are past 40,000 cells and have no reduced size yet, so `make pnr`
-fails on them. These do not run in CI.
+two-bank D build (`d_pnr`) unit by unit, because the build is past 40,000
+cells. The crossbar, the registers with the maintenance sequencer, the host
+agent, the stride unit, the walker, the device memory path and the bias unit
+are each taken whole. The port and the bank are past 40,000 cells and are taken
+as their modules: the port's AR and AW front ends, order table, enqueue and read
+and write reorder buffers, and the bank's lookup and decision, data stages,
+fill, wait and victim buffers and MSHR slice. Each goes through its wrapper in
+`syn/units/` with one configuration (`syn/pnr/config.mk`) and one constraint
+file (`syn/constraints.sdc`). `make gate` synthesizes the whole `d_pnr` build
+(`make synth-layout`), checks that its control outputs leave reset known from X
+in Icarus, and runs one top-level test on the netlist. These do not run in CI.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache, rumur (installed by
 `make model`), the OpenROAD flow for `make synth` and `make pnr`, and Icarus Verilog
-for the gate-level reset check of `make pnr`.
+for the gate-level checks of `make pnr` and `make gate`.
 
 ## Measured results
 
