@@ -505,7 +505,124 @@ data beat. The test fails on a wrong read, a wrong response, an unexpected
 message or its cycle watchdog. With ``SEA_GATE_RTL`` defined the test runs on
 the RTL in Verilator.
 
-LAYOUT_RESULTS_MARK
+Layout results
+~~~~~~~~~~~~~~
+
+Every unit of ``syn/pnr/units.txt`` was synthesized alone at ``d_pnr`` with
+``scripts/synth.sh --unit <module> d_pnr`` (for example ``scripts/synth.sh
+--unit fill_buf d_pnr``) and timed at the slow corner with the constraints
+above, ideal clock and no wires, and ``scripts/gate.sh`` ran its reset check on
+that netlist. Cells are the unit's standard cells without the wrapper's reset
+synchronizer. The crossbar, the registers, the stride unit and the walker were
+not synthesized at ``d_pnr`` this way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+     - Reset check
+   * - ``sea_port_ar``
+     - 2,325
+     - 0
+     - +287.9
+     - passed
+   * - ``sea_port_order``
+     - 6,064
+     - 0
+     - +110.6
+     - passed
+   * - ``sea_port_aw``
+     - 6,410
+     - 0
+     - +315.5
+     - passed
+   * - ``sea_port_enq``
+     - 7,171
+     - 10
+     - +111.4
+     - passed
+   * - ``sea_port_rrob``
+     - 7,982
+     - 5
+     - +428.6
+     - passed
+   * - ``sea_port_wrob``
+     - 5,143
+     - 1
+     - +492.7
+     - passed
+   * - ``sea_host_agent``
+     - 9,847
+     - 0
+     - +374.0
+     - passed
+   * - ``sea_bias``
+     - 13,872
+     - 2
+     - +241.7
+     - passed
+   * - ``sea_devmem`` (whole)
+     - 126,454
+     - 10
+     - −197.6 (TNS −102,543.4, 3,438 of 21,372 endpoints failing)
+     - passed, with the list of the whole unit
+   * - ``sea_mshr_slice``
+     - 3,606
+     - 0
+     - +3.2
+     - passed
+   * - ``sea_victim_buf``
+     - 9,934
+     - 8
+     - +110.8
+     - passed
+   * - ``sea_wait_buf``
+     - 17,550
+     - 10
+     - +0.2
+     - failed: ``peek_a_req_valid`` and ``peek_a_data_valid`` unknown
+   * - ``sea_fill_buf``
+     - 21,319
+     - 8
+     - +191.4
+     - passed
+   * - ``sea_bank_data``
+     - 32,598
+     - 16
+     - +78.1
+     - passed
+   * - ``sea_bank_lookup``
+     - 16,223
+     - 8
+     - +267.0
+     - failed: ``s3_hit``, ``s3_victim_valid``, ``s3_owner_found`` and
+       ``s3_error`` unknown
+   * - ``sea_bank_decide``
+     - 2,484
+     - 0
+     - +724.7
+     - passed
+
+``sea_devmem`` is past 40,000 cells at this size and is taken as its three
+modules. Of its cells, ``sea_devmem_write`` holds 86,844, of which 44,156 are
+its two victim data RAMs (``g_victim_ram``), which the RAM wrapper keeps in
+flops, ``sea_devmem_read`` 27,695 and ``sea_devmem_host`` 9,979. The write path
+is past 40,000 cells even alone, so ``make pnr`` fails on it. Its worst paths
+start at the host request state (``u_host/state``) and run 33 levels to the
+table write and bank write readies.
+
+``sea_wait_buf`` compares its list heads, which are not reset, with the
+registered fill read entry to form ``peek_a_req_valid`` and
+``peek_a_data_valid``, so both are unknown after reset. ``sea_bank_lookup``
+forms its S3 hit, victim, owner and error results from tag array reads, and
+the tag arrays are unknown until the sweep, which lies in the bank's glue and
+does not run in the unit alone. Whether the bank qualifies these outputs
+before they matter has not been checked at gate level.
+
+LAYOUT_RUN_MARK
 Bank unit
 ---------
 

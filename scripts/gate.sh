@@ -40,8 +40,8 @@ if not match:
 ports = re.findall(r"^\s*(input|output)\s*(\[\d+:\d+\])?\s*(\w+)\s*;", match.group(1), re.M)
 outputs = [(width, name) for kind, width, name in ports if kind == "output"]
 inputs = [(width, name) for kind, width, name in ports if kind == "input"]
-if {"clk", "rst_n"} - {name for _, name in inputs}:
-    sys.exit("port list lacks clk or rst_n")
+if "clk" not in {name for _, name in inputs}:
+    sys.exit("port list lacks clk")
 missing = sorted(set(control) - {name for _, name in outputs})
 if missing:
     sys.exit(f"listed control outputs that {top} lacks: {missing}")

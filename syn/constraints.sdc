@@ -24,7 +24,12 @@ foreach cell [get_cells -quiet {u_rst_sync* u_rst_sync/*}] {
     }
   }
 }
-if {[llength $reference_pin] != 1} {
+
+# a unit without flops has no clock tree, so its delays refer to the clock itself
+set reference_args {}
+if {[llength $reference_pin] == 1} {
+  set reference_args [list -reference_pin $reference_pin]
+} elseif {[llength [all_registers]] != 0} {
   error "constraints: no single clock pin of the reset synchronizer flop u_rst_sync stages\[0\]"
 }
 
@@ -32,14 +37,14 @@ set non_clock_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set all_outputs [all_outputs]
 
 proc port_delays {inputs outputs input_max output_max} {
-  global port_min_delay reference_pin
+  global port_min_delay reference_args
   if {[llength $inputs]} {
-    set_input_delay -max $input_max -clock clk -reference_pin $reference_pin $inputs
-    set_input_delay -min $port_min_delay -clock clk -reference_pin $reference_pin $inputs
+    set_input_delay -max $input_max -clock clk {*}$reference_args $inputs
+    set_input_delay -min $port_min_delay -clock clk {*}$reference_args $inputs
   }
   if {[llength $outputs]} {
-    set_output_delay -max $output_max -clock clk -reference_pin $reference_pin $outputs
-    set_output_delay -min $port_min_delay -clock clk -reference_pin $reference_pin $outputs
+    set_output_delay -max $output_max -clock clk {*}$reference_args $outputs
+    set_output_delay -min $port_min_delay -clock clk {*}$reference_args $outputs
   }
 }
 
@@ -54,6 +59,15 @@ if {[current_design] eq "sea_xbar_syn"} {
   set pass_delay [expr {0.2 * $clk_period}]
   set pass_inputs [delete_from_list $non_clock_inputs [get_ports rst_n]]
   port_delays $pass_inputs $all_outputs $pass_delay $pass_delay
+}
+
+# The bank's decision is combinational. At the top level its inputs leave the
+# S3 registers and the entry flags' flops, and its outputs are registered in
+# the bank behind a select, so alone it keeps all but 10% of the cycle on each
+# side of its ports.
+if {[current_design] eq "sea_bank_decide_syn"} {
+  set decide_delay [expr {0.1 * $clk_period}]
+  port_delays $non_clock_inputs $all_outputs $decide_delay $decide_delay
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $non_clock_inputs

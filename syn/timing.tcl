@@ -11,10 +11,11 @@ set reset_flop [get_cells -quiet {u_rst_sync.stages\[1\]*}]
 if {[llength $reset_flop] != 1} {
   set reset_flop [get_cells -quiet {u_rst_sync/stages\[1\]*}]
 }
-if {[llength $reset_flop] != 1} {
+if {[llength $reset_flop] == 1} {
+  set_false_path -from $reset_flop
+} elseif {[llength [all_registers]] != 0} {
   error "reset synchronizer output flop not found in the netlist"
 }
-set_false_path -from $reset_flop
 
 set report $::env(SEA_REPORT)
 set unit_count 10
