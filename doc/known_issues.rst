@@ -81,33 +81,35 @@ Targets missed or not measured
        (budget 40,000) and 6,029 for the registers (budget 6,000). The crossbar
        (17,592) and the host agent (13,284) are within theirs. The bank's fill
        buffer state, wait-buffer lists and replay ring are still in flops. The
-       walker has 123,456 cells, and no budget is given for it.
+       walker has 123,456 cells, and no budget is given for it. The device
+       memory path has 126,454 cells at the 64 KiB two-bank D build
+       (``scripts/synth.sh --unit devmem d_pnr``), no budget given, most of
+       them its write path's victim data RAMs in flops.
    * - ``make pnr``
-     - Does not pass. ``scripts/pnr.sh`` takes the 64 KiB two-bank build unit
-       by unit (400,800 cells in all). The crossbar failed setup by 27.0 ps at
-       WC after global routing (TNS −1,627.6 ps, parasitics estimated from the
-       global routes). Its worst paths are the combinational ones from port
-       queue heads to bank requests and from bank responses to port beats,
-       which get 40% of the cycle in a unit alone. Its run was stopped in
-       detailed routing after 25 minutes on the shared machine, so its final
-       WC and BC slack, DRC count and routing are not known. The registers
-       with ``sea_maint`` were then synthesized (8,530 cells), passed the
-       reset check and were placed without setup violation, and their flow
-       stopped in clock tree synthesis: 611 endpoints failed hold at WC, the
-       resizer reached its buffer limit after 1,853 hold buffers with −54.7 ps
-       left. The 20 ps minimum input delay is measured from the ideal clock,
-       while the unit's flops see the clock tree's insertion delay, so inputs
-       that reach flops through little logic fail hold. Unit port delays
-       referred to the clock arrival at the unit's flops would fix this and
-       have not been written. The host agent, the stride unit and the walker were
-       not started. The port (47,690 cells) and the bank (122,966 cells) are
-       past 40,000 cells at ``h_pnr``. No reduced size has been chosen and no
-       wrapper exists, so ``make pnr`` fails on both. Units with many ports
-       are placed at a core utilization far below 40% (1.56% for the
-       crossbar) so that their pins fit on the die edge. The reset check
-       counts outputs as control outputs by name, and an unknown data output
-       does not fail it. The synthesized netlist of the whole build has not
-       run a top-level test.
+     - Does not pass. ``scripts/pnr.sh`` takes the 64 KiB two-bank D build
+       (``d_pnr``) unit by unit, and the port, the bank and the device memory
+       path by their modules (``doc/synthesis.rst``, Layout). The modules it
+       relies on are ``sea_port_ar``, ``sea_port_aw``, ``sea_port_order``,
+       ``sea_port_enq``, ``sea_port_rrob``, ``sea_port_wrob``,
+       ``sea_bank_lookup``, ``sea_bank_decide``, ``sea_bank_data``,
+       ``sea_fill_buf``, ``sea_wait_buf``, ``sea_victim_buf``,
+       ``sea_mshr_slice``, ``sea_devmem_read``, ``sea_devmem_write`` and
+       ``sea_devmem_host``. Their wrappers follow these modules' ports on
+       this tree and must follow any change to them. The glue of the bank,
+       the port and the device memory path is not placed. ``sea_devmem_write``
+       has 86,844 cells (``scripts/synth.sh --unit devmem d_pnr``), past
+       40,000 even alone, because its two victim data RAMs are kept in flops
+       (44,156 cells), so ``make pnr`` fails on it, and the whole device
+       memory path fails setup by 197.6 ps after synthesis. The reset check
+       fails on ``sea_wait_buf`` (``peek_a_req_valid``,
+       ``peek_a_data_valid``, formed from list heads that are not reset) and
+       on ``sea_bank_lookup`` (S3 hit, victim, owner and error results from
+       tag arrays that the sweep in the bank's glue clears). Each unit alone
+       is given 30% of the cycle outside its ports, the crossbar 20% and the
+       bank's decision 10%, which are budgets and not measured shares of the
+       top level. Units with many ports are placed at a core utilization far
+       below 40% so that their pins fit on the die edge.
+       LAYOUT_KNOWN_MARK
    * - CI time
      - Missed: ``.ci/run`` took 2,630 s (43.8 minutes) on this machine (eight
        cores, 23 GB) against the 25-minute aim, run once as a whole from a

@@ -554,6 +554,26 @@ not synthesized at ``d_pnr`` this way.
      - 1
      - +492.7
      - passed
+   * - ``sea_xbar``
+     - 5,912
+     - 0
+     - +711.8
+     - passed
+   * - ``sea_regs`` with ``sea_maint``
+     - 9,336 (6,125 and 3,211)
+     - 0
+     - +308.9
+     - passed
+   * - ``sea_pf_stride``
+     - 17,311
+     - 0
+     - +307.8
+     - passed
+   * - ``sea_pf_walker``
+     - 35,902
+     - 0
+     - +342.8
+     - passed
    * - ``sea_host_agent``
      - 9,847
      - 0
