@@ -642,7 +642,9 @@ the tag arrays are unknown until the sweep, which lies in the bank's glue and
 does not run in the unit alone. Whether the bank qualifies these outputs
 before they matter has not been checked at gate level.
 
-LAYOUT_RUN_MARK
+No unit of ``d_pnr`` has been placed and routed on this tree, so the
+constraints referred to the unit's clock and the sign-off checks of
+``scripts/pnr.sh`` have not yet been exercised on a layout.
 Bank unit
 ---------
 
@@ -834,15 +836,13 @@ Not run
 
    * - Item
      - Reason
-   * - ``make pnr`` to the end
-     - started on the crossbar and the registers, and stopped before either
-       was routed, the registers on hold in clock tree synthesis (see Layout
-       results). The host agent, stride unit and walker
-       were not started, and the port and the bank have no wrapper or reduced
-       size.
+   * - ``make pnr`` of ``d_pnr``
+     - not run on this tree past the unit synthesis of Layout results.
+       Earlier runs of the H layout build stopped before routing (the crossbar
+       in detailed routing, the registers on hold in clock tree synthesis),
+       before the port delays were referred to the unit's clock.
    * - Timing at the fast corner
-     - measured only on the crossbar's global routing database (see Layout
-       results)
-   * - Gate-level simulation
-     - only the reset check of the synthesized registers and crossbar. The
-       netlist of the whole build has not run a top-level test.
+     - not measured on this tree
+   * - ``make gate``
+     - not run, so the whole ``d_pnr`` build has not been synthesized and its
+       netlist has run neither the reset check nor the top-level test
