@@ -642,9 +642,37 @@ the tag arrays are unknown until the sweep, which lies in the bank's glue and
 does not run in the unit alone. Whether the bank qualifies these outputs
 before they matter has not been checked at gate level.
 
-No unit of ``d_pnr`` has been placed and routed on this tree, so the
-constraints referred to the unit's clock and the sign-off checks of
-``scripts/pnr.sh`` have not yet been exercised on a layout.
+``scripts/pnr.sh regs`` was run once on this tree (the first attempt at
+``d_pnr`` for this unit), with ``NUM_CORES=2`` on a machine shared with other
+jobs. The registers with ``sea_maint`` came to 9,344 cells (1,263.9 um², 916
+pins), were placed at 40% utilization and passed the reset check of their
+synthesized netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure, after clock tree synthesis
+     - Value
+   * - Setup, WC
+     - no violation, worst slack +126.1 ps, TNS 0 ps
+   * - Hold, WC, before repair
+     - 28 endpoints failing, worst −28.6 ps (``u_rst_sync`` ``stages[0]``),
+       TNS −364.7 ps
+   * - Hold, WC, after repair
+     - +0.4 ps with 59 hold buffers, no violation
+   * - Clock insertion delay
+     - 142.4 ps to 172.2 ps at the flops, skew 76.0 ps (setup) and 84.7 ps
+       (hold)
+
+The attempt on the H layout build before the port delays were referred to the
+unit's clock stopped in clock tree synthesis with 611 endpoints failing hold,
+the worst by 169.1 ps, and −54.7 ps left after 1,853 hold buffers. The hold that
+remains comes from the 50 ps clock uncertainty against the 20 ps minimum input
+delay on inputs that reach a flop directly, such as the reset synchronizer and
+the event counters' input flops.
+
+LAYOUT_ROUTE_MARK
 Bank unit
 ---------
 
