@@ -108,10 +108,13 @@ Targets missed or not measured
        is given 30% of the cycle outside its ports, the crossbar 20% and the
        bank's decision 10%, which are budgets and not measured shares of the
        top level. Units with many ports are placed at a core utilization far
-       below 40% so that their pins fit on the die edge. No unit of
-       ``d_pnr`` has been placed and routed on this tree, and ``make gate``
-       (the whole build's synthesis, reset check and top-level test on the
-       netlist) has not been run.
+       below 40% so that their pins fit on the die edge. Of ``d_pnr`` only the
+       registers were started through the flow (``scripts/pnr.sh regs``),
+       and they met setup and hold after clock tree synthesis with 59 hold
+       buffers. ``make gate`` (the whole build's synthesis, reset check and
+       top-level test on the netlist) was started and has not finished, so
+       the netlist of the whole build has not run a top-level test.
+       LAYOUT_KNOWN_MARK
    * - CI time
      - Missed: ``.ci/run`` took 2,630 s (43.8 minutes) on this machine (eight
        cores, 23 GB) against the 25-minute aim, run once as a whole from a

@@ -503,7 +503,9 @@ returns the initial credits, grants every read with two data beats of a
 pattern made from the line address, and returns a credit for every request and
 data beat. The test fails on a wrong read, a wrong response, an unexpected
 message or its cycle watchdog. With ``SEA_GATE_RTL`` defined the test runs on
-the RTL in Verilator.
+the RTL in Verilator, where it passed at cycle 232 (``verilator --binary
+--timing --top-module sea_gate_tb -DSEA_GATE_RTL`` with the files of
+``rtl/sea_h.f`` and the test). It has not yet run on the netlist.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -654,12 +656,12 @@ synthesized netlist.
 
    * - Figure, after clock tree synthesis
      - Value
-   * - Setup, WC
+   * - Setup, worst of WC and BC
      - no violation, worst slack +126.1 ps, TNS 0 ps
-   * - Hold, WC, before repair
+   * - Hold, worst of WC and BC, before repair
      - 28 endpoints failing, worst −28.6 ps (``u_rst_sync`` ``stages[0]``),
        TNS −364.7 ps
-   * - Hold, WC, after repair
+   * - Hold, worst of WC and BC, after repair
      - +0.4 ps with 59 hold buffers, no violation
    * - Clock insertion delay
      - 142.4 ps to 172.2 ps at the flops, skew 76.0 ps (setup) and 84.7 ps
@@ -865,12 +867,11 @@ Not run
    * - Item
      - Reason
    * - ``make pnr`` of ``d_pnr``
-     - not run on this tree past the unit synthesis of Layout results.
-       Earlier runs of the H layout build stopped before routing (the crossbar
-       in detailed routing, the registers on hold in clock tree synthesis),
-       before the port delays were referred to the unit's clock.
+     - only ``scripts/pnr.sh regs`` was started, and no other unit was placed
+       (see Layout results)
    * - Timing at the fast corner
      - not measured on this tree
    * - ``make gate``
-     - not run, so the whole ``d_pnr`` build has not been synthesized and its
-       netlist has run neither the reset check nor the top-level test
+     - started and not finished, so the whole ``d_pnr`` build has no netlist
+       yet and has run neither the reset check nor the top-level test at gate
+       level. The top-level test passed on the RTL (see Gate level).
