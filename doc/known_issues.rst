@@ -111,10 +111,11 @@ Targets missed or not measured
        below 40% so that their pins fit on the die edge. Of ``d_pnr`` only the
        registers were started through the flow (``scripts/pnr.sh regs``),
        and they met setup and hold after clock tree synthesis with 59 hold
-       buffers. ``make gate`` (the whole build's synthesis, reset check and
+       buffers and after global routing (+77.3 ps setup, +0.5 ps hold). That
+       run was stopped in its first detailed routing iteration, so their DRC
+       count, routing and final slack are not known. ``make gate`` (the whole build's synthesis, reset check and
        top-level test on the netlist) was started and has not finished, so
        the netlist of the whole build has not run a top-level test.
-       LAYOUT_KNOWN_MARK
    * - CI time
      - Missed: ``.ci/run`` took 2,630 s (43.8 minutes) on this machine (eight
        cores, 23 GB) against the 25-minute aim, run once as a whole from a

@@ -674,7 +674,14 @@ remains comes from the 50 ps clock uncertainty against the 20 ps minimum input
 delay on inputs that reach a flop directly, such as the reset synchronizer and
 the event counters' input flops.
 
-LAYOUT_ROUTE_MARK
+After global routing, with parasitics estimated from the global routes, the
+worst setup slack was +77.3 ps with TNS 0 ps, and the worst hold slack +0.5 ps
+after 2 more hold buffers, with no hold violation (``5_1_grt.json``).
+Detailed routing was still in its first iteration (60% of the die, 1,099
+violations open, as is usual before the repair iterations) when the run was
+stopped to meet the deadline, so the routed net count, the router's DRC count
+and the slack with extracted parasitics at WC and BC are not known, and
+``signoff.txt`` was not written.
 Bank unit
 ---------
 

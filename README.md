@@ -163,7 +163,7 @@ latest bank changes, and are rerun by every `make test`.
 | standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,592, 13,284, 6,029, tree before the bank's registered outputs | `make synth` |
 | worst setup slack at 533 MHz, stride unit alone at 32 engines, flow's memory limit unchanged | at least 0 ps | +176.1 ps, TNS 0, 0 of 12,148 endpoints failing (79,869 cells) | `make synth-stride` |
 | standard cells, 64 KiB two-bank H build | none given | 400,800, an earlier tree | `scripts/synth.sh h_pnr` |
-| place and route of the 64 KiB two-bank D build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: only the registers were started, and they met setup and hold after clock tree synthesis (59 hold buffers); the device memory write path is past 40,000 cells and the wait buffer and bank lookup fail the reset check | `scripts/pnr.sh regs`, `scripts/synth.sh --unit <module> d_pnr` |
+| place and route of the 64 KiB two-bank D build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: only the registers were started, and they met setup and hold after clock tree synthesis (59 hold buffers) and global routing, and were stopped in detailed routing; the device memory write path is past 40,000 cells and the wait buffer and bank lookup fail the reset check | `scripts/pnr.sh regs`, `scripts/synth.sh --unit <module> d_pnr` |
 
 The clock is missed and the bank, port and register cell budgets are exceeded.
 The `make synth` and `make synth-bank` figures come from the tree before the
