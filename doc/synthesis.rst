@@ -876,8 +876,9 @@ Not run
    * - ``make pnr`` of ``d_pnr``
      - only ``scripts/pnr.sh regs`` was started, and no other unit was placed
        (see Layout results)
-   * - Timing at the fast corner
-     - not measured on this tree
+   * - Timing at WC and BC with extracted parasitics
+     - not measured on this tree. The registers' figures after clock tree
+       synthesis and global routing cover both corners with estimated wires.
    * - ``make gate``
      - started and not finished, so the whole ``d_pnr`` build has no netlist
        yet and has run neither the reset check nor the top-level test at gate
