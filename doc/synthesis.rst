@@ -420,8 +420,8 @@ macros it must hold. ``scripts/pnr.sh xbar regs`` takes only the units named.
      - whole
      - none
    * - ``sea_devmem``
-     - whole
-     - 10 ``fakeregfile_64x64``
+     - ``sea_devmem_read``, ``sea_devmem_write``, ``sea_devmem_host``
+     - 10 ``fakeregfile_64x64`` (``sea_devmem_write``)
    * - ``sea_bias``
      - whole
      - ``fakeram7_256x256``, ``fakeram_256x64``
@@ -440,11 +440,12 @@ macros it must hold. ``scripts/pnr.sh xbar regs`` takes only the units named.
        buffers)
 
 The port and the bank are past 40,000 cells at this size (47,690 and 122,966 in
-the H layout build), so they are taken as the modules listed. Their own glue is
-not placed: the bank's arbitration, re-entry, replay ring, line operations,
+the H layout build), and so is the device memory path (126,454), so they are
+taken as the modules listed. Their own glue is not placed: the bank's arbitration, re-entry, replay ring, line operations,
 prefetch intake, output, response and snoop queues and sweep, and the port's
-answer queue and the logic of ``sea_port`` itself. Those parts hold 32 of the
-build's 122 ``fakeregfile_64x64``.
+answer queue and the logic of ``sea_port`` itself, and the logic of
+``sea_devmem`` itself. Those parts hold 32 of the build's 122
+``fakeregfile_64x64``.
 
 ``syn/macros.d_pnr.txt`` lists the build's macros. ``scripts/synth.sh d_pnr``
 compares it with the macros that the RAM wrappers choose when the whole build is
