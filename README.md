@@ -109,17 +109,21 @@ tree recompile only the C++ files that a mutant changes.
 and times it at the slow corner, `make synth-stride` does the same for the
 stride unit alone at 32 engines, `make synth-bank` for one bank alone at the
 default H build, and `make synth-port` for one port alone. `make pnr` places and routes the 64 KiB
-two-bank build unit by unit, because the build is past 40,000 cells: the
-crossbar, the registers with the maintenance sequencer, the host agent, the
-stride unit, the walker, the port and the bank, each whole at the build's own
-sizes through its wrapper in `syn/units/`, with one configuration
-(`syn/pnr/config.mk`) and one constraint file (`syn/constraints.sdc`). The port
-and the bank are past 40,000 cells and have no reduced size yet, so `make pnr`
-fails on them. These do not run in CI.
+two-bank D build (`d_pnr`) unit by unit, because the build is past 40,000
+cells. The crossbar, the registers with the maintenance sequencer, the host
+agent, the stride unit, the walker, the device memory path and the bias unit
+are each taken whole. The port and the bank are past 40,000 cells and are taken
+as their modules: the port's AR and AW front ends, order table, enqueue and read
+and write reorder buffers, and the bank's lookup and decision, data stages,
+fill, wait and victim buffers and MSHR slice. Each goes through its wrapper in
+`syn/units/` with one configuration (`syn/pnr/config.mk`) and one constraint
+file (`syn/constraints.sdc`). `make gate` synthesizes the whole `d_pnr` build
+(`make synth-layout`), checks that its control outputs leave reset known from X
+in Icarus, and runs one top-level test on the netlist. These do not run in CI.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache, rumur (installed by
 `make model`), the OpenROAD flow for `make synth` and `make pnr`, and Icarus Verilog
-for the gate-level reset check of `make pnr`.
+for the gate-level checks of `make pnr` and `make gate`.
 
 ## Measured results
 
@@ -153,9 +157,9 @@ latest bank changes, and are rerun by every `make test`.
 | standard cells a port, port alone, default H build | at most 40,000 | 41,566 | `make synth-port` |
 | worst setup slack at 533 MHz, slow corner, port alone, default H build | at least 0 ps | +185.0 ps | `make synth-port` |
 | standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,592, 13,284, 6,029, tree before the bank's registered outputs | `make synth` |
-| worst setup slack at 533 MHz, stride unit alone at 32 engines, flow's memory limit unchanged | at least 0 ps | +176.1 ps (79,869 cells) | `make synth-stride` |
-| standard cells, 64 KiB two-bank layout build | none given | 400,800 | `scripts/synth.sh h_pnr` |
-| place and route of the layout build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: the crossbar fails setup by 27.0 ps at WC after global routing, the registers fail hold by 54.7 ps in clock tree synthesis, three units not run | `scripts/pnr.sh xbar regs host_agent pf_stride pf_walker` and `scripts/pnr.sh regs` |
+| worst setup slack at 533 MHz, stride unit alone at 32 engines, flow's memory limit unchanged | at least 0 ps | +176.1 ps, TNS 0, 0 of 12,148 endpoints failing (79,869 cells) | `make synth-stride` |
+| standard cells, 64 KiB two-bank H build | none given | 400,800, an earlier tree | `scripts/synth.sh h_pnr` |
+| place and route of the 64 KiB two-bank D build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: only the registers were started, and they met setup and hold after clock tree synthesis (59 hold buffers) and global routing, and were stopped in detailed routing; the device memory write path is past 40,000 cells and the wait buffer and bank lookup fail the reset check | `scripts/pnr.sh regs`, `scripts/synth.sh --unit <module> d_pnr` |
 
 The clock is missed and the bank, port and register cell budgets are exceeded.
 The `make synth` and `make synth-bank` figures come from the tree before the
