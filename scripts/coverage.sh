@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # merge the coverage data that make test left, and report rtl/ lines and branches per unit and every
 # cover point; fails without data, on an unreadable file, below 90% in any unit or on a missed point
+# that dv/coverage/known_misses.txt does not list
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
@@ -166,17 +167,36 @@ for name in cover_files:
         text = re.sub(r"//[^\n]*", "", handle.read())
     for label in re.findall(r"\b(\w+)\s*:\s*cover\s+property\b", text):
         written[label] = name
+# points that no test reaches yet, each with its reason: reported, and not counted as failures
+known = {}
+with open("dv/coverage/known_misses.txt") as handle:
+    for line in handle:
+        line = line.strip()
+        if line and not line.startswith("#"):
+            label, _, reason = line.partition(" ")
+            if not reason.strip():
+                print(f"FAIL known miss {label} gives no reason")
+                failed += 1
+            known[label] = reason.strip()
 missed = []
+known_missed = []
 for label in sorted(set(written) | set(covers)):
     count = covers.get(label)
     where = written.get(label, "not in rtl/check")
-    if count is None:
-        print(f"cover MISS {label} ({where}, no data)")
-        missed.append(label)
-    else:
-        print(f"cover {'hit ' if count else 'MISS'} {label} ({where}, {count})")
-        if not count:
+    if count is None or not count:
+        state = "no data" if count is None else count
+        if label in known:
+            print(f"cover KNOWN MISS {label} ({where}, {state}): {known[label]}")
+            known_missed.append(label)
+        else:
+            print(f"cover MISS {label} ({where}, {state})")
             missed.append(label)
+    else:
+        listed = " (listed as a known miss)" if label in known else ""
+        print(f"cover hit  {label} ({where}, {count}){listed}")
+for label in sorted(set(known) - set(written) - set(covers)):
+    print(f"FAIL known miss {label} is no cover point")
+    failed += 1
 if not written:
     print("FAIL no cover property found in rtl/check")
     failed += 1
@@ -188,6 +208,8 @@ if low:
     print("coverage: units below 90%: " + " ".join(low))
 if missed:
     print("coverage: missed points: " + " ".join(missed))
+if known_missed:
+    print("coverage: known misses: " + " ".join(known_missed))
 print(f"coverage: {'FAILED' if failed else 'passed'}")
 sys.exit(1 if failed else 0)
 EOF

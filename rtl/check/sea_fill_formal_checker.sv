@@ -52,6 +52,8 @@ module sea_fill_formal_checker
   logic [FILLS-1:0] same_line;
   logic             lines_distinct;
   logic [FILLS-1:0] open_entries;
+  logic [FILLS-1:0] pick_free_q;
+  logic             picked_q;
 
   assign alloc_bit = alloc_valid ? FILLS'(1) << alloc_target[INDEX_W-1:0] : '0;
   assign park_bit = park_valid ? FILLS'(1) << park_index[INDEX_W-1:0] : '0;
@@ -83,20 +85,25 @@ module sea_fill_formal_checker
       retried_q     <= '0;
       open_q        <= '0;
       granted_q     <= '0;
+      pick_free_q   <= '0;
+      picked_q      <= 1'b0;
     end else begin
       open_q <= (open_q & ~done_fills) | alloc_bit;
       granted_q <= (granted_q & ~done_fills & ~alloc_bit) | grant_bit;
       valid_q <= entry_valid;
       drain_empty_q <= entry_draining & ~list_nonempty;
       alloc_q <= alloc_bit;
+      pick_free_q <= ~entry_valid & ~(alloc_bit & (FILLS'(1) << alloc_index[INDEX_W-1:0]));
+      picked_q <= 1'b1;
       retried_q <= (retried_q & ~park_bit & ~alloc_bit) | (retry_bit & (entry_parked | park_bit));
     end
   end
 
-  // the free entry offered is free, and one is offered while any is
+  // the free entry offered is free, and it is chosen a cycle ahead, so one is offered while an
+  // entry other than the one allocated was free in the cycle before
   fill_alloc_of_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_available == (entry_valid != '1)
+      (!picked_q || alloc_available == (pick_free_q != '0))
       && (!alloc_available || !entry_valid[alloc_index[INDEX_W-1:0]]));
 
   // an entry comes only by allocation, and leaves only once drained with an empty list
@@ -121,13 +128,15 @@ module sea_fill_formal_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (entry_parked & retried_q) == '0 || release_valid);
 
-  // allocation, answer and park contract of the bank and its mshr slice
+  // allocation, answer and park contract of the bank and its mshr slice; a new entry is the one
+  // offered, and a draining entry that an op names does not free under it
   if (ASSUME_INPUTS) begin : g_assume
     fill_alloc_of_free_or_own_entry :
     assume property (@(posedge clk) disable iff (!rst_n)
         !alloc_valid || (32'(alloc_target) < FILLS
-                         && (!entry_valid[alloc_target[INDEX_W-1:0]]
-                             || entry_draining[alloc_target[INDEX_W-1:0]])));
+                         && ((alloc_available && alloc_target == alloc_index)
+                             || (entry_valid[alloc_target[INDEX_W-1:0]]
+                                 && entry_draining[alloc_target[INDEX_W-1:0]]))));
 
     fill_alloc_of_new_line :
     assume property (@(posedge clk) disable iff (!rst_n)
@@ -161,8 +170,9 @@ module sea_fill_formal_checker
     fill_alloc_of_free_or_own_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
         !alloc_valid || (32'(alloc_target) < FILLS
-                         && (!entry_valid[alloc_target[INDEX_W-1:0]]
-                             || entry_draining[alloc_target[INDEX_W-1:0]])));
+                         && ((alloc_available && alloc_target == alloc_index)
+                             || (entry_valid[alloc_target[INDEX_W-1:0]]
+                                 && entry_draining[alloc_target[INDEX_W-1:0]]))));
 
     fill_alloc_of_new_line :
     assert property (@(posedge clk) disable iff (!rst_n)

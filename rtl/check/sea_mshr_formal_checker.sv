@@ -41,6 +41,8 @@ module sea_mshr_formal_checker
   logic [COUNT_W-1:0]      used_q;
   logic [COUNT_W-1:0]      valid_count;
   logic [COUNT_W-1:0]      done_count;
+  logic [COUNT_W-1:0]      done_count_q;
+  logic                    picked_q;
   logic                    alloc_q;
   logic [ FILL_W-1:0]      alloc_fill_q;
   logic [ENTRIES-1:0]      valid_before_q;
@@ -76,11 +78,15 @@ module sea_mshr_formal_checker
   // entries in use: one more per allocation, one less per completed request
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      used_q  <= '0;
-      alloc_q <= 1'b0;
+      used_q       <= '0;
+      alloc_q      <= 1'b0;
+      done_count_q <= '0;
+      picked_q     <= 1'b0;
     end else begin
-      used_q  <= used_q + COUNT_W'(alloc_valid) - done_count;
-      alloc_q <= alloc_valid;
+      used_q       <= used_q + COUNT_W'(alloc_valid) - done_count;
+      alloc_q      <= alloc_valid;
+      done_count_q <= done_count;
+      picked_q     <= 1'b1;
     end
   end
 
@@ -108,10 +114,13 @@ module sea_mshr_formal_checker
     valid_before_q <= entry_valid;
   end
 
-  // every entry is free or in use, and a free one is offered while there is one
+  // every entry is free or in use, and a free one is offered while one other than the one
+  // allocated was free in the cycle before, as the pick is made a cycle ahead
   mshr_entries_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_count == used_q && alloc_available == (used_q < COUNT_W'(ENTRIES)));
+      valid_count == used_q
+      && (!picked_q || alloc_available
+          == ((COUNT_W + 1)'(used_q) + (COUNT_W + 1)'(done_count_q) < (COUNT_W + 1)'(ENTRIES))));
 
   // an allocation takes an entry that was free, for the new fill entry
   mshr_alloc_of_free_entry :
