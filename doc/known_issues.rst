@@ -65,44 +65,37 @@ Targets missed or not measured
        of the workload.
    * - 533 MHz at the slow corner
      - Missed. ``make synth`` of the whole default H build with every unit
-       (the banks with their hooks, stride engines, walkers, maintenance)
-       gave a worst setup slack of -1,032.1 ps with 8,550 of 167,150 endpoints
-       failing, on the tree before the bank's outputs were registered and
-       before the S2 and S3 change. Its worst paths start at S3's registered
-       op in a bank and run through the decision into the training and
-       prefetch counter events, which then left the bank without a register,
-       and on into the stride unit's intake (-921.7 ps) and the registers'
-       counters (-1,032.0 ps). The bank's own worst path ran from the host
-       agent's response register through the miss latency average
-       (-593.5 ps). The port meets the clock in the whole tree (+7.6 ps). The
-       bank alone (``make synth-bank``) gave -1,119.5 ps with 2,000 of 26,673
-       endpoints failing on the same tree, and -1,085.6 ps with 2,077 of
-       26,802 failing on an earlier state of the S2 and S3 change. Since then
-       every bank output the training, event, injection and error paths use
-       leaves from a flop, the link response is registered before the latency
-       average, the prefetch intake starts from registers, and S2 precomputes
-       the hit way, victim way and owner entries for S3. On the present tree,
-       with S3's tag write from its output register, the registered free
-       MSHR and fill picks and the entries that ops in S1 to S3 name kept
-       from release, ``make synth-bank`` gives -249.5 ps with 553 of 27,818
-       endpoints failing (190,467 cells). Its worst paths run from S0's hold
-       register through the S0 pick into the wait list update (-249.5 ps),
-       from the live fill flags through S3's kill into the move from S2 to S3
-       (-121.0 ps), and through S2's tag syndromes into the S3 registers
-       (-65.3 ps). ``make synth`` has not been run on that tree, and the
-       default D build (``sea_devmem``, ``sea_bias``) has not been through
-       synthesis at all. ``doc/synthesis.rst`` has the figures and paths.
+       gave a worst setup slack of −493.6 ps with 14,112 of 170,776 endpoints
+       failing, on the tree before S3's tag write went through its output
+       register, before the free MSHR and fill entries were chosen a cycle
+       ahead and before the new fill path. Timed again with the paths from
+       the ``rst_n`` input left to place and route, as ``syn/timing.tcl`` now
+       does, 2,380 endpoints fail and the worst slack is the same. Only the
+       bank (−493.6 ps, from S0's held op through the S0 pick into the wait
+       list pointers) and the port (−118.7 ps, from the bank's wait-buffer
+       allocation register through the crossbar into the port's store offer)
+       fail. The earlier run's −1,032.1 ps paths through the training and
+       counter events are gone. On the present tree ``make synth-bank`` gives
+       −249.5 ps with 553 of 27,818 endpoints failing (190,467 cells). Its
+       worst paths run from S0's hold register through the S0 pick into the
+       wait list update (−249.5 ps), from the live fill flags through S3's
+       kill into the move from S2 to S3 (−121.0 ps), and through S2's tag
+       syndromes into the S3 registers (−65.3 ps). ``make synth`` has not been
+       run on that tree, and the default D build (``sea_devmem``,
+       ``sea_bias``) has not been through ``make synth``. ``doc/synthesis.rst``
+       has the figures and paths.
    * - cell budgets
      - Missed for the bank, the port and the registers. ``make synth`` at
-       ``h_default`` (tree before the bank's registered outputs) gives about
-       181,200 standard cells a bank (budget 80,000), about 40,100 a port
-       (budget 40,000) and 6,029 for the registers (budget 6,000). The crossbar
-       (17,592) and the host agent (13,284) are within theirs. The bank's fill
-       buffer state, wait-buffer lists and replay ring are still in flops. The
-       walker has 123,456 cells, and no budget is given for it. The device
-       memory path has 126,454 cells at the 64 KiB two-bank D build
-       (``scripts/synth.sh --unit devmem d_pnr``), no budget given, most of
-       them its write path's victim data RAMs in flops.
+       ``h_default`` gives about 188,100 standard cells a bank (budget
+       80,000), about 40,400 a port (budget 40,000) and 6,004 for the registers
+       (budget 6,000). The crossbar (17,703) and the host agent (13,108) are
+       within theirs. Most of the bank's cells are the fill and wait buffers'
+       per-entry fields and lists in flops (``doc/synthesis.rst`` gives the
+       breakdown by submodule). ``make synth-bank`` on the present tree gives
+       190,467 cells a bank. The walker has 123,436 cells, and no budget is
+       given for it. The device memory path has 126,454 cells at the 64 KiB
+       two-bank D build (``scripts/synth.sh --unit devmem d_pnr``), no budget
+       given, most of them its write path's victim data RAMs in flops.
    * - ``make pnr``
      - Does not pass. ``scripts/pnr.sh`` takes the 64 KiB two-bank D build
        (``d_pnr``) unit by unit, and the port, the bank and the device memory

@@ -159,10 +159,13 @@ Results
 ``make synth`` runs to a netlist at ``h_default`` with the flow's memory limit
 unchanged, with every unit in the tree: the banks with their line operations,
 prefetch intake and device memory paths, the stride engines, the walkers and
-the maintenance sequencer. The figures below come from ``make synth`` on the
-tree before the bank's outputs were registered and its S0 re-entry, replay ring
-and output queues became units of their own, so they do not show those changes.
-That run took about 1 hour 50 minutes on a machine shared with test builds.
+the maintenance sequencer. The figures below come from one ``make synth`` run
+alone on a copy of the tree in which every bank output already left from a
+flop, before S3's tag write went through its output register, before the free
+MSHR and fill entries were chosen a cycle ahead and before the fill path
+offered its install with the last waiter. The run took 97 minutes on a machine
+shared with test builds. The default D build has not been through ``make
+synth``.
 
 Cells and area
 ~~~~~~~~~~~~~~
@@ -182,52 +185,52 @@ counted under top level.
      - Cell area, all (um²)
    * - ``sea_bank``
      - 4
-     - 724,734 (about 181,200 each)
+     - 752,228 (about 188,100 each)
      - 80,000
      - 376
-     - 89,566.4
+     - 93,271.7
    * - ``sea_port``
      - 4
-     - 160,551 (about 40,100 each)
+     - 161,440 (about 40,400 each)
      - 40,000
      - 64
-     - 20,910.8
+     - 21,027.9
    * - ``sea_xbar``
      - 1
-     - 17,592
+     - 17,703
      - 20,000
      - 0
-     - 1,889.7
+     - 1,894.4
    * - ``sea_host_agent``
      - 1
-     - 13,284
+     - 13,108
      - 30,000
      - 0
-     - 1,814.0
+     - 1,803.5
    * - ``sea_regs``
      - 1
-     - 6,029
+     - 6,004
      - 6,000
      - 0
-     - 821.1
+     - 818.4
    * - ``sea_maint``
      - 1
-     - 4,623
+     - 4,600
      - none given
      - 0
-     - 565.3
+     - 564.0
    * - ``sea_pf_stride``
      - 1
-     - 39,774
+     - 42,696
      - none given
      - 0
-     - 5,405.1
+     - 5,621.2
    * - ``sea_pf_walker``
      - 1
-     - 123,456
+     - 123,436
      - none given
      - 0
-     - 17,288.0
+     - 17,297.0
    * - top level
      -
      - 7,318
@@ -236,40 +239,97 @@ counted under top level.
      - 942.6
    * - total
      -
-     - 1,097,361
+     - 1,128,533
      -
      - 440
-     - 139,203.0
+     - 143,240.7
 
 The netlist holds 64 ``fakeram7_2048x39``, 136 ``fakeregfile_128x64``,
 16 ``fakeregfile_32x46`` and 224 ``fakeregfile_64x64`` (304,759.6 um² of macro
 area). The bank, the port and the registers exceed their budgets, the
-registers by 29 cells. Most of the bank's cells are the fill buffer's per-entry
-state and the wait buffer's lists and replay ring, which are still in flops.
-The walker's cells are mostly its frontier and hint queue, held in flops for
-every walker.
+registers by 4 cells. The walker's cells are mostly its frontier and hint
+queue, held in flops for every walker.
 
-The 64 KiB two-bank layout build (``h_pnr``) gave 400,800 cells with the hooks
-(see Layout). The first H build gave 1.86 million cells at ``h_default`` and
-about 0.9 million at ``h_pnr``.
+The bank's cells by submodule, from the same netlist (bank 0; the modules the
+flow flattened into ``sea_bank`` itself, such as the arbiter, re-entry and
+sweep, make up the rest):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Submodule
+     - Cells
+     - Holds
+   * - ``sea_fill_buf``
+     - 35,568
+     - fill entry state in flops, the fill path and its ALU (4,606)
+   * - ``sea_bank_data``
+     - 33,645
+     - data stages, SECDED, the S6 ALU (4,606), array wrapper (2,664)
+   * - ``sea_wait_buf``
+     - 31,901
+     - wait lists and replay ring in flops
+   * - ``sea_bank_lookup``
+     - 25,578
+     - tag pipeline S1 and S2, tag copies (4,209), SECDED checks
+   * - ``sea_bank_pf``
+     - 14,062
+     - prefetch and probe intake, answers, latency average
+   * - ``sea_mshr_slice``
+     - 11,499
+     - MSHR state and link requests
+   * - ``sea_bank_outq``
+     - 11,290
+     - response, snoop answer, request and error queues
+   * - ``sea_victim_buf``
+     - 10,872
+     - victim entries
+   * - ``sea_bank_decide``
+     - 4,031
+     - S3 decision
+   * - ``sea_bank_ops``
+     - 2,129
+     - line operation intake
+   * - ``sea_bank_replay``
+     - 743
+     - replay ring control
+
+The cells a bank saves so far come from holding line data once, from queues
+that carry indices, and from the wait buffer's request fields in a register
+file at ``h_default``. No further change aimed at the 80,000-cell budget has
+been made. Most of what remains is the fill and wait buffers' per-entry fields,
+which their writers (link ingress, the fill path) or their matched readers keep
+in flops by the architecture's rule, and the two ALUs.
 
 Timing
 ~~~~~~
 
+``make synth`` as run timed the paths from the ``rst_n`` input, which joins the
+unbuffered reset net through the gate that starts reset at the next edge.
+``syn/timing.tcl`` now leaves those paths to place and route, as it already did
+for the reset synchronizer's flop. The second column is the same netlist timed
+again with that change (``sta`` with ``syn/timing.tcl``).
+
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Figure
-     - Value
+     - ``make synth`` as run
+     - reset input left to layout
    * - Worst setup slack
-     - −1,032.1 ps
+     - −493.6 ps
+     - −493.6 ps
    * - Total negative setup slack
-     - −1,508,703.9 ps
+     - −1,207,957.3 ps
+     - −517,062.2 ps
    * - Failing endpoints
-     - 8,550 of 167,150
+     - 14,112 of 170,776
+     - 2,380 of 170,776
    * - Worst hold slack (ideal clock, before hold repair)
      - −36.6 ps
+     - −9.3 ps
 
 .. list-table::
    :header-rows: 1
@@ -279,67 +339,61 @@ Timing
      - Levels
      - Start
      - End
-   * - ``sea_regs``
-     - −1,032.0
-     - 62
-     - bank ``u_lookup/s3_op``
-     - ``u_pf_counters/hidden_incr``
-   * - ``sea_pf_stride``
-     - −921.7
-     - 59
-     - bank ``u_lookup/s3_op``
-     - ``u_front/count``
    * - ``sea_bank``
-     - −593.5
-     - 47
-     - host agent ``u_ingress`` bank response
-     - ``u_pf/pf_average_q``
-   * - ``sea_bank``
-     - −305.5
+     - −493.6
      - 45
-     - ``reentry_origin``
-     - ``u_wait/next_q``
-   * - ``sea_pf_walker``
-     - −93.0
-     - 15
-     - ``rst_n``
-     - ``a1_answer``
+     - S0's held op (``u_arb.held_valid``)
+     - ``u_wait/next_q``, ``tail_q``
    * - ``sea_port``
-     - +7.6
-     - 29
+     - −118.7
+     - 33
      - bank ``u_wait/alloc_entry_q``
-     - ``u_enq`` line buffer read enable
+     - ``u_enq/offer_txn``
+   * - ``sea_pf_walker``
+     - +347.6
+     -
+     - hint queue
+     - frontier
    * - ``sea_maint``
-     - +69.3
-     - 10
-     - ``rst_n``
-     - ``remaining``
-   * - ``sea_host_agent``
-     - +159.0
-     - 6
-     - ``rst_n``
-     - ``u_snoop_buffer``
+     - +319.7
+     -
+     - ``apb_paddr``
+     - bank operation register
+   * - ``sea_pf_stride``
+     - +397.9
+     -
+     - ``t2_index``
+     - issue line
    * - ``sea_xbar``
-     - +205.8
-     - 7
-     - ``rst_n``
-     - ``priority_mask``
+     - +525.8
+     -
+     - bank ``u_wait/alloc_entry_q``
+     - bank arbiter
+   * - ``sea_regs``
+     - +696.9
+     -
+     - ``apb_paddr``
+     - error log record
+   * - ``sea_host_agent``
+     - +930.9
+     -
+     - bank snoop queue count
+     - snoop buffer
    * - top level
-     - +369.6
-     - 3
-     - ``rst_n``
-     - port ``rsp_valid``
+     - +802.7
+     -
+     - port read reorder buffer
+     - ``s_axi_rdata``
 
-The worst paths cross unit boundaries. They start at S3's registered op in a
-bank and run through its decision into the training events and the prefetch
-counter events, which left the bank without a register, and on into the stride
-unit's intake and the registers' counters. The bank's own worst path starts at
-the host agent's response register and runs through the miss latency average.
-Both kinds are cut by the registered bank outputs and the register on the link
-response that the tree now has, which ``make synth`` has not timed yet. The
-port path of −1,011 ps that an earlier ``make synth`` showed (a per-bank queue
-head through the store offer into the write reorder buffer) is gone: the port
-meets the clock in the whole tree, by +7.6 ps.
+The training, event and error paths that set the worst slack of the earlier
+run (−1,032.1 ps from S3's op into the registers' counters) are gone, and the
+stride unit, the walker, the maintenance sequencer and the registers meet the
+clock in the whole tree. The bank's worst path runs from S0's held op through
+the S0 pick into the wait-list pointer update, and the port's from the bank's
+wait-buffer allocation register through the crossbar into the port's store
+offer. ``make synth-bank`` on the tree after the S3 output register and the
+registered free-entry picks gives −249.5 ps for the bank alone (below), and
+``make synth`` has not been run on that tree.
 
 Stride unit
 -----------

@@ -7,6 +7,8 @@ read_sdc $::env(SEA_SDC)
 
 # The synchronized reset is one unbuffered net to every reset flop until
 # placement builds its tree, so before placement only data paths are timed.
+# The reset input joins that net through the gate that starts reset at the
+# next edge, so its paths are left to place and route as well.
 set reset_flop [get_cells -quiet {u_rst_sync.stages\[1\]*}]
 if {[llength $reset_flop] != 1} {
   set reset_flop [get_cells -quiet {u_rst_sync/stages\[1\]*}]
@@ -15,6 +17,9 @@ if {[llength $reset_flop] == 1} {
   set_false_path -from $reset_flop
 } elseif {[llength [all_registers]] != 0} {
   error "reset synchronizer output flop not found in the netlist"
+}
+if {[llength [get_ports -quiet rst_n]] == 1} {
+  set_false_path -from [get_ports rst_n]
 }
 
 set report $::env(SEA_REPORT)
