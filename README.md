@@ -136,6 +136,7 @@ latest bank changes, and are rerun by every `make test`.
 | figure | target | measured | measured by |
 |---|---|---|---|
 | random single-beat hits, 4 ports, default build | at least 2.6 a cycle | 3.31 a cycle | `make test`, `perf_hit_rate` at h_default |
+| random single-beat hits with one access in three a whole-word store, 4 ports, default build | at least 2.6 a cycle | 3.11 a cycle | `make test`, `perf_hit_rate_stores` at h_default |
 | host read-data channel busy, 4-port streaming misses, 160-cycle latency, default build | at least 90% | 100.0% | `make test`, `perf_stream_miss` at h_default |
 | streaming read data with 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_m8` at h_m8 |
 | streaming read data with 8 banks and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8m8` at h_b8m8 |
@@ -143,28 +144,33 @@ latest bank changes, and are rerun by every `make test`.
 | snoop answer, random suite, default build | at most 40 cycles | 20 cycles (1,011 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
 | snoop answer, 8 snoops forwarding dirty lines of one bank, largest build | at most 40 cycles | 19 cycles | `make test`, `dir_snoop_dirty_burst` at h_large |
 | MSHR reuse beyond the host latency, 8 MSHRs | at most 12 cycles | 10 cycles | `make test`, `perf_stream_m8` at h_m8 |
+| MSHR reuse beyond the host latency, 4-port streaming misses, default build | at most 12 cycles | 11 cycles | `make test`, `perf_stream_miss` at h_default |
+| MSHR reuse beyond the host latency, 400 store misses queued at once, one bank | at most 12 cycles | 7 cycles at 2, 8 and 24 MSHRs a bank; 9 cycles with two stores a line | `make test`, bank unit `dir_store_miss_reuse` and `dir_store_pair_reuse` |
+| MSHR reuse beyond the host latency, two stores to each of 640 lines, smallest H build | at most 12 cycles | 22 cycles (missed, listed failure) | `make test`, `dir_fill_store_stream` at h_small |
 | port share during a snoop flood | at least 1 in 4 cycles | 0.34 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 561 cycles (561 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 75.4% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
 | RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.6% and 98.8% (every unit at least 94.9%), 126 of 131 points | `make coverage` over one whole `.ci/run` |
-| worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | -1,032.1 ps (8,550 of 167,150 endpoints failing), tree before the bank's registered outputs | `make synth` |
-| standard cells a bank, default H build | at most 80,000 | about 181,200 (724,734 for four), same tree | `make synth` |
-| worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | -1,119.5 ps, tree before the S2 and S3 change and the registered bank outputs | `make synth-bank` |
-| standard cells, one bank with its hooks, default H build | at most 80,000 | 179,179, same tree | `make synth-bank` |
-| standard cells a port, default H build | at most 40,000 | about 40,100 (160,551 for four), tree before the bank's registered outputs | `make synth` |
-| worst setup slack at 533 MHz, port in the whole default H build | at least 0 ps | +7.6 ps, same tree | `make synth` |
+| worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | −493.6 ps (14,112 of 170,776 endpoints failing; 2,380 with the reset input left to layout), tree before S3's output register and the new fill path | `make synth` |
+| standard cells a bank, default H build | at most 80,000 | about 188,100 (752,228 for four), same tree | `make synth` |
+| worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | −249.5 ps (553 of 27,818 endpoints failing), tree with S3's output register and registered free-entry picks, before the new fill path | `make synth-bank` |
+| standard cells, one bank with its hooks, default H build | at most 80,000 | 190,467, same tree | `make synth-bank` |
+| standard cells a port, default H build | at most 40,000 | about 40,400 (161,440 for four), tree before S3's output register | `make synth` |
+| worst setup slack at 533 MHz, port in the whole default H build | at least 0 ps | −118.7 ps (bank wait-buffer allocation register through the crossbar into the port's store offer), same tree | `make synth` |
 | standard cells a port, port alone, default H build | at most 40,000 | 41,566 | `make synth-port` |
 | worst setup slack at 533 MHz, slow corner, port alone, default H build | at least 0 ps | +185.0 ps | `make synth-port` |
-| standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,592, 13,284, 6,029, tree before the bank's registered outputs | `make synth` |
+| standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,703, 13,108, 6,004, tree before S3's output register | `make synth` |
 | worst setup slack at 533 MHz, stride unit alone at 32 engines, flow's memory limit unchanged | at least 0 ps | +176.1 ps, TNS 0, 0 of 12,148 endpoints failing (79,869 cells) | `make synth-stride` |
 | standard cells, 64 KiB two-bank H build | none given | 400,800, an earlier tree | `scripts/synth.sh h_pnr` |
 | place and route of the 64 KiB two-bank D build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: only the registers were started, and they met setup and hold after clock tree synthesis (59 hold buffers) and global routing, and were stopped in detailed routing; the device memory write path is past 40,000 cells and the wait buffer and bank lookup fail the reset check | `scripts/pnr.sh regs`, `scripts/synth.sh --unit <module> d_pnr` |
 
 The clock is missed and the bank, port and register cell budgets are exceeded.
-The `make synth` and `make synth-bank` figures come from the tree before the
-bank's outputs were registered and before S2 began to precompute S3's hit way,
-victim way and owner entries; neither has been run on the current tree.
+The `make synth` figures come from the tree before S3's tag write went through
+its output register, before the free MSHR and fill entries were chosen a cycle
+ahead and before the fill path offered its install with the last waiter; the
+`make synth-bank` figures come from the tree with the first two of these and
+without the new fill path. Neither has been run on the current tree.
 `doc/synthesis.rst` gives the per-unit figures and worst paths, and
 `doc/known_issues.rst` lists these with every unfinished feature, every failing
 test and every known weakness.
