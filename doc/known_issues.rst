@@ -272,7 +272,12 @@ Failing tests
        asking the host. It happened in the rounds with the host load 6, 3, 2
        and 1 cycles ahead of the write, in the same cycle and 1 cycle behind
        it, and not with the load 5 or 4 cycles ahead or 2 to 5 cycles
-       behind. Not run at ``d_default`` and ``d_large``.
+       behind. Not run at ``d_default`` and ``d_large``. A change that held
+       host requests to a page while a software flip to device bias had it
+       marked and had not yet read its bias was tried and is not in the tree.
+       With it the first rounds passed and a later one failed the same way
+       (cycle 2,885), and ``rnd_bias`` seed 2 at ``d_small`` then held a snoop
+       for 5,000 cycles.
 
 Planned tests not written
 -------------------------
