@@ -1771,7 +1771,10 @@ no run reached shows as missed. ``make coverage`` fails when a data folder of
 a runner is empty, when a data file cannot be read or a line of the merged
 data is not understood, when an exclusion has no reason, when the lines or the
 branches of any unit or of the whole are below 90%, or when a cover point is
-missed. A run that stops on an error or a time-out writes no data, and the
+missed that ``dv/coverage/known_misses.txt`` does not list. That file names
+each point no test reaches yet with its reason, and the report shows such a
+point as a known miss, as a listed known failure is shown by ``make test``. A
+listed point that is hit is reported as such. A run that stops on an error or a time-out writes no data, and the
 report names each such top-level run. The planned points of the second table
 of the section Cover points are not yet written, so ``make coverage`` does not
 check them.
