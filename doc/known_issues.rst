@@ -128,30 +128,26 @@ Targets missed or not measured
        top-level test on the netlist) was started and has not finished, so
        the netlist of the whole build has not run a top-level test.
    * - CI time
-     - Not met by projection. ``.ci/run`` has not been run as a whole since
-       every compile and test run began to ask the gate for cores. Its one
-       whole run before that took 2,630 s and 239 CPU minutes on this machine
-       (eight cores, 23 GB) while other test builds ran beside it. The
-       changes since then move work in time and add none, apart from four
-       compile groups instead of two at the two largest corners (16% more
-       compile time at ``h_small``), so the CPU time is projected to stay
-       near 239 minutes. Eight cores then need at least 239 / 8, about 30
-       minutes, with every core busy, against the 25-minute aim, and two
-       cores about two hours against the 120-minute limit. The pieces were
-       timed apart on the loaded machine (verification plan, section
-       Measured times). The top-level builds and the tests of the largest
-       corners take most of the time. The ``h_large`` compile alone took
-       1,272 CPU seconds, and 26 of its 49 tests took 1,255 s. These cuts
-       were measured and not made. dir_atomic_contention takes 191 s at
-       ``h_large`` because it runs 40 atomics a port, and capping its total
-       at eight ports as rnd_coherence does would halve it there and at
-       ``d_large``. perf_prefetch takes 133 s at ``h_large``, where it only
-       reports figures. The four-bank builds of the host agent testbench add
-       no covered line or branch to its one- and eight-bank builds, but
-       moving them to ``make regress`` needs the host agent's mutants run
-       again first. ``-O0`` for the model code at the corners with 8 MSHRs
-       would save at most a few hundred CPU seconds a corner, or nothing
-       (verification plan, section Continuous integration).
+     - Missed. One whole ``.ci/run`` on a clean clone with an empty home
+       folder, on this machine (eight cores, 23 GB) with nothing else
+       building, passed in 2,674 s (44.6 minutes) against the 25-minute aim
+       and used 291 CPU minutes. ``make test`` took 2,569 s and 14,324 CPU
+       seconds, and ``make mutants`` 2,254 CPU seconds beside its tail
+       (verification plan, section Measured times). On two cores the same
+       work would take about 2.4 hours, past the 120-minute limit, so a
+       two-core machine could land nothing until the CPU time comes down.
+       This was the first attempt, which scheduled every compile and run
+       through one gate of cores and memory and moved the second seeds of
+       the acceptance suites at the largest corners to ``make regress``.
+       The cuts measured and not yet made: dir_atomic_contention takes 191 s
+       at ``h_large`` because it runs 40 atomics a port, and capping its
+       total at eight ports as rnd_coherence does would halve it there and at
+       ``d_large``. dir_rmw_evict (195 s), rnd_flush_atomics (151 s),
+       perf_prefetch (133 s, figures only at that corner) and
+       dir_scrub_evict (132 s) are the next longest there. The four-bank
+       builds of the host agent testbench add no covered line or branch to
+       its one- and eight-bank builds. The top-level builds of the nine
+       corners, about a third of the CPU time, have not been reduced.
    * - ``make coverage``
      - Runs in CI after ``make test`` and reads the data files of its runs,
        so it builds nothing. It fails below 90% of lines or branches in any

@@ -2211,21 +2211,50 @@ while other test builds ran beside it. It took 2,630 s and 239 CPU minutes.
 and ``make formal`` (202 s) beside it, and ``make mutants`` 532 s after it.
 The tree has changed since by a checker connection and one bank change.
 
-``.ci/run`` has not been run as a whole since, so its time is a projection.
-The changes since that run move work in time and add none, except four
-compile groups instead of two at the two largest corners (16% more compile
-time at ``h_small``) and ``make coverage``, while three runs of the largest
-corners moved to ``make regress``. The CPU time is therefore projected at
-about 240 minutes, as in that run. The pieces above add up to more, about 380
-CPU minutes, when each untimed build is taken as its nearest timed one scaled
-by the size of its generated C++, each untimed test list as the mean of its
-corner's sample (or of the nearest corner's) times its number of tests, and
-``make mutants`` as four jobs for the 532 s of that run. The samples hold the
-random suites, which run longest, so this sum is high. In it the nine
-top-level builds take 37%, the top-level tests 36%, the unit testbenches 14%,
-``make mutants`` 9% and lint, elab and formal 3%. With every core busy, eight cores need at least
-240 / 8 = 30 minutes, above the 25-minute aim, and two cores about two hours,
-at the 120-minute limit. The longest chain of ``make test`` on eight cores is
-shorter than that: the ``h_large`` Verilator step (101 s), the largest of its
-four compile groups (about 1,272 × 1.16 / 4 = 370 s) and its longest test
-(195 s), in CPU seconds of the loaded machine.
+``.ci/run`` was then run once as a whole on the tree of this page, from a
+clean clone with an empty home folder, on this machine with nothing else
+building. It passed in 2,674 s of wall time (44.6 minutes) and used 291 CPU
+minutes (279.7 user, 11.4 system), against the 25-minute aim.
+
+.. list-table:: One whole ``.ci/run`` (eight cores, 23 GB)
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Target
+     - Wall time
+     - CPU time
+     - Result
+   * - ``make test``
+     - 2,569 s
+     - 14,324 s
+     - every runner passed, 2 known failures
+   * - ``make lint``
+     - 1,403 s
+     - 296 s
+     - clean, beside ``make test``
+   * - ``make elab``
+     - 1,768 s
+     - 147 s
+     - clean, beside ``make test``
+   * - ``make formal``
+     - 1,916 s
+     - 394 s
+     - 22 proofs, beside ``make test``
+   * - ``make mutants``
+     - 487 s
+     - 2,254 s
+     - 21 killed, 2 waived, beside the tail of ``make test``
+   * - ``make coverage``
+     - 44 s
+     - 43 s
+     - passed, 132 of 134 points hit, 2 known misses
+
+The runners of ``make test`` all started at once and shared the cores through
+the gate, so every runner took most of the run: the 8-MSHR and 8-bank corners
+about 1,430 to 1,640 s, the unit testbenches 1,410 to 1,740 s and the bank
+testbench 2,568 s, the last to finish. Lint, elab and formal passed the same
+gate for their cores, so their wall times include that wait and say little
+about their own length. On two cores the same 291 CPU minutes would take about 2.4 hours, past
+the 120-minute limit, so the CPU time itself has to come down. The pieces above
+show where: the nine top-level builds, the tests of the largest corners, the
+unit testbench builds and the top-level copies of ``make mutants``.

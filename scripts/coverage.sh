@@ -202,8 +202,8 @@ if not written:
     failed += 1
 failed += len(missed)
 print(f"coverage: lines {line_share:.1f}%, branches {branch_share:.1f}% (target 90% in every unit), "
-      f"{len(set(written) | set(covers)) - len(missed)} of {len(set(written) | set(covers))} "
-      f"cover points hit")
+      f"{len(set(written) | set(covers)) - len(missed) - len(known_missed)} of "
+      f"{len(set(written) | set(covers))} cover points hit, {len(known_missed)} known misses")
 if low:
     print("coverage: units below 90%: " + " ".join(low))
 if missed:

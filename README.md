@@ -63,8 +63,16 @@ SystemVerilog for one clock at 533 MHz in the ASAP7 reference flow.
   separate software and host-triggered contexts, and host reads and writes of
   device memory over the link.
 
-`doc/known_issues.rst` lists every open item: failing tests, missed targets and
-known weaknesses.
+## State
+
+This tree is not a release. Every unit is built and runs at the top level, and
+`.ci/run` passes. The 533 MHz clock, the bank, port and register cell budgets,
+the CI time and the layout are missed, the bank's S3 still acts on its
+allocations in its own cycle, and two tests fail as listed: a MSHR reuse
+figure at the smallest H build, and `dir_flip_same_bias`, a coherence fault in
+which a host read raced with a software flip to the bias a page already has is
+answered while the page stays in device bias. `doc/known_issues.rst` lists
+every open item: failing tests, missed targets and known weaknesses.
 
 ## Layout
 
@@ -151,7 +159,8 @@ latest bank changes, and are rerun by every `make test`.
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 561 cycles (561 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 75.4% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
-| RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.6% and 98.8% (every unit at least 94.9%), 126 of 131 points | `make coverage` over one whole `.ci/run` |
+| RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.7% and 98.9% (every unit at least 94.9%), 132 of 134 points, 2 listed as known misses | `make coverage` over one whole `.ci/run` |
+| CI time, eight cores | at most 25 minutes | 44.6 minutes, 291 CPU minutes (missed) | one whole `.ci/run` |
 | worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | −493.6 ps (14,112 of 170,776 endpoints failing; 2,380 with the reset input left to layout), tree before S3's output register and the new fill path | `make synth` |
 | standard cells a bank, default H build | at most 80,000 | about 188,100 (752,228 for four), same tree | `make synth` |
 | worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | −249.5 ps (553 of 27,818 endpoints failing), tree with S3's output register and registered free-entry picks, before the new fill path | `make synth-bank` |
