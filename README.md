@@ -68,7 +68,7 @@ SystemVerilog for one clock at 533 MHz in the ASAP7 reference flow.
 This tree is not a release. Every unit is built and runs at the top level, and
 `.ci/run` passes. The 533 MHz clock, the bank, port and register cell budgets,
 the CI time and the layout are missed, the bank's S3 still acts on its
-allocations in its own cycle, and two tests fail as listed: a MSHR reuse
+allocations in its own cycle, and two tests fail as listed: an MSHR reuse
 figure at the smallest H build, and `dir_flip_same_bias`, a coherence fault in
 which a host read raced with a software flip to the bias a page already has is
 answered while the page stays in device bias. `doc/known_issues.rst` lists
