@@ -2076,7 +2076,7 @@ Measured times
 ~~~~~~~~~~~~~~
 
 The pieces of CI were timed apart with ``/usr/bin/time``, several at once, on
-this machine (eight cores, 23 GB), which seven other engineers and a synthesis
+this machine (eight cores, 23 GB), which other test builds and a synthesis
 run shared at a load average of 14 to 24. Wall times were two to
 five times the CPU times there, so the table gives CPU time (user and system)
 and the peak memory of the largest process. The Verilator step and the C++
