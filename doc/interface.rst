@@ -546,8 +546,9 @@ Address map
 Software sets a host window and, in the D build, a device window, each a range of
 page numbers with the base inclusive and the limit exclusive. Both reset to empty.
 An access whose page is in neither window is outside the map. When the windows
-overlap, the device window takes the page. A device window page at or beyond
-``DEV_BASE + 2^24`` (64 GiB) is outside the map.
+overlap, the device window takes the page. The device window ends at
+``DEV_BASE + 2^24`` (64 GiB) at most, and a page beyond it is in the map only if
+the host window holds it.
 
 A line of the device window has the device memory offset
 ``address - DEV_BASE * 4096``. On the link, each line is named by its 48-bit byte
@@ -809,9 +810,12 @@ message and returns no credit for what it drops.
 
 On LinkReset the home abandons every transaction with the device (outstanding
 grants, snoops, writebacks, host requests and bias acquisitions), records every
-line it held as owned by the device (E or M) as poisoned in its memory, records
-the device as holding no line, and sends LinkResetAck on h2d RSP (opcode 15, tag
-zero, spending no credit). After LinkResetAck it sends nothing that it generated
+line of host memory it held as owned by the device (E or M) as poisoned in its
+memory, records the device as holding no line, and sends LinkResetAck on h2d RSP
+(opcode 15, tag zero, spending no credit). A host-bias line of device memory
+that the device held E or M is not poisoned. It keeps what device memory holds,
+and the device's stores to it that were not written to device memory are lost.
+After LinkResetAck it sends nothing that it generated
 before LinkReset. ``STATUS.LINK_UP`` rises and the accelerator ports become ready
 the cycle after LinkResetAck arrives. A LinkResetAck while the link is up is a
 protocol error, which is logged and ignored.
@@ -829,8 +833,9 @@ A link tag is 13 bits, ``{victim, bank[2:0], index[6:0], gen[1:0]}``.
      - Tag
    * - MSHR request (RdShared, RdOwn, Upgrade)
      - ``{0, bank, MSHR index in the bank, gen}``. Gen is a 2-bit counter per MSHR,
-       reset to 0 and incremented at every allocation. A re-issue after Retry
-       keeps the gen.
+       reset to 0 and incremented at every allocation, and a request carries the
+       incremented value, so the first request of an MSHR after reset carries
+       gen 1. A re-issue after Retry keeps the gen.
    * - writeback (DirtyEvict, WbClean)
      - ``{1, bank, victim index (0 to 7), 0}``
    * - BiasAcquire
@@ -1117,9 +1122,10 @@ snoops to the line are answered from the cache alone, without data.
 
 Forwarded data is the line's current value, with poison on both beats if the line
 is poisoned or an uncorrectable error is found while reading it. A snoop to a
-device-bias line is a protocol error, whether the device holds the line in the
+device-bias line is a protocol error when the device holds the line in the
 cache, in a fill buffer entry or in a victim entry. It is logged and answered
-RspI, and nothing changes.
+RspI, and nothing changes. A snoop to a device-bias line that the device does
+not hold is answered RspI and logs nothing.
 
 A snoop with ``grant_pending`` = 1 is held only if MSHR ``grant_tag.index`` of bank
 ``grant_tag.bank`` is valid for the snoop's line, has the same gen, has sent its
@@ -1244,7 +1250,8 @@ Bias rules
    * - device
      - Misses read device memory directly and install E (loads and prefetches)
        or M (stores and atomics), owner device. The host holds no copy. A snoop
-       to such a line is a protocol error.
+       to such a line that the device holds is a protocol error, and one to a
+       line it does not hold is answered RspI and logs nothing.
    * - host
      - Misses go to the home as for host memory. Dirty victims and maintenance
        cleans are written to device memory directly, not sent to the home.
@@ -1447,10 +1454,10 @@ Handling
      - A demand access to a poisoned line, or one satisfied by a poisoned fill,
        gets SLVERR and changes nothing. Logged ERR_POISON.
    * - link protocol error
-     - An unexpected message (a snoop to a device-bias line, a response or grant
-       data beat that matches no request under the rules of Requests and
-       grants, a host request outside the device window, a host write data beat
-       that no HostWr waits for). The message changes
+     - An unexpected message (a snoop to a device-bias line that the device
+       holds, a response or grant data beat that matches no request under the
+       rules of Requests and grants, a host request outside the device window,
+       a host write data beat that no HostWr waits for). The message changes
        nothing and its credit is returned. Logged ERR_PROTOCOL, once for each
        message.
    * - master error response
@@ -1489,9 +1496,9 @@ Each bank passes its events to the log through a queue of four entries, one
 event a cycle. The queue takes new events only into the entries free at the
 start of the cycle. The other units pass theirs through one register for each
 source (the host agent's response, data and snoop checks, the device memory
-path and the bias unit), each drained one event a cycle in that order of
-priority, and the device memory path counts up to 15 host write data beats
-that no HostWr waits for. An event that finds its queue, register or count
+path and the bias unit). One event a cycle in all is taken from these
+registers, the first in that order of priority. The device memory path also
+counts up to 15 host write data beats that no HostWr waits for. An event that finds its queue, register or count
 full is dropped: it fills no record and adds to no count, and it sets
 ``ERR_STATUS.LOST`` one to three cycles later. LOST stays set until software
 writes 1 to it, and a drop that reaches it in the same cycle as that write
@@ -1565,9 +1572,16 @@ the engine with the lowest density.
 An active engine keeps prefetches issued for the next ``n`` addresses of its
 stream, where ``n`` is the smallest distance with ``n`` times the stream's access
 interval at least the measured miss latency (both shift-averaged), capped by the
-state's number (1, 1, 2, 4 or 6) and by ``PF_DISTANCE.MAX``. Each engine keeps
-the birth ``b``, death ``d`` and length ``l`` of its stream. The density
-``δ = l / (d - b + 1)`` is held as an 8-bit logarithm.
+state's number (1, 1, 2, 4 or 6) and by ``PF_DISTANCE.MAX``. Each average is a
+sum ``s`` that starts at ``8x`` on the first sample ``x``, becomes
+``s + x - floor(s / 8)`` on each later one, and is read as ``floor(s / 8)``. The
+latency's samples are those of ``PF_DISTANCE.LATENCY``. The interval's sample is
+the number of cycles between two accesses of the stream (an MP in SD, TC or an
+active state, or a PU in AFD or an active state) as its engine takes them. A new
+stream starts its interval again unless affinity rebases it, and until the
+first interval sample ``n`` is 1. Each engine keeps the birth ``b``, death ``d``
+and length ``l`` of its stream. The density ``δ = l / (d - b + 1)`` is held as
+an 8-bit logarithm.
 
 Walkers
 ~~~~~~~
@@ -1606,6 +1620,9 @@ the share of the memory latency that a used prefetch hides. From the counters:
      - ``(PF_USED + PF_LATE) / PF_ISSUED``
    * - timeliness
      - ``LAT_HIDDEN / ((PF_USED + PF_LATE) * PF_DISTANCE.LATENCY)``
+
+``PF_DISTANCE.LATENCY`` averages demand misses only and reads 0 until the first,
+so timeliness from the counters has no value when every miss was prefetched.
 
 Maintenance
 -----------
@@ -2030,7 +2047,9 @@ Fields
    * - PF_DISTANCE
      - [31:16]
      - LATENCY
-     - RO, measured miss latency in cycles, shift-averaged
+     - RO, latency in cycles of demand misses only, from allocation to the
+       last beat of the fill, shift-averaged with at most one sample a cycle
+       over the banks, 0 until the first
    * - MAINT_CMD
      - [1:0]
      - OP
@@ -2160,9 +2179,17 @@ Fields
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and wrap. An event shows in its counter two cycles after
-it happens. An event in the cycle before the access phase of a CNT_CTRL.CLEAR
-write is not counted.
+Counters are 32 bits and wrap. Each event is taken in the cycle in which its
+bank (or, for a drop, its prefetch unit) acts on it, and a read whose setup
+phase is three or more cycles later sees it. A snoop is taken when its bank
+takes it, at the earliest two cycles after it is on h2d SNP, and a Retry two
+cycles after it is on h2d RSP. A DirtyEvict or WbClean is taken when it enters
+its bank's link request queue, at least two cycles before it is on d2h REQ, and
+a dirty line written to device memory when the device memory path takes its
+last beat from the bank. Hits, misses and the prefetch events are taken in the
+tag pipeline and have no fixed time at the ports. An event taken in the cycle
+before the access phase of a CNT_CTRL.CLEAR write, or later, is counted after
+the clear, and an earlier one is cleared.
 
 .. list-table::
    :header-rows: 1
@@ -2254,9 +2281,11 @@ Bounds
      - At most 8 snoops are outstanding at the device (its snoop credits).
    * - MSHR reuse
      - An MSHR is allocated again at most 12 cycles later than the host latency
-       (request sent to last data beat received) of its previous request. The
-       cycles from allocation to the request leaving, from the last data beat
-       to free, and from free to the next allocation sum to at most 12.
+       of its previous request, from the cycle in which the host agent takes the
+       request from its bank to the cycle in which the last data beat reaches
+       the bank, two cycles after it is on h2d DATA. The cycles from allocation
+       to the request leaving, from the last data beat to free, and from free to
+       the next allocation sum to at most 12.
    * - arbitration share
      - In any four consecutive cycles in which a request other than a snoop or a
        replay is waiting at a bank's arbiter, at least one cycle grants such a
@@ -2356,9 +2385,11 @@ The figures below take ``L_wb <= L_w``, so ``L_held = L_w``. With
 ``56 + 80 + 3 * 80 + 48 = 424`` cycles. The smallest corner (``BANKS = 1``) gives
 ``56 + 272 + 9 * 64 + 48 = 952`` cycles, two banks ``56 + 144 + 5 * 64 + 48 = 568``
 cycles and the largest corner (``BANKS = 8``) ``56 + 48 + 2 * 112 + 48 = 376``
-cycles. The time runs from the APB write of FLIP_CMD, or the arrival of the host
-request that triggered the flip, to the clearing of the page's mark. The bound is
-for a flip that runs alone and requires ``WRITE_SLOTS`` of at least ``8 * BANKS``.
+cycles. For a software flip the time runs from the access phase of the FLIP_CMD
+write to the first cycle from which a read of FLIP_STATUS returns DONE set, the
+cycle in which the page's mark clears. A host-triggered flip runs from the
+arrival of its host request to the clearing of the mark, which the ports show
+only through ``T_host``. The bound is for a flip that runs alone and requires ``WRITE_SLOTS`` of at least ``8 * BANKS``.
 A second flip at the same time takes every other flip slot of a bank both flush
 and shares the victim entries and the master, which at most doubles the flush and
 writeback terms. A flip to device bias has the same bound plus the time
@@ -2372,16 +2403,24 @@ from the ``BANKS`` banks, the host requests and the two flip contexts, and the
 host requests take their turns in slot order, so the oldest request's lookup is
 answered within ``T_look`` cycles and the next flip starts then.
 
+When its own flip ends the request looks its page up again, within
+``T_look``, and is then served. A HostRd is on the master's AR channel 3 cycles
+after its lookup answer, and its HostRdData is on d2h RSP 5 cycles after the
+read data. A HostWr is on AW and W 3 cycles after its answer, and its HostWrAck
+is on d2h RSP 4 cycles after the write response.
+
 .. code-block:: text
 
    T_look = L_r + 16 + HOST_SLOTS * (BANKS + 3)
-   T_host = T_flip + HOST_SLOTS * (T_look + T_flip)
+   T_host = T_flip + HOST_SLOTS * (T_look + T_flip) + T_look + max(L_r, L_w) + 8
 
-``T_host`` runs from the request's arrival to the clearing of its own page's
-mark, for flips that run alone under the assumptions of ``T_flip``. The default
-build with ``L_r = L_w = 40`` gives ``T_look = 112`` and
-``T_host = 424 + 8 * 536 = 4,712`` cycles. A software flip of the same page parks
-the request behind its own mark instead, which adds one ``T_flip``.
+``T_host`` runs from the request's arrival on h2d REQ to its HostRdData or
+HostWrAck on d2h RSP, for flips that run alone under the assumptions of
+``T_flip``, with d2h RSP and DATA credits available and no snoop data waiting
+for d2h DATA. The default build with ``L_r = L_w = 40`` gives ``T_look = 112``
+and ``T_host = 424 + 8 * 536 + 112 + 48 = 4,872`` cycles. A software flip of the
+same page parks the request behind its own mark instead, which adds one
+``T_flip``.
 
 Device memory read data enters the banks one 32-byte beat a cycle, and a bank
 takes a device memory beat only in a cycle in which it takes no link response
