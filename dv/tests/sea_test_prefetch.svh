@@ -360,22 +360,17 @@ class sea_test_perf_prefetch extends sea_test_prefetch_base;
             shift)
     ));
 
-    // the targets, in the default build
-    if (sea_tb_cfg::capacity == 512 * 1024 && sea_tb_cfg::ports == 4 &&
-        sea_tb_cfg::mshrs == 96) begin
-      void'(sea_tb_report::check(
-          coverage >= coverage_target,
-          "perf_prefetch",
-          $sformatf(
-              "coverage %0.1f%%, target %0.0f%%", coverage * 100.0, coverage_target * 100.0)
-      ));
-      void'(sea_tb_report::check(
-          accuracy >= accuracy_target,
-          "perf_prefetch",
-          $sformatf(
-              "accuracy %0.1f%%, target %0.0f%%", accuracy * 100.0, accuracy_target * 100.0)
-      ));
-    end
+    // the targets, at every corner
+    void'(sea_tb_report::check(
+        coverage >= coverage_target,
+        "perf_prefetch",
+        $sformatf("coverage %0.1f%%, target %0.0f%%", coverage * 100.0, coverage_target * 100.0)
+    ));
+    void'(sea_tb_report::check(
+        accuracy >= accuracy_target,
+        "perf_prefetch",
+        $sformatf("accuracy %0.1f%%, target %0.0f%%", accuracy * 100.0, accuracy_target * 100.0)
+    ));
     env.final_readback(touched);
   endtask
 endclass
