@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# openroad flow place and route of the 64 KiB two-bank d build, unit by unit, checked at the slow
-# and fast corners; with unit names it takes only those, in the order of syn/pnr/units.txt
+# openroad flow place and route of the 64 KiB two-bank d build at its reduced sizes, unit by unit,
+# checked at the slow and fast corners, then static timing of the whole build's netlist; with unit
+# names (top for the whole build) it takes only those, in the order of syn/pnr/units.txt
 set -euo pipefail
 cd "$(dirname "$0")/.."
 source scripts/corners.sh
@@ -12,7 +13,7 @@ fail() {
 }
 
 [ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not hold the openroad flow"
-for tool in yosys openroad python3; do
+for tool in yosys sta openroad python3; do
   command -v "$tool" > /dev/null || fail "$tool is not on PATH"
 done
 
@@ -44,10 +45,10 @@ table_macros=$(for unit in "${order[@]}"; do tr ',' '\n' <<< "${unit_macros[$uni
 
 selected=("$@")
 if [ "${#selected[@]}" -eq 0 ]; then
-  selected=("${order[@]}")
+  selected=("${order[@]}" top)
 fi
 for unit in "${selected[@]}"; do
-  [ -n "${unit_macros[$unit]:-}" ] || fail "syn/pnr/units.txt has no unit $unit"
+  [ "$unit" = top ] || [ -n "${unit_macros[$unit]:-}" ] || fail "syn/pnr/units.txt has no unit $unit"
 done
 
 mkdir -p build/pnr
@@ -199,6 +200,71 @@ EOF
 }
 
 
+# The unit runs time neither the paths between units nor the glue of the bank, the port and the
+# device memory path, which is not placed, so the whole build's netlist (make synth-layout) is
+# timed at the slow corner as well. It is synthesized again when any of its sources is newer.
+# Hold is not checked here, because the netlist has ideal clocks and no hold repair.
+run_top() {
+  local out=$root/build/pnr/top
+  local synth=$root/build/synth/$corner
+  local netlist=$synth/results/asap7/sea_top_$corner/base/1_2_yosys.v
+  rm -rf "$out"
+  mkdir -p "$out"
+  : > "$out/figures.txt"
+
+  local sources newer=""
+  sources=$(scripts/flist.sh rtl/sea_h.f | sed "s|^|$root/|" | tr '\n' ' ')
+  if [ -s "$netlist" ]; then
+    # shellcheck disable=SC2086
+    newer=$(find $sources "$root/scripts/corners.sh" "$root/syn/config.mk" \
+      "$root/syn/constraints.sdc" "$root/$macro_list" -newer "$netlist" -print | head -n 1)
+  fi
+  if [ ! -s "$netlist" ] || [ -n "$newer" ]; then
+    scripts/synth.sh "$corner" > "$out/synth.log" 2>&1 \
+      || { echo "synthesis of the whole build, see $out/synth.log"; return 1; }
+  fi
+  [ -s "$netlist" ] || { echo "no netlist of the whole build at $netlist"; return 1; }
+  echo "netlist: $netlist" >> "$out/figures.txt"
+
+  local libs
+  libs=$(make -s -C "$out" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    WORK_HOME="$out" SEA_ROOT="$root" SEA_CORNER="$corner" SEA_TOP=sea_top \
+    SEA_MACROS="$(sed -n 's/^macro: //p' "$macro_list" | xargs)" print-WC_LIB_FILES \
+    | sed -n 's/^WC_LIB_FILES: //p')
+  [ -n "$libs" ] || { echo "the flow names no slow-corner Liberty"; return 1; }
+  SEA_TOP=sea_top SEA_NETLIST="$netlist" SEA_LIBS="$libs" SEA_SDC="$root/syn/constraints.sdc" \
+    SEA_REPORT="$out/timing.txt" SEA_PATHS="$out/paths.json" SEA_UNITS="$out/unit_paths.json" \
+    sta -no_init -exit syn/timing.tcl > "$out/sta.log" 2>&1 \
+    || { echo "static timing, see $out/sta.log"; return 1; }
+
+  python3 - "$out" <<'EOF'
+import re, sys
+out = sys.argv[1]
+report = open(f"{out}/timing.txt").read()
+for section in ("== check_setup", "== setup paths", "== figures"):
+    if section not in report:
+        sys.exit(f"timing report has no '{section}' section")
+setup_check = report.split("== check_setup ==", 1)[1].split("==", 1)[0]
+if setup_check.strip():
+    sys.exit(f"check_setup reported: {setup_check.strip()[:400]}")
+figures = {}
+for key in ("wns", "tns", "failing_endpoints", "endpoints"):
+    match = re.search(rf"^{key}: (-?[0-9.]+(?:e[-+]?[0-9]+)?)$", report, re.M)
+    if not match:
+        sys.exit(f"timing report has no {key} figure")
+    figures[key] = float(match.group(1))
+with open(f"{out}/figures.txt", "a") as channel:
+    channel.write(f"endpoints: {int(figures['endpoints'])}\n")
+    channel.write(f"setup_ws_WC: {figures['wns']}\n")
+    channel.write(f"setup_tns_WC: {figures['tns']}\n")
+if figures["endpoints"] <= 0:
+    sys.exit("no timed endpoint")
+if figures["wns"] < 0:
+    sys.exit(f"setup slack {figures['wns']:.1f} ps at WC, {int(figures['failing_endpoints'])} "
+             f"of {int(figures['endpoints'])} endpoints failing")
+EOF
+}
+
 # one figure of a unit, slacks in ps to one decimal, or - where the run stopped before it
 figure() {
   local value
@@ -213,12 +279,14 @@ figure() {
 }
 
 failed=()
-for unit in "${order[@]}"; do
+for unit in "${order[@]}" top; do
   [[ " ${selected[*]} " == *" $unit "* ]] || continue
   echo "pnr: $unit"
   result=passed
   reason=""
-  if ! reason=$(run_unit "$unit" 2>&1 | tail -n 1; exit "${PIPESTATUS[0]}"); then
+  step=run_unit
+  [ "$unit" = top ] && step=run_top
+  if ! reason=$("$step" "$unit" 2>&1 | tail -n 1; exit "${PIPESTATUS[0]}"); then
     result=failed
   fi
 

@@ -3,8 +3,12 @@ set clk_period 1876
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# the logic outside launches and captures in flops of the same clock and
-# keeps 30% of the cycle on its side of every port
+# The logic outside launches and captures in flops of the same clock and keeps
+# 30% of the cycle on its side of a port. This is a budget, not a measured
+# share. It holds where the unit across the port has a flop behind at most a
+# decode, as the architecture places unit boundaries, and not on every port,
+# so the paths across units are timed in the whole layout build
+# (scripts/pnr.sh, step top).
 set port_max_delay [expr {0.3 * $clk_period}]
 set port_min_delay 20
 
@@ -50,25 +54,32 @@ proc port_delays {inputs outputs input_max output_max} {
 
 port_delays $non_clock_inputs $all_outputs $port_max_delay $port_max_delay
 
-# The crossbar passes a port's queue head to its bank and a bank's response
-# beat to its port, and the readies back, without a register. At the top
-# level the queue head and the beat leave flops through a read mux and the
-# receiving unit registers them behind a decode, so the crossbar alone keeps
-# all but 20% of the cycle on each side of these ports.
-if {[current_design] eq "sea_xbar_syn"} {
-  set pass_delay [expr {0.2 * $clk_period}]
-  set pass_inputs [delete_from_list $non_clock_inputs [get_ports rst_n]]
-  port_delays $pass_inputs $all_outputs $pass_delay $pass_delay
+# The crossbar and the bank's decision are combinational, and the logic on
+# either side of them is more than a flop and a decode. make synth at
+# h_default measured -118.7 ps on 33 levels from the bank's wait-buffer
+# allocation register through the crossbar into the port's store offer, and
+# make synth-bank -121.0 ps on 42 levels from a fill entry's valid flag
+# through the decision's kill into the move from S2 to S3. The cycle is
+# therefore shared along these paths, and each unit is given outside a port
+# what the others on the path keep. The crossbar and the decision keep 40%,
+# above their longest paths alone at h_default (577.8 ps and 630.8 ps,
+# scripts/synth.sh --unit xbar and --unit bank_decide), and the logic on
+# either side 30%, so both take the default port delays. The bank and the
+# port keep 30% at their crossbar ports and are given the other 70% there.
+# The logic around the decision is the bank's own, timed whole only in
+# make synth-bank and in the whole build.
+set cross_delay [expr {0.7 * $clk_period}]
+set cross_inputs {}
+set cross_outputs {}
+if {[current_design] eq "sea_bank_syn"} {
+  set cross_inputs [get_ports {req_valid req_req rsp_ready}]
+  set cross_outputs [get_ports {req_ready rsp_valid rsp_rsp}]
 }
-
-# The bank's decision is combinational. At the top level its inputs leave the
-# S3 registers and the entry flags' flops, and its outputs are registered in
-# the bank behind a select, so alone it keeps all but 10% of the cycle on each
-# side of its ports.
-if {[current_design] eq "sea_bank_decide_syn"} {
-  set decide_delay [expr {0.1 * $clk_period}]
-  port_delays $non_clock_inputs $all_outputs $decide_delay $decide_delay
+if {[current_design] eq "sea_port_syn"} {
+  set cross_inputs [get_ports {bank_ready rsp_valid rsp rsp_second_valid rsp_second}]
+  set cross_outputs [get_ports {bank_valid bank_req rsp_second_ready}]
 }
+port_delays $cross_inputs $cross_outputs $cross_delay $cross_delay
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $non_clock_inputs
 set_load 2.0 $all_outputs

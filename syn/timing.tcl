@@ -7,8 +7,10 @@ read_sdc $::env(SEA_SDC)
 
 # The synchronized reset is one unbuffered net to every reset flop until
 # placement builds its tree, so before placement only data paths are timed.
-# The reset input joins that net through the gate that starts reset at the
-# next edge, so its paths are left to place and route as well.
+# The reset input joins that net (rst_n_sync) through the gate that starts
+# reset at the next edge, so its paths through that net are left to place and
+# route as well. Its path into the first synchronizer flop stays timed, so
+# that flop is not an unconstrained endpoint.
 set reset_flop [get_cells -quiet {u_rst_sync.stages\[1\]*}]
 if {[llength $reset_flop] != 1} {
   set reset_flop [get_cells -quiet {u_rst_sync/stages\[1\]*}]
@@ -19,7 +21,14 @@ if {[llength $reset_flop] == 1} {
   error "reset synchronizer output flop not found in the netlist"
 }
 if {[llength [get_ports -quiet rst_n]] == 1} {
-  set_false_path -from [get_ports rst_n]
+  # the exception goes through the gate's output pin, because this OpenSTA
+  # crashes in check_setup with one through the net itself
+  set reset_gate [get_pins -quiet -of_objects [get_nets -quiet rst_n_sync] \
+    -filter "direction == output"]
+  if {[llength $reset_gate] != 1} {
+    error "reset input without the gate that drives rst_n_sync"
+  }
+  set_false_path -from [get_ports rst_n] -through $reset_gate
 }
 
 set report $::env(SEA_REPORT)
