@@ -69,13 +69,13 @@ Constraints
      - 50 ps
      - setup and hold
    * - Input delay, maximum
-     - 562.8 ps (crossbar: 375.2 ps)
+     - 562.8 ps (crossbar ports of the bank and the port: 1,313.2 ps)
      - every input except ``clk``
    * - Input delay, minimum
      - 20 ps
      - every input except ``clk``
    * - Output delay, maximum
-     - 562.8 ps (crossbar: 375.2 ps)
+     - 562.8 ps (crossbar ports of the bank and the port: 1,313.2 ps)
      - every output
    * - Output delay, minimum
      - 20 ps
@@ -91,7 +91,10 @@ Constraints
      - every output
 
 The maximum port delays give the logic outside 30% of the cycle on each side of
-a port. Every port delay is referred to the clock pin of the first flop of the
+a port. This is a budget, not a measured share. It holds where the unit across
+the port has a flop behind at most a decode, as the architecture places unit
+boundaries, and not on every port, so the layout sign-off also times the whole
+build (Layout). Every port delay is referred to the clock pin of the first flop of the
 reset synchronizer, which every unit wrapper and ``sea_top`` hold. Before clock
 tree synthesis the clock is ideal and this is the clock edge itself. After it,
 with propagated clocks, a port delay counts from the clock arrival that the
@@ -99,16 +102,49 @@ unit's own flops see, as the launching and capturing flops of a neighbouring
 unit would. An input that reaches a flop through little logic then no longer
 fails hold by the clock tree's insertion delay.
 
-The crossbar forwards a port's queue head to its bank, a bank's response beat
-to its port and the readies back without a register. At the top level these
-paths start at the port's or the bank's flops and end at the other unit's first
-flop behind a decode, so the crossbar alone is given all but 20% of the cycle
-on each side of its ports. The constraint file states this reason next to the
-exception, which applies only to ``sea_xbar_syn``.
+The crossbar and the bank's decision are combinational, and the logic on
+either side of them is more than a flop and a decode. ``make synth`` at
+``h_default`` measured −118.7 ps on 33 levels from the bank's wait-buffer
+allocation register through the crossbar into the port's store offer, and
+``make synth-bank`` −121.0 ps on 42 levels from a fill entry's valid flag
+through the decision's kill into the move from S2 to S3. The cycle is therefore
+shared along these paths, and each unit is given outside a port what the others
+on the path keep:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Unit
+     - Keeps
+     - Basis
+   * - ``sea_xbar``
+     - 40%
+     - longest path alone 577.8 ps (``scripts/synth.sh --unit xbar
+       h_default``), +122.6 ps with these budgets
+   * - ``sea_bank_decide``
+     - 40%
+     - longest path alone 630.8 ps (``scripts/synth.sh --unit bank_decide
+       h_default``), +69.6 ps with these budgets
+   * - logic on either side of them
+     - 30% each
+     - the default budget
+
+Both units therefore take the default port delays. The bank and the port keep
+30% at their crossbar ports and are given the other 70% there in ``make
+synth-bank`` and ``make synth-port``. The logic around the decision is the
+bank's own and is timed whole only in ``make synth-bank`` and in the whole
+build. The bank and port figures under Results, Bank unit and Port unit were
+measured with the 30% budget on every port, and the ``d_pnr`` unit figures
+under Layout results with the earlier 20% and 10% budgets of the crossbar and
+the decision.
 
 Timing after synthesis excludes paths that start at the last flop of
 ``sea_rst_sync``, because the synchronized reset is one unbuffered net to every
-reset flop until placement builds its tree. Place and route times these paths.
+reset flop until placement builds its tree, and the paths from the ``rst_n``
+input through the gate that drives that net. Place and route times these paths.
+The path from ``rst_n`` into the first synchronizer flop stays timed, so
+``check_setup`` finds no unconstrained endpoint.
 
 Builds
 ------
@@ -449,9 +485,15 @@ Layout
 
 ``make pnr`` runs ``scripts/pnr.sh``, which places and routes the 64 KiB
 two-bank D build (``d_pnr``) with the OpenROAD flow, so the device memory path
-and the bias unit are placed with the rest. The build is far past the 40,000
-cells above which a block is taken unit by unit, so ``make pnr`` takes it unit
-by unit. Every unit is synthesized alone at the ``d_pnr`` parameters through a
+and the bias unit are placed with the rest. Its sizes are reduced from the
+interface specification's layout corner (4 ways, 2 ports, 8 MSHRs, 4 engines
+and 1 walker for 8, 4, 96, 16 and 4) for cell count: with the corner's engines
+and walkers the stride unit (42,696 cells) and the walker (123,436) are each
+past 40,000 cells whole, and a bank would hold 48 MSHRs, twice the 24 of
+``h_default``, where its fill and wait buffers alone have 35,568 and 31,901
+cells (``make synth``). The reduced build is still far past the 40,000 cells
+above which a block is taken unit by unit, so ``make pnr`` takes it unit by
+unit. Every unit is synthesized alone at the ``d_pnr`` parameters through a
 wrapper with flat ports (``syn/units/<module>_syn.sv``) that synchronizes reset
 as ``sea_top`` does. A wrapper turns each interface of its module into ports
 named after the interface and the signal (``bank_rd_valid``), and derives the
@@ -543,6 +585,18 @@ is missing fails the unit:
 
 Reports are in ``build/pnr/<unit>/`` (``signoff.txt``, ``figures.txt``,
 ``gate.log``) and the table of all units in ``build/pnr/summary.txt``.
+
+The unit runs time neither the paths between units nor the glue of the bank,
+the port and the device memory path, which is not placed. After the units,
+``scripts/pnr.sh`` therefore takes a step ``top`` (``scripts/pnr.sh top`` alone):
+it times the whole ``d_pnr`` netlist of ``make synth-layout`` at the slow corner
+with ``syn/timing.tcl`` and the same constraints, and synthesizes it again first
+when an RTL file, the constraints, the corner table, the flow configuration or
+the macro list is newer than the netlist. The step fails on negative setup
+slack, on no timed endpoint, on a ``check_setup`` warning and on a missing
+report, section or figure (``build/pnr/top/``). The netlist has ideal clocks,
+no wires and no hold repair, so hold is not checked there, and the wire delays
+of the placed units are not in it.
 
 Gate level
 ----------
@@ -683,6 +737,10 @@ not synthesized at ``d_pnr`` this way.
      - +724.7
      - passed
 
+The wrappers of ``sea_bank_decide`` and ``sea_bank_lookup`` were those of an
+earlier tree. They now follow the modules' ports and elaborate at ``d_pnr``,
+and neither unit has been synthesized again at ``d_pnr``.
+
 ``sea_devmem`` is past 40,000 cells at this size and is taken as its three
 modules. Of its cells, ``sea_devmem_write`` holds 86,844, of which 44,156 are
 its two victim data RAMs (``g_victim_ram``), which the RAM wrapper keeps in
@@ -745,9 +803,10 @@ synthesized alone at the default H build by ``make synth-bank``, which runs
 ``scripts/synth.sh --unit bank h_default``. The wrapper
 (``syn/units/sea_bank_syn.sv``) ties every interface of the bank to flat ports
 and synchronizes reset the way the top level does. Its RAMs map onto the macros
-its wrappers choose, which the script checks against the build's list. The bank is timed with the top-level constraints, so every port
-carries 30% of the cycle outside and a path from an input port to a flop has
-1,263 ps less the flop's setup time. Reports are in
+its wrappers choose, which the script checks against the build's list. The
+bank is timed with the top-level constraints and its crossbar ports with 70% of
+the cycle outside (Constraints). The runs below gave every port 30%, so a path
+from an input port to a flop had 1,263 ps less the flop's setup time. Reports are in
 ``build/synth/bank_h_default/``.
 
 The first column below is the tree before the timing changes listed after the
@@ -937,7 +996,8 @@ Port unit
 synthesizes one ``sea_port`` at the default H build (four banks) in the wrapper
 ``syn/units/sea_port_syn.sv``. The wrapper has flat ports and synchronizes reset
 the way the top level does, and the unit is timed with the same constraints as
-the top level, so every unit port carries 30% of the cycle outside. The RAMs map
+the top level and its crossbar ports with 70% of the cycle outside
+(Constraints). The runs below gave every unit port 30%. The RAMs map
 onto the macros that the wrappers choose, each of which must be in
 ``syn/macros.txt``. Reports are in ``build/synth/port_h_default/``. The flow
 flattens the port's own glue (the answer register and the registered response
@@ -1004,3 +1064,10 @@ Not run
      - started and not finished, so the whole ``d_pnr`` build has no netlist
        yet and has run neither the reset check nor the top-level test at gate
        level. The top-level test passed on the RTL (see Gate level).
+   * - ``scripts/pnr.sh top``
+     - not run, because the whole ``d_pnr`` build has no netlist yet. The
+       step was checked on the crossbar's ``h_default`` netlist in place of
+       the whole build.
+   * - ``make synth``, ``make synth-bank``, ``make synth-port`` with the
+       crossbar budgets
+     - not run. Their figures above come from the 30% budget on every port.
