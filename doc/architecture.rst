@@ -1413,7 +1413,10 @@ separate write enable is therefore placed in a separate macro column.
      - one ``sea_ram_1r1w`` per way and copy, ``sets`` deep, code width (at most
        55 bits, 51 in the default build) wide
      - ``fakeregfile_64x64`` or ``fakeregfile_128x64``, stacked in depth. The
-       layout build uses 16 ``fakeregfile_64x64`` a bank.
+       layout build (``d_pnr``), whose sizes are reduced from the layout
+       corner's for cell count (interface specification, section Parameters
+       and builds), has 4 ways of 128 sets and uses 8 ``fakeregfile_128x64`` a
+       bank for the two copies.
    * - PLRU
      - one ``sea_ram_1r1w``, ``sets`` deep, ``WAYS - 1`` wide
      - flops up to 1,024 bits, ``fakeregfile_128x64`` above

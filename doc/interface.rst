@@ -107,6 +107,19 @@ build adds device memory, host requests to it over the link, and page bias.
      - 96
      - 16
      - 4
+   * - layout build (reduced)
+     - 64 KiB
+     - 4
+     - 2
+     - 2
+     - 8
+     - 4
+     - 1
+
+The layout corner is the requirements' 64 KiB two-bank build with the other
+sizes at their defaults. ``make pnr`` lays out the layout build instead, whose
+ways, ports, MSHRs, engines and walkers are reduced for cell count, and takes it
+unit by unit. The layout corner itself is not laid out.
 
 Ports
 -----

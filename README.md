@@ -68,9 +68,10 @@ SystemVerilog for one clock at 533 MHz in the ASAP7 reference flow.
 This tree is not a release. Every unit is built and runs at the top level, and
 `.ci/run` passes. The 533 MHz clock, the bank, port and register cell budgets,
 the CI time and the layout are missed, the bank's S3 still acts on its
-allocations in its own cycle, and two tests fail as listed: an MSHR reuse
-figure at the smallest H build, and `dir_flip_same_bias`, a coherence fault in
-which a host read raced with a software flip to the bias a page already has is
+allocations in its own cycle, and three tests fail as listed: an MSHR reuse
+figure at the smallest H build, the prefetch coverage target at the smallest
+and largest H builds, and `dir_flip_same_bias`, a coherence fault in which a
+host read raced with a software flip to the bias a page already has is
 answered while the page stays in device bias. `doc/known_issues.rst` lists
 every open item: failing tests, missed targets and known weaknesses.
 
@@ -116,18 +117,32 @@ tree recompile only the C++ files that a mutant changes.
 `make model` runs the rumur models, `make synth` synthesizes the default H build
 and times it at the slow corner, `make synth-stride` does the same for the
 stride unit alone at 32 engines, `make synth-bank` for one bank alone at the
-default H build, and `make synth-port` for one port alone. `make pnr` places and routes the 64 KiB
-two-bank D build (`d_pnr`) unit by unit, because the build is past 40,000
-cells. The crossbar, the registers with the maintenance sequencer, the host
-agent, the stride unit, the walker, the device memory path and the bias unit
-are each taken whole. The port and the bank are past 40,000 cells and are taken
-as their modules: the port's AR and AW front ends, order table, enqueue and read
-and write reorder buffers, and the bank's lookup and decision, data stages,
-fill, wait and victim buffers and MSHR slice. Each goes through its wrapper in
-`syn/units/` with one configuration (`syn/pnr/config.mk`) and one constraint
-file (`syn/constraints.sdc`). `make gate` synthesizes the whole `d_pnr` build
-(`make synth-layout`), checks that its control outputs leave reset known from X
-in Icarus, and runs one top-level test on the netlist. These do not run in CI.
+default H build, and `make synth-port` for one port alone.
+
+`make pnr` places and routes the 64 KiB two-bank D build (`d_pnr`) at reduced
+sizes and unit by unit. Its sizes are reduced from the interface
+specification's layout corner: 4 ways for 8, 2 ports for 4, 8 MSHRs for 96, 4
+stride engines for 16 and 1 walker for 4. They are reduced for cell count.
+With the layout corner's engines and walkers the stride unit (42,696 cells) and
+the walker (123,436) are each past 40,000 cells whole, and a bank would hold 48
+MSHRs, twice the 24 of the default build, in which its fill and wait buffers
+alone have 35,568 and 31,901 cells (`make synth` at h_default). The reduced
+build is still past 40,000 cells, so it is also taken unit by unit. The
+crossbar, the registers with the maintenance sequencer, the host agent, the
+stride unit, the walker and the bias unit are each taken whole. The port, the
+bank and the device memory path are past 40,000 cells and are taken as their
+modules: the port's AR and AW front ends, order table, enqueue and read and
+write reorder buffers, the bank's lookup and decision, data stages, fill, wait
+and victim buffers and MSHR slice, and the device memory path's read, write
+and host request parts. Each goes through its wrapper in `syn/units/` with one
+configuration (`syn/pnr/config.mk`) and one constraint file
+(`syn/constraints.sdc`). After the units, `make pnr` times the whole build's
+netlist of `make synth-layout` at the slow corner and fails on negative setup
+slack, because the unit runs time neither the paths between units nor the
+glue of the port, the bank and the device memory path, which is not placed.
+`make gate` synthesizes the whole `d_pnr` build (`make synth-layout`), checks
+that its control outputs leave reset known from X in Icarus, and runs one
+top-level test on the netlist. These do not run in CI.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache, rumur (installed by
 `make model`), the OpenROAD flow for `make synth` and `make pnr`, and Icarus Verilog
@@ -159,6 +174,8 @@ latest bank changes, and are rerun by every `make test`.
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 561 cycles (561 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 75.4% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
+| prefetch coverage and accuracy, same workload, smallest H build | at least 50% and 70% | 25.0% (missed, listed failure) and 99.1% | `make test`, `perf_prefetch` at h_small |
+| prefetch coverage and accuracy, same workload, largest H build | at least 50% and 70% | 40.9% (missed, listed failure) and 100%, tree before the check at every corner | `make test`, `perf_prefetch` at h_large |
 | RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.7% and 98.9% (every unit at least 94.9%), 132 of 134 points, 2 listed as known misses | `make coverage` over one whole `.ci/run` |
 | CI time, eight cores | at most 25 minutes | 44.6 minutes, 291 CPU minutes (missed) | one whole `.ci/run` |
 | worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | −493.6 ps (14,112 of 170,776 endpoints failing; 2,380 with the reset input left to layout), tree before S3's output register and the new fill path | `make synth` |
@@ -171,8 +188,8 @@ latest bank changes, and are rerun by every `make test`.
 | worst setup slack at 533 MHz, slow corner, port alone, default H build | at least 0 ps | +185.0 ps | `make synth-port` |
 | standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,703, 13,108, 6,004, tree before S3's output register | `make synth` |
 | worst setup slack at 533 MHz, stride unit alone at 32 engines, flow's memory limit unchanged | at least 0 ps | +176.1 ps, TNS 0, 0 of 12,148 endpoints failing (79,869 cells) | `make synth-stride` |
-| standard cells, 64 KiB two-bank H build | none given | 400,800, an earlier tree | `scripts/synth.sh h_pnr` |
-| place and route of the 64 KiB two-bank D build, every unit routed, no DRC, no negative slack at WC and BC | pass | not reached: only the registers were started, and they met setup and hold after clock tree synthesis (59 hold buffers) and global routing, and were stopped in detailed routing; the device memory write path is past 40,000 cells and the wait buffer and bank lookup fail the reset check | `scripts/pnr.sh regs`, `scripts/synth.sh --unit <module> d_pnr` |
+| standard cells, 64 KiB two-bank H build at the reduced layout sizes | none given | 400,800, an earlier tree | `scripts/synth.sh h_pnr` |
+| place and route of the 64 KiB two-bank D build at the reduced layout sizes, every unit routed, no DRC, no negative slack at WC and BC, and no negative setup slack in the whole build's netlist | pass | not reached: only the registers were started, and they met setup and hold after clock tree synthesis (59 hold buffers) and global routing, and were stopped in detailed routing; the device memory write path is past 40,000 cells and the wait buffer and bank lookup fail the reset check; the whole build has no netlist yet, so its timing step has not run | `scripts/pnr.sh regs`, `scripts/synth.sh --unit <module> d_pnr` |
 
 The clock is missed and the bank, port and register cell budgets are exceeded.
 The `make synth` figures come from the tree before S3's tag write went through
