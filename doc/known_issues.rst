@@ -55,14 +55,23 @@ Targets missed or not measured
 
    * - Item
      - Status
-   * - prefetch coverage at ``h_large``
-     - ``perf_prefetch`` at ``h_large`` (``make test``) measures 40.9%
-       coverage and 100% accuracy (CNT_PF_USED 548, CNT_PF_LATE 39,
-       CNT_DEMAND_MISS 752, CNT_PF_ISSUED 587). The target applies to the
-       default build only. The likely cause, found by reasoning and not
-       measured, is that with three structures a port the first structure of
-       each port, which its walk starts together with its engine, is a third
-       of the workload.
+   * - prefetch coverage at ``h_small`` and ``h_large``
+     - Missed. ``perf_prefetch`` checks the target (at least 50% coverage and
+       70% accuracy) at every corner it runs at, and fails at these two, where
+       it is listed as a known failure. At ``h_small``
+       (``dv/run_top.sh h_small perf_prefetch:1``) it measures 25.0% coverage
+       and 99.1% accuracy (CNT_PF_USED 167, CNT_PF_LATE 66, CNT_DEMAND_MISS
+       434, CNT_PF_ISSUED 235, CNT_PF_DROPPED 187). At ``h_large`` (``make
+       test``) it measured 40.9% coverage and 100% accuracy (CNT_PF_USED 548,
+       CNT_PF_LATE 39, CNT_DEMAND_MISS 752, CNT_PF_ISSUED 587). Where the
+       coverage is lost has not been measured at either corner. Likely
+       causes, found by reasoning: at ``h_small`` eight MSHRs with the reserve
+       at 4 leave at most three prefetches in flight, a probe that finds no
+       MSHR beyond the reserve is dropped, which ends its branch, and the one
+       walker serves the hints in order, so it can still be walking a
+       structure the engine has passed. At ``h_large``, with three structures
+       a port, the first structure of each port, whose walk starts together
+       with its engine, is a third of the workload.
    * - 533 MHz at the slow corner
      - Missed. ``make synth`` of the whole default H build with every unit
        gave a worst setup slack of −493.6 ps with 14,112 of 170,776 endpoints
@@ -98,8 +107,10 @@ Targets missed or not measured
        given, most of them its write path's victim data RAMs in flops.
    * - ``make pnr``
      - Does not pass. ``scripts/pnr.sh`` takes the 64 KiB two-bank D build
-       (``d_pnr``) unit by unit, and the port, the bank and the device memory
-       path by their modules (``doc/synthesis.rst``, Layout). The modules it
+       (``d_pnr``) at sizes reduced from the interface specification's layout
+       corner (4 ways, 2 ports, 8 MSHRs, 4 engines and 1 walker for 8, 4, 96,
+       16 and 4) and unit by unit, and the port, the bank and the device
+       memory path by their modules (``doc/synthesis.rst``, Layout). The modules it
        relies on are ``sea_port_ar``, ``sea_port_aw``, ``sea_port_order``,
        ``sea_port_enq``, ``sea_port_rrob``, ``sea_port_wrob``,
        ``sea_bank_lookup``, ``sea_bank_decide``, ``sea_bank_data``,
@@ -116,17 +127,23 @@ Targets missed or not measured
        ``peek_a_data_valid``, formed from list heads that are not reset) and
        on ``sea_bank_lookup`` (S3 hit, victim, owner and error results from
        tag arrays that the sweep in the bank's glue clears). Each unit alone
-       is given 30% of the cycle outside its ports, the crossbar 20% and the
-       bank's decision 10%, which are budgets and not measured shares of the
-       top level. Units with many ports are placed at a core utilization far
+       is given 30% of the cycle outside its ports, a budget that holds only
+       where the unit across the port has a flop behind a decode. The crossbar
+       and the bank's decision keep 40% between logic that keeps 30% on each
+       side, as the measured paths through them require (``doc/synthesis.rst``,
+       Constraints). The paths between units and through the glue, which no
+       unit run times, are timed on the whole build's netlist by the last
+       step of ``scripts/pnr.sh``, which has not run because the whole build
+       has no netlist yet. Units with many ports are placed at a core utilization far
        below 40% so that their pins fit on the die edge. Of ``d_pnr`` only the
        registers were started through the flow (``scripts/pnr.sh regs``),
        and they met setup and hold after clock tree synthesis with 59 hold
        buffers and after global routing (+77.3 ps setup, +0.5 ps hold). That
        run was stopped in its first detailed routing iteration, so their DRC
-       count, routing and final slack are not known. ``make gate`` (the whole build's synthesis, reset check and
-       top-level test on the netlist) was started and has not finished, so
-       the netlist of the whole build has not run a top-level test.
+       count, routing and final slack are not known. ``make gate`` (the whole
+       build's synthesis, reset check and top-level test on the netlist) was
+       started and has not finished, so the netlist of the whole build has
+       not run a top-level test.
    * - CI time
      - Missed. One whole ``.ci/run`` on a clean clone with an empty home
        folder, on this machine (eight cores, 23 GB) with nothing else
@@ -521,18 +538,6 @@ Known weaknesses
        request misses again on re-entry and is counted as a demand miss too,
        where the scoreboard counts only the miss. Found by reasoning, not seen
        in a test.
-   * - prefetch coverage at the small corners
-     - ``perf_prefetch`` at ``h_small`` (``make test``) measures 24.9%
-       coverage and 98.7% accuracy (CNT_PF_USED 166, CNT_PF_LATE 66,
-       CNT_DEMAND_MISS 435, CNT_PF_ISSUED 235, CNT_PF_DROPPED 178), below the
-       27.1% it measured with a four-entry hint queue, a 16-node frontier and
-       an idle count restarted by uses alone. The target applies to the
-       default build only. Where the coverage is lost at this corner has not
-       been measured. Likely causes, found by reasoning: with eight MSHRs and
-       the reserve at 4, at most three prefetches are in flight, and a probe
-       that finds no MSHR beyond the reserve is dropped, which ends its
-       branch. The one walker serves the hints in order, so it can still be
-       walking a structure the engine has passed.
    * - long lists
      - A walker stays at most the hint's depth (15 at most) nodes ahead of the
        last used node of a list, and it learns each next node a fill latency
@@ -568,17 +573,15 @@ Known weaknesses
        RdShared, or of its grant, can be counted on the other side of it than
        the bank counts it.
    * - specification gaps found by the testbench
-     - LinkReset asks the home to poison lines the device owned "in its
-       memory", which device-memory lines do not have. The specification does
-       not say what happens to a host-bias grant in flight when BiasGrant
+     - The specification does not say what happens to a host-bias grant in flight when BiasGrant
        arrives. It also leaves open a software flip of a page that a
        host-triggered flip is flipping, so rnd_bias passes over a page with a
        host request in the device. A master error response is logged
        ERR_DECODE, while the fill it poisons is consumed as ERR_POISON, and
        which one an access records first is not stated, so dir_devmem_errors
-       accepts either. The flip time ends at the clearing of a mark that is
-       not visible at the ports, so perf_flip_bound reads FLIP_STATUS.DONE or
-       STATUS.FLIP_BUSY and counts up to one register read beyond it.
+       accepts either. perf_flip_bound polls FLIP_STATUS.DONE or
+       STATUS.FLIP_BUSY, so a flip time it measures can count up to one
+       register read beyond the rise of DONE.
    * - wait entries kept for line operations
      - While line operations run at a bank, and for 16 cycles after the last
        one was offered, a port request or prefetch is taken only while more
@@ -620,10 +623,11 @@ Known weaknesses
        link is sent only by the bank unit testbench's home
        (dir_stray_unsent).
    * - host request bound
-     - The interface specification states no bound for a HostRd or HostWr
-       (its Bounds section names the snoop answer, the MSHR reuse, the
-       arbitration share, ``T_flip`` and ``T_range``), so rnd_bias checks
-       host requests only against the testbench watchdog.
+     - The interface specification bounds a HostRd or HostWr only through
+       ``T_host``, for a request that waits for the host flip context while
+       flips run alone, up to its HostRdData or HostWrAck. No test measures
+       ``T_host``, and no bound is stated for other host requests, so
+       rnd_bias checks host requests only against the testbench watchdog.
    * - coverage figures
      - Verilator's line coverage counts the statements of procedural blocks
        and the decision arms, not continuous assignments or the terms of a
