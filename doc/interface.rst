@@ -1589,9 +1589,10 @@ state's number (1, 1, 2, 4 or 6) and by ``PF_DISTANCE.MAX``. Each average is a
 sum ``s`` that starts at ``8x`` on the first sample ``x``, becomes
 ``s + x - floor(s / 8)`` on each later one, and is read as ``floor(s / 8)``. The
 latency's samples are those of ``PF_DISTANCE.LATENCY``. The interval's sample is
-the number of cycles between two accesses of the stream (an MP in SD, TC or an
-active state, or a PU in AFD or an active state) as its engine takes them. A new
-stream starts its interval again unless affinity rebases it, and until the
+taken at each access of the stream (an MP in SD, TC or an active state, or a PU
+in AFD or an active state) as its engine takes it, and is the number of cycles
+since the stream's last access or, for the first, since the stream started. A
+new stream starts its interval again unless affinity rebases it, and until the
 first interval sample ``n`` is 1. Each engine keeps the birth ``b``, death ``d``
 and length ``l`` of its stream. The density ``δ = l / (d - b + 1)`` is held as
 an 8-bit logarithm.
