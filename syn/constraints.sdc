@@ -55,19 +55,11 @@ proc port_delays {inputs outputs input_max output_max} {
 port_delays $non_clock_inputs $all_outputs $port_max_delay $port_max_delay
 
 # The crossbar and the bank's decision are combinational, and the logic on
-# either side of them is more than a flop and a decode. make synth at
-# h_default measured -118.7 ps on 33 levels from the bank's wait-buffer
-# allocation register through the crossbar into the port's store offer, and
-# make synth-bank -121.0 ps on 42 levels from a fill entry's valid flag
-# through the decision's kill into the move from S2 to S3. The cycle is
-# therefore shared along these paths, and each unit is given outside a port
-# what the others on the path keep. The crossbar and the decision keep 40%,
-# above their longest paths alone at h_default (577.8 ps and 630.8 ps,
-# scripts/synth.sh --unit xbar and --unit bank_decide), and the logic on
-# either side 30%, so both take the default port delays. The bank and the
-# port keep 30% at their crossbar ports and are given the other 70% there.
-# The logic around the decision is the bank's own, timed whole only in
-# make synth-bank and in the whole build.
+# either side of them is more than a flop and a decode (make synth and make
+# synth-bank at h_default: -118.7 ps through the crossbar, -121.0 ps through
+# the decision). Each keeps 40% of the cycle, above its longest path alone,
+# and the logic on either side 30%, so both take the default delays and the
+# bank and the port are given the other 70% outside their crossbar ports.
 set cross_delay [expr {0.7 * $clk_period}]
 set cross_inputs {}
 set cross_outputs {}
