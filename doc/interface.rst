@@ -1508,14 +1508,14 @@ ERR_UE_COUNT, which saturate at ``0xFFFFFFFF``. An uncorrectable event also sets
 Each bank passes its events to the log through a queue of four entries, one
 event a cycle. The queue takes new events only into the entries free at the
 start of the cycle. The other units pass theirs through one register for each
-source (the host agent's response, data and snoop checks, the device memory
-path and the bias unit). One event a cycle in all is taken from these
-registers, the first in that order of priority. The device memory path also
-counts up to 15 host write data beats that no HostWr waits for. An event that finds its queue, register or count
-full is dropped: it fills no record and adds to no count, and it sets
-``ERR_STATUS.LOST`` one to three cycles later. LOST stays set until software
-writes 1 to it, and a drop that reaches it in the same cycle as that write
-sets it again. Clearing VALID leaves LOST as it is.
+source (the host agent's response, data and snoop checks, the device memory path
+and the bias unit). One event a cycle in all is taken from these registers, the
+first in that order of priority. The device memory path also counts up to 15
+host write data beats that no HostWr waits for. An event that finds its queue,
+register or count full is dropped: it fills no record and adds to no count, and
+it sets ``ERR_STATUS.LOST`` one to three cycles later. LOST stays set until
+software writes 1 to it, and a drop that reaches it in the same cycle as that
+write sets it again. Clearing VALID leaves LOST as it is.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -2194,16 +2194,16 @@ Counters
 ~~~~~~~~
 
 Counters are 32 bits and wrap. Each event is taken in the cycle in which its
-bank (or, for a drop, its prefetch unit) acts on it, and a read whose setup
-phase is three or more cycles later sees it. A snoop is taken when its bank
-takes it, at the earliest two cycles after it is on h2d SNP, and a Retry two
-cycles after it is on h2d RSP. A DirtyEvict or WbClean is taken when it enters
-its bank's link request queue, at least two cycles before it is on d2h REQ, and
-a dirty line written to device memory when the device memory path takes its
-last beat from the bank. Hits, misses and the prefetch events are taken in the
-tag pipeline and have no fixed time at the ports. An event taken in the cycle
-before the access phase of a CNT_CTRL.CLEAR write, or later, is counted after
-the clear, and an earlier one is cleared.
+bank (or, for a drop in the stride or walker unit, that unit) acts on it, and a
+read whose setup phase is three or more cycles later sees it. A snoop is taken
+when its bank takes it, at the earliest two cycles after it is on h2d SNP, and a
+Retry two cycles after it is on h2d RSP. A DirtyEvict or WbClean is taken when
+it enters its bank's link request queue, at least two cycles before it is on d2h
+REQ, and a dirty line written to device memory when the device memory path takes
+its last beat from the bank. Hits, misses and the prefetch events are taken in
+the tag pipeline and have no fixed time at the ports. An event taken in the
+cycle before the access phase of a CNT_CTRL.CLEAR write, or later, is counted
+after the clear, and an earlier one is cleared.
 
 .. list-table::
    :header-rows: 1
@@ -2394,20 +2394,20 @@ determines. The bound is the sum of four terms.
           + (L_held + max(8 * BANKS, 16) + 8)
           + (L_w + 8)
 
-The figures below take ``L_wb <= L_w``, so ``L_held = L_w``. With
-``L_r = L_w = 40`` the default build (``BANKS = 4``) gives
-``56 + 80 + 3 * 80 + 48 = 424`` cycles. The smallest corner (``BANKS = 1``) gives
-``56 + 272 + 9 * 64 + 48 = 952`` cycles, two banks ``56 + 144 + 5 * 64 + 48 = 568``
-cycles and the largest corner (``BANKS = 8``) ``56 + 48 + 2 * 112 + 48 = 376``
-cycles. For a software flip the time runs from the access phase of the FLIP_CMD
-write to the first cycle from which a read of FLIP_STATUS returns DONE set, the
-cycle in which the page's mark clears. A host-triggered flip runs from the
-arrival of its host request to the clearing of the mark, which the ports show
-only through ``T_host``. The bound is for a flip that runs alone and requires ``WRITE_SLOTS`` of at least ``8 * BANKS``.
-A second flip at the same time takes every other flip slot of a bank both flush
-and shares the victim entries and the master, which at most doubles the flush and
-writeback terms. A flip to device bias has the same bound plus the time
-from BiasAcquire to BiasGrant, which the home determines.
+The figures below take ``L_wb <= L_w``, so ``L_held = L_w``. With ``L_r = L_w =
+40`` the default build (``BANKS = 4``) gives ``56 + 80 + 3 * 80 + 48 = 424``
+cycles. The smallest corner (``BANKS = 1``) gives ``56 + 272 + 9 * 64 + 48 =
+952`` cycles, two banks ``56 + 144 + 5 * 64 + 48 = 568`` cycles and the largest
+corner (``BANKS = 8``) ``56 + 48 + 2 * 112 + 48 = 376`` cycles. For a software
+flip the time runs from the access phase of the FLIP_CMD write to the first
+cycle from which a read of FLIP_STATUS returns DONE set, the cycle in which the
+page's mark clears. A host-triggered flip runs from the arrival of its host
+request to the clearing of the mark, which the ports show only through
+``T_host``. The bound is for a flip that runs alone and requires ``WRITE_SLOTS``
+of at least ``8 * BANKS``. A second flip at the same time takes every other flip
+slot of a bank both flush and shares the victim entries and the master, which at
+most doubles the flush and writeback terms. A flip to device bias has the same
+bound plus the time from BiasAcquire to BiasGrant, which the home determines.
 
 A host request that must wait for the host flip context (section Flips) first
 waits for the flip that is running, then for at most ``HOST_SLOTS - 1`` flips of
