@@ -61,9 +61,10 @@ Targets missed or not measured
        it is listed as a known failure. At ``h_small``
        (``dv/run_top.sh h_small perf_prefetch:1``) it measures 25.0% coverage
        and 99.1% accuracy (CNT_PF_USED 167, CNT_PF_LATE 66, CNT_DEMAND_MISS
-       434, CNT_PF_ISSUED 235, CNT_PF_DROPPED 187). At ``h_large`` (``make
-       test``) it measured 40.9% coverage and 100% accuracy (CNT_PF_USED 548,
-       CNT_PF_LATE 39, CNT_DEMAND_MISS 752, CNT_PF_ISSUED 587). Where the
+       434, CNT_PF_ISSUED 235, CNT_PF_DROPPED 187). At ``h_large``
+       (``dv/run_top.sh h_large perf_prefetch:1``) it measures 39.0% coverage
+       and 100% accuracy (CNT_PF_USED 522, CNT_PF_LATE 29, CNT_DEMAND_MISS
+       788, CNT_PF_ISSUED 551, CNT_PF_DROPPED 134). Where the
        coverage is lost has not been measured at either corner. Likely
        causes, found by reasoning: at ``h_small`` eight MSHRs with the reserve
        at 4 leave at most three prefetches in flight, a probe that finds no

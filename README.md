@@ -175,7 +175,7 @@ latest bank changes, and are rerun by every `make test`.
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 75.4% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
 | prefetch coverage and accuracy, same workload, smallest H build | at least 50% and 70% | 25.0% (missed, listed failure) and 99.1% | `make test`, `perf_prefetch` at h_small |
-| prefetch coverage and accuracy, same workload, largest H build | at least 50% and 70% | 40.9% (missed, listed failure) and 100%, tree before the check at every corner | `make test`, `perf_prefetch` at h_large |
+| prefetch coverage and accuracy, same workload, largest H build | at least 50% and 70% | 39.0% (missed, listed failure) and 100% | `make test`, `perf_prefetch` at h_large |
 | RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.7% and 98.9% (every unit at least 94.9%), 132 of 134 points, 2 listed as known misses | `make coverage` over one whole `.ci/run` |
 | CI time, eight cores | at most 25 minutes | 44.6 minutes, 291 CPU minutes (missed) | one whole `.ci/run` |
 | worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | −493.6 ps (14,112 of 170,776 endpoints failing; 2,380 with the reset input left to layout), tree before S3's output register and the new fill path | `make synth` |
