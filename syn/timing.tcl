@@ -6,11 +6,13 @@ link_design $::env(SEA_TOP)
 read_sdc $::env(SEA_SDC)
 
 # The synchronized reset is one unbuffered net to every reset flop until
-# placement builds its tree, so before placement only data paths are timed.
-# The reset input joins that net (rst_n_sync) through the gate that starts
-# reset at the next edge, so its paths through that net are left to place and
-# route as well. Its path into the first synchronizer flop stays timed, so
-# that flop is not an unconstrained endpoint.
+# placement builds its tree, so before placement only data paths are timed
+# from the synchronizer's output flop. The reset input also reaches that net
+# directly, through the gate that starts reset at the next edge. Its paths into
+# flops get three cycles here rather than none, so that every flop it feeds
+# stays a timed endpoint. A reset shorter than that is still taken, because
+# the synchronizer's own flops hold the net low for the next cycles. Its paths
+# to the output ports (the AXI readies) keep one cycle.
 set reset_flop [get_cells -quiet {u_rst_sync.stages\[1\]*}]
 if {[llength $reset_flop] != 1} {
   set reset_flop [get_cells -quiet {u_rst_sync/stages\[1\]*}]
@@ -21,14 +23,9 @@ if {[llength $reset_flop] == 1} {
   error "reset synchronizer output flop not found in the netlist"
 }
 if {[llength [get_ports -quiet rst_n]] == 1} {
-  # the exception goes through the gate's output pin, because this OpenSTA
-  # crashes in check_setup with one through the net itself
-  set reset_gate [get_pins -quiet -of_objects [get_nets -quiet rst_n_sync] \
-    -filter "direction == output"]
-  if {[llength $reset_gate] != 1} {
-    error "reset input without the gate that drives rst_n_sync"
-  }
-  set_false_path -from [get_ports rst_n] -through $reset_gate
+  set reset_loads [all_registers -data_pins]
+  set_multicycle_path -setup 3 -from [get_ports rst_n] -to $reset_loads
+  set_multicycle_path -hold 2 -from [get_ports rst_n] -to $reset_loads
 }
 
 set report $::env(SEA_REPORT)
