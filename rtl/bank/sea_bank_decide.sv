@@ -220,6 +220,7 @@ module sea_bank_decide
   logic                           is_prefetch;
   logic                           is_probe;
   logic                           is_demand;
+  logic                           reentry;
 
   function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [TAG_W-1:0] tag,
                                                      input logic [SET_W-1:0] set_index);
@@ -235,6 +236,8 @@ module sea_bank_decide
   assign is_prefetch = s3_op.req.op == REQ_PREFETCH;
   assign is_probe = s3_op.req.op == REQ_PROBE;
   assign is_demand = s3_op.req.op inside {REQ_LOAD, REQ_STORE, REQ_AMO};
+  // a request leaving a wait list was counted as it joined, so it counts no hit or miss again
+  assign reentry = s3_op.source == SRC_REENTRY;
   // line operations and the way a set/way one reads
   always_comb begin
     line_op      = s3_op.kind == OP_PORT && is_line_op(s3_op.req.op);
@@ -328,7 +331,7 @@ module sea_bank_decide
           want_cmd_fields.resp = RESP_OKAY;
         end else if (owner_found && !flip_passes) begin
           want_join       = 1'b1;
-          want_miss_event = is_demand && s3_op.source != SRC_REENTRY;
+          want_miss_event = is_demand && !reentry;
         end else if (s3_error) begin
           want_kill = 1'b1;
         end else if (line_op) begin
@@ -371,7 +374,7 @@ module sea_bank_decide
           want_cmd_fields.dop  = DOP_RESPOND;
           want_cmd_fields.resp = RESP_OKAY;
         end else if (hit) begin
-          want_hit_event = is_demand;
+          want_hit_event = is_demand && !reentry;
           want_use       = is_demand && hit_entry.prefetched;
           if (hit_entry.poison) begin
             want_cmd             = 1'b1;
@@ -404,7 +407,7 @@ module sea_bank_decide
             end else if (mshr_available && fill_room) begin
               // upgrade: the shared copy moves to the fill buffer and the way waits for the grant
               want_hit_event             = 1'b0;
-              want_miss_event            = 1'b1;
+              want_miss_event            = !reentry;
               want_fill                  = 1'b1;
               want_fill_upgrade          = 1'b1;
               want_fill_way              = hit_way;
@@ -451,7 +454,7 @@ module sea_bank_decide
               want_cmd_fields.resp = RESP_DECERR;
             end
           end else begin
-            want_miss_event = is_demand;
+            want_miss_event = is_demand && !reentry;
             want_fill = 1'b1;
             want_fill_way = victim_way;
             want_mshr = 1'b1;

@@ -226,6 +226,7 @@ module sea_fill_buf
   logic                                         install_want;
   logic                                         install_last;
   mesi_e                                        install_state;
+  mesi_e                                        offer_state;
   logic          [ LINE_W-1:0]                  install_line;
   logic          [ LINE_W-1:0]                  install_data_q;
   logic          [INDEX_W-1:0]                  offer_index_q;
@@ -566,6 +567,16 @@ module sea_fill_buf
     end
   end
 
+  // a prefetch or probe takes its line shared only, so a host E grant to an entry that no
+  // demand joined installs S. E from device memory under device bias stays
+  always_comb begin
+    offer_state = offer_new ? install_state : state_q[offer_index_q];
+    if (entry_prefetch[offer_entry] && owner_q[offer_entry] == OWNER_HOST
+        && offer_state == MESI_E) begin
+      offer_state = MESI_S;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (offer_new) begin
       offer_index_q  <= active_index_q;
@@ -575,7 +586,7 @@ module sea_fill_buf
     install_way              <= way_q[offer_entry];
     install_entry            <= '0;
     install_entry.tag        <= TAG_MAX_W'(line_q[offer_entry] >> (SET_W + BANK_W));
-    install_entry.state      <= offer_new ? install_state : state_q[offer_index_q];
+    install_entry.state      <= offer_state;
     install_entry.owner      <= owner_q[offer_entry];
     install_entry.poison     <= |poison_q[offer_entry];
     install_entry.prefetched <= entry_prefetch[offer_entry];

@@ -525,7 +525,9 @@ class sea_bank_home;
         mesi_e state;
         state = (rsp.op == HRSP_GRANT_S) ? MESI_S : (rsp.op == HRSP_GRANT_E) ? MESI_E : MESI_M;
         tracker[entry.line] = state;
-        upgrade_ok[entry.line] = state == MESI_S;
+        // a prefetch or probe takes an E grant to RdShared as S, and may upgrade it
+        upgrade_ok[entry.line] = state == MESI_S
+                                 || (state == MESI_E && mshr_request[index].op == DREQ_RD_SHARED);
         may_evict[entry.line] = state != MESI_S;
         part_delivered(index);
       end
