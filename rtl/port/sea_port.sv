@@ -5,7 +5,7 @@ module sea_port
     parameter int unsigned PORT_INDEX   = 0,
     parameter int unsigned BANKS        = 4,
     parameter int unsigned READ_SLOTS   = 32,
-    parameter int unsigned WRITE_BURSTS = 16,
+    parameter int unsigned WRITE_BURSTS = 32,
     parameter int unsigned STORE_SLOTS  = 32,
     parameter int unsigned QUEUE_DEPTH  = 4,
     parameter int unsigned HOLD_DEPTH   = 2,

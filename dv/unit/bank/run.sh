@@ -51,7 +51,7 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   dir_tag_error_twice:88 dir_retry_in_snoop_s2:89
   dir_stray_unsent:74 dir_stray_retry_beat:75 dir_stray_grant_state:76 dir_store_pair_reuse:77
   dir_snoop_beats_busy:91
-  dir_grant_s_count:92 dir_pf_grant_e:93)
+  dir_grant_s_count:92 dir_pf_grant_e:93 dir_interleaved_pair_reuse:94)
 
 # cases that only fit the wait buffer of a bank with few mshrs; dir_fill_livelock builds its case
 # only with the request timing of some seeds, so it keeps the seed it was written with

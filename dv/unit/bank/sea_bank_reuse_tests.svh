@@ -10,7 +10,7 @@ class sea_bank_reuse_tests extends sea_bank_review_tests;
 
   static function bit owns(string name);
     case (name)
-      "dir_grant_s_count", "dir_pf_grant_e": return 1'b1;
+      "dir_grant_s_count", "dir_pf_grant_e", "dir_interleaved_pair_reuse": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -23,6 +23,7 @@ class sea_bank_reuse_tests extends sea_bank_review_tests;
     case (name)
       "dir_grant_s_count": dir_grant_s_count();
       "dir_pf_grant_e": dir_pf_grant_e();
+      "dir_interleaved_pair_reuse": dir_interleaved_pair_reuse();
       default: sea_bank_log::error($sformatf("test %s has no body", name));
     endcase
     env.wait_idle();
@@ -137,6 +138,89 @@ class sea_bank_reuse_tests extends sea_bank_review_tests;
       end
       env.wait_done(env.load(line));
     end
+  endtask
+
+  // two half-line stores to each fresh line against a home of fixed latency, each line's second
+  // store queued behind the next line's first and the ports taken in turn, as the crossbar
+  // interleaves four ports whose queues hold the two halves apart. the wait buffer fills with
+  // waiters of busy mshrs, and a freed mshr's next request still leaves within the reuse bound:
+  // from the cycle its last data beat reaches the bank to the cycle the next request is taken
+  task dir_interleaved_pair_reuse();
+    int unsigned serials[$];
+    int unsigned last_request[int unsigned];
+    line_addr_t lines[$];
+    int unsigned reuses;
+    int unsigned worst;
+    int unsigned late;
+    home.grant_delay_min = 160;
+    home.grant_delay_max = 160;
+    home.beat_spread = 0;
+    home.shared_percent = 0;
+    for (int unsigned i = 0; i < 640; i++) begin
+      lines.push_back(fresh_line(int'(i % settings.sets)));
+    end
+    for (int unsigned i = 0; i <= lines.size(); i++) begin
+      if (i < lines.size()) begin
+        serials.push_back(env.store(lines[i], random_line(), {32'h0, {32{1'b1}}}, 0, int'(i % 4)));
+      end
+      if (i > 0) begin
+        serials.push_back(env.store(lines[i-1], random_line(), {{32{1'b1}}, 32'h0}, 0,
+                                    int'((i + 1) % 4)));
+      end
+    end
+
+    watching = 1'b1;
+    fork
+      watch_frees();
+    join_none
+    foreach (serials[i]) begin
+      env.wait_done(serials[i], 200000);
+    end
+    watching = 1'b0;
+
+    reuses = 0;
+    worst = 0;
+    late = 0;
+    foreach (home.sent[k]) begin
+      link_request_t request;
+      longint freed;
+      int unsigned index;
+      request = home.sent[k];
+      if (request.tag.victim || !(request.op inside {DREQ_RD_SHARED, DREQ_RD_OWN})) begin
+        continue;
+      end
+      index = request.tag.index;
+      if (last_request.exists(index) && freed_at.exists(index)) begin
+        freed = -1;
+        foreach (freed_at[index][f]) begin
+          if (freed_at[index][f] > home.sent[last_request[index]].cycle
+              && freed_at[index][f] <= request.cycle) begin
+            freed = freed_at[index][f];
+          end
+        end
+        if (freed >= 0) begin
+          reuses++;
+          if (request.cycle - freed > worst) worst = int'(request.cycle - freed);
+          if (request.cycle - freed > REUSE_BOUND) begin
+            late++;
+            if (late <= 5) begin
+              sea_bank_log::error($sformatf(
+                                  "mshr %0d freed at cycle %0d, next request at %0d, over the reuse bound of %0d",
+                                  index,
+                                  freed,
+                                  request.cycle,
+                                  REUSE_BOUND
+                                  ));
+            end
+          end
+        end
+      end
+      last_request[index] = k;
+    end
+    sea_bank_log::info(
+        $sformatf(
+        "%0d mshr reuses, worst %0d cycles, %0d over %0d", reuses, worst, late, REUSE_BOUND));
+    check(reuses >= 200, $sformatf("only %0d mshr reuses measured", reuses));
   endtask
 
   task wait_pf_idle(longint limit = 5000);
