@@ -1205,7 +1205,7 @@ while no traffic uses the device window.
 
 A table read with an error response is logged as ERR_BIAS_TABLE, and the page it
 was read for becomes a failed page. A failed page has one bias for device misses
-and host requests alike, host bias, until the table is read again without error.
+and host requests alike, host bias, until it stops being failed as stated below.
 
 .. list-table::
    :header-rows: 1
@@ -1219,13 +1219,17 @@ and host requests alike, host bias, until the table is read again without error.
      - Parked, and a flip to host bias of the page starts, because the device may
        hold lines it read directly while the page was in device bias. The flip
        flushes the page whatever the table gives. During a flip of the page to
-       device bias the request is parked only until that flip's flush ends.
+       device bias the request is parked only until that flip's first flush
+       ends.
    * - host request, page flushed
      - Served from device memory, whatever a later table read gives.
    * - software flip
-     - Flushes the page whatever the table gives, then writes the table.
+     - Flushes the page whatever the table gives, then writes the table. A flip
+       to device bias flushes it twice, as stated under Flips.
 
-A page is flushed once a flip of it has flushed its 64 lines. A page stops being failed when a table read without error gives
+A page is flushed once a flip of it has flushed its 64 lines. A line whose miss
+the flush passed at the home counts as flushed, because the device holds no copy
+of it. A page stops being failed when a table read without error gives
 host bias for it, when a flip's table update of it succeeds, or on a write to
 ``BIAS_BASE_*`` or ``DEV_*``. A good read that gives device bias leaves it failed.
 The block holds four failed pages. While four are held, a lookup whose table read
@@ -1265,10 +1269,32 @@ responses have returned the table is written, the mark is cleared and the held
 misses and parked host requests proceed under host bias.
 
 A flip to device bias starts only on an APB command. The page is marked, the
-copies held by the device are clean-invalidated, and BiasAcquire is sent. Until
-BiasGrant arrives, HostRd and HostWr to the page are served as host bias. On
+copies held by the device are clean-invalidated, and BiasAcquire is sent. On
 BiasGrant the table is written. After its write response the mark is cleared and
-BiasGrantAck is sent.
+BiasGrantAck is sent. A flush that meets an MSHR sent to the home waits for its
+fill, because the host requests that its grant may need are served meanwhile.
+A failed page is flushed twice. The first flush passes an MSHR sent to the home,
+whose grant may need a HostRd that is parked until this flush ends. The second
+waits for that fill and clean-invalidates the line, so that no copy granted by
+the home stays when the page is in device bias. BiasAcquire is sent after the
+second flush, and the flip's bound takes the flush and writeback terms of
+``T_flip`` twice.
+
+While a flip to device bias has the page marked, a host request to the page is
+served as host bias only when its own bias lookup gives host bias. The home
+completes its host requests to the page before BiasGrant and sends none until
+BiasGrantAck, so none meets the table write. A request whose lookup
+gives device bias is parked until the flip ends and is then looked up again,
+because the flip has not yet found the page in device bias or ends at once
+without a change. A request to a failed page that is not yet flushed is parked
+until the flip's first flush ends.
+
+A flush passes an MSHR held by the flip's mark only when the line misses in the
+tag array, and a held miss never hits there. A held Upgrade has invalidated its
+way in the pass that moved its shared copy to the fill buffer, and an operation
+that entered S3 behind that tag write waits for it. The flush therefore passes
+the Upgrade instead of waiting for a fill that the flip holds. The shared copy
+stays in the fill buffer, and the Upgrade is sent when the mark is cleared.
 
 A flip's table update reads the table word first when the bias cache does not
 hold it. If that read fails, the flip ends without a table write: the page stays
@@ -1287,9 +1313,12 @@ that the home answers with Retry while its page is marked is sent to the home
 again at once, because the flush may already wait for its fill.
 
 Software flips and host-triggered flips have separate contexts, and one of each
-can run at once, on different pages. A flip to the bias the page already has
-completes at once. A host request that waits for a flip is parked. Requests to
-other pages proceed, and requests to one line are served in arrival order.
+can run at once, on different pages. A software flip of a page that the host
+context has marked waits until that flip ends and then looks the page up. A host
+request never starts a flip of a page that the software context has marked. A
+flip to the bias the page already has completes at once. A host request that
+waits for a flip is parked. Requests to other pages proceed, and requests to one
+line are served in arrival order.
 
 A host request to a device-bias page that finds the host context busy, or finds
 an older request waiting for it, waits for the host context. Waiting requests

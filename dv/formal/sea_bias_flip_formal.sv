@@ -17,6 +17,7 @@ module sea_bias_flip_formal
     input logic answer_valid,
     input logic answer_device,
     input logic answer_error,
+    input logic answer_failed,
     input logic table_done,
 
     input logic [BANKS-1:0] op_ready,
@@ -72,6 +73,7 @@ module sea_bias_flip_formal
       .answer_valid    (answer_valid),
       .answer_device   (answer_device),
       .answer_error    (answer_error),
+      .answer_failed   (answer_failed),
       .table_done      (table_done),
       .op_valid        (op_valid),
       .op_ready        (op_ready),
@@ -95,6 +97,7 @@ module sea_bias_flip_formal
       .busy          (busy),
       .finish        (finish),
       .mark_page     (mark_page),
+      .restart       (restart),
       .request_valid (request_valid),
       .request_ready (request_ready),
       .request_update(request.update),

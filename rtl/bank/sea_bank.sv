@@ -1041,7 +1041,7 @@ module sea_bank
       .copy_busy              (fill_copy_busy),
       .fill_held              (fill_held),
       .fill_home_sent         (fill_home_sent),
-      .flip_to_host           (~bias.mark_device),
+      .flip_pass_home         (bias.pass_home),
       .owner_changed          (owner_changed),
       .fill_snoop_found       (fill_snoop_found),
       .victim_found           (victim_found),

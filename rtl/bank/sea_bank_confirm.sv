@@ -58,10 +58,10 @@ module sea_bank_confirm
     input logic                       copy_busy,
 
     // d build: fill entries whose miss a flip's mark holds unsent or that wait for the home, and
-    // the target of each flip context
+    // the flip contexts whose flush passes misses that wait for the home
     input logic [                        FILLS-1:0] fill_held,
     input logic [                        FILLS-1:0] fill_home_sent,
-    input logic [sea_devmem_pkg::FLIP_CONTEXTS-1:0] flip_to_host,
+    input logic [sea_devmem_pkg::FLIP_CONTEXTS-1:0] flip_pass_home,
 
     output logic                  owner_changed,
     output logic                  fill_snoop_found,
@@ -78,7 +78,7 @@ module sea_bank_confirm
   localparam int unsigned FILL_W = $clog2(FILLS);
 
   logic                    line_op;
-  logic                    flip_context_to_host;
+  logic                    flip_context_pass_home;
   logic                    flip_op;
   logic [             2:0] rmw_in_flight;
   logic [MSHR_INDEX_W-1:0] held_mshr;
@@ -103,16 +103,18 @@ module sea_bank_confirm
                         && !victim_acked[s3_victim_snoop_index];
 
   // a flip's flush passes a miss that the flip's mark holds unsent, which would otherwise wait
-  // for the flip. it waits for a device memory read already sent. a flush to host bias also
-  // passes a miss already sent to the home, whose grant may need a HostRd that waits for this
-  // flip; the line then arrives under host bias, which is where the page is going
-  assign flip_context_to_host = op_src_e'(s3_op.req.port[1:0]) == OP_SRC_FLIP_HOST
-                                ? flip_to_host[sea_devmem_pkg::CONTEXT_HOST]
-                                : flip_to_host[sea_devmem_pkg::CONTEXT_SW];
+  // for the flip. it waits for a device memory read already sent. a flush to host bias, and the
+  // first flush of a failed page to device bias, also pass a miss already sent to the home,
+  // whose grant may need a HostRd parked until the flush ends. the line then arrives under host
+  // bias, where the page is going or is flushed again
+  assign flip_context_pass_home = op_src_e'(s3_op.req.port[1:0]) == OP_SRC_FLIP_HOST
+                                  ? flip_pass_home[sea_devmem_pkg::CONTEXT_HOST]
+                                  : flip_pass_home[sea_devmem_pkg::CONTEXT_SW];
   assign flip_passes = DEVICE_MEM && line_op && !s3_owner.victim
                        && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT && !s3_hit
                        && (fill_held[s3_owner.index[FILL_W-1:0]]
-                           || (flip_context_to_host && fill_home_sent[s3_owner.index[FILL_W-1:0]]));
+                           || (flip_context_pass_home
+                               && fill_home_sent[s3_owner.index[FILL_W-1:0]]));
 
   // a read-modify-write or scrub needs room in the write queue for its second pass
   always_comb begin

@@ -152,7 +152,7 @@ bind sea_bank sea_bank_checker #(
     .device_done_victim    (devmem.wr_done_victim),
     .fill_held             (fill_held),
     .fill_home_sent        (fill_home_sent),
-    .flip_to_host          (~bias.mark_device)
+    .flip_to_host          (bias.pass_home)
 );
 
 bind sea_mshr_slice sea_mshr_bias_checker #(

@@ -14,6 +14,8 @@ module sea_bias_flip_formal_checker
     input logic              busy,
     input logic              finish,
     input logic [PAGE_W-1:0] mark_page,
+    // a second flush of the page starts
+    input logic              restart,
 
     input logic                              request_valid,
     input logic                              request_ready,
@@ -44,6 +46,8 @@ module sea_bias_flip_formal_checker
       flushed        <= 1'b0;
       update_sent    <= 1'b0;
       write_answered <= 1'b0;
+    end else if (restart) begin
+      issued <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         if (taken[b]) begin
@@ -63,7 +67,8 @@ module sea_bias_flip_formal_checker
     end
   end
 
-  // every line of the page once, and the flip ends only after all of them and the table write
+  // every line of the page once a flush, and the flip ends only after all of them and the table
+  // write
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     op_of_page_once :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -133,6 +133,7 @@ bind sea_bias_flip sea_bias_flip_formal_checker #(
     .busy          (busy),
     .finish        (finish),
     .mark_page     (mark_page),
+    .restart       (restart),
     .request_valid (request_valid),
     .request_ready (request_ready),
     .request_update(request.update),

@@ -64,6 +64,7 @@ module sea_bias
   logic [FLIP_CONTEXTS-1:0] finish;
   logic [FLIP_CONTEXTS-1:0] flip_failed;
   logic [FLIP_CONTEXTS-1:0] flip_flushed;
+  logic [FLIP_CONTEXTS-1:0] pass_home;
   logic [FAILED_PAGES-1:0] failed_flushed_now;
   logic [FLIP_CONTEXTS-1:0] context_valid;
   logic [FLIP_CONTEXTS-1:0] context_ready;
@@ -126,7 +127,7 @@ module sea_bias
     assign lookup[b].dev_window = regs.dev_window;
     assign lookup[b].mark_valid = mark_valid;
     assign lookup[b].mark_page = mark_page;
-    assign lookup[b].mark_device = mark_target;
+    assign lookup[b].pass_home = pass_home;
   end
   assign request[REQ_HOST] = devmem.host_lookup_valid;
   assign devmem.host_lookup_ready = cache_ready && grant[REQ_HOST];
@@ -314,14 +315,14 @@ module sea_bias
     end
   end
 
+  // A page marked by a flip to device bias is served as host bias only while its lookups give
+  // host bias. A device-bias answer means the flip has not yet found the page in device bias
+  // or is about to end, so the request parks until that flip ends and then starts its own.
+  // A failed page parks until the flip's first flush ends, which passes the home's misses.
   assign host_answer = answer_valid && answer.source == BSRC_HOST;
   assign devmem.host_answer_valid = host_answer;
   assign devmem.host_answer_slot = HOST_SLOT_W'(answer.id);
-  // During a flip to device bias host requests are served as host bias, but not before the
-  // flip has flushed a failed page. The end of each flush releases them, because the flip
-  // waits for the home, which waits for them.
-  assign devmem.host_answer_park = marked_to_host ||
-      (marked_to_device ? failed_hit && !failed_hit_flushed : host_device);
+  assign devmem.host_answer_park = marked_to_host || host_device;
   assign devmem.flip_release = |finish || |flip_flushed || waiter_left;
 
   // Only the oldest request waiting for the host context may start a flip, so a request
@@ -421,8 +422,10 @@ module sea_bias
         .answer_valid    (context_answer[c]),
         .answer_device   (context_device[c]),
         .answer_error    (answer_error),
+        .answer_failed   (context_failed[c]),
         .failed          (flip_failed[c]),
         .flushed         (flip_flushed[c]),
+        .pass_home       (pass_home[c]),
         .table_done      (table_done[c]),
         .op_valid        (op_valid[c]),
         .op_ready        (op_ready[c]),

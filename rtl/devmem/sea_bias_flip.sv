@@ -25,6 +25,8 @@ module sea_bias_flip
     output logic              failed,
     // every line of the page has been flushed
     output logic              flushed,
+    // the flush passes misses that wait for the home
+    output logic              pass_home,
 
     // bias lookups and the table update
     output logic          request_valid,
@@ -33,6 +35,7 @@ module sea_bias_flip
     input  logic          answer_valid,
     input  logic          answer_device,
     input  logic          answer_error,
+    input  logic          answer_failed,
     input  logic          table_done,
 
     // line clean-invalidates, one stream per bank
@@ -70,11 +73,29 @@ module sea_bias_flip
   logic [BANKS-1:0][ISSUED_W-1:0] issued;
   logic [DONE_W-1:0] done_count;
   logic [DONE_W-1:0] done_now;
+  logic again;
+  logic restart;
 
   assign busy = (state != FLIP_IDLE);
   assign mark_valid = busy;
   assign finish = (state == FLIP_FINISH);
   assign flushed = (state == FLIP_FLUSH) && (done_count == DONE_W'(LINES_PER_PAGE));
+  assign restart = flushed && again;
+
+  // A flip to device bias of a failed page flushes it twice. The first flush passes misses
+  // that wait for the home, because their grants may need host requests that stay parked until
+  // this flush ends. The second waits for them and drops the lines their grants installed.
+  assign pass_home = !mark_target || again;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == FLIP_IDLE) begin
+      again <= 1'b0;
+    end else if (state == FLIP_CHECK_WAIT && answer_valid) begin
+      again <= mark_target && answer_failed;
+    end else if (restart) begin
+      again <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (start && !busy) begin
@@ -111,7 +132,7 @@ module sea_bias_flip
           end
         end
         FLIP_FLUSH: begin
-          if (flushed) begin
+          if (flushed && !again) begin
             state <= mark_target ? FLIP_ACQUIRE : FLIP_UPDATE;
           end
         end
@@ -167,7 +188,7 @@ module sea_bias_flip
 
   // flush: each bank takes the page's lines it owns
   always_ff @(posedge clk) begin
-    if (!rst_n || state == FLIP_CHECK_WAIT) begin
+    if (!rst_n || state == FLIP_CHECK_WAIT || restart) begin
       issued     <= '0;
       done_count <= '0;
     end else if (state == FLIP_FLUSH) begin

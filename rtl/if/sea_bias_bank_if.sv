@@ -17,10 +17,11 @@ interface sea_bias_bank_if;
   // device window, for the bank's choice of a line's memory
   window_t                                 dev_window;
 
-  // misses to a marked page wait in their MSHRs; mark_device is the flip's target bias
+  // misses to a marked page wait in their MSHRs; pass_home lets a context's flush pass misses
+  // that wait for the home
   logic    [FLIP_CONTEXTS-1:0]             mark_valid;
   logic    [FLIP_CONTEXTS-1:0][PAGE_W-1:0] mark_page;
-  logic    [FLIP_CONTEXTS-1:0]             mark_device;
+  logic    [FLIP_CONTEXTS-1:0]             pass_home;
 
   modport bank(
       output lookup_valid,
@@ -33,7 +34,7 @@ interface sea_bias_bank_if;
       input dev_window,
       input mark_valid,
       input mark_page,
-      input mark_device
+      input pass_home
   );
   modport bias(
       input lookup_valid,
@@ -46,7 +47,7 @@ interface sea_bias_bank_if;
       output dev_window,
       output mark_valid,
       output mark_page,
-      output mark_device
+      output pass_home
   );
   modport mon(
       input lookup_valid,
@@ -59,6 +60,6 @@ interface sea_bias_bank_if;
       input dev_window,
       input mark_valid,
       input mark_page,
-      input mark_device
+      input pass_home
   );
 endinterface

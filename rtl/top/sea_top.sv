@@ -627,7 +627,7 @@ module sea_top
       assign bank_bias[b].dev_window          = '0;
       assign bank_bias[b].mark_valid          = '0;
       assign bank_bias[b].mark_page           = '0;
-      assign bank_bias[b].mark_device         = '0;
+      assign bank_bias[b].pass_home           = '0;
 
       // the bank keeps these idle in the h build
       // verilator lint_off UNUSEDSIGNAL

@@ -44,7 +44,7 @@ module sea_bank_tb;
   assign bias.dev_window          = '0;
   assign bias.mark_valid          = '0;
   assign bias.mark_page           = '0;
-  assign bias.mark_device         = '0;
+  assign bias.pass_home           = '0;
 
   sea_bank #(
       .BANK_INDEX(BANK_INDEX),
