@@ -416,6 +416,18 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_perf_hit_rate_stores t = new(env);
       test = t;
     end
+    "dir_flip_failed_home": begin
+      sea_test_dir_flip_failed_home t = new(env);
+      test = t;
+    end
+    "dir_flip_waiter_same_bias": begin
+      sea_test_dir_flip_waiter_same_bias t = new(env);
+      test = t;
+    end
+    "dir_flip_held_upgrade_sweep": begin
+      sea_test_dir_flip_held_upgrade_sweep t = new(env);
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;

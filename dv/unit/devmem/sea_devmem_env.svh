@@ -297,6 +297,7 @@ class sea_devmem_env;
       "host_flip_parking": test_host_flip_parking();
       "flip_to_device": test_flip_to_device();
       "flip_same_bias": test_flip_same_bias();
+      "host_read_same_bias_flip": test_host_read_same_bias_flip();
       "flip_refused": test_flip_refused();
       "table_miss": test_table_miss();
       "table_error": test_table_error();

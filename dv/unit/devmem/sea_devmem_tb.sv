@@ -117,6 +117,7 @@ module sea_devmem_tb;
         "host_flip_parking",
         "flip_to_device",
         "flip_same_bias",
+        "host_read_same_bias_flip",
         "flip_refused",
         "table_miss",
         "table_error",

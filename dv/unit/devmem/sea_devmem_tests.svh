@@ -269,6 +269,43 @@ task test_flip_same_bias();
   check(bias_of(page) == 0 && bias_of(device_page) == 1, "table changed");
 endtask
 
+// a host read of a device-bias page with a dirty line, against a software flip of the page
+// to the device bias it has, from 6 cycles before the flip to 6 after: the read is answered
+// only after a host-triggered flush has written the dirty line back
+task test_host_read_same_bias_flip();
+  int tag;
+  line_t line;
+  line_data_t dirty_value;
+  auto_grant = 1;
+  for (int round = 0; round < 13; round++) begin
+    set_bias(30 + round, 1);
+  end
+  for (int round = 0; round < 13; round++) begin
+    longint page = 30 + round;
+    int offset = round - 6;
+    line = line_of(page, 5);
+    preload(line, pattern());
+    dirty_value = pattern();
+    banks[bank_of(line)].dirty[line] = dirty_value;
+    banks[bank_of(line)].expected_has[line] = 1;
+    fork
+      begin
+        if (offset > 0) wait_cycles(offset);
+        flip(page, 1);
+      end
+      begin
+        if (offset < 0) wait_cycles(-offset);
+        tag = host.send(HREQ_RD, line);
+      end
+    join
+    wait_answered(tag);
+    wait_flip_done(round + 1);
+    check(host.read_data[tag] == dirty_value,
+          $sformatf("read %0d cycles from the flip missed the dirty line", offset));
+    wait_quiet();
+  end
+endtask
+
 // commands outside the window or while busy are refused
 task test_flip_refused();
   longint page = 11;
