@@ -1281,13 +1281,16 @@ second flush, and the flip's bound takes the flush and writeback terms of
 ``T_flip`` twice.
 
 While a flip to device bias has the page marked, a host request to the page is
-served as host bias only when its own bias lookup gives host bias. The home
-completes its host requests to the page before BiasGrant and sends none until
-BiasGrantAck, so none meets the table write. A request whose lookup
-gives device bias is parked until the flip ends and is then looked up again,
+served as host bias once the flip has found the page in host bias, or for a
+failed page once its first flush has ended, because the device then holds no
+line of the page that it read directly. Before that, a request is served as
+host bias when its own bias lookup gives host bias. One whose lookup gives
+device bias is parked until the flip ends and then looks the page up again,
 because the flip has not yet found the page in device bias or ends at once
-without a change. A request to a failed page that is not yet flushed is parked
-until the flip's first flush ends.
+without a change. One to a failed page that is not yet flushed is parked until
+the flip's first flush ends. The home completes its host requests to the page
+before BiasGrant and sends none until BiasGrantAck, so none meets the table
+write.
 
 A flush passes an MSHR held by the flip's mark only when the line misses in the
 tag array, and a held miss never hits there. A held Upgrade has invalidated its

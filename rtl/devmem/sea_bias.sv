@@ -65,6 +65,7 @@ module sea_bias
   logic [FLIP_CONTEXTS-1:0] flip_failed;
   logic [FLIP_CONTEXTS-1:0] flip_flushed;
   logic [FLIP_CONTEXTS-1:0] pass_home;
+  logic [FLIP_CONTEXTS-1:0] serve_host;
   logic [FAILED_PAGES-1:0] failed_flushed_now;
   logic [FLIP_CONTEXTS-1:0] context_valid;
   logic [FLIP_CONTEXTS-1:0] context_ready;
@@ -92,6 +93,7 @@ module sea_bias
   logic [PAGE_W-1:0] answer_page;
   logic marked_to_host;
   logic marked_to_device;
+  logic marked_serving;
   logic host_answer;
 
   // host requests waiting for the host flip context, in age order
@@ -307,22 +309,24 @@ module sea_bias
   always_comb begin
     marked_to_host   = 1'b0;
     marked_to_device = 1'b0;
+    marked_serving   = 1'b0;
     for (int c = 0; c < FLIP_CONTEXTS; c++) begin
       if (mark_valid[c] && mark_page[c] == answer_page) begin
         marked_to_host |= !mark_target[c];
         marked_to_device |= mark_target[c];
+        marked_serving |= serve_host[c];
       end
     end
   end
 
-  // A page marked by a flip to device bias is served as host bias only while its lookups give
-  // host bias. A device-bias answer means the flip has not yet found the page in device bias
-  // or is about to end, so the request parks until that flip ends and then starts its own.
-  // A failed page parks until the flip's first flush ends, which passes the home's misses.
+  // Under a flip to device bias a request is served as host bias once the flip serves the
+  // page so, or while its own lookup gives host bias. A device-bias answer before then means
+  // the flip has not yet found the page in device bias or ends at once, so the request parks
+  // until the flip ends. A failed page parks until the first flush ends.
   assign host_answer = answer_valid && answer.source == BSRC_HOST;
   assign devmem.host_answer_valid = host_answer;
   assign devmem.host_answer_slot = HOST_SLOT_W'(answer.id);
-  assign devmem.host_answer_park = marked_to_host || host_device;
+  assign devmem.host_answer_park = marked_to_host || (host_device && !marked_serving);
   assign devmem.flip_release = |finish || |flip_flushed || waiter_left;
 
   // Only the oldest request waiting for the host context may start a flip, so a request
@@ -426,6 +430,7 @@ module sea_bias
         .failed          (flip_failed[c]),
         .flushed         (flip_flushed[c]),
         .pass_home       (pass_home[c]),
+        .serve_host      (serve_host[c]),
         .table_done      (table_done[c]),
         .op_valid        (op_valid[c]),
         .op_ready        (op_ready[c]),

@@ -27,6 +27,8 @@ module sea_bias_flip
     output logic              flushed,
     // the flush passes misses that wait for the home
     output logic              pass_home,
+    // host requests to the page are served as host bias
+    output logic              serve_host,
 
     // bias lookups and the table update
     output logic          request_valid,
@@ -75,6 +77,7 @@ module sea_bias_flip
   logic [DONE_W-1:0] done_now;
   logic again;
   logic restart;
+  logic found_host;
 
   assign busy = (state != FLIP_IDLE);
   assign mark_valid = busy;
@@ -96,6 +99,18 @@ module sea_bias_flip
       again <= 1'b0;
     end
   end
+
+  // A flip to device bias that found the page in host bias holds no line the device read
+  // directly, and after the first flush neither does one of a failed page. Host requests are
+  // then served as host bias whatever their lookups give, until BiasGrant stops the home.
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == FLIP_IDLE) begin
+      found_host <= 1'b0;
+    end else if (state == FLIP_CHECK_WAIT && answer_valid) begin
+      found_host <= mark_target && !answer_device;
+    end
+  end
+  assign serve_host = found_host && !again;
 
   always_ff @(posedge clk) begin
     if (start && !busy) begin
