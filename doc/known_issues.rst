@@ -74,38 +74,33 @@ Targets missed or not measured
        a port, the first structure of each port, whose walk starts together
        with its engine, is a third of the workload.
    * - 533 MHz at the slow corner
-     - Missed. ``make synth`` of the whole default H build with every unit
-       gave a worst setup slack of −493.6 ps with 14,112 of 170,776 endpoints
-       failing, on the tree before S3's tag write went through its output
-       register, before the free MSHR and fill entries were chosen a cycle
-       ahead and before the new fill path. Timed again with the paths from
-       the ``rst_n`` input left to place and route, as ``syn/timing.tcl`` now
-       does, 2,380 endpoints fail and the worst slack is the same. Only the
-       bank (−493.6 ps, from S0's held op through the S0 pick into the wait
-       list pointers) and the port (−118.7 ps, from the bank's wait-buffer
-       allocation register through the crossbar into the port's store offer)
-       fail. The earlier run's −1,032.1 ps paths through the training and
-       counter events are gone. On the present tree ``make synth-bank`` gives
-       −249.5 ps with 553 of 27,818 endpoints failing (190,467 cells). Its
-       worst paths run from S0's hold register through the S0 pick into the
-       wait list update (−249.5 ps), from the live fill flags through S3's
-       kill into the move from S2 to S3 (−121.0 ps), and through S2's tag
-       syndromes into the S3 registers (−65.3 ps). ``make synth`` has not been
-       run on that tree, and the default D build (``sea_devmem``,
-       ``sea_bias``) has not been through ``make synth``. ``doc/synthesis.rst``
-       has the figures and paths.
+     - Missed. ``make synth`` of the whole default H build with every unit,
+       on the tree before the tag error, flip, port split and MSHR reuse
+       changes, gave a worst setup slack of −399.0 ps with 2,448 of 173,122
+       endpoints failing, 2,432 of them in the banks and 16 in the ports. The
+       bank's worst paths run from the fill path's active entry into the wait
+       buffer's read address (−399.0 ps), from S0's held op through the S0
+       pick into the wait list pointers (−322.5 ps), and through the victim
+       and fill entry flags into registered choices (−229.1 and −226.3 ps).
+       The port's runs from the bank's wait-buffer allocation register
+       through the crossbar into the port's store offer (−102.7 ps). Every
+       other unit meets the clock in the whole tree. ``make synth-bank`` on an
+       earlier tree gave −249.5 ps for the bank alone. The default D build
+       (``sea_devmem``, ``sea_bias``) has not been through ``make synth``.
+       ``doc/synthesis.rst`` has the figures and paths.
    * - cell budgets
-     - Missed for the bank, the port and the registers. ``make synth`` at
-       ``h_default`` gives about 188,100 standard cells a bank (budget
-       80,000), about 40,400 a port (budget 40,000) and 6,004 for the registers
-       (budget 6,000). The crossbar (17,703) and the host agent (13,108) are
-       within theirs. Most of the bank's cells are the fill and wait buffers'
-       per-entry fields and lists in flops (``doc/synthesis.rst`` gives the
-       breakdown by submodule). ``make synth-bank`` on the present tree gives
-       190,467 cells a bank. The walker has 123,436 cells, and no budget is
-       given for it. The device memory path has 126,454 cells at the 64 KiB
-       two-bank D build (``scripts/synth.sh --unit devmem d_pnr``), no budget
-       given, most of them its write path's victim data RAMs in flops.
+     - Missed for the bank and the port. ``make synth`` at ``h_default`` (same
+       tree) gives about 197,700 standard cells a bank (budget 80,000) and
+       about 40,400 a port (budget 40,000). The port now has 32 write bursts
+       instead of 16, so that a one-port build keeps new lines queued behind
+       its busy MSHRs, and that adds to its cells (not yet synthesized). The
+       crossbar (17,703), the host agent (13,444) and the registers (5,971)
+       are within theirs. Most of the bank's cells are the fill and wait
+       buffers' per-entry fields and lists in flops (``doc/synthesis.rst``
+       gives the breakdown by submodule). The walker has 123,530 cells, and no
+       budget is given for it. The device memory path has 126,454 cells at the
+       64 KiB two-bank D build (``scripts/synth.sh --unit devmem d_pnr``), no
+       budget given, most of them its write path's victim data RAMs in flops.
    * - ``make pnr``
      - Does not pass. ``scripts/pnr.sh`` takes the 64 KiB two-bank D build
        (``d_pnr``) at sizes reduced from the interface specification's layout

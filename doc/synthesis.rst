@@ -141,10 +141,13 @@ the decision.
 
 Timing after synthesis excludes paths that start at the last flop of
 ``sea_rst_sync``, because the synchronized reset is one unbuffered net to every
-reset flop until placement builds its tree, and the paths from the ``rst_n``
-input through the gate that drives that net. Place and route times these paths.
-The path from ``rst_n`` into the first synchronizer flop stays timed, so
-``check_setup`` finds no unconstrained endpoint.
+reset flop until placement builds its tree. The ``rst_n`` input reaches the
+same net through the gate that starts reset at the next edge, so its paths into
+flops are given three cycles, and every flop it feeds stays a timed endpoint
+(``check_setup`` finds none unconstrained). Its paths to the output ports (the
+AXI readies) keep one cycle. A shorter reset is still taken, because the
+synchronizer's flops hold the net low for the following cycles. Place and
+route times the buffered reset net.
 
 Builds
 ------
@@ -195,13 +198,15 @@ Results
 ``make synth`` runs to a netlist at ``h_default`` with the flow's memory limit
 unchanged, with every unit in the tree: the banks with their line operations,
 prefetch intake and device memory paths, the stride engines, the walkers and
-the maintenance sequencer. The figures below come from one ``make synth`` run
-alone on a copy of the tree in which every bank output already left from a
-flop, before S3's tag write went through its output register, before the free
-MSHR and fill entries were chosen a cycle ahead and before the fill path
-offered its install with the last waiter. The run took 97 minutes on a machine
-shared with test builds. The default D build has not been through ``make
-synth``.
+the maintenance sequencer. The figures below come from one ``make synth`` run on
+a copy of the tree with S3's tag write through its output register, the free
+MSHR and fill entries chosen a cycle ahead and the fill path offering its
+install with the last waiter, and before the tag error, flip, port split and
+MSHR reuse changes that followed it. The run took 102 minutes and 10.9 GB at
+its peak on a machine shared with test builds. Its own timing step stopped on
+three unconstrained endpoints of the reset input, so the same netlist was
+timed again with the present ``syn/timing.tcl``, and those figures are given.
+The default D build has not been through ``make synth``.
 
 Cells and area
 ~~~~~~~~~~~~~~
@@ -221,16 +226,16 @@ counted under top level.
      - Cell area, all (um²)
    * - ``sea_bank``
      - 4
-     - 752,228 (about 188,100 each)
+     - 790,690 (about 197,700 each)
      - 80,000
      - 376
-     - 93,271.7
+     - 97,506.8
    * - ``sea_port``
      - 4
-     - 161,440 (about 40,400 each)
+     - 161,730 (about 40,400 each)
      - 40,000
      - 64
-     - 21,027.9
+     - 21,065.2
    * - ``sea_xbar``
      - 1
      - 17,703
@@ -239,16 +244,16 @@ counted under top level.
      - 1,894.4
    * - ``sea_host_agent``
      - 1
-     - 13,108
+     - 13,444
      - 30,000
      - 0
-     - 1,803.5
+     - 1,765.6
    * - ``sea_regs``
      - 1
-     - 6,004
+     - 5,971
      - 6,000
      - 0
-     - 818.4
+     - 816.5
    * - ``sea_maint``
      - 1
      - 4,600
@@ -263,10 +268,10 @@ counted under top level.
      - 5,621.2
    * - ``sea_pf_walker``
      - 1
-     - 123,436
+     - 123,530
      - none given
      - 0
-     - 17,297.0
+     - 17,302.1
    * - top level
      -
      - 7,318
@@ -275,18 +280,18 @@ counted under top level.
      - 942.6
    * - total
      -
-     - 1,128,533
+     - 1,167,682
      -
      - 440
-     - 143,240.7
+     - 147,478.4
 
 The netlist holds 64 ``fakeram7_2048x39``, 136 ``fakeregfile_128x64``,
 16 ``fakeregfile_32x46`` and 224 ``fakeregfile_64x64`` (304,759.6 um² of macro
-area). The bank, the port and the registers exceed their budgets, the
-registers by 4 cells. The walker's cells are mostly its frontier and hint
+area). The bank and the port exceed their budgets. The walker's cells are mostly its frontier and hint
 queue, held in flops for every walker.
 
-The bank's cells by submodule, from the same netlist (bank 0; the modules the
+The bank's cells by submodule, from the netlist of the run before (bank 0, on
+the tree before S3's output register; the modules the
 flow flattened into ``sea_bank`` itself, such as the arbiter, re-entry and
 sweep, make up the rest):
 
@@ -341,31 +346,20 @@ in flops by the architecture's rule, and the two ALUs.
 Timing
 ~~~~~~
 
-``make synth`` as run timed the paths from the ``rst_n`` input, which joins the
-unbuffered reset net through the gate that starts reset at the next edge.
-``syn/timing.tcl`` now leaves those paths to place and route, as it already did
-for the reset synchronizer's flop. The second column is the same netlist timed
-again with that change (``sta`` with ``syn/timing.tcl``).
-
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 60 40
 
    * - Figure
-     - ``make synth`` as run
-     - reset input left to layout
+     - ``make synth``
    * - Worst setup slack
-     - −493.6 ps
-     - −493.6 ps
+     - −399.0 ps
    * - Total negative setup slack
-     - −1,207,957.3 ps
-     - −517,062.2 ps
+     - −449,603.3 ps
    * - Failing endpoints
-     - 14,112 of 170,776
-     - 2,380 of 170,776
+     - 2,448 of 173,122
    * - Worst hold slack (ideal clock, before hold repair)
      - −36.6 ps
-     - −9.3 ps
 
 .. list-table::
    :header-rows: 1
@@ -376,60 +370,74 @@ again with that change (``sta`` with ``syn/timing.tcl``).
      - Start
      - End
    * - ``sea_bank``
-     - −493.6
-     - 45
+     - −399.0
+     - 35
+     - fill path's active entry (``u_fill/active_index_q``)
+     - wait buffer RAM read address
+   * - ``sea_bank``
+     - −322.5
+     - 42
      - S0's held op (``u_arb.held_valid``)
-     - ``u_wait/next_q``, ``tail_q``
+     - ``u_wait/next_q``, ``ring_q``, ``tail_q``
+   * - ``sea_bank``
+     - −229.1
+     - 45
+     - victim entry valid
+     - victim drain choice
+   * - ``sea_bank``
+     - −226.3
+     - 44
+     - fill entry phase
+     - same-line order against the replay ring (``s3_ring_match_q``)
    * - ``sea_port``
-     - −118.7
-     - 33
+     - −102.7
+     - 30
      - bank ``u_wait/alloc_entry_q``
      - ``u_enq/offer_txn``
    * - ``sea_pf_walker``
-     - +347.6
-     -
+     - +328.0
+     - 33
      - hint queue
      - frontier
    * - ``sea_maint``
-     - +319.7
-     -
+     - +337.3
+     - 20
      - ``apb_paddr``
      - bank operation register
    * - ``sea_pf_stride``
      - +397.9
-     -
+     - 30
      - ``t2_index``
      - issue line
    * - ``sea_xbar``
-     - +525.8
-     -
+     - +528.5
+     - 24
      - bank ``u_wait/alloc_entry_q``
      - bank arbiter
    * - ``sea_regs``
-     - +696.9
-     -
+     - +656.9
+     - 14
      - ``apb_paddr``
      - error log record
    * - ``sea_host_agent``
-     - +930.9
-     -
+     - +862.1
+     - 21
      - bank snoop queue count
      - snoop buffer
    * - top level
-     - +802.7
-     -
-     - port read reorder buffer
-     - ``s_axi_rdata``
+     - +513.4
+     - 4
+     - ``rst_n``
+     - ``s_axi_awready``
 
-The training, event and error paths that set the worst slack of the earlier
-run (−1,032.1 ps from S3's op into the registers' counters) are gone, and the
-stride unit, the walker, the maintenance sequencer and the registers meet the
-clock in the whole tree. The bank's worst path runs from S0's held op through
-the S0 pick into the wait-list pointer update, and the port's from the bank's
-wait-buffer allocation register through the crossbar into the port's store
-offer. ``make synth-bank`` on the tree after the S3 output register and the
-registered free-entry picks gives −249.5 ps for the bank alone (below), and
-``make synth`` has not been run on that tree.
+Of the 2,448 failing endpoints, 2,432 are in the banks and 16 in the ports. The
+bank's worst paths run from the fill path's active entry into the wait
+buffer's read address, from S0's held op through the S0 pick into the
+wait-list pointer update, and through the victim and fill entry flags into
+registered choices. The port's run from the bank's wait-buffer allocation
+register through the crossbar into the port's store offer. The stride unit,
+the walker, the maintenance sequencer, the registers, the crossbar and the
+host agent meet the clock in the whole tree.
 
 Stride unit
 -----------
