@@ -33,6 +33,9 @@ module sea_regs_checker
 
   logic                                        access;
   logic [APB_ADDR_W+APB_DATA_W+APB_DATA_W/8:0] request;
+  logic                                        inject_write;
+  logic                                        inject_rearm;
+  logic                                        inject_rearm_q;
 
   assign access  = apb_psel && apb_penable;
   assign request = {apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb};
@@ -80,10 +83,30 @@ module sea_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) flip_start |-> $past(
       !flip_running
   ) && flip_running);
+
+  // injection: a done clears the arming it applied and never one written since
+  assign inject_write = access && apb_pready && apb_pwrite && !apb_pslverr
+                     && (apb_paddr == REG_ERR_INJECT);
+  assign inject_rearm = inject_write && apb_pstrb[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_rearm_q <= 1'b0;
+    end else begin
+      inject_rearm_q <= inject_rearm;
+    end
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_inject
     a_inject_done_armed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        inject_done[b] |-> inject_arm && (32'(inject_bank) == b));
+        inject_done[b] |-> $past(inject_arm && !inject_rearm_q && (32'(inject_bank) == b)));
   end
+  a_inject_done_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (inject_done != '0) && !inject_rearm_q && !inject_rearm |=> !inject_arm);
+  a_inject_rearm_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inject_rearm && apb_pwdata[0] |=> inject_arm);
 
 endmodule

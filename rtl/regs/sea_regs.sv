@@ -138,7 +138,7 @@ module sea_regs
   logic         [       PAGE_W-1:0] host_limit;
   inj_cfg_t                         inject;
   logic         [        BANKS-1:0] inject_done;
-  logic         [    MAX_BANKS-1:0] inject_done_all;
+  logic                             inject_rearmed;
   logic                             inject_applied;
   logic                             clear_record;
   logic                             clear_ce_count;
@@ -554,17 +554,27 @@ module sea_regs
   assign dev_window.base  = dev_base;
   assign dev_window.limit = dev_limit;
 
-  // error injection, disarmed by the chosen bank once applied
+  // error injection, disarmed by the chosen bank once applied. a done reports the arming that
+  // stood the cycle before, so it is ignored after a rewrite of ARM, and the banks see no arm
+  // for that cycle so that their once-per-arm flags clear for the new arming
   for (genvar b = 0; b < BANKS; b++) begin : g_inject
     assign inject_done[b] = bank_ctrl[b].inj_done;
     always_comb begin
       bank_ctrl[b].inj     = inject;
-      bank_ctrl[b].inj.arm = inject.arm && (32'(inject.bank) == b);
+      bank_ctrl[b].inj.arm = inject.arm && !inject_rearmed && (32'(inject.bank) == b);
     end
   end
 
-  assign inject_done_all = MAX_BANKS'(inject_done);
-  assign inject_applied = inject_done_all[inject.bank];
+  assign inject_applied = (inject_done != '0) && !inject_rearmed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_rearmed <= 1'b0;
+    end else begin
+      inject_rearmed <= write_enable && (apb_paddr == REG_ERR_INJECT) && apb_pstrb[0];
+    end
+  end
+
   assign inject_image = {
     4'b0,
     inject.word,

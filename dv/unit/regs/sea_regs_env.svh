@@ -38,6 +38,7 @@ class sea_regs_env;
     tb.err_valid      <= '0;
     tb.err            <= '0;
     tb.events         <= '0;
+    tb.inj_write      <= '0;
     tb.flip_busy      <= 1'b0;
     tb.flip_done      <= 1'b0;
     tb.pf_latency     <= '0;
@@ -99,6 +100,7 @@ class sea_regs_env;
       "regs_counter_wrap",
       "regs_pf_outputs",
       "regs_flip",
+      "regs_inject_rewrite",
       "maint_range_all_banks",
       "maint_range_rate",
       "maint_range_stalled_bank",
@@ -126,6 +128,7 @@ class sea_regs_env;
         "regs_counter_wrap":        regs.counter_wrap();
         "regs_pf_outputs":          regs.pf_outputs();
         "regs_flip":                regs.flip();
+        "regs_inject_rewrite":      regs.inject_rewrite();
         "maint_range_all_banks":    maint.range_all_banks();
         "maint_range_rate":         maint.range_rate();
         "maint_range_stalled_bank": maint.range_stalled_bank();

@@ -31,13 +31,37 @@ module sea_regs_tb
 
   // stand-ins for the units around the registers
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign bank_ctrl[b].inj_done   = 1'b0;
     assign bank_ctrl[b].err_valid  = tb.err_valid[b];
     assign bank_ctrl[b].err        = tb.err;
     assign bank_ctrl[b].err_lost   = 1'b0;
     assign bank_ctrl[b].events     = tb.events[b];
     assign bank_ctrl[b].sweep_done = tb.sweep_done;
     assign bank_ctrl[b].sweep_set  = '0;
+  end
+
+  // a bank applies an armed injection to the first array write while armed, once per arm, and
+  // reports it a cycle later
+  for (genvar b = 0; b < BANKS; b++) begin : g_inject
+    logic taken;
+    logic apply;
+    logic done;
+
+    assign apply = bank_ctrl[b].inj.arm && !taken && tb.inj_write[b];
+    assign bank_ctrl[b].inj_done = done;
+
+    always_ff @(posedge clk) begin
+      if (!tb.rst_n) begin
+        taken           <= 1'b0;
+        done            <= 1'b0;
+        tb.inj_count[b] <= '0;
+      end else begin
+        done <= apply;
+        if (apply) taken <= 1'b1;
+        else if (!bank_ctrl[b].inj.arm) taken <= 1'b0;
+        if (apply) tb.inj_count[b] <= tb.inj_count[b] + 1'b1;
+      end
+      if (apply) tb.inj_word[b] <= bank_ctrl[b].inj.word;
+    end
   end
 
   assign agent_err.valid      = 1'b0;

@@ -15,6 +15,11 @@ interface sea_regs_tb_if (
   err_report_t                                 err;
   bank_events_t [MAX_BANKS-1:0]                events;
 
+  // injection stand-in: array writes in, applied injections out
+  logic         [MAX_BANKS-1:0]                inj_write;
+  logic         [          7:0]                inj_count [MAX_BANKS];
+  logic         [ WORD_IDX_W-1:0]               inj_word  [MAX_BANKS];
+
   // flip unit stand-in
   logic                                        flip_busy;
   logic                                        flip_done;

@@ -379,4 +379,90 @@ class sea_regs_tests;
     expect_read(REG_STATUS, 32'h8, "host flip STATUS");
     expect_read(REG_FLIP_STATUS, 32'h2, "host flip FLIP_STATUS");
   endtask
+  function logic [31:0] inject_value(int unsigned bank, int unsigned word);
+    return 32'h1 | (32'(INJ_DATA) << 1) | (32'(5) << 4) | (32'(bank) << 20) | (32'(word) << 24);
+  endfunction
+
+  // one array write at a bank, and the cycle in which the registers see it
+  task inject_write(int unsigned bank, int unsigned delay, output longint unsigned seen);
+    repeat (delay) @(posedge env.tb.clk);
+    env.tb.inj_write[bank] <= 1'b1;
+    @(negedge env.tb.clk);
+    seen = sea_tb_report::cycle;
+    @(posedge env.tb.clk);
+    env.tb.inj_write[bank] <= 1'b0;
+  endtask
+
+  // cycle of the access phase of the next ERR_INJECT write
+  task inject_access(output longint unsigned seen);
+    forever begin
+      @(negedge env.tb.clk);
+      if (env.apb.vif.psel && env.apb.vif.penable && env.apb.vif.pready && env.apb.vif.pwrite
+          && env.apb.vif.paddr == REG_ERR_INJECT) begin
+        seen = sea_tb_report::cycle;
+        return;
+      end
+    end
+  endtask
+
+  task expect_injections(int unsigned bank, int unsigned count, int unsigned word, string what);
+    repeat (2) @(posedge env.tb.clk);
+    void'(sea_tb_report::check(
+        env.tb.inj_count[bank] == 8'(count) && (count == 0 || env.tb.inj_word[bank] == 4'(word)),
+        "regs", $sformatf(
+        "%s: bank %0d applied %0d injections, last at word %0d, expected %0d at word %0d",
+        what, bank, env.tb.inj_count[bank], env.tb.inj_word[bank], count, word)));
+  endtask
+
+  // ERR_INJECT rewritten with ARM around the cycle in which the armed bank applies the first
+  // arming: the first is applied once if the bank wrote before the rewrite, and the second
+  // stays armed until a write at its own bank applies it once
+  task inject_rewrite();
+    int unsigned first_word = 3;
+    int unsigned second_word = 9;
+    for (int other = 0; other < ((env.banks > 1) ? 2 : 1); other++) begin
+      for (int unsigned delay = 0; delay < 8; delay++) begin
+        int unsigned first_bank = $urandom_range(env.banks - 1);
+        int unsigned second_bank = other ? (first_bank + 1) % env.banks : first_bank;
+        longint unsigned access_cycle;
+        longint unsigned write_cycle;
+        int unsigned first_applied;
+        int unsigned second_applied;
+        string what = $sformatf("%s bank, array write %0d cycles after the rewrite starts",
+                                other ? "other" : "same", delay);
+        env.reset();
+        env.apb.write_ok(REG_ERR_INJECT, inject_value(first_bank, first_word));
+        repeat (2) @(posedge env.tb.clk);
+        fork
+          env.apb.write_ok(REG_ERR_INJECT, inject_value(second_bank, second_word));
+          inject_access(access_cycle);
+          inject_write(first_bank, delay, write_cycle);
+        join
+        repeat (2) @(posedge env.tb.clk);
+
+        // the arming that stood when the bank wrote
+        first_applied  = (write_cycle <= access_cycle) ? 1 : 0;
+        second_applied = (!other && write_cycle > access_cycle + 1) ? 1 : 0;
+        if (!other && write_cycle == access_cycle + 1) begin
+          second_applied = env.tb.inj_count[first_bank];
+        end
+        expect_injections(first_bank, first_applied + second_applied,
+                          second_applied ? second_word : first_word,
+                          {what, ", first arming"});
+        if (other) expect_injections(second_bank, 0, 0, {what, ", second bank early"});
+        expect_read(REG_ERR_INJECT, inject_value(second_bank, second_word)
+                    & ~32'(second_applied), {what, ", ARM after the first"});
+
+        // the second arming at its own bank, then nothing more
+        for (int pass = 0; pass < 2; pass++) begin
+          longint unsigned unused;
+          inject_write(second_bank, 1, unused);
+          expect_injections(second_bank, (other ? 0 : first_applied) + 1, second_word,
+                            $sformatf("%s, write %0d at the second bank", what, pass));
+        end
+        expect_read(REG_ERR_INJECT, inject_value(second_bank, second_word) & ~32'h1,
+                    {what, ", ARM after the second"});
+      end
+    end
+  endtask
 endclass
