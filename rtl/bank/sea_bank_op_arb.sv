@@ -15,8 +15,12 @@ module sea_bank_op_arb
 
   logic     [ INPUTS-1:0] request;
   logic     [ INPUTS-1:0] flip_request;
+  logic     [ INPUTS-1:0] maint_request;
   logic     [ INPUTS-1:0] candidates;
   logic     [ INPUTS-1:0] grant;
+  logic     [ INPUTS-1:0] seq_ready;
+  logic                   held_q;
+  logic     [ INPUTS-1:0] held_grant_q;
   // verilator lint_off UNUSEDSIGNAL
   // the one-hot grant selects the offer
   logic     [INDEX_W-1:0] grant_index;
@@ -29,7 +33,9 @@ module sea_bank_op_arb
     assign offer[i]           = seq[i].op;
 
     // a sequencer sees the bank's ready only while it is the one offered
-    assign seq[i].ready       = grant[i] && bank.ready;
+    assign seq_ready[i]       = grant[i] && bank.ready;
+    assign seq[i].ready       = seq_ready[i];
+    assign seq[i].maint_room  = bank.maint_room;
 
     // input i issues operations of source i, and gets back the done pulses of that source
     assign seq[i].done        = bank.done && bank.done_source == op_src_e'(i);
@@ -37,12 +43,13 @@ module sea_bank_op_arb
     assign seq[i].done_error  = bank.done_error;
   end
 
-  // flip operations come first. a maintenance offer gives way to one, because maintenance may
-  // not take the wait entry a flip needs and its offer would otherwise block the flip's for ever.
-  // the pointer moves on only when the bank takes the offer, so a flip's offer is held until
-  // taken
-  assign flip_request = request & ~MAINT_INPUT;
-  assign candidates   = (flip_request != '0) ? flip_request : request;
+  // flip operations come first, and maintenance is offered only while the bank has room for
+  // it, so that a maintenance offer never stands in front of a flip's for longer than the bank
+  // takes to accept it. an offer stays until the bank takes it
+  assign flip_request  = request & ~MAINT_INPUT;
+  assign maint_request = request & MAINT_INPUT & {INPUTS{bank.maint_room}};
+  assign candidates    = held_q ? (held_grant_q & request) : (flip_request != '0) ? flip_request
+                       : maint_request;
 
   sea_rr_arb #(
       .N(INPUTS)
@@ -56,6 +63,18 @@ module sea_bank_op_arb
       .grant_valid(grant_valid)
   );
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= bank.valid && !bank.ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_grant_q <= grant;
+  end
+
   always_comb begin
     bank.op = '0;
     for (int unsigned i = 0; i < INPUTS; i++) begin
@@ -63,6 +82,6 @@ module sea_bank_op_arb
     end
   end
 
-  assign bank.valid = request != '0;
+  assign bank.valid = grant != '0;
 
 endmodule

@@ -115,11 +115,13 @@ module sea_bank_ops
   // that waits for the wait entry kept for flips lets a flip's op behind it go first, because
   // that op may be what frees the entries
   // in the d build the registers hold one maintenance op at most, so two held maintenance ops
-  // never keep a flip's op out of them
+  // never keep a flip's op out of them. the room for one is stated before the offer, so that
+  // the sequencers offer maintenance only when it will be taken
   assign maint_held = (slot_valid_q[0] && slot_q[0].source == OP_SRC_MAINT)
                       || (slot_valid_q[1] && slot_q[1].source == OP_SRC_MAINT);
+  assign op.maint_room = !(DEVICE_MEM && maint_held);
   assign op.ready = !(slot_valid_q[0] && slot_valid_q[1])
-                    && !(DEVICE_MEM && maint_held && op.op.source == OP_SRC_MAINT);
+                    && (op.maint_room || op.op.source != OP_SRC_MAINT);
   assign slot_push = op.valid && op.ready;
 
   assign slot_want[0] = op_wanted(slot_q[0].source, slot_q[0].by_setway);

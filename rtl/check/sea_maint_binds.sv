@@ -16,8 +16,15 @@ bind sea_bank_ops sea_maint_ops_checker #(
 bind sea_bank_op_arb sea_maint_arb_checker #(
     .INPUTS(INPUTS)
 ) u_maint_arb_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .request(request),
-    .grant  (grant)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .request   (request),
+    .grant     (grant),
+    .held      (held_q),
+    .seq_ready (seq_ready),
+    .offer     (offer),
+    .bank_valid(bank.valid),
+    .bank_ready(bank.ready),
+    .bank_op   (bank.op),
+    .maint_room(bank.maint_room)
 );

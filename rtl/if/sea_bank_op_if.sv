@@ -6,6 +6,9 @@ interface sea_bank_op_if;
   logic     valid;
   logic     ready;
   line_op_t op;
+  // the bank takes a maintenance operation; stated from registers before any offer, and it
+  // stays up while a maintenance operation is on offer
+  logic     maint_room;
 
   logic     done;
   op_src_e  done_source;
@@ -16,6 +19,7 @@ interface sea_bank_op_if;
       output valid,
       output op,
       input ready,
+      input maint_room,
       input done,
       input done_source,
       input done_error
@@ -24,9 +28,18 @@ interface sea_bank_op_if;
       input valid,
       input op,
       output ready,
+      output maint_room,
       output done,
       output done_source,
       output done_error
   );
-  modport mon(input valid, input op, input ready, input done, input done_source, input done_error);
+  modport mon(
+      input valid,
+      input op,
+      input ready,
+      input maint_room,
+      input done,
+      input done_source,
+      input done_error
+  );
 endinterface

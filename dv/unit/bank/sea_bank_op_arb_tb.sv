@@ -1,7 +1,8 @@
 // three sequencers into one bank through sea_bank_op_arb: each sequencer offers numbered
-// operations of its own source and holds each until taken; the bank takes them at random and
-// answers each with a done pulse of its source some cycles later. flip operations go ahead of
-// maintenance, and the two flip contexts take turns
+// operations of its own source and holds each until taken; the bank takes them at random, states
+// its room for maintenance at random, and answers each with a done pulse of its source some
+// cycles later. every offer at the bank is held until taken, a new offer is a flip's while one
+// waits, maintenance is offered only with room, and the two flip contexts take turns
 module sea_bank_op_arb_tb;
   import sea_pkg::*;
 
@@ -36,6 +37,8 @@ module sea_bank_op_arb_tb;
   int unsigned dones[INPUTS];
   int unsigned waited[INPUTS];
   int unsigned worst_wait;
+  logic bank_held;
+  line_op_t bank_held_op;
 
   for (genvar i = 0; i < INPUTS; i++) begin : g_seq
     assign seq_if[i].valid = offer_valid[i];
@@ -81,6 +84,9 @@ module sea_bank_op_arb_tb;
     taken_now = '0;
     bank_ready_percent = 60;
     bank_if.ready = 1'b0;
+    bank_if.maint_room = 1'b1;
+    bank_held = 1'b0;
+    bank_held_op = '0;
     bank_if.done = 1'b0;
     bank_if.done_source = OP_SRC_MAINT;
     bank_if.done_error = 1'b0;
@@ -110,6 +116,11 @@ module sea_bank_op_arb_tb;
         end
       end
       bank_if.ready = $urandom_range(99) < bank_ready_percent;
+      // the room is the bank's state; a maintenance offer can only be taken, so the room that
+      // allowed it stays until then
+      if (!(bank_held && bank_held_op.source == OP_SRC_MAINT)) begin
+        bank_if.maint_room = $urandom_range(99) < 50;
+      end
 
       // one done a cycle, the earliest due
       due_index = -1;
@@ -124,8 +135,11 @@ module sea_bank_op_arb_tb;
 
       #1;
       taken_now = '0;
-      // the bank sees the offer of one valid sequencer
-      if (bank_if.valid != (offer_valid != '0)) error("bank valid differs from any offer");
+      // the bank sees the offer of one valid sequencer; maintenance alone waits for room
+      if (bank_if.valid != ((offer_valid & ~(INPUTS'(1) << OP_SRC_MAINT)) != '0 || bank_held
+                            || (offer_valid[OP_SRC_MAINT] && bank_if.maint_room))) begin
+        error("bank valid differs from the offers");
+      end
       if ((offer_ready & ~offer_valid) != '0) error("ready to a sequencer without an offer");
       if ($countones(offer_ready) > 1) error("two sequencers see ready in one cycle");
       if (bank_if.valid && bank_if.ready && offer_ready == '0)
@@ -142,9 +156,20 @@ module sea_bank_op_arb_tb;
         if (done_seen[i]) dones[i]++;
         if (dones[i] > taken[i]) error($sformatf("input %0d got more dones than takes", i));
       end
-      if (offer_ready[OP_SRC_MAINT] && (offer_valid & ~(INPUTS'(1) << OP_SRC_MAINT)) != '0) begin
-        error("maintenance taken while a flip operation was offered");
+      // an offer not taken stays, unchanged; a new offer is a flip's while any waits
+      if (bank_held && !bank_if.valid) error("bank offer withdrawn before it was taken");
+      if (bank_held && bank_if.valid && bank_if.op != bank_held_op) begin
+        error("bank offer changed before it was taken");
       end
+      if (!bank_held && bank_if.valid && bank_if.op.source == OP_SRC_MAINT
+          && (offer_valid & ~(INPUTS'(1) << OP_SRC_MAINT)) != '0) begin
+        error("maintenance offered while a flip operation was offered");
+      end
+      if (bank_if.valid && bank_if.op.source == OP_SRC_MAINT && !bank_if.maint_room) begin
+        error("maintenance offered without room at the bank");
+      end
+      bank_held = bank_if.valid && !bank_if.ready;
+      bank_held_op = bank_if.op;
       for (int i = 0; i < INPUTS; i++) begin
         if (offer_valid[i] && offer_ready[i]) begin
           pending_t entry;
@@ -156,7 +181,7 @@ module sea_bank_op_arb_tb;
           taken_now[i] = 1'b1;
         end else if (offer_valid[i] && bank_if.ready && i != OP_SRC_MAINT) begin
           // round robin: a flip offer passed over while the bank takes waits at most for the
-          // other flip context
+          // other flip context and a maintenance offer made before it
           waited[i]++;
           if (waited[i] > worst_wait) worst_wait = waited[i];
 
@@ -176,7 +201,7 @@ module sea_bank_op_arb_tb;
         error($sformatf("input %0d: %0d of %0d taken, %0d done", i, taken[i], OPS_EACH, dones[i]));
       end
     end
-    if (worst_wait > INPUTS - 2) begin
+    if (worst_wait > INPUTS - 1) begin
       error($sformatf("an offer was passed over %0d times while the bank took others", worst_wait));
     end
     $display("INFO %0d cycles, worst wait %0d takes", cycle, worst_wait);
