@@ -106,6 +106,9 @@ module sea_port
   logic                            read_alloc_last;
   logic                            read_alloc_first;
   logic                            read_alloc_local;
+  logic                            read_alloc_keep;
+  logic                            read_alloc_reuse;
+  logic        [       SLOT_W-1:0] read_alloc_reuse_slot;
   axi_resp_e                       read_alloc_resp;
   logic                            read_line_valid;
   logic                            read_line_ready;
@@ -257,6 +260,9 @@ module sea_port
       .alloc_first       (read_alloc_first),
       .alloc_order       (read_alloc_order),
       .alloc_local       (read_alloc_local),
+      .alloc_keep        (read_alloc_keep),
+      .alloc_reuse       (read_alloc_reuse),
+      .alloc_reuse_slot  (read_alloc_reuse_slot),
       .alloc_resp        (read_alloc_resp),
       .local_issued_valid(local_issued_valid),
       .local_issued_first(local_issued_first),
@@ -424,6 +430,9 @@ module sea_port
       .alloc_first       (read_alloc_first),
       .alloc_order       (read_alloc_order),
       .alloc_local       (read_alloc_local),
+      .alloc_keep        (read_alloc_keep),
+      .alloc_reuse       (read_alloc_reuse),
+      .alloc_reuse_slot  (read_alloc_reuse_slot),
       .alloc_resp        (read_alloc_resp),
       .issued_valid      (read_push_valid && read_push.last),
       .issued_slot       (SLOT_W'(read_push.first)),

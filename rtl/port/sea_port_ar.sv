@@ -37,6 +37,9 @@ module sea_port_ar
     output logic                         alloc_first,
     output logic      [     ORDER_W-1:0] alloc_order,
     output logic                         alloc_local,
+    output logic                         alloc_keep,
+    output logic                         alloc_reuse,
+    output logic      [      SLOT_W-1:0] alloc_reuse_slot,
     output axi_resp_e                    alloc_resp,
 
     // last line of a local burst handled, named by the burst's first slot
@@ -85,6 +88,7 @@ module sea_port_ar
   logic                    fire;
   logic                    in_window;
   logic                    is_local;
+  logic                    reuse;
   logic                    line_fifo_ready;
   read_line_t              line_in;
   logic                    started;
@@ -161,7 +165,8 @@ module sea_port_ar
   // slot allocation, lines outside the windows or of a bad burst stay local
   assign in_window = order_in_window[split_info.order];
   assign is_local = split_info.bad || !in_window;
-  assign fire = split_valid && alloc_ready && (is_local || line_fifo_ready);
+  assign reuse = split_line.reuse && !is_local;
+  assign fire = split_valid && alloc_ready && (is_local || reuse || line_fifo_ready);
   assign split_ready = fire;
 
   assign alloc_valid = fire;
@@ -172,6 +177,11 @@ module sea_port_ar
   assign alloc_wrap = split_line.wrap_mask;
   assign alloc_last = split_line.last;
   assign alloc_local = is_local;
+
+  // a wrap burst back in its first line reads the beats its first slot holds
+  assign alloc_keep = split_line.whole && !is_local;
+  assign alloc_reuse = reuse;
+  assign alloc_reuse_slot = SLOT_W'(first);
   assign alloc_resp = split_info.bad ? RESP_SLVERR : in_window ? RESP_OKAY : RESP_DECERR;
   assign local_done_valid = fire && is_local && split_line.last;
   assign local_done_order = split_info.order;
@@ -200,12 +210,12 @@ module sea_port_ar
   assign line_in.line = split_line.line;
   assign line_in.slot = TXN_W'(alloc_slot);
   assign line_in.first = first;
-  assign line_in.halves = line_halves(
+  assign line_in.halves = split_line.whole ? '1 : line_halves(
       split_line.offset, split_line.size, split_line.beats, split_line.wrap_mask
   );
   assign line_in.stream = split_info.stream;
   assign line_in.order = split_info.order;
-  assign line_in.last = split_line.last;
+  assign line_in.last = split_line.bank_last;
 
   // the head feeds the bank queue decisions directly
   sea_port_pipe #(
@@ -213,7 +223,7 @@ module sea_port_ar
   ) u_line_pipe (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (fire && !is_local),
+      .in_valid (fire && !is_local && !reuse),
       .in_ready (line_fifo_ready),
       .in_data  (line_in),
       .out_valid(line_valid),

@@ -115,7 +115,10 @@ module sea_port_aw
 
   logic                           split_valid;
   logic                           split_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // a write's last line is always the last one sent to a bank
   split_line_t                    split_line;
+  // verilator lint_on UNUSEDSIGNAL
   info_t                          split_info;
 
   beat_t                          in_beat;
@@ -135,6 +138,9 @@ module sea_port_aw
   logic        [  LINE_BYTES-1:0] build_mask;
   logic        [      LINE_W-1:0] build_data;
   logic        [  LINE_BYTES-1:0] next_mask;
+  logic        [  LINE_BYTES-1:0] held_mask;
+  logic        [      LINE_W-1:0] held_data;
+  logic                           reuse_start;
   logic        [  LINE_BYTES-1:0] base_mask;
   logic        [  LINE_BYTES-1:0] data_lanes;
   logic                           strobes_ok;
@@ -298,7 +304,8 @@ module sea_port_aw
   assign data_lanes = !(split_info.atomic || split_info.hint) ? line_strobe
                     : offset[LINE_OFF_W-1] ? {{AXI_STRB_W{1'b1}}, AXI_STRB_W'(0)}
                     : {AXI_STRB_W'(0), {AXI_STRB_W{1'b1}}};
-  assign base_mask = (beat_count == '0) ? '0 : build_mask;
+  assign reuse_start = (beat_count == '0) && split_line.reuse;
+  assign base_mask = reuse_start ? held_mask : (beat_count == '0) ? '0 : build_mask;
   assign next_mask = base_mask | line_strobe;
 
   // the build register takes a beat while it is not holding a finished line, or while that
@@ -320,7 +327,7 @@ module sea_port_aw
       if (step) begin
         beat_count <= record_end ? '0 : beat_count + 1'b1;
       end
-      if (step && record_end) begin
+      if (step && record_end && !split_line.whole) begin
         complete <= 1'b1;
       end else if (line_leave) begin
         complete <= 1'b0;
@@ -343,6 +350,19 @@ module sea_port_aw
     for (int i = 0; i < LINE_BYTES; i++) begin
       if (step && data_lanes[i]) begin
         build_data[i*8+:8] <= line_beat[i*8+:8];
+      end else if (step && reuse_start) begin
+        build_data[i*8+:8] <= held_data[i*8+:8];
+      end
+    end
+  end
+
+  // a wrap burst that comes back to its first line keeps that line's first bytes here while the
+  // lines between are built, and sends the line once, whole, at its last beat
+  always_ff @(posedge clk) begin
+    if (step && record_end && split_line.whole) begin
+      held_mask <= next_mask;
+      for (int i = 0; i < LINE_BYTES; i++) begin
+        held_data[i*8+:8] <= data_lanes[i] ? line_beat[i*8+:8] : build_data[i*8+:8];
       end
     end
   end

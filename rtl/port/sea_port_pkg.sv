@@ -23,7 +23,10 @@ package sea_port_pkg;
     AXI_BURST_WRAP  = 2'b10
   } axi_burst_e;
 
-  // one line of a burst, as the splitter hands it out
+  // one line of a burst, as the splitter hands it out. a wrap burst that comes back to its first
+  // line has that line once at the bank: its first record asks for the whole line (whole), its
+  // last record takes its beats from the first (reuse), and the record before that is the last
+  // one sent to a bank (bank_last)
   typedef struct packed {
     logic [LINE_ADDR_W-1:0]  line;
     logic [LINE_OFF_W-1:0]   offset;
@@ -31,6 +34,9 @@ package sea_port_pkg;
     logic [BEAT_COUNT_W-1:0] beats;
     logic [LINE_OFF_W-1:0]   wrap_mask;
     logic                    last;
+    logic                    whole;
+    logic                    reuse;
+    logic                    bank_last;
   } split_line_t;
 
   // read line ready for a bank queue; first names the slot of the burst's first line

@@ -22,6 +22,9 @@ module sea_port_rrob
     input  logic                         alloc_first,
     input  logic      [     ORDER_W-1:0] alloc_order,
     input  logic                         alloc_local,
+    input  logic                         alloc_keep,
+    input  logic                         alloc_reuse,
+    input  logic      [      SLOT_W-1:0] alloc_reuse_slot,
     input  axi_resp_e                    alloc_resp,
 
     // every line of a burst is in a bank queue or handled locally, named by its first slot
@@ -85,6 +88,9 @@ module sea_port_rrob
     logic                    last;
     logic [AXI_ID_W-1:0]     id;
     logic                    zero;
+    logic                    keep;
+    logic                    reuse;
+    logic [SLOT_W-1:0]       reuse_slot;
   } slot_fields_t;
 
   // slot table
@@ -115,6 +121,10 @@ module sea_port_rrob
   logic         [           AXI_ID_W-1:0]               seq_id;
   axi_resp_e                                            seq_resp;
   logic                                                 seq_zero;
+  logic                                                 seq_keep;
+  logic                                                 seq_reuse;
+  logic         [             SLOT_W-1:0]               seq_reuse_slot;
+  logic         [             SLOT_W-1:0]               seq_data_slot;
 
   // next line, chosen a cycle ahead of the sequencer
   logic                                                 pick_valid;
@@ -269,6 +279,9 @@ module sea_port_rrob
   assign alloc_fields.last = alloc_last;
   assign alloc_fields.id = alloc_id;
   assign alloc_fields.zero = alloc_local;
+  assign alloc_fields.keep = alloc_keep;
+  assign alloc_fields.reuse = alloc_reuse;
+  assign alloc_fields.reuse_slot = alloc_reuse_slot;
 
   sea_ram_1r1w #(
       .DEPTH    (SLOTS),
@@ -303,8 +316,11 @@ module sea_port_rrob
       seq_wrap      <= pick.wrap;
       seq_last_line <= pick.last;
       seq_id        <= pick.id;
-      seq_resp      <= pick_resp;
+      seq_resp      <= pick.reuse ? worst_resp(pick_resp, slot_resp[pick.reuse_slot]) : pick_resp;
       seq_zero      <= pick.zero;
+      seq_keep      <= pick.keep;
+      seq_reuse     <= pick.reuse;
+      seq_reuse_slot <= pick.reuse_slot;
     end else if (issue) begin
       seq_offset <= next_offset(seq_offset, seq_size, seq_wrap);
       seq_left   <= seq_left - 1'b1;
@@ -330,8 +346,16 @@ module sea_port_rrob
       youngest <= '0;
       issued   <= '0;
     end else begin
-      if (line_end) begin
+      // a kept slot stays until the burst's last line has read its beats
+      if (line_end && seq_keep) begin
+        done[seq_slot] <= 1'b0;
+      end else if (line_end) begin
         valid[seq_slot] <= 1'b0;
+      end
+      if (line_end && seq_reuse) begin
+        valid[seq_reuse_slot] <= 1'b0;
+      end
+      if (line_end) begin
         for (int s = 0; s < SLOTS; s++) begin
           if (prev[s] == seq_slot) begin
             has_prev[s] <= 1'b0;
@@ -344,7 +368,7 @@ module sea_port_rrob
       end
       if (alloc_valid) begin
         valid[alloc_slot]    <= 1'b1;
-        done[alloc_slot]     <= alloc_local;
+        done[alloc_slot]     <= alloc_local || alloc_reuse;
         has_prev[alloc_slot] <= same_id != '0;
         for (int i = 0; i < $bits(same_id); i++) begin
           if (same_id[i]) begin
@@ -377,13 +401,15 @@ module sea_port_rrob
   end
 
   // line data, one beat per ram word
+  assign seq_data_slot = seq_reuse ? seq_reuse_slot : seq_slot;
+
   sea_ram_1r1w #(
       .DEPTH(SLOTS * BEATS_PER_LINE),
       .WIDTH(BEAT_W)
   ) u_line_ram (
       .clk          (clk),
       .read_enable  (issue),
-      .read_address ({seq_slot, seq_offset[LINE_OFF_W-1]}),
+      .read_address ({seq_data_slot, seq_offset[LINE_OFF_W-1]}),
       .read_data    (read_data),
       .write_enable (write_valid),
       .write_address({write_slot, write_beat}),

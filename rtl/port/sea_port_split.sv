@@ -35,6 +35,9 @@ module sea_port_split
   logic [    LINE_OFF_W-1:0] wrap_mask;
   logic                      wrap_lines;
   logic [   LINE_WRAP_W-1:0] line_wrap_mask;
+  logic                      reenter;
+  logic                      first_record;
+  logic [ BURST_BEATS_W-1:0] tail_beats;
   INFO                       info;
 
   logic [  BEAT_COUNT_W-1:0] room;
@@ -49,8 +52,10 @@ module sea_port_split
   logic [LINE_IN_PAGE_W-1:0] line_in_page_step;
   logic [    LINE_OFF_W-1:0] aligned_offset;
   logic [      REGION_W-1:0] region;
+  logic [    LINE_OFF_W:0]   tail_bytes;
 
-  // beats of the burst that fall in this line
+  // beats of the burst that fall in this line. a wrap burst entered inside a line comes back to
+  // that line last, and tail_beats, a whole line and that line's head, remain at the line before
   assign room = BEAT_COUNT_W'((7'd64 - {1'b0, offset}) >> size);
   assign room_wide = BURST_BEATS_W'(room);
   assign beats = (single_line || remaining < room_wide) ? remaining : room_wide;
@@ -63,6 +68,9 @@ module sea_port_split
   assign out_line.beats = BEAT_COUNT_W'(beats);
   assign out_line.wrap_mask = single_line ? wrap_mask : '1;
   assign out_line.last = last;
+  assign out_line.whole = reenter && first_record;
+  assign out_line.reuse = reenter && last;
+  assign out_line.bank_last = reenter ? (!first_record && remaining == tail_beats) : last;
   assign out_info = info;
 
   assign advance = active && out_ready;
@@ -82,6 +90,7 @@ module sea_port_split
 
   assign aligned_offset = in_addr[LINE_OFF_W-1:0] & ~LINE_OFF_W'((7'd1 << in_size) - 7'd1);
   assign region = (REGION_W'(in_len[3:0]) + REGION_W'(1)) << in_size;
+  assign tail_bytes = (LINE_OFF_W + 1)'(LINE_BYTES) + {1'b0, aligned_offset};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,10 +113,14 @@ module sea_port_split
       wrap_mask      <= LINE_OFF_W'(region - 1'b1);
       wrap_lines     <= in_wrap && (region > REGION_W'(LINE_BYTES));
       line_wrap_mask <= LINE_WRAP_W'(region[REGION_W-1:LINE_OFF_W] - 1'b1);
+      reenter        <= in_wrap && (region > REGION_W'(LINE_BYTES)) && (aligned_offset != '0);
+      first_record   <= 1'b1;
+      tail_beats     <= BURST_BEATS_W'(tail_bytes >> in_size);
     end else if (advance) begin
-      line      <= line_step;
-      offset    <= '0;
-      remaining <= remaining - beats;
+      line         <= line_step;
+      offset       <= '0;
+      remaining    <= remaining - beats;
+      first_record <= 1'b0;
     end
   end
 

@@ -659,6 +659,64 @@ module sea_port_tb;
     env.wait_idle(20000);
   endtask
 
+  // a wrap burst of four 32-byte beats from the middle of an even line L touches L, L + 1, L + 1
+  // and L again; port 1 writes L whole while it runs, its data held back a swept number of cycles,
+  // and L's bank holds both ports' requests a while. L must end as one of the two writes whole,
+  // and the read must see both halves of L at once
+  task automatic test_wrap_line(bit read);
+    for (int delay = 0; delay < 32; delay++) begin
+      burst wrap;
+      burst whole;
+      logic [ADDR_W-1:0] line;
+      logic [LINE_ADDR_W-1:0] index;
+      logic [LINE_W-1:0] previous;
+      logic [LINE_W-1:0] result;
+      logic [LINE_W-1:0] wrapped;
+      logic [LINE_W-1:0] other;
+      logic [LINE_W-1:0] seen;
+      line = line_address(0, 200 + 4 * delay);
+      index = line[ADDR_W-1:LINE_OFF_W];
+      previous = env.bank_memory.get_line(index);
+      if (read) begin
+        wrap = make_read(6'd1, line + ADDR_W'(32), 8'd3, 3'd5, 2'b10);
+        wrap.keep_data = 1'b1;
+      end else begin
+        wrap = make_write(env.models[0], 6'd1, line + ADDR_W'(32), 8'd3, 3'd5, 2'b10, 1'b0);
+      end
+      whole = make_write(env.models[1], 6'd2, line, 8'd1, 3'd5, 2'b01, 1'b0);
+      whole.after = wrap;
+      whole.w_delay = delay;
+      // the line's bank stops taking requests for a while, so both ports queue theirs for it
+      env.banks[index[0]].stall = 1'b1;
+      env.masters[0].add(wrap);
+      env.masters[1].add(whole);
+      env.wait_cycles(48);
+      env.banks[index[0]].stall = 1'b0;
+      env.wait_idle(2000);
+      result = env.bank_memory.get_line(index);
+      other = {whole.wdata[1], whole.wdata[0]};
+      if (read) begin
+        seen = {wrap.got_data[0], wrap.got_data[3]};
+        report::check(seen == previous || seen == other, $sformatf(
+                      "wrap read of line %h, write %0d cycles later: halves %0s and %0s",
+                      index, delay,
+                      (wrap.got_data[3] == previous[BEAT_W-1:0]) ? "old" :
+                      (wrap.got_data[3] == other[BEAT_W-1:0]) ? "new" : "unknown",
+                      (wrap.got_data[0] == previous[LINE_W-1:BEAT_W]) ? "old" :
+                      (wrap.got_data[0] == other[LINE_W-1:BEAT_W]) ? "new" : "unknown"));
+      end else begin
+        wrapped = {wrap.wdata[0], wrap.wdata[3]};
+        report::check(result == wrapped || result == other, $sformatf(
+                      "wrap write of line %h, write %0d cycles later: halves %0s and %0s",
+                      index, delay,
+                      (result[BEAT_W-1:0] == wrapped[BEAT_W-1:0]) ? "wrap" :
+                      (result[BEAT_W-1:0] == other[BEAT_W-1:0]) ? "whole" : "unknown",
+                      (result[LINE_W-1:BEAT_W] == wrapped[LINE_W-1:BEAT_W]) ? "wrap" :
+                      (result[LINE_W-1:BEAT_W] == other[LINE_W-1:BEAT_W]) ? "whole" : "unknown"));
+      end
+    end
+  endtask
+
   initial begin
     int total;
     if (!$value$plusargs("test=%s", test_name)) begin
@@ -705,6 +763,8 @@ module sea_port_tb;
       "dir_closed":      test_closed();
       "dir_device_cap":  test_device_cap();
       "dir_reset":       test_reset();
+      "dir_wrap_write":  test_wrap_line(1'b0);
+      "dir_wrap_read":   test_wrap_line(1'b1);
       "rnd_mix":         test_random(600);
       default:           report::check(1'b0, {"unknown test ", test_name});
     endcase

@@ -91,6 +91,9 @@ package sea_port_tb_pkg;
     logic   [            1:0] expect_rresp [$];
     logic   [            1:0] expect_bresp;
     int                       r_seen;
+    // beats of a read that races another port's write are kept, not compared with the model
+    bit                       keep_data;
+    logic   [ AXI_DATA_W-1:0] got_data     [$];
     bit                       b_seen;
     longint                   done_cycle;
     longint                   accept_cycle;
@@ -416,6 +419,10 @@ package sea_port_tb_pkg;
         return;
       end
       item = r_expect[int'(id)][0];
+      if (item.keep_data) begin
+        item.got_data.push_back(data);
+        data = item.expect_data[item.r_seen];
+      end
       report::check(resp == item.expect_rresp[item.r_seen], $sformatf(
                     "%s: beat %0d rresp %0d, expected %0d: %s",
                     name,
