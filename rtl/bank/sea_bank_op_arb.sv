@@ -46,7 +46,7 @@ module sea_bank_op_arb
   // flip operations come first, and maintenance is offered only while the bank has room for
   // it, so that a maintenance offer never stands in front of a flip's for longer than the bank
   // takes to accept it. an offer stays until the bank takes it
-  assign flip_request  = request & ~MAINT_INPUT;
+  assign flip_request = request & ~MAINT_INPUT;
   assign maint_request = request & MAINT_INPUT & {INPUTS{bank.maint_room}};
   assign candidates    = held_q ? (held_grant_q & request) : (flip_request != '0) ? flip_request
                        : maint_request;

@@ -25,8 +25,7 @@ module sea_maint_arb_checker
 
   // maintenance is offered only while the bank has room for it, and the room stays
   a_maint_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (grant & MAINT_INPUT) != '0 |-> maint_room);
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & MAINT_INPUT) != '0 |-> maint_room);
 
   // every offer, at the sequencers and at the bank, is held until taken
   sea_handshake_checker #(

@@ -99,8 +99,9 @@ module sea_regs_checker
 
   for (genvar b = 0; b < BANKS; b++) begin : g_inject
     a_inject_done_armed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        inject_done[b] |-> $past(inject_arm && !inject_rearm_q && (32'(inject_bank) == b)));
+    assert property (@(posedge clk) disable iff (!rst_n) inject_done[b] |-> $past(
+        inject_arm && !inject_rearm_q && (32'(inject_bank) == b)
+    ));
   end
   a_inject_done_clears :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -309,17 +309,17 @@ module sea_port_rrob
 
   always_ff @(posedge clk) begin
     if (load) begin
-      seq_slot      <= pick_slot;
-      seq_offset    <= pick.offset;
-      seq_left      <= pick.beats;
-      seq_size      <= pick.size;
-      seq_wrap      <= pick.wrap;
-      seq_last_line <= pick.last;
-      seq_id        <= pick.id;
-      seq_resp      <= pick.reuse ? worst_resp(pick_resp, slot_resp[pick.reuse_slot]) : pick_resp;
-      seq_zero      <= pick.zero;
-      seq_keep      <= pick.keep;
-      seq_reuse     <= pick.reuse;
+      seq_slot       <= pick_slot;
+      seq_offset     <= pick.offset;
+      seq_left       <= pick.beats;
+      seq_size       <= pick.size;
+      seq_wrap       <= pick.wrap;
+      seq_last_line  <= pick.last;
+      seq_id         <= pick.id;
+      seq_resp       <= pick.reuse ? worst_resp(pick_resp, slot_resp[pick.reuse_slot]) : pick_resp;
+      seq_zero       <= pick.zero;
+      seq_keep       <= pick.keep;
+      seq_reuse      <= pick.reuse;
       seq_reuse_slot <= pick.reuse_slot;
     end else if (issue) begin
       seq_offset <= next_offset(seq_offset, seq_size, seq_wrap);

@@ -52,7 +52,7 @@ module sea_port_split
   logic [LINE_IN_PAGE_W-1:0] line_in_page_step;
   logic [    LINE_OFF_W-1:0] aligned_offset;
   logic [      REGION_W-1:0] region;
-  logic [    LINE_OFF_W:0]   tail_bytes;
+  logic [      LINE_OFF_W:0] tail_bytes;
 
   // beats of the burst that fall in this line. a wrap burst entered inside a line comes back to
   // that line last, and tail_beats, a whole line and that line's head, remain at the line before
