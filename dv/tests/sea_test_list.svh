@@ -416,6 +416,34 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_perf_hit_rate_stores t = new(env);
       test = t;
     end
+    "dir_wrap_line_once": begin
+      sea_test_dir_wrap_line_once t = new(env);
+      test = t;
+    end
+    "dir_store_stream_one_bank": begin
+      sea_test_dir_store_stream_one_bank t = new(env);
+      test = t;
+    end
+    "dir_upgrade_count": begin
+      sea_test_dir_upgrade_count t = new(env);
+      test = t;
+    end
+    "dir_prefetch_e_store": begin
+      sea_test_dir_prefetch_e_store t = new(env);
+      test = t;
+    end
+    "dir_inject_rewrite": begin
+      sea_test_dir_inject_rewrite t = new(env);
+      test = t;
+    end
+    "dir_tag_ce_pair": begin
+      sea_test_dir_tag_ce_pair t = new(env);
+      test = t;
+    end
+    "dir_tag_ce_fill": begin
+      sea_test_dir_tag_ce_fill t = new(env);
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;
