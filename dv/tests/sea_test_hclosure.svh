@@ -1,6 +1,7 @@
 // quiet link, fixed 160-cycle home, ports without gaps
 virtual class sea_test_hclosure_base extends sea_test_base;
   longint unsigned poison_beats;
+  string poison_seen;
 
   function new(sea_tb_env env);
     super.new(env);
@@ -94,6 +95,9 @@ virtual class sea_test_hclosure_base extends sea_test_base;
       if (env.link.rst_n === 1'b1 && env.link.d2h_data_valid === 1'b1 &&
           env.link.d2h_data_poison === 1'b1) begin
         poison_beats++;
+        poison_seen = $sformatf("kind %0d tag 0x%0h beat %0d at cycle %0d", env.link.d2h_data_kind,
+                                env.link.d2h_data_tag, env.link.d2h_data_beat,
+                                sea_tb_report::cycle + 1);
       end
     end
   endtask
@@ -534,7 +538,9 @@ class sea_test_dir_inject_rewrite extends sea_test_hclosure_base;
   int unsigned max_delay = 28;
   int unsigned first_word = 3;
   int unsigned second_word = 9;
+  bit other_bank_only;
   int unsigned outcomes[3];
+  int unsigned failures;
 
   function new(sea_tb_env env);
     super.new(env);
@@ -570,10 +576,10 @@ class sea_test_dir_inject_rewrite extends sea_test_hclosure_base;
     logic [LINE_ADDR_W-1:0] target;
     logic [LINE_ADDR_W-1:0] spare;
     logic [31:0] value;
-    logic [31:0] ce_before;
-    logic [31:0] ue_before;
-    logic [31:0] ce_after;
-    logic [31:0] ue_after;
+    logic [31:0] ce_earlier;
+    logic [31:0] ue_earlier;
+    logic [31:0] ce_later;
+    logic [31:0] ue_later;
     sea_axi_item item;
     bit armed_after;
     bit applied;
@@ -581,6 +587,7 @@ class sea_test_dir_inject_rewrite extends sea_test_hclosure_base;
     int second_seen;
     int unsigned events;
     string what;
+    string problem;
     target = region_line(4000 + 2 * index, bank);
     spare  = region_line(4001 + 2 * index, other_bank);
     what   = $sformatf("bank %0d then bank %0d, rewrite %0d cycles after the store", bank,
@@ -591,7 +598,7 @@ class sea_test_dir_inject_rewrite extends sea_test_hclosure_base;
     store_line(0, spare, random_line(), item);
     env.wait_cycles(8);
     clear_error_log();
-    error_counts(ce_before, ue_before);
+    error_counts(ce_earlier, ue_earlier);
 
     inject(1'b1, 1'b0, 1'b0, 5, 0, bank, first_word);
     item = line_write(target, random_line());
@@ -608,87 +615,59 @@ class sea_test_dir_inject_rewrite extends sea_test_hclosure_base;
     armed_after = value[0];
 
     // an injection still armed goes to the next write of its bank
+    applied = 1'b1;
     second_seen = -1;
     if (armed_after) begin
       store_line(0, spare, random_line(), item);
       wait_injected(applied, 400);
-      void'(sea_tb_report::check(
-          applied,
-          "test",
-          $sformatf(
-              "%s: ERR_INJECT.ARM still set after a full-line store to bank %0d",
-              what,
-              other_bank)
-      ));
     end
     logged_word(0, target, first_seen);
     if (armed_after) begin
       logged_word(0, spare, second_seen);
-      void'(sea_tb_report::check(
-          second_seen == int'(second_word),
-          "test",
-          $sformatf(
-              "%s: the second injection, armed after the store, shows at word %0d of line 0x%0h",
-              what,
-              second_seen,
-              spare)
-      ));
     end
+    error_counts(ce_later, ue_later);
+    events = (first_seen >= 0 ? 1 : 0) + (second_seen >= 0 ? 1 : 0);
 
+    // the first injection applied and the second armed, or the second written over the first
+    // before the store reached the bank
+    problem = "";
     if (first_seen == int'(first_word)) begin
       outcomes[0]++;
-      void'(sea_tb_report::check(
-          armed_after,
-          "test",
-          $sformatf(
-              "%s: the first injection was applied and ERR_INJECT.ARM of the second reads 0 with nothing applied",
-              what)
-      ));
+      if (!armed_after) begin
+        problem = "the first injection was applied, and ARM of the second read 0 with nothing applied";
+      end
     end else if (first_seen == int'(second_word)) begin
       outcomes[1]++;
-      void'(sea_tb_report::check(
-          bank == other_bank && !armed_after,
-          "test",
-          $sformatf(
-              "%s: the store to bank %0d took the injection written for bank %0d (ARM %0d)",
-              what,
-              bank,
-              other_bank,
-              armed_after)
-      ));
+      if (bank != other_bank || armed_after) begin
+        problem = $sformatf("the store took the injection written for bank %0d, ARM %0d afterwards",
+                            other_bank, armed_after);
+      end
     end else begin
       outcomes[2]++;
-      void'(sea_tb_report::check(
-          bank != other_bank && armed_after && first_seen < 0,
-          "test",
-          $sformatf(
-              "%s: the store to line 0x%0h shows error word %0d, ARM %0d afterwards",
-              what,
-              target,
-              first_seen,
-              armed_after)
-      ));
+      if (bank == other_bank || !armed_after || first_seen >= 0) begin
+        problem = $sformatf("the store shows error word %0d, ARM %0d afterwards", first_seen,
+                            armed_after);
+      end
     end
-
-    // each applied injection corrected and logged once, nothing uncorrectable
-    error_counts(ce_after, ue_after);
-    events = (first_seen >= 0 ? 1 : 0) + (second_seen >= 0 ? 1 : 0);
-    void'(sea_tb_report::check(
-        counter_delta(
-            ce_after, ce_before
-        ) == events && ue_after == ue_before,
-        "test",
-        $sformatf(
-            "%s: ERR_CE_COUNT +%0d ERR_UE_COUNT +%0d for %0d corrected words",
-            what,
-            counter_delta(
-                ce_after, ce_before
-            ),
-            counter_delta(
-                ue_after, ue_before
-            ),
-            events)
-    ));
+    if (problem == "" && armed_after && !applied) begin
+      problem = $sformatf("ARM still set after a full-line store to bank %0d", other_bank);
+    end
+    if (problem == "" && armed_after && second_seen != int'(second_word)) begin
+      problem = $sformatf("the second injection, armed after the store, shows at word %0d",
+                          second_seen);
+    end
+    if (problem == "" && (counter_delta(ce_later, ce_earlier) != events || ue_later != ue_earlier))
+        begin
+      problem = $sformatf("ERR_CE_COUNT +%0d ERR_UE_COUNT +%0d for %0d corrected words",
+                          counter_delta(ce_later, ce_earlier), counter_delta(ue_later, ue_earlier),
+                          events);
+    end
+    if (problem != "") begin
+      failures++;
+      sea_tb_report::error("test", $sformatf("%s (line 0x%0h): %s", what, target, problem));
+    end else begin
+      sea_tb_report::passed_check();
+    end
     touch(target);
     touch(spare);
   endtask
@@ -696,17 +675,16 @@ class sea_test_dir_inject_rewrite extends sea_test_hclosure_base;
   virtual task body();
     int unsigned index;
     index = 0;
+    void'(sea_tb_report::check(
+        !other_bank_only || sea_tb_cfg::banks > 1, "test", "another bank needs two banks"
+    ));
     for (int unsigned delay = 0; delay < max_delay; delay++) begin
-      case_at(0, 0, delay, index++);
-    end
-    if (sea_tb_cfg::banks > 1) begin
-      for (int unsigned delay = 0; delay < max_delay; delay++) begin
-        case_at(0, 1, delay, index++);
-      end
+      case_at(0, other_bank_only ? 1 : 0, delay, index++);
     end
     figure("inject_rewrite_first_applied", real'(outcomes[0]), "cases");
     figure("inject_rewrite_replaced", real'(outcomes[1]), "cases");
     figure("inject_rewrite_other_bank_first", real'(outcomes[2]), "cases");
+    figure("inject_rewrite_failures", real'(failures), "cases");
     void'(sea_tb_report::check(
         outcomes[0] != 0, "test", "no rewrite came after the first injection was applied"
     ));
@@ -909,7 +887,7 @@ class sea_test_dir_tag_ce_pair extends sea_test_hclosure_base;
           (env.watch.requests[r].line == clean || env.watch.requests[r].line == dirty)) begin
         doubled_requests++;
         sea_tb_report::error("test", $sformatf(
-                             "%s: %s of line 0x%0h at cycle %0d while the device held it",
+                             "%s: %s of line 0x%0h at cycle %0d while the device held the line valid",
                              what,
                              d2h_req_name(env.watch.requests[r].op),
                              env.watch.requests[r].line,
@@ -921,7 +899,10 @@ class sea_test_dir_tag_ce_pair extends sea_test_hclosure_base;
         poison_beats == poison_before,
         "test",
         $sformatf(
-            "%s: %0d poisoned data beats on d2h DATA", what, poison_beats - poison_before)
+            "%s: %0d poisoned data beats on d2h DATA, the last of %s",
+            what,
+            poison_beats - poison_before,
+            poison_seen)
     ));
 
     // both errors corrected and logged, none uncorrectable, and none left in the set
@@ -1061,14 +1042,15 @@ class sea_test_dir_tag_ce_fill extends sea_test_dir_tag_ce_pair;
     env.quiesce();
     env.wait_cycles(8);
 
-    // the installed line stays: no second request for it, no writeback, no poison
+    // the installed line stays: a load finds it with no second request, no writeback, no poison
+    load_line(0, target, item);
     void'(sea_tb_report::check(
         env.watch.count_requests(
             target, since
         ) == 1,
         "test",
         $sformatf(
-            "%s: %0d link requests for line 0x%0h, installed once",
+            "%s: %0d link requests for line 0x%0h, installed once and still held",
             what,
             env.watch.count_requests(
                 target, since
@@ -1092,11 +1074,13 @@ class sea_test_dir_tag_ce_fill extends sea_test_dir_tag_ce_pair;
         poison_beats == poison_before,
         "test",
         $sformatf(
-            "%s: %0d poisoned data beats on d2h DATA", what, poison_beats - poison_before)
+            "%s: %0d poisoned data beats on d2h DATA, the last of %s",
+            what,
+            poison_beats - poison_before,
+            poison_seen)
     ));
 
-    // its data read back; at most the one error logged, and none left on a second pass
-    load_line(0, target, item);
+    // at most the one error logged, and none left on a second pass
     foreach (lines[i]) begin
       load_line(0, lines[i], item);
     end

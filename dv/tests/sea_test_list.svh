@@ -436,6 +436,11 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_inject_rewrite t = new(env);
       test = t;
     end
+    "dir_inject_rewrite_bank": begin
+      sea_test_dir_inject_rewrite t = new(env);
+      t.other_bank_only = 1'b1;
+      test = t;
+    end
     "dir_tag_ce_pair": begin
       sea_test_dir_tag_ce_pair t = new(env);
       test = t;
