@@ -107,6 +107,7 @@ endclass
 class sea_test_dir_wrap_line_once extends sea_test_hclosure_base;
   int unsigned max_delay = 12;
   int unsigned count_errors;
+  int unsigned torn_lines;
 
   function new(sea_tb_env env);
     super.new(env);
@@ -136,34 +137,43 @@ class sea_test_dir_wrap_line_once extends sea_test_hclosure_base;
     return {item.rdata[0], item.rdata[3]};
   endfunction
 
-  task expect_lookups(logic [31:0] earlier, int unsigned expected, string what);
+  // the count of line requests, as a finding for the case or an empty string
+  task lookups_finding(logic [31:0] earlier, int unsigned expected, output string finding);
     logic [31:0] later;
     lookups(later);
+    finding = "";
     if (counter_delta(later, earlier) != expected) begin
       count_errors++;
-      sea_tb_report::error("test", $sformatf(
-                           "%s: CNT_HIT + CNT_MISS rose by %0d for %0d line requests",
-                           what,
-                           counter_delta(
-                               later, earlier
-                           ),
-                           expected
-                           ));
+      finding = $sformatf("CNT_HIT + CNT_MISS rose by %0d for %0d line requests",
+                          counter_delta(later, earlier), expected);
     end
   endtask
 
+  function string half_source(logic [255:0] seen, logic [255:0] one, logic [255:0] other);
+    if (seen == one) return "the first";
+    if (seen == other) return "the second";
+    return "neither";
+  endfunction
+
   // one line request of each burst for the line: its value is one write whole, or one snapshot
-  function void expect_whole(logic [LINE_W-1:0] seen, logic [LINE_W-1:0] one,
-                             logic [LINE_W-1:0] other, string what);
-    void'(sea_tb_report::check(
-        seen == one || seen == other,
-        "test",
-        $sformatf(
-            "%s: line holds lower half from %s and upper half from %s",
-            what,
-            seen[255:0] == one[255:0] ? "the first" : seen[255:0] == other[255:0] ? "the second" : "neither",
-            seen[511:256] == one[511:256] ? "the first" : seen[511:256] == other[511:256] ? "the second" : "neither")
-    ));
+  function string whole_finding(logic [LINE_W-1:0] seen, logic [LINE_W-1:0] one,
+                                logic [LINE_W-1:0] other);
+    if (seen == one || seen == other) begin
+      return "";
+    end
+    torn_lines++;
+    return $sformatf("line holds lower half from %s and upper half from %s", half_source(
+                     seen[255:0], one[255:0], other[255:0]), half_source(
+                     seen[511:256], one[511:256], other[511:256]));
+  endfunction
+
+  function void report(string what, string data_finding, string count_finding);
+    string joined;
+    joined = data_finding;
+    if (count_finding != "") begin
+      joined = joined == "" ? count_finding : {joined, ", ", count_finding};
+    end
+    void'(sea_tb_report::check(joined == "", "test", {what, ": ", joined}));
   endfunction
 
   // one port: the counter figure alone
@@ -174,6 +184,8 @@ class sea_test_dir_wrap_line_once extends sea_test_hclosure_base;
     logic [31:0] earlier;
     sea_axi_item item;
     string what;
+    string data_finding;
+    string count_finding;
     line = region_line(4 * index);
     what = $sformatf("burst pair %0d line 0x%0h", index, line);
     env.model.init_line(line);
@@ -187,12 +199,13 @@ class sea_test_dir_wrap_line_once extends sea_test_hclosure_base;
     env.run_item(0, item);
     item = wrap_item(AXI_READ, line, '0, '0);
     env.run_item(0, item);
-    expect_whole(wrap_first_line(item), first, first, {what, " WRAP read"});
-    expect_lookups(earlier, 4, what);
+    data_finding = whole_finding(wrap_first_line(item), first, first);
+    lookups_finding(earlier, 4, count_finding);
+    report(what, data_finding, count_finding);
   endtask
 
-  // scenario 0: WRAP write against a whole-line write of the line from another port;
-  // 1: WRAP write against a whole-line read; 2: WRAP read against a whole-line write
+  // scenario 0: WRAP write against a whole-line write of the line from another port, 1: WRAP
+  // write against a whole-line read, 2: WRAP read against a whole-line write
   task race(int unsigned scenario, int unsigned delay, bit warm, int unsigned index);
     logic [LINE_ADDR_W-1:0] line;
     logic [LINE_W-1:0] old_value;
@@ -205,6 +218,8 @@ class sea_test_dir_wrap_line_once extends sea_test_hclosure_base;
     sea_axi_item check;
     int unsigned expected;
     string what;
+    string data_finding;
+    string count_finding;
     line = region_line(4 * index);
     what = $sformatf(
         "scenario %0d delay %0d %s line 0x%0h", scenario, delay, warm ? "warm" : "cold", line);
@@ -242,12 +257,13 @@ class sea_test_dir_wrap_line_once extends sea_test_hclosure_base;
         check = env.load_item({line, 6'd0}, 2);
         env.run_item(0, check);
         expected = 4;
-        expect_whole({check.rdata[1], check.rdata[0]}, first, other, what);
+        data_finding = whole_finding({check.rdata[1], check.rdata[0]}, first, other);
       end
-      1: expect_whole({item.rdata[1], item.rdata[0]}, old_value, first, {what, " line read"});
-      default: expect_whole(wrap_first_line(wrap), old_value, other, {what, " WRAP read"});
+      1: data_finding = whole_finding({item.rdata[1], item.rdata[0]}, old_value, first);
+      default: data_finding = whole_finding(wrap_first_line(wrap), old_value, other);
     endcase
-    expect_lookups(earlier, expected, what);
+    lookups_finding(earlier, expected, count_finding);
+    report(what, data_finding, count_finding);
   endtask
 
   virtual task body();
@@ -258,13 +274,14 @@ class sea_test_dir_wrap_line_once extends sea_test_hclosure_base;
         alone(index++);
       end
     end else begin
-      for (int unsigned scenario = 0; scenario < 3; scenario++) begin
-        for (int unsigned delay = 0; delay < max_delay; delay++) begin
+      for (int unsigned delay = 0; delay < max_delay; delay++) begin
+        for (int unsigned scenario = 0; scenario < 3; scenario++) begin
           race(scenario, delay, delay % 2 == 0, index++);
         end
       end
     end
-    figure("wrap_line_once_count_errors", real'(count_errors), "bursts");
+    figure("wrap_line_once_count_errors", real'(count_errors), "cases");
+    figure("wrap_line_once_torn_lines", real'(torn_lines), "cases");
     env.final_readback(touched);
   endtask
 endclass
@@ -951,9 +968,9 @@ class sea_test_dir_tag_ce_pair extends sea_test_hclosure_base;
       watch_poison();
     join_none
     set = 1;
-    for (int unsigned variant = 0; variant < 3; variant++) begin
+    for (int unsigned delay = 0; delay < max_delay; delay++) begin
       for (int unsigned order = 0; order < 2; order++) begin
-        for (int unsigned delay = 0; delay < max_delay; delay++) begin
+        for (int unsigned variant = 0; variant < 3; variant++) begin
           episode(variant, order == 1, delay, set);
           set = (set + 1) % sea_tb_cfg::sets();
         end
