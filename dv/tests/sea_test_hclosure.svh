@@ -378,7 +378,7 @@ class sea_test_dir_store_stream_one_bank extends sea_test_perf_stream;
   endtask
 endclass
 
-// a store behind GrantS replays and upgrades; its line request is counted once
+// a store behind GrantS replays and upgrades, and its line request is counted once
 class sea_test_dir_upgrade_count extends sea_test_hclosure_base;
   function new(sea_tb_env env);
     super.new(env);
@@ -778,7 +778,7 @@ class sea_test_dir_tag_ce_pair extends sea_test_hclosure_base;
     second.wait_done();
   endtask
 
-  // variant 0: snoop to the dirty line; 1: store to the dirty line; 2: evicting misses
+  // variant 0 snoops the dirty line, 1 stores to it, 2 misses twice and evicts
   task episode(int unsigned variant, bit dirty_first, int unsigned delay, int unsigned set);
     logic [LINE_ADDR_W-1:0] clean;
     logic [LINE_ADDR_W-1:0] dirty;
