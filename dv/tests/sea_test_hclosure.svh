@@ -968,9 +968,9 @@ class sea_test_dir_tag_ce_pair extends sea_test_hclosure_base;
       watch_poison();
     join_none
     set = 1;
-    for (int unsigned delay = 0; delay < max_delay; delay++) begin
+    for (int unsigned variant = 0; variant < 3; variant++) begin
       for (int unsigned order = 0; order < 2; order++) begin
-        for (int unsigned variant = 0; variant < 3; variant++) begin
+        for (int unsigned delay = 0; delay < max_delay; delay++) begin
           episode(variant, order == 1, delay, set);
           set = (set + 1) % sea_tb_cfg::sets();
         end
