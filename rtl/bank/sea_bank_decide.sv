@@ -19,6 +19,7 @@ module sea_bank_decide
     input tag_entry_t [            WAYS-1:0] s3_entries,
     input logic       [            WAYS-2:0] s3_plru,
     input logic                              s3_error,
+    input logic                              s3_error_repair,
     input logic                              s3_error_uncorrectable,
     input logic       [           WAY_W-1:0] s3_error_way,
     input tag_entry_t                        s3_error_entry,
@@ -311,7 +312,7 @@ module sea_bank_decide
     want_cmd_fields.device_bias = DEVICE_MEM && hit_entry.owner == OWNER_DEVICE;
 
     // a tag error discards the lookup and rewrites the entry
-    if (s3_error) begin
+    if (s3_error_repair) begin
       want_tag       = 1'b1;
       want_tag_way   = s3_error_way;
       want_tag_entry = s3_error_entry;
@@ -510,6 +511,10 @@ module sea_bank_decide
             if (s3_op.snp.op == SNP_INV) want_lost = 1'b1;
             else want_cmd_fields.snoop_answer = SRSP_S;
           end
+        end else if (s3_error) begin
+          // the victim answer also reads the line's way, which the error may hide
+          want_cmd         = 1'b0;
+          want_snoop_retry = 1'b1;
         end else if (victim_found && !victim_snooped[victim_found_index]) begin
           // a dirty victim gives its data up to either snoop; only a line the cache still
           // holds (after a clean) stays shared. the home holds the data after either answer,
@@ -518,7 +523,7 @@ module sea_bank_decide
           want_cmd_fields.snoop_from_victim = 1'b1;
           want_cmd_fields.victim_index      = victim_found_index;
           want_victim_snooped               = 1'b1;
-          if (s3_op.snp.op == SNP_SHARED && hit && !s3_error) begin
+          if (s3_op.snp.op == SNP_SHARED && hit) begin
             want_cmd_fields.snoop_answer = SRSP_S_FWD_M;
             want_tag                     = 1'b1;
             want_tag_way                 = hit_way;
@@ -526,15 +531,12 @@ module sea_bank_decide
             want_tag_entry.state         = MESI_S;
           end else begin
             want_cmd_fields.snoop_answer = SRSP_I_FWD_M;
-            if (hit && !s3_error) begin
+            if (hit) begin
               want_tag       = 1'b1;
               want_tag_way   = hit_way;
               want_tag_entry = '0;
             end
           end
-        end else if (s3_error) begin
-          want_cmd         = 1'b0;
-          want_snoop_retry = 1'b1;
         end else if (hit) begin
           if (hit_entry.state == MESI_M) begin
             want_cmd_fields.snoop_data = 1'b1;
@@ -708,7 +710,7 @@ module sea_bank_decide
     err.bank  = BANK_IDX_W'(BANK_INDEX);
     err.set   = SET_IDX_W'(set);
     err.line  = line;
-    if (act && s3_error) begin
+    if (act && s3_error_repair) begin
       err_valid    = 1'b1;
       err.kind     = s3_error_uncorrectable ? ERR_TAG_UE : ERR_TAG_CE;
       err.way      = WAY_IDX_W'(s3_error_way);

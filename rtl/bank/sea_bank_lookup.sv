@@ -102,7 +102,10 @@ module sea_bank_lookup
     output logic       [ WAYS-2:0] s3_plru,
     output logic       [ WAYS-1:0] s3_reserved,
     output logic                   s3_held_line,
+    // the op read a tag error in some way; the reported way's repair stands while no other
+    // write has replaced that way
     output logic                   s3_error,
+    output logic                   s3_error_repair,
     output logic                   s3_error_uncorrectable,
     output logic       [WAY_W-1:0] s3_error_way,
     output tag_entry_t             s3_error_entry,
@@ -413,7 +416,7 @@ module sea_bank_lookup
     end
   end
 
-  // first way with a tag error and its repair
+  // any way with a tag error, and the repair of the lowest one
   always_comb begin
     s2_error               = 1'b0;
     s2_error_uncorrectable = 1'b0;
@@ -579,7 +582,9 @@ module sea_bank_lookup
   end
 
   // s3 registers, patched by tag writes while the op waits; an s6 victim allocation under a
-  // waiting op makes it replay
+  // waiting op makes it replay. a tag error is kept through the patches, since the hits and the
+  // victim came from a read with an error in it, and only the repair of a way that another
+  // write replaced is withdrawn
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s3_owner_stale <= 1'b0;
@@ -622,6 +627,7 @@ module sea_bank_lookup
       s3_victim_seen_acked    <= s2_victim_seen_acked;
       s3_held_line            <= s2_held_line;
       s3_error                <= s2_error;
+      s3_error_repair         <= s2_error;
       s3_error_uncorrectable  <= s2_error_uncorrectable;
       s3_error_way            <= s2_error_way;
       s3_error_entry          <= s2_error_entry;
@@ -631,7 +637,7 @@ module sea_bank_lookup
           if (tag_write_ways[w]) begin
             s3_entries[w] <= tag_write_entry;
             s3_hits[w]    <= write_hit_s2;
-            if (s2_error_way == WAY_W'(w)) s3_error <= 1'b0;
+            if (s2_error_way == WAY_W'(w)) s3_error_repair <= 1'b0;
           end
         end
         if (write_hit_s2) begin
@@ -650,7 +656,7 @@ module sea_bank_lookup
           if (tag_write_ways[w]) begin
             s3_entries[w] <= tag_write_entry;
             s3_hits[w]    <= write_hit_s3;
-            if (s3_error_way == WAY_W'(w)) s3_error <= 1'b0;
+            if (s3_error_way == WAY_W'(w)) s3_error_repair <= 1'b0;
           end
         end
         if (write_hit_s3) begin
