@@ -129,6 +129,7 @@ module sea_bank
   logic         [       VICTIMS_PER_BANK-1:0]                  victim_device_bias;
   logic                                                        victim_alloc_device_bias;
   logic                                                        s3_error;
+  logic                                                        s3_error_repair;
   logic                                                        s3_held_line;
   logic                                                        s3_error_uncorrectable;
   logic         [                  WAY_W-1:0]                  s3_error_way;
@@ -155,6 +156,7 @@ module sea_bank
   tag_entry_t                                                  s3_tag_entry;
   logic                                                        tag_write_s3;
   logic                                                        s3_write_q;
+  logic                                                        s3_write_overtaken;
   logic         [                  SET_W-1:0]                  s3_write_set_q;
   logic         [                  WAY_W-1:0]                  s3_write_way_q;
   tag_entry_t                                                  s3_write_entry_q;
@@ -823,14 +825,20 @@ module sea_bank
   end
 
   // s3 output register for the tag and pseudo-lru writes. a tag write waits there while s6, a
-  // fill install or the sweep has the port, and s3 is held meanwhile by the same events
+  // fill install or the sweep has the port, and s3 is held meanwhile by the same events. one
+  // that another writer overtakes into its way is dropped, as s3 built it from the way's older
+  // contents (a tag repair of a way reserved for a fill meets the install so)
+  assign s3_write_overtaken = s3_write_q && tag_write && !tag_write_s3
+                              && tag_write_set == s3_write_set_q
+                              && tag_write_ways[s3_write_way_q];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s3_write_q   <= 1'b0;
       plru_write_q <= 1'b0;
     end else begin
       if (s3_tag_write) s3_write_q <= 1'b1;
-      else if (tag_write_s3) s3_write_q <= 1'b0;
+      else if (tag_write_s3 || s3_write_overtaken) s3_write_q <= 1'b0;
       plru_write_q <= plru_write;
     end
   end
@@ -974,6 +982,7 @@ module sea_bank
       .s3_reserved           (s3_reserved),
       .s3_held_line          (s3_held_line),
       .s3_error              (s3_error),
+      .s3_error_repair       (s3_error_repair),
       .s3_error_uncorrectable(s3_error_uncorrectable),
       .s3_error_way          (s3_error_way),
       .s3_error_entry        (s3_error_entry),
@@ -1066,6 +1075,7 @@ module sea_bank
       .s3_entries            (s3_entries),
       .s3_plru               (s3_plru),
       .s3_error              (s3_error),
+      .s3_error_repair       (s3_error_repair),
       .s3_error_uncorrectable(s3_error_uncorrectable),
       .s3_error_way          (s3_error_way),
       .s3_error_entry        (s3_error_entry),
