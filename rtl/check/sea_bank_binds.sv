@@ -152,7 +152,18 @@ bind sea_bank sea_bank_checker #(
     .device_done_victim    (devmem.wr_done_victim),
     .fill_held             (fill_held),
     .fill_home_sent        (fill_home_sent),
-    .flip_to_host          (~bias.mark_device)
+    .flip_to_host          (~bias.mark_device),
+    .s3_load               (s3_load),
+    .s2_line               (s2_op.req.line),
+    .s2_codes              (u_lookup.s2_codes),
+    .tag_write             (tag_write),
+    .tag_write_set         (tag_write_set),
+    .tag_write_ways        (tag_write_ways),
+    .s3_tag_way            (s3_tag_way),
+    .plru_write            (plru_write),
+    .setway_found          (setway_found),
+    .fill_snoop_found      (fill_snoop_found),
+    .protocol_error        (u_decide.want_protocol_error)
 );
 
 bind sea_mshr_slice sea_mshr_bias_checker #(

@@ -8,7 +8,9 @@ module sea_bank_checker
     parameter int unsigned WAITS = 32,
     parameter int unsigned OWNERS = 34,
     parameter int unsigned SET_LSB = 2,
-    parameter int unsigned SET_BITS = 8
+    parameter int unsigned SET_BITS = 8,
+    localparam int unsigned TAG_ENTRY_W = LINE_ADDR_W - SET_LSB - SET_BITS + TAG_FLAGS_W,
+    localparam int unsigned TAG_CODE_W = TAG_ENTRY_W + secded_check_bits(TAG_ENTRY_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -165,7 +167,20 @@ module sea_bank_checker
     input logic [VICTIM_IDX_W-1:0] device_done_victim,
     input logic [       FILLS-1:0] fill_held,
     input logic [       FILLS-1:0] fill_home_sent,
-    input logic [             1:0] flip_to_host
+    input logic [             1:0] flip_to_host,
+
+    // tag errors: the s2 view of both copies, the tag write port, and what s3 decides
+    input logic                                              s3_load,
+    input logic [ LINE_ADDR_W-1:0]                           s2_line,
+    input logic [             1:0][WAYS-1:0][TAG_CODE_W-1:0] s2_codes,
+    input logic                                              tag_write,
+    input logic [    SET_BITS-1:0]                           tag_write_set,
+    input logic [        WAYS-1:0]                           tag_write_ways,
+    input logic [$clog2(WAYS)-1:0]                           s3_tag_way,
+    input logic                                              plru_write,
+    input logic                                              setway_found,
+    input logic                                              fill_snoop_found,
+    input logic                                              protocol_error
 );
 
   localparam int unsigned IDX_W = $clog2(WAITS);
@@ -795,5 +810,96 @@ module sea_bank_checker
   assert_op_reentry_owner :
   assert property (op_performs && s3_op.source == SRC_REENTRY |-> !live_owner_of_line
                    || flip_pass_of_line);
+
+  // a way holds an error where its stored check bits differ from those of its stored data
+  logic [1:0][WAYS-1:0][TAG_CODE_W-1:0] s2_recoded;
+  logic [WAYS-1:0] s2_view_errors;
+  logic [WAYS-1:0] s3_view_errors;
+  logic [WAYS-1:0] s3_written;
+  logic [WAYS-1:0] port_to_s2_set;
+  logic [WAYS-1:0] port_to_s3_set;
+  logic [SET_BITS-1:0] s3_set;
+  logic s3_act;
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_recode_copy
+    for (genvar w = 0; w < WAYS; w++) begin : g_recode_way
+      sea_secded_enc #(
+          .DATA_W(TAG_ENTRY_W)
+      ) u_recode (
+          .data_in (s2_codes[copy][w][TAG_ENTRY_W-1:0]),
+          .code_out(s2_recoded[copy][w])
+      );
+    end
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      s2_view_errors[w] = s2_codes[0][w] != s2_recoded[0][w] || s2_codes[1][w] != s2_recoded[1][w];
+    end
+  end
+
+  // ways of the op's set written at the port since its s2 view, this cycle's write aside
+  assign s3_set = s3_op.req.line[SET_LSB+:SET_BITS];
+  assign port_to_s2_set = (tag_write && tag_write_set == s2_line[SET_LSB+:SET_BITS])
+                          ? tag_write_ways : '0;
+  assign port_to_s3_set = (tag_write && tag_write_set == s3_set) ? tag_write_ways : '0;
+  assign s3_act = s3_valid && !s3_stall;
+
+  always_ff @(posedge clk) begin
+    if (s3_load) begin
+      s3_view_errors <= s2_view_errors;
+      s3_written     <= port_to_s2_set;
+    end else begin
+      s3_written <= s3_written | port_to_s3_set;
+    end
+  end
+
+  // an op that read an error in any way of its set only joins or parks, answers a snoop from
+  // a fill entry, or drops a prefetch of a line on its way, and writes no tag but a repair of
+  // a way that held an error and has not been written since
+  assert_tag_error_no_decision :
+  assert property (s3_act && s3_view_errors != '0 |-> !fill_alloc && !mshr_alloc
+                   && !victim_alloc_s3 && !plru_write && !setway_found
+                   && (!cmd_valid || (cmd_dop == DOP_SNOOP && (fill_snoop_found || protocol_error))
+                       || (cmd_dop == DOP_RESPOND && s3_owner_found)));
+  assert_tag_repair_read :
+  assert property (s3_act && s3_view_errors != '0 && s3_tag_write |-> s3_view_errors[s3_tag_way]
+                   && !s3_written[s3_tag_way] && !port_to_s3_set[s3_tag_way]);
+
+  // the write in s3's output register, and whether another writer has written its way since
+  logic                    pending_repair_q;
+  logic                    pending_overtaken_q;
+  logic [    SET_BITS-1:0] pending_set_q;
+  logic [$clog2(WAYS)-1:0] pending_way_q;
+  logic                    port_to_pending;
+
+  assign port_to_pending = s3_write_q && tag_write && !tag_write_s3
+                           && tag_write_set == pending_set_q && tag_write_ways[pending_way_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_repair_q    <= 1'b0;
+      pending_overtaken_q <= 1'b0;
+    end else if (s3_tag_write) begin
+      pending_repair_q    <= s3_view_errors != '0;
+      pending_overtaken_q <= 1'b0;
+    end else if (port_to_pending) begin
+      pending_overtaken_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_tag_write) begin
+      pending_set_q <= s3_set;
+      pending_way_q <= s3_tag_way;
+    end
+  end
+
+  // a repair never lands on a way written after its read. any other s3 write targets a hit
+  // way, which no fill reserves, or a victim way, which no other fill may take before it
+  assert_repair_not_overtaken :
+  assert property (tag_write_s3 && pending_repair_q |-> !pending_overtaken_q);
+  assert_write_not_overtaken :
+  assert property (port_to_pending |-> pending_repair_q);
 
 endmodule
