@@ -79,6 +79,7 @@ module sea_bank_tb;
   sea_bank_env env;
   sea_bank_fill_tests tests;
   sea_bank_rule_tests rule_tests;
+  sea_bank_tagerr_tests tagerr_tests;
   sea_bank_pf_agent pf_agent;
   sea_bank_pf_tests pf_tests;
   string name;
@@ -121,7 +122,9 @@ module sea_bank_tb;
     env.model.trace = $test$plusargs("trace");
     // built only for its own tests, so the others keep their random streams
     if (sea_bank_rule_tests::owns(name)) rule_tests = new(env);
-    if (!tests.known(name) && !pf_tests.known(name) && !sea_bank_rule_tests::owns(name)) begin
+    if (sea_bank_tagerr_tests::owns(name)) tagerr_tests = new(env);
+    if (!tests.known(name) && !pf_tests.known(name) && !sea_bank_rule_tests::owns(name)
+        && !sea_bank_tagerr_tests::owns(name)) begin
       $display("RESULT %s FAIL (no such test)", name);
       $fatal(1, "no test named %s", name);
     end
@@ -135,7 +138,8 @@ module sea_bank_tb;
     repeat (8) @(negedge tb_if.clk);
     #2 tb_if.rst_n = 1'b1;
     fork
-      if (rule_tests != null) rule_tests.run(name);
+      if (tagerr_tests != null) tagerr_tests.run(name);
+      else if (rule_tests != null) rule_tests.run(name);
       else if (pf_tests.known(name)) pf_tests.run(name);
       else tests.run(name);
       begin

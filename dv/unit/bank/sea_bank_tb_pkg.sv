@@ -113,5 +113,6 @@ package sea_bank_tb_pkg;
   `include "sea_bank_review_tests.svh"
   `include "sea_bank_fill_tests.svh"
   `include "sea_bank_rule_tests.svh"
+  `include "sea_bank_tagerr_tests.svh"
 
 endpackage
