@@ -1461,6 +1461,15 @@ Handling
      - Logged ERR_BIAS_TABLE, once for each failed read, and not also as
        ERR_DECODE. The page is handled as the section Bias table states.
 
+A lookup that reads a tag error in any way of its set is discarded, whichever
+way the request hits or would evict, and the request replays. The lookup
+rewrites the lowest-numbered way with an error and logs that error, so a set
+with errors in several ways is repaired in one pass for each. No request is
+performed or answered from a set, and no victim is chosen in it, until its
+lookup reads no error. A repair is not written over a way that a fill install
+or another tag write has replaced since the lookup read it, and an error
+replaced before any lookup decides its repair is not logged.
+
 A scrub reads the line and writes it back corrected, holding the line against
 other requests from its read to its write like a read-modify-write. A scrub
 reports no error of its own unless it finds an uncorrectable one. A way with a
