@@ -23,6 +23,7 @@ typedef struct {
   bit [63:0]       mask;
   bit              written;
   longint unsigned issued;
+  bit              late;
   d2h_req_t        request;
   longint unsigned arrival;
   mesi_e           granted;
@@ -48,6 +49,11 @@ class sea_home_device;
   int unsigned extra_mask_percent = 30;
   int unsigned acquire_bound = 4000;
   int unsigned bias_grant_delay = 0;
+  // a HostRd for a grant leaves no earlier than this many cycles after the device's request
+  int unsigned grant_read_delay = 0;
+  // bound from a HostRd or HostWr on h2d REQ to its answer on d2h RSP, 0 for none
+  longint unsigned host_read_bound = 0;
+  longint unsigned host_write_bound = 0;
 
   // deliberate fault: BiasGrant leaves the second agent's copies in place
   bit fault_skip_recall = 1'b0;
@@ -92,7 +98,11 @@ class sea_home_device;
   int unsigned held_acquires;
   int unsigned peer_holds;
   longint unsigned acquire_max;
+  longint unsigned acquire_last;
   longint unsigned line_checks;
+  longint unsigned host_read_max;
+  longint unsigned host_write_max;
+  int unsigned late_host_requests;
 
   function new(sea_home_model home, line_t window_base, line_t window_limit,
                longint unsigned table_offset);
@@ -393,6 +403,7 @@ class sea_home_device;
     bias_grants++;
     acquire_state[page] = PAGE_GRANTED;
     home.send_bias_grant(page << 6);
+    acquire_last = cycle - acquire_start[page];
     if (cycle - acquire_start[page] > acquire_max) begin
       acquire_max = cycle - acquire_start[page];
     end
@@ -463,6 +474,7 @@ class sea_home_device;
       error($sformatf("second response for host tag %0d", response.tag));
     end
     requests[response.tag].answered = 1'b1;
+    answer_time(response.tag);
     try_complete(response.tag);
   endfunction
 
@@ -483,6 +495,38 @@ class sea_home_device;
     requests[tag].data[beat.beat*BEAT_W+:BEAT_W] = beat.data;
     requests[tag].poison |= beat.poison;
     try_complete(tag);
+  endfunction
+
+  // the request's time on the link against its bound
+  local function void answer_time(int unsigned tag);
+    longint unsigned taken;
+    taken = cycle - requests[tag].issued;
+    if (requests[tag].op == HREQ_RD) begin
+      host_read_max = taken > host_read_max ? taken : host_read_max;
+    end else begin
+      host_write_max = taken > host_write_max ? taken : host_write_max;
+    end
+    check_late(tag);
+  endfunction
+
+  local function void check_late(int unsigned tag);
+    longint unsigned bound;
+    bound = requests[tag].op == HREQ_RD ? host_read_bound : host_write_bound;
+    if (bound == 0 || requests[tag].late || cycle - requests[tag].issued <= bound) begin
+      return;
+    end
+    requests[tag].late = 1'b1;
+    late_host_requests++;
+    error($sformatf(
+          "%s tag %0d of line 0x%0h, sent at cycle %0d, %s after %0d cycles, bound %0d",
+          requests[tag].op == HREQ_RD ? "HostRd" : "HostWr",
+          tag,
+          requests[tag].line,
+          requests[tag].issued,
+          requests[tag].answered ? "answered" : "still unanswered",
+          cycle - requests[tag].issued,
+          bound
+          ));
   endfunction
 
   local function void try_complete(int unsigned tag);
@@ -604,6 +648,10 @@ class sea_home_device;
           )] == PAGE_GRANTED) begin
         continue;
       end
+      if (requests[tag].purpose == HOST_FOR_GRANT &&
+          cycle < requests[tag].arrival + grant_read_delay) begin
+        continue;
+      end
       if (home.h2d_credits[H2D_REQ] == 0) begin
         return 1'b0;
       end
@@ -614,6 +662,7 @@ class sea_home_device;
       home.h2d_credits[H2D_REQ]--;
       requests[tag].sent = 1'b1;
       requests[tag].issued = cycle;
+      requests[tag].late = 1'b0;
       message.op = requests[tag].op;
       message.tag = HOST_TAG_W'(tag);
       message.line = requests[tag].line;
@@ -639,6 +688,11 @@ class sea_home_device;
     end
     foreach (pages[index]) begin
       progress_acquire(pages[index]);
+    end
+    foreach (requests[tag]) begin
+      if (requests[tag].sent && !requests[tag].answered) begin
+        check_late(tag);
+      end
     end
     foreach (grant_tags[tag]) begin
       bit pending;
@@ -847,7 +901,8 @@ class sea_home_device;
           "HostRd %0d (%0d for grants, %0d for the peer, %0d poisoned), HostWr %0d ",
           "(%0d empty), acquisitions %0d (%0d recalls, %0d held), BiasGrant %0d, ",
           "peer operations held %0d, longest acquisition %0d cycles, %0d line checks, ",
-          "%0d lines held from device memory at most"
+          "%0d lines held from device memory at most, HostRd %0d and HostWr %0d cycles at most ",
+          "on the link (%0d past the bound)"
         },
         host_reads,
         read_grants,
@@ -862,7 +917,10 @@ class sea_home_device;
         peer_holds,
         acquire_max,
         line_checks,
-        direct_max
+        direct_max,
+        host_read_max,
+        host_write_max,
+        late_host_requests
     );
   endfunction
 
