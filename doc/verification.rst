@@ -792,6 +792,33 @@ Top-level tests
        answer is RspI, one ERR_PROTOCOL event is logged for the line's bank,
        the command ends, and the reload and device memory hold the stored
        data.
+   * - dir_snoop_device_fill (D)
+     - Snoops of the faulty home mode to device-bias lines whose fill from
+       device memory (120-cycle reads) is in flight: two while the read is
+       out, then one a cycle from 14 cycles before to 14 cycles after the
+       read data is due, SnpInv and SnpShared in turn. Each is answered RspI
+       without data and logs at most one ERR_PROTOCOL event, which names the
+       line. A snoop that arrives 8 or more cycles after the read data, when
+       the line is in a fill entry or the cache, must log exactly one. The
+       load completes with device memory's data, and a later load and store
+       of the line send nothing on the link and read device memory no more.
+   * - dir_flip_failed_miss (D)
+     - A load of a device-bias line whose bias table read fails goes to the
+       home as RdShared, and the home holds its HostRd for 60 cycles while
+       software flips the page to device bias. The flip must end within
+       ``T_flip`` plus the home's BiasAcquire-to-BiasGrant time, without
+       ERROR and with the table in device bias, and the load and later
+       engine loads and stores of the page must match the model.
+   * - dir_flip_same_bias_wait (D)
+     - The second agent's load of a dirty line of a device-bias page waits
+       for the host context, which a host-triggered flip of another page
+       holds while device memory stalls its writes, and an engine store to
+       the line completes meanwhile. Software then flips the page to device
+       bias, the bias it has, 5 to 90 cycles after the load's HostRd (four
+       rounds) or 20 to 64 cycles after the other page's table write (one
+       round a cycle). The load must return the engines' last store, a second
+       load after a further engine store must see that store, and no line may
+       be valid on both sides with either copy writable.
    * - dr03 (D)
      - Design review DR-03. Loads of host-bias lines granted E, each with a
        snoop sent right behind the grant. Every grant carries data read by
@@ -933,7 +960,20 @@ Top-level tests
      - Host and engine traffic to the same pages with a flip forced every 200 to
        500 cycles on pages of the pool, in both directions. Every load matches
        the scoreboard, device memory ends equal to the model image, and the
-       single-writable-copy check holds every cycle.
+       single-writable-copy check holds every cycle. Every HostRd and HostWr
+       is answered on d2h RSP within a bound from its h2d REQ. The bound is
+       ``T_host`` with the run's worst memory latencies (``L_r = L_w = 100``)
+       and home writeback latency, the flush and writeback terms of
+       ``T_flip`` doubled for a software flip beside it and one more
+       ``T_flip`` for a software flip of the request's own page. A HostRd
+       then adds ``T_look``, ``L_r`` and ``READ_SLOTS`` times ``T_stage``
+       and 16 cycles for snoop data ahead of it, and a HostWr ``T_look``,
+       two write latencies and 16 cycles. Those service terms are this test's
+       allowance, because ``T_host`` ends at the clearing of the page's mark,
+       which the ports do not show. The run breaks the assumptions of
+       ``T_flip`` and ``T_stage`` (a memory that is not always ready, engine
+       traffic on the master, a home faster than ``T_stage``), so the bound
+       is a check of progress rather than of the specification's figure.
    * - rnd_dmix (D)
      - The rnd_coherence mix on a pool of host lines and device memory lines
        of both biases, without software flips.
@@ -970,7 +1010,11 @@ Top-level tests
        flight, three alone and three under a snoop flood into all banks, with
        ``L_r = L_w = 40`` and an always-ready memory. The time runs from the
        FLIP_CMD write to the first FLIP_STATUS read that shows DONE, and each
-       flip must end within ``T_flip``.
+       flip must end within ``T_flip``. Two more flips start while
+       DirtyEvicts of host memory hold victim entries and the home holds each
+       WbAck 200 cycles after the writeback arrives. Their bound is
+       ``T_flip`` with ``L_held`` set to the longest writeback latency seen
+       on the link (DirtyEvict on d2h REQ to WbAck on h2d RSP).
    * - perf_prefetch
      - Coverage and accuracy on the prefetch workload (six structures a port
        at the default corner), from the counters, with CNT_PF_ISSUED,

@@ -50,6 +50,9 @@ virtual class sea_test_dbuild_base extends sea_test_base;
   localparam int unsigned DEV_PAGES = 8;
   localparam longint unsigned TABLE_OFFSET = 64'h10_0000;
   localparam int unsigned LATENCY = 40;
+  // HOST_SLOTS and READ_SLOTS of the interface specification
+  localparam int unsigned HOST_REQUEST_SLOTS = 8;
+  localparam int unsigned READ_STAGE_SLOTS = 32;
 
   sea_devmem_model devmem;
   sea_home_device device;
@@ -148,6 +151,39 @@ virtual class sea_test_dbuild_base extends sea_test_base;
     end
     sea_tb_report::error("dbuild", "software flip did not finish");
   endtask
+
+  // the interface specification's bounds (section Bounds); second takes the flush and writeback
+  // terms twice, for a second flip at the same time
+  function longint unsigned spec_flip_bound(int unsigned read_latency, int unsigned write_latency,
+                                            int unsigned held_latency, bit second = 1'b0);
+    longint unsigned banks;
+    longint unsigned round;
+    longint unsigned flush;
+    longint unsigned writebacks;
+    banks = sea_tb_cfg::banks;
+    round = 8 * banks > 16 ? 8 * banks : 16;
+    flush = 4 * ((64 + banks - 1) / banks) + 16;
+    writebacks = ((64 + 8 * banks - 1) / (8 * banks)) * (write_latency + round + 8) +
+        (held_latency + round + 8);
+    if (second) begin
+      flush = 2 * flush;
+      writebacks = 2 * writebacks;
+    end
+    return longint'(read_latency + 16) + flush + writebacks + longint'(write_latency + 8);
+  endfunction
+
+  function longint unsigned spec_look_bound(int unsigned read_latency);
+    return longint'(read_latency + 16) + HOST_REQUEST_SLOTS * (longint'(sea_tb_cfg::banks) + 3);
+  endfunction
+
+  function longint unsigned spec_host_bound(longint unsigned flip_bound,
+                                            longint unsigned look_bound);
+    return flip_bound + HOST_REQUEST_SLOTS * (look_bound + flip_bound);
+  endfunction
+
+  function longint unsigned spec_stage_bound();
+    return 3 * longint'(sea_tb_cfg::mshrs) / sea_tb_cfg::banks + 2;
+  endfunction
 
   function bit table_bit(int unsigned page);
     return devmem.read_word(TABLE_OFFSET + 8 * (page / 64)) [page%64];
@@ -569,6 +605,30 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
       env.masters[p].rready_pct = 70;
       env.masters[p].bready_pct = 70;
     end
+    host_bounds();
+  endfunction
+
+  // T_host with the latencies of this run's memory and home, a software flip of the request's
+  // own page running beside it, and then the request's own service: its lookup, and for a
+  // HostRd the read and every read slot at the read data stage, or for a HostWr a wait behind a
+  // write to its line and its own write
+  function void host_bounds();
+    int unsigned read_latency;
+    int unsigned write_latency;
+    int unsigned held_latency;
+    longint unsigned flip_bound;
+    longint unsigned look_bound;
+    longint unsigned host_bound;
+    read_latency = devmem.read_latency + devmem.extra_max;
+    write_latency = devmem.write_latency + devmem.extra_max;
+    held_latency = env.host.home.delay_max[H2D_RSP] + 16;
+    held_latency = held_latency > write_latency ? held_latency : write_latency;
+    flip_bound = spec_flip_bound(read_latency, write_latency, held_latency, 1'b1);
+    look_bound = spec_look_bound(read_latency);
+    host_bound = spec_host_bound(flip_bound, look_bound) + flip_bound;
+    device.host_read_bound = host_bound + look_bound + read_latency +
+        READ_STAGE_SLOTS * spec_stage_bound() + 16;
+    device.host_write_bound = host_bound + look_bound + 2 * write_latency + 16;
   endfunction
 
   // a host request to the page is in the device, so a host-triggered flip may run on it
@@ -633,6 +693,16 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
       env.wait_cycles(1);
     end
     finish();
+    figure("rnd_bias_host_read_worst", real'(device.host_read_max), "cycles");
+    figure("rnd_bias_host_read_bound", real'(device.host_read_bound), "cycles");
+    figure("rnd_bias_host_write_worst", real'(device.host_write_max), "cycles");
+    figure("rnd_bias_host_write_bound", real'(device.host_write_bound), "cycles");
+    void'(sea_tb_report::check(
+        device.late_host_requests == 0,
+        "rnd_bias",
+        $sformatf(
+            "%0d host requests past their bound", device.late_host_requests)
+    ));
     void'(sea_tb_report::check(
         flips > 3 && device.bias_grants > 0 && device.host_reads > 100 &&
                                env.model.loads_checked > operations / 4,
@@ -698,8 +768,7 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
   int unsigned alone_flips = 3;
   int unsigned flood_flips = 3;
   int unsigned host_flips = 2;
-  // the writeback phase found no DirtyEvict outstanding at the flip's start, so it is off
-  int unsigned evict_flips = 0;
+  int unsigned evict_flips = 2;
   int unsigned writeback_latency = 200;
   int unsigned flood_lines = 256;
   bit flood_one_bank = 1'b0;
@@ -709,6 +778,7 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
   longint unsigned worst_flood;
   longint unsigned worst_host;
   longint unsigned worst_evict;
+  longint unsigned writeback_worst;
   int unsigned evicts_held;
 
   function new(sea_tb_env env);
@@ -787,6 +857,20 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       end
     end
   endtask
+
+  // the home's writeback latency L_wb, DirtyEvict or WbClean on d2h REQ to WbAck on h2d RSP
+  function longint unsigned writeback_time(longint since);
+    longint unsigned longest;
+    longest = 0;
+    foreach (env.watch.requests[i]) begin
+      if (env.watch.requests[i].cycle >= since && env.watch.requests[i].answered >= 0 &&
+          env.watch.requests[i].op inside {DREQ_DIRTY_EVICT, DREQ_WB_CLEAN} &&
+          env.watch.requests[i].answered - env.watch.requests[i].cycle > longest) begin
+        longest = env.watch.requests[i].answered - env.watch.requests[i].cycle;
+      end
+    end
+    return longest;
+  endfunction
 
   function int unsigned writebacks_open();
     int unsigned count;
@@ -950,12 +1034,13 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       worst_host = cycles > worst_host ? cycles : worst_host;
     end
 
-    // the home answers writebacks late while they hold victim entries
+    // the home holds WbAck back while DirtyEvicts hold victim entries, and the flip starts
+    // while they wait
     for (int unsigned round = 0; round < evict_flips; round++) begin
       sea_axi_item misses[$];
       int unsigned page;
-      int unsigned rsp_min;
-      int unsigned rsp_max;
+      int unsigned held_before;
+      longint since;
       page = (alone_flips + flood_flips + host_flips + round) % DEV_PAGES;
       if (!table_bit(page)) begin
         longint started;
@@ -964,13 +1049,12 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       end
       dirty_page(page);
       prepare_evictions();
-      rsp_min = env.host.home.delay_min[H2D_RSP];
-      rsp_max = env.host.home.delay_max[H2D_RSP];
-      env.host.home.delay_min[H2D_RSP] = writeback_latency;
-      env.host.home.delay_max[H2D_RSP] = writeback_latency;
+      held_before = env.host.home.writeback_delay;
+      env.host.home.writeback_delay = writeback_latency;
+      since = longint'(sea_tb_report::cycle);
       start_evictions(misses);
-      repeat (5000) begin
-        if (writebacks_open() != 0) begin
+      repeat (writeback_latency / 2) begin
+        if (writebacks_open() >= 8 * sea_tb_cfg::banks) begin
           break;
         end
         env.wait_cycles(1);
@@ -981,21 +1065,34 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       foreach (misses[i]) begin
         misses[i].wait_done();
       end
-      env.host.home.delay_min[H2D_RSP] = rsp_min;
-      env.host.home.delay_max[H2D_RSP] = rsp_max;
+      env.host.home.writeback_delay = held_before;
+      writeback_worst = writeback_time(since) > writeback_worst ? writeback_time(since) :
+          writeback_worst;
     end
     if (evict_flips != 0) begin
+      longint unsigned bound;
+      bound = flip_bound(writeback_worst > LATENCY ? int'(writeback_worst) : LATENCY);
       figure({test_name, "_writebacks_worst"}, real'(worst_evict), "cycles");
       figure({test_name, "_writebacks_held"}, real'(evicts_held), "writebacks");
-      figure({test_name, "_writebacks_bound"}, real'(flip_bound(writeback_latency + 8)), "cycles");
+      figure({test_name, "_writeback_latency"}, real'(writeback_worst), "cycles");
+      figure({test_name, "_writebacks_bound"}, real'(bound), "cycles");
       void'(sea_tb_report::check(
-          evicts_held != 0 && worst_evict <= flip_bound(writeback_latency + 8),
+          evicts_held != 0 && writeback_worst >= writeback_latency,
           test_name,
           $sformatf(
-              "flip with %0d writebacks outstanding took %0d cycles, T_flip with L_wb is %0d",
+              "%0d writebacks outstanding as the flip started, home writeback latency %0d",
+              evicts_held,
+              writeback_worst)
+      ));
+      void'(sea_tb_report::check(
+          worst_evict <= bound,
+          test_name,
+          $sformatf(
+              "flip with %0d writebacks outstanding took %0d cycles, T_flip with L_wb %0d is %0d",
               evicts_held,
               worst_evict,
-              flip_bound(writeback_latency + 8))
+              writeback_worst,
+              bound)
       ));
     end
     if (alone_flips != 0) begin

@@ -416,6 +416,18 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_perf_hit_rate_stores t = new(env);
       test = t;
     end
+    "dir_flip_failed_miss": begin
+      sea_test_dir_flip_failed_miss t = new(env);
+      test = t;
+    end
+    "dir_flip_same_bias_wait": begin
+      sea_test_dir_flip_same_bias_wait t = new(env);
+      test = t;
+    end
+    "dir_snoop_device_fill": begin
+      sea_test_dir_snoop_device_fill t = new(env);
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;
