@@ -324,6 +324,7 @@ class sea_test_dir_flip_same_bias_wait extends sea_test_dclosure_base;
     string what;
     what = $sformatf("round %0d (flip %0d cycles after %s)", round, offset,
                      early ? "the load's HostRd" : "Q's table write");
+    sea_tb_report::info(test_name, what);
     line = device_line(PAGE_P, LINE_INDEX);
     restore();
     for (int unsigned i = 0; i < Q_DIRTY_LINES; i++) begin
@@ -370,6 +371,9 @@ class sea_test_dir_flip_same_bias_wait extends sea_test_dclosure_base;
       env.wait_cycles(offset);
       env.apb.write(REG_FLIP_CMD, 32'h8000_0001, slverr);
     end
+    sea_tb_report::info(test_name, $sformatf(
+                        "%s: FLIP_CMD written by cycle %0d, the load's HostRd sent at %0d", what,
+                        now(), issued_p));
     void'(sea_tb_report::check(!slverr, test_name, $sformatf("%s: FLIP_CMD answered PSLVERR", what)));
     flip_end(4000, status, ended);
     void'(sea_tb_report::check(
@@ -479,6 +483,7 @@ class sea_test_dir_snoop_device_fill extends sea_test_dclosure_base;
     line = device_line(PAGE, index);
     op = index % 2 ? SNP_SHARED : SNP_INV;
     what = $sformatf("%s %0d cycles from the read data of line 0x%0h", op.name(), offset, line);
+    sea_tb_report::info(test_name, what);
     log.clear();
     env.model.init_line(line);
     since = now();
@@ -498,7 +503,7 @@ class sea_test_dir_snoop_device_fill extends sea_test_dclosure_base;
       return;
     end
     issued = longint'(memory_log.read_issued[memory_line(line)]);
-    due = issued + READ_LATENCY + offset - 2;
+    due = issued + longint'(READ_LATENCY) + longint'(offset) - 2;
     while (now() < due) begin
       env.wait_cycles(1);
     end
@@ -596,8 +601,8 @@ class sea_test_dir_snoop_device_fill extends sea_test_dclosure_base;
 
     // the device still waits for the data, then the sweep across its arrival
     index = 0;
-    round(index++, -READ_LATENCY / 2);
-    round(index++, -READ_LATENCY / 2);
+    round(index++, -int'(READ_LATENCY) / 2);
+    round(index++, -int'(READ_LATENCY) / 2);
     for (int offset = SWEEP_FIRST; offset <= SWEEP_LAST; offset++) begin
       round(index++, offset);
     end
