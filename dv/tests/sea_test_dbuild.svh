@@ -1053,7 +1053,15 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       env.host.home.writeback_delay = writeback_latency;
       since = longint'(sea_tb_report::cycle);
       start_evictions(misses);
-      repeat (writeback_latency / 2) begin
+
+      // a held writeback stays open for writeback_latency cycles, so none is missed here
+      repeat (4000) begin
+        if (writebacks_open() != 0) begin
+          break;
+        end
+        env.wait_cycles(1);
+      end
+      repeat (16) begin
         if (writebacks_open() >= 8 * sea_tb_cfg::banks) begin
           break;
         end
