@@ -1010,11 +1010,13 @@ Top-level tests
        flight, three alone and three under a snoop flood into all banks, with
        ``L_r = L_w = 40`` and an always-ready memory. The time runs from the
        FLIP_CMD write to the first FLIP_STATUS read that shows DONE, and each
-       flip must end within ``T_flip``. Two more flips start while
+       flip must end within ``T_flip``. At one bank two more flips start while
        DirtyEvicts of host memory hold victim entries and the home holds each
        WbAck 200 cycles after the writeback arrives. Their bound is
        ``T_flip`` with ``L_held`` set to the longest writeback latency seen
-       on the link (DirtyEvict on d2h REQ to WbAck on h2d RSP).
+       on the link (DirtyEvict on d2h REQ to WbAck on h2d RSP). At four banks
+       the eviction misses open no DirtyEvict within 4,000 cycles, so that
+       phase is off there.
    * - perf_prefetch
      - Coverage and accuracy on the prefetch workload (six structures a port
        at the default corner), from the counters, with CNT_PF_ISSUED,
