@@ -33,6 +33,7 @@ package sea_tests_pkg;
   `include "sea_test_flip_closure.svh"
   `include "sea_test_ops_closure.svh"
   `include "sea_test_hclosure.svh"
+  `include "sea_test_dclosure.svh"
   `include "sea_test_list.svh"
 
 endpackage
