@@ -1460,10 +1460,10 @@ low bits name (the parity bit itself when they are zero) and is corrected. An ev
 parity with non-zero low bits, or an odd parity naming a position beyond the code
 word, is uncorrectable.
 
-A tag entry holds, from bit 0 upward: the tag, the MESI state (2 bits, I=0, S=1,
-E=2, M=3), the owner (0 host, 1 device), poison, the prefetched flag, the
-prefetch source (0 stride, 1 walker) and the stream ID of a prefetched line
-(6 bits). Each entry is stored twice, and each copy has separate check bits.
+A tag entry holds, from bit 0 upward: the MESI state (2 bits, I=0, S=1, E=2,
+M=3), the owner (0 host, 1 device), poison, the prefetched flag, the prefetch
+source (0 stride, 1 walker), the stream ID of a prefetched line (6 bits) and the
+tag. Each entry is stored twice, and each copy has separate check bits.
 
 Handling
 ~~~~~~~~
