@@ -611,6 +611,12 @@ so all beats of a burst that fall in one line see one snapshot of that line, and
 all its written bytes become visible together. A burst that spans several lines
 is not atomic across them.
 
+A wrap burst whose wrap boundary is wider than a line and which starts inside a
+line comes back to its first line, and that line has one line request. A read
+takes all its beats of that line from the request made at the start of the
+burst. A write sends that line's request, with the bytes of its first and last
+beats, after the requests of the burst's other lines.
+
 The W beats of a write burst that fall in one line are merged into one line
 request with a byte mask. A line request whose mask is empty is completed in the
 port and writes nothing. A write line request also merges into an earlier write
@@ -1423,8 +1429,8 @@ the outcome, or state that the order is free, wherever requests meet.
        line is flushed, or under the new bias after the flip. No write is lost.
    * - flip against host requests (D)
      - During a flip to host bias, host requests to the page are parked and
-       served after it. During a flip to device bias they are served as host
-       bias until BiasGrant.
+       served after it. During a flip to device bias they are parked or served
+       as host bias as section Flips states.
    * - host requests against device misses (D)
      - A host request never waits on a device request. Device memory sees the
        line's writes in the order the rules above make them.
@@ -1563,7 +1569,11 @@ Error injection
 
 Writing ERR_INJECT with ARM set arms one injection. The next write to the chosen
 array of the chosen bank is stored with code bit BIT0 inverted, and bit BIT1 too
-when DOUBLE is set. ARM then clears. For data, the write must write the chosen
+when DOUBLE is set. ARM then clears. A write of ERR_INJECT with ARM set
+replaces an arming not yet applied. An injection applied in the cycle of that
+write, or in the cycle before it, clears only the arming it applied, and the new
+arming stays set. A bank applies no arming in the cycle after the write that
+made it. For data, the write must write the chosen
 word, or the injection waits for one that does. For tags, the flip applies to the
 first copy of the way written, or to both copies when BOTH is set. Bit numbers
 index ``{check, data}`` from bit 0, and a number at or beyond the code width
@@ -2449,6 +2459,8 @@ of at least ``8 * BANKS``. A second flip at the same time takes every other flip
 slot of a bank both flush and shares the victim entries and the master, which at
 most doubles the flush and writeback terms. A flip to device bias has the same
 bound plus the time from BiasAcquire to BiasGrant, which the home determines.
+A flip to device bias of a failed page flushes twice (section Flips), so its
+flush and writeback terms count twice.
 
 A host request that must wait for the host flip context (section Flips) first
 waits for the flip that is running, then for at most ``HOST_SLOTS - 1`` flips of
