@@ -606,7 +606,7 @@ Line requests
 ~~~~~~~~~~~~~
 
 A port splits each burst into line requests, one per 64-byte line the burst
-touches, in burst order. A line request reads or writes its line at one instant,
+touches, in burst order but for the wrap burst below. A line request reads or writes its line at one instant,
 so all beats of a burst that fall in one line see one snapshot of that line, and
 all its written bytes become visible together. A burst that spans several lines
 is not atomic across them.
