@@ -2459,8 +2459,6 @@ of at least ``8 * BANKS``. A second flip at the same time takes every other flip
 slot of a bank both flush and shares the victim entries and the master, which at
 most doubles the flush and writeback terms. A flip to device bias has the same
 bound plus the time from BiasAcquire to BiasGrant, which the home determines.
-A flip to device bias of a failed page flushes twice (section Flips), so its
-flush and writeback terms count twice.
 
 A host request that must wait for the host flip context (section Flips) first
 waits for the flip that is running, then for at most ``HOST_SLOTS - 1`` flips of
