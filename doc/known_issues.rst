@@ -330,6 +330,11 @@ Known weaknesses
        front of the replay ring fixed; no directed test does. No bias cache
        hit or miss counter has a register, and ``flip_refused`` is not used
        because the registers refuse a busy or outside command themselves.
+       dir_flip_same_bias, dir_flip_failed_home, dir_flip_waiter_same_bias,
+       dir_flip_held_upgrade_sweep, dir_flip_failed_miss,
+       dir_flip_same_bias_wait and dir_snoop_device_fill have not been run at
+       ``d_large``. No test places a table read error during a software flip
+       to device bias of a host-bias page.
    * - victim entry freed by a write response
      - The design review's case of an op joining a victim entry that the AXI
        write response frees (DR-21) needs the D bank, which the bank unit
@@ -403,23 +408,16 @@ Known weaknesses
        interface specification bounds that wait by ``T_stage`` for a home
        whose latency is at least ``T_stage``. A faster home can hold the stage
        without a bound, and no test checks ``T_stage``.
-   * - maintenance offers at the bank
-     - ``sea_bank_op_arb`` moves its offer to a flip's operation that arrives
-       while a maintenance operation is on offer and not yet taken, so the
-       bank's operation input sees its payload change without a ready. The
-       bank refuses a second maintenance operation while one waits in its
-       input registers, and the move is what lets the flip's operations past
-       it. Holding the offer would need the bank to state before the offer
-       whether it takes a maintenance operation, and the bank unit test
-       ``op_arb`` checks the move as it is now. Every other line operation
-       interface holds its offer until taken.
    * - device-bias snoops in buffers
      - A snoop to a device-bias line found in a fill or victim entry is
        answered as a protocol error, as one found in the cache is. The faulty
        home mode's snoops in dir_snoop_device_victim reach the victim entry
        case (answered RspI and logged, cover point
-       ``c_snoop_device_bias_entry``). No test snoops a device-bias line held
-       in a fill entry, and the bank unit testbench builds the H bank only.
+       ``c_snoop_device_bias_entry``). dir_snoop_device_fill snoops
+       device-bias lines across the arrival of their fill data and passes at
+       ``d_small`` and ``d_default``. Which of its rounds found the fill entry
+       rather than the cache is not visible at the ports, and the bank unit
+       testbench builds the H bank only.
    * - S2 choices found out of date
      - A port request whose owner entry changed between S2 and S3 (started
        draining, installed or acknowledged) is replayed, and so are the port
@@ -436,11 +434,18 @@ Known weaknesses
        behaves the same way. Reads return at most a line every two cycles. A
        bias-cache miss stalls all lookups for a table read.
    * - host flip wait bound
-     - ``T_host`` of the interface specification is derived, and no test
-       measures it. ``sea_bias_checker`` asserts in every D-build run that at
-       most ``HOST_SLOTS - 1`` other host-triggered flips start while a host
-       request waits for the host context (``host_flip_wait_bounded``), and
-       the devmem unit test ``host_flip_order`` checks the order of the flips.
+     - rnd_bias checks every HostRd and HostWr from h2d REQ to its answer on
+       d2h RSP against ``T_host`` plus an allowance of the test's own for the
+       request's service (lookup, master latency and the read data stage),
+       which the specification does not state apart. rnd_bias runs outside
+       the assumptions of ``T_flip`` and ``T_stage`` (a master ready 70% of
+       the time, engine traffic on the master, a home faster than
+       ``T_stage``), so this is a progress check and not a measurement of
+       the specification's figure. Worst seen: 574 cycles for a HostRd
+       against 33,600 at ``d_small`` (seeds 1 to 4), 423 against 17,592 at
+       ``d_default`` (seeds 1 and 2). ``sea_bias_checker`` asserts in every
+       D-build run that at most ``HOST_SLOTS - 1`` other host-triggered flips
+       start while a host request waits for the host context.
    * - failed bias pages
      - The block holds four pages whose table read failed, as the interface
        specification states. A fifth failed read stalls every bias lookup, and
@@ -449,13 +454,15 @@ Known weaknesses
        stops device memory traffic. The devmem unit test
        ``failed_pages_full`` covers the stall and its end.
    * - flip bound with writebacks outstanding
-     - ``T_flip`` now waits ``max(L_w, L_wb)`` for victim entries that other
-       lines hold at the start, ``L_wb`` being the home's writeback latency. A
-       phase of perf_flip_bound that starts a flip while DirtyEvicts hold
-       victim entries was written (``evict_flips``), and at ``d_default`` it
-       found no writeback outstanding when the flip started (the flip took 210
-       cycles against 592), so it is off and the bound with ``L_wb`` is not
-       measured.
+     - ``T_flip`` waits ``max(L_w, L_wb)`` for victim entries that other lines
+       hold at the start, ``L_wb`` being the home's writeback latency. The
+       writeback phase of perf_flip_bound holds WbAck back and starts a flip
+       while DirtyEvicts hold victim entries. At ``d_small`` it held 8
+       writebacks at the flip's start (``L_wb`` 226 cycles) and the flip took
+       717 cycles against 1,138. At four banks its eviction misses opened no
+       DirtyEvict within 4,000 cycles, for a reason not found, so the phase
+       runs at one bank only and the bound with ``L_wb`` is not measured at
+       ``d_default`` or ``d_large``.
    * - maintenance completion
      - Done pulses carry no identity, so a bank that sent a maintenance done
        for an operation it never took would miscount the command. Only the
@@ -489,10 +496,11 @@ Known weaknesses
        model allows, checked byte by byte, and any value when the old values
        have more than 4,096 combinations or one of them is unknown.
    * - known failure list
-     - ``dv/run_top.sh`` matches a listing by corner and by test name, or by
-       test and seed where the listing names one (``rnd_bias:7``). A listing
-       by name alone covers every seed of the test at that corner, so it hides
-       failures of the seeds it does not describe.
+     - ``dv/run_top.sh`` and the bank unit runner take a failure as known only
+       where ``dv/tests/known_failures.txt`` (or the bank's list) names its
+       test, corner and seed and a pattern that matches its FAIL message and
+       every error line of its log. Any other failure of a listed test fails
+       the runner.
    * - credit exhaustion
      - The tests use up the device's d2h REQ credits, and its d2h SNPRSP and
        DATA credits only while the home breaks its four-cycle return rule on
@@ -570,9 +578,8 @@ Known weaknesses
        the bank counts it.
    * - specification gaps found by the testbench
      - The specification does not say what happens to a host-bias grant in flight when BiasGrant
-       arrives. It also leaves open a software flip of a page that a
-       host-triggered flip is flipping, so rnd_bias passes over a page with a
-       host request in the device. A master error response is logged
+       arrives, so dir_flip_failed_miss does not store to its missed line
+       after the flip. A master error response is logged
        ERR_DECODE, while the fill it poisons is consumed as ERR_POISON, and
        which one an access records first is not stated, so dir_devmem_errors
        accepts either. perf_flip_bound polls FLIP_STATUS.DONE or
@@ -604,11 +611,6 @@ Known weaknesses
        one kept for flips, the operations of a bank pass through that entry
        one at a time, about ``T_line`` each. Found by reasoning, not
        measured.
-   * - flip operation against a held Upgrade
-     - A flip's flush passes a held miss only when the line does not hit in
-       the tag array. Whether an Upgrade held by a mark, whose shared copy has
-       moved to the fill buffer, can still hit there has not been checked. If
-       it can, that flush waits for the flip that holds the miss.
    * - link response rules at the top level
      - The top-level home's faulty mode (dir_home_stray) cannot see which
        MSHRs are allocated and unsent. It holds the request credits back so
@@ -621,9 +623,9 @@ Known weaknesses
    * - host request bound
      - The interface specification bounds a HostRd or HostWr only through
        ``T_host``, for a request that waits for the host flip context while
-       flips run alone, up to its HostRdData or HostWrAck. No test measures
-       ``T_host``, and no bound is stated for other host requests, so
-       rnd_bias checks host requests only against the testbench watchdog.
+       flips run alone, up to its HostRdData or HostWrAck. No bound is stated
+       for the service of a host request apart from that (see host flip wait
+       bound).
    * - coverage figures
      - Verilator's line coverage counts the statements of procedural blocks
        and the decision arms, not continuous assignments or the terms of a
@@ -644,6 +646,34 @@ Known weaknesses
        counts hints dropped for a full queue and malformed hints together.
        Cover points are bound only in the top-level build, so the unit
        testbenches add to the line and branch figures but hit no point.
+   * - device window end in the bank
+     - The interface specification ends the device window at
+       ``DEV_BASE + 2^24`` and gives a page beyond it to the host window. The
+       ports' map check, the walker's pointer check, host requests and flips
+       clamp the window there, but the bank takes a line as device memory by
+       ``DEV_BASE`` and ``DEV_LIMIT`` alone (``in_device_window`` in
+       ``sea_bank``), and the bias lookups do the same. With ``DEV_LIMIT``
+       beyond ``DEV_BASE + 2^24`` and the host window holding such a page, an
+       engine access to it is accepted as host memory and then looked up and
+       read as device memory at an offset past 64 GiB. Found by reasoning, not
+       run.
+   * - tag errors in several ways of one set
+     - A lookup repairs one way with a tag error a pass, and an op that read
+       an error in any way of its set decides nothing and replays. A snoop to
+       a set with errors in several ways therefore retries once for each, and
+       with more than about four such ways its answer can pass the 40-cycle
+       bound. Found by reasoning, not measured. The tag repair's check against
+       a newer write of its way has not been through synthesis.
+   * - port timing and area after the wrap mend
+     - ``make synth-port`` has not been run since a wrap burst that comes back
+       to its first line got one line request for it. The write hold register
+       adds 576 flops a port, and the read reorder buffer's read address gained
+       a 2:1 mux. The port's 32 write bursts (16 before) are not synthesized
+       either.
+   * - dir_ops_closure
+     - The test has not been run on an arbiter that moves its offer, and no
+       cover point shows that it produces a maintenance offer held while a
+       flip's operation arrives.
    * - protocol models
      - The message model leaves out credits, LinkReset, poison and timing. The
        pipeline model runs with at most two requests in flight, takes the bypass
