@@ -109,12 +109,24 @@ The seed also sets the random initial state of the design. The D corners open
 an eight-page device window and place the bias table in device memory before
 their traffic starts. ``make test`` runs each corner's own list, which CI runs,
 and ``make regress`` runs that list and the further seeds and entries in the
-last column. Other seeds run on the same binary when named, for example
+last column. ``dv/run_top.sh <corner> --list`` prints a corner's list, and
+other seeds run on the same binary when named, for example
 ``dv/run_top.sh h_b8p8m8 $(seq -f rnd_coherence:%g 1 10)``.
 
-In ``make test`` every test runs on seed 1, and the acceptance suites run on
-seeds 1 and 2 as the table shows, except at the largest corners, where a run
-takes minutes and the second seed runs in ``make regress``.
+CI runs both builds at the smallest, default and largest corners, and
+``h_b8p8m8`` for one MSHR a bank with eight banks and eight ports. At the
+smallest and default corners every test runs on seed 1, and the acceptance
+suites on seeds 1 and 2 as the table shows. A run at the largest corners takes
+minutes, so ``make test`` runs there the random suites and the directed tests
+whose checks depend on the number of banks, ports or MSHRs, and ``make regress``
+runs the rest of their lists. ``h_m8`` and ``h_b8m8`` build a whole top for
+two or three tests that ``h_small`` and ``h_b8p8m8`` repeat, so they run in
+``make regress`` only. perf_stream_m8 measures the 8-MSHR streaming target at
+``h_small``, which has 8 MSHRs, and perf_stream_b8p8m8 at ``h_b8p8m8``.
+dir_prefetch_yield needs several ports and a few MSHRs a bank, so it runs at
+``h_m8`` in ``make regress``, and the bank unit test dir_pf_reserve checks the
+prefetch reserve in ``make test``.
+
 dir_full_bank_fairness does not run at ``h_small`` and ``d_small``, which have
 one port. The directed tests written
 for mutants of the port and the bank (dir_snoop_poison, dir_tag_syndrome,
@@ -122,6 +134,11 @@ dir_atomic_decerr_stall, dir_upgrade_no_mshr, dir_fill_store_stream,
 dir_store_stream_reuse, dir_snoop_answer_hold) run at ``h_small`` only.
 dir_home_stray, dir_err_overflow and dir_snoop_entry_stale run at ``h_small``,
 ``h_default`` and the D corners, and perf_hit_rate_stores at ``h_default``.
+
+Only the builds of the smallest and default corners carry the coverage
+counters that ``make coverage`` reads, and every unit testbench build. The
+other corners build without them, which is cheaper to compile and to run
+(``TOP_COVERAGE=1`` puts them back).
 
 .. list-table::
    :header-rows: 1
@@ -142,43 +159,59 @@ dir_home_stray, dir_err_overflow and dir_snoop_entry_stale run at ``h_small``,
    * - ``h_small``
      - smallest
      - every directed test, smoke, rnd_stress, rnd_coherence_pf, perf_prefetch
-       (figures only), rnd_maint and rnd_ecc, rnd_coherence and
+       (figures only), perf_stream_m8, rnd_maint and rnd_ecc, rnd_coherence and
        rnd_flush_atomics on seeds 1 and 2
      - smoke on seeds 2 and 3, rnd_coherence on seeds 3 to 6, rnd_stress,
        rnd_maint and rnd_coherence_pf on seed 2
    * - ``h_large``
      - largest
-     - every directed test, smoke, rnd_stress, perf_prefetch (figures only),
-       rnd_maint, rnd_flush_atomics, rnd_ecc and rnd_coherence
-     - smoke on seeds 2 and 3, rnd_coherence on seeds 2 to 4
-   * - ``h_m8``
-     - default with 8 MSHRs
-     - perf_stream_m8, dir_prefetch_yield, rnd_coherence
-     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 2
-       and 3, rnd_coherence_pf on seeds 1 and 2, rnd_maint, rnd_flush_atomics
-       and rnd_ecc
-   * - ``h_b8m8``
-     - default with 8 banks and 8 MSHRs
-     - perf_stream_b8m8, rnd_coherence
+     - smoke, rnd_coherence, rnd_stress, dir_snoop_dirty_burst,
+       dir_full_bank_fairness, dir_hot_bank and dir_snoop_flood
+     - every other directed test, rnd_maint, rnd_flush_atomics, rnd_ecc,
+       perf_prefetch (figures only), smoke on seeds 2 and 3, rnd_coherence on
+       seeds 2 to 4
+   * - ``h_b8p8m8``
+     - default with 8 banks, 8 ports and 8 MSHRs
+     - perf_stream_b8p8m8, rnd_coherence
      - every directed test but dir_stale_grant_pending, smoke on seeds 1 to
        3, rnd_coherence on seeds 2 and 3, rnd_maint, rnd_flush_atomics and
        rnd_ecc. With one MSHR a bank, every new miss of the bank clears
        GrantPending at the home, so no stale GrantPending snoop can be set up.
-   * - ``h_b8p8m8``
-     - default with 8 banks, 8 ports and 8 MSHRs
-     - perf_stream_b8p8m8, rnd_coherence
-     - as ``h_b8m8``
-   * - ``d_small``, ``d_default``, ``d_large``
-     - smallest, default and largest, ``DEVICE_MEM=1``
+   * - ``h_m8``
+     - default with 8 MSHRs
+     - none (``make regress`` only)
+     - perf_stream_m8, dir_prefetch_yield, every directed test, smoke on seeds
+       1 to 3, rnd_coherence on seeds 1 to 3, rnd_coherence_pf on seeds 1 and
+       2, rnd_maint, rnd_flush_atomics and rnd_ecc
+   * - ``h_b8m8``
+     - default with 8 banks and 8 MSHRs
+     - none (``make regress`` only)
+     - perf_stream_b8m8, and the rest as at ``h_b8p8m8``
+   * - ``d_small``
+     - smallest, ``DEVICE_MEM=1``
      - every D test and every directed test, smoke, rnd_stress,
-       rnd_coherence_pf, rnd_dmix, rnd_maint, rnd_flush_atomics and rnd_ecc,
-       rnd_coherence and rnd_bias on seeds 1 and 2 (seed 1 at ``d_large``).
-       The random suite runs with device memory lines in its pool. perf_hit_rate, the perf_stream tests
-       and perf_prefetch carry the H build's targets and run at the H corners
-       only.
+       rnd_coherence_pf, rnd_dmix, rnd_flush_atomics and rnd_ecc,
+       rnd_coherence and rnd_bias on seeds 1 and 2, rnd_maint on seeds 1 to
+       3. The random suite runs with device memory lines in its pool.
+       perf_hit_rate, the perf_stream tests and perf_prefetch carry the H
+       build's targets and run at the H corners only.
      - smoke, rnd_stress and rnd_coherence_pf on seed 2, rnd_dmix on seeds 2
-       and 3, rnd_bias on seed 3 (seeds 3 to 8 at ``d_small``), and at
-       ``d_large`` rnd_coherence and rnd_bias on seed 2
+       and 3, rnd_bias on seeds 3 to 8
+   * - ``d_default``
+     - default, ``DEVICE_MEM=1``
+     - as ``d_small``, less the directed tests of the H build, which
+       ``h_default`` runs at the same size and ``d_small`` in the same build,
+       and with rnd_maint on seed 1
+     - the directed tests of the H build, smoke, rnd_stress and
+       rnd_coherence_pf on seed 2, rnd_dmix on seeds 2 and 3, rnd_bias on
+       seed 3
+   * - ``d_large``
+     - largest, ``DEVICE_MEM=1``
+     - smoke, rnd_coherence, rnd_stress, rnd_bias, perf_flip_bound,
+       dir_snoop_dirty_burst
+     - every other test of ``d_default``'s list, smoke, rnd_stress and
+       rnd_coherence_pf on seed 2, rnd_coherence and rnd_bias on seed 2,
+       rnd_dmix on seeds 1 to 3, rnd_bias on seed 3
    * - layout (64 KiB, 2 banks)
      - layout
      - one top-level test on the synthesized netlist

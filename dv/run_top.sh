@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: dv/run_top.sh <corner> [test[:seed] ...]
+# usage: dv/run_top.sh <corner> [--list | test[:seed] ...]
 set -u
 
 corner=${1:-}
@@ -35,6 +35,16 @@ seeds() {
   done
 }
 all_directed=$(for t in $directed; do echo "$t:1"; done)
+# entries of the first list that the second does not hold
+without() {
+  local entry
+  for entry in $1; do
+    case " $(echo $2) " in
+      *" $entry "*) ;;
+      *) echo "$entry" ;;
+    esac
+  done
+}
 maint_one="dir_maint_range:1 dir_maint_setway:1 dir_maint_inv_dirty:1 rnd_maint:1 rnd_flush_atomics:1
   rnd_ecc:1"
 dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip_parking
@@ -59,12 +69,20 @@ case "$corner" in
   h_default) stray="$stray perf_hit_rate_stores:1" ;;
 esac
 
+# a run of the largest corners takes minutes, so make test runs there the random suites and the
+# directed tests whose checks depend on the number of banks, ports or mshrs, and make regress the
+# rest of their lists
+large_directed="dir_snoop_dirty_burst:1 dir_full_bank_fairness:1 dir_hot_bank:1 dir_snoop_flood:1"
+d_large_tests="smoke:1 rnd_coherence:1 rnd_stress:1 rnd_bias:1 perf_flip_bound:1
+  dir_snoop_dirty_burst:1"
+
 # the acceptance suites (rnd_coherence, rnd_flush_atomics, rnd_bias) keep two seeds in make test
 # below the largest corners
 case "$corner" in
   h_small)
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $one_port_directed $maint_one
-      rnd_flush_atomics:2 $mutant_kills rnd_coherence_pf:1 perf_prefetch:1 $cover $stray"
+      rnd_flush_atomics:2 $mutant_kills rnd_coherence_pf:1 perf_prefetch:1 perf_stream_m8:1 $cover
+      $stray"
     more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 6) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2"
     ;;
   h_default)
@@ -75,10 +93,12 @@ case "$corner" in
       $(seeds perf_prefetch 2 3)"
     ;;
   h_large)
-    tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $all_directed $maint_one perf_prefetch:1"
-    more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 4)"
+    tests="smoke:1 rnd_coherence:1 rnd_stress:1 $large_directed"
+    more="$(seeds smoke 2 3) $(seeds rnd_coherence 2 4) $(without "$all_directed" "$large_directed")
+      $maint_one perf_prefetch:1"
     ;;
   h_m8)
+    # make regress only, as is h_b8m8: h_b8p8m8 measures the 8-mshr stream in make test
     tests="perf_stream_m8:1 dir_prefetch_yield:1 rnd_coherence:1"
     more="$(seeds smoke 1 3) $(seeds rnd_coherence 2 3) $all_directed $maint_one
       $(seeds rnd_coherence_pf 1 2)"
@@ -97,33 +117,28 @@ case "$corner" in
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 rnd_coherence_pf:1 rnd_dmix:1
       $(seeds rnd_bias 1 2) $all_dbuild $dmaint $holes $maint_one $stray"
     more="smoke:2 rnd_stress:2 rnd_coherence_pf:2 $(seeds rnd_dmix 2 3) rnd_bias:3"
-    if [ "$corner" = d_small ]; then
-      # the acceptance test gets more seeds where runs are short; rnd_maint takes device memory
-      # lines and flips here
-      tests="$tests $one_port_directed rnd_maint:2 rnd_maint:3"
-      more="$more $(seeds rnd_bias 4 8)"
-    else
-      tests="$tests $all_directed"
-    fi
+    case "$corner" in
+      d_small)
+        # the acceptance test gets more seeds where runs are short; rnd_maint takes device memory
+        # lines and flips here
+        tests="$tests $one_port_directed rnd_maint:2 rnd_maint:3"
+        more="$more $(seeds rnd_bias 4 8)"
+        ;;
+      d_default)
+        # h_default runs these at the same size and d_small in the same build
+        more="$more $all_directed"
+        ;;
+      d_large)
+        more="$more $(without "$tests $all_directed" "$d_large_tests")"
+        tests=$d_large_tests
+        ;;
+    esac
     ;;
   *)
     echo "unknown corner $corner" >&2
     exit 2
     ;;
 esac
-# a run of the largest corners takes minutes, so their second seed of the acceptance suites runs in
-# make regress
-if [ "${corner#*_}" = large ]; then
-  tests=$(echo $tests)
-  for entry in rnd_coherence:2 rnd_bias:2; do
-    case " $tests " in
-      *" $entry "*)
-        tests=$(echo " $tests " | sed "s/ $entry / /")
-        more="$more $entry"
-        ;;
-    esac
-  done
-fi
 case "${TOP_LIST:-ci}" in
   ci) ;;
   regress) tests="$tests $more" ;;
@@ -132,6 +147,10 @@ case "${TOP_LIST:-ci}" in
     exit 2
     ;;
 esac
+if [ "${1:-}" = --list ]; then
+  printf '%s\n' $tests
+  exit 0
+fi
 if [ $# -gt 0 ]; then
   tests="$*"
 fi
@@ -152,6 +171,13 @@ fi
 
 source scripts/build_env.sh
 build=${TOP_BUILD_ROOT:-build/dv_top}/$corner
+# make coverage reads the smallest and default corners; a build without the counters compiles and
+# runs faster, so the other corners go without them unless TOP_COVERAGE=1 asks
+case "$corner" in
+  *_small | *_default) counters=${TOP_COVERAGE:-1} ;;
+  *) counters=${TOP_COVERAGE:-0} ;;
+esac
+[ "$counters" = 0 ] && coverage=()
 mkdir -p "$build/coverage"
 # runs of one binary at once; make test sets this and the compile jobs from its share of the cores
 jobs=${TOP_JOBS:-2}
@@ -168,11 +194,58 @@ rand_reset=${TOP_RAND_RESET:-2}
 limit=${TOP_TIMEOUT:-900}
 opt=${TOP_OPT:--O1}
 
-# known failures: "<test or test:seed> <corner or *> <reason>"
+# known failures, one a line: test, corners and seeds (each a comma-separated list, or * for
+# every one), then an extended regular expression; the comment lines above an entry give its
+# reason. A failing run is a known failure when one entry's expression matches its verdict's
+# message and every error line of its log, so that any other failure of a listed test fails
 known_reason() {
-  awk -v e="$1" -v c="$corner" 'BEGIN { t = e; sub(/:.*/, "", t) }
-    ($1 == t || $1 == e) && ($2 == c || $2 == "*") {
-    $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' dv/tests/known_failures.txt 2>/dev/null
+  local entry=$1
+  local message=$2
+  local log=$build/${entry%%:*}.${entry#*:}.log
+  {
+    echo "$message"
+    grep -E '^(ERROR|%Error)' "$log" 2> /dev/null | cut -c1-400
+  } | awk -v test="${entry%%:*}" -v seed="${entry#*:}" -v corner="$corner" '
+    function listed(values, value) {
+      return values == "*" || index("," values ",", "," value ",") > 0
+    }
+    FNR == NR {
+      messages[++count] = $0
+      next
+    }
+    /^#/ {
+      line = $0
+      sub(/^# */, "", line)
+      reason = reason == "" ? line : reason " " line
+      next
+    }
+    NF >= 4 && $1 == test && listed($2, corner) && listed($3, seed) {
+      pattern = $0
+      sub(/^[^ ]+ +[^ ]+ +[^ ]+ +/, "", pattern)
+      matched = 1
+      for (i = 1; i <= count; i++) {
+        if (messages[i] !~ pattern) {
+          matched = 0
+        }
+      }
+      if (matched) {
+        print reason == "" ? "no reason given" : reason
+        exit
+      }
+    }
+    { reason = "" }' - dv/tests/known_failures.txt 2> /dev/null
+}
+
+# whether a test has a known failure listed, at any corner and seed, or with "here" at this corner
+# and the entry's seed
+known_listed() {
+  local entry=$1
+  awk -v test="${entry%%:*}" -v seed="${entry#*:}" -v corner="$corner" -v here="${2:-}" '
+    function listed(values, value) {
+      return here == "" || values == "*" || index("," values ",", "," value ",") > 0
+    }
+    !/^#/ && NF >= 4 && $1 == test && listed($2, corner) && listed($3, seed) { found = 1 }
+    END { exit !found }' dv/tests/known_failures.txt 2> /dev/null
 }
 
 # build once
@@ -203,13 +276,8 @@ fi
 if [ "$build_failed" -ne 0 ]; then
   failed=0
   for entry in $tests; do
-    reason=$(known_reason "$entry")
-    if [ -n "$reason" ]; then
-      echo "KNOWN FAIL $entry: $reason"
-    else
-      echo "FAIL $entry (no build)"
-      failed=$((failed + 1))
-    fi
+    echo "FAIL $entry (no build)"
+    failed=$((failed + 1))
   done
   echo "top-$corner: 0 passed, $failed failed"
   [ "$failed" -eq 0 ]
@@ -266,20 +334,26 @@ while IFS= read -r line; do
   esac
   name=${line%% *}
   verdict=${line#* }
-  reason=$(known_reason "$name")
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
-    if [ -n "$reason" ]; then
-      echo "PASS $name (listed as a known failure: $reason)"
+    if known_listed "$name" here; then
+      echo "PASS $name (listed as a known failure here)"
     else
       echo "PASS $name"
     fi
-  elif [ -n "$reason" ]; then
+    continue
+  fi
+  message=${verdict#FAIL (}
+  message=${message%)}
+  reason=$(known_reason "$name" "$message")
+  if [ -n "$reason" ]; then
     echo "KNOWN FAIL $name: $reason"
-    echo "  ${verdict#FAIL }"
+    echo "  $message"
   else
     failed=$((failed + 1))
-    echo "FAIL $name ${verdict#FAIL }"
+    note=""
+    known_listed "$name" && note=" (its known failures in dv/tests/known_failures.txt do not match)"
+    echo "FAIL $name ${verdict#FAIL }$note"
   fi
 done <<< "$results"
 

@@ -13,7 +13,8 @@ rm -f "$out"/merged.dat "$out"/report.txt
 folders=(build/vbank/coverage build/common/coverage build/devmem/coverage
   build/agent/host_agent/coverage build/maint/coverage build/pf_stride/coverage
   build/pf_walker/coverage build/vport/coverage build/regs/coverage)
-for corner in h_small h_default h_large h_m8 h_b8m8 h_b8p8m8 d_small d_default d_large; do
+# the builds of the other corners carry no counters (dv/run_top.sh)
+for corner in h_small h_default d_small d_default; do
   folders+=("build/dv_top/$corner/coverage")
 done
 

@@ -608,37 +608,57 @@ def apply_row(row, work):
     return number
 
 
+def reap(process):
+    # cpu seconds of the command and the processes it waited for
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
 def stop(process):
+    # cpu seconds, as reap gives them
     os.killpg(process.pid, signal.SIGTERM)
-    try:
-        process.wait(timeout=30)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
+    deadline = time.time() + 30
+    while time.time() < deadline:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return usage.ru_utime + usage.ru_stime
+        time.sleep(1)
+    os.killpg(process.pid, signal.SIGKILL)
+    return reap(process)[1]
 
 
 def execute(command, work, log, timeout, killed=None):
     # killed, when given, is asked every few seconds whether the output so far holds a kill,
-    # and the test stops there
+    # and the test stops there; the cpu time counts the processes that had ended by then
     deadline = time.time() + timeout
+    cpu = 0.0
     with open(log, "w") as handle:
         process = subprocess.Popen(shlex.split(command), cwd=work, stdout=handle,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         code = timed_out = None
+        checked = time.time()
         while code is None:
-            try:
-                code = process.wait(timeout=10)
-            except subprocess.TimeoutExpired:
-                if time.time() > deadline:
-                    stop(process)
-                    timed_out = True
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = process.returncode = os.waitstatus_to_exitcode(status)
+                cpu = usage.ru_utime + usage.ru_stime
+                break
+            time.sleep(1)
+            if time.time() - checked < 10:
+                continue
+            checked = time.time()
+            if time.time() > deadline:
+                cpu = stop(process)
+                timed_out = True
+                break
+            with open(log, errors="replace") as output:
+                if killed and killed(output.read()):
+                    cpu = stop(process)
                     break
-                with open(log, errors="replace") as output:
-                    if killed and killed(output.read()):
-                        stop(process)
-                        break
     with open(log, errors="replace") as handle:
-        return code, bool(timed_out), handle.read()
+        return code, bool(timed_out), handle.read(), cpu
 
 
 def run_mutant(row, timeout, full):
@@ -652,20 +672,21 @@ def run_mutant(row, timeout, full):
         shutil.copytree("rtl", os.path.join(work, "gold", "rtl"), symlinks=True)
     start = time.time()
     killed = None if full else (lambda output: bool(verdict(row, work, output)[0]))
-    code, timed_out, output = execute(row["test"], work, work + ".log", timeout, killed)
+    code, timed_out, output, cpu = execute(row["test"], work, work + ".log", timeout, killed)
     seconds = time.time() - start
     if timed_out:
         return row, "timeout", "after %d s" % seconds
     kills, builds, timeouts = verdict(row, work, output)
     moved = "" if landed == int(row["line"]) else ", line now %d" % landed
+    spent = "%d s, %d cpu s" % (seconds, cpu)
     if kills and row["test"].startswith("eqy "):
-        return row, "proved", "equivalent, eqy passed in %d s%s" % (seconds, moved)
+        return row, "proved", "equivalent, eqy passed in %s%s" % (spent, moved)
     if kills:
         kills = list(dict.fromkeys(kills))
         more = ", ..." if len(kills) > 3 else ""
-        return row, "killed", "by %s%s in %d s%s" % (", ".join(kills[:3]), more, seconds, moved)
+        return row, "killed", "by %s%s in %s%s" % (", ".join(kills[:3]), more, spent, moved)
     if code == 0 or (row["test"].startswith("eqy ") and "DONE (FAIL" in output):
-        return row, "survived", "test passed in %d s%s" % (seconds, moved)
+        return row, "survived", "test passed in %s%s" % (spent, moved)
     if builds:
         return row, "no build", ", ".join(builds[:3])
     if timeouts:
@@ -677,7 +698,8 @@ def run_baseline(command, timeout):
     # named by the command, so that runs over other units can go on at the same time
     work = os.path.join(WORK, "baseline_" + hashlib.sha256(command.encode()).hexdigest()[:8])
     make_copy(work)
-    code, timed_out, output = execute(command, work, work + ".log", timeout)
+    code, timed_out, output, cpu = execute(command, work, work + ".log", timeout)
+    print("baseline run: %s in %d cpu s" % (command, cpu))
     return command, (code == 0 and not timed_out), work + ".log"
 
 
@@ -767,7 +789,7 @@ def run(args):
     skipped = [row for row in selected if args.ci and row["waived"].strip()]
     selected = [row for row in selected if row not in skipped]
     os.makedirs(WORK, exist_ok=True)
-    jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
+    jobs = args.jobs or max(1, int(os.environ.get("SEA_CORES") or os.cpu_count() or 2) // 2)
     # an equivalence proof compares with the unchanged tree itself and needs no baseline
     commands = sorted({row["test"] for row in selected
                        if not row["test"].startswith("eqy ")}) if args.baseline else []

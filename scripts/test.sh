@@ -20,9 +20,16 @@ for corner in h_large d_large d_default h_default; do
   runners+=("dv/run_top.sh $corner")
 done
 runners+=("dv/unit/bank/run.sh")
-for corner in d_small h_small h_b8p8m8 h_b8m8 h_m8; do
+for corner in d_small h_small h_b8p8m8; do
   runners+=("dv/run_top.sh $corner")
 done
+# the other two 8-mshr corners build a whole top for a few tests that h_b8p8m8 and h_small
+# repeat, so they run in make regress only
+if [ "$list" = regress ]; then
+  for corner in h_b8m8 h_m8; do
+    runners+=("dv/run_top.sh $corner")
+  done
+fi
 for script in dv/unit/*/run.sh; do
   [ "$script" = dv/unit/bank/run.sh ] && continue
   [ -x "$script" ] && runners+=("$script")

@@ -81,34 +81,103 @@ for binds in rtl/check/sea_common_binds.sv rtl/check/sea_bank_binds.sv; do
 done
 sources+=("$bench/sea_bank_tb_if.sv" "$bench/sea_bank_tb_pkg.sv" "$bench/sea_bank_tb.sv")
 
-# known failures: test entry as listed above, corner (or all), reason
+# known failures, one a line: test, corners and seeds (each a comma-separated list, or * for
+# every one), then an extended regular expression; the comment lines above an entry give its
+# reason. A failing run is a known failure when one entry's expression matches its first error
+# line and every other error line of its log, so that any other failure of a listed test fails
 known_reason() {
-  awk -v test="$1" -v corner="$2" \
-    '$1 == test && ($2 == corner || $2 == "all") {$1 = ""; $2 = ""; sub(/^ +/, ""); print; exit}' \
-    "$bench/known_failures.txt" 2> /dev/null
+  local test=$1
+  local seed=$2
+  local corner=$3
+  local message=$4
+  local log=$5
+  {
+    echo "$message"
+    grep -E '^ERROR|%Error' "$log" 2> /dev/null | cut -c1-400
+  } | awk -v test="$test" -v seed="$seed" -v corner="$corner" '
+    function listed(values, value) {
+      return values == "*" || index("," values ",", "," value ",") > 0
+    }
+    FNR == NR {
+      messages[++count] = $0
+      next
+    }
+    /^#/ {
+      line = $0
+      sub(/^# */, "", line)
+      reason = reason == "" ? line : reason " " line
+      next
+    }
+    NF >= 4 && $1 == test && listed($2, corner) && listed($3, seed) {
+      pattern = $0
+      sub(/^[^ ]+ +[^ ]+ +[^ ]+ +/, "", pattern)
+      matched = 1
+      for (i = 1; i <= count; i++) {
+        if (messages[i] !~ pattern) {
+          matched = 0
+        }
+      }
+      if (matched) {
+        print reason == "" ? "no reason given" : reason
+        exit
+      }
+    }
+    { reason = "" }' - "$bench/known_failures.txt" 2> /dev/null
 }
 
+# status, corner, entry as listed, its seed, and the first error line and log of a failing run
 record() {
   local status=$1
   local corner=$2
-  local test=$3
+  local entry=$3
+  local seed=$4
+  local message=${5:-}
+  local log=${6:-}
   local reason
-  reason=$(known_reason "$test" "$corner")
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
-    if [ -n "$reason" ]; then
-      echo "PASS $corner $test (listed as a known failure: $reason)"
-    else
-      echo "PASS $corner $test"
-    fi
-  elif [ -n "$reason" ]; then
+    echo "PASS $corner $entry"
+    return
+  fi
+  reason=$(known_reason "${entry%%:*}" "$seed" "$corner" "$message" "$log")
+  if [ -n "$reason" ]; then
     known=$((known + 1))
-    echo "KNOWN $corner $test: $reason"
+    echo "KNOWN $corner $entry: $reason"
   else
     failed=$((failed + 1))
-    echo "FAIL $corner $test"
+    echo "FAIL $corner $entry"
   fi
 }
+
+# one entry of a corner's list on its binary: "PASS" or "FAIL" and the first error line, then the
+# log's error lines
+run_entry() {
+  local corner=$1
+  local entry=$2
+  local seed=$3
+  local test sets options extra log status
+  IFS=: read -r test _ sets options <<< "$entry"
+  extra=()
+  [ -n "$sets" ] && extra=(+sets="$sets")
+  for option in ${options//+/ }; do
+    extra+=("+$option")
+  done
+  log=$build/${corner}_${test}_$seed.log
+  scripts/mem_gate.sh 0 --cores 1 timeout 1200 "$build/$corner/sea_bank_tb" +test="$test" +seed="$seed" \
+    +verilator+seed+"$seed" +verilator+coverage+file+"$build/coverage/${corner}_${test}_$seed.dat" \
+    +verilator+rand+reset+2 "${extra[@]}" > "$log" 2>&1
+  status=$?
+  if [ $status -eq 0 ] && grep -q "^RESULT $test PASS" "$log"; then
+    echo "PASS"
+  else
+    message=$(grep -m1 -E '^ERROR|%Error' "$log" | cut -c1-160)
+    [ -z "$message" ] && message="exit $status: $(tail -n 1 "$log" | cut -c1-120)"
+    echo "FAIL $message"
+    grep -E '^ERROR|%Error|RESULT' "$log" | head -6 | sed 's/^/    /'
+  fi
+}
+export -f run_entry
+export build
 
 run_corners=(small default m8)
 if [ -n "$only_corner" ]; then
@@ -133,6 +202,7 @@ for corner in "${run_corners[@]}"; do
   index=0
   entries=("${tests[@]}")
   [ "$corner" = m8 ] && entries+=("${few_mshr_tests[@]}")
+  jobs=()
   for entry in "${entries[@]}"; do
     index=$((index + 1))
     if [ ${#only_entries[@]} -gt 0 ]; then
@@ -145,23 +215,29 @@ for corner in "${run_corners[@]}"; do
       done
       [ $wanted -eq 1 ] || continue
     fi
-    IFS=: read -r test seed sets options <<< "$entry"
+    IFS=: read -r _ seed _ <<< "$entry"
     [ -z "$seed" ] && seed=$index
-    extra=()
-    [ -n "$sets" ] && extra=(+sets="$sets")
-    for option in ${options//+/ }; do
-      extra+=("+$option")
-    done
-    log=$build/${corner}_${test}_$seed.log
-    scripts/mem_gate.sh 0 --cores 1 timeout 1200 "$dir/sea_bank_tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
-      +verilator+coverage+file+"$build/coverage/${corner}_${test}_$seed.dat" \
-      +verilator+rand+reset+2 "${extra[@]}" > "$log" 2>&1
-    status=$?
-    if [ $status -eq 0 ] && grep -q "^RESULT $test PASS" "$log"; then
-      record PASS "$corner" "$entry"
+    jobs+=("$entry $seed")
+  done
+
+  # the runs of a corner share its binary, a few at once, and are reported in list order
+  mkdir -p "$build/results"
+  rm -f "$build/results/$corner".*
+  number=0
+  for job in "${jobs[@]}"; do
+    number=$((number + 1))
+    printf '%s %s %s\n' "$number" "$corner" "$job"
+  done | xargs -P "${TOP_JOBS:-2}" -L 1 bash -c 'run_entry "$1" "$2" "$3" > "$build/results/$1.$0"'
+  number=0
+  for job in "${jobs[@]}"; do
+    number=$((number + 1))
+    read -r entry seed <<< "$job"
+    result=$(head -1 "$build/results/$corner.$number" 2> /dev/null)
+    if [ "$result" = PASS ]; then
+      record PASS "$corner" "$entry" "$seed"
     else
-      record FAIL "$corner" "$entry"
-      grep -E '^ERROR|%Error|RESULT' "$log" | head -6 | sed 's/^/    /'
+      record FAIL "$corner" "$entry" "$seed" "${result#FAIL }" "$build/${corner}_${entry%%:*}_$seed.log"
+      tail -n +2 "$build/results/$corner.$number" 2> /dev/null
     fi
   done
 done
@@ -179,9 +255,9 @@ elif scripts/mem_gate.sh 2 --cores "$build_jobs" verilator --binary --timing --a
     scripts/mem_gate.sh 0 --cores 1 timeout 300 "$dir/sea_bank_op_arb_tb" +seed="$seed" \
       +verilator+coverage+file+"$build/coverage/op_arb_$seed.dat" > "$log" 2>&1
     if grep -q "^RESULT op_arb PASS" "$log"; then
-      record PASS arb "op_arb:$seed"
+      record PASS arb "op_arb:$seed" "$seed"
     else
-      record FAIL arb "op_arb:$seed"
+      record FAIL arb "op_arb:$seed" "$seed" "$(grep -m1 -E '^ERROR|%Error' "$log" | cut -c1-160)" "$log"
       grep -E '^ERROR|%Error|RESULT' "$log" | head -6 | sed 's/^/    /'
     fi
   done

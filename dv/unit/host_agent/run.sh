@@ -12,7 +12,11 @@ rm -f "$out"/coverage/*.dat
 passed=0
 failed=0
 
-for build in 4:0 1:0 8:0 4:1 1:1 8:1; do
+# the four-bank builds hit no line or branch that the one- and eight-bank builds miss, so they run
+# in make regress only
+builds="1:0 8:0 1:1 8:1"
+[ "${TOP_LIST:-ci}" = regress ] && builds="$builds 4:0 4:1"
+for build in $builds; do
   banks=${build%:*}
   device_mem=${build#*:}
   dir="$out/banks${banks}_dm$device_mem"
