@@ -2092,18 +2092,58 @@ taken further.
 Regression
 ~~~~~~~~~~
 
-``make regress`` (``scripts/test.sh --regress``) builds what ``make test``
-builds and runs the list of ``make test`` and the further seeds and corner
-entries of the table in the section Builds and corners on the same binaries:
-599 top-level runs against the 397 of ``make test``, and the same unit
-testbenches. It is not part of CI. It is run once for every landing that
-changes RTL, and its result (runs, passes and known failures) is kept here.
+``make regress`` (``scripts/test.sh --regress``) runs every runner of ``make
+test`` with the further seeds and entries of the table in the section Builds
+and corners, and adds the corners ``h_m8`` and ``h_b8m8``: 634 top-level runs
+on nine builds against the 271 runs on seven builds of ``make test``. The host
+agent unit testbench adds its two four-bank builds there, because they hit no
+line or branch of the unit that its one- and eight-bank builds miss (all six
+builds were run and their data compared). The runners read the list from
+``TOP_LIST`` (``ci`` or ``regress``), which ``scripts/test.sh`` sets. ``make
+regress`` is not part of CI. It is run once for every landing that changes
+RTL, and its result (runs, passes and known failures) is kept here.
+
+What runs only in ``make regress``, and why:
+
+- at ``h_large`` every directed test but dir_snoop_dirty_burst,
+  dir_full_bank_fairness, dir_hot_bank and dir_snoop_flood, and rnd_maint,
+  rnd_flush_atomics, rnd_ecc and perf_prefetch, and at ``d_large`` every test
+  but smoke, rnd_coherence, rnd_stress, rnd_bias, perf_flip_bound and
+  dir_snoop_dirty_burst. These run for minutes at the largest corners, their
+  checks do not depend on the size, and the same tests run in ``make test``
+  at the smallest and default corners of the same build. The tests kept
+  there are the random suites and the tests whose figures or checks scale
+  with banks, ports or MSHRs (the snoop bound with every snoop credit on one
+  bank, fairness among eight ports, one hot bank, the snoop flood and the
+  flip bound).
+- every test at ``h_m8`` and ``h_b8m8``. ``h_b8p8m8`` keeps one MSHR a bank
+  with eight banks and eight ports in ``make test``, and ``h_small`` the
+  8-MSHR stream. dir_prefetch_yield runs at ``h_m8`` only, because it needs
+  several ports and few MSHRs a bank; the bank unit test dir_pf_reserve
+  checks the reserve in ``make test``.
+- at ``d_default`` the directed tests of the H build, which ``h_default``
+  runs at the same size and ``d_small`` in the same build.
+- the second seeds of rnd_coherence and rnd_bias at the largest corners, and
+  the further seeds of every corner.
 
 ``make regress`` has not been run on this tree as one list, so it has no
-result yet. Of its entries beyond those of ``make test``, only the
-maintenance tests at ``h_m8``, ``h_b8m8`` and ``h_b8p8m8`` ran, by hand, and
-passed. Its known failures are those of ``make test``
-(``dv/tests/known_failures.txt``).
+result yet. Of its entries beyond those of ``make test``, the maintenance
+tests at ``h_m8``, ``h_b8m8`` and ``h_b8p8m8`` ran by hand and passed. Its
+known failures are those of ``make test`` (``dv/tests/known_failures.txt``),
+each scoped to the corners and seeds where it was seen, so a listed test that
+fails at a further corner or seed fails ``make regress`` until it is listed
+there too.
+
+``dv/tests/known_failures.txt`` and ``dv/unit/bank/known_failures.txt`` list
+the failures that a runner reports as ``KNOWN FAIL`` (``KNOWN`` in the bank
+runner) and does not count. An entry names a test, its corners and its seeds
+(comma-separated, or ``*`` for every one) and an extended regular expression.
+A failing run is a known failure only when one entry's corners and seeds hold
+it and its expression matches the verdict's message (the first error line, or
+the time-out or crash) and every other error line of the run's log. Any other
+failure of a listed test, at another corner or seed, with another message or
+with one more kind of error, fails the runner and CI. The comment lines right
+above an entry give its reason, which the runner prints.
 
 Measured times
 ~~~~~~~~~~~~~~

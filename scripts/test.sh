@@ -60,6 +60,8 @@ for runner in "${runners[@]}"; do
       *_large) SEA_BUILD_JOBS=$large_build_jobs TOP_JOBS=$SEA_CORES $runner > "$log" 2>&1 ;;
       *_default) TOP_JOBS=$(((SEA_CORES + 1) / 2)) $runner > "$log" 2>&1 ;;
       */selftest/*) scripts/mem_gate.sh 0 --cores 1 $runner > "$log" 2>&1 ;;
+      # the bank testbench runs the most tests of one runner, so it keeps more of them going
+      */bank/run.sh) TOP_JOBS=$(((SEA_CORES + 1) / 2)) $runner > "$log" 2>&1 ;;
       *) TOP_JOBS=2 $runner > "$log" 2>&1 ;;
     esac
     code=$?
