@@ -2096,9 +2096,11 @@ Regression
 test`` with the further seeds and entries of the table in the section Builds
 and corners, and adds the corners ``h_m8`` and ``h_b8m8``: 634 top-level runs
 on nine builds against the 271 runs on seven builds of ``make test``. The host
-agent unit testbench adds its two four-bank builds there, because they hit no
-line or branch of the unit that its one- and eight-bank builds miss (all six
-builds were run and their data compared). The runners read the list from
+agent unit testbench keeps its one-bank H build and its eight-bank D build in
+``make test`` and adds its four other builds in ``make regress``, because
+either D build alone hit every line, branch and cover point that the six
+builds hit together (all six were run and their data compared). The runners
+read the list from
 ``TOP_LIST`` (``ci`` or ``regress``), which ``scripts/test.sh`` sets. ``make
 regress`` is not part of CI. It is run once for every landing that changes
 RTL, and its result (runs, passes and known failures) is kept here.

@@ -65,7 +65,19 @@ for runner in "${runners[@]}"; do
       *) TOP_JOBS=2 $runner > "$log" 2>&1 ;;
     esac
     code=$?
+    # user and system time of the runner and every process it waited for; times runs in this
+    # shell, because a pipe or a command substitution would give it a fresh process
+    times > "$log.times"
+    cpu=$(awk 'NR == 2 {
+      total = 0
+      for (i = 1; i <= 2; i++) {
+        split($i, part, "m")
+        total += part[1] * 60 + part[2]
+      }
+      printf "%d", total }' "$log.times")
+    rm -f "$log.times"
     echo "time: $((SECONDS - begun)) s" >> "$log"
+    echo "cpu: $cpu s" >> "$log"
     echo "exit: $code" >> "$log"
   ) &
   # the gate is polled, so a short pause lets the largest builds take their cores first
@@ -76,7 +88,8 @@ wait
 total_passed=0
 total_failed=0
 for log in "${logs[@]}"; do
-  echo "== $(basename "$log" .txt) ($(sed -n 's/^time: //p' "$log" | tail -1))"
+  echo "== $(basename "$log" .txt) ($(sed -n 's/^time: //p' "$log" | tail -1)," \
+    "$(sed -n 's/^cpu: //p' "$log" | tail -1) cpu)"
   grep -E "PASS|FAIL|KNOWN|figure:|passed, [0-9]+ failed|built in" "$log" | tail -60
   summary=$(grep -E "^[A-Za-z0-9_-]+: [0-9]+ passed, [0-9]+ failed" "$log" | tail -1)
   code=$(sed -n 's/^exit: //p' "$log" | tail -1)
