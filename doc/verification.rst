@@ -2150,6 +2150,61 @@ above an entry give its reason, which the runner prints.
 Measured times
 ~~~~~~~~~~~~~~
 
+CI must finish within 120 minutes on a machine of two cores, so the whole of
+``.ci/run`` is held to about 110 CPU minutes, and on this machine of eight
+cores the aim is half an hour. CPU time (user and system, of a target and all
+its processes) is the figure compared, because the machine is shared with
+other test builds and a synthesis run, and its wall times follow the load.
+
+@@WHOLE@@
+
+The pieces below were timed with ``/usr/bin/time`` while the lists of the
+section Builds and corners were set, several at once, on this machine shared
+at a load average of 7 to 12, with the arguments of ``dv/run_top.sh`` and an
+empty compiler cache unless the row says otherwise.
+
+.. list-table:: CPU time of pieces timed for the lists of this page
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Piece
+     - CPU time
+   * - ``h_small`` build, counters, two make jobs
+     - 393 s
+   * - ``d_small`` build, counters, two make jobs
+     - 345 s
+   * - ``d_large`` build without counters, three make jobs (200 MB of C++ in
+       540 files)
+     - 854 s
+   * - ``d_large`` build with Verilator's ``-fno-inline``
+     - stopped at 171 MB of C++ (14% less), because every bank is its own
+       specialization by ``BANK_INDEX`` and shares no code
+   * - ``h_small`` build without counters at ``-O0``, one make job, and
+       rnd_coherence seed 1 on it (11 s of wall time)
+     - 132 s
+   * - ``d_large`` without counters, smoke, rnd_coherence and
+       dir_flip_same_bias on seed 1
+     - 69 s for the three
+   * - host agent unit testbench, all six builds and their tests
+     - 342 s
+   * - mutant M02 in a copy of the tree at ``h_small``, with the compiler
+       cache filled by the tree's own build, to its kill by rnd_coherence
+     - 89 s
+
+The counters were measured to cost 9% of a build at ``h_small`` (section
+Coverage), and the ``-O0`` build costs a third of the ``-O1`` build there but
+runs the tests three to five times slower, so ``-O1`` is kept at every corner
+and only the counters are left out where ``make coverage`` does not read them.
+A mutant copy of a top-level corner costs about 90 CPU seconds once the
+tree's build of that corner has filled the compiler cache, against 132 s for
+a build without counters at ``-O0`` that the cache cannot serve, so the copies
+keep the build of the tree. ``make mutants`` prints the wall and CPU time of
+every row, and ``make test`` the CPU time of every runner.
+
+@@RUNNERS@@
+
+Before the list changes, the pieces were timed as follows.
+
 The pieces of CI were timed apart with ``/usr/bin/time``, several at once, on
 this machine (eight cores, 23 GB), which other test builds and a synthesis
 run shared at a load average of 14 to 24. Wall times were two to
