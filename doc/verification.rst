@@ -2156,7 +2156,79 @@ cores the aim is half an hour. CPU time (user and system, of a target and all
 its processes) is the figure compared, because the machine is shared with
 other test builds and a synthesis run, and its wall times follow the load.
 
-@@WHOLE@@
+.. list-table:: Whole ``.ci/run`` runs on clean clones, CPU time
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Lists
+     - ``make test``
+     - ``make mutants``
+     - ``make lint``
+     - ``make elab``
+     - ``make formal``
+     - whole run
+   * - before the changes: nine builds, 397 top-level runs
+     - 14,324 s
+     - 2,254 s
+     - 296 s
+     - 147 s
+     - 394 s
+     - 291 min
+   * - this page: seven builds, 271 top-level runs
+     - 9,236 s without ``d_large``, about 10,240 s with it
+     - 1,480 s
+     - 332 s
+     - 179 s
+     - 347 s
+     - about 210 min
+
+The second run was made on a clean clone of this tree with an empty home
+folder and an empty compiler cache, with ``SEA_CORES=8`` and
+``SEA_MEMORY_GB=16`` and its gate shared with the other builds of the
+machine, so that all gated work together kept within eight cores and 16 GB,
+at a load average of 6 to 11. Its wall times say little beside that load.
+Seventeen of the eighteen runners of ``make test`` finished in 56 minutes.
+The build of ``d_large`` asks the gate for 8 GB and four cores and had not
+started by then, because the other builds of the machine held 14 of the
+16 GB, so its figure in the table is the build timed apart (854 s) and its
+six runs estimated from the three timed apart (69 s). Every finished runner
+passed but ``d_default``, where dir_flip_same_bias failed on seed 1 with the
+message and errors it has at ``d_small``, and the entry of
+``dv/tests/known_failures.txt`` now lists that corner too. ``make mutants``
+killed 21 rows and skipped the 2 waived ones, in 1,480 CPU seconds, of which
+177 s were baseline runs that ``make test``'s logs give in an undisturbed
+run. ``make coverage`` was run by hand on the data of the finished runners,
+all that it reads: lines 99.7% and branches 98.9%, every unit at least
+94.9%, and 132 of 134 cover points with the 2 known misses, the figures of
+the run before the changes, in 25 CPU seconds. The whole run comes to about
+210 CPU minutes against the 291 before, and remains well above the
+110-minute budget.
+
+The test logs give the CPU time of every test run, so the build of a corner
+is its runner's CPU time less its runs. The seven builds took about 5,900 CPU
+seconds (98 minutes): ``h_small`` 468 s, ``d_small`` 572 s, ``h_default``
+960 s, ``d_default`` 1,051 s, ``h_large`` 948 s and ``h_b8p8m8`` 770 s without
+counters, and ``d_large`` 854 s when timed apart with three make jobs. The
+runs took 112 s at ``h_small``, 179 s at ``d_small``, 843 s at ``h_default``,
+447 s at ``d_default``, 138 s at ``h_large`` and 332 s at ``h_b8p8m8``, where
+rnd_coherence alone took 318 s. The builds alone therefore take most of the 110-minute budget,
+and no change of the lists brings the whole run within it while CI builds
+both builds at three sizes and ``h_b8p8m8``.
+
+The coverage data of the run show which builds and runs add coverage. Every
+line, branch and cover point hit at ``h_default`` or at ``d_default`` was
+also hit at the smallest corners or in a unit testbench. With the top level
+and the other unit testbenches beside it, one build of each unit testbench
+hits all that its builds hit together: the one-bank H build of the host
+agent, the four-bank build of the device memory testbench, the default build
+of the stride testbench, the ``d_default`` build of the register block and
+the smallest bank build, while the maintenance sequencer, walker and port
+testbenches add no hit beyond the top level. These cuts (about 1,100 CPU
+seconds of unit testbench builds, by the runner times below) and the
+directed tests of the default corners (up to about 800 s) are not made
+here, because ``make mutants`` kills several rows with those builds and
+tests, and each cut needs a run of ``make mutants`` to show its rows are
+still killed.
 
 The pieces below were timed with ``/usr/bin/time`` while the lists of the
 section Builds and corners were set, several at once, on this machine shared
@@ -2201,7 +2273,67 @@ a build without counters at ``-O0`` that the cache cannot serve, so the copies
 keep the build of the tree. ``make mutants`` prints the wall and CPU time of
 every row, and ``make test`` the CPU time of every runner.
 
-@@RUNNERS@@
+.. list-table:: CPU time of the runners of ``make test`` in that run
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Runner
+     - CPU time
+     - Wall time
+   * - ``h_small``, build and 66 runs
+     - 580 s
+     - 2,257 s
+   * - ``h_default``, build and 62 runs
+     - 1,803 s
+     - 2,374 s
+   * - ``h_large``, build without counters and 7 runs
+     - 1,086 s
+     - 2,269 s
+   * - ``h_b8p8m8``, build without counters and 2 runs
+     - 1,102 s
+     - 2,891 s
+   * - ``d_small``, build and 84 runs
+     - 751 s
+     - 2,588 s
+   * - ``d_default``, build and 44 runs
+     - 1,498 s
+     - 2,374 s
+   * - ``d_large``, build without counters and 6 runs
+     - not started, see above
+     -
+   * - bank unit testbench, three builds and the operation arbiter
+     - 675 s
+     - 2,692 s
+   * - common cells
+     - 148 s
+     - 807 s
+   * - device memory unit testbench, three builds
+     - 391 s
+     - 1,014 s
+   * - host agent unit testbench, two builds
+     - 196 s
+     - 749 s
+   * - maintenance sequencer, three builds
+     - 102 s
+     - 806 s
+   * - stride unit testbench, three builds
+     - 233 s
+     - 2,598 s
+   * - walker unit testbench, three builds
+     - 204 s
+     - 2,607 s
+   * - port unit testbench
+     - 182 s
+     - 1,566 s
+   * - register block testbench, three builds
+     - 95 s
+     - 517 s
+   * - host model self-test
+     - 119 s
+     - 234 s
+   * - device memory model self-test
+     - 71 s
+     - 542 s
 
 Before the list changes, the pieces were timed as follows.
 
@@ -2341,10 +2473,10 @@ while other test builds ran beside it. It took 2,630 s and 239 CPU minutes.
 and ``make formal`` (202 s) beside it, and ``make mutants`` 532 s after it.
 The tree has changed since by a checker connection and one bank change.
 
-``.ci/run`` was then run once as a whole on the tree of this page, from a
-clean clone with an empty home folder, on this machine with nothing else
-building. It passed in 2,674 s of wall time (44.6 minutes) and used 291 CPU
-minutes (279.7 user, 11.4 system), against the 25-minute aim.
+``.ci/run`` was then run once as a whole on the tree before the list
+changes, from a clean clone with an empty home folder, on this machine with
+nothing else building. It passed in 2,674 s of wall time (44.6 minutes) and
+used 291 CPU minutes (279.7 user, 11.4 system).
 
 .. list-table:: One whole ``.ci/run`` (eight cores, 23 GB)
    :header-rows: 1
@@ -2384,7 +2516,6 @@ the gate, so every runner took most of the run: the 8-MSHR and 8-bank corners
 about 1,430 to 1,640 s, the unit testbenches 1,410 to 1,740 s and the bank
 testbench 2,568 s, the last to finish. Lint, elab and formal passed the same
 gate for their cores, so their wall times include that wait and say little
-about their own length. On two cores the same 291 CPU minutes would take about 2.4 hours, past
-the 120-minute limit, so the CPU time itself has to come down. The pieces above
-show where: the nine top-level builds, the tests of the largest corners, the
-unit testbench builds and the top-level copies of ``make mutants``.
+about their own length. On two cores the same 291 CPU minutes would take
+about 2.4 hours, past the 120-minute limit, which led to the lists of this
+page.
