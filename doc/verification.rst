@@ -2175,43 +2175,40 @@ other test builds and a synthesis run, and its wall times follow the load.
      - 394 s
      - 291 min
    * - this page: seven builds, 271 top-level runs
-     - 9,236 s without ``d_large``, about 10,240 s with it
+     - 10,382 s
      - 1,480 s
      - 332 s
      - 179 s
      - 347 s
-     - about 210 min
+     - 213 min
 
 The second run was made on a clean clone of this tree with an empty home
 folder and an empty compiler cache, with ``SEA_CORES=8`` and
 ``SEA_MEMORY_GB=16`` and its gate shared with the other builds of the
 machine, so that all gated work together kept within eight cores and 16 GB,
 at a load average of 6 to 11. Its wall times say little beside that load.
-Seventeen of the eighteen runners of ``make test`` finished in 56 minutes.
-The build of ``d_large`` asks the gate for 8 GB and four cores and had not
-started by then, because the other builds of the machine held 14 of the
-16 GB, so its figure in the table is the build timed apart (854 s) and its
-six runs estimated from the three timed apart (69 s). Every finished runner
-passed but ``d_default``, where dir_flip_same_bias failed on seed 1 with the
+It took 3,757 s of wall time and 12,762 CPU seconds. The build of
+``d_large`` asks the gate for 8 GB and four cores, and it waited 47 minutes
+for the other builds of the machine to leave that memory, so ``make test``
+ended last with it. Every runner passed but ``d_default``, where dir_flip_same_bias failed on seed 1 with the
 message and errors it has at ``d_small``, and the entry of
 ``dv/tests/known_failures.txt`` now lists that corner too. ``make mutants``
 killed 21 rows and skipped the 2 waived ones, in 1,480 CPU seconds, of which
 177 s were baseline runs that ``make test``'s logs give in an undisturbed
-run. ``make coverage`` was run by hand on the data of the finished runners,
-all that it reads: lines 99.7% and branches 98.9%, every unit at least
-94.9%, and 132 of 134 cover points with the 2 known misses, the figures of
-the run before the changes, in 25 CPU seconds. The whole run comes to about
-210 CPU minutes against the 291 before, and remains well above the
-110-minute budget.
+run. ``make coverage`` passed in 26 CPU seconds with lines 99.7% and
+branches 98.9%, every unit at least 94.9%, and 132 of 134 cover points with
+the 2 known misses, the figures of the run before the changes. ``make test``
+failed on the one unlisted failure, which the listing now covers. The whole
+run took 213 CPU minutes against the 291 before, 27% less, and remains well
+above the 110-minute budget.
 
 The test logs give the CPU time of every test run, so the build of a corner
-is its runner's CPU time less its runs. The seven builds took about 5,900 CPU
-seconds (98 minutes): ``h_small`` 468 s, ``d_small`` 572 s, ``h_default``
+is its runner's CPU time less its runs. The seven builds took about 5,700 CPU
+seconds (96 minutes): ``h_small`` 468 s, ``d_small`` 572 s, ``h_default``
 960 s, ``d_default`` 1,051 s, ``h_large`` 948 s and ``h_b8p8m8`` 770 s without
-counters, and ``d_large`` 854 s when timed apart with three make jobs. The
-runs took 112 s at ``h_small``, 179 s at ``d_small``, 843 s at ``h_default``,
-447 s at ``d_default``, 138 s at ``h_large`` and 332 s at ``h_b8p8m8``, where
-rnd_coherence alone took 318 s. The builds alone therefore take most of the 110-minute budget,
+counters, and ``d_large`` 960 s without counters. The runs took 112 s at ``h_small``, 179 s at ``d_small``, 843 s at ``h_default``,
+447 s at ``d_default``, 138 s at ``h_large``, 176 s at ``d_large`` and 332 s
+at ``h_b8p8m8``, where rnd_coherence alone took 318 s. The builds alone therefore take most of the 110-minute budget,
 and no change of the lists brings the whole run within it while CI builds
 both builds at three sizes and ``h_b8p8m8``.
 
@@ -2299,8 +2296,8 @@ every row, and ``make test`` the CPU time of every runner.
      - 1,498 s
      - 2,374 s
    * - ``d_large``, build without counters and 6 runs
-     - not started, see above
-     -
+     - 1,136 s
+     - 3,725 s
    * - bank unit testbench, three builds and the operation arbiter
      - 675 s
      - 2,692 s
