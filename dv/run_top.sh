@@ -171,10 +171,10 @@ fi
 
 source scripts/build_env.sh
 build=${TOP_BUILD_ROOT:-build/dv_top}/$corner
-# make coverage reads the smallest and default corners; a build without the counters compiles and
-# runs faster, so the other corners go without them unless TOP_COVERAGE=1 asks
+# make coverage reads the smallest corners only; a build without the counters compiles and runs
+# faster, so the other corners go without them unless TOP_COVERAGE=1 asks
 case "$corner" in
-  *_small | *_default) counters=${TOP_COVERAGE:-1} ;;
+  *_small) counters=${TOP_COVERAGE:-1} ;;
   *) counters=${TOP_COVERAGE:-0} ;;
 esac
 [ "$counters" = 0 ] && coverage=()

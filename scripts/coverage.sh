@@ -14,7 +14,7 @@ folders=(build/vbank/coverage build/common/coverage build/devmem/coverage
   build/agent/host_agent/coverage build/maint/coverage build/pf_stride/coverage
   build/pf_walker/coverage build/vport/coverage build/regs/coverage)
 # the builds of the other corners carry no counters (dv/run_top.sh)
-for corner in h_small h_default d_small d_default; do
+for corner in h_small d_small; do
   folders+=("build/dv_top/$corner/coverage")
 done
 
