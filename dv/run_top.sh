@@ -73,6 +73,13 @@ esac
 # directed tests whose checks depend on the number of banks, ports or mshrs, and make regress the
 # rest of their lists
 large_directed="dir_snoop_dirty_burst:1 dir_full_bank_fairness:1 dir_hot_bank:1 dir_snoop_flood:1"
+# h_small runs every directed test in make test, so h_default keeps those whose checks or figures
+# depend on its four ports, four banks or 96 mshrs, and make regress runs the others there
+default_directed="dir_port_order:1 dir_same_line_two_ports:1 dir_atomic_contention:1 dir_hot_bank:1
+dir_reset_midtraffic:1 dir_snoop_burst:1 dir_snoop_flood:1 dir_store_reject_order:1
+dir_grant_pending_retry:1 dir_snoop_dirty_burst:1 dir_parked_snoop_wait_list:1
+dir_reset_first_access:1 dir_axi_bursts:1 rnd_reset:1 dir_link_credits:1 dir_full_bank_fairness:1
+dir_stride_engine:1 dir_home_stray:1"
 d_large_tests="smoke:1 rnd_coherence:1 rnd_stress:1 rnd_bias:1 perf_flip_bound:1
   dir_snoop_dirty_burst:1"
 
@@ -86,11 +93,11 @@ case "$corner" in
     more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 6) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2"
     ;;
   h_default)
-    tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $all_directed perf_hit_rate:1
-      perf_stream_miss:1 $maint_one rnd_flush_atomics:2 rnd_coherence_pf:1 perf_prefetch:1 $cover
-      $stray"
+    tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $default_directed perf_hit_rate:1
+      perf_stream_miss:1 $maint_one rnd_flush_atomics:2 rnd_coherence_pf:1 perf_prefetch:1
+      perf_hit_rate_stores:1"
     more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 8) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2
-      $(seeds perf_prefetch 2 3)"
+      $(seeds perf_prefetch 2 3) $(without "$all_directed $cover $stray" "$tests")"
     ;;
   h_large)
     tests="smoke:1 rnd_coherence:1 rnd_stress:1 $large_directed"
