@@ -179,7 +179,9 @@ run_entry() {
 export -f run_entry
 export build
 
-run_corners=(small default m8)
+# the smallest build hits all that the three hit together, so the others run in make regress
+run_corners=(small)
+[ "${TOP_LIST:-ci}" = regress ] && run_corners+=(default m8)
 if [ -n "$only_corner" ]; then
   if [ -z "${corners[$only_corner]:-}" ]; then
     echo "no corner named $only_corner"

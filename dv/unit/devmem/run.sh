@@ -71,7 +71,10 @@ for top in sea_devmem_write sea_devmem_read sea_devmem_host sea_bias_cache sea_b
   fi
 done
 
-for banks in 4 1 8; do
+# the four-bank build hits all that the three hit together, so the others run in make regress
+builds="4"
+[ "${TOP_LIST:-ci}" = regress ] && builds="$builds 1 8"
+for banks in $builds; do
   dir="$out/banks$banks"
   if ! scripts/mem_gate.sh 1 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint \
       -Wno-style --x-assign unique --x-initial unique --timescale 1ns/1ps "${coverage[@]}" \

@@ -12,10 +12,10 @@ rm -f "$out"/coverage/*.dat
 passed=0
 failed=0
 
-# every line and branch that the six builds hit, each D build hits alone, so make test keeps the
-# smallest H build and the largest D build and make regress adds the others
-builds="1:0 8:1"
-[ "${TOP_LIST:-ci}" = regress ] && builds="$builds 4:0 8:0 4:1 1:1"
+# with the top level beside it, the one-bank H build hits every line, branch and cover point that
+# the six builds hit together, so make test keeps it and make regress adds the others
+builds="1:0"
+[ "${TOP_LIST:-ci}" = regress ] && builds="$builds 8:1 4:0 8:0 4:1 1:1"
 for build in $builds; do
   banks=${build%:*}
   device_mem=${build#*:}

@@ -88,7 +88,10 @@ else
   grep -E 'warning|error' "$build/slang.log" | head -5
 fi
 
-for corner in small default large; do
+# the default build hits all that the three hit together, so the others run in make regress
+builds="default"
+[ "${TOP_LIST:-ci}" = regress ] && builds="small $builds large"
+for corner in $builds; do
   dir=$build/$corner
   # shellcheck disable=SC2086
   if ! scripts/mem_gate.sh 1 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \

@@ -50,9 +50,12 @@ for build_name in "h 0 4" "d 1 4" "h1 0 1" "d8 1 8"; do
   fi
 done
 
-regs_tb h_default regs 8 -GCAPACITY=524288 -GWAYS=8 -GBANKS=4 -GDEVICE_MEM=0
+# the d_default build hits all that the three hit together, so the others run in make regress
 regs_tb d_default regs 8 -GCAPACITY=524288 -GWAYS=8 -GBANKS=4 -GDEVICE_MEM=1
-regs_tb h_small regs 8 -GCAPACITY=65536 -GWAYS=4 -GBANKS=1 -GDEVICE_MEM=0
+if [ "${TOP_LIST:-ci}" = regress ]; then
+  regs_tb h_default regs 8 -GCAPACITY=524288 -GWAYS=8 -GBANKS=4 -GDEVICE_MEM=0
+  regs_tb h_small regs 8 -GCAPACITY=65536 -GWAYS=4 -GBANKS=1 -GDEVICE_MEM=0
+fi
 
 echo "regs: $passed passed, $failed failed"
 [ $failed -eq 0 ]
