@@ -127,18 +127,35 @@ dir_prefetch_yield needs several ports and a few MSHRs a bank, so it runs at
 ``h_m8`` in ``make regress``, and the bank unit test dir_pf_reserve checks the
 prefetch reserve in ``make test``.
 
+``h_default`` runs in ``make test`` the directed tests whose checks or figures
+depend on its four ports, four banks or 96 MSHRs: dir_port_order,
+dir_same_line_two_ports, dir_atomic_contention, dir_hot_bank,
+dir_reset_midtraffic, dir_reset_first_access, rnd_reset, dir_snoop_burst,
+dir_snoop_flood, dir_snoop_dirty_burst, dir_store_reject_order,
+dir_grant_pending_retry, dir_parked_snoop_wait_list, dir_axi_bursts,
+dir_link_credits, dir_full_bank_fairness, dir_stride_engine and
+dir_home_stray. These contend from every port, fill every MSHR of a bank or
+of the device, or report a figure that scales with the size. The other
+directed tests of the H build run at ``h_small`` in ``make test`` and at
+``h_default`` in ``make regress``.
+
 dir_full_bank_fairness does not run at ``h_small`` and ``d_small``, which have
 one port. The directed tests written
 for mutants of the port and the bank (dir_snoop_poison, dir_tag_syndrome,
 dir_atomic_decerr_stall, dir_upgrade_no_mshr, dir_fill_store_stream,
 dir_store_stream_reuse, dir_snoop_answer_hold) run at ``h_small`` only.
-dir_home_stray, dir_err_overflow and dir_snoop_entry_stale run at ``h_small``,
-``h_default`` and the D corners, and perf_hit_rate_stores at ``h_default``.
+dir_home_stray, dir_err_overflow and dir_snoop_entry_stale run at ``h_small``
+and the D corners, dir_home_stray also at ``h_default``, and
+perf_hit_rate_stores at ``h_default``.
 
-Only the builds of the smallest and default corners carry the coverage
-counters that ``make coverage`` reads, and every unit testbench build. The
-other corners build without them, which is cheaper to compile and to run
-(``TOP_COVERAGE=1`` puts them back).
+Only the builds of the smallest corners carry the coverage counters that
+``make coverage`` reads, and every unit testbench build. The other corners
+build without them, which is cheaper to compile and to run
+(``TOP_COVERAGE=1`` puts them back). The default corners add three port
+branches to the coverage of the smallest corners and of the unit
+testbenches, the clamps of an AXI size above 32 bytes in ``sea_port_ar``,
+``sea_port_aw`` and ``sea_port_order_table``. Without them the port unit
+keeps 99.1% of its branches.
 
 .. list-table::
    :header-rows: 1
@@ -150,12 +167,13 @@ other corners build without them, which is cheaper to compile and to run
      - ``make regress`` adds
    * - ``h_default``
      - default
-     - every directed test, smoke, rnd_stress, rnd_coherence_pf, perf_hit_rate,
-       perf_stream_miss, perf_prefetch, rnd_maint and rnd_ecc, rnd_coherence
-       and rnd_flush_atomics on seeds 1 and 2
-     - smoke on seeds 2 and 3, rnd_coherence on seeds 3 to 8, rnd_stress,
-       rnd_maint and rnd_coherence_pf on seed 2, perf_prefetch on seeds 2 and
-       3
+     - the directed tests that depend on the size (see above), the maintenance
+       tests, smoke, rnd_stress, rnd_coherence_pf, perf_hit_rate,
+       perf_hit_rate_stores, perf_stream_miss, perf_prefetch, rnd_maint and
+       rnd_ecc, rnd_coherence and rnd_flush_atomics on seeds 1 and 2
+     - the other directed tests, smoke on seeds 2 and 3, rnd_coherence on
+       seeds 3 to 8, rnd_stress, rnd_maint and rnd_coherence_pf on seed 2,
+       perf_prefetch on seeds 2 and 3
    * - ``h_small``
      - smallest
      - every directed test, smoke, rnd_stress, rnd_coherence_pf, perf_prefetch
@@ -2095,12 +2113,39 @@ Regression
 ``make regress`` (``scripts/test.sh --regress``) runs every runner of ``make
 test`` with the further seeds and entries of the table in the section Builds
 and corners, and adds the corners ``h_m8`` and ``h_b8m8``: 634 top-level runs
-on nine builds against the 271 runs on seven builds of ``make test``. The host
-agent unit testbench keeps its one-bank H build and its eight-bank D build in
-``make test`` and adds its four other builds in ``make regress``, because
-either D build alone hit every line, branch and cover point that the six
-builds hit together (all six were run and their data compared). The runners
-read the list from
+on nine builds against the 243 runs on seven builds of ``make test``. Each
+unit testbench below keeps one build in ``make test`` and adds its other
+builds in ``make regress``, because with the top level and the other unit
+testbenches beside it that build hit every line, branch and cover point that
+all its builds hit together (the data of every build were compared).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Unit testbench
+     - ``make test``
+     - ``make regress`` adds
+   * - host agent
+     - one bank, H build
+     - four and eight banks in the H build, one, four and eight banks in the
+       D build
+   * - device memory
+     - four banks, with its three further seeds
+     - one and eight banks
+   * - stride engine
+     - default corner
+     - smallest and largest corners
+   * - register block
+     - ``d_default``
+     - ``h_default`` and ``h_small``
+   * - bank
+     - smallest corner, and the operation arbiter
+     - one bank of the default build, and one bank of the build with two
+       MSHRs a bank with dir_fill_livelock, which fits only there
+
+The lint steps of these testbenches run at every size in both lists. The
+runners read the list from
 ``TOP_LIST`` (``ci`` or ``regress``), which ``scripts/test.sh`` sets. ``make
 regress`` is not part of CI. It is run once for every landing that changes
 RTL, and its result (runs, passes and known failures) is kept here.
@@ -2123,8 +2168,13 @@ What runs only in ``make regress``, and why:
   8-MSHR stream. dir_prefetch_yield runs at ``h_m8`` only, because it needs
   several ports and few MSHRs a bank; the bank unit test dir_pf_reserve
   checks the reserve in ``make test``.
+- at ``h_default`` the directed tests whose checks and figures do not
+  depend on four ports, four banks or 96 MSHRs, which ``h_small`` runs in the
+  same build. Their runs at ``h_small`` took 112 CPU seconds together with
+  every other run there, against 843 s for the runs at ``h_default``.
 - at ``d_default`` the directed tests of the H build, which ``h_default``
   runs at the same size and ``d_small`` in the same build.
+- the unit testbench builds of the table above, which add no coverage.
 - the second seeds of rnd_coherence and rnd_bias at the largest corners, and
   the further seeds of every corner.
 
