@@ -2224,7 +2224,8 @@ other test builds and a synthesis run, and its wall times follow the load.
      - 147 s
      - 394 s
      - 291 min
-   * - this page: seven builds, 271 top-level runs
+   * - the largest corners and 8-MSHR corners reduced: seven builds, 271
+       top-level runs
      - 10,382 s
      - 1,480 s
      - 332 s
@@ -2232,7 +2233,7 @@ other test builds and a synthesis run, and its wall times follow the load.
      - 347 s
      - 213 min
 
-The second run was made on a clean clone of this tree with an empty home
+The second run was made on a clean clone of the tree of that row with an empty home
 folder and an empty compiler cache, with ``SEA_CORES=8`` and
 ``SEA_MEMORY_GB=16`` and its gate shared with the other builds of the
 machine, so that all gated work together kept within eight cores and 16 GB,
@@ -2262,20 +2263,50 @@ at ``h_b8p8m8``, where rnd_coherence alone took 318 s. The builds alone therefor
 and no change of the lists brings the whole run within it while CI builds
 both builds at three sizes and ``h_b8p8m8``.
 
-The coverage data of the run show which builds and runs add coverage. Every
-line, branch and cover point hit at ``h_default`` or at ``d_default`` was
-also hit at the smallest corners or in a unit testbench. With the top level
-and the other unit testbenches beside it, one build of each unit testbench
-hits all that its builds hit together: the one-bank H build of the host
-agent, the four-bank build of the device memory testbench, the default build
-of the stride testbench, the ``d_default`` build of the register block and
-the smallest bank build, while the maintenance sequencer, walker and port
-testbenches add no hit beyond the top level. These cuts (about 1,100 CPU
-seconds of unit testbench builds, by the runner times below) and the
-directed tests of the default corners (up to about 800 s) are not made
-here, because ``make mutants`` kills several rows with those builds and
-tests, and each cut needs a run of ``make mutants`` to show its rows are
-still killed.
+The coverage data of the run show which builds and runs add coverage. With
+the top level and the other unit testbenches beside it, one build of each
+unit testbench hits all that its builds hit together (section Regression).
+The data of that run were merged again with ``scripts/coverage.sh`` without
+``h_default`` and ``d_default`` and with only the unit testbench builds that
+``make test`` now keeps, and ``make coverage`` passed on them with lines
+99.7%, branches 98.8%, every unit at least 94.9%, and 132 of 134 cover points
+with the 2 known misses. The three port branches of section Builds and
+corners are the only points lost. The mutant rows of the reduced unit
+testbenches that ``make mutants`` runs (M27, M28, M29, M30, M38, M40, M44 and
+M45) were each run alone in a copy of this tree with
+``scripts/mutants.py run`` and killed by the one build kept, with the
+baselines of the reduced runners passing, in 479 CPU seconds with a filled
+compiler cache. The top-level rows name tests at ``h_small`` and
+``d_small``, which keep their lists, and a row that names a test outside a
+corner's list gets a baseline run of its own.
+
+The lists of this page were changed after that run, and no whole run of them
+has been made. From the runner times of that run, the cuts are estimated at
+about 1,500 CPU seconds, so a whole ``.ci/run`` at about 190 CPU minutes,
+which is about 95 minutes on two cores kept busy and still above the
+110-minute budget. The estimate is not a measurement.
+
+.. list-table:: Estimated CPU time saved by the cuts made after the run
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cut
+     - Estimate
+   * - ``h_default`` and ``d_default`` built without counters, at the 9% the
+       counters cost of a build at ``h_small``, of 960 s and 1,051 s (runs
+       faster without counters too, which is not counted)
+     - 180 s
+   * - 28 directed tests at ``h_default`` moved to ``make regress``, at their
+       34% share of the summed wall time of the runs there, of 843 CPU
+       seconds of runs
+     - 290 s
+   * - unit testbench builds moved to ``make regress``, at two thirds of the
+       bank, device memory and stride runners and half of the host agent and
+       register block runners
+     - 1,000 s
+   * - the mutant rows of the reduced runners, which stop at the first
+       failing test
+     - not counted
 
 The pieces below were timed with ``/usr/bin/time`` while the lists of the
 section Builds and corners were set, several at once, on this machine shared
