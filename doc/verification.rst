@@ -2282,8 +2282,8 @@ corner's list gets a baseline run of its own.
 
 The lists of this page were changed after that run, and no whole run of them
 has been made. From the runner times of that run, the cuts are estimated at
-about 1,500 CPU seconds, so a whole ``.ci/run`` at about 190 CPU minutes,
-which is about 95 minutes on two cores kept busy and still above the
+about 1,800 CPU seconds, so a whole ``.ci/run`` at about 183 CPU minutes,
+which is about 92 minutes on two cores kept busy and still above the
 110-minute budget. The estimate is not a measurement.
 
 .. list-table:: Estimated CPU time saved by the cuts made after the run
@@ -2293,9 +2293,12 @@ which is about 95 minutes on two cores kept busy and still above the
    * - Cut
      - Estimate
    * - ``h_default`` and ``d_default`` built without counters, at the 9% the
-       counters cost of a build at ``h_small``, of 960 s and 1,051 s (runs
-       faster without counters too, which is not counted)
+       counters cost of a build at ``h_small``, of 960 s and 1,051 s
      - 180 s
+   * - their runs without counters, at the third that eight tests at
+       ``h_small`` ran faster without them (section Coverage), of about
+       550 s of runs left at ``h_default`` and 447 s at ``d_default``
+     - 330 s
    * - 28 directed tests at ``h_default`` moved to ``make regress``, at their
        34% share of the summed wall time of the runs there, of 843 CPU
        seconds of runs
