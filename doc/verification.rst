@@ -109,19 +109,53 @@ The seed also sets the random initial state of the design. The D corners open
 an eight-page device window and place the bias table in device memory before
 their traffic starts. ``make test`` runs each corner's own list, which CI runs,
 and ``make regress`` runs that list and the further seeds and entries in the
-last column. Other seeds run on the same binary when named, for example
+last column. ``dv/run_top.sh <corner> --list`` prints a corner's list, and
+other seeds run on the same binary when named, for example
 ``dv/run_top.sh h_b8p8m8 $(seq -f rnd_coherence:%g 1 10)``.
 
-In ``make test`` every test runs on seed 1, and the acceptance suites run on
-seeds 1 and 2 as the table shows, except at the largest corners, where a run
-takes minutes and the second seed runs in ``make regress``.
+CI runs both builds at the smallest, default and largest corners, and
+``h_b8p8m8`` for one MSHR a bank with eight banks and eight ports. At the
+smallest and default corners every test runs on seed 1, and the acceptance
+suites on seeds 1 and 2 as the table shows. A run at the largest corners takes
+minutes, so ``make test`` runs there the random suites and the directed tests
+whose checks depend on the number of banks, ports or MSHRs, and ``make regress``
+runs the rest of their lists. ``h_m8`` and ``h_b8m8`` build a whole top for
+two or three tests that ``h_small`` and ``h_b8p8m8`` repeat, so they run in
+``make regress`` only. perf_stream_m8 measures the 8-MSHR streaming target at
+``h_small``, which has 8 MSHRs, and perf_stream_b8p8m8 at ``h_b8p8m8``.
+dir_prefetch_yield needs several ports and a few MSHRs a bank, so it runs at
+``h_m8`` in ``make regress``, and the bank unit test dir_pf_reserve checks the
+prefetch reserve in ``make test``.
+
+``h_default`` runs in ``make test`` the directed tests whose checks or figures
+depend on its four ports, four banks or 96 MSHRs: dir_port_order,
+dir_same_line_two_ports, dir_atomic_contention, dir_hot_bank,
+dir_reset_midtraffic, dir_reset_first_access, rnd_reset, dir_snoop_burst,
+dir_snoop_flood, dir_snoop_dirty_burst, dir_store_reject_order,
+dir_grant_pending_retry, dir_parked_snoop_wait_list, dir_axi_bursts,
+dir_link_credits, dir_full_bank_fairness, dir_stride_engine and
+dir_home_stray. These contend from every port, fill every MSHR of a bank or
+of the device, or report a figure that scales with the size. The other
+directed tests of the H build run at ``h_small`` in ``make test`` and at
+``h_default`` in ``make regress``.
+
 dir_full_bank_fairness does not run at ``h_small`` and ``d_small``, which have
 one port. The directed tests written
 for mutants of the port and the bank (dir_snoop_poison, dir_tag_syndrome,
 dir_atomic_decerr_stall, dir_upgrade_no_mshr, dir_fill_store_stream,
 dir_store_stream_reuse, dir_snoop_answer_hold) run at ``h_small`` only.
-dir_home_stray, dir_err_overflow and dir_snoop_entry_stale run at ``h_small``,
-``h_default`` and the D corners, and perf_hit_rate_stores at ``h_default``.
+dir_home_stray, dir_err_overflow and dir_snoop_entry_stale run at ``h_small``
+and the D corners, dir_home_stray also at ``h_default``, and
+perf_hit_rate_stores at ``h_default``.
+
+Only the builds of the smallest corners carry the coverage counters that
+``make coverage`` reads, and every unit testbench build. The other corners
+build without them, which is cheaper to compile and to run
+(``TOP_COVERAGE=1`` puts them back). The default corners add three port
+branches to the coverage of the smallest corners and of the unit
+testbenches, the clamps of an AXI size above 32 bytes in ``sea_port_ar``,
+``sea_port_aw`` and ``sea_port_order_table``. Without them the port unit
+keeps 99.1% of its branches.
 
 .. list-table::
    :header-rows: 1
@@ -133,52 +167,69 @@ dir_home_stray, dir_err_overflow and dir_snoop_entry_stale run at ``h_small``,
      - ``make regress`` adds
    * - ``h_default``
      - default
-     - every directed test, smoke, rnd_stress, rnd_coherence_pf, perf_hit_rate,
-       perf_stream_miss, perf_prefetch, rnd_maint and rnd_ecc, rnd_coherence
-       and rnd_flush_atomics on seeds 1 and 2
-     - smoke on seeds 2 and 3, rnd_coherence on seeds 3 to 8, rnd_stress,
-       rnd_maint and rnd_coherence_pf on seed 2, perf_prefetch on seeds 2 and
-       3
+     - the directed tests that depend on the size (see above), the maintenance
+       tests, smoke, rnd_stress, rnd_coherence_pf, perf_hit_rate,
+       perf_hit_rate_stores, perf_stream_miss, perf_prefetch, rnd_maint and
+       rnd_ecc, rnd_coherence and rnd_flush_atomics on seeds 1 and 2
+     - the other directed tests, smoke on seeds 2 and 3, rnd_coherence on
+       seeds 3 to 8, rnd_stress, rnd_maint and rnd_coherence_pf on seed 2,
+       perf_prefetch on seeds 2 and 3
    * - ``h_small``
      - smallest
      - every directed test, smoke, rnd_stress, rnd_coherence_pf, perf_prefetch
-       (figures only), rnd_maint and rnd_ecc, rnd_coherence and
+       (figures only), perf_stream_m8, rnd_maint and rnd_ecc, rnd_coherence and
        rnd_flush_atomics on seeds 1 and 2
      - smoke on seeds 2 and 3, rnd_coherence on seeds 3 to 6, rnd_stress,
        rnd_maint and rnd_coherence_pf on seed 2
    * - ``h_large``
      - largest
-     - every directed test, smoke, rnd_stress, perf_prefetch (figures only),
-       rnd_maint, rnd_flush_atomics, rnd_ecc and rnd_coherence
-     - smoke on seeds 2 and 3, rnd_coherence on seeds 2 to 4
-   * - ``h_m8``
-     - default with 8 MSHRs
-     - perf_stream_m8, dir_prefetch_yield, rnd_coherence
-     - every directed test, smoke on seeds 1 to 3, rnd_coherence on seeds 2
-       and 3, rnd_coherence_pf on seeds 1 and 2, rnd_maint, rnd_flush_atomics
-       and rnd_ecc
-   * - ``h_b8m8``
-     - default with 8 banks and 8 MSHRs
-     - perf_stream_b8m8, rnd_coherence
+     - smoke, rnd_coherence, rnd_stress, dir_snoop_dirty_burst,
+       dir_full_bank_fairness, dir_hot_bank and dir_snoop_flood
+     - every other directed test, rnd_maint, rnd_flush_atomics, rnd_ecc,
+       perf_prefetch (figures only), smoke on seeds 2 and 3, rnd_coherence on
+       seeds 2 to 4
+   * - ``h_b8p8m8``
+     - default with 8 banks, 8 ports and 8 MSHRs
+     - perf_stream_b8p8m8, rnd_coherence
      - every directed test but dir_stale_grant_pending, smoke on seeds 1 to
        3, rnd_coherence on seeds 2 and 3, rnd_maint, rnd_flush_atomics and
        rnd_ecc. With one MSHR a bank, every new miss of the bank clears
        GrantPending at the home, so no stale GrantPending snoop can be set up.
-   * - ``h_b8p8m8``
-     - default with 8 banks, 8 ports and 8 MSHRs
-     - perf_stream_b8p8m8, rnd_coherence
-     - as ``h_b8m8``
-   * - ``d_small``, ``d_default``, ``d_large``
-     - smallest, default and largest, ``DEVICE_MEM=1``
+   * - ``h_m8``
+     - default with 8 MSHRs
+     - none (``make regress`` only)
+     - perf_stream_m8, dir_prefetch_yield, every directed test, smoke on seeds
+       1 to 3, rnd_coherence on seeds 1 to 3, rnd_coherence_pf on seeds 1 and
+       2, rnd_maint, rnd_flush_atomics and rnd_ecc
+   * - ``h_b8m8``
+     - default with 8 banks and 8 MSHRs
+     - none (``make regress`` only)
+     - perf_stream_b8m8, and the rest as at ``h_b8p8m8``
+   * - ``d_small``
+     - smallest, ``DEVICE_MEM=1``
      - every D test and every directed test, smoke, rnd_stress,
-       rnd_coherence_pf, rnd_dmix, rnd_maint, rnd_flush_atomics and rnd_ecc,
-       rnd_coherence and rnd_bias on seeds 1 and 2 (seed 1 at ``d_large``).
-       The random suite runs with device memory lines in its pool. perf_hit_rate, the perf_stream tests
-       and perf_prefetch carry the H build's targets and run at the H corners
-       only.
+       rnd_coherence_pf, rnd_dmix, rnd_flush_atomics and rnd_ecc,
+       rnd_coherence and rnd_bias on seeds 1 and 2, rnd_maint on seeds 1 to
+       3. The random suite runs with device memory lines in its pool.
+       perf_hit_rate, the perf_stream tests and perf_prefetch carry the H
+       build's targets and run at the H corners only.
      - smoke, rnd_stress and rnd_coherence_pf on seed 2, rnd_dmix on seeds 2
-       and 3, rnd_bias on seed 3 (seeds 3 to 8 at ``d_small``), and at
-       ``d_large`` rnd_coherence and rnd_bias on seed 2
+       and 3, rnd_bias on seeds 3 to 8
+   * - ``d_default``
+     - default, ``DEVICE_MEM=1``
+     - as ``d_small``, less the directed tests of the H build, which
+       ``h_default`` runs at the same size and ``d_small`` in the same build,
+       and with rnd_maint on seed 1
+     - the directed tests of the H build, smoke, rnd_stress and
+       rnd_coherence_pf on seed 2, rnd_dmix on seeds 2 and 3, rnd_bias on
+       seed 3
+   * - ``d_large``
+     - largest, ``DEVICE_MEM=1``
+     - smoke, rnd_coherence, rnd_stress, rnd_bias, perf_flip_bound,
+       dir_snoop_dirty_burst
+     - every other test of ``d_default``'s list, smoke, rnd_stress and
+       rnd_coherence_pf on seed 2, rnd_coherence and rnd_bias on seed 2,
+       rnd_dmix on seeds 1 to 3, rnd_bias on seed 3
    * - layout (64 KiB, 2 banks)
      - layout
      - one top-level test on the synthesized netlist
@@ -2105,21 +2156,313 @@ taken further.
 Regression
 ~~~~~~~~~~
 
-``make regress`` (``scripts/test.sh --regress``) builds what ``make test``
-builds and runs the list of ``make test`` and the further seeds and corner
-entries of the table in the section Builds and corners on the same binaries:
-599 top-level runs against the 397 of ``make test``, and the same unit
-testbenches. It is not part of CI. It is run once for every landing that
-changes RTL, and its result (runs, passes and known failures) is kept here.
+``make regress`` (``scripts/test.sh --regress``) runs every runner of ``make
+test`` with the further seeds and entries of the table in the section Builds
+and corners, and adds the corners ``h_m8`` and ``h_b8m8``: 634 top-level runs
+on nine builds against the 243 runs on seven builds of ``make test``. Each
+unit testbench below keeps one build in ``make test`` and adds its other
+builds in ``make regress``, because with the top level and the other unit
+testbenches beside it that build hit every line, branch and cover point that
+all its builds hit together (the data of every build were compared).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Unit testbench
+     - ``make test``
+     - ``make regress`` adds
+   * - host agent
+     - one bank, H build
+     - four and eight banks in the H build, one, four and eight banks in the
+       D build
+   * - device memory
+     - four banks, with its three further seeds
+     - one and eight banks
+   * - stride engine
+     - default corner
+     - smallest and largest corners
+   * - register block
+     - ``d_default``
+     - ``h_default`` and ``h_small``
+   * - bank
+     - smallest corner, and the operation arbiter
+     - one bank of the default build, and one bank of the build with two
+       MSHRs a bank with dir_fill_livelock, which fits only there
+
+The lint steps of these testbenches run at every size in both lists. The
+runners read the list from
+``TOP_LIST`` (``ci`` or ``regress``), which ``scripts/test.sh`` sets. ``make
+regress`` is not part of CI. It is run once for every landing that changes
+RTL, and its result (runs, passes and known failures) is kept here.
+
+What runs only in ``make regress``, and why:
+
+- at ``h_large`` every directed test but dir_snoop_dirty_burst,
+  dir_full_bank_fairness, dir_hot_bank and dir_snoop_flood, and rnd_maint,
+  rnd_flush_atomics, rnd_ecc and perf_prefetch, and at ``d_large`` every test
+  but smoke, rnd_coherence, rnd_stress, rnd_bias, perf_flip_bound and
+  dir_snoop_dirty_burst. These run for minutes at the largest corners, their
+  checks do not depend on the size, and the same tests run in ``make test``
+  at the smallest and default corners of the same build. The tests kept
+  there are the random suites and the tests whose figures or checks scale
+  with banks, ports or MSHRs (the snoop bound with every snoop credit on one
+  bank, fairness among eight ports, one hot bank, the snoop flood and the
+  flip bound).
+- every test at ``h_m8`` and ``h_b8m8``. ``h_b8p8m8`` keeps one MSHR a bank
+  with eight banks and eight ports in ``make test``, and ``h_small`` the
+  8-MSHR stream. dir_prefetch_yield runs at ``h_m8`` only, because it needs
+  several ports and few MSHRs a bank; the bank unit test dir_pf_reserve
+  checks the reserve in ``make test``.
+- at ``h_default`` the directed tests whose checks and figures do not
+  depend on four ports, four banks or 96 MSHRs, which ``h_small`` runs in the
+  same build. Their runs at ``h_small`` took 112 CPU seconds together with
+  every other run there, against 843 s for the runs at ``h_default``.
+- at ``d_default`` the directed tests of the H build, which ``h_default``
+  runs at the same size and ``d_small`` in the same build.
+- the unit testbench builds of the table above, which add no coverage.
+- the second seeds of rnd_coherence and rnd_bias at the largest corners, and
+  the further seeds of every corner.
 
 ``make regress`` has not been run on this tree as one list, so it has no
-result yet. Of its entries beyond those of ``make test``, only the
-maintenance tests at ``h_m8``, ``h_b8m8`` and ``h_b8p8m8`` ran, by hand, and
-passed. Its known failures are those of ``make test``
-(``dv/tests/known_failures.txt``).
+result yet. Of its entries beyond those of ``make test``, the maintenance
+tests at ``h_m8``, ``h_b8m8`` and ``h_b8p8m8`` ran by hand and passed. Its
+known failures are those of ``make test`` (``dv/tests/known_failures.txt``),
+each scoped to the corners and seeds where it was seen, so a listed test that
+fails at a further corner or seed fails ``make regress`` until it is listed
+there too.
+
+``dv/tests/known_failures.txt`` and ``dv/unit/bank/known_failures.txt`` list
+the failures that a runner reports as ``KNOWN FAIL`` (``KNOWN`` in the bank
+runner) and does not count. An entry names a test, its corners and its seeds
+(comma-separated, or ``*`` for every one) and an extended regular expression.
+A failing run is a known failure only when one entry's corners and seeds hold
+it and its expression matches the verdict's message (the first error line, or
+the time-out or crash) and every other error line of the run's log. Any other
+failure of a listed test, at another corner or seed, with another message or
+with one more kind of error, fails the runner and CI. The comment lines right
+above an entry give its reason, which the runner prints.
 
 Measured times
 ~~~~~~~~~~~~~~
+
+CI must finish within 120 minutes on a machine of two cores, so the whole of
+``.ci/run`` is held to about 110 CPU minutes, and on this machine of eight
+cores the aim is half an hour. CPU time (user and system, of a target and all
+its processes) is the figure compared, because the machine is shared with
+other test builds and a synthesis run, and its wall times follow the load.
+
+.. list-table:: Whole ``.ci/run`` runs on clean clones, CPU time
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Lists
+     - ``make test``
+     - ``make mutants``
+     - ``make lint``
+     - ``make elab``
+     - ``make formal``
+     - whole run
+   * - before the changes: nine builds, 397 top-level runs
+     - 14,324 s
+     - 2,254 s
+     - 296 s
+     - 147 s
+     - 394 s
+     - 291 min
+   * - the largest corners and 8-MSHR corners reduced: seven builds, 271
+       top-level runs
+     - 10,382 s
+     - 1,480 s
+     - 332 s
+     - 179 s
+     - 347 s
+     - 213 min
+
+The second run was made on a clean clone of the tree of that row with an empty home
+folder and an empty compiler cache, with ``SEA_CORES=8`` and
+``SEA_MEMORY_GB=16`` and its gate shared with the other builds of the
+machine, so that all gated work together kept within eight cores and 16 GB,
+at a load average of 6 to 11. Its wall times say little beside that load.
+It took 3,757 s of wall time and 12,762 CPU seconds. The build of
+``d_large`` asks the gate for 8 GB and four cores, and it waited 47 minutes
+for the other builds of the machine to leave that memory, so ``make test``
+ended last with it. Every runner passed but ``d_default``, where dir_flip_same_bias failed on seed 1 with the
+message and errors it has at ``d_small``, and the entry of
+``dv/tests/known_failures.txt`` now lists that corner too. ``make mutants``
+killed 21 rows and skipped the 2 waived ones, in 1,480 CPU seconds, of which
+177 s were baseline runs that ``make test``'s logs give in an undisturbed
+run. ``make coverage`` passed in 26 CPU seconds with lines 99.7% and
+branches 98.9%, every unit at least 94.9%, and 132 of 134 cover points with
+the 2 known misses, the figures of the run before the changes. ``make test``
+failed on the one unlisted failure, which the listing now covers. The whole
+run took 213 CPU minutes against the 291 before, 27% less, and remains well
+above the 110-minute budget.
+
+The test logs give the CPU time of every test run, so the build of a corner
+is its runner's CPU time less its runs. The seven builds took about 5,700 CPU
+seconds (96 minutes): ``h_small`` 468 s, ``d_small`` 572 s, ``h_default``
+960 s, ``d_default`` 1,051 s, ``h_large`` 948 s and ``h_b8p8m8`` 770 s without
+counters, and ``d_large`` 960 s without counters. The runs took 112 s at ``h_small``, 179 s at ``d_small``, 843 s at ``h_default``,
+447 s at ``d_default``, 138 s at ``h_large``, 176 s at ``d_large`` and 332 s
+at ``h_b8p8m8``, where rnd_coherence alone took 318 s. The builds alone therefore take most of the 110-minute budget,
+and no change of the lists brings the whole run within it while CI builds
+both builds at three sizes and ``h_b8p8m8``.
+
+The coverage data of the run show which builds and runs add coverage. With
+the top level and the other unit testbenches beside it, one build of each
+unit testbench hits all that its builds hit together (section Regression).
+The data of that run were merged again with ``scripts/coverage.sh`` without
+``h_default`` and ``d_default`` and with only the unit testbench builds that
+``make test`` now keeps, and ``make coverage`` passed on them with lines
+99.7%, branches 98.8%, every unit at least 94.9%, and 132 of 134 cover points
+with the 2 known misses. The three port branches of section Builds and
+corners are the only points lost. The mutant rows of the reduced unit
+testbenches that ``make mutants`` runs (M27, M28, M29, M30, M38, M40, M44 and
+M45) were each run alone in a copy of this tree with
+``scripts/mutants.py run`` and killed by the one build kept, with the
+baselines of the reduced runners passing, in 479 CPU seconds with a filled
+compiler cache. The top-level rows name tests at ``h_small`` and
+``d_small``, which keep their lists, and a row that names a test outside a
+corner's list gets a baseline run of its own.
+
+The lists of this page were changed after that run, and no whole run of them
+has been made. From the runner times of that run, the cuts are estimated at
+about 1,800 CPU seconds, so a whole ``.ci/run`` at about 183 CPU minutes,
+which is about 92 minutes on two cores kept busy and still above the
+110-minute budget. The estimate is not a measurement.
+
+.. list-table:: Estimated CPU time saved by the cuts made after the run
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cut
+     - Estimate
+   * - ``h_default`` and ``d_default`` built without counters, at the 9% the
+       counters cost of a build at ``h_small``, of 960 s and 1,051 s
+     - 180 s
+   * - their runs without counters, at the third that eight tests at
+       ``h_small`` ran faster without them (section Coverage), of about
+       550 s of runs left at ``h_default`` and 447 s at ``d_default``
+     - 330 s
+   * - 28 directed tests at ``h_default`` moved to ``make regress``, at their
+       34% share of the summed wall time of the runs there, of 843 CPU
+       seconds of runs
+     - 290 s
+   * - unit testbench builds moved to ``make regress``, at two thirds of the
+       bank, device memory and stride runners and half of the host agent and
+       register block runners
+     - 1,000 s
+   * - the mutant rows of the reduced runners, which stop at the first
+       failing test
+     - not counted
+
+The pieces below were timed with ``/usr/bin/time`` while the lists of the
+section Builds and corners were set, several at once, on this machine shared
+at a load average of 7 to 12, with the arguments of ``dv/run_top.sh`` and an
+empty compiler cache unless the row says otherwise.
+
+.. list-table:: CPU time of pieces timed for the lists of this page
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Piece
+     - CPU time
+   * - ``h_small`` build, counters, two make jobs
+     - 393 s
+   * - ``d_small`` build, counters, two make jobs
+     - 345 s
+   * - ``d_large`` build without counters, three make jobs (200 MB of C++ in
+       540 files)
+     - 854 s
+   * - ``d_large`` build with Verilator's ``-fno-inline``
+     - stopped at 171 MB of C++ (14% less), because every bank is its own
+       specialization by ``BANK_INDEX`` and shares no code
+   * - ``h_small`` build without counters at ``-O0``, one make job, and
+       rnd_coherence seed 1 on it (11 s of wall time)
+     - 132 s
+   * - ``d_large`` without counters, smoke, rnd_coherence and
+       dir_flip_same_bias on seed 1
+     - 69 s for the three
+   * - host agent unit testbench, all six builds and their tests
+     - 342 s
+   * - mutant M02 in a copy of the tree at ``h_small``, with the compiler
+       cache filled by the tree's own build, to its kill by rnd_coherence
+     - 89 s
+
+The counters were measured to cost 9% of a build at ``h_small`` (section
+Coverage), and the ``-O0`` build costs a third of the ``-O1`` build there but
+runs the tests three to five times slower, so ``-O1`` is kept at every corner
+and only the counters are left out where ``make coverage`` does not read them.
+A mutant copy of a top-level corner costs about 90 CPU seconds once the
+tree's build of that corner has filled the compiler cache, against 132 s for
+a build without counters at ``-O0`` that the cache cannot serve, so the copies
+keep the build of the tree. ``make mutants`` prints the wall and CPU time of
+every row, and ``make test`` the CPU time of every runner.
+
+.. list-table:: CPU time of the runners of ``make test`` in that run
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Runner
+     - CPU time
+     - Wall time
+   * - ``h_small``, build and 66 runs
+     - 580 s
+     - 2,257 s
+   * - ``h_default``, build and 62 runs
+     - 1,803 s
+     - 2,374 s
+   * - ``h_large``, build without counters and 7 runs
+     - 1,086 s
+     - 2,269 s
+   * - ``h_b8p8m8``, build without counters and 2 runs
+     - 1,102 s
+     - 2,891 s
+   * - ``d_small``, build and 84 runs
+     - 751 s
+     - 2,588 s
+   * - ``d_default``, build and 44 runs
+     - 1,498 s
+     - 2,374 s
+   * - ``d_large``, build without counters and 6 runs
+     - 1,136 s
+     - 3,725 s
+   * - bank unit testbench, three builds and the operation arbiter
+     - 675 s
+     - 2,692 s
+   * - common cells
+     - 148 s
+     - 807 s
+   * - device memory unit testbench, three builds
+     - 391 s
+     - 1,014 s
+   * - host agent unit testbench, two builds
+     - 196 s
+     - 749 s
+   * - maintenance sequencer, three builds
+     - 102 s
+     - 806 s
+   * - stride unit testbench, three builds
+     - 233 s
+     - 2,598 s
+   * - walker unit testbench, three builds
+     - 204 s
+     - 2,607 s
+   * - port unit testbench
+     - 182 s
+     - 1,566 s
+   * - register block testbench, three builds
+     - 95 s
+     - 517 s
+   * - host model self-test
+     - 119 s
+     - 234 s
+   * - device memory model self-test
+     - 71 s
+     - 542 s
+
+Before the list changes, the pieces were timed as follows.
 
 The pieces of CI were timed apart with ``/usr/bin/time``, several at once, on
 this machine (eight cores, 23 GB), which other test builds and a synthesis
@@ -2257,10 +2600,10 @@ while other test builds ran beside it. It took 2,630 s and 239 CPU minutes.
 and ``make formal`` (202 s) beside it, and ``make mutants`` 532 s after it.
 The tree has changed since by a checker connection and one bank change.
 
-``.ci/run`` was then run once as a whole on the tree of this page, from a
-clean clone with an empty home folder, on this machine with nothing else
-building. It passed in 2,674 s of wall time (44.6 minutes) and used 291 CPU
-minutes (279.7 user, 11.4 system), against the 25-minute aim.
+``.ci/run`` was then run once as a whole on the tree before the list
+changes, from a clean clone with an empty home folder, on this machine with
+nothing else building. It passed in 2,674 s of wall time (44.6 minutes) and
+used 291 CPU minutes (279.7 user, 11.4 system).
 
 .. list-table:: One whole ``.ci/run`` (eight cores, 23 GB)
    :header-rows: 1
@@ -2300,7 +2643,6 @@ the gate, so every runner took most of the run: the 8-MSHR and 8-bank corners
 about 1,430 to 1,640 s, the unit testbenches 1,410 to 1,740 s and the bank
 testbench 2,568 s, the last to finish. Lint, elab and formal passed the same
 gate for their cores, so their wall times include that wait and say little
-about their own length. On two cores the same 291 CPU minutes would take about 2.4 hours, past
-the 120-minute limit, so the CPU time itself has to come down. The pieces above
-show where: the nine top-level builds, the tests of the largest corners, the
-unit testbench builds and the top-level copies of ``make mutants``.
+about their own length. On two cores the same 291 CPU minutes would take
+about 2.4 hours, past the 120-minute limit, which led to the lists of this
+page.

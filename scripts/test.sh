@@ -20,9 +20,16 @@ for corner in h_large d_large d_default h_default; do
   runners+=("dv/run_top.sh $corner")
 done
 runners+=("dv/unit/bank/run.sh")
-for corner in d_small h_small h_b8p8m8 h_b8m8 h_m8; do
+for corner in d_small h_small h_b8p8m8; do
   runners+=("dv/run_top.sh $corner")
 done
+# the other two 8-mshr corners build a whole top for a few tests that h_b8p8m8 and h_small
+# repeat, so they run in make regress only
+if [ "$list" = regress ]; then
+  for corner in h_b8m8 h_m8; do
+    runners+=("dv/run_top.sh $corner")
+  done
+fi
 for script in dv/unit/*/run.sh; do
   [ "$script" = dv/unit/bank/run.sh ] && continue
   [ -x "$script" ] && runners+=("$script")
@@ -53,10 +60,24 @@ for runner in "${runners[@]}"; do
       *_large) SEA_BUILD_JOBS=$large_build_jobs TOP_JOBS=$SEA_CORES $runner > "$log" 2>&1 ;;
       *_default) TOP_JOBS=$(((SEA_CORES + 1) / 2)) $runner > "$log" 2>&1 ;;
       */selftest/*) scripts/mem_gate.sh 0 --cores 1 $runner > "$log" 2>&1 ;;
+      # the bank testbench runs the most tests of one runner, so it keeps more of them going
+      */bank/run.sh) TOP_JOBS=$(((SEA_CORES + 1) / 2)) $runner > "$log" 2>&1 ;;
       *) TOP_JOBS=2 $runner > "$log" 2>&1 ;;
     esac
     code=$?
+    # user and system time of the runner and every process it waited for; times runs in this
+    # shell, because a pipe or a command substitution would give it a fresh process
+    times > "$log.times"
+    cpu=$(awk 'NR == 2 {
+      total = 0
+      for (i = 1; i <= 2; i++) {
+        split($i, part, "m")
+        total += part[1] * 60 + part[2]
+      }
+      printf "%d", total }' "$log.times")
+    rm -f "$log.times"
     echo "time: $((SECONDS - begun)) s" >> "$log"
+    echo "cpu: $cpu s" >> "$log"
     echo "exit: $code" >> "$log"
   ) &
   # the gate is polled, so a short pause lets the largest builds take their cores first
@@ -67,7 +88,8 @@ wait
 total_passed=0
 total_failed=0
 for log in "${logs[@]}"; do
-  echo "== $(basename "$log" .txt) ($(sed -n 's/^time: //p' "$log" | tail -1))"
+  echo "== $(basename "$log" .txt) ($(sed -n 's/^time: //p' "$log" | tail -1)," \
+    "$(sed -n 's/^cpu: //p' "$log" | tail -1) cpu)"
   grep -E "PASS|FAIL|KNOWN|figure:|passed, [0-9]+ failed|built in" "$log" | tail -60
   summary=$(grep -E "^[A-Za-z0-9_-]+: [0-9]+ passed, [0-9]+ failed" "$log" | tail -1)
   code=$(sed -n 's/^exit: //p' "$log" | tail -1)

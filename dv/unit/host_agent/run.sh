@@ -12,7 +12,11 @@ rm -f "$out"/coverage/*.dat
 passed=0
 failed=0
 
-for build in 4:0 1:0 8:0 4:1 1:1 8:1; do
+# with the top level beside it, the one-bank H build hits every line, branch and cover point that
+# the six builds hit together, so make test keeps it and make regress adds the others
+builds="1:0"
+[ "${TOP_LIST:-ci}" = regress ] && builds="$builds 8:1 4:0 8:0 4:1 1:1"
+for build in $builds; do
   banks=${build%:*}
   device_mem=${build#*:}
   dir="$out/banks${banks}_dm$device_mem"
