@@ -69,6 +69,16 @@ case "$corner" in
   h_default) stray="$stray perf_hit_rate_stores:1" ;;
 esac
 
+# line request, counter, injection and tag error cases of either build; the wrap case needs a
+# second port and the other-bank injection a second bank to reach their races
+closure="dir_wrap_line_once:1 dir_upgrade_count:1 dir_prefetch_e_store:1 dir_inject_rewrite:1
+dir_tag_ce_pair:1 dir_tag_ce_fill:1 dir_store_stream_one_bank:1"
+closure_default="dir_wrap_line_once:1 dir_inject_rewrite_bank:1 dir_store_stream_one_bank:1"
+# flips of failed pages and of pages already in device bias, a held upgrade under a flush, snoops
+# of filling device-bias lines, and a maintenance range against a flip
+dclosure="dir_flip_failed_home:1 dir_flip_waiter_same_bias:1 dir_flip_held_upgrade_sweep:1
+dir_flip_failed_miss:1 dir_flip_same_bias_wait:1 dir_snoop_device_fill:1 dir_ops_closure:1"
+
 # a run of the largest corners takes minutes, so make test runs there the random suites and the
 # directed tests whose checks depend on the number of banks, ports or mshrs, and make regress the
 # rest of their lists
@@ -89,15 +99,15 @@ case "$corner" in
   h_small)
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $one_port_directed $maint_one
       rnd_flush_atomics:2 $mutant_kills rnd_coherence_pf:1 perf_prefetch:1 perf_stream_m8:1 $cover
-      $stray"
+      $stray $closure"
     more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 6) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2"
     ;;
   h_default)
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $default_directed perf_hit_rate:1
       perf_stream_miss:1 $maint_one rnd_flush_atomics:2 rnd_coherence_pf:1 perf_prefetch:1
-      perf_hit_rate_stores:1"
+      perf_hit_rate_stores:1 $closure_default"
     more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 8) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2
-      $(seeds perf_prefetch 2 3) $(without "$all_directed $cover $stray" "$tests")"
+      $(seeds perf_prefetch 2 3) $(without "$all_directed $cover $stray $closure" "$tests")"
     ;;
   h_large)
     tests="smoke:1 rnd_coherence:1 rnd_stress:1 $large_directed"
@@ -122,7 +132,7 @@ case "$corner" in
     # perf_hit_rate, perf_stream_* and perf_prefetch carry the h build's targets, so they run
     # at the h corners only
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 rnd_coherence_pf:1 rnd_dmix:1
-      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $holes $maint_one $stray"
+      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $holes $maint_one $stray $dclosure"
     more="smoke:2 rnd_stress:2 rnd_coherence_pf:2 $(seeds rnd_dmix 2 3) rnd_bias:3"
     case "$corner" in
       d_small)
@@ -133,6 +143,7 @@ case "$corner" in
         ;;
       d_default)
         # h_default runs these at the same size and d_small in the same build
+        tests="$tests dir_store_stream_one_bank:1"
         more="$more $all_directed"
         ;;
       d_large)
