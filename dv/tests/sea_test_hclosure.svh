@@ -645,8 +645,9 @@ class sea_test_dir_inject_rewrite extends sea_test_hclosure_base;
     error_counts(ce_later, ue_later);
     events = (first_seen >= 0 ? 1 : 0) + (second_seen >= 0 ? 1 : 0);
 
-    // the first injection applied and the second armed, or the second written over the first
-    // before the store reached the bank
+    // the first injection applied and the second armed, the second written over the first
+    // before the store reached the bank, or the store's write in the cycle after the rewrite,
+    // in which the bank applies no arming
     problem = "";
     if (first_seen == int'(first_word)) begin
       outcomes[0]++;
@@ -661,7 +662,7 @@ class sea_test_dir_inject_rewrite extends sea_test_hclosure_base;
       end
     end else begin
       outcomes[2]++;
-      if (bank == other_bank || !armed_after || first_seen >= 0) begin
+      if (!armed_after || first_seen >= 0) begin
         problem = $sformatf("the store shows error word %0d, ARM %0d afterwards", first_seen,
                             armed_after);
       end
