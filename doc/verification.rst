@@ -177,7 +177,7 @@ keeps 99.1% of its branches.
    * - ``h_small``
      - smallest
      - every directed test, smoke, rnd_stress, rnd_coherence_pf, perf_prefetch
-       (figures only), perf_stream_m8, rnd_maint and rnd_ecc, rnd_coherence and
+       perf_stream_m8, rnd_maint and rnd_ecc, rnd_coherence and
        rnd_flush_atomics on seeds 1 and 2
      - smoke on seeds 2 and 3, rnd_coherence on seeds 3 to 6, rnd_stress,
        rnd_maint and rnd_coherence_pf on seed 2
@@ -186,7 +186,7 @@ keeps 99.1% of its branches.
      - smoke, rnd_coherence, rnd_stress, dir_snoop_dirty_burst,
        dir_full_bank_fairness, dir_hot_bank and dir_snoop_flood
      - every other directed test, rnd_maint, rnd_flush_atomics, rnd_ecc,
-       perf_prefetch (figures only), smoke on seeds 2 and 3, rnd_coherence on
+       perf_prefetch, smoke on seeds 2 and 3, rnd_coherence on
        seeds 2 to 4
    * - ``h_b8p8m8``
      - default with 8 banks, 8 ports and 8 MSHRs
@@ -261,8 +261,10 @@ Unit testbenches
        out-of-order answers, and a reference model per port that applies bursts
        in address handshake order: dir_bursts, dir_narrow, dir_merge,
        dir_id_order, dir_atomics, dir_hints, dir_errors, dir_read_pass,
-       dir_long_burst, dir_device_cap, dir_closed, dir_reset, perf_store_rate
-       and rnd_mix on five seeds. Every R beat and B is checked for data, code,
+       dir_long_burst, dir_device_cap, dir_closed, dir_reset, perf_store_rate,
+       dir_wrap_write and dir_wrap_read (a wrap burst that comes back to its
+       first line, against a whole-line write or read of that line from the
+       other port) and rnd_mix on five seeds. Every R beat and B is checked for data, code,
        order and RLAST.
    * - bank (``dv/unit/bank``)
      - At the smallest corner, at one bank of the default build and at one
@@ -299,7 +301,15 @@ Unit testbenches
        consecutive cycles), dir_snoop_then_store, dir_wait_last_entry (a store
        and a load of one port with one wait entry left) and
        dir_tag_error_twice (ops reading a row with an injected tag error in
-       consecutive cycles, which must log it once). A snoop's answer places it
+       consecutive cycles, which must log it once), dir_tag_errors_two_ways
+       (single-bit tag errors in two ways of a set, a load repairing the lower
+       and a snoop or store of the upper M line 0 to 8 cycles behind) and
+       dir_tag_repair_install (a tag repair decided in the cycle before a fill
+       install into the same way). dir_grant_s_count checks one hit or miss
+       event per request when a store is replayed behind GrantS,
+       dir_pf_grant_e that a prefetch or probe granted E is installed S, and
+       dir_interleaved_pair_reuse the MSHR reuse bound with the wait buffer
+       full of waiters of busy MSHRs. A snoop's answer places it
        among the line's requests by the value it carries, and every request
        placed after a SnpInv, or write after a SnpShared, must have sent a new
        link request.
@@ -657,8 +667,7 @@ Top-level tests
        Last, a WbAck for an idle victim entry and a GrantS for an idle MSHR must
        each be logged ERR_PROTOCOL, and every h2d credit must come back.
        ERR_DECODE needs the device memory master (D build). Saturation of the
-       counts and an event in the cycle of a clear are not driven. Known
-       failure (see the known issues).
+       counts and an event in the cycle of a clear are not driven.
    * - dir_err_burst
      - A stray response and a stray grant beat to bank 0 in the same cycle are
        both logged, with OVERFLOW and UE and without LOST. Then the home sends
@@ -689,6 +698,43 @@ Top-level tests
        completes with the home's own grant, and loads, stores and second-agent
        accesses on the same lines then match the model. Runs at ``h_small``,
        ``h_default`` and the D corners.
+   * - dir_wrap_line_once
+     - WRAP bursts (AWSIZE 5, AWLEN 3, starting 32 bytes into an even line L)
+       raced with a whole-line access of L from port 1, over delays of 0 to 11
+       cycles, L cached or not: WRAP write against a write, WRAP write against
+       a read, WRAP read against a write. L holds one write whole, each read
+       sees one snapshot, and CNT_HIT plus CNT_MISS rises by the number of
+       line requests. With one port only the count is checked.
+   * - dir_store_stream_one_bank
+     - As dir_fill_store_stream, from every port to 640 fresh lines of bank 0,
+       160 a port, up to 32 outstanding a port. Every MSHR reuse in a full
+       bank must keep the MSHR reuse bound, measured at the link.
+   * - dir_upgrade_count
+     - A load miss, then a store or fetch-add to the line 1 to 3 cycles later,
+       answered GrantS and then GrantM. CNT_HIT plus CNT_MISS rises by 2 and
+       CNT_DEMAND_MISS by the number of link requests.
+   * - dir_prefetch_e_store
+     - A stride stream whose prefetches the home grants E, then a store to
+       each prefetched line never demanded. Each store must send an Upgrade
+       (or RdOwn) answered GrantM before it completes.
+   * - dir_inject_rewrite, dir_inject_rewrite_bank
+     - ERR_INJECT written again 0 to 27 cycles after a full-line store that
+       applies the first injection, to the same bank or (``_bank``) to
+       another. The first injection is applied and the second stays armed
+       until the next write of its bank, or the second replaces the first
+       before the store reaches the array, and the corrected-error counts
+       match.
+   * - dir_tag_ce_pair
+     - Single-bit tag errors in two ways of one set, one of them M, a lookup
+       of one line, then 0 to 7 cycles later a SnpInv, a store or two
+       evicting misses. Snoops forward the dirty data, no line held is
+       requested again, no writeback names a wrong line, no clean data is
+       poisoned, and each error is corrected and logged once.
+   * - dir_tag_ce_fill
+     - A tag injection (single, or double in the first copy) into a full set
+       while a store miss to a fifth line fills, with a lookup of the set
+       swept from 12 cycles before to 8 after the grant. The stored line is
+       read back with one link request, no writeback and no poison.
    * - dir_link_credits
      - d2h DATA credits withheld while dirty evictions wait (six a bank in up
        to four banks), then d2h SNPRSP credits withheld while the second agent
@@ -829,8 +875,7 @@ Top-level tests
        once, from the host load 6 cycles first to the flip 5 cycles first.
        The page may end in either bias, but the host load must be answered
        only once the table holds host bias, and no line may be writable on
-       one side while valid on the other. Known failure (see the known
-       issues).
+       one side while valid on the other.
    * - dir_walker_devmem_probe (D)
      - A hint whose root node lies in a device-bias page and names one child
        in the same page. The root probe and the child prefetch each read
@@ -870,6 +915,22 @@ Top-level tests
        round a cycle). The load must return the engines' last store, a second
        load after a further engine store must see that store, and no line may
        be valid on both sides with either copy writable.
+   * - dir_flip_failed_home (D)
+     - The designer's form of dir_flip_failed_miss: a load whose table read
+       fails goes to the home, whose HostRd is held while software flips the
+       page to device bias. The flip and the load must finish.
+   * - dir_flip_waiter_same_bias (D)
+     - A HostRd waiting for the busy host context, then a software flip of
+       its page to the device bias it has, swept over the flip's offset. The
+       HostRd must not be answered while the table holds device bias.
+   * - dir_flip_held_upgrade_sweep (D)
+     - A store to a shared line of a page under a flip to host bias, whose
+       Upgrade the flip's mark holds, over 20 offsets. The flush passes the
+       held Upgrade, the flip ends and the store completes.
+   * - dir_ops_closure (D)
+     - A clean-invalidate range, then a flip, on one page whose engine misses
+       are slowed so that they hold wait entries. The flip's operations must
+       get into the banks and the flip must end, and the range completes.
    * - dr03 (D)
      - Design review DR-03. Loads of host-bias lines granted E, each with a
        snoop sent right behind the grant. Every grant carries data read by
@@ -1167,8 +1228,9 @@ tests set ``PF_CTRL.RESERVE`` to one less than the bank's MSHRs, because the
 reset value 4 would refuse every prefetch and probe.
 
 ``perf_prefetch`` seed 1 (``make test``) measures the following, with every
-counter equal to the scoreboard's count. The targets apply to the default build
-only.
+counter equal to the scoreboard's count. The test checks the targets at every
+corner it runs at, and ``h_small`` and ``h_large`` miss the coverage target
+(listed in the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -1182,11 +1244,11 @@ only.
      - CNT_DEMAND_MISS
      - CNT_PF_ISSUED
    * - ``h_small``
-     - 24.9%
-     - 98.7%
-     - 166
+     - 25.0%
+     - 99.1%
+     - 167
      - 66
-     - 435
+     - 434
      - 235
    * - ``h_default``
      - 77.7%
@@ -1196,12 +1258,12 @@ only.
      - 106
      - 1,233
    * - ``h_large``
-     - 40.9%
+     - 39.0%
      - 100%
-     - 548
-     - 39
-     - 752
-     - 587
+     - 522
+     - 29
+     - 788
+     - 551
 
 Cover points
 ------------
@@ -1838,10 +1900,11 @@ all, and are listed in the known issues:
 Coverage
 --------
 
-Coverage is collected by the test runs themselves. Every build of ``make
-test`` and ``make regress``, top-level corner and unit testbench alike, carries
-Verilator's ``--coverage-line`` and ``--coverage-user`` counters, and each run
-writes its own data file into ``coverage/`` of its build folder. ``make
+Coverage is collected by the test runs themselves. The builds of the smallest
+corners (``h_small``, ``d_small``) and of the unit testbenches carry
+Verilator's ``--coverage-line`` and ``--coverage-user`` counters, and each of
+their runs writes its own data file into ``coverage/`` of its build folder. The
+other corners build without them (``TOP_COVERAGE=1`` adds them). ``make
 coverage`` builds nothing. It merges the data files of the last ``make test``
 or ``make regress`` with ``verilator_coverage``, writes annotated sources to
 ``build/coverage/annotated`` and reports lines and branches per unit and in
