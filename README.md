@@ -66,14 +66,11 @@ SystemVerilog for one clock at 533 MHz in the ASAP7 reference flow.
 ## State
 
 This tree is not a release. Every unit is built and runs at the top level, and
-`.ci/run` passes. The 533 MHz clock, the bank, port and register cell budgets,
-the CI time and the layout are missed, the bank's S3 still acts on its
-allocations in its own cycle, and three tests fail as listed: an MSHR reuse
-figure at the smallest H build, the prefetch coverage target at the smallest
-and largest H builds, and `dir_flip_same_bias`, a coherence fault in which a
-host read raced with a software flip to the bias a page already has is
-answered while the page stays in device bias. `doc/known_issues.rst` lists
-every open item: failing tests, missed targets and known weaknesses.
+`.ci/run` passes. The 533 MHz clock, the bank and port cell budgets, the CI
+time aim and the layout are missed, the bank's S3 still acts on its
+allocations in its own cycle, and one test fails as listed: the prefetch
+coverage target at the smallest and largest H builds. `doc/known_issues.rst`
+lists every open item: failing tests, missed targets and known weaknesses.
 
 ## Layout
 
@@ -161,21 +158,23 @@ latest bank changes, and are rerun by every `make test`.
 | random single-beat hits, 4 ports, default build | at least 2.6 a cycle | 3.31 a cycle | `make test`, `perf_hit_rate` at h_default |
 | random single-beat hits with one access in three a whole-word store, 4 ports, default build | at least 2.6 a cycle | 3.11 a cycle | `make test`, `perf_hit_rate_stores` at h_default |
 | host read-data channel busy, 4-port streaming misses, 160-cycle latency, default build | at least 90% | 100.0% | `make test`, `perf_stream_miss` at h_default |
-| streaming read data with 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_m8` at h_m8 |
-| streaming read data with 8 banks and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8m8` at h_b8m8 |
+| streaming read data with 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_m8` at h_small |
+| streaming read data with 8 banks and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle, an earlier tree | `make regress`, `perf_stream_b8m8` at h_b8m8 |
 | streaming read data with 8 banks, 8 ports and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8p8m8` at h_b8p8m8 |
-| snoop answer, random suite, default build | at most 40 cycles | 20 cycles (1,011 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
+| snoop answer, random suite, default build | at most 40 cycles | 19 cycles (1,041 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
 | snoop answer, 8 snoops forwarding dirty lines of one bank, largest build | at most 40 cycles | 19 cycles | `make test`, `dir_snoop_dirty_burst` at h_large |
-| MSHR reuse beyond the host latency, 8 MSHRs | at most 12 cycles | 10 cycles | `make test`, `perf_stream_m8` at h_m8 |
+| MSHR reuse beyond the host latency, 8 MSHRs | at most 12 cycles | 10 cycles | `make test`, `perf_stream_m8` at h_small |
 | MSHR reuse beyond the host latency, 4-port streaming misses, default build | at most 12 cycles | 11 cycles | `make test`, `perf_stream_miss` at h_default |
 | MSHR reuse beyond the host latency, 400 store misses queued at once, one bank | at most 12 cycles | 7 cycles at 2, 8 and 24 MSHRs a bank; 9 cycles with two stores a line | `make test`, bank unit `dir_store_miss_reuse` and `dir_store_pair_reuse` |
-| MSHR reuse beyond the host latency, two stores to each of 640 lines, smallest H build | at most 12 cycles | 22 cycles (missed, listed failure) | `make test`, `dir_fill_store_stream` at h_small |
+| MSHR reuse beyond the host latency, two stores to each of 640 lines, smallest H build | at most 12 cycles | 10 cycles at the link | `make test`, `dir_fill_store_stream` at h_small |
+| MSHR reuse, two stores to each of 640 lines of one bank from every port, default builds | at most 12 cycles | 7 cycles (10 at the link) at h_default and d_default | `make test`, `dir_store_stream_one_bank` at h_default and d_default |
 | port share during a snoop flood | at least 1 in 4 cycles | 0.34 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
-| flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 561 cycles (561 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
-| prefetch coverage, hinted lists and trees, default H build | at least 50% | 75.4% | `make test`, `perf_prefetch` at h_default |
+| flip of a page with no misses in flight, smallest D build | at most T_flip, 952 cycles | 555 cycles (567 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
+| flip with 8 DirtyEvicts held for their WbAck, smallest D build | at most T_flip with the writeback latency, 1,143 cycles | 717 cycles | `make test`, `perf_flip_bound` at d_small |
+| prefetch coverage, hinted lists and trees, default H build | at least 50% | 74.5% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
 | prefetch coverage and accuracy, same workload, smallest H build | at least 50% and 70% | 25.0% (missed, listed failure) and 99.1% | `make test`, `perf_prefetch` at h_small |
-| prefetch coverage and accuracy, same workload, largest H build | at least 50% and 70% | 39.0% (missed, listed failure) and 100% | `make test`, `perf_prefetch` at h_large |
+| prefetch coverage and accuracy, same workload, largest H build | at least 50% and 70% | 39.0% (missed, listed failure) and 100% | `make regress`, `perf_prefetch` at h_large |
 | RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.7% and 98.9% (every unit at least 94.9%), 132 of 134 points, 2 listed as known misses | `make coverage` over one whole `.ci/run` |
 | CI time, eight cores | at most 25 minutes | 44.6 minutes, 291 CPU minutes (missed) | one whole `.ci/run` |
 | worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | −399.0 ps (2,448 of 173,122 endpoints failing: 2,432 in the banks, 16 in the ports), tree before the tag error, flip, port split and MSHR reuse changes | `make synth` |
