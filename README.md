@@ -92,11 +92,13 @@ The test command, which CI (`.ci/run`) runs target by target, is
 `make lint` runs Verilator `-Wall` and slang on both builds at the smallest,
 default and largest corners. `make elab` reads the design into Yosys and fails on
 a latch, a combinational loop, or an undriven or multiply driven net. `make test`
-runs the unit testbenches and, at every corner, the top-level tests of the CI
-list on fixed seeds (`doc/verification.rst`, section Builds and corners).
-`make regress` runs the same and every further seed and corner entry of that
-section. Every build of the tests carries Verilator's line, branch and
-cover-property counters, and `make coverage` merges the data of the last
+runs the unit testbenches and the top-level tests of the CI list on fixed
+seeds at `h_small`, `h_default`, `h_large`, `h_b8p8m8`, `d_small`, `d_default`
+and `d_large` (`doc/verification.rst`, section Builds and corners). `make
+regress` runs the same, the further unit testbench builds, the corners `h_m8`
+and `h_b8m8`, and every further seed and corner entry of that section. The
+builds of the smallest corners and of the unit testbenches carry Verilator's
+line, branch and cover-property counters, and `make coverage` merges the data of the last
 `make test` or `make regress` and reports the RTL's line and branch coverage
 per unit and every cover point. `make formal` runs the SymbiYosys proofs.
 `make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv`
