@@ -167,14 +167,16 @@ Targets missed or not measured
        unit, on a runner that leaves no data, and on a missed cover point that
        ``dv/coverage/known_misses.txt`` does not list. Two points are listed
        there and reported as known misses, because no test reaches them:
-       c_flip_host_page_held_by_sw_flip (a host request that must start a
-       flip of a page the software context holds; sweeps of a host access
-       from 12 cycles before to 11 cycles after a software flip's GO, in
-       both directions, did not reach it) and c_snoop_entry_stale (a snoop
+       c_flip_host_page_held_by_sw_flip (a host-triggered flip starting on a
+       page the software context has marked) and c_snoop_entry_stale (a snoop
        whose fill or victim entry changed between S2 and S3; no entry frees
        now while an op in S1 to S3 names it, and snoops swept one cycle at a
-       time against WbAck, grants and installs did not reach it). Neither has
-       been shown unreachable, so both stay in the plan. dir_flip_same_page,
+       time against WbAck, grants and installs did not reach it). The first
+       is unreachable as built, because a host request never starts a flip of
+       a page that the software context has marked and ``sea_bias`` ties the
+       host context's ``other_marks_page`` to 0, but no assertion checks the
+       rule that makes the tie safe. The second has not been shown
+       unreachable, so it stays in the plan. dir_flip_same_page,
        dir_walker_devmem_probe and dir_snoop_device_victim hit the other three
        points that the earlier whole run missed. The planned points that are
        not yet written as cover properties (the verification plan, section
@@ -243,46 +245,11 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``dir_fill_store_stream``, h_small seed 1
-     - Stores with no gaps, two to each of 640 fresh lines, against a fixed
-       160-cycle home. Each of the 79 times the full bank freed an MSHR, its
-       next request left more than 12 cycles after the fill's last data beat,
-       over the MSHR reuse bound, at most 22
-       (``dv/run_top.sh h_small dir_fill_store_stream:1``). With one store to
-       each line (``dir_store_stream_reuse``) the same stream keeps the bound,
-       at 10 cycles at most. The delay lies outside the fill path. The fill
-       path now performs a waiter a cycle and its install holds S3 only for a
-       tag write, a snoop or a line operation, and this figure stayed at 22
-       cycles, while the bank unit test ``dir_store_pair_reuse`` (the same
-       stream at the bank's ports) keeps the bound, at 9 cycles at most at the
-       small corner. Both stores of every line in an MSHR fill the wait buffer
-       (``MSHRS/BANKS + 8`` entries), so the next line's stores can enter the
-       bank only after the fill path has performed waiters of a freed MSHR,
-       and at the top level they then cross the port and the crossbar before
-       S0. That path has not been traced cycle by cycle. More wait entries
-       would remove the wait, but the bank is already above its cell budget
-       (Synthesis and timing, cells and area), so none were added.
-
-   * - ``dir_flip_same_bias``, D corners
-     - A page in device bias with no line of it cached. The second agent's
-       load of one of its lines (a HostRd) and a software flip of the page
-       to device bias, the bias it already has, come a few cycles apart.
-       The specification expects the host request to flip the page to host
-       bias, or to wait, and to be answered only once the table holds host
-       bias, and the software flip to complete at once. At ``d_small``
-       (seed 1) the HostRd was answered at cycle 413 of the first round (the
-       host load 6 cycles ahead of the FLIP_CMD write) while the table still
-       held device bias, so the second agent held the line S while the page
-       stayed in device bias, where the engines write its lines without
-       asking the host. It happened in the rounds with the host load 6, 3, 2
-       and 1 cycles ahead of the write, in the same cycle and 1 cycle behind
-       it, and not with the load 5 or 4 cycles ahead or 2 to 5 cycles
-       behind. Not run at ``d_default`` and ``d_large``. A change that held
-       host requests to a page while a software flip to device bias had it
-       marked and had not yet read its bias was tried and is not in the tree.
-       With it the first rounds passed and a later one failed the same way
-       (cycle 2,885), and ``rnd_bias`` seed 2 at ``d_small`` then held a snoop
-       for 5,000 cycles.
+   * - ``perf_prefetch``, h_small and h_large seed 1
+     - Coverage below the 50% target (25.0% at ``h_small``, 39.0% at
+       ``h_large``), with accuracy met. The entry "prefetch coverage at
+       ``h_small`` and ``h_large``" under Targets missed gives the figures.
+       ``h_small`` runs in ``make test`` and ``h_large`` in ``make regress``.
 
 Planned tests not written
 -------------------------
