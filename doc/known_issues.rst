@@ -32,15 +32,9 @@ Features not built
        in S2 or S3 can still free, and S3 then answers the snoop against the
        current state. S3 still compares its pending tag write's set and tag
        with its op for the one-cycle hold, and touches the pseudo-LRU bits
-       with the update tree. The bank unit testbench passes its list at the
-       small, default and m8 corners on this tree apart from its listed known
-       failures, and ``dv/run_top.sh h_small`` and ``dv/run_top.sh d_small`` pass
-       their whole lists apart from the listed known failure. At
-       ``h_default`` (``dv/run_top.sh h_default perf_hit_rate:1
-       perf_stream_miss:1 dir_snoop_burst:1``) the hit rate is 3.31 accesses a
-       cycle, streaming keeps the host read data channel 100% busy with MSHR
-       reuse within 11 cycles, and the snoop burst keeps its bound. The other
-       corners have not been run on this tree.
+       with the update tree. The tag repair now also compares its way with
+       the fill install and the other tag writers of its cycle, which has not
+       been through synthesis.
    * - both tag copies uncorrectable on a dirty line
      - The line address is lost, so the line cannot be written back poisoned as
        the requirements ask. The way is invalidated and ERR_TAG_UE is logged with
