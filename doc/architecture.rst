@@ -529,7 +529,12 @@ Maintenance and the two flip contexts send line operations to a bank on
 sequencers of a bank round robin. Input ``i`` carries operations of source ``i``
 (``OP_SRC_MAINT``, ``OP_SRC_FLIP_SW``, ``OP_SRC_FLIP_HOST``) and gets back the
 ``done`` pulses of that source. The pointer moves only when the bank takes an
-offer, and a sequencer holds its offer until it is taken.
+offer, and a sequencer holds its offer until it is taken. The arbiter holds its
+own offer to the bank until it is taken as well. Flip operations go first among
+new offers, and a maintenance operation is offered only while the bank signals
+``maint_room``, which only the taking of that offer can clear, so a
+maintenance offer never stands in front of a flip's operations for longer than
+the bank takes to accept it.
 
 The bank takes operations in ``sea_bank_ops``. An operation enters through a
 two-entry input register, whose ready is a flop, so it is offered to the wait
