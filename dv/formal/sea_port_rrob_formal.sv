@@ -85,6 +85,11 @@ module sea_port_rrob_formal
       .alloc_first       (alloc_first),
       .alloc_order       (alloc_order),
       .alloc_local       (alloc_local),
+      // a wrap burst that comes back to its first line keeps and reuses a slot; the proof
+      // leaves that case to simulation
+      .alloc_keep        (1'b0),
+      .alloc_reuse       (1'b0),
+      .alloc_reuse_slot  ('0),
       .alloc_resp        (alloc_resp),
       .issued_valid      (issued_valid),
       .issued_slot       (issued_slot),
