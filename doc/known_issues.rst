@@ -159,9 +159,10 @@ Targets missed or not measured
      - Runs in CI after ``make test`` and reads the data files of its runs,
        so it builds nothing. It fails below 90% of lines or branches in any
        unit, on a runner that leaves no data, and on a missed cover point that
-       ``dv/coverage/known_misses.txt`` does not list. Two points are listed
-       there and reported as known misses, because no test reaches them:
-       c_flip_host_page_held_by_sw_flip (a host-triggered flip starting on a
+       ``dv/coverage/known_misses.txt`` does not list. Three points are listed
+       there and reported as known misses, because no test of ``make test``
+       reaches them: c_handed_off_install_cancelled (see cancelled fill
+       install below), c_flip_host_page_held_by_sw_flip (a host-triggered flip starting on a
        page the software context has marked) and c_snoop_entry_stale (a snoop
        whose fill or victim entry changed between S2 and S3; no entry frees
        now while an op in S1 to S3 names it, and snoops swept one cycle at a
@@ -278,11 +279,12 @@ Known weaknesses
    * - cancelled fill install
      - A snoop that parks in a fill entry after the entry has handed the fill
        path on, or the loss of its copy then, cancels its install, and the line
-       is written back to the fill buffer. No directed test sets this up. In
-       the top-level runs of ``h_small`` and ``d_small`` the cover point
-       ``c_handed_off_install_cancelled`` was reached twice, in
-       ``dir_snoop_burst`` and ``rnd_coherence`` seed 1 at ``h_small``, and
-       both passed. The bank unit testbench does not bind the cover points.
+       is written back to the fill buffer. No directed test sets this up. The
+       cover point ``c_handed_off_install_cancelled`` was reached by chance
+       timing in ``dir_snoop_burst`` and ``rnd_coherence`` seed 1 at
+       ``h_small`` on an earlier tree, and the ``make test`` runs of this tree
+       do not reach it, so it is listed as a known miss of ``make coverage``.
+       The bank unit testbench does not bind the cover points.
    * - D build test gaps
      - The bank unit testbench builds the H bank only, so the bank's device
        paths are tested only at the top. rnd_bias runs seeds 1 to 8 at
