@@ -135,26 +135,26 @@ Targets missed or not measured
        started and has not finished, so the netlist of the whole build has
        not run a top-level test.
    * - CI time
-     - Missed. One whole ``.ci/run`` on a clean clone with an empty home
-       folder, on this machine (eight cores, 23 GB) with nothing else
-       building, passed in 2,674 s (44.6 minutes) against the 25-minute aim
-       and used 291 CPU minutes. ``make test`` took 2,569 s and 14,324 CPU
-       seconds, and ``make mutants`` 2,254 CPU seconds beside its tail
-       (verification plan, section Measured times). On two cores the same
-       work would take about 2.4 hours, past the 120-minute limit, so a
-       two-core machine could land nothing until the CPU time comes down.
-       This was the first attempt, which scheduled every compile and run
-       through one gate of cores and memory and moved the second seeds of
-       the acceptance suites at the largest corners to ``make regress``.
-       The cuts measured and not yet made: dir_atomic_contention takes 191 s
-       at ``h_large`` because it runs 40 atomics a port, and capping its
-       total at eight ports as rnd_coherence does would halve it there and at
-       ``d_large``. dir_rmw_evict (195 s), rnd_flush_atomics (151 s),
-       perf_prefetch (133 s, figures only at that corner) and
-       dir_scrub_evict (132 s) are the next longest there. The four-bank
-       builds of the host agent testbench add no covered line or branch to
-       its one- and eight-bank builds. The top-level builds of the nine
-       corners, about a third of the CPU time, have not been reduced.
+     - Missed against the half-hour aim on two cores. One whole ``.ci/run`` on
+       a clean clone with an empty home folder, on this machine (eight cores,
+       23 GB) with little else running, took 1,952 s (32.5 minutes) and 194
+       CPU minutes: ``make test`` 1,437 s and 8,431 CPU seconds (764 runs),
+       ``make mutants`` 2,327, ``make formal`` 396, ``make lint`` 296, ``make
+       elab`` 143 and ``make coverage`` 14 CPU seconds. That run failed
+       ``make formal`` on the read reorder buffer's proof, whose harness left
+       the new wrap inputs free, and ``make coverage`` on a cover point this
+       tree's runs no longer reach. Both were mended after it and checked
+       alone (the proof passes, and ``make coverage`` on that run's data
+       passes with the point listed). On two cores the same CPU time would
+       take about 97 minutes, inside the 120-minute limit with little margin.
+       The CPU time was 291 minutes before the lists were cut: ``h_m8`` and
+       ``h_b8m8`` and the further unit testbench builds run in ``make
+       regress`` only, only the smallest corners and the unit testbenches
+       carry coverage counters, the largest corners run their random suites
+       and size-bound directed tests, and the default corners the tests whose
+       checks depend on their size (verification plan, section Builds and
+       corners). The seven top-level builds are about half of what is left,
+       and ``make mutants`` spends most of its time on the top-level copies.
    * - ``make coverage``
      - Runs in CI after ``make test`` and reads the data files of its runs,
        so it builds nothing. It fails below 90% of lines or branches in any
