@@ -2389,11 +2389,15 @@ compiler cache. The top-level rows name tests at ``h_small`` and
 ``d_small``, which keep their lists, and a row that names a test outside a
 corner's list gets a baseline run of its own.
 
-The lists of this page were changed after that run, and no whole run of them
-has been made. From the runner times of that run, the cuts are estimated at
-about 1,800 CPU seconds, so a whole ``.ci/run`` at about 183 CPU minutes,
-which is about 92 minutes on two cores kept busy and still above the
-110-minute budget. The estimate is not a measurement.
+The lists were then cut further. From the runner times of that run, the cuts
+were estimated at about 1,800 CPU seconds, so a whole ``.ci/run`` at about
+183 CPU minutes. One whole ``.ci/run`` of the lists of this page, with the
+tests added since, on a clean clone with an empty home folder and little else
+running, then took 1,952 s of wall time and 194 CPU minutes: ``make test``
+8,431 CPU seconds for 764 runs, ``make mutants`` 2,327, ``make formal`` 396,
+``make lint`` 296, ``make elab`` 143 and ``make coverage`` 14. On two cores
+that is about 97 minutes, inside the 120-minute limit with little margin and
+above the 110-minute budget.
 
 .. list-table:: Estimated CPU time saved by the cuts made after the run
    :header-rows: 1
