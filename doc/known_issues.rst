@@ -293,10 +293,12 @@ Known weaknesses
        front of the replay ring fixed; no directed test does. No bias cache
        hit or miss counter has a register, and ``flip_refused`` is not used
        because the registers refuse a busy or outside command themselves.
-       dir_flip_same_bias, dir_flip_failed_home, dir_flip_waiter_same_bias,
-       dir_flip_held_upgrade_sweep, dir_flip_failed_miss,
-       dir_flip_same_bias_wait and dir_snoop_device_fill have not been run at
-       ``d_large``. No test places a table read error during a software flip
+       At ``d_large`` the flip tests and dir_snoop_device_fill run in ``make
+       regress`` only. dir_flip_same_bias, dir_flip_failed_home,
+       dir_flip_waiter_same_bias, dir_flip_failed_miss and
+       dir_flip_same_bias_wait passed there once, seed 1, on the build of a
+       whole ``.ci/run``, and dir_flip_held_upgrade_sweep and
+       dir_snoop_device_fill have not been run there. No test places a table read error during a software flip
        to device bias of a host-bias page.
    * - victim entry freed by a write response
      - The design review's case of an op joining a victim entry that the AXI
