@@ -916,7 +916,7 @@ Top-level tests
        load after a further engine store must see that store, and no line may
        be valid on both sides with either copy writable.
    * - dir_flip_failed_home (D)
-     - The designer's form of dir_flip_failed_miss: a load whose table read
+     - A shorter form of dir_flip_failed_miss: a load whose table read
        fails goes to the home, whose HostRd is held while software flips the
        page to device bias. The flip and the load must finish.
    * - dir_flip_waiter_same_bias (D)
