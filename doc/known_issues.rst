@@ -134,6 +134,12 @@ Targets missed or not measured
        build's synthesis, reset check and top-level test on the netlist) was
        started and has not finished, so the netlist of the whole build has
        not run a top-level test.
+       Read by slang, three wrappers of ``syn/units`` leave ports of their
+       module unconnected: ``sea_fill_buf_syn`` (``peek_last``,
+       ``peek_pick_owner``), ``sea_wait_buf_syn`` (``peek_a_pick_owner``,
+       ``peek_a_last``) and ``sea_devmem_host_syn`` (``err_lost``), so a layout
+       of those units leaves that logic out or undriven until they are
+       brought up to their modules.
    * - CI time
      - Missed against the half-hour aim on two cores. One whole ``.ci/run`` on
        a clean clone with an empty home folder, on this machine (eight cores,

@@ -16,7 +16,7 @@ module sea_bias_syn
     output window_t [BANKS-1:0] bank_dev_window,
     output logic [BANKS-1:0][FLIP_CONTEXTS-1:0] bank_mark_valid,
     output logic [BANKS-1:0][FLIP_CONTEXTS-1:0][PAGE_W-1:0] bank_mark_page,
-    output logic [BANKS-1:0][FLIP_CONTEXTS-1:0] bank_mark_device,
+    output logic [BANKS-1:0][FLIP_CONTEXTS-1:0] bank_pass_home,
     output logic [BANKS-1:0] ops_valid,
     input logic [BANKS-1:0] ops_ready,
     output line_op_t [BANKS-1:0] ops_op,
@@ -96,7 +96,7 @@ module sea_bias_syn
     assign bank_dev_window[b]         = lookup_bus[b].dev_window;
     assign bank_mark_valid[b]         = lookup_bus[b].mark_valid;
     assign bank_mark_page[b]          = lookup_bus[b].mark_page;
-    assign bank_mark_device[b]        = lookup_bus[b].mark_device;
+    assign bank_pass_home[b]        = lookup_bus[b].pass_home;
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_ops
