@@ -141,26 +141,22 @@ Targets missed or not measured
        of those units leaves that logic out or undriven until they are
        brought up to their modules.
    * - CI time
-     - Missed against the half-hour aim on two cores. One whole ``.ci/run`` on
-       a clean clone with an empty home folder, on this machine (eight cores,
-       23 GB) with little else running, took 1,952 s (32.5 minutes) and 194
-       CPU minutes: ``make test`` 1,437 s and 8,431 CPU seconds (764 runs),
-       ``make mutants`` 2,327, ``make formal`` 396, ``make lint`` 296, ``make
-       elab`` 143 and ``make coverage`` 14 CPU seconds. That run failed
-       ``make formal`` on the read reorder buffer's proof, whose harness left
-       the new wrap inputs free, and ``make coverage`` on a cover point this
-       tree's runs no longer reach. Both were mended after it and checked
-       alone (the proof passes, and ``make coverage`` on that run's data
-       passes with the point listed). On two cores the same CPU time would
-       take about 97 minutes, inside the 120-minute limit with little margin.
-       The CPU time was 291 minutes before the lists were cut: ``h_m8`` and
-       ``h_b8m8`` and the further unit testbench builds run in ``make
-       regress`` only, only the smallest corners and the unit testbenches
-       carry coverage counters, the largest corners run their random suites
-       and size-bound directed tests, and the default corners the tests whose
-       checks depend on their size (verification plan, section Builds and
-       corners). The seven top-level builds are about half of what is left,
-       and ``make mutants`` spends most of its time on the top-level copies.
+     - Missed against the half-hour aim on two cores. One whole ``.ci/run`` of
+       this tree on a clean clone with an empty home folder, on this machine
+       (eight cores, 23 GB) with little else running, passed in 1,885 s (31.4
+       minutes) and 191 CPU minutes: ``make test`` 8,283 CPU seconds (764
+       runs), ``make mutants`` 2,254, ``make formal`` 471, ``make lint`` 305,
+       ``make elab`` 148 and ``make coverage`` 13. On two cores the same CPU
+       time would take about 96 minutes, inside the 120-minute limit with
+       little margin. It was 291 CPU minutes before the lists were cut:
+       ``h_m8`` and ``h_b8m8`` and the further unit testbench builds run in
+       ``make regress`` only, only the smallest corners and the unit
+       testbenches carry coverage counters, the largest corners run their
+       random suites and size-bound directed tests, and the default corners
+       the tests whose checks depend on their size (verification plan,
+       section Builds and corners). The seven top-level builds are about half
+       of what is left, and ``make mutants`` spends most of its time on the
+       top-level copies.
    * - ``make coverage``
      - Runs in CI after ``make test`` and reads the data files of its runs,
        so it builds nothing. It fails below 90% of lines or branches in any

@@ -177,8 +177,8 @@ latest bank changes, and are rerun by every `make test`.
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
 | prefetch coverage and accuracy, same workload, smallest H build | at least 50% and 70% | 25.0% (missed, listed failure) and 99.1% | `make test`, `perf_prefetch` at h_small |
 | prefetch coverage and accuracy, same workload, largest H build | at least 50% and 70% | 39.0% (missed, listed failure) and 100% | `make regress`, `perf_prefetch` at h_large |
-| RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.7% and 98.9% (every unit at least 94.9%), 132 of 134 points, 2 listed as known misses | `make coverage` over one whole `.ci/run` |
-| CI time, eight cores | at most 25 minutes | 32.5 minutes, 194 CPU minutes (about 97 minutes on two cores) | one whole `.ci/run` |
+| RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.7% and 98.8% (every unit at least 94.9%), 131 of 134 points, 3 listed as known misses | `make coverage` over one whole `.ci/run` |
+| CI time, eight cores | at most 25 minutes | 31.4 minutes, 191 CPU minutes (about 96 minutes on two cores) | one whole `.ci/run` |
 | worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | −399.0 ps (2,448 of 173,122 endpoints failing: 2,432 in the banks, 16 in the ports), tree before the tag error, flip, port split and MSHR reuse changes | `make synth` |
 | standard cells a bank, default H build | at most 80,000 | about 197,700 (790,690 for four), same tree | `make synth` |
 | worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | −249.5 ps (553 of 27,818 endpoints failing), tree with S3's output register and registered free-entry picks, before the new fill path | `make synth-bank` |
