@@ -69,29 +69,27 @@ Targets missed or not measured
        with its engine, is a third of the workload.
    * - 533 MHz at the slow corner
      - Missed. ``make synth`` of the whole default H build with every unit,
-       on the tree before the tag error, flip, port split and MSHR reuse
-       changes, gave a worst setup slack of −399.0 ps with 2,448 of 173,122
-       endpoints failing, 2,432 of them in the banks and 16 in the ports. The
-       bank's worst paths run from the fill path's active entry into the wait
-       buffer's read address (−399.0 ps), from S0's held op through the S0
-       pick into the wait list pointers (−322.5 ps), and through the victim
-       and fill entry flags into registered choices (−229.1 and −226.3 ps).
-       The port's runs from the bank's wait-buffer allocation register
-       through the crossbar into the port's store offer (−102.7 ps). Every
-       other unit meets the clock in the whole tree. ``make synth-bank`` on an
-       earlier tree gave −249.5 ps for the bank alone. The default D build
-       (``sea_devmem``, ``sea_bias``) has not been through ``make synth``.
-       ``doc/synthesis.rst`` has the figures and paths.
+       on the tree before the tag repair of every way in one pass, gave a
+       worst setup slack of −428.8 ps with 2,534 of 177,539 endpoints
+       failing, all of them in the banks. The bank's worst paths run from
+       S0's held op through the S0 pick into the wait list pointers
+       (−428.8 ps), from the fill path's active entry into the wait buffer's
+       read address (−290.1 ps), and through the data stages' error flags and
+       the fill entry flags into registered choices (−175.1 and −161.7 ps).
+       Every other unit meets the clock in the whole tree, the port with
+       +66.6 ps. ``make synth-bank`` on an earlier tree gave −249.5 ps for the
+       bank alone. The default D build (``sea_devmem``, ``sea_bias``) has not
+       been through ``make synth``. ``doc/synthesis.rst`` has the figures and
+       paths.
    * - cell budgets
      - Missed for the bank and the port. ``make synth`` at ``h_default`` (same
-       tree) gives about 197,700 standard cells a bank (budget 80,000) and
-       about 40,400 a port (budget 40,000). The port now has 32 write bursts
-       instead of 16, so that a one-port build keeps new lines queued behind
-       its busy MSHRs, and that adds to its cells (not yet synthesized). The
-       crossbar (17,703), the host agent (13,444) and the registers (5,971)
-       are within theirs. Most of the bank's cells are the fill and wait
-       buffers' per-entry fields and lists in flops (``doc/synthesis.rst``
-       gives the breakdown by submodule). The walker has 123,530 cells, and no
+       tree) gives about 198,400 standard cells a bank (budget 80,000) and
+       about 46,000 a port (budget 40,000), with 32 write bursts a port so
+       that a one-port build keeps new lines queued behind its busy MSHRs.
+       The crossbar (17,703), the host agent (13,042) and the registers
+       (5,933) are within theirs. Most of the bank's cells are the fill and
+       wait buffers' per-entry fields and lists in flops (``doc/synthesis.rst``
+       gives the breakdown by submodule). The walker has 123,060 cells, and no
        budget is given for it. The device memory path has 126,454 cells at the
        64 KiB two-bank D build (``scripts/synth.sh --unit devmem d_pnr``), no
        budget given, most of them its write path's victim data RAMs in flops.
@@ -632,11 +630,9 @@ Known weaknesses
        bound. Found by reasoning, not measured. The tag repair's check against
        a newer write of its way has not been through synthesis.
    * - port timing and area after the wrap mend
-     - ``make synth-port`` has not been run since a wrap burst that comes back
-       to its first line got one line request for it. The write hold register
-       adds 576 flops a port, and the read reorder buffer's read address gained
-       a 2:1 mux. The port's 32 write bursts (16 before) are not synthesized
-       either.
+     - ``make synth-port`` (the port alone) has not been run since the wrap
+       mend and the 32 write bursts. In the whole tree (``make synth``) the
+       port meets the clock with +66.6 ps and has about 46,000 cells.
    * - dir_ops_closure
      - The test has not been run on an arbiter that moves its offer, and no
        cover point shows that it produces a maintenance offer held while a

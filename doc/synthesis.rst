@@ -198,14 +198,11 @@ Results
 ``make synth`` runs to a netlist at ``h_default`` with the flow's memory limit
 unchanged, with every unit in the tree: the banks with their line operations,
 prefetch intake and device memory paths, the stride engines, the walkers and
-the maintenance sequencer. The figures below come from one ``make synth`` run on
-a copy of the tree with S3's tag write through its output register, the free
-MSHR and fill entries chosen a cycle ahead and the fill path offering its
-install with the last waiter, and before the tag error, flip, port split and
-MSHR reuse changes that followed it. The run took 102 minutes and 10.9 GB at
-its peak on a machine shared with test builds. Its own timing step stopped on
-three unconstrained endpoints of the reset input, so the same netlist was
-timed again with the present ``syn/timing.tcl``, and those figures are given.
+the maintenance sequencer. The figures below come from one ``make synth`` run on a copy of the tree with
+the tag error, flip, port split and MSHR reuse changes and 32 write bursts a
+port, before the tag repair of every way of a set in one pass and the device
+window's end in the bank. The run took 39 minutes on a machine with little else
+running, and its synthesis step peaked at 3.4 GB.
 The default D build has not been through ``make synth``.
 
 Cells and area
@@ -226,16 +223,16 @@ counted under top level.
      - Cell area, all (um²)
    * - ``sea_bank``
      - 4
-     - 790,690 (about 197,700 each)
+     - 793,712 (about 198,400 each)
      - 80,000
      - 376
-     - 97,506.8
+     - 97,694.5
    * - ``sea_port``
      - 4
-     - 161,730 (about 40,400 each)
+     - 183,851 (about 46,000 each)
      - 40,000
      - 64
-     - 21,065.2
+     - 24,451.2
    * - ``sea_xbar``
      - 1
      - 17,703
@@ -244,16 +241,16 @@ counted under top level.
      - 1,894.4
    * - ``sea_host_agent``
      - 1
-     - 13,444
+     - 13,042
      - 30,000
      - 0
-     - 1,765.6
+     - 1,794.5
    * - ``sea_regs``
      - 1
-     - 5,971
+     - 5,933
      - 6,000
      - 0
-     - 816.5
+     - 814.1
    * - ``sea_maint``
      - 1
      - 4,600
@@ -262,28 +259,28 @@ counted under top level.
      - 564.0
    * - ``sea_pf_stride``
      - 1
-     - 42,696
+     - 42,871
      - none given
      - 0
-     - 5,621.2
+     - 5,643.8
    * - ``sea_pf_walker``
      - 1
-     - 123,530
+     - 123,060
      - none given
      - 0
-     - 17,302.1
+     - 17,243.5
    * - top level
      -
-     - 7,318
+     - 7,375
      -
      -
-     - 942.6
+     - 953.9
    * - total
      -
-     - 1,167,682
+     - 1,192,147
      -
      - 440
-     - 147,478.4
+     - 151,053.8
 
 The netlist holds 64 ``fakeram7_2048x39``, 136 ``fakeregfile_128x64``,
 16 ``fakeregfile_32x46`` and 224 ``fakeregfile_64x64`` (304,759.6 um² of macro
@@ -353,13 +350,13 @@ Timing
    * - Figure
      - ``make synth``
    * - Worst setup slack
-     - −399.0 ps
+     - −428.8 ps
    * - Total negative setup slack
-     - −449,603.3 ps
+     - −546,033.1 ps
    * - Failing endpoints
-     - 2,448 of 173,122
+     - 2,534 of 177,539
    * - Worst hold slack (ideal clock, before hold repair)
-     - −36.6 ps
+     - −38.2 ps
 
 .. list-table::
    :header-rows: 1
@@ -370,74 +367,76 @@ Timing
      - Start
      - End
    * - ``sea_bank``
-     - −399.0
-     - 35
-     - fill path's active entry (``u_fill/active_index_q``)
-     - wait buffer RAM read address
-   * - ``sea_bank``
-     - −322.5
-     - 42
+     - −428.8
+     - 43
      - S0's held op (``u_arb.held_valid``)
      - ``u_wait/next_q``, ``ring_q``, ``tail_q``
    * - ``sea_bank``
-     - −229.1
-     - 45
-     - victim entry valid
+     - −290.1
+     - 34
+     - fill path's active entry (``u_fill/active_index_q``)
+     - wait buffer RAM read address
+   * - ``sea_bank``
+     - −175.1
+     - 42
+     - S6 double error flags (``u_data/s6_double_q``)
      - victim drain choice
    * - ``sea_bank``
-     - −226.3
+     - −161.7
      - 44
-     - fill entry phase
+     - fill entry valid
      - same-line order against the replay ring (``s3_ring_match_q``)
    * - ``sea_port``
-     - −102.7
-     - 30
+     - +66.6
+     - 28
      - bank ``u_wait/alloc_entry_q``
-     - ``u_enq/offer_txn``
-   * - ``sea_pf_walker``
-     - +328.0
-     - 33
-     - hint queue
-     - frontier
+     - ``u_enq`` line RAM read enable
    * - ``sea_maint``
-     - +337.3
-     - 20
+     - +284.6
+     - 22
      - ``apb_paddr``
      - bank operation register
+   * - ``sea_pf_walker``
+     - +349.9
+     - 32
+     - hint queue
+     - frontier
    * - ``sea_pf_stride``
-     - +397.9
+     - +381.3
      - 30
      - ``t2_index``
      - issue line
    * - ``sea_xbar``
-     - +528.5
+     - +590.7
      - 24
      - bank ``u_wait/alloc_entry_q``
      - bank arbiter
    * - ``sea_regs``
-     - +656.9
-     - 14
+     - +672.9
+     - 13
      - ``apb_paddr``
      - error log record
    * - ``sea_host_agent``
-     - +862.1
-     - 21
+     - +919.5
+     - 18
      - bank snoop queue count
      - snoop buffer
    * - top level
-     - +513.4
+     - +516.5
      - 4
      - ``rst_n``
      - ``s_axi_awready``
 
-Of the 2,448 failing endpoints, 2,432 are in the banks and 16 in the ports. The
-bank's worst paths run from the fill path's active entry into the wait
-buffer's read address, from S0's held op through the S0 pick into the
-wait-list pointer update, and through the victim and fill entry flags into
-registered choices. The port's run from the bank's wait-buffer allocation
-register through the crossbar into the port's store offer. The stride unit,
-the walker, the maintenance sequencer, the registers, the crossbar and the
-host agent meet the clock in the whole tree.
+Every one of the 2,534 failing endpoints is in the banks. Their worst paths
+run from S0's held op through the S0 pick into the wait-list pointer update,
+from the fill path's active entry into the wait buffer's read address, and
+through the data stages' error flags and the fill entry flags into registered
+choices. The port, the stride unit, the walker, the maintenance sequencer, the
+registers, the crossbar and the host agent meet the clock in the whole tree.
+The five worst hold endpoints, against an ideal clock before any hold repair,
+are the reset synchronizer's first two flops fed by ``rst_n`` (−38.2 and
+−10.9 ps) and flops that an input port reaches through little logic
+(``apb_pwrite``, ``s_axi_rready``, −6.9 ps and less).
 
 Stride unit
 -----------
