@@ -271,8 +271,8 @@ and S3 sees each change as the table below gives.
        whether it leaves a hit on the op's line. A rewritten way clears the
        ECC result. The write that S3's output register holds when the op
        enters S3 was decided after the op's S2 cycle, so the op waits one cycle
-       in S3 for its patch where the write touches its hit way, the way of
-       its tag error, the way a set/way op reads, or leaves a valid entry of
+       in S3 for its patch where the write touches its hit way, a way with
+       its tag errors, the way a set/way op reads, or leaves a valid entry of
        its line
    * - victim way and its entry: PLRU over the ways that no uninstalled fill
        reserves and no array work bars, invalid ways first
@@ -396,6 +396,16 @@ Each tag entry is stored twice, and each copy has SECDED bits. A correctable
 error in the first copy rewrites both and replays. An uncorrectable first copy is
 repaired from the second, keeping the line and its state. Only when both copies
 are uncorrectable is the way invalidated.
+
+S2 decodes every way, so it registers a corrected entry and an error flag for
+each way, and S3 repairs all of them with one write. The tag write port takes
+an entry per way for this, and the S3 output register, the bypass registers and
+the encoders in front of the arrays are one per way. A write from elsewhere
+into a way clears that way's flag, and one into the lowest way with an error
+clears them all, because that way carries the report. S3 selects between the
+repair and its ordinary one-way write by the registered error flag, and the
+count of repaired ways for the error log is formed beside the decision from
+registered flags.
 
 Misses, fills, waits and victims
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

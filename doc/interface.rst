@@ -1521,12 +1521,14 @@ Handling
 
 A lookup that reads a tag error in any way of its set is discarded, whichever
 way the request hits or would evict, and the request replays. The lookup
-rewrites the lowest-numbered way with an error and logs that error, so a set
-with errors in several ways is repaired in one pass for each. No request is
-performed or answered from a set, and no victim is chosen in it, until its
-lookup reads no error. A repair is not written over a way that a fill install
-or another tag write has replaced since the lookup read it, and an error
-replaced before any lookup decides its repair is not logged.
+rewrites every way of the set with an error in one tag write, so the request
+replays once however many ways hold errors, and each corrected way is logged as
+one event. No request is performed or answered from a set, and no victim is
+chosen in it, until its lookup reads no error. A repair is not written over a
+way that a fill install or another tag write has replaced since the lookup read
+it, and an error replaced before any lookup decides its repair is not logged.
+When the replaced way is the lowest-numbered one with an error, the lookup
+repairs and logs nothing, and its replay reads the other errors again.
 
 A scrub reads the line and writes it back corrected, holding the line against
 other requests from its read to its write like a read-modify-write. A scrub
@@ -1552,8 +1554,14 @@ sets OVERFLOW and leaves the record. Each event adds one to ERR_CE_COUNT or
 ERR_UE_COUNT, which saturate at ``0xFFFFFFFF``. An uncorrectable event also sets
 ``IRQ_STATUS.UE``. An event in the same cycle as a clear is captured.
 
+The tag errors that one lookup repairs are reported together. The
+lowest-numbered way is the one that fills the record, the other ways set
+OVERFLOW, and every way adds one to ERR_CE_COUNT or ERR_UE_COUNT by its own
+severity, in the same cycle.
+
 Each bank passes its events to the log through a queue of four entries, one
-event a cycle. The queue takes new events only into the entries free at the
+report a cycle. The tag errors of one lookup take one entry, and are dropped
+together when it finds the queue full. The queue takes new events only into the entries free at the
 start of the cycle. The other units pass theirs through one register for each
 source (the host agent's response, data and snoop checks, the device memory path
 and the bias unit). One event a cycle in all is taken from these registers, the

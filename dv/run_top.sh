@@ -72,8 +72,9 @@ esac
 # line request, counter, injection and tag error cases of either build; the wrap case needs a
 # second port and the other-bank injection a second bank to reach their races
 closure="dir_wrap_line_once:1 dir_upgrade_count:1 dir_prefetch_e_store:1 dir_inject_rewrite:1
-dir_tag_ce_pair:1 dir_tag_ce_fill:1 dir_store_stream_one_bank:1"
-closure_default="dir_wrap_line_once:1 dir_inject_rewrite_bank:1 dir_store_stream_one_bank:1"
+dir_tag_ce_pair:1 dir_tag_ce_fill:1 dir_store_stream_one_bank:1 dir_tag_ce_all_ways:1"
+closure_default="dir_wrap_line_once:1 dir_inject_rewrite_bank:1 dir_store_stream_one_bank:1
+dir_tag_ce_all_ways:1"
 # flips of failed pages and of pages already in device bias, a held upgrade under a flush, snoops
 # of filling device-bias lines, and a maintenance range against a flip
 dclosure="dir_flip_failed_home:1 dir_flip_waiter_same_bias:1 dir_flip_held_upgrade_sweep:1
@@ -143,7 +144,7 @@ case "$corner" in
         ;;
       d_default)
         # h_default runs these at the same size and d_small in the same build
-        tests="$tests dir_store_stream_one_bank:1"
+        tests="$tests dir_store_stream_one_bank:1 dir_tag_ce_all_ways:1"
         more="$more $all_directed"
         ;;
       d_large)

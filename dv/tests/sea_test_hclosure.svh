@@ -1156,3 +1156,140 @@ class sea_test_dir_tag_ce_fill extends sea_test_dir_tag_ce_pair;
     env.final_readback(touched);
   endtask
 endclass
+
+// a single-bit tag error in every way of one set, a different code bit in each, then a snoop of
+// a line of that set: the answer comes within the snoop bound and the log counts every error
+class sea_test_dir_tag_ce_all_ways extends sea_test_dir_tag_ce_pair;
+  int unsigned worst_latency;
+
+  function new(sea_tb_env env);
+    super.new(env);
+  endfunction
+
+  // every miss is sent before the first grant comes back
+  virtual function void configure();
+    super.configure();
+    env.host.home.latency = 60 * sea_tb_cfg::ways + 300;
+  endfunction
+
+  task all_ways_case(int unsigned set, int unsigned target, bit shared_snoop);
+    logic [LINE_ADDR_W-1:0] lines[$];
+    sea_axi_item items[$];
+    sea_axi_item item;
+    logic [31:0] ce_before;
+    logic [31:0] ue_before;
+    logic [31:0] ce_after;
+    logic [31:0] ue_after;
+    logic [31:0] status;
+    logic [31:0] type_value;
+    longint since;
+    longint seen;
+    longint trigger;
+    longint latency;
+    int snoop;
+    string what;
+    what = $sformatf("set 0x%0x, errors in all %0d ways, %s of way %0d", set, sea_tb_cfg::ways,
+                     shared_snoop ? "SnpShared" : "SnpInv", target);
+    for (int unsigned w = 0; w < sea_tb_cfg::ways; w++) begin
+      lines.push_back(set_line(set, w));
+      env.model.init_line(lines[w]);
+      touch(lines[w]);
+    end
+    clear_error_log();
+    error_counts(ce_before, ue_before);
+
+    // one load miss a line, all sent before any grant, then one injection for each install
+    since = longint'(sea_tb_report::cycle);
+    foreach (lines[w]) begin
+      item = env.load_item({lines[w], 6'd0}, 2);
+      items.push_back(item);
+      env.masters[w%env.ports].post(item);
+      wait_request(lines[w], since, 400, seen);
+      void'(sea_tb_report::check(seen >= 0, "test", $sformatf(
+                                 "%s: no link request for line 0x%0h", what, lines[w])));
+      env.wait_cycles(60);
+    end
+    foreach (lines[w]) begin
+      arm_tag((w + set) % 30 + 12, 1'b0, 0, $sformatf("%s fill %0d", what, w));
+    end
+    foreach (items[w]) items[w].wait_done();
+    env.quiesce();
+    env.wait_cycles(8);
+
+    // a snoop of one line of the set, with no other traffic
+    trigger = longint'(sea_tb_report::cycle);
+    env.host.peer.start(lines[target], shared_snoop ? PEER_LOAD : PEER_STORE);
+    env.quiesce();
+    env.wait_cycles(8);
+    snoop = -1;
+    foreach (env.watch.snoops[i]) begin
+      if (env.watch.snoops[i].line == lines[target] && env.watch.snoops[i].arrival >= trigger &&
+          snoop < 0) begin
+        snoop = i;
+      end
+    end
+    latency = snoop < 0 ? -1 : env.watch.snoops[snoop].answered - env.watch.snoops[snoop].arrival;
+    if (latency > longint'(worst_latency)) worst_latency = 32'(latency);
+    void'(sea_tb_report::check(
+        snoop >= 0 && env.watch.snoops[snoop].answered >= 0
+        && latency <= longint'(SNOOP_BOUND_CYCLES),
+        "test",
+        $sformatf(
+            "%s: snoop of line 0x%0h answered after %0d cycles, bound %0d",
+            what,
+            lines[target],
+            latency,
+            SNOOP_BOUND_CYCLES)
+    ));
+
+    // every error counted once, the record filled by one and OVERFLOW set by the others
+    error_counts(ce_after, ue_after);
+    env.apb.read_ok(REG_ERR_STATUS, status);
+    env.apb.read_ok(REG_ERR_TYPE, type_value);
+    void'(sea_tb_report::check(
+        counter_delta(ce_after, ce_before) == sea_tb_cfg::ways && ue_after == ue_before,
+        "test",
+        $sformatf(
+            "%s: ERR_CE_COUNT +%0d ERR_UE_COUNT +%0d for %0d single-bit tag errors",
+            what,
+            counter_delta(ce_after, ce_before),
+            counter_delta(ue_after, ue_before),
+            sea_tb_cfg::ways)
+    ));
+    void'(sea_tb_report::check(
+        status[2:0] == 3'b011 && type_value[3:0] == ERR_TAG_CE,
+        "test",
+        $sformatf(
+            "%s: ERR_STATUS 0x%0h ERR_TYPE %0d, expected VALID and OVERFLOW with TAG_CE",
+            what,
+            status,
+            type_value[3:0])
+    ));
+
+    // nothing left in the set
+    foreach (lines[w]) begin
+      load_line(port_of(w), lines[w], item);
+    end
+    env.wait_cycles(8);
+    error_counts(ce_after, ue_after);
+    void'(sea_tb_report::check(
+        counter_delta(ce_after, ce_before) == sea_tb_cfg::ways && ue_after == ue_before,
+        "test",
+        $sformatf(
+            "%s: reading the set back logged %0d more errors",
+            what,
+            counter_delta(ce_after, ce_before) + counter_delta(ue_after, ue_before)
+            - sea_tb_cfg::ways)
+    ));
+  endtask
+
+  virtual task body();
+    fork
+      watch_poison();
+    join_none
+    all_ways_case(60, 0, 1'b1);
+    all_ways_case(61, sea_tb_cfg::ways - 1, 1'b0);
+    figure("tag_ce_all_ways_snoop_latency", real'(worst_latency), "cycles");
+    env.final_readback(touched);
+  endtask
+endclass

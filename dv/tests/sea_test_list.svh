@@ -465,6 +465,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_tag_ce_fill t = new(env);
       test = t;
     end
+    "dir_tag_ce_all_ways": begin
+      sea_test_dir_tag_ce_all_ways t = new(env);
+      test = t;
+    end
     "dir_flip_failed_miss": begin
       sea_test_dir_flip_failed_miss t = new(env);
       test = t;

@@ -130,6 +130,9 @@ module sea_bank
   logic                                                        victim_alloc_device_bias;
   logic                                                        s3_error;
   logic                                                        s3_error_repair;
+  logic         [                   WAYS-1:0]                  s3_repair_ways;
+  tag_entry_t   [                   WAYS-1:0]                  s3_repair_entries;
+  logic         [                   WAYS-1:0]                  s3_error_ue_ways;
   logic                                                        s3_held_line;
   logic                                                        s3_error_uncorrectable;
   logic         [                  WAY_W-1:0]                  s3_error_way;
@@ -152,15 +155,16 @@ module sea_bank
   logic                                                        cmd_valid;
   data_cmd_t                                                   cmd;
   logic                                                        s3_tag_write;
-  logic         [                  WAY_W-1:0]                  s3_tag_way;
-  tag_entry_t                                                  s3_tag_entry;
+  logic         [                   WAYS-1:0]                  s3_tag_ways;
+  tag_entry_t   [                   WAYS-1:0]                  s3_tag_entries;
   logic                                                        tag_write_s3;
   logic                                                        s3_write_q;
   logic                                                        s3_write_overtaken;
   logic         [                  SET_W-1:0]                  s3_write_set_q;
-  logic         [                  WAY_W-1:0]                  s3_write_way_q;
-  tag_entry_t                                                  s3_write_entry_q;
+  logic         [                   WAYS-1:0]                  s3_write_ways_q;
+  tag_entry_t   [                   WAYS-1:0]                  s3_write_entries_q;
   logic                                                        s3_write_pending;
+  logic                                                        s3_write_line;
   logic                                                        plru_write_q;
   logic         [                  SET_W-1:0]                  plru_write_set_q;
   logic         [                   WAYS-2:0]                  plru_write_bits_q;
@@ -268,7 +272,7 @@ module sea_bank
   logic                                                        tag_write;
   logic         [                  SET_W-1:0]                  tag_write_set;
   logic         [                   WAYS-1:0]                  tag_write_ways;
-  tag_entry_t                                                  tag_write_entry;
+  tag_entry_t   [                   WAYS-1:0]                  tag_write_entries;
   logic                                                        plru_port_write;
   logic         [                  SET_W-1:0]                  plru_port_set;
   logic         [                   WAYS-2:0]                  plru_port_bits;
@@ -825,12 +829,13 @@ module sea_bank
   end
 
   // s3 output register for the tag and pseudo-lru writes. a tag write waits there while s6, a
-  // fill install or the sweep has the port, and s3 is held meanwhile by the same events. one
-  // that another writer overtakes into its way is dropped, as s3 built it from the way's older
-  // contents (a tag repair of a way reserved for a fill meets the install so)
+  // fill install or the sweep has the port, and s3 is held meanwhile by the same events. the
+  // ways of it that another writer overtakes are dropped, as s3 built them from the ways' older
+  // contents (a tag repair of a way reserved for a fill meets the install so), and the write
+  // goes when no way is left
   assign s3_write_overtaken = s3_write_q && tag_write && !tag_write_s3
                               && tag_write_set == s3_write_set_q
-                              && tag_write_ways[s3_write_way_q];
+                              && (tag_write_ways & s3_write_ways_q) != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -838,16 +843,19 @@ module sea_bank
       plru_write_q <= 1'b0;
     end else begin
       if (s3_tag_write) s3_write_q <= 1'b1;
-      else if (tag_write_s3 || s3_write_overtaken) s3_write_q <= 1'b0;
+      else if (tag_write_s3 || (s3_write_overtaken && (s3_write_ways_q & ~tag_write_ways) == '0))
+        s3_write_q <= 1'b0;
       plru_write_q <= plru_write;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s3_tag_write) begin
-      s3_write_set_q   <= s3_op.req.line[BANK_W+:SET_W];
-      s3_write_way_q   <= s3_tag_way;
-      s3_write_entry_q <= s3_tag_entry;
+      s3_write_set_q     <= s3_op.req.line[BANK_W+:SET_W];
+      s3_write_ways_q    <= s3_tag_ways;
+      s3_write_entries_q <= s3_tag_entries;
+    end else if (s3_write_overtaken) begin
+      s3_write_ways_q <= s3_write_ways_q & ~tag_write_ways;
     end
     if (plru_write) begin
       plru_write_set_q  <= s3_op.req.line[BANK_W+:SET_W];
@@ -856,17 +864,24 @@ module sea_bank
   end
 
   // the op that entered s3 behind the write was read without it. it waits for the patch where
-  // the write touches a way its decision reads: its hit way, its tag error's way, the way a
-  // set/way op reads, or a way the write leaves holding its line. its victim way is barred
+  // the write touches a way its decision reads: its hit way, a way with its tag errors, the way
+  // a set/way op reads, or a way the write leaves holding its line. its victim way is barred
   // from the ways of the op ahead
+  always_comb begin
+    s3_write_line = 1'b0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (s3_write_ways_q[w] && s3_write_entries_q[w].state != MESI_I
+          && s3_write_entries_q[w].tag[TAG_W-1:0] == s3_op.req.line[LINE_ADDR_W-1:BANK_W+SET_W])
+        s3_write_line = 1'b1;
+    end
+  end
+
   assign s3_write_pending = s3_write_q && s3_write_set_q == s3_op.req.line[BANK_W+:SET_W]
-                            && ((s3_write_entry_q.state != MESI_I
-                                 && s3_write_entry_q.tag[TAG_W-1:0]
-                                    == s3_op.req.line[LINE_ADDR_W-1:BANK_W+SET_W])
-                                || (s3_hit && s3_write_way_q == s3_hit_way)
-                                || (s3_error && s3_write_way_q == s3_error_way)
+                            && (s3_write_line
+                                || (s3_hit && s3_write_ways_q[s3_hit_way])
+                                || (s3_error && (s3_write_ways_q & s3_repair_ways) != '0)
                                 || (s3_op.kind == OP_SETWAY
-                                    && s3_write_way_q == s3_op.scrub_way[WAY_W-1:0]));
+                                    && s3_write_ways_q[s3_op.scrub_way[WAY_W-1:0]]));
 
   // tag write port: sweep, then s6, then a fill install, then s3 (the others hold s3)
   assign tag_write_install = install_fire && !sweep_write && !s6_tag_write;
@@ -876,7 +891,7 @@ module sea_bank
     tag_write       = 1'b0;
     tag_write_set   = s3_write_set_q;
     tag_write_ways  = '0;
-    tag_write_entry = s3_write_entry_q;
+    tag_write_entries = s3_write_entries_q;
     plru_port_write = plru_write_q;
     plru_port_set   = plru_write_set_q;
     plru_port_bits  = plru_write_bits_q;
@@ -884,7 +899,7 @@ module sea_bank
       tag_write       = 1'b1;
       tag_write_set   = sweep_set;
       tag_write_ways  = '1;
-      tag_write_entry = '0;
+      tag_write_entries = '0;
       plru_port_write = 1'b1;
       plru_port_set   = sweep_set;
       plru_port_bits  = '0;
@@ -892,15 +907,15 @@ module sea_bank
       tag_write       = 1'b1;
       tag_write_set   = s6_tag_set;
       tag_write_ways  = WAYS'(1) << s6_tag_way;
-      tag_write_entry = '0;
+      tag_write_entries = '0;
     end else if (install_fire) begin
       tag_write       = 1'b1;
       tag_write_set   = install_set;
       tag_write_ways  = WAYS'(1) << install_way;
-      tag_write_entry = install_entry;
+      for (int unsigned w = 0; w < WAYS; w++) tag_write_entries[w] = install_entry;
     end else if (s3_write_q) begin
       tag_write      = 1'b1;
-      tag_write_ways = WAYS'(1) << s3_write_way_q;
+      tag_write_ways = s3_write_ways_q;
     end
   end
 
@@ -928,9 +943,9 @@ module sea_bank
       .tag_write_valid       (tag_write),
       .tag_write_set         (tag_write_set),
       .tag_write_ways        (tag_write_ways),
-      .tag_write_entry       (tag_write_entry),
+      .tag_write_entries     (tag_write_entries),
       .tag_write_s3           (tag_write_s3),
-      .s3_write_entry         (s3_write_entry_q),
+      .s3_write_entries       (s3_write_entries_q),
       .tag_write_install      (tag_write_install),
       .install_entry          (install_entry),
       .inject_arm            (inject_tag),
@@ -983,6 +998,9 @@ module sea_bank
       .s3_held_line          (s3_held_line),
       .s3_error              (s3_error),
       .s3_error_repair       (s3_error_repair),
+      .s3_repair_ways        (s3_repair_ways),
+      .s3_repair_entries     (s3_repair_entries),
+      .s3_error_ue_ways      (s3_error_ue_ways),
       .s3_error_uncorrectable(s3_error_uncorrectable),
       .s3_error_way          (s3_error_way),
       .s3_error_entry        (s3_error_entry),
@@ -1076,6 +1094,9 @@ module sea_bank
       .s3_plru               (s3_plru),
       .s3_error              (s3_error),
       .s3_error_repair       (s3_error_repair),
+      .s3_repair_ways        (s3_repair_ways),
+      .s3_repair_entries     (s3_repair_entries),
+      .s3_error_ue_ways      (s3_error_ue_ways),
       .s3_error_uncorrectable(s3_error_uncorrectable),
       .s3_error_way          (s3_error_way),
       .s3_error_entry        (s3_error_entry),
@@ -1123,8 +1144,8 @@ module sea_bank
       .cmd_valid             (cmd_valid),
       .cmd                   (cmd),
       .tag_write_valid       (s3_tag_write),
-      .tag_write_way         (s3_tag_way),
-      .tag_write_entry       (s3_tag_entry),
+      .tag_write_ways        (s3_tag_ways),
+      .tag_write_entries     (s3_tag_entries),
       .plru_write_valid      (plru_write),
       .plru_write_bits       (plru_bits),
       .fill_alloc_valid      (fill_alloc),

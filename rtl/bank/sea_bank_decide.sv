@@ -20,6 +20,9 @@ module sea_bank_decide
     input logic       [            WAYS-2:0] s3_plru,
     input logic                              s3_error,
     input logic                              s3_error_repair,
+    input logic       [            WAYS-1:0] s3_repair_ways,
+    input tag_entry_t [            WAYS-1:0] s3_repair_entries,
+    input logic       [            WAYS-1:0] s3_error_ue_ways,
     input logic                              s3_error_uncorrectable,
     input logic       [           WAY_W-1:0] s3_error_way,
     input tag_entry_t                        s3_error_entry,
@@ -81,8 +84,8 @@ module sea_bank_decide
     output data_cmd_t cmd,
 
     output logic                   tag_write_valid,
-    output logic       [WAY_W-1:0] tag_write_way,
-    output tag_entry_t             tag_write_entry,
+    output logic       [ WAYS-1:0] tag_write_ways,
+    output tag_entry_t [ WAYS-1:0] tag_write_entries,
     output logic                   plru_write_valid,
     output logic       [ WAYS-2:0] plru_write_bits,
 
@@ -218,6 +221,10 @@ module sea_bank_decide
   logic                           want_pf_drop;
   logic                           want_use;
 
+  logic        [        WAYS-1:0] repair_ways;
+  logic        [ WAY_IDX_W:0] repaired_ce;
+  logic        [ WAY_IDX_W:0] repaired_ue;
+
   logic                           is_prefetch;
   logic                           is_probe;
   logic                           is_demand;
@@ -314,12 +321,8 @@ module sea_bank_decide
     want_cmd_fields.dirty       = hit_entry.state == MESI_M;
     want_cmd_fields.device_bias = DEVICE_MEM && hit_entry.owner == OWNER_DEVICE;
 
-    // a tag error discards the lookup and rewrites the entry
-    if (s3_error_repair) begin
-      want_tag       = 1'b1;
-      want_tag_way   = s3_error_way;
-      want_tag_entry = s3_error_entry;
-    end
+    // a tag error discards the lookup and rewrites every way that holds one
+    if (s3_error_repair) want_tag = 1'b1;
 
     unique case (s3_op.kind)
       OP_PORT: begin
@@ -628,9 +631,20 @@ module sea_bank_decide
   assign cmd_valid = act && want_cmd;
   assign cmd = want_cmd_fields;
 
-  assign tag_write_valid = act && want_tag;
-  assign tag_write_way = want_tag_way;
-  assign tag_write_entry = want_tag_entry;
+  // an op that read a tag error writes only the repair, which stands while its lowest way does
+  assign repair_ways = s3_repair_ways & {WAYS{s3_error_repair}};
+
+  always_comb begin
+    if (s3_error) begin
+      tag_write_ways    = repair_ways;
+      tag_write_entries = s3_repair_entries;
+    end else begin
+      tag_write_ways = WAYS'(1) << want_tag_way;
+      for (int unsigned w = 0; w < WAYS; w++) tag_write_entries[w] = want_tag_entry;
+    end
+  end
+
+  assign tag_write_valid = act && want_tag && (!s3_error || s3_error_repair);
 
   assign plru_write_valid = act && want_plru;
   assign plru_write_bits = touched_bits;
@@ -706,6 +720,18 @@ module sea_bank_decide
   assign event_entry = want_use ? hit_entry : s3_entries[want_tag_way];
   assign event_line = line_of(event_entry.tag[TAG_W-1:0], set);
 
+  // ways repaired beyond the reported one, by kind
+  always_comb begin
+    repaired_ce = '0;
+    repaired_ue = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (repair_ways[w] && !s3_error_ue_ways[w]) repaired_ce = repaired_ce + 1'b1;
+      if (repair_ways[w] && s3_error_ue_ways[w]) repaired_ue = repaired_ue + 1'b1;
+    end
+    if (s3_error_uncorrectable) repaired_ue = repaired_ue - 1'b1;
+    else repaired_ce = repaired_ce - 1'b1;
+  end
+
   // tag error and protocol error reports
   always_comb begin
     err_valid = 1'b0;
@@ -718,6 +744,8 @@ module sea_bank_decide
       err.kind     = s3_error_uncorrectable ? ERR_TAG_UE : ERR_TAG_CE;
       err.way      = WAY_IDX_W'(s3_error_way);
       err.syndrome = s3_error_syndrome;
+      err.more_ce  = repaired_ce;
+      err.more_ue  = repaired_ue;
       if (!s3_error_uncorrectable) err.line = line_of(s3_error_entry.tag[TAG_W-1:0], set);
     end else if (act && want_protocol_error) begin
       err_valid = 1'b1;

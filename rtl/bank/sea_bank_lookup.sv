@@ -30,17 +30,17 @@ module sea_bank_lookup
     input logic squash,
 
     // final tag write of this cycle
-    input  logic                   tag_write_valid,
-    input  logic       [SET_W-1:0] tag_write_set,
-    input  logic       [ WAYS-1:0] tag_write_ways,
-    input  tag_entry_t             tag_write_entry,
+    input  logic                              tag_write_valid,
+    input  logic       [     SET_W-1:0]       tag_write_set,
+    input  logic       [      WAYS-1:0]       tag_write_ways,
+    input  tag_entry_t [      WAYS-1:0]       tag_write_entries,
     // the writer of this cycle: s3's output register or a fill install
     input  logic                   tag_write_s3,
     input  logic                   tag_write_install,
     // verilator lint_off UNUSEDSIGNAL
     // either write is a hit by its state and tag
-    input  tag_entry_t             s3_write_entry,
-    input  tag_entry_t             install_entry,
+    input  tag_entry_t [      WAYS-1:0]       s3_write_entries,
+    input  tag_entry_t                        install_entry,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                   inject_arm,
     input  logic                   inject_double,
@@ -102,10 +102,13 @@ module sea_bank_lookup
     output logic       [ WAYS-2:0] s3_plru,
     output logic       [ WAYS-1:0] s3_reserved,
     output logic                   s3_held_line,
-    // the op read a tag error in some way; the reported way's repair stands while no other
-    // write has replaced that way
+    // the op read a tag error in some way. every way with one is repaired, each while no
+    // other write has replaced it, and all of them only while the reported lowest way stands
     output logic                   s3_error,
     output logic                   s3_error_repair,
+    output logic       [ WAYS-1:0] s3_repair_ways,
+    output tag_entry_t [ WAYS-1:0] s3_repair_entries,
+    output logic       [ WAYS-1:0] s3_error_ue_ways,
     output logic                   s3_error_uncorrectable,
     output logic       [WAY_W-1:0] s3_error_way,
     output tag_entry_t             s3_error_entry,
@@ -151,12 +154,12 @@ module sea_bank_lookup
   logic                                                     write_q;
   logic       [           SET_W-1:0]                        write_set_q;
   logic       [            WAYS-1:0]                        write_ways_q;
-  tag_entry_t                                               write_entry_q;
-  logic       [          CODE_W-1:0]                        write_code_q;
+  tag_entry_t [            WAYS-1:0]                        write_entries_q;
+  logic       [            WAYS-1:0][ CODE_W-1:0]           write_code_q;
   logic                                                     ram_write_q;
   logic       [           SET_W-1:0]                        ram_write_set_q;
   logic       [            WAYS-1:0]                        ram_write_ways_q;
-  logic       [          CODE_W-1:0]                        ram_write_code_q;
+  logic       [            WAYS-1:0][ CODE_W-1:0]           ram_write_code_q;
   logic                                                     plru_write_q;
   logic       [           SET_W-1:0]                        plru_set_q;
   logic       [            WAYS-2:0]                        plru_bits_q;
@@ -181,6 +184,9 @@ module sea_bank_lookup
   logic       [                 1:0][WAYS-1:0]              s2_double;
 
   logic                                                     s2_error;
+  logic       [            WAYS-1:0]                        s2_error_ways;
+  logic       [            WAYS-1:0]                        s2_error_ue_ways;
+  tag_entry_t [            WAYS-1:0]                        s2_repair_entries;
   logic                                                     s2_error_uncorrectable;
   logic       [           WAY_W-1:0]                        s2_error_way;
   tag_entry_t                                               s2_error_entry;
@@ -218,9 +224,10 @@ module sea_bank_lookup
 
   logic                                                     write_s2;
   logic                                                     write_s3;
-  logic                                                     write_hit_s2;
-  logic                                                     write_hit_s3;
-  logic       [           WAY_W-1:0]                        write_way;
+  logic       [            WAYS-1:0]                        write_hit_s2;
+  logic       [            WAYS-1:0]                        write_hit_s3;
+  logic       [           WAY_W-1:0]                        write_way_s2;
+  logic       [           WAY_W-1:0]                        write_way_s3;
   logic                                                     fill_alloc_q;
   logic       [           SET_W-1:0]                        fill_alloc_set_q;
   logic       [           WAY_W-1:0]                        fill_alloc_way_q;
@@ -309,7 +316,7 @@ module sea_bank_lookup
       .write_enable      (tag_write_valid),
       .write_set         (tag_write_set),
       .write_ways        (tag_write_ways),
-      .write_entry       (tag_write_entry),
+      .write_entries     (tag_write_entries),
       .inject_arm        (inject_arm),
       .inject_double     (inject_double),
       .inject_both_copies(inject_both),
@@ -347,7 +354,7 @@ module sea_bank_lookup
   always_ff @(posedge clk) begin
     write_set_q      <= tag_write_set;
     write_ways_q     <= tag_write_ways;
-    write_entry_q    <= tag_write_entry;
+    write_entries_q  <= tag_write_entries;
     ram_write_set_q  <= write_set_q;
     ram_write_ways_q <= write_ways_q;
     ram_write_code_q <= write_code_q;
@@ -357,12 +364,14 @@ module sea_bank_lookup
 
   // the write of the cycle before is encoded here, so s3's decision meets no encoder on its
   // way to a register
-  sea_secded_enc #(
-      .DATA_W(ENTRY_W)
-  ) u_write_encode (
-      .data_in (pack_entry(write_entry_q)),
-      .code_out(write_code_q)
-  );
+  for (genvar w = 0; w < WAYS; w++) begin : g_write_encode
+    sea_secded_enc #(
+        .DATA_W(ENTRY_W)
+    ) u_write_encode (
+        .data_in (pack_entry(write_entries_q[w])),
+        .code_out(write_code_q[w])
+    );
+  end
 
   // s2 view: the tag rams take a write a cycle after the port, so the two writes of the
   // cycles before are missing from the ram output, the older one first. an op waiting in s2
@@ -373,16 +382,16 @@ module sea_bank_lookup
     if (s2_fresh_q && ram_write_q && ram_write_set_q == s2_set) begin
       for (int unsigned w = 0; w < WAYS; w++) begin
         if (ram_write_ways_q[w]) begin
-          s2_codes[0][w] = ram_write_code_q;
-          s2_codes[1][w] = ram_write_code_q;
+          s2_codes[0][w] = ram_write_code_q[w];
+          s2_codes[1][w] = ram_write_code_q[w];
         end
       end
     end
     if (write_q && write_set_q == s2_set) begin
       for (int unsigned w = 0; w < WAYS; w++) begin
         if (write_ways_q[w]) begin
-          s2_codes[0][w] = write_code_q;
-          s2_codes[1][w] = write_code_q;
+          s2_codes[0][w] = write_code_q[w];
+          s2_codes[1][w] = write_code_q[w];
         end
       end
     end
@@ -416,7 +425,20 @@ module sea_bank_lookup
     end
   end
 
-  // any way with a tag error, and the repair of the lowest one
+  // every way with a tag error and its repair: the first copy corrected, else the second, and
+  // an invalid entry where both are uncorrectable
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      s2_error_ways[w] = s2_single[0][w] || s2_double[0][w] || s2_single[1][w]
+                         || s2_double[1][w];
+      s2_error_ue_ways[w] = s2_double[0][w] && s2_double[1][w];
+      if (s2_error_ue_ways[w]) s2_repair_entries[w] = '0;
+      else if (s2_double[0][w]) s2_repair_entries[w] = unpack_entry(s2_corrected[1][w]);
+      else s2_repair_entries[w] = unpack_entry(s2_corrected[0][w]);
+    end
+  end
+
+  // the lowest way with an error is the one reported
   always_comb begin
     s2_error               = 1'b0;
     s2_error_uncorrectable = 1'b0;
@@ -424,14 +446,12 @@ module sea_bank_lookup
     s2_error_entry         = '0;
     s2_error_syndrome      = '0;
     for (int w = int'(WAYS) - 1; w >= 0; w--) begin
-      if (s2_single[0][w] || s2_double[0][w] || s2_single[1][w] || s2_double[1][w]) begin
+      if (s2_error_ways[w]) begin
         s2_error               = 1'b1;
         s2_error_way           = WAY_W'(w);
-        s2_error_uncorrectable = s2_double[0][w] && s2_double[1][w];
-        if (s2_double[0][w] && s2_double[1][w]) s2_error_entry = '0;
-        else if (s2_double[0][w]) s2_error_entry = unpack_entry(s2_corrected[1][w]);
-        else s2_error_entry = unpack_entry(s2_corrected[0][w]);
-        s2_error_syndrome = (s2_single[0][w] || s2_double[0][w])
+        s2_error_uncorrectable = s2_error_ue_ways[w];
+        s2_error_entry         = s2_repair_entries[w];
+        s2_error_syndrome      = (s2_single[0][w] || s2_double[0][w])
                             ? 8'(s2_syndrome[0][w]) : 8'(s2_syndrome[1][w]);
       end
     end
@@ -540,19 +560,22 @@ module sea_bank_lookup
   // writers come from registers, so the compare meets no decision of this cycle
   assign write_s2 = tag_write_valid && tag_write_set == s2_set;
   assign write_s3 = tag_write_valid && tag_write_set == s3_set;
-  assign write_hit_s2 = (tag_write_s3 && s3_write_entry.state != MESI_I
-                         && s3_write_entry.tag[TAG_W-1:0] == s2_tag)
-                        || (tag_write_install && install_entry.state != MESI_I
-                            && install_entry.tag[TAG_W-1:0] == s2_tag);
-  assign write_hit_s3 = (tag_write_s3 && s3_write_entry.state != MESI_I
-                         && s3_write_entry.tag[TAG_W-1:0] == s3_tag)
-                        || (tag_write_install && install_entry.state != MESI_I
-                            && install_entry.tag[TAG_W-1:0] == s3_tag);
-
   always_comb begin
-    write_way = '0;
+    write_way_s2 = '0;
+    write_way_s3 = '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (tag_write_ways[w]) write_way = write_way | WAY_W'(w);
+      write_hit_s2[w] = tag_write_ways[w]
+                        && ((tag_write_s3 && s3_write_entries[w].state != MESI_I
+                             && s3_write_entries[w].tag[TAG_W-1:0] == s2_tag)
+                            || (tag_write_install && install_entry.state != MESI_I
+                                && install_entry.tag[TAG_W-1:0] == s2_tag));
+      write_hit_s3[w] = tag_write_ways[w]
+                        && ((tag_write_s3 && s3_write_entries[w].state != MESI_I
+                             && s3_write_entries[w].tag[TAG_W-1:0] == s3_tag)
+                            || (tag_write_install && install_entry.state != MESI_I
+                                && install_entry.tag[TAG_W-1:0] == s3_tag));
+      if (write_hit_s2[w]) write_way_s2 = write_way_s2 | WAY_W'(w);
+      if (write_hit_s3[w]) write_way_s3 = write_way_s3 | WAY_W'(w);
     end
   end
 
@@ -628,6 +651,9 @@ module sea_bank_lookup
       s3_held_line            <= s2_held_line;
       s3_error                <= s2_error;
       s3_error_repair         <= s2_error;
+      s3_repair_ways          <= s2_error_ways;
+      s3_repair_entries       <= s2_repair_entries;
+      s3_error_ue_ways        <= s2_error_ue_ways;
       s3_error_uncorrectable  <= s2_error_uncorrectable;
       s3_error_way            <= s2_error_way;
       s3_error_entry          <= s2_error_entry;
@@ -635,38 +661,40 @@ module sea_bank_lookup
       if (write_s2) begin
         for (int unsigned w = 0; w < WAYS; w++) begin
           if (tag_write_ways[w]) begin
-            s3_entries[w] <= tag_write_entry;
-            s3_hits[w]    <= write_hit_s2;
+            s3_entries[w]     <= tag_write_entries[w];
+            s3_hits[w]        <= write_hit_s2[w];
+            s3_repair_ways[w] <= 1'b0;
             if (s2_error_way == WAY_W'(w)) s3_error_repair <= 1'b0;
           end
         end
-        if (write_hit_s2) begin
+        if (write_hit_s2 != '0) begin
           s3_hit       <= 1'b1;
-          s3_hit_way   <= write_way;
-          s3_hit_entry <= tag_write_entry;
+          s3_hit_way   <= write_way_s2;
+          s3_hit_entry <= tag_write_entries[write_way_s2];
         end else if (tag_write_ways[s2_hit_way]) begin
           s3_hit <= 1'b0;
         end
-        if (tag_write_ways[s2_victim_way]) s3_victim_entry <= tag_write_entry;
+        if (tag_write_ways[s2_victim_way]) s3_victim_entry <= tag_write_entries[s2_victim_way];
       end
       if (plru_write_valid && plru_write_set == s2_set) s3_plru_q <= plru_write_bits;
     end else begin
       if (write_s3) begin
         for (int unsigned w = 0; w < WAYS; w++) begin
           if (tag_write_ways[w]) begin
-            s3_entries[w] <= tag_write_entry;
-            s3_hits[w]    <= write_hit_s3;
+            s3_entries[w]     <= tag_write_entries[w];
+            s3_hits[w]        <= write_hit_s3[w];
+            s3_repair_ways[w] <= 1'b0;
             if (s3_error_way == WAY_W'(w)) s3_error_repair <= 1'b0;
           end
         end
-        if (write_hit_s3) begin
+        if (write_hit_s3 != '0) begin
           s3_hit       <= 1'b1;
-          s3_hit_way   <= write_way;
-          s3_hit_entry <= tag_write_entry;
+          s3_hit_way   <= write_way_s3;
+          s3_hit_entry <= tag_write_entries[write_way_s3];
         end else if (tag_write_ways[s3_hit_way]) begin
           s3_hit <= 1'b0;
         end
-        if (tag_write_ways[s3_victim_way]) s3_victim_entry <= tag_write_entry;
+        if (tag_write_ways[s3_victim_way]) s3_victim_entry <= tag_write_entries[s3_victim_way];
       end
       s3_reserved_q <= s3_reserved;
       s3_plru_q     <= s3_plru;

@@ -16,10 +16,10 @@ module sea_tag_array
     input  logic [SET_W-1:0]                       read_set,
     output logic [      1:0][WAYS-1:0][CODE_W-1:0] read_codes,
 
-    input logic                   write_enable,
-    input logic       [SET_W-1:0] write_set,
-    input logic       [ WAYS-1:0] write_ways,
-    input tag_entry_t             write_entry,
+    input logic                              write_enable,
+    input logic       [     SET_W-1:0]       write_set,
+    input logic       [      WAYS-1:0]       write_ways,
+    input tag_entry_t [      WAYS-1:0]       write_entries,
 
     input  logic       inject_arm,
     input  logic       inject_double,
@@ -29,12 +29,12 @@ module sea_tag_array
     output logic       inject_applied
 );
 
-  logic [ENTRY_W-1:0] entry_bits;
-  logic [ENTRY_W-1:0] entry_bits_q;
-  logic               write_q;
-  logic [  SET_W-1:0] write_set_q;
-  logic [   WAYS-1:0] write_ways_q;
-  logic [ CODE_W-1:0] write_code;
+  logic [   WAYS-1:0][ENTRY_W-1:0] entry_bits;
+  logic [   WAYS-1:0][ENTRY_W-1:0] entry_bits_q;
+  logic                            write_q;
+  logic [  SET_W-1:0]              write_set_q;
+  logic [   WAYS-1:0]              write_ways_q;
+  logic [   WAYS-1:0][ CODE_W-1:0] write_code;
   logic [ CODE_W-1:0] flip;
   logic [ CODE_W-1:0] flip_next;
   logic               injected_q;
@@ -43,15 +43,20 @@ module sea_tag_array
   logic               inject_both;
   logic [   WAYS-1:0] inject_way;
 
-  assign entry_bits = {
-    write_entry.tag[TAG_W-1:0],
-    write_entry.pf_stream,
-    write_entry.pf_src,
-    write_entry.prefetched,
-    write_entry.poison,
-    write_entry.owner,
-    write_entry.state
-  };
+  // each way takes its own entry, so one write can repair every way of a set
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      entry_bits[w] = {
+        write_entries[w].tag[TAG_W-1:0],
+        write_entries[w].pf_stream,
+        write_entries[w].pf_src,
+        write_entries[w].prefetched,
+        write_entries[w].poison,
+        write_entries[w].owner,
+        write_entries[w].state
+      };
+    end
+  end
 
   // the rams take a write a cycle after the port, from flops, so the port's muxes stay off
   // the macro pins and the encoder off s3's paths. the lookup patches the write in flight
@@ -67,12 +72,14 @@ module sea_tag_array
     entry_bits_q <= entry_bits;
   end
 
-  sea_secded_enc #(
-      .DATA_W(ENTRY_W)
-  ) u_encode (
-      .data_in (entry_bits_q),
-      .code_out(write_code)
-  );
+  for (genvar w = 0; w < WAYS; w++) begin : g_encode
+    sea_secded_enc #(
+        .DATA_W(ENTRY_W)
+    ) u_encode (
+        .data_in (entry_bits_q[w]),
+        .code_out(write_code[w])
+    );
+  end
 
   // injection hits the lowest way of the first write at the port after the arm, in the first
   // copy or in both, once per arm. it is chosen at the port and goes to the rams with the write
@@ -114,8 +121,8 @@ module sea_tag_array
     for (genvar w = 0; w < WAYS; w++) begin : g_way
       logic [CODE_W-1:0] code;
 
-      assign code = ((copy == 0 || inject_both) && inject_now && inject_way[w]) ? write_code ^ flip
-                                                                          : write_code;
+      assign code = ((copy == 0 || inject_both) && inject_now && inject_way[w])
+                    ? write_code[w] ^ flip : write_code[w];
 
       sea_ram_1r1w #(
           .DEPTH(SETS),

@@ -159,7 +159,7 @@ bind sea_bank sea_bank_checker #(
     .tag_write             (tag_write),
     .tag_write_set         (tag_write_set),
     .tag_write_ways        (tag_write_ways),
-    .s3_tag_way            (s3_tag_way),
+    .s3_tag_ways           (s3_tag_ways),
     .plru_write            (plru_write),
     .setway_found          (setway_found),
     .fill_snoop_found      (fill_snoop_found),

@@ -176,7 +176,7 @@ module sea_bank_checker
     input logic                                              tag_write,
     input logic [    SET_BITS-1:0]                           tag_write_set,
     input logic [        WAYS-1:0]                           tag_write_ways,
-    input logic [$clog2(WAYS)-1:0]                           s3_tag_way,
+    input logic [        WAYS-1:0]                           s3_tag_ways,
     input logic                                              plru_write,
     input logic                                              setway_found,
     input logic                                              fill_snoop_found,
@@ -855,51 +855,64 @@ module sea_bank_checker
   end
 
   // an op that read an error in any way of its set only joins or parks, answers a snoop from
-  // a fill entry, or drops a prefetch of a line on its way, and writes no tag but a repair of
-  // a way that held an error and has not been written since
+  // a fill entry, or drops a prefetch of a line on its way, and writes no tag but the repair.
+  // the repair takes every way that held an error and has not been written since, in one
+  // write, unless the lowest of them has been written, and then no way
   assert_tag_error_no_decision :
   assert property (s3_act && s3_view_errors != '0 |-> !fill_alloc && !mshr_alloc
                    && !victim_alloc_s3 && !plru_write && !setway_found
                    && (!cmd_valid || (cmd_dop == DOP_SNOOP && (fill_snoop_found || protocol_error))
                        || (cmd_dop == DOP_RESPOND && s3_owner_found)));
+  logic [WAYS-1:0] s3_lowest_error;
+  assign s3_lowest_error = s3_view_errors & (~s3_view_errors + 1'b1);
+
   assert_tag_repair_read :
-  assert property (s3_act && s3_view_errors != '0 && s3_tag_write |-> s3_view_errors[s3_tag_way]
-                   && !s3_written[s3_tag_way] && !port_to_s3_set[s3_tag_way]);
+  assert property (s3_act && s3_view_errors != '0 && s3_tag_write
+                   |-> s3_tag_ways == (s3_view_errors & ~s3_written)
+                   && (s3_tag_ways & port_to_s3_set) == '0);
+  assert_tag_repair_all :
+  assert property (s3_act && s3_view_errors != '0
+                   |-> s3_tag_write == ((s3_lowest_error & s3_written) == '0));
 
   // the write in s3's output register, and whether another writer has written its way since
-  logic                    pending_repair_q;
-  logic                    pending_overtaken_q;
-  logic [    SET_BITS-1:0] pending_set_q;
-  logic [$clog2(WAYS)-1:0] pending_way_q;
-  logic                    port_to_pending;
+  logic                pending_repair_q;
+  logic [    WAYS-1:0] pending_overtaken_q;
+  logic [SET_BITS-1:0] pending_set_q;
+  logic [    WAYS-1:0] pending_ways_q;
+  logic                port_to_pending;
 
   assign port_to_pending = s3_write_q && tag_write && !tag_write_s3
-                           && tag_write_set == pending_set_q && tag_write_ways[pending_way_q];
+                           && tag_write_set == pending_set_q
+                           && (tag_write_ways & pending_ways_q) != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending_repair_q    <= 1'b0;
-      pending_overtaken_q <= 1'b0;
+      pending_overtaken_q <= '0;
     end else if (s3_tag_write) begin
       pending_repair_q    <= s3_view_errors != '0;
-      pending_overtaken_q <= 1'b0;
+      pending_overtaken_q <= '0;
     end else if (port_to_pending) begin
-      pending_overtaken_q <= 1'b1;
+      pending_overtaken_q <= pending_overtaken_q | (tag_write_ways & pending_ways_q);
     end
   end
 
   always_ff @(posedge clk) begin
     if (s3_tag_write) begin
-      pending_set_q <= s3_set;
-      pending_way_q <= s3_tag_way;
+      pending_set_q  <= s3_set;
+      pending_ways_q <= s3_tag_ways;
     end
   end
 
-  // a repair never lands on a way written after its read. any other s3 write targets a hit
-  // way, which no fill reserves, or a victim way, which no other fill may take before it
+  // a repair never lands on a way written after its read, and an s3 write that is not a repair
+  // takes one way. any other s3 write targets a hit way, which no fill reserves, or a victim
+  // way, which no other fill may take before it
   assert_repair_not_overtaken :
-  assert property (tag_write_s3 && pending_repair_q |-> !pending_overtaken_q);
+  assert property (tag_write_s3 && pending_repair_q
+                   |-> (tag_write_ways & pending_overtaken_q) == '0);
   assert_write_not_overtaken :
   assert property (port_to_pending |-> pending_repair_q);
+  assert_write_one_way :
+  assert property (s3_tag_write && s3_view_errors == '0 |-> $onehot(s3_tag_ways));
 
 endmodule

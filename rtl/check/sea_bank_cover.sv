@@ -13,7 +13,7 @@ module sea_bank_cover
     input logic                   tag_write,
     input logic       [SET_W-1:0] tag_write_set,
     input logic       [ WAYS-1:0] tag_write_ways,
-    input tag_entry_t             tag_write_entry,
+    input tag_entry_t [ WAYS-1:0] tag_write_entries,
     // an upgrade moves the shared copy to the fill buffer and clears the way until its grant
     input logic                   upgrade_write,
 
@@ -53,12 +53,12 @@ module sea_bank_cover
       for (int unsigned w = 0; w < WAYS; w++) begin
         if (tag_write_ways[w] && shadow_known[tag_write_set][w]) begin
           if (shadow_state[tag_write_set][w] == MESI_I
-              || shadow_tag[tag_write_set][w] == tag_write_entry.tag
-              || tag_write_entry.state == MESI_I) begin
-            change[pair(shadow_state[tag_write_set][w], tag_write_entry.state)] = 1'b1;
+              || shadow_tag[tag_write_set][w] == tag_write_entries[w].tag
+              || tag_write_entries[w].state == MESI_I) begin
+            change[pair(shadow_state[tag_write_set][w], tag_write_entries[w].state)] = 1'b1;
           end else begin
             change[pair(shadow_state[tag_write_set][w], MESI_I)] = 1'b1;
-            change[pair(MESI_I, tag_write_entry.state)] = 1'b1;
+            change[pair(MESI_I, tag_write_entries[w].state)] = 1'b1;
           end
         end
       end
@@ -72,8 +72,8 @@ module sea_bank_cover
       for (int unsigned w = 0; w < WAYS; w++) begin
         if (tag_write_ways[w]) begin
           shadow_known[tag_write_set][w] <= 1'b1;
-          shadow_tag[tag_write_set][w]   <= tag_write_entry.tag;
-          shadow_state[tag_write_set][w] <= tag_write_entry.state;
+          shadow_tag[tag_write_set][w]   <= tag_write_entries[w].tag;
+          shadow_state[tag_write_set][w] <= tag_write_entries[w].state;
         end
       end
     end

@@ -48,8 +48,8 @@ bind sea_bank sea_bank_cover #(
     .tag_write(tag_write),
     .tag_write_set(tag_write_set),
     .tag_write_ways(tag_write_ways),
-    .tag_write_entry(tag_write_entry),
-    .upgrade_write  (tag_write && tag_write_entry.state == MESI_I && fill_alloc
+    .tag_write_entries(tag_write_entries),
+    .upgrade_write  (tag_write && tag_write_entries[0].state == MESI_I && fill_alloc
                      && fill_alloc_upgrade),
     .mshr_alloc(mshr_alloc),
     .s3_req_op(s3_op.req.op),

@@ -326,6 +326,9 @@ package sea_pkg;
     logic [WAY_IDX_W-1:0]   way;
     logic [WORD_IDX_W-1:0]  word;
     logic [7:0]             syndrome;
+    // further events of the same lookup: tag errors in other ways of its set
+    logic [WAY_IDX_W:0]     more_ce;
+    logic [WAY_IDX_W:0]     more_ue;
   } err_report_t;
 
   typedef enum logic {

@@ -23,10 +23,12 @@ module sea_err_log
     output logic                        ue_seen
 );
 
-  localparam int unsigned INCR_W = $clog2(REPORTERS + 1);
+  // a report carries up to 2^WAY_IDX_W events, a tag error in every way of a set
+  localparam int unsigned INCR_W = $clog2(REPORTERS * (1 << WAY_IDX_W) + 1);
 
   logic        [REPORTERS-1:0] is_ce;
   logic        [REPORTERS-1:0] is_ue;
+  logic        [REPORTERS-1:0] has_ue;
   logic        [REPORTERS-1:0] first_mask;
   err_report_t                 first_report;
   logic        [   INCR_W-1:0] ce_reports;
@@ -55,10 +57,15 @@ module sea_err_log
     ue_reports   = '0;
     first_report = '0;
     for (int i = 0; i < REPORTERS; i++) begin
-      is_ce[i]   = report_valid[i] && kind_correctable(report[i].kind);
-      is_ue[i]   = report_valid[i] && kind_uncorrectable(report[i].kind);
+      is_ce[i]  = report_valid[i] && kind_correctable(report[i].kind);
+      is_ue[i]  = report_valid[i] && kind_uncorrectable(report[i].kind);
+      has_ue[i] = is_ue[i] || (report_valid[i] && report[i].more_ue != '0);
       ce_reports = ce_reports + INCR_W'(is_ce[i]);
       ue_reports = ue_reports + INCR_W'(is_ue[i]);
+      if (report_valid[i]) begin
+        ce_reports = ce_reports + INCR_W'(report[i].more_ce);
+        ue_reports = ue_reports + INCR_W'(report[i].more_ue);
+      end
     end
     first_mask = report_valid & (~report_valid + 1'b1);
     for (int i = 0; i < REPORTERS; i++) begin
@@ -69,7 +76,8 @@ module sea_err_log
   end
 
   assign any     = (report_valid != '0);
-  assign several = ((report_valid & ~first_mask) != '0);
+  assign several = ((report_valid & ~first_mask) != '0) || first_report.more_ce != '0
+                   || first_report.more_ue != '0;
 
   // counts and the interrupt follow one cycle later
   always_ff @(posedge clk) begin
@@ -80,7 +88,7 @@ module sea_err_log
     end else begin
       ce_incr_q <= ce_reports;
       ue_incr_q <= ue_reports;
-      ue_seen   <= (is_ue != '0);
+      ue_seen   <= (has_ue != '0);
     end
   end
 

@@ -50,7 +50,7 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   dir_set_misses_after_reset:85 dir_snoop_then_store:86 dir_wait_last_entry:87
   dir_tag_error_twice:88 dir_retry_in_snoop_s2:89
   dir_stray_unsent:74 dir_stray_retry_beat:75 dir_stray_grant_state:76 dir_store_pair_reuse:77
-  dir_snoop_beats_busy:91 dir_tag_errors_two_ways:92 dir_tag_repair_install:93
+  dir_snoop_beats_busy:91 dir_tag_errors_two_ways:92 dir_tag_repair_install:93 dir_tag_errors_all_ways:95
   dir_grant_s_count:92 dir_pf_grant_e:93 dir_interleaved_pair_reuse:94)
 
 # cases that only fit the wait buffer of a bank with few mshrs; dir_fill_livelock builds its case

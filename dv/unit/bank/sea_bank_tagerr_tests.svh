@@ -12,7 +12,7 @@ class sea_bank_tagerr_tests extends sea_bank_review_tests;
 
   static function bit owns(string name);
     case (name)
-      "dir_tag_errors_two_ways", "dir_tag_repair_install": return 1'b1;
+      "dir_tag_errors_two_ways", "dir_tag_repair_install", "dir_tag_errors_all_ways": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -23,6 +23,7 @@ class sea_bank_tagerr_tests extends sea_bank_review_tests;
     env.monitor.ready_percent = 100;
     snooper.ready_percent = 100;
     if (name == "dir_tag_errors_two_ways") dir_tag_errors_two_ways();
+    else if (name == "dir_tag_errors_all_ways") dir_tag_errors_all_ways();
     else dir_tag_repair_install();
     env.wait_idle();
   endtask
@@ -33,12 +34,18 @@ class sea_bank_tagerr_tests extends sea_bank_review_tests;
     return next_set;
   endfunction
 
-  // tag error reports of any line taken from the queue
+  // correctable tag errors of any line taken from the queue, each report counting the further
+  // ways of its lookup too
   function int unsigned take_tag_reports();
     error_event_t found;
     int unsigned count;
     count = 0;
-    while (env.take_error(ERR_TAG_CE, '0, 1'b0, found)) count++;
+    while (env.take_error(ERR_TAG_CE, '0, 1'b0, found)) begin
+      count += 1 + int'(found.report.more_ce);
+      check(found.report.more_ue == 0, $sformatf(
+            "tag report of line %h counts %0d uncorrectable errors with a correctable one",
+            found.report.line, found.report.more_ue));
+    end
     return count;
   endfunction
 
@@ -64,6 +71,7 @@ class sea_bank_tagerr_tests extends sea_bank_review_tests;
     int unsigned serials[$];
     link_request_t request;
     snoop_answer_t answer;
+    int unsigned reports;
     string where;
     where = $sformatf("two tag errors, offset %0d, variant %0d", offset, variant);
     settings.lines_of_set(unused_set(), 2, lines);
@@ -110,9 +118,11 @@ class sea_bank_tagerr_tests extends sea_bank_review_tests;
     end else begin
       expect_line_requests(dirty, 1, where);
     end
-    env.expect_error_report(ERR_TAG_CE, clean);
-    env.expect_error_report(ERR_TAG_CE, dirty);
-    check(take_tag_reports() == 0, $sformatf("%s: more tag errors logged than injected", where));
+    // the load reads both errors, or the follower reads the upper one after the repair of the
+    // lower; either way each error is logged once
+    env.wait_cycles(8);
+    reports = take_tag_reports();
+    check(reports == 2, $sformatf("%s: %0d tag errors logged for two injections", where, reports));
     check_final_image(dirty, where);
     check_final_image(clean, where);
   endtask
@@ -168,5 +178,85 @@ class sea_bank_tagerr_tests extends sea_bank_review_tests;
     home.forced_delay.delete(filling);
     restore_home();
     check_final_image(filling, where);
+  endtask
+
+  // every way of a set carries a single-bit tag error in its first copy, a different code bit
+  // in each, and the highest way holds a dirty line. a snoop of each line in turn, each after
+  // the set is filled again, must be answered within the snoop bound, and every error logged
+  // exactly once
+  task dir_tag_errors_all_ways();
+    for (int unsigned target = 0; target < settings.ways && !env.stopped; target++) begin
+      all_ways_case(target, target % 2 == 0 ? SNP_SHARED : SNP_INV);
+    end
+  endtask
+
+  task all_ways_case(int unsigned target, h2d_snp_op_e op);
+    line_addr_t lines[$];
+    int unsigned serials[$];
+    link_request_t request;
+    snoop_answer_t answer;
+    d2h_snprsp_op_e expected;
+    line_data_t value;
+    int unsigned reports;
+    int unsigned dirty;
+    string where;
+    where = $sformatf("tag errors in all %0d ways, snoop %0d of way %0d", settings.ways, op,
+                      target);
+    settings.lines_of_set(unused_set(), settings.ways, lines);
+    dirty = settings.ways - 1;
+
+    // every miss reads the set clean and reserves its own way before any install
+    foreach (lines[w]) begin
+      home.hold_line[lines[w]] = 1'b1;
+      home.force_choice(lines[w], w == dirty ? CHOICE_M : CHOICE_E);
+      if (w == dirty) serials.push_back(env.store(lines[w], random_line(), some_words(), 0, 0));
+      else serials.push_back(env.load(lines[w], 0, 0));
+      env.wait_sent(lines[w], w == dirty ? DREQ_RD_OWN : DREQ_RD_SHARED, 0, request);
+    end
+    wait_accepted();
+
+    // each install takes one injection, and the arm is seen clear between two
+    foreach (lines[w]) begin
+      env.inject(INJ_TAG, TAG_CODE_BIT + w, 0, 1'b0, 1'b0, 0);
+      home.hold_line[lines[w]] = 1'b0;
+      env.wait_injected();
+      env.wait_done(serials[w]);
+      env.wait_cycles(4);
+    end
+    env.wait_idle();
+    check(take_tag_reports() == 0, $sformatf("%s: tag errors logged before any lookup", where));
+
+    snooper.submit(op, lines[target]);
+    if (target == dirty) expected = (op == SNP_INV) ? SRSP_I_FWD_M : SRSP_S_FWD_M;
+    else expected = (op == SNP_INV) ? SRSP_I : SRSP_S;
+    value = model.current(lines[target]);
+    expect_answer(lines[target], 0, expected, where, answer);
+    check(answer.latency <= SNOOP_BOUND_CYCLES, $sformatf(
+          "%s: snoop answered after %0d cycles, beyond the bound of %0d", where, answer.latency,
+          SNOOP_BOUND_CYCLES));
+    if (target == dirty) begin
+      check(answer.data === value, $sformatf(
+            "%s: snoop of dirty line %h forwarded other data than the line holds", where,
+            lines[target]));
+    end
+    env.wait_idle();
+
+    // one report for the lowest way, counting the others, and nothing left in the set
+    reports = take_tag_reports();
+    check(reports == settings.ways, $sformatf(
+          "%s: %0d tag errors logged for %0d injections", where, reports, settings.ways));
+    serials.delete();
+    foreach (lines[w]) begin
+      if (w != target || op != SNP_INV) serials.push_back(env.load(lines[w], 0, 1));
+    end
+    wait_all(serials);
+    env.wait_idle();
+    reports = take_tag_reports();
+    check(reports == 0, $sformatf("%s: %0d tag errors logged reading the set back", where,
+                                  reports));
+    foreach (lines[w]) begin
+      expect_line_requests(lines[w], 1, where);
+      check_final_image(lines[w], where);
+    end
   endtask
 endclass
