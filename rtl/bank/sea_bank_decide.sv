@@ -25,7 +25,10 @@ module sea_bank_decide
     input logic       [            WAYS-1:0] s3_error_ue_ways,
     input logic                              s3_error_uncorrectable,
     input logic       [           WAY_W-1:0] s3_error_way,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the tag of the reported way is read, for its line
     input tag_entry_t                        s3_error_entry,
+    // verilator lint_on UNUSEDSIGNAL
     input logic       [                 7:0] s3_error_syndrome,
     // precomputed in s2
     input logic                              s3_hit,

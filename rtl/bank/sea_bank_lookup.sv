@@ -30,17 +30,17 @@ module sea_bank_lookup
     input logic squash,
 
     // final tag write of this cycle
-    input  logic                              tag_write_valid,
-    input  logic       [     SET_W-1:0]       tag_write_set,
-    input  logic       [      WAYS-1:0]       tag_write_ways,
-    input  tag_entry_t [      WAYS-1:0]       tag_write_entries,
+    input  logic                   tag_write_valid,
+    input  logic       [SET_W-1:0] tag_write_set,
+    input  logic       [ WAYS-1:0] tag_write_ways,
+    input  tag_entry_t [ WAYS-1:0] tag_write_entries,
     // the writer of this cycle: s3's output register or a fill install
     input  logic                   tag_write_s3,
     input  logic                   tag_write_install,
     // verilator lint_off UNUSEDSIGNAL
     // either write is a hit by its state and tag
-    input  tag_entry_t [      WAYS-1:0]       s3_write_entries,
-    input  tag_entry_t                        install_entry,
+    input  tag_entry_t [ WAYS-1:0] s3_write_entries,
+    input  tag_entry_t             install_entry,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                   inject_arm,
     input  logic                   inject_double,
@@ -142,95 +142,95 @@ module sea_bank_lookup
     output logic                              s3_entry_stale
 );
 
-  logic                                                     s2_fresh_q;
-  pipe_op_t                                                 s2_merged;
-  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] ram_codes;
-  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] s2_codes;
-  logic       [                 1:0][WAYS-1:0][ CODE_W-1:0] s2_hold_q;
-  logic       [            WAYS-2:0]                        ram_plru;
-  logic       [            WAYS-2:0]                        s2_plru;
-  logic       [            WAYS-2:0]                        s2_plru_hold_q;
+  logic                                                       s2_fresh_q;
+  pipe_op_t                                                   s2_merged;
+  logic       [                 1:0][  WAYS-1:0][ CODE_W-1:0] ram_codes;
+  logic       [                 1:0][  WAYS-1:0][ CODE_W-1:0] s2_codes;
+  logic       [                 1:0][  WAYS-1:0][ CODE_W-1:0] s2_hold_q;
+  logic       [            WAYS-2:0]                          ram_plru;
+  logic       [            WAYS-2:0]                          s2_plru;
+  logic       [            WAYS-2:0]                          s2_plru_hold_q;
 
-  logic                                                     write_q;
-  logic       [           SET_W-1:0]                        write_set_q;
-  logic       [            WAYS-1:0]                        write_ways_q;
-  tag_entry_t [            WAYS-1:0]                        write_entries_q;
-  logic       [            WAYS-1:0][ CODE_W-1:0]           write_code_q;
-  logic                                                     ram_write_q;
-  logic       [           SET_W-1:0]                        ram_write_set_q;
-  logic       [            WAYS-1:0]                        ram_write_ways_q;
-  logic       [            WAYS-1:0][ CODE_W-1:0]           ram_write_code_q;
-  logic                                                     plru_write_q;
-  logic       [           SET_W-1:0]                        plru_set_q;
-  logic       [            WAYS-2:0]                        plru_bits_q;
+  logic                                                       write_q;
+  logic       [           SET_W-1:0]                          write_set_q;
+  logic       [            WAYS-1:0]                          write_ways_q;
+  tag_entry_t [            WAYS-1:0]                          write_entries_q;
+  logic       [            WAYS-1:0][CODE_W-1:0]              write_code_q;
+  logic                                                       ram_write_q;
+  logic       [           SET_W-1:0]                          ram_write_set_q;
+  logic       [            WAYS-1:0]                          ram_write_ways_q;
+  logic       [            WAYS-1:0][CODE_W-1:0]              ram_write_code_q;
+  logic                                                       plru_write_q;
+  logic       [           SET_W-1:0]                          plru_set_q;
+  logic       [            WAYS-2:0]                          plru_bits_q;
 
-  logic                                                     s3_leaves;
-  logic                                                     s2_moves;
-  logic                                                     s2_flushed;
-  logic                                                     s1_moves;
-  logic                                                     s1_flushed;
+  logic                                                       s3_leaves;
+  logic                                                       s2_moves;
+  logic                                                       s2_flushed;
+  logic                                                       s1_moves;
+  logic                                                       s1_flushed;
 
-  logic       [           SET_W-1:0]                        s1_set;
-  logic       [           SET_W-1:0]                        s2_set;
-  logic       [           SET_W-1:0]                        s3_set;
-  logic       [           TAG_W-1:0]                        s2_tag;
-  logic       [           TAG_W-1:0]                        s3_tag;
+  logic       [           SET_W-1:0]                          s1_set;
+  logic       [           SET_W-1:0]                          s2_set;
+  logic       [           SET_W-1:0]                          s3_set;
+  logic       [           TAG_W-1:0]                          s2_tag;
+  logic       [           TAG_W-1:0]                          s3_tag;
 
-  tag_entry_t [            WAYS-1:0]                        s2_entries;
-  logic       [            WAYS-1:0]                        s2_hits;
-  logic       [                 1:0][WAYS-1:0][ENTRY_W-1:0] s2_corrected;
-  logic       [                 1:0][WAYS-1:0][CHECK_W-1:0] s2_syndrome;
-  logic       [                 1:0][WAYS-1:0]              s2_single;
-  logic       [                 1:0][WAYS-1:0]              s2_double;
+  tag_entry_t [            WAYS-1:0]                          s2_entries;
+  logic       [            WAYS-1:0]                          s2_hits;
+  logic       [                 1:0][  WAYS-1:0][ENTRY_W-1:0] s2_corrected;
+  logic       [                 1:0][  WAYS-1:0][CHECK_W-1:0] s2_syndrome;
+  logic       [                 1:0][  WAYS-1:0]              s2_single;
+  logic       [                 1:0][  WAYS-1:0]              s2_double;
 
-  logic                                                     s2_error;
-  logic       [            WAYS-1:0]                        s2_error_ways;
-  logic       [            WAYS-1:0]                        s2_error_ue_ways;
-  tag_entry_t [            WAYS-1:0]                        s2_repair_entries;
-  logic                                                     s2_error_uncorrectable;
-  logic       [           WAY_W-1:0]                        s2_error_way;
-  tag_entry_t                                               s2_error_entry;
-  logic       [                 7:0]                        s2_error_syndrome;
-  logic       [            WAYS-1:0]                        s2_reserved;
-  logic                                                     s2_held_line;
-  logic       [            WAYS-1:0]                        s3_reserved_q;
-  logic       [            WAYS-2:0]                        s3_plru_q;
+  logic                                                       s2_error;
+  logic       [            WAYS-1:0]                          s2_error_ways;
+  logic       [            WAYS-1:0]                          s2_error_ue_ways;
+  tag_entry_t [            WAYS-1:0]                          s2_repair_entries;
+  logic                                                       s2_error_uncorrectable;
+  logic       [           WAY_W-1:0]                          s2_error_way;
+  tag_entry_t                                                 s2_error_entry;
+  logic       [                 7:0]                          s2_error_syndrome;
+  logic       [            WAYS-1:0]                          s2_reserved;
+  logic                                                       s2_held_line;
+  logic       [            WAYS-1:0]                          s3_reserved_q;
+  logic       [            WAYS-2:0]                          s3_plru_q;
 
-  logic                                                     s2_hit;
-  logic       [           WAY_W-1:0]                        s2_hit_way;
-  tag_entry_t                                               s2_hit_entry;
-  logic       [            WAYS-1:0]                        s2_barred;
-  logic       [            WAYS-1:0]                        s2_invalid;
-  logic                                                     s2_victim_valid;
-  logic       [           WAY_W-1:0]                        s2_victim_way;
+  logic                                                       s2_hit;
+  logic       [           WAY_W-1:0]                          s2_hit_way;
+  tag_entry_t                                                 s2_hit_entry;
+  logic       [            WAYS-1:0]                          s2_barred;
+  logic       [            WAYS-1:0]                          s2_invalid;
+  logic                                                       s2_victim_valid;
+  logic       [           WAY_W-1:0]                          s2_victim_way;
   // verilator lint_off UNUSEDSIGNAL
   // the pick reads no touch
-  logic       [            WAYS-2:0]                        s2_pick_touched;
+  logic       [            WAYS-2:0]                          s2_pick_touched;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                     s2_owner_found;
-  owner_t                                                   s2_owner;
-  logic                                                     s2_fill_snoop_found;
-  logic       [      FILL_IDX_W-1:0]                        s2_fill_snoop_index;
-  logic                                                     s2_victim_snoop_found;
-  logic       [    VICTIM_IDX_W-1:0]                        s2_victim_snoop_index;
-  logic       [           FILLS-1:0]                        s2_fill_seen;
-  logic       [           FILLS-1:0]                        s2_fill_seen_draining;
-  logic       [           FILLS-1:0]                        s2_fill_seen_settled;
-  logic       [VICTIMS_PER_BANK-1:0]                        s2_victim_seen;
-  logic       [VICTIMS_PER_BANK-1:0]                        s2_victim_seen_draining;
-  logic       [VICTIMS_PER_BANK-1:0]                        s2_victim_seen_acked;
-  logic                                                     s2_owner_stale;
-  logic                                                     s2_entry_stale;
+  logic                                                       s2_owner_found;
+  owner_t                                                     s2_owner;
+  logic                                                       s2_fill_snoop_found;
+  logic       [      FILL_IDX_W-1:0]                          s2_fill_snoop_index;
+  logic                                                       s2_victim_snoop_found;
+  logic       [    VICTIM_IDX_W-1:0]                          s2_victim_snoop_index;
+  logic       [           FILLS-1:0]                          s2_fill_seen;
+  logic       [           FILLS-1:0]                          s2_fill_seen_draining;
+  logic       [           FILLS-1:0]                          s2_fill_seen_settled;
+  logic       [VICTIMS_PER_BANK-1:0]                          s2_victim_seen;
+  logic       [VICTIMS_PER_BANK-1:0]                          s2_victim_seen_draining;
+  logic       [VICTIMS_PER_BANK-1:0]                          s2_victim_seen_acked;
+  logic                                                       s2_owner_stale;
+  logic                                                       s2_entry_stale;
 
-  logic                                                     write_s2;
-  logic                                                     write_s3;
-  logic       [            WAYS-1:0]                        write_hit_s2;
-  logic       [            WAYS-1:0]                        write_hit_s3;
-  logic       [           WAY_W-1:0]                        write_way_s2;
-  logic       [           WAY_W-1:0]                        write_way_s3;
-  logic                                                     fill_alloc_q;
-  logic       [           SET_W-1:0]                        fill_alloc_set_q;
-  logic       [           WAY_W-1:0]                        fill_alloc_way_q;
+  logic                                                       write_s2;
+  logic                                                       write_s3;
+  logic       [            WAYS-1:0]                          write_hit_s2;
+  logic       [            WAYS-1:0]                          write_hit_s3;
+  logic       [           WAY_W-1:0]                          write_way_s2;
+  logic       [           WAY_W-1:0]                          write_way_s3;
+  logic                                                       fill_alloc_q;
+  logic       [           SET_W-1:0]                          fill_alloc_set_q;
+  logic       [           WAY_W-1:0]                          fill_alloc_way_q;
 
   function automatic tag_entry_t unpack_entry(input logic [ENTRY_W-1:0] bits);
     tag_entry_t entry;
@@ -429,8 +429,7 @@ module sea_bank_lookup
   // an invalid entry where both are uncorrectable
   always_comb begin
     for (int unsigned w = 0; w < WAYS; w++) begin
-      s2_error_ways[w] = s2_single[0][w] || s2_double[0][w] || s2_single[1][w]
-                         || s2_double[1][w];
+      s2_error_ways[w] = s2_single[0][w] || s2_double[0][w] || s2_single[1][w] || s2_double[1][w];
       s2_error_ue_ways[w] = s2_double[0][w] && s2_double[1][w];
       if (s2_error_ue_ways[w]) s2_repair_entries[w] = '0;
       else if (s2_double[0][w]) s2_repair_entries[w] = unpack_entry(s2_corrected[1][w]);
@@ -447,10 +446,10 @@ module sea_bank_lookup
     s2_error_syndrome      = '0;
     for (int w = int'(WAYS) - 1; w >= 0; w--) begin
       if (s2_error_ways[w]) begin
-        s2_error               = 1'b1;
-        s2_error_way           = WAY_W'(w);
+        s2_error = 1'b1;
+        s2_error_way = WAY_W'(w);
         s2_error_uncorrectable = s2_error_ue_ways[w];
-        s2_error_entry         = s2_repair_entries[w];
+        s2_error_entry = s2_repair_entries[w];
         s2_error_syndrome      = (s2_single[0][w] || s2_double[0][w])
                             ? 8'(s2_syndrome[0][w]) : 8'(s2_syndrome[1][w]);
       end

@@ -16,10 +16,10 @@ module sea_tag_array
     input  logic [SET_W-1:0]                       read_set,
     output logic [      1:0][WAYS-1:0][CODE_W-1:0] read_codes,
 
-    input logic                              write_enable,
-    input logic       [     SET_W-1:0]       write_set,
-    input logic       [      WAYS-1:0]       write_ways,
-    input tag_entry_t [      WAYS-1:0]       write_entries,
+    input logic                   write_enable,
+    input logic       [SET_W-1:0] write_set,
+    input logic       [ WAYS-1:0] write_ways,
+    input tag_entry_t [ WAYS-1:0] write_entries,
 
     input  logic       inject_arm,
     input  logic       inject_double,
@@ -29,19 +29,19 @@ module sea_tag_array
     output logic       inject_applied
 );
 
-  logic [   WAYS-1:0][ENTRY_W-1:0] entry_bits;
-  logic [   WAYS-1:0][ENTRY_W-1:0] entry_bits_q;
-  logic                            write_q;
-  logic [  SET_W-1:0]              write_set_q;
-  logic [   WAYS-1:0]              write_ways_q;
-  logic [   WAYS-1:0][ CODE_W-1:0] write_code;
-  logic [ CODE_W-1:0] flip;
-  logic [ CODE_W-1:0] flip_next;
-  logic               injected_q;
-  logic               inject_take;
-  logic               inject_now;
-  logic               inject_both;
-  logic [   WAYS-1:0] inject_way;
+  logic [  WAYS-1:0][ENTRY_W-1:0] entry_bits;
+  logic [  WAYS-1:0][ENTRY_W-1:0] entry_bits_q;
+  logic                           write_q;
+  logic [ SET_W-1:0]              write_set_q;
+  logic [  WAYS-1:0]              write_ways_q;
+  logic [  WAYS-1:0][ CODE_W-1:0] write_code;
+  logic [CODE_W-1:0]              flip;
+  logic [CODE_W-1:0]              flip_next;
+  logic                           injected_q;
+  logic                           inject_take;
+  logic                           inject_now;
+  logic                           inject_both;
+  logic [  WAYS-1:0]              inject_way;
 
   // each way takes its own entry, so one write can repair every way of a set
   always_comb begin

@@ -170,17 +170,17 @@ module sea_bank_checker
     input logic [             1:0] flip_to_host,
 
     // tag errors: the s2 view of both copies, the tag write port, and what s3 decides
-    input logic                                              s3_load,
-    input logic [ LINE_ADDR_W-1:0]                           s2_line,
-    input logic [             1:0][WAYS-1:0][TAG_CODE_W-1:0] s2_codes,
-    input logic                                              tag_write,
-    input logic [    SET_BITS-1:0]                           tag_write_set,
-    input logic [        WAYS-1:0]                           tag_write_ways,
-    input logic [        WAYS-1:0]                           s3_tag_ways,
-    input logic                                              plru_write,
-    input logic                                              setway_found,
-    input logic                                              fill_snoop_found,
-    input logic                                              protocol_error
+    input logic                                             s3_load,
+    input logic [LINE_ADDR_W-1:0]                           s2_line,
+    input logic [            1:0][WAYS-1:0][TAG_CODE_W-1:0] s2_codes,
+    input logic                                             tag_write,
+    input logic [   SET_BITS-1:0]                           tag_write_set,
+    input logic [       WAYS-1:0]                           tag_write_ways,
+    input logic [       WAYS-1:0]                           s3_tag_ways,
+    input logic                                             plru_write,
+    input logic                                             setway_found,
+    input logic                                             fill_snoop_found,
+    input logic                                             protocol_error
 );
 
   localparam int unsigned IDX_W = $clog2(WAITS);

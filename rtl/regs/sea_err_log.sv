@@ -57,9 +57,9 @@ module sea_err_log
     ue_reports   = '0;
     first_report = '0;
     for (int i = 0; i < REPORTERS; i++) begin
-      is_ce[i]  = report_valid[i] && kind_correctable(report[i].kind);
-      is_ue[i]  = report_valid[i] && kind_uncorrectable(report[i].kind);
-      has_ue[i] = is_ue[i] || (report_valid[i] && report[i].more_ue != '0);
+      is_ce[i]   = report_valid[i] && kind_correctable(report[i].kind);
+      is_ue[i]   = report_valid[i] && kind_uncorrectable(report[i].kind);
+      has_ue[i]  = is_ue[i] || (report_valid[i] && report[i].more_ue != '0);
       ce_reports = ce_reports + INCR_W'(is_ce[i]);
       ue_reports = ue_reports + INCR_W'(is_ue[i]);
       if (report_valid[i]) begin
@@ -75,7 +75,7 @@ module sea_err_log
     end
   end
 
-  assign any     = (report_valid != '0);
+  assign any = (report_valid != '0);
   assign several = ((report_valid & ~first_mask) != '0) || first_report.more_ce != '0
                    || first_report.more_ue != '0;
 

@@ -158,7 +158,10 @@ module sea_regs
   logic                             clear_lost;
   logic                             record_lost;
   logic                             record_uncorrectable;
+  // verilator lint_off UNUSEDSIGNAL
+  // a report's further event counts go to the counters only
   err_report_t                      record;
+  // verilator lint_on UNUSEDSIGNAL
   logic         [      COUNT_W-1:0] ce_count;
   logic         [      COUNT_W-1:0] ue_count;
   logic                             ue_seen;
