@@ -476,9 +476,10 @@ Misses, fills, waits and victims
 Device memory lines (D build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A line whose page is in the device window (``DEV_BASE`` to ``DEV_LIMIT``) is a
-device memory line. The bank compares the line with the window when an MSHR or a
-victim entry is allocated and keeps the result with the entry.
+A line whose page is in the device window is a device memory line. The bank
+compares the line with the window that ``sea_regs`` drives, which ends at
+``DEV_BASE + 2^24`` at most, when an MSHR or a victim entry is allocated and keeps
+the result with the entry.
 
 An MSHR of a device memory line starts without a bias. Before it can be sent it
 asks ``sea_bias`` (``sea_bias_bank_if``), one lookup in flight per MSHR and one
@@ -1343,7 +1344,16 @@ Whether a range lies in a window is computed every cycle from the command and
 window registers and registered, so the GO path sees one flag and no 43-bit
 compare. The flag is current at GO because the APB write that carries GO has a
 setup cycle after the last register write. In the H build ``sea_regs`` drives an
-empty device window, which no range lies in. The offers reach each bank through input 0 of
+empty device window, which no range lies in.
+
+Every unit takes the device window from one output of ``sea_regs``. Its limit is the
+lesser of ``DEV_LIMIT`` and ``DEV_BASE + 2^24``, computed from the values being
+written and registered in the same edge as ``DEV_BASE`` and ``DEV_LIMIT``, so the
+units see a new window in the cycle after the APB write, as they see the other
+registers. The ports' map check, the bank's choice of device memory, bias
+lookups, host requests, flips, the maintenance range check and the walkers all
+compare against this window and keep no end of their own. ``DEV_LIMIT`` reads back
+as written. The offers reach each bank through input 0 of
 the bank's ``sea_bank_op_arb``.
 
 .. list-table:: Register block interfaces
@@ -1361,7 +1371,7 @@ the bank's ``sea_bank_op_arb``.
      - word offset from MAINT_CMD and the written image of the register
    * - ``sea_regs_maint_if.host_window``, ``dev_window``
      - to sequencer
-     - the window registers, for the range check
+     - the host window and the device window as the units see it, for the range check
    * - ``sea_regs_maint_if.read_data``
      - to registers
      - value of the register at ``offset``

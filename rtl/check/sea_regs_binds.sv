@@ -26,7 +26,9 @@ bind sea_regs sea_regs_checker #(
     .flip_done       (flip.done && DEVICE_MEM),
     .inject_arm      (inject.arm),
     .inject_bank     (inject.bank),
-    .inject_done     (inject_done)
+    .inject_done     (inject_done),
+    .dev_window      (dev_window),
+    .dev_limit       (dev_limit)
 );
 
 bind sea_maint sea_maint_checker #(

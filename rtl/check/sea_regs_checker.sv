@@ -3,32 +3,34 @@ module sea_regs_checker
 #(
     parameter int unsigned BANKS = 4
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    apb_psel,
-    input logic                    apb_penable,
-    input logic                    apb_pwrite,
-    input logic [  APB_ADDR_W-1:0] apb_paddr,
-    input logic [  APB_DATA_W-1:0] apb_pwdata,
-    input logic [APB_DATA_W/8-1:0] apb_pstrb,
-    input logic [  APB_DATA_W-1:0] apb_prdata,
-    input logic                    apb_pready,
-    input logic                    apb_pslverr,
-    input logic                    irq,
-    input logic [             2:0] irq_status,
-    input logic [             2:0] irq_enable,
-    input logic                    maint_start,
-    input logic                    maint_busy,
-    input logic                    maint_done,
-    input logic                    maint_refused,
-    input logic                    maint_done_flag,
-    input logic                    maint_error_flag,
-    input logic                    flip_start,
-    input logic                    flip_running,
-    input logic                    flip_done,
-    input logic                    inject_arm,
-    input logic [  BANK_IDX_W-1:0] inject_bank,
-    input logic [       BANKS-1:0] inject_done
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       apb_psel,
+    input logic                       apb_penable,
+    input logic                       apb_pwrite,
+    input logic    [  APB_ADDR_W-1:0] apb_paddr,
+    input logic    [  APB_DATA_W-1:0] apb_pwdata,
+    input logic    [APB_DATA_W/8-1:0] apb_pstrb,
+    input logic    [  APB_DATA_W-1:0] apb_prdata,
+    input logic                       apb_pready,
+    input logic                       apb_pslverr,
+    input logic                       irq,
+    input logic    [             2:0] irq_status,
+    input logic    [             2:0] irq_enable,
+    input logic                       maint_start,
+    input logic                       maint_busy,
+    input logic                       maint_done,
+    input logic                       maint_refused,
+    input logic                       maint_done_flag,
+    input logic                       maint_error_flag,
+    input logic                       flip_start,
+    input logic                       flip_running,
+    input logic                       flip_done,
+    input logic                       inject_arm,
+    input logic    [  BANK_IDX_W-1:0] inject_bank,
+    input logic    [       BANKS-1:0] inject_done,
+    input window_t                    dev_window,
+    input logic    [      PAGE_W-1:0] dev_limit
 );
 
   logic                                        access;
@@ -109,5 +111,14 @@ module sea_regs_checker
   a_inject_rearm_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       inject_rearm && apb_pwdata[0] |=> inject_arm);
+
+  // the units' device window ends at the lesser of DEV_LIMIT and DEV_BASE + 2^24
+  logic [PAGE_W:0] dev_cap;
+  assign dev_cap = {1'b0, dev_window.base} +
+      (PAGE_W + 1)'(64'd1 << (DEV_MEM_MAX_BYTES_LOG2 - PAGE_OFF_W));
+
+  a_dev_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_window.limit == (({1'b0, dev_limit} > dev_cap) ? dev_cap[PAGE_W-1:0] : dev_limit));
 
 endmodule

@@ -19,7 +19,6 @@ module sea_bias
   localparam int unsigned REQ_CONTEXT = BANKS + 1;
   localparam int unsigned REQ_IDX_W = $clog2(REQUESTERS);
   localparam int unsigned OFFER_W = MSHR_IDX_W + PAGE_W + 2;
-  localparam logic [PAGE_W-1:0] DEV_PAGES = PAGE_W'(2 ** DEV_PAGE_W);
 
   // requests into the cache
   logic [REQUESTERS-1:0] request;
@@ -85,8 +84,6 @@ module sea_bias
   logic [FLIP_CONTEXTS-1:0] grant_ack_valid;
 
   // software command
-  logic [PAGE_W-1:0] window_end;
-  logic [PAGE_W:0] window_cap;
   logic go_outside;
 
   // host request decision
@@ -362,22 +359,8 @@ module sea_bias
   end
 
   // software command
-  assign go_outside = (regs.flip_page < regs.dev_window.base) || (regs.flip_page >= window_end);
-
-  // the window ends at its limit or at 64 GiB of device memory
-  assign window_cap = {1'b0, regs.dev_window.base} + (PAGE_W + 1)'(DEV_PAGES);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      window_end <= '0;
-    end else if (regs.dev_window.limit <= regs.dev_window.base) begin
-      window_end <= regs.dev_window.base;
-    end else if ({1'b0, regs.dev_window.limit} > window_cap) begin
-      window_end <= window_cap[PAGE_W-1:0];
-    end else begin
-      window_end <= regs.dev_window.limit;
-    end
-  end
+  assign go_outside = (regs.flip_page < regs.dev_window.base) ||
+      (regs.flip_page >= regs.dev_window.limit);
 
   assign start[CONTEXT_SW] = regs.flip_go && !busy[CONTEXT_SW] && !go_outside;
   assign regs.flip_refused = regs.flip_go && (busy[CONTEXT_SW] || go_outside);

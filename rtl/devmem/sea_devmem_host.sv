@@ -79,8 +79,6 @@ module sea_devmem_host
     logic                   outside;
   } slot_t;
 
-  localparam logic [PAGE_W-1:0] DEV_PAGES = PAGE_W'(2 ** DEV_PAGE_W);
-
   slot_state_e state[HOST_SLOTS];
   slot_t slots[HOST_SLOTS];
   // depend[i][j]: slot j holds an earlier request to the line of slot i
@@ -91,8 +89,6 @@ module sea_devmem_host
   h2d_req_t in_req;
   logic [PAGE_W-1:0] in_page;
   logic in_outside;
-  logic [PAGE_W-1:0] window_end;
-  logic [PAGE_W:0] window_cap;
   logic [HOST_SLOT_W-1:0] alloc_slot;
   logic alloc_found;
   logic alloc;
@@ -160,23 +156,7 @@ module sea_devmem_host
 
   // window check and slot allocation
   assign in_page = in_req.line[LINE_ADDR_W-1:LINE_ADDR_W-PAGE_W];
-  assign in_outside = (in_page < dev_window.base) || (in_page >= window_end);
-
-  // the window ends at its limit or at 64 GiB of device memory. It is registered to keep
-  // the add off the request path, and the request register delays the check to match.
-  assign window_cap = {1'b0, dev_window.base} + (PAGE_W + 1)'(DEV_PAGES);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      window_end <= '0;
-    end else if (dev_window.limit <= dev_window.base) begin
-      window_end <= dev_window.base;
-    end else if ({1'b0, dev_window.limit} > window_cap) begin
-      window_end <= window_cap[PAGE_W-1:0];
-    end else begin
-      window_end <= dev_window.limit;
-    end
-  end
+  assign in_outside = (in_page < dev_window.base) || (in_page >= dev_window.limit);
 
   always_comb begin
     alloc_slot  = '0;

@@ -28,7 +28,6 @@ package sea_pf_pkg;
   localparam int unsigned COUNT_INCR_W = 4;
   localparam int unsigned HIDDEN_INCR_W = 20;
   localparam int unsigned WORD64_IDX_W = 3;
-  localparam int unsigned DEV_WINDOW_PAGES_LOG2 = 24;
 
   // training event kinds reported by a bank
   typedef enum logic [1:0] {
@@ -202,14 +201,11 @@ package sea_pf_pkg;
   function automatic logic in_map(logic [POINTER_W-1:0] pointer, window_t host_window,
                                   window_t dev_window);
     logic [PAGE_W-1:0] page;
-    logic [PAGE_W-1:0] dev_offset;
     logic in_host;
     logic in_dev;
     page = pointer[ADDR_W-1:PAGE_OFF_W];
-    dev_offset = page - dev_window.base;
     in_host = (page >= host_window.base) && (page < host_window.limit);
-    in_dev = (page >= dev_window.base) && (page < dev_window.limit)
-        && (dev_offset[PAGE_W-1:DEV_WINDOW_PAGES_LOG2] == '0);
+    in_dev = (page >= dev_window.base) && (page < dev_window.limit);
     return (pointer[POINTER_W-1:ADDR_W] == '0) && (in_host || in_dev);
   endfunction
 

@@ -56,55 +56,46 @@ module sea_port_order
     input logic [ORDER_W-1:0] write_done_order
 );
 
-  window_t                                          dev_window_clamped;
-  logic    [          PAGE_W:0]                     dev_end;
-
-  logic    [ ORDER_ENTRIES-1:0]                     read_done;
-  logic    [ ORDER_ENTRIES-1:0]                     write_done;
-  logic    [ ORDER_ENTRIES-1:0]                     read_live;
-  logic    [ ORDER_ENTRIES-1:0]                     write_live;
-  logic    [ ORDER_ENTRIES-1:0]                     read_known;
-  logic    [ ORDER_ENTRIES-1:0]                     write_known;
-  logic    [ ORDER_ENTRIES-1:0]                     read_overlap;
-  logic    [ ORDER_ENTRIES-1:0]                     read_new;
-  logic    [ ORDER_ENTRIES-1:0]                     write_new;
+  logic [ ORDER_ENTRIES-1:0]                     read_done;
+  logic [ ORDER_ENTRIES-1:0]                     write_done;
+  logic [ ORDER_ENTRIES-1:0]                     read_live;
+  logic [ ORDER_ENTRIES-1:0]                     write_live;
+  logic [ ORDER_ENTRIES-1:0]                     read_known;
+  logic [ ORDER_ENTRIES-1:0]                     write_known;
+  logic [ ORDER_ENTRIES-1:0]                     read_overlap;
+  logic [ ORDER_ENTRIES-1:0]                     read_new;
+  logic [ ORDER_ENTRIES-1:0]                     write_new;
 
   // lines each burst may touch
-  logic    [ ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] read_page;
-  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_first;
-  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_last;
-  logic    [ ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] write_page;
-  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_first;
-  logic    [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_last;
-  logic                                             write_look_known;
-  logic    [ ORDER_ENTRIES-1:0]                     write_overlap;
-  logic    [    PAGE_TAG_W-1:0]                     query_page;
-  logic    [LINE_IN_PAGE_W-1:0]                     query_line_in_page;
-  logic                                             read_fresh_valid;
-  logic    [       ORDER_W-1:0]                     read_fresh_index;
-  logic    [    PAGE_TAG_W-1:0]                     read_fresh_page;
-  logic    [LINE_IN_PAGE_W-1:0]                     read_fresh_first;
-  logic    [LINE_IN_PAGE_W-1:0]                     read_fresh_last;
-  logic    [ ORDER_ENTRIES-1:0]                     fresh_overlap;
-  logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] burst_blockers;
+  logic [ ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] read_page;
+  logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_first;
+  logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] read_last;
+  logic [ ORDER_ENTRIES-1:0][    PAGE_TAG_W-1:0] write_page;
+  logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_first;
+  logic [ ORDER_ENTRIES-1:0][LINE_IN_PAGE_W-1:0] write_last;
+  logic                                          write_look_known;
+  logic [ ORDER_ENTRIES-1:0]                     write_overlap;
+  logic [    PAGE_TAG_W-1:0]                     query_page;
+  logic [LINE_IN_PAGE_W-1:0]                     query_line_in_page;
+  logic                                          read_fresh_valid;
+  logic [       ORDER_W-1:0]                     read_fresh_index;
+  logic [    PAGE_TAG_W-1:0]                     read_fresh_page;
+  logic [LINE_IN_PAGE_W-1:0]                     read_fresh_first;
+  logic [LINE_IN_PAGE_W-1:0]                     read_fresh_last;
+  logic [ ORDER_ENTRIES-1:0]                     fresh_overlap;
+  logic [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] burst_blockers;
   // verilator lint_off UNUSEDSIGNAL
   // write bursts need no set of their own
-  logic                                             write_fresh_valid;
-  logic    [       ORDER_W-1:0]                     write_fresh_index;
-  logic    [    PAGE_TAG_W-1:0]                     write_fresh_page;
-  logic    [LINE_IN_PAGE_W-1:0]                     write_fresh_first;
-  logic    [LINE_IN_PAGE_W-1:0]                     write_fresh_last;
+  logic                                          write_fresh_valid;
+  logic [       ORDER_W-1:0]                     write_fresh_index;
+  logic [    PAGE_TAG_W-1:0]                     write_fresh_page;
+  logic [LINE_IN_PAGE_W-1:0]                     write_fresh_first;
+  logic [LINE_IN_PAGE_W-1:0]                     write_fresh_last;
   // verilator lint_on UNUSEDSIGNAL
 
   // opposite-direction bursts each entry must not pass
-  logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_writes;
-  logic    [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_reads;
-
-  // device memory ends 64 GiB above the device window base
-  assign dev_end = (PAGE_W + 1)'(dev_window.base) + (PAGE_W + 1)'(1 << DEV_PAGES_W);
-  assign dev_window_clamped.base = dev_window.base;
-  assign dev_window_clamped.limit = ((PAGE_W + 1)'(dev_window.limit) > dev_end)
-                                  ? PAGE_W'(dev_end) : dev_window.limit;
+  logic [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_writes;
+  logic [ ORDER_ENTRIES-1:0][ ORDER_ENTRIES-1:0] older_reads;
 
   assign read_done = ((read_done_valid ? ORDER_ENTRIES'(1) : '0) << read_done_order)
                    | ((read_local_done_valid ? ORDER_ENTRIES'(1) : '0) << read_local_done_order);
@@ -114,7 +105,7 @@ module sea_port_order
       .clk        (clk),
       .rst_n      (rst_n),
       .host_window(host_window),
-      .dev_window (dev_window_clamped),
+      .dev_window (dev_window),
       .take       (read_take),
       .addr       (read_addr),
       .len        (read_len),
@@ -140,7 +131,7 @@ module sea_port_order
       .clk        (clk),
       .rst_n      (rst_n),
       .host_window(host_window),
-      .dev_window (dev_window_clamped),
+      .dev_window (dev_window),
       .take       (write_take),
       .addr       (write_addr),
       .len        (write_len),

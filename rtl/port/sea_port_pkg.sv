@@ -12,7 +12,6 @@ package sea_port_pkg;
   // the order tables keep the low page bits only; pages that share them count as one, which
   // can only make a request wait longer
   localparam int unsigned PAGE_TAG_W = 12;
-  localparam int unsigned DEV_PAGES_W = DEV_MEM_MAX_BYTES_LOG2 - PAGE_OFF_W;
 
   // per-entry fields read only by index go to a register file above this size
   localparam int unsigned FIELD_FLOP_BITS = 512;

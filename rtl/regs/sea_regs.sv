@@ -40,6 +40,7 @@ module sea_regs
   localparam int unsigned REPORTERS = BANKS + 1;
   localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
   localparam int unsigned PAGE_HI_W = PAGE_W - APB_DATA_W;
+  localparam longint unsigned DEV_WINDOW_PAGES = 64'd1 << (DEV_MEM_MAX_BYTES_LOG2 - PAGE_OFF_W);
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned ERR_LOC_SET_LSB = 16;
   localparam int unsigned ERR_LOC_GAP_W = ERR_LOC_SET_LSB - BANK_IDX_W - WAY_IDX_W;
@@ -192,6 +193,7 @@ module sea_regs
 
   logic         [       PAGE_W-1:0] dev_base;
   logic         [       PAGE_W-1:0] dev_limit;
+  logic         [       PAGE_W-1:0] dev_end;
   logic         [  BIAS_BASE_W-1:0] bias_base;
   logic         [       PAGE_W-1:0] flip_page;
   logic                             flip_running;
@@ -466,19 +468,46 @@ module sea_regs
     logic flip_status_write;
     logic page_in_window;
     logic target;
+    logic [PAGE_W-1:0] base_next;
+    logic [PAGE_W-1:0] limit_next;
+    logic [PAGE_W:0] cap_next;
+
+    always_comb begin
+      base_next  = dev_base;
+      limit_next = dev_limit;
+      if (write_enable) begin
+        unique case (apb_paddr)
+          REG_DEV_BASE_LO:  base_next[APB_DATA_W-1:0] = written;
+          REG_DEV_BASE_HI:  base_next[PAGE_W-1:APB_DATA_W] = PAGE_HI_W'(written);
+          REG_DEV_LIMIT_LO: limit_next[APB_DATA_W-1:0] = written;
+          REG_DEV_LIMIT_HI: limit_next[PAGE_W-1:APB_DATA_W] = PAGE_HI_W'(written);
+          default:          ;
+        endcase
+      end
+    end
+
+    // the window the units see ends at DEV_BASE + 2^24 at most. its end comes from the values
+    // being written, so it changes in the same edge as the registers
+    assign cap_next = {1'b0, base_next} + (PAGE_W + 1)'(DEV_WINDOW_PAGES);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         dev_base  <= '0;
         dev_limit <= '0;
+        dev_end   <= '0;
+      end else begin
+        dev_base  <= base_next;
+        dev_limit <= limit_next;
+        dev_end   <= ({1'b0, limit_next} > cap_next) ? cap_next[PAGE_W-1:0] : limit_next;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
         bias_base <= '0;
         flip_page <= '0;
       end else if (write_enable) begin
         unique case (apb_paddr)
-          REG_DEV_BASE_LO:  dev_base[APB_DATA_W-1:0] <= written;
-          REG_DEV_BASE_HI:  dev_base[PAGE_W-1:APB_DATA_W] <= PAGE_HI_W'(written);
-          REG_DEV_LIMIT_LO: dev_limit[APB_DATA_W-1:0] <= written;
-          REG_DEV_LIMIT_HI: dev_limit[PAGE_W-1:APB_DATA_W] <= PAGE_HI_W'(written);
           REG_BIAS_BASE_LO: bias_base[BIAS_LO_W-1:0] <= written[APB_DATA_W-1:BIAS_OFF_W];
           REG_BIAS_BASE_HI: begin
             bias_base[BIAS_BASE_W-1:BIAS_LO_W] <= written[BIAS_HI_W-1:0];
@@ -491,7 +520,7 @@ module sea_regs
     end
 
     // one software flip at a time, refused outside the device window
-    assign page_in_window = (flip_page >= dev_base) && (flip_page < dev_limit);
+    assign page_in_window = (flip_page >= dev_base) && (flip_page < dev_end);
     assign flip_go = write_enable && (apb_paddr == REG_FLIP_CMD) && apb_pstrb[GO_STROBE] &&
         apb_pwdata[GO];
     assign flip_accept = flip_go && !flip_running && page_in_window;
@@ -538,6 +567,7 @@ module sea_regs
   end else begin : g_no_device
     assign dev_base          = '0;
     assign dev_limit         = '0;
+    assign dev_end           = '0;
     assign bias_base         = '0;
     assign flip_page         = '0;
     assign flip_running      = 1'b0;
@@ -552,7 +582,7 @@ module sea_regs
   end
 
   assign dev_window.base  = dev_base;
-  assign dev_window.limit = dev_limit;
+  assign dev_window.limit = dev_end;
 
   // error injection, disarmed by the chosen bank once applied. a done reports the arming that
   // stood the cycle before, so it is ignored after a rewrite of ARM, and the banks see no arm

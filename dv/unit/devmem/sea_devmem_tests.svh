@@ -496,8 +496,8 @@ task test_outside_window();
   check(slave.read_log.size() == 0 && slave.write_log.size() == 0,
         "request outside the window reached device memory");
   check(count_errors(ERR_PROTOCOL) == 2, "protocol errors not logged");
-  // a window wider than 64 GiB of device memory ends at 64 GiB
-  regs.dev_window.limit = PAGE_W'(DEV_BASE + 2 * (64'd1 << DEV_PAGE_W));
+  // the register block ends a longer window at 64 GiB of device memory
+  regs.dev_window.limit = PAGE_W'(DEV_BASE + (64'd1 << DEV_PAGE_W));
   wait_cycles(2);
   last_line = line_t'((DEV_BASE + (64'd1 << DEV_PAGE_W) - 1) * LINES_PER_PAGE);
   preload(last_line, pattern());

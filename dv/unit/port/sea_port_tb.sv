@@ -473,14 +473,15 @@ module sea_port_tb;
     report::check(rate >= 0.9, $sformatf("store rate %0.2f a cycle, expected at least 0.9", rate));
   endtask
 
-  // a device window reaching past 64 GiB above its base ends there
+  // a device window reaching past 64 GiB above its base ends there; the port gets the window
+  // as the register block drives it, and the models take the register as software wrote it
   task automatic test_device_cap();
     logic [PAGE_W-1:0] limit;
     logic [ADDR_W-1:0] within_cap;
     logic [ADDR_W-1:0] beyond;
     env.wait_idle(1000);
     limit = DEV_BASE + PAGE_W'(1 << 24) + PAGE_W'(16);
-    dev_window.limit = limit;
+    dev_window.limit = DEV_BASE + PAGE_W'(1 << 24);
     foreach (env.models[p]) begin
       env.models[p].dev_limit = limit;
     end
