@@ -318,6 +318,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_dev_window_end t = new(env);
       test = t;
     end
+    "dir_dev_window_host": begin
+      sea_test_dir_dev_window_host t = new(env);
+      test = t;
+    end
     "dir_bias_base": begin
       sea_test_dir_bias_base t = new(env);
       test = t;
