@@ -42,7 +42,8 @@ module sea_bias_checker
     // host requests waiting for the host flip context
     input logic [ HOST_SLOTS-1:0] flip_waiting,
     input logic                   host_flip_start,
-    input logic [HOST_SLOT_W-1:0] host_flip_slot
+    input logic [HOST_SLOT_W-1:0] host_flip_slot,
+    input logic [     PAGE_W-1:0] host_flip_page
 );
 
   localparam int unsigned COUNT_W = 3;
@@ -122,6 +123,12 @@ module sea_bias_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       mark_valid[CONTEXT_SW] && mark_valid[CONTEXT_HOST] &&
       mark_page[CONTEXT_SW] == mark_page[CONTEXT_HOST] |-> !sw_checked);
+
+  // the host context never waits on the other mark, so its other_marks_page is tied low
+  host_flip_page_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_flip_start && !busy[CONTEXT_HOST] |->
+      !(mark_valid[CONTEXT_SW] && mark_page[CONTEXT_SW] == host_flip_page));
 
   host_flips_to_host :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -108,7 +108,8 @@ bind sea_bias sea_bias_checker #(
     .bank_op_host   (op_pick_host),
     .flip_waiting   (flip_waiting),
     .host_flip_start(start[CONTEXT_HOST]),
-    .host_flip_slot (host_slot)
+    .host_flip_slot (host_slot),
+    .host_flip_page (host_start_page)
 );
 
 bind sea_bias_flip sea_bias_flip_checker #(
