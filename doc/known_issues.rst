@@ -169,8 +169,8 @@ Targets missed or not measured
        time against WbAck, grants and installs did not reach it). The first
        is unreachable as built, because a host request never starts a flip of
        a page that the software context has marked and ``sea_bias`` ties the
-       host context's ``other_marks_page`` to 0, but no assertion checks the
-       rule that makes the tie safe. The second has not been shown
+       host context's ``other_marks_page`` to 0. The bias checker's
+       ``host_flip_page_free`` asserts that rule in every D-build run. The second has not been shown
        unreachable, so it stays in the plan. dir_flip_same_page,
        dir_walker_devmem_probe and dir_snoop_device_victim hit the other three
        points that the earlier whole run missed. The planned points that are
@@ -323,8 +323,16 @@ Known weaknesses
        lines, 30% line operations and 15% snoops, on seeds outside the listed
        ones: a victim entry's head waits for a fill entry while the draining
        fill lists that would free one wait behind it, and the test stops on its
-       watchdog. Seeds 501 to 580 hang once in 80, on seed 534 before the S3
-       redesign and on seed 518 after it.
+       watchdog. Seeds 1 to 2000 with two sets hang on seeds 8, 567, 933,
+       1303, 1772 and 1944, seeds 1 to 1000 with three sets on seed 828, and
+       seeds 1 to 1000 with one set and the default mix (15% line operations,
+       5% snoops) 27 times, the first on seeds 13, 63 and 228. A trace of seed
+       13 with one set shows the victim-first re-entry order holding back the
+       fill lists whose draining would free the fill entry that the victim
+       entry's head waits for. Found by reasoning and not yet shown in a run:
+       a fill list whose head needs a victim entry while every victim list's
+       head needs a fill entry, with no entry of either kind free, is a
+       deadlock that no change of the re-entry order alone breaks.
    * - replay ring and new requests
      - Re-entries and new requests are not held back while the replay ring
        waits for a resource, so they can take a freed MSHR ahead of it. Found
@@ -611,24 +619,15 @@ Known weaknesses
        counts hints dropped for a full queue and malformed hints together.
        Cover points are bound only in the top-level build, so the unit
        testbenches add to the line and branch figures but hit no point.
-   * - device window end in the bank
-     - The interface specification ends the device window at
-       ``DEV_BASE + 2^24`` and gives a page beyond it to the host window. The
-       ports' map check, the walker's pointer check, host requests and flips
-       clamp the window there, but the bank takes a line as device memory by
-       ``DEV_BASE`` and ``DEV_LIMIT`` alone (``in_device_window`` in
-       ``sea_bank``), and the bias lookups do the same. With ``DEV_LIMIT``
-       beyond ``DEV_BASE + 2^24`` and the host window holding such a page, an
-       engine access to it is accepted as host memory and then looked up and
-       read as device memory at an offset past 64 GiB. Found by reasoning, not
-       run.
-   * - tag errors in several ways of one set
-     - A lookup repairs one way with a tag error a pass, and an op that read
-       an error in any way of its set decides nothing and replays. A snoop to
-       a set with errors in several ways therefore retries once for each, and
-       with more than about four such ways its answer can pass the 40-cycle
-       bound. Found by reasoning, not measured. The tag repair's check against
-       a newer write of its way has not been through synthesis.
+   * - tag repair of every way, not synthesized
+     - A lookup repairs every way of its set with a tag error in one write, so
+       the tag write port, S3's output register, the lookup's bypass
+       registers and the array's encoders are one per way. Neither ``make
+       synth`` nor ``make synth-bank`` has been run since, so the added area
+       (about 1,400 flops a bank at the default build) and the timing of S3's
+       hit-entry patch are not measured. The device window's end, now one
+       registered limit in ``sea_regs``, has not been through synthesis
+       either.
    * - port timing and area after the wrap mend
      - ``make synth-port`` (the port alone) has not been run since the wrap
        mend and the 32 write bursts. In the whole tree (``make synth``) the
