@@ -141,12 +141,13 @@ Targets missed or not measured
    * - CI time
      - Missed against the half-hour aim on two cores. One whole ``.ci/run`` of
        this tree on a clean clone with an empty home folder, on this machine
-       (eight cores, 23 GB) with little else running, passed in 1,885 s (31.4
-       minutes) and 191 CPU minutes: ``make test`` 8,283 CPU seconds (764
-       runs), ``make mutants`` 2,254, ``make formal`` 471, ``make lint`` 305,
-       ``make elab`` 148 and ``make coverage`` 13. On two cores the same CPU
-       time would take about 96 minutes, inside the 120-minute limit with
-       little margin. It was 291 CPU minutes before the lists were cut:
+       (eight cores, 23 GB) with little else running, passed in 994 s (16.6
+       minutes) and 94 CPU minutes: ``make test`` 3,866 CPU seconds (770
+       runs), ``make mutants`` 1,307, ``make formal`` 207, ``make lint`` 181,
+       ``make elab`` 80 and ``make coverage`` 6. On two cores the same CPU
+       time would take about 47 minutes. The run before, of nearly the same
+       lists, took 191 CPU minutes, so the figure depends on the machine's
+       state by about a factor of two. It was 291 CPU minutes before the lists were cut:
        ``h_m8`` and ``h_b8m8`` and the further unit testbench builds run in
        ``make regress`` only, only the smallest corners and the unit
        testbenches carry coverage counters, the largest corners run their
