@@ -298,9 +298,12 @@ Known weaknesses
        regress`` only. dir_flip_same_bias, dir_flip_failed_home,
        dir_flip_waiter_same_bias, dir_flip_failed_miss and
        dir_flip_same_bias_wait passed there once, seed 1, on the build of a
-       whole ``.ci/run``, and dir_flip_held_upgrade_sweep and
-       dir_snoop_device_fill have not been run there. No test places a table read error during a software flip
-       to device bias of a host-bias page.
+       whole ``.ci/run``. dir_flip_held_upgrade_sweep, dir_snoop_device_fill,
+       dir_reset_devmem, dir_reset_devmem_host and rnd_bias passed there on
+       seed 1 in one run of ``dv/run_top.sh d_large`` on the tree before the
+       tag repair of every way, and rnd_bias seeds 1 to 3 and the reset tests
+       at ``d_default`` on the same tree. No test places a table read error
+       during a software flip to device bias of a host-bias page.
    * - victim entry freed by a write response
      - The design review's case of an op joining a victim entry that the AXI
        write response frees (DR-21) needs the D bank, which the bank unit
@@ -433,10 +436,17 @@ Known weaknesses
        writeback phase of perf_flip_bound holds WbAck back and starts a flip
        while DirtyEvicts hold victim entries. At ``d_small`` it held 8
        writebacks at the flip's start (``L_wb`` 226 cycles) and the flip took
-       717 cycles against 1,138. At four banks its eviction misses opened no
-       DirtyEvict within 4,000 cycles, for a reason not found, so the phase
-       runs at one bank only and the bound with ``L_wb`` is not measured at
-       ``d_default`` or ``d_large``.
+       717 cycles against 1,138. The phase counts held writebacks by walking
+       the home model's open tags with ``foreach``, and at ``d_default`` that
+       walk gave keys that all named bank 0 without the victim bit, while
+       the link showed all 32 DirtyEvicts of a debug copy of the test (8 in
+       each bank) sent and their WbAck held 233 cycles. The cause is thought
+       to be Verilator's ``foreach`` over an array keyed by the packed tag
+       struct, which has not been shown. The phase therefore runs at one
+       bank only, and the bound with ``L_wb`` is not measured at
+       ``d_default`` or ``d_large``. Counting the unanswered DirtyEvict and
+       WbClean requests at the link would mend the test. The home model's
+       watchdog prints its open tags by the same walk.
    * - maintenance completion
      - Done pulses carry no identity, so a bank that sent a maintenance done
        for an operation it never took would miscount the command. Only the
