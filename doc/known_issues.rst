@@ -68,31 +68,36 @@ Targets missed or not measured
        a port, the first structure of each port, whose walk starts together
        with its engine, is a third of the workload.
    * - 533 MHz at the slow corner
-     - Missed. ``make synth`` of the whole default H build with every unit,
-       on the tree before the tag repair of every way in one pass, gave a
-       worst setup slack of −428.8 ps with 2,534 of 177,539 endpoints
-       failing, all of them in the banks. The bank's worst paths run from
-       S0's held op through the S0 pick into the wait list pointers
-       (−428.8 ps), from the fill path's active entry into the wait buffer's
-       read address (−290.1 ps), and through the data stages' error flags and
-       the fill entry flags into registered choices (−175.1 and −161.7 ps).
-       Every other unit meets the clock in the whole tree, the port with
-       +66.6 ps. ``make synth-bank`` on an earlier tree gave −249.5 ps for the
-       bank alone. The default D build (``sea_devmem``, ``sea_bias``) has not
-       been through ``make synth``. ``doc/synthesis.rst`` has the figures and
+     - Missed. ``make synth`` of the whole default H build with every unit
+       gave a worst setup slack of −474.9 ps with 2,541 of 184,576 endpoints
+       failing, 2,523 in the banks and 18 in the ports. The bank's worst
+       paths run from S0's held op through the S0 pick into the wait list
+       pointers (−474.9 ps), from the fill path's active entry into the wait
+       buffer's read address (−255.8 ps), and from the victim and fill entry
+       flags into registered choices (−216.9 and −108.6 ps). The ports fail
+       (−131.1 ps) on the path from a bank's wait buffer allocation register
+       through the crossbar into the port's store offer register, which no
+       unit run times. Every other unit meets the clock in the whole tree.
+       ``make synth-bank`` on an earlier tree gave −249.5 ps for the bank
+       alone. The default D build (``sea_devmem``, ``sea_bias``) has not been
+       through ``make synth``. ``doc/synthesis.rst`` has the figures and
        paths.
    * - cell budgets
-     - Missed for the bank and the port. ``make synth`` at ``h_default`` (same
-       tree) gives about 198,400 standard cells a bank (budget 80,000) and
-       about 46,000 a port (budget 40,000), with 32 write bursts a port so
-       that a one-port build keeps new lines queued behind its busy MSHRs.
-       The crossbar (17,703), the host agent (13,042) and the registers
-       (5,933) are within theirs. Most of the bank's cells are the fill and
-       wait buffers' per-entry fields and lists in flops (``doc/synthesis.rst``
-       gives the breakdown by submodule). The walker has 123,060 cells, and no
-       budget is given for it. The device memory path has 126,454 cells at the
-       64 KiB two-bank D build (``scripts/synth.sh --unit devmem d_pnr``), no
-       budget given, most of them its write path's victim data RAMs in flops.
+     - Missed for the bank, the port and the registers. ``make synth`` at
+       ``h_default`` (same tree) gives about 207,800 standard cells a bank
+       (budget 80,000), about 45,800 a port (budget 40,000), with 32 write
+       bursts a port so that a one-port build keeps new lines queued behind
+       its busy MSHRs, and 6,781 for the registers (budget 6,000), which grew
+       with the error log's counts of further errors and the device window's
+       end. The crossbar (17,851) and the host agent (13,087) are within
+       theirs. Most of the bank's cells are the fill and wait buffers'
+       per-entry fields and lists in flops (``doc/synthesis.rst`` gives the
+       breakdown by submodule), and the tag repair of every way adds a tag
+       write entry, a bypass register and an encoder a way. The walker has
+       122,767 cells, and no budget is given for it. The device memory path
+       has 126,454 cells at the 64 KiB two-bank D build (``scripts/synth.sh
+       --unit devmem d_pnr``), no budget given, most of them its write path's
+       victim data RAMs in flops.
    * - ``make pnr``
      - Does not pass. ``scripts/pnr.sh`` takes the 64 KiB two-bank D build
        (``d_pnr``) at sizes reduced from the interface specification's layout
@@ -630,19 +635,18 @@ Known weaknesses
        counts hints dropped for a full queue and malformed hints together.
        Cover points are bound only in the top-level build, so the unit
        testbenches add to the line and branch figures but hit no point.
-   * - tag repair of every way, not synthesized
+   * - tag repair of every way, timing
      - A lookup repairs every way of its set with a tag error in one write, so
        the tag write port, S3's output register, the lookup's bypass
-       registers and the array's encoders are one per way. Neither ``make
-       synth`` nor ``make synth-bank`` has been run since, so the added area
-       (about 1,400 flops a bank at the default build) and the timing of S3's
-       hit-entry patch are not measured. The device window's end, now one
-       registered limit in ``sea_regs``, has not been through synthesis
-       either.
+       registers and the array's encoders are one per way. ``make synth`` of
+       the whole default H build includes it (``doc/synthesis.rst``), and none
+       of its paths is among the bank's worst. ``make synth-bank`` has not
+       been run on it.
    * - port timing and area after the wrap mend
      - ``make synth-port`` (the port alone) has not been run since the wrap
        mend and the 32 write bursts. In the whole tree (``make synth``) the
-       port meets the clock with +66.6 ps and has about 46,000 cells.
+       port fails by 131.1 ps on the path from a bank's wait buffer
+       allocation register into its store offer, and has about 45,800 cells.
    * - dir_ops_closure
      - The test has not been run on an arbiter that moves its offer, and no
        cover point shows that it produces a maintenance offer held while a

@@ -199,10 +199,10 @@ Results
 unchanged, with every unit in the tree: the banks with their line operations,
 prefetch intake and device memory paths, the stride engines, the walkers and
 the maintenance sequencer. The figures below come from one ``make synth`` run on a copy of the tree with
-the tag error, flip, port split and MSHR reuse changes and 32 write bursts a
-port, before the tag repair of every way of a set in one pass and the device
-window's end in the bank. The run took 39 minutes on a machine with little else
-running, and its synthesis step peaked at 3.4 GB.
+the tag repair of every way of a set in one pass, the device window's end held
+in the registers and 32 write bursts a port. The run took 41 minutes on a
+machine with seven other builds running, and its synthesis step took 36 minutes
+and peaked at 3.4 GB.
 The default D build has not been through ``make synth``.
 
 Cells and area
@@ -223,34 +223,34 @@ counted under top level.
      - Cell area, all (um²)
    * - ``sea_bank``
      - 4
-     - 793,712 (about 198,400 each)
+     - 831,027 (about 207,800 each)
      - 80,000
      - 376
-     - 97,694.5
+     - 103,248.1
    * - ``sea_port``
      - 4
-     - 183,851 (about 46,000 each)
+     - 183,233 (about 45,800 each)
      - 40,000
      - 64
-     - 24,451.2
+     - 24,379.1
    * - ``sea_xbar``
      - 1
-     - 17,703
+     - 17,851
      - 20,000
      - 0
-     - 1,894.4
+     - 1,896.6
    * - ``sea_host_agent``
      - 1
-     - 13,042
+     - 13,087
      - 30,000
      - 0
-     - 1,794.5
+     - 1,801.7
    * - ``sea_regs``
      - 1
-     - 5,933
+     - 6,781
      - 6,000
      - 0
-     - 814.1
+     - 914.6
    * - ``sea_maint``
      - 1
      - 4,600
@@ -259,16 +259,16 @@ counted under top level.
      - 564.0
    * - ``sea_pf_stride``
      - 1
-     - 42,871
+     - 42,977
      - none given
      - 0
-     - 5,643.8
+     - 5,669.3
    * - ``sea_pf_walker``
      - 1
-     - 123,060
+     - 122,767
      - none given
      - 0
-     - 17,243.5
+     - 17,223.6
    * - top level
      -
      - 7,375
@@ -277,14 +277,15 @@ counted under top level.
      - 953.9
    * - total
      -
-     - 1,192,147
+     - 1,229,698
      -
      - 440
-     - 151,053.8
+     - 156,650.8
 
 The netlist holds 64 ``fakeram7_2048x39``, 136 ``fakeregfile_128x64``,
 16 ``fakeregfile_32x46`` and 224 ``fakeregfile_64x64`` (304,759.6 um² of macro
-area). The bank and the port exceed their budgets. The walker's cells are mostly its frontier and hint
+area). The bank, the port and the registers exceed their budgets. The registers
+grew with the error log's counts of further errors and the device window's end. The walker's cells are mostly its frontier and hint
 queue, held in flops for every walker.
 
 The bank's cells by submodule, from the netlist of the run before (bank 0, on
@@ -350,11 +351,11 @@ Timing
    * - Figure
      - ``make synth``
    * - Worst setup slack
-     - −428.8 ps
+     - −474.9 ps
    * - Total negative setup slack
-     - −546,033.1 ps
+     - −499,830.3 ps
    * - Failing endpoints
-     - 2,534 of 177,539
+     - 2,541 of 184,576
    * - Worst hold slack (ideal clock, before hold repair)
      - −38.2 ps
 
@@ -367,58 +368,58 @@ Timing
      - Start
      - End
    * - ``sea_bank``
-     - −428.8
-     - 43
+     - −474.9
+     - 48
      - S0's held op (``u_arb.held_valid``)
-     - ``u_wait/next_q``, ``ring_q``, ``tail_q``
+     - ``u_wait/next_q``, ``tail_q``, ``ring_q``, ``owner_nonempty``
    * - ``sea_bank``
-     - −290.1
-     - 34
+     - −255.8
+     - 40
      - fill path's active entry (``u_fill/active_index_q``)
      - wait buffer RAM read address
    * - ``sea_bank``
-     - −175.1
-     - 42
-     - S6 double error flags (``u_data/s6_double_q``)
-     - victim drain choice
+     - −216.9
+     - 46
+     - victim entry valid (``u_victim/entry_valid``)
+     - victim drain choice (``u_victim/drain_q``)
    * - ``sea_bank``
-     - −161.7
-     - 44
+     - −108.6
+     - 38
      - fill entry valid
-     - same-line order against the replay ring (``s3_ring_match_q``)
+     - fill install set (``u_fill/install_set``)
    * - ``sea_port``
-     - +66.6
-     - 28
-     - bank ``u_wait/alloc_entry_q``
-     - ``u_enq`` line RAM read enable
+     - −131.1
+     - 30
+     - bank ``u_wait/alloc_q``
+     - ``u_enq`` store offer (``offer_txn``, ``offer_bank``)
    * - ``sea_maint``
-     - +284.6
+     - +293.8
      - 22
      - ``apb_paddr``
      - bank operation register
    * - ``sea_pf_walker``
-     - +349.9
-     - 32
+     - +349.2
+     - 31
      - hint queue
      - frontier
    * - ``sea_pf_stride``
-     - +381.3
+     - +379.2
      - 30
      - ``t2_index``
      - issue line
    * - ``sea_xbar``
-     - +590.7
+     - +509.7
      - 24
-     - bank ``u_wait/alloc_entry_q``
-     - bank arbiter
+     - bank ``u_wait/alloc_q``
+     - bank arbiter priority mask
    * - ``sea_regs``
-     - +672.9
-     - 13
+     - +689.7
+     - 12
      - ``apb_paddr``
-     - error log record
+     - prefetch reserve register
    * - ``sea_host_agent``
-     - +919.5
-     - 18
+     - +875.8
+     - 19
      - bank snoop queue count
      - snoop buffer
    * - top level
@@ -427,11 +428,14 @@ Timing
      - ``rst_n``
      - ``s_axi_awready``
 
-Every one of the 2,534 failing endpoints is in the banks. Their worst paths
-run from S0's held op through the S0 pick into the wait-list pointer update,
-from the fill path's active entry into the wait buffer's read address, and
-through the data stages' error flags and the fill entry flags into registered
-choices. The port, the stride unit, the walker, the maintenance sequencer, the
+Of the 2,541 failing endpoints, 2,523 are in the banks and 18 in the ports.
+The bank's worst paths run from S0's held op through the S0 pick into the
+wait-list pointer update, from the fill path's active entry into the wait
+buffer's read address, and from the victim and fill entry flags into registered
+choices. The ports fail on the path from a bank's wait buffer allocation
+register through the crossbar's grant into the port's store offer register,
+which passed with +66.6 ps on the tree before and is a cross-unit path that no
+unit run times. The stride unit, the walker, the maintenance sequencer, the
 registers, the crossbar and the host agent meet the clock in the whole tree.
 The five worst hold endpoints, against an ideal clock before any hold repair,
 are the reset synchronizer's first two flops fed by ``rst_n`` (−38.2 and
