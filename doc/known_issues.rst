@@ -246,6 +246,14 @@ Failing tests
        ``h_large``), with accuracy met. The entry "prefetch coverage at
        ``h_small`` and ``h_large``" under Targets missed gives the figures.
        ``h_small`` runs in ``make test`` and ``h_large`` in ``make regress``.
+   * - ``dir_flip_errors``, d_small seed 1
+     - Every failed bias table read during a software flip to device bias
+       raises ERR_UE_COUNT by 17 and ERR_CE_COUNT by 7, where the interface
+       specification (Errors, Handling and Error log) logs it as one
+       uncorrectable ERR_BIAS_TABLE event. The first record is
+       ERR_BIAS_TABLE as stated. The other outcomes of both phases, FLIP_STATUS,
+       the table word, BiasGrantAck, the page's misses and the home's host
+       requests, are as the specification gives.
 
 Planned tests not written
 -------------------------
@@ -302,8 +310,8 @@ Known weaknesses
        dir_reset_devmem, dir_reset_devmem_host and rnd_bias passed there on
        seed 1 in one run of ``dv/run_top.sh d_large`` on the tree before the
        tag repair of every way, and rnd_bias seeds 1 to 3 and the reset tests
-       at ``d_default`` on the same tree. No test places a table read error
-       during a software flip to device bias of a host-bias page.
+       at ``d_default`` on the same tree. dir_flip_errors places table read
+       errors during software flips to device bias of host-bias pages.
    * - victim entry freed by a write response
      - The design review's case of an op joining a victim entry that the AXI
        write response frees (DR-21) needs the D bank, which the bank unit
@@ -569,6 +577,11 @@ Known weaknesses
        accepts either. perf_flip_bound polls FLIP_STATUS.DONE or
        STATUS.FLIP_BUSY, so a flip time it measures can count up to one
        register read beyond the rise of DONE.
+       The record of an ERR_BIAS_TABLE event (ERR_ADDR, ERR_LOC) is not
+       stated, and neither is the number of table reads a flip makes when one
+       fails (whether a failed read fills the bias cache, and whether the
+       flip's second lookup reads the table again). dir_flip_errors therefore
+       checks neither, and counts the failed reads at the memory model.
    * - wait entries kept for line operations
      - While line operations run at a bank, and for 16 cycles after the last
        one was offered, a port request or prefetch is taken only while more

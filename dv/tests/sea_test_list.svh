@@ -352,6 +352,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_flip_table_error t = new(env);
       test = t;
     end
+    "dir_flip_errors": begin
+      sea_test_dir_flip_errors t = new(env);
+      test = t;
+    end
     "dir_flip_held_upgrade": begin
       sea_test_dir_flip_held_upgrade t = new(env);
       test = t;

@@ -25,6 +25,7 @@ package sea_tests_pkg;
   `include "sea_test_mutant_kills.svh"
   `include "sea_test_dmaint.svh"
   `include "sea_test_holes.svh"
+  `include "sea_test_flip_errors.svh"
   `include "sea_test_cover.svh"
   `include "sea_test_stray.svh"
   `include "sea_test_cover_points.svh"
