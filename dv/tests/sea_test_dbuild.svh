@@ -765,6 +765,8 @@ endclass
 // flip to host bias of a page with every line dirty and no misses in flight, alone and
 // under a snoop flood, against T_flip of the interface specification
 class sea_test_perf_flip_bound extends sea_test_dbuild_base;
+  // victim entries of a bank (interface specification, Bounds)
+  localparam int unsigned VICTIM_ENTRIES = 8;
   int unsigned alone_flips = 3;
   int unsigned flood_flips = 3;
   int unsigned host_flips = 2;
@@ -780,13 +782,12 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
   longint unsigned worst_evict;
   longint unsigned writeback_worst;
   int unsigned evicts_held;
+  int unsigned evicts_held_least;
 
-  // with more than one bank the eviction misses opened no DirtyEvict within 4,000 cycles, so
-  // the writeback phase runs at one bank only
   function new(sea_tb_env env);
     super.new(env);
     initial_bias = 8'b1111_1111;
-    evict_flips = sea_tb_cfg::banks == 1 ? 2 : 0;
+    evict_flips = 2;
   endfunction
 
   virtual function void configure();
@@ -804,61 +805,54 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
   // T_flip with L_r = L_w = LATENCY and an always-ready memory; held is L_held, the wait for
   // victim entries that other lines hold at the start
   function longint unsigned flip_bound(int unsigned held = LATENCY);
-    int unsigned banks;
-    int unsigned round;
-    banks = sea_tb_cfg::banks;
-    round = 8 * banks > 16 ? 8 * banks : 16;
-    return longint'(LATENCY + 16) + 4 * ceil_div(
-        64, banks
-    ) + 16 + ceil_div(
-        64, 8 * banks
-    ) * (LATENCY + round + 8) + (held + round + 8) + (LATENCY + 8);
+    return spec_flip_bound(LATENCY, LATENCY, held);
   endfunction
 
-  // dirty host memory lines, eight a bank in sets of their own, each followed by one miss
-  // fewer to its set than it has ways, so that under tree pseudo-LRU the next miss to the set
-  // evicts it
-  task prepare_evictions();
+  // host memory lines that hold every victim entry once written back, eight a bank and
+  // consecutive, so that one range command covers them
+  function logic [LINE_ADDR_W-1:0] writeback_line(int unsigned index);
+    return fresh_line(7000 + index / sea_tb_cfg::banks, index % sea_tb_cfg::banks);
+  endfunction
+
+  task dirty_writeback_lines();
     sea_axi_item items[$];
     sea_axi_item item;
-    logic [LINE_ADDR_W-1:0] line;
-    for (int unsigned w = 0; w < sea_tb_cfg::ways; w++) begin
-      items.delete();
-      for (int unsigned i = 0; i < 8 * sea_tb_cfg::banks; i++) begin
-        line = eviction_line(i, w);
-        env.model.init_line(line);
-        item = w == 0 ? env.store_item({line, 6'd0}, random_beat()) : env.load_item({line, 6'd0},
-                                                                                        2);
-        env.masters[port_of(i)].post(item);
-        items.push_back(item);
-      end
-      foreach (items[i]) begin
-        items[i].wait_done();
-      end
+    for (int unsigned i = 0; i < VICTIM_ENTRIES * sea_tb_cfg::banks; i++) begin
+      env.model.init_line(writeback_line(i));
+      item = env.store_item({writeback_line(i), 6'd0}, random_beat());
+      env.masters[port_of(i)].post(item);
+      items.push_back(item);
+    end
+    foreach (items[i]) begin
+      items[i].wait_done();
     end
   endtask
 
-  function logic [LINE_ADDR_W-1:0] eviction_line(int unsigned index, int unsigned way);
-    longint unsigned span;
-    span = longint'(sea_tb_cfg::sets()) * sea_tb_cfg::banks;
-    return fresh_line(7000 + index / sea_tb_cfg::banks, index % sea_tb_cfg::banks) +
-        LINE_ADDR_W'(longint'(way) * span);
-  endfunction
-
-  // as many misses to each set as it has ways, which evict every line the set held
-  task start_evictions(output sea_axi_item misses[$]);
-    sea_axi_item item;
+  // a range clean-invalidate takes a victim entry for each dirty line until its WbAck; the
+  // replacement order is not specified, so conflict misses could not place the writebacks
+  task start_writebacks();
     logic [LINE_ADDR_W-1:0] line;
-    misses.delete();
-    for (int unsigned w = 0; w < sea_tb_cfg::ways; w++) begin
-      for (int unsigned i = 0; i < 8 * sea_tb_cfg::banks; i++) begin
-        line = eviction_line(i, sea_tb_cfg::ways + w);
-        env.model.init_line(line);
-        item = env.load_item({line, 6'd0}, 2);
-        env.masters[port_of(i)].post(item);
-        misses.push_back(item);
+    line = writeback_line(0);
+    env.apb.write_ok(REG_MAINT_ADDR_LO, {line[25:0], 6'd0});
+    env.apb.write_ok(REG_MAINT_ADDR_HI, 32'(line[LINE_ADDR_W-1:26]));
+    env.apb.write_ok(REG_MAINT_LINES, 32'(VICTIM_ENTRIES * sea_tb_cfg::banks));
+    env.apb.write_ok(REG_MAINT_CMD, {1'b1, 29'd0, 2'd3});
+  endtask
+
+  task wait_writebacks_done();
+    logic [31:0] status;
+    repeat (2000) begin
+      env.apb.read_ok(REG_MAINT_STATUS, status);
+      if (status[1]) begin
+        void'(sea_tb_report::check(
+            !status[2], test_name, $sformatf("clean-invalidate ended with MAINT_STATUS 0x%0h", status)
+        ));
+        env.apb.write_ok(REG_MAINT_STATUS, 32'h6);
+        return;
       end
+      env.wait_cycles(8);
     end
+    sea_tb_report::error(test_name, "clean-invalidate of the writeback lines did not finish");
   endtask
 
   // the home's writeback latency L_wb, DirtyEvict or WbClean on d2h REQ to WbAck on h2d RSP
@@ -875,14 +869,30 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
     return longest;
   endfunction
 
-  function int unsigned writebacks_open();
+  // DirtyEvict and WbClean requests on d2h REQ from entry first of the link watch on that have
+  // no WbAck yet, of one bank or of all
+  function int unsigned writebacks_open(int unsigned first, int bank = -1);
     int unsigned count;
-    foreach (env.host.home.open_tags[tag]) begin
-      if (tag.victim) begin
+    for (int unsigned i = first; i < env.watch.requests.size(); i++) begin
+      if (env.watch.requests[i].answered < 0 &&
+          env.watch.requests[i].op inside {DREQ_DIRTY_EVICT, DREQ_WB_CLEAN} &&
+          (bank < 0 || int'(env.watch.requests[i].tag.bank) == bank)) begin
         count++;
       end
     end
     return count;
+  endfunction
+
+  // fewest writebacks that any bank has open
+  function int unsigned writebacks_open_least(int unsigned first);
+    int unsigned least;
+    least = VICTIM_ENTRIES;
+    for (int bank = 0; bank < sea_tb_cfg::banks; bank++) begin
+      if (writebacks_open(first, bank) < least) begin
+        least = writebacks_open(first, bank);
+      end
+    end
+    return least;
   endfunction
 
   // the flip ends when FLIP_STATUS shows DONE; the poll that saw it started at most one
@@ -1037,12 +1047,14 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       worst_host = cycles > worst_host ? cycles : worst_host;
     end
 
-    // the home holds WbAck back while DirtyEvicts hold victim entries, and the flip starts
-    // while they wait
+    // the home holds WbAck back while writebacks hold every victim entry of every bank, and
+    // the flip starts while they wait
     for (int unsigned round = 0; round < evict_flips; round++) begin
-      sea_axi_item misses[$];
       int unsigned page;
       int unsigned held_before;
+      int unsigned first;
+      int unsigned held;
+      int unsigned least;
       longint since;
       page = (alone_flips + flood_flips + host_flips + round) % DEV_PAGES;
       if (!table_bit(page)) begin
@@ -1051,31 +1063,29 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
         wait_flip();
       end
       dirty_page(page);
-      prepare_evictions();
+      dirty_writeback_lines();
       held_before = env.host.home.writeback_delay;
       env.host.home.writeback_delay = writeback_latency;
       since = longint'(sea_tb_report::cycle);
-      start_evictions(misses);
+      first = env.watch.requests.size();
+      start_writebacks();
 
       // a held writeback stays open for writeback_latency cycles, so none is missed here
-      repeat (4000) begin
-        if (writebacks_open() != 0) begin
+      repeat (writeback_latency) begin
+        if (writebacks_open_least(first) >= VICTIM_ENTRIES) begin
           break;
         end
         env.wait_cycles(1);
       end
-      repeat (16) begin
-        if (writebacks_open() >= 8 * sea_tb_cfg::banks) begin
-          break;
-        end
-        env.wait_cycles(1);
+      held  = writebacks_open(first);
+      least = writebacks_open_least(first);
+      evicts_held = held > evicts_held ? held : evicts_held;
+      if (round == 0 || least < evicts_held_least) begin
+        evicts_held_least = least;
       end
-      evicts_held = writebacks_open() > evicts_held ? writebacks_open() : evicts_held;
       timed_flip(page, cycles);
       worst_evict = cycles > worst_evict ? cycles : worst_evict;
-      foreach (misses[i]) begin
-        misses[i].wait_done();
-      end
+      wait_writebacks_done();
       env.host.home.writeback_delay = held_before;
       writeback_worst = writeback_time(since) > writeback_worst ? writeback_time(since) :
           writeback_worst;
@@ -1085,14 +1095,16 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       bound = flip_bound(writeback_worst > LATENCY ? int'(writeback_worst) : LATENCY);
       figure({test_name, "_writebacks_worst"}, real'(worst_evict), "cycles");
       figure({test_name, "_writebacks_held"}, real'(evicts_held), "writebacks");
+      figure({test_name, "_writebacks_held_least_bank"}, real'(evicts_held_least), "writebacks");
       figure({test_name, "_writeback_latency"}, real'(writeback_worst), "cycles");
       figure({test_name, "_writebacks_bound"}, real'(bound), "cycles");
       void'(sea_tb_report::check(
-          evicts_held != 0 && writeback_worst >= writeback_latency,
+          evicts_held_least >= VICTIM_ENTRIES && writeback_worst >= writeback_latency,
           test_name,
           $sformatf(
-              "%0d writebacks outstanding as the flip started, home writeback latency %0d",
+              "%0d writebacks open as the flip started, %0d in one bank, home writeback latency %0d",
               evicts_held,
+              evicts_held_least,
               writeback_worst)
       ));
       void'(sea_tb_report::check(

@@ -37,8 +37,10 @@ class sea_test_dir_flip_errors extends sea_test_holes_base;
     logic [31:0] ue_after;
     logic [31:0] irq;
     string phase;
-    phase = $sformatf("page %0d, %s", page, table_fails ? "all reads failing" :
-                      "first read failing");
+    phase = $sformatf("page %0d, first read failing", page);
+    if (table_fails) begin
+      phase = $sformatf("page %0d, all reads failing", page);
+    end
     void'(sea_tb_report::check(
         status[1] && status[2] == table_fails, test_name, $sformatf(
         "%s: FLIP_STATUS 0x%0h", phase, status)
