@@ -246,7 +246,7 @@ Failing tests
        ``h_large``), with accuracy met. The entry "prefetch coverage at
        ``h_small`` and ``h_large``" under Targets missed gives the figures.
        ``h_small`` runs in ``make test`` and ``h_large`` in ``make regress``.
-   * - ``dir_flip_errors``, d_small seed 1
+   * - ``dir_flip_errors``, d_small, d_default and d_large seed 1
      - Every failed bias table read during a software flip to device bias
        raises ERR_UE_COUNT by 17 and ERR_CE_COUNT by 7, where the interface
        specification (Errors, Handling and Error log) logs it as one
@@ -439,22 +439,16 @@ Known weaknesses
        stops device memory traffic. The devmem unit test
        ``failed_pages_full`` covers the stall and its end.
    * - flip bound with writebacks outstanding
-     - ``T_flip`` waits ``max(L_w, L_wb)`` for victim entries that other lines
-       hold at the start, ``L_wb`` being the home's writeback latency. The
-       writeback phase of perf_flip_bound holds WbAck back and starts a flip
-       while DirtyEvicts hold victim entries. At ``d_small`` it held 8
-       writebacks at the flip's start (``L_wb`` 226 cycles) and the flip took
-       717 cycles against 1,138. The phase counts held writebacks by walking
-       the home model's open tags with ``foreach``, and at ``d_default`` that
-       walk gave keys that all named bank 0 without the victim bit, while
-       the link showed all 32 DirtyEvicts of a debug copy of the test (8 in
-       each bank) sent and their WbAck held 233 cycles. The cause is thought
-       to be Verilator's ``foreach`` over an array keyed by the packed tag
-       struct, which has not been shown. The phase therefore runs at one
-       bank only, and the bound with ``L_wb`` is not measured at
-       ``d_default`` or ``d_large``. Counting the unanswered DirtyEvict and
-       WbClean requests at the link would mend the test. The home model's
-       watchdog prints its open tags by the same walk.
+     - The writeback phase of perf_flip_bound fills the eight victim entries
+       of every bank with DirtyEvicts whose WbAck the home holds back 200
+       cycles, and starts a flip while they wait. The DirtyEvicts come from a
+       range clean-invalidate of dirty host lines, not from evictions, because
+       the interface specification does not state the replacement order and
+       conflict misses at ``d_default`` evicted the dirty lines before the
+       home held their WbAck. The clean-invalidate command stays open until
+       those WbAcks arrive, so it is still running, though issuing nothing,
+       while the flip runs. No test starts a flip while DirtyEvicts of
+       evicted lines hold the victim entries.
    * - maintenance completion
      - Done pulses carry no identity, so a bank that sent a maintenance done
        for an operation it never took would miscount the command. Only the

@@ -93,7 +93,7 @@ dir_grant_pending_retry:1 dir_snoop_dirty_burst:1 dir_parked_snoop_wait_list:1
 dir_reset_first_access:1 dir_axi_bursts:1 rnd_reset:1 dir_link_credits:1 dir_full_bank_fairness:1
 dir_stride_engine:1 dir_home_stray:1"
 d_large_tests="smoke:1 rnd_coherence:1 rnd_stress:1 rnd_bias:1 perf_flip_bound:1
-  dir_snoop_dirty_burst:1"
+  dir_snoop_dirty_burst:1 dir_flip_errors:1"
 
 # the acceptance suites (rnd_coherence, rnd_flush_atomics, rnd_bias) keep two seeds in make test
 # below the largest corners
