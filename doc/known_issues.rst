@@ -253,7 +253,11 @@ Failing tests
        uncorrectable ERR_BIAS_TABLE event. The first record is
        ERR_BIAS_TABLE as stated. The other outcomes of both phases, FLIP_STATUS,
        the table word, BiasGrantAck, the page's misses and the home's host
-       requests, are as the specification gives.
+       requests, are as the specification gives. A probe at d_small found the
+       same 17 and 7 for one failed read of an engine miss's lookup and of a
+       HostRd's lookup outside any flip. dir_devmem_errors,
+       dir_bias_error_page and dir_flip_table_error check the first record
+       only, not the counts.
 
 Planned tests not written
 -------------------------
