@@ -845,7 +845,10 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       env.apb.read_ok(REG_MAINT_STATUS, status);
       if (status[1]) begin
         void'(sea_tb_report::check(
-            !status[2], test_name, $sformatf("clean-invalidate ended with MAINT_STATUS 0x%0h", status)
+            !status[2],
+            test_name,
+            $sformatf(
+                "clean-invalidate ended with MAINT_STATUS 0x%0h", status)
         ));
         env.apb.write_ok(REG_MAINT_STATUS, 32'h6);
         return;
@@ -1102,7 +1105,7 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
           evicts_held_least >= VICTIM_ENTRIES && writeback_worst >= writeback_latency,
           test_name,
           $sformatf(
-              "%0d writebacks open as the flip started, %0d in one bank, home writeback latency %0d",
+              "%0d writebacks open at the flip's start, %0d in one bank, writeback latency %0d",
               evicts_held,
               evicts_held_least,
               writeback_worst)

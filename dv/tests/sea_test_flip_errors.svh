@@ -1,4 +1,3 @@
-
 // Software flips to device bias of host-bias pages whose table reads fail. When every read
 // fails the flip ends with ERROR, no table write and the page in host bias; when only the first
 // fails the flip ends normally with the page in device bias.
@@ -42,12 +41,18 @@ class sea_test_dir_flip_errors extends sea_test_holes_base;
       phase = $sformatf("page %0d, all reads failing", page);
     end
     void'(sea_tb_report::check(
-        status[1] && status[2] == table_fails, test_name, $sformatf(
-        "%s: FLIP_STATUS 0x%0h", phase, status)
+        status[1] && status[2] == table_fails,
+        test_name,
+        $sformatf(
+            "%s: FLIP_STATUS 0x%0h", phase, status)
     ));
     void'(sea_tb_report::check(
-        table_bit(page) == !table_fails, test_name, $sformatf(
-        "%s: table bit %0d", phase, table_bit(page))
+        table_bit(
+            page
+        ) == !table_fails,
+        test_name,
+        $sformatf(
+            "%s: table bit %0d", phase, table_bit(page))
     ));
     void'(sea_tb_report::check(
         device.bias_grants == grants_before + 1 && device.acquire_state.size() == 0,
@@ -61,7 +66,10 @@ class sea_test_dir_flip_errors extends sea_test_holes_base;
 
     // one uncorrectable event for each failed read, none of them ERR_DECODE
     void'(sea_tb_report::check(
-        failed_reads != 0, test_name, $sformatf("%s: no table read was answered with an error", phase)
+        failed_reads != 0,
+        test_name,
+        $sformatf(
+            "%s: no table read was answered with an error", phase)
     ));
     expect_logged(ERR_BIAS_TABLE, phase);
     error_counts(ce_after, ue_after);
@@ -70,12 +78,16 @@ class sea_test_dir_flip_errors extends sea_test_holes_base;
         ue_after - ue_before == failed_reads,
         test_name,
         $sformatf(
-            "%s: ERR_UE_COUNT up %0d for %0d failed table reads", phase, ue_after - ue_before,
+            "%s: ERR_UE_COUNT up %0d for %0d failed table reads",
+            phase,
+            ue_after - ue_before,
             failed_reads)
     ));
     void'(sea_tb_report::check(
-        ce_after == ce_before, test_name, $sformatf(
-        "%s: ERR_CE_COUNT up %0d", phase, ce_after - ce_before)
+        ce_after == ce_before,
+        test_name,
+        $sformatf(
+            "%s: ERR_CE_COUNT up %0d", phase, ce_after - ce_before)
     ));
     void'(sea_tb_report::check(
         irq[1], test_name, $sformatf("%s: IRQ_STATUS 0x%0h without UE", phase, irq)
@@ -133,7 +145,7 @@ class sea_test_dir_flip_errors extends sea_test_holes_base;
     logic [LINE_ADDR_W-1:0] line;
     int unsigned reads_before;
     int unsigned writes_before;
-    reads_before  = device.host_reads;
+    reads_before = device.host_reads;
     writes_before = device.host_writes;
     line = device_line(page, 20);
     peer_op(line, PEER_STORE);
