@@ -251,6 +251,18 @@ Failing tests
        ``h_large``), with accuracy met. The entry "prefetch coverage at
        ``h_small`` and ``h_large``" under Targets missed gives the figures.
        ``h_small`` runs in ``make test`` and ``h_large`` in ``make regress``.
+   * - ``dir_flip_errors``, d_small, d_default and d_large seed 1
+     - Every failed bias table read during a software flip to device bias
+       raises ERR_UE_COUNT by 17 and ERR_CE_COUNT by 7, where the interface
+       specification (Errors, Handling and Error log) logs it as one
+       uncorrectable ERR_BIAS_TABLE event. The first record is
+       ERR_BIAS_TABLE as stated. The other outcomes of both phases, FLIP_STATUS,
+       the table word, BiasGrantAck, the page's misses and the home's host
+       requests, are as the specification gives. A probe at d_small found the
+       same 17 and 7 for one failed read of an engine miss's lookup and of a
+       HostRd's lookup outside any flip. dir_devmem_errors,
+       dir_bias_error_page and dir_flip_table_error check the first record
+       only, not the counts.
 
 Planned tests not written
 -------------------------
@@ -307,8 +319,8 @@ Known weaknesses
        dir_reset_devmem, dir_reset_devmem_host and rnd_bias passed there on
        seed 1 in one run of ``dv/run_top.sh d_large`` on the tree before the
        tag repair of every way, and rnd_bias seeds 1 to 3 and the reset tests
-       at ``d_default`` on the same tree. No test places a table read error
-       during a software flip to device bias of a host-bias page.
+       at ``d_default`` on the same tree. dir_flip_errors places table read
+       errors during software flips to device bias of host-bias pages.
    * - victim entry freed by a write response
      - The design review's case of an op joining a victim entry that the AXI
        write response frees (DR-21) needs the D bank, which the bank unit
@@ -436,22 +448,16 @@ Known weaknesses
        stops device memory traffic. The devmem unit test
        ``failed_pages_full`` covers the stall and its end.
    * - flip bound with writebacks outstanding
-     - ``T_flip`` waits ``max(L_w, L_wb)`` for victim entries that other lines
-       hold at the start, ``L_wb`` being the home's writeback latency. The
-       writeback phase of perf_flip_bound holds WbAck back and starts a flip
-       while DirtyEvicts hold victim entries. At ``d_small`` it held 8
-       writebacks at the flip's start (``L_wb`` 226 cycles) and the flip took
-       717 cycles against 1,138. The phase counts held writebacks by walking
-       the home model's open tags with ``foreach``, and at ``d_default`` that
-       walk gave keys that all named bank 0 without the victim bit, while
-       the link showed all 32 DirtyEvicts of a debug copy of the test (8 in
-       each bank) sent and their WbAck held 233 cycles. The cause is thought
-       to be Verilator's ``foreach`` over an array keyed by the packed tag
-       struct, which has not been shown. The phase therefore runs at one
-       bank only, and the bound with ``L_wb`` is not measured at
-       ``d_default`` or ``d_large``. Counting the unanswered DirtyEvict and
-       WbClean requests at the link would mend the test. The home model's
-       watchdog prints its open tags by the same walk.
+     - The writeback phase of perf_flip_bound fills the eight victim entries
+       of every bank with DirtyEvicts whose WbAck the home holds back 200
+       cycles, and starts a flip while they wait. The DirtyEvicts come from a
+       range clean-invalidate of dirty host lines, not from evictions, because
+       the interface specification does not state the replacement order and
+       conflict misses at ``d_default`` evicted the dirty lines before the
+       home held their WbAck. The clean-invalidate command stays open until
+       those WbAcks arrive, so it is still running, though issuing nothing,
+       while the flip runs. No test starts a flip while DirtyEvicts of
+       evicted lines hold the victim entries.
    * - maintenance completion
      - Done pulses carry no identity, so a bank that sent a maintenance done
        for an operation it never took would miscount the command. Only the
@@ -574,6 +580,11 @@ Known weaknesses
        accepts either. perf_flip_bound polls FLIP_STATUS.DONE or
        STATUS.FLIP_BUSY, so a flip time it measures can count up to one
        register read beyond the rise of DONE.
+       The record of an ERR_BIAS_TABLE event (ERR_ADDR, ERR_LOC) is not
+       stated, and neither is the number of table reads a flip makes when one
+       fails (whether a failed read fills the bias cache, and whether the
+       flip's second lookup reads the table again). dir_flip_errors therefore
+       checks neither, and counts the failed reads at the memory model.
    * - wait entries kept for line operations
      - While line operations run at a bank, and for 16 cycles after the last
        one was offered, a port request or prefetch is taken only while more

@@ -51,7 +51,7 @@ dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip
 dir_victim_hostwr dir_devmem_errors dr03 dr04 dr06 dr12 perf_flip_bound"
 all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
 holes="dir_bias_error_page:1 dir_flip_table_error:1 dir_host_data_stray:1
-dir_flip_held_upgrade:1 dir_reset_devmem:1"
+dir_flip_held_upgrade:1 dir_reset_devmem:1 dir_flip_errors:1"
 dmaint="dir_maint_devmem:1 dir_maint_flip:1 dir_walker_host_bias:1 dir_dev_window_end:1 dir_bias_base:1
 dir_dev_window_host:1"
 mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
@@ -93,7 +93,7 @@ dir_grant_pending_retry:1 dir_snoop_dirty_burst:1 dir_parked_snoop_wait_list:1
 dir_reset_first_access:1 dir_axi_bursts:1 rnd_reset:1 dir_link_credits:1 dir_full_bank_fairness:1
 dir_stride_engine:1 dir_home_stray:1"
 d_large_tests="smoke:1 rnd_coherence:1 rnd_stress:1 rnd_bias:1 perf_flip_bound:1
-  dir_snoop_dirty_burst:1"
+  dir_snoop_dirty_burst:1 dir_flip_errors:1"
 
 # the acceptance suites (rnd_coherence, rnd_flush_atomics, rnd_bias) keep two seeds in make test
 # below the largest corners
