@@ -49,6 +49,8 @@ maint_one="dir_maint_range:1 dir_maint_setway:1 dir_maint_inv_dirty:1 rnd_maint:
   rnd_ecc:1"
 dbuild="dir_host_bias_grant dir_flip_device_recall dir_flip_host_misses dir_flip_parking
 dir_victim_hostwr dir_devmem_errors dr03 dr04 dr06 dr12 perf_flip_bound"
+# the two counterexamples of the message model that need a held BiasGrantAck or a slow HostWr
+msg_cex="dir_bias_ack_overtake:1 dir_hostwr_victim_order:1"
 all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
 holes="dir_bias_error_page:1 dir_flip_table_error:1 dir_host_data_stray:1
 dir_flip_held_upgrade:1 dir_reset_devmem:1"
@@ -134,7 +136,7 @@ case "$corner" in
     # perf_hit_rate, perf_stream_* and perf_prefetch carry the h build's targets, so they run
     # at the h corners only
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 rnd_coherence_pf:1 rnd_dmix:1
-      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $holes $maint_one $stray $dclosure"
+      $(seeds rnd_bias 1 2) $all_dbuild $msg_cex $dmaint $holes $maint_one $stray $dclosure"
     more="smoke:2 rnd_stress:2 rnd_coherence_pf:2 $(seeds rnd_dmix 2 3) rnd_bias:3"
     case "$corner" in
       d_small)

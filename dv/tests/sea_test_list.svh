@@ -258,6 +258,14 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_victim_hostwr t = new(env);
       test = t;
     end
+    "dir_bias_ack_overtake": begin
+      sea_test_dir_bias_ack_overtake t = new(env);
+      test = t;
+    end
+    "dir_hostwr_victim_order": begin
+      sea_test_dir_hostwr_victim_order t = new(env);
+      test = t;
+    end
     "dir_devmem_errors": begin
       sea_test_dir_devmem_errors t = new(env);
       test = t;

@@ -21,6 +21,7 @@ package sea_tests_pkg;
   `include "sea_test_h2.svh"
   `include "sea_test_errburst.svh"
   `include "sea_test_dbuild.svh"
+  `include "sea_test_msg_cex.svh"
   `include "sea_test_prefetch.svh"
   `include "sea_test_mutant_kills.svh"
   `include "sea_test_dmaint.svh"

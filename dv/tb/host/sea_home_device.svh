@@ -58,6 +58,11 @@ class sea_home_device;
   // deliberate fault: BiasGrant leaves the second agent's copies in place
   bit fault_skip_recall = 1'b0;
 
+  // a slow d2h RSP: a BiasGrantAck is checked on arrival and taken only once this is cleared
+  bit hold_bias_grant_ack = 1'b0;
+  // the peer is served from the data a snoop has just forwarded, without a HostRd
+  bit peer_from_forward = 1'b0;
+
   string name = "home_device";
   sea_home_model home;
   sea_coherence_checker coherence;
@@ -76,6 +81,8 @@ class sea_home_device;
   bit known[line_t];
   home_peer_wait_t peer_held[$];
   line_t acquire_held[$];
+  line_t acks_held[$];
+  bit forwarded[line_t];
   link_tag_t grant_tags[link_tag_t];
 
   // checker state; direct holds the lines the device took from device memory itself, which
@@ -96,6 +103,8 @@ class sea_home_device;
   int unsigned acquire_recalls;
   int unsigned bias_grants;
   int unsigned held_acquires;
+  int unsigned acquires_before_ack;
+  int unsigned ack_window_retries;
   int unsigned peer_holds;
   longint unsigned acquire_max;
   longint unsigned acquire_last;
@@ -136,7 +145,16 @@ class sea_home_device;
       return 1'b0;
     end
     return (table_device.exists(page) && table_device[page]) ||
-        (acquire_state.exists(page) && acquire_state[page] == PAGE_GRANTED);
+        (acquire_state.exists(page) && acquire_state[page] == PAGE_GRANTED && !ack_held(page));
+  endfunction
+
+  function bit ack_held(line_t page);
+    foreach (acks_held[index]) begin
+      if (acks_held[index] == page) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function void set_table(line_t page, bit device);
@@ -159,6 +177,7 @@ class sea_home_device;
     if (!owns(request.line)) begin
       return;
     end
+    forwarded.delete(request.line);
     if (request.op inside {DREQ_DIRTY_EVICT, DREQ_WB_CLEAN}) begin
       error($sformatf(
             "%s for device memory line 0x%0h; dirty device lines go to device memory directly",
@@ -187,6 +206,16 @@ class sea_home_device;
             )
             ));
     end
+  endfunction
+
+  // a request to a page whose BiasGrantAck has arrived but is not yet taken gets Retry
+  function bit retry_before_ack(d2h_req_t request);
+    if (!owns(request.line) || !ack_held(page_of(request.line)) ||
+        !(request.op inside {DREQ_RD_SHARED, DREQ_RD_OWN, DREQ_UPGRADE})) begin
+      return 1'b0;
+    end
+    ack_window_retries++;
+    return 1'b1;
   endfunction
 
   // a data grant waits for HostRd; returns 1 when this class takes over the grant
@@ -237,6 +266,10 @@ class sea_home_device;
     if (!owns(address) || home.peer.state_of(address) != MESI_I) begin
       return 1'b0;
     end
+    if (peer_from_forward && forwarded.exists(address)) begin
+      forwarded.delete(address);
+      return 1'b0;
+    end
     peer_reads++;
     item.op = HREQ_RD;
     item.purpose = HOST_FOR_PEER;
@@ -276,6 +309,9 @@ class sea_home_device;
     item.mask = mask;
     queue(item);
     known[line] = 1'b1;
+    if (peer_from_forward) begin
+      forwarded[line] = 1'b1;
+    end
   endfunction
 
   // a request waits in the backlog while all 64 host tags are outstanding
@@ -312,6 +348,9 @@ class sea_home_device;
             "BiasAcquire names line 0x%0h, not the first line of a device page", request.line));
     end
     if (acquire_state.exists(page)) begin
+      if (acquire_state[page] == PAGE_GRANTED && ack_held(page)) begin
+        acquires_before_ack++;
+      end
       held_acquires++;
       acquire_held.push_back(page);
       return;
@@ -440,6 +479,8 @@ class sea_home_device;
     acquire_state.delete();
     acquire_start.delete();
     acquire_held.delete();
+    acks_held.delete();
+    forwarded.delete();
     grant_tags.delete();
     waiting = peer_held;
     peer_held.delete();
@@ -593,7 +634,7 @@ class sea_home_device;
       error($sformatf("BiasGrantAck with tag %0d, not zero", response.tag));
     end
     foreach (acquire_state[key]) begin
-      if (acquire_state[key] == PAGE_GRANTED) begin
+      if (acquire_state[key] == PAGE_GRANTED && !ack_held(key)) begin
         page  = key;
         found = 1'b1;
         break;
@@ -607,6 +648,14 @@ class sea_home_device;
     if (!(table_device.exists(page) && table_device[page]) && !table_error_pages.exists(page)) begin
       error($sformatf("BiasGrantAck for page 0x%0h before its table bit was written", page));
     end
+    if (hold_bias_grant_ack) begin
+      acks_held.push_back(page);
+      return;
+    end
+    take_ack(page);
+  endfunction
+
+  local function void take_ack(line_t page);
     acquire_state.delete(page);
     acquire_start.delete(page);
 
@@ -681,6 +730,9 @@ class sea_home_device;
   function void step();
     line_t pages[$];
     drain_backlog();
+    while (!hold_bias_grant_ack && acks_held.size() != 0) begin
+      take_ack(acks_held.pop_front());
+    end
     foreach (acquire_state[page]) begin
       if (acquire_state[page] == PAGE_ACQUIRING) begin
         pages.push_back(page);
@@ -899,7 +951,8 @@ class sea_home_device;
     return $sformatf(
         {
           "HostRd %0d (%0d for grants, %0d for the peer, %0d poisoned), HostWr %0d ",
-          "(%0d empty), acquisitions %0d (%0d recalls, %0d held), BiasGrant %0d, ",
+          "(%0d empty), acquisitions %0d (%0d recalls, %0d held, %0d ahead of the ack), ",
+          "BiasGrant %0d, %0d requests retried before a held ack, ",
           "peer operations held %0d, longest acquisition %0d cycles, %0d line checks, ",
           "%0d lines held from device memory at most, HostRd %0d and HostWr %0d cycles at most ",
           "on the link (%0d past the bound)"
@@ -913,7 +966,9 @@ class sea_home_device;
         acquires,
         acquire_recalls,
         held_acquires,
+        acquires_before_ack,
         bias_grants,
+        ack_window_retries,
         peer_holds,
         acquire_max,
         line_checks,

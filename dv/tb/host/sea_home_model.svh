@@ -383,6 +383,13 @@ class sea_home_model;
       return;
     end
 
+    // the page's BiasGrantAck is held back, so the home retries requests to it
+    if (device != null && device.retry_before_ack(request)) begin
+      answer_retry(request, cycle);
+      owe(D2H_REQ);
+      return;
+    end
+
     // a request racing a snoop to the same line; rule 8 for a GrantPending snoop
     if (line.snoop_busy || line.snoop_wanted) begin
       if (line.snoop_busy && snoops[line.snoop_id].answered == 1'b0 && snoop_grant_pending.exists(
