@@ -250,14 +250,9 @@ Failing tests
 Planned tests not written
 -------------------------
 
-Every test the verification plan (``doc/verification.rst``) names exists. Two
-counterexamples of the message model have no directed test of their own:
-BiasAcquire overtaking BiasGrantAck (a page flipped to device bias, back to host
-bias and towards device bias again before the home has the ack), and the write
-order on the device memory path (a HostWr of older data issued before the
-device upgrades, stores and evicts the line, with the victim write answered
-first). ``rnd_bias`` flips pages every few hundred cycles and can meet both, but
-no test places them.
+Every test the verification plan names exists, and every counterexample of
+the message model has a directed test of its own. The Findings section of the
+protocol models' description names the test of each.
 
 Known weaknesses
 ----------------
@@ -304,6 +299,21 @@ Known weaknesses
        tag repair of every way, and rnd_bias seeds 1 to 3 and the reset tests
        at ``d_default`` on the same tree. No test places a table read error
        during a software flip to device bias of a host-bias page.
+   * - message model counterexample tests
+     - dir_bias_ack_overtake and dir_hostwr_victim_order place their cases
+       through two hooks of the home model, because its default behaviour
+       never produces them. The home takes a BiasGrantAck only when the test
+       releases it, which stands for a slow d2h RSP channel, and serves the
+       second agent from data a snoop has just forwarded. Without that second
+       hook the home reads the line with HostRd, which waits for the HostWr's
+       write, and defers the device's Upgrade behind it. The write order test
+       detects a victim write issued too early through the memory model's
+       per-line order check, the order of the two writes and the final image.
+       No planted design fault has been run against either test. The
+       interface specification (Home obligations, rule 7) does not say how
+       the home answers a device request to a page between BiasGrant and
+       BiasGrantAck. The home model answers it with Retry, as the message
+       model does.
    * - victim entry freed by a write response
      - The design review's case of an op joining a victim entry that the AXI
        write response frees (DR-21) needs the D bank, which the bank unit
