@@ -299,8 +299,9 @@ class sea_test_dir_hostwr_victim_order extends sea_test_dbuild_base;
         env.wait_cycles(1);
       end
       void'(sea_tb_report::check(
-          log.issued.size() == 1 && log.issued[0].data == older &&
-              env.host.home.device_state(line) == MESI_S,
+          log.issued.size() == 1 && log.issued[0].data == older && env.host.home.device_state(
+              line
+          ) == MESI_S,
           "dir_hostwr_victim_order",
           $sformatf(
               "%s: %0d writes issued, home records the device in %s after the peer's load",
@@ -371,9 +372,13 @@ class sea_test_dir_hostwr_victim_order extends sea_test_dbuild_base;
         ));
       end
       void'(sea_tb_report::check(
-          devmem.read_line(memory_line) == newer,
+          devmem.read_line(
+              memory_line
+          ) == newer,
           "dir_hostwr_victim_order",
-          {round_name, ": device memory does not hold the engine's store"}
+          {
+            round_name, ": device memory does not hold the engine's store"
+          }
       ));
       devmem.write_latency = LATENCY;
     end
