@@ -1196,7 +1196,8 @@ them and checks the device's side.
    and HostWr to P, and sends BiasGrant only after the HostWrAck of every one of
    them. It sends no HostRd or HostWr to P after BiasGrant until it has received
    BiasGrantAck, and it holds a BiasAcquire for P that arrives before that
-   BiasGrantAck until the acknowledgement is in.
+   BiasGrantAck until the acknowledgement is in. A device request for a line
+   of P that arrives in the same window is answered with Retry.
 8. A device request for a line that arrives while the home's GrantPending snoop
    to that line is unanswered is answered with Retry. The Retry releases the
    held snoop, and the snoop's bound then counts from the Retry. With the 2-bit
@@ -1229,7 +1230,9 @@ arrives. Hits need no lookup because cached lines carry their owner. A write to
 while no traffic uses the device window.
 
 A table read with an error response is logged as ERR_BIAS_TABLE, and the page it
-was read for becomes a failed page. A failed page has one bias for device misses
+was read for becomes a failed page. The failed read installs nothing in the bias
+cache, so every later lookup of a page of that table line reads it again, the
+lookups of a flip of the page included. A failed page has one bias for device misses
 and host requests alike, host bias, until it stops being failed as stated below.
 
 .. list-table::
@@ -1517,7 +1520,9 @@ Handling
        the slave left in it.
    * - bias table read error
      - Logged ERR_BIAS_TABLE, once for each failed read, and not also as
-       ERR_DECODE. The page is handled as the section Bias table states.
+       ERR_DECODE. The record's ERR_ADDR holds the device memory offset of
+       the table line that was read, and ERR_LOC and ERR_SYNDROME read 0.
+       The page is handled as the section Bias table states.
 
 A lookup that reads a tag error in any way of its set is discarded, whichever
 way the request hits or would evict, and the request replays. The lookup

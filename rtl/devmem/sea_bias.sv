@@ -227,6 +227,8 @@ module sea_bias
   assign errors.err.way      = '0;
   assign errors.err.word     = '0;
   assign errors.err.syndrome = '0;
+  assign errors.err.more_ce  = '0;
+  assign errors.err.more_ue  = '0;
 
   assign answer_page = answer.page;
 
