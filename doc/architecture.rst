@@ -897,7 +897,12 @@ the slot number is the ARID. Read data enters a one-line stage that sends a fill
 as two beats to its bank, host read data as two d2h DATA beats, or the table line
 to ``sea_bias``. A fill or a host read holds the stage for two cycles, or longer
 while the bank or the d2h DATA channel is not ready, so reads return at most a
-line every two cycles. ``m_axi_ruser[0]`` or an error response
+line every two cycles. A bank is not ready for a device memory beat in a cycle in
+which a link response or grant beat for one of its MSHRs enters it, because the
+link path has no ready. A bank that refuses a beat stops sending new requests
+from its MSHR file (``stage_hold_q`` in ``sea_mshr_slice``) until the line's second
+beat is in, so the line waits only for the answers to requests already on the
+link. Victim writebacks are not held. ``m_axi_ruser[0]`` or an error response
 poisons the beats, and an error response is logged as ERR_DECODE before the first
 beat leaves.
 

@@ -13,6 +13,7 @@ rtl/check/sea_bank_pf_checker.sv
 rtl/check/sea_fill_buf_checker.sv
 rtl/check/sea_mshr_bias_checker.sv
 rtl/check/sea_mshr_link_checker.sv
+rtl/check/sea_mshr_stage_checker.sv
 rtl/check/sea_victim_device_checker.sv
 rtl/check/sea_wait_buf_formal_checker.sv
 rtl/check/sea_bank_binds.sv

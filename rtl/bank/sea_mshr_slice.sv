@@ -171,6 +171,7 @@ module sea_mshr_slice
   logic                      link_beat;
   logic                      device_grant;
   logic                      link_grant;
+  logic                      stage_hold_q;
 
   // grants and beats of either source
   logic                      grant_hit;
@@ -280,6 +281,18 @@ module sea_mshr_slice
   assign read_take = DEVICE_MEM && read_beat_valid && !data_hit && !rsp_hit;
   assign read_beat_ready = DEVICE_MEM && !data_hit && !rsp_hit;
   assign device_grant = read_take && !read_beat_index;
+
+  // hold new link requests while a device memory line is refused. the link path has no ready,
+  // so only the answers to requests already out can keep the line waiting
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_hold_q <= 1'b0;
+    end else if (read_take && read_beat_index) begin
+      stage_hold_q <= 1'b0;
+    end else if (DEVICE_MEM && read_beat_valid && !read_beat_ready) begin
+      stage_hold_q <= 1'b1;
+    end
+  end
 
   assign link_grant = rsp_hit && is_grant;
   assign grant_hit = link_grant || device_grant;
@@ -409,7 +422,7 @@ module sea_mshr_slice
     mshr_send_valid = 1'b0;
     mshr_send_index = '0;
     for (int m = int'(M) - 1; m >= 0; m--) begin
-      if (valid_q[m] && !sent_q[m] && !granted_q[m] && bias_q[m] == BIAS_HOST
+      if (valid_q[m] && !sent_q[m] && !granted_q[m] && bias_q[m] == BIAS_HOST && !stage_hold_q
           && (!marked[m] || resend_q[m])
           && (op_q[m] != DREQ_UPGRADE || fill_local_ready[fill_q[m][FILL_W-1:0]])) begin
         mshr_send_valid = 1'b1;

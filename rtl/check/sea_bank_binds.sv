@@ -187,6 +187,19 @@ bind sea_mshr_slice sea_mshr_bias_checker #(
     .lookup_index   (lookup_index)
 );
 
+bind sea_mshr_slice sea_mshr_stage_checker #(
+    .ENTRIES(ENTRIES)
+) u_mshr_stage_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fifo_push      (fifo_push),
+    .pick_victim    (pick_victim),
+    .stage_hold     (stage_hold_q),
+    .read_beat_valid(read_beat_valid),
+    .read_beat_ready(read_beat_ready),
+    .read_beat_index(read_beat_index)
+);
+
 bind sea_mshr_slice sea_mshr_link_checker #(
     .BANK_INDEX(BANK_INDEX),
     .ENTRIES   (ENTRIES)
