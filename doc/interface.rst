@@ -2358,7 +2358,9 @@ Bounds
        request from its bank to the cycle in which the last data beat reaches
        the bank, two cycles after it is on h2d DATA. The cycles from allocation
        to the request leaving, from the last data beat to free, and from free to
-       the next allocation sum to at most 12.
+       the next allocation sum to at most 12. In the D build a device memory
+       line that the bank refuses delays the request further (``T_stage``
+       below).
    * - arbitration share
      - In any four consecutive cycles in which a request other than a snoop or a
        replay is waiting at a bank's arbiter, at least one cycle grants such a
@@ -2370,7 +2372,9 @@ Bounds
    * - host request waiting for the host flip context
      - ``T_host`` below.
    * - device memory read data stage
-     - ``T_stage`` below, for a home whose latency is at least ``T_stage``.
+     - ``T_stage`` below.
+   * - host request service
+     - ``T_rd`` and ``T_wr`` below, for a host-bias page and no flip.
 
 The snoop bound holds in the worst case that the snoop credits allow. All 8
 outstanding snoops go to one bank and each forwards dirty data, so 16 snoop data
@@ -2497,21 +2501,71 @@ same page parks the request behind its own mark instead, which adds one
 
 Device memory read data enters the banks one 32-byte beat a cycle, and a bank
 takes a device memory beat only in a cycle in which it takes no link response
-or grant data beat that matches one of its requests. A line at the read data
-stage therefore waits only for its own bank's link traffic. Each of the bank's
-``MSHRS / BANKS`` requests brings at most a response and two data beats, and a
-request sent while the line waits is not answered within the wait when the
-home's latency, from the request on d2h REQ to its response on h2d RSP, is at
-least ``T_stage``. The line then leaves the stage within
+or grant data beat that matches one of its requests. A bank that refuses a device
+memory beat sends no new request from its MSHRs on d2h REQ until the line's
+second beat is in. Writebacks still leave, because a WbAck does not refuse the
+beat. The line therefore waits only for the answers to requests that the bank
+sent before the hold, and each of its ``MSHRS / BANKS`` entries brings at most a
+response and two data beats, whatever the home's latency. A fill line leaves the
+stage, and the stage takes the next R beat, within
 
 .. code-block:: text
 
    T_stage = 3 * MSHRS / BANKS + 2
 
-cycles of reaching it (74 cycles in the default build, 26 at the smallest
-corner). The stage holds one line at a time for every bank, the host reads and
-the table reads, so a read waits there behind at most ``READ_SLOTS - 1`` (31)
-lines that the slave returns ahead of it, each within ``T_stage``. HostRdData
-beats leave the stage as d2h DATA takes them, after snoop data. A home faster
-than ``T_stage`` can keep one bank's link traffic going and hold the stage
-without a bound.
+cycles of the line's R handshake (74 cycles in the default build, 26 at the
+smallest corner). A held bank sends a waiting request at the latest in the cycle
+after the line's second beat is in, so each line that holds the bank delays its
+requests by at most ``T_stage + 1`` cycles. A host read line leaves the stage
+within 4 cycles when d2h DATA credits are available and no snoop data waits,
+because snoop data goes first and each of its beats waits for at most one
+writeback beat. A table line leaves in the cycle after its R handshake. A line
+whose read has an error response first waits until the error log takes its
+report.
+
+The stage holds one line at a time for every bank, the host reads and the table
+reads, and the read queue and the read slots are shared the same way. A HostRd or
+HostWr to a page in host bias that waits for no flip is answered within ``T_rd``
+or ``T_wr`` cycles. The time runs from the latest of the request's arrival on h2d
+REQ, the answer to an earlier host request to the same line, and for a HostWr
+its last data beat, to its HostRdData or HostWrAck on d2h RSP. The bounds assume
+a device memory slave that is always ready, answers every read within ``L_r``
+cycles of its AR handshake in the order of the AR handshakes, and answers every
+write within ``L_w`` cycles. They also assume d2h RSP and DATA credits available,
+no snoop data waiting for d2h DATA, and no bias cache miss other than one for
+the request's own page. The bound is the sum of the following terms.
+
+1. Lookup. The request's lookup is answered within ``T_look``, and the request
+   reaches its queue 3 cycles later.
+2. Queue. Host requests are offered in turn over the host slots, and each queue
+   takes one request a cycle in turn from the ``BANKS`` banks, the host requests
+   and the bias table, so at most ``HOST_SLOTS * (BANKS + 2)`` requests enter
+   before it, and it may find 16 already queued.
+3. Writes. The write queue issues one write a cycle while a write slot is free.
+   A full set of slots frees one within ``L_w + 2`` cycles, and a write to a line
+   with a write in flight waits as long, so every write that the device memory
+   path holds is answered within ``T_wq = 17 * (L_w + 2)``. A HostWr is answered
+   4 cycles after its write response.
+4. Reads. A read issues when a read slot is free and no earlier write to its line
+   is pending. Those writes were all accepted before the read entered the queue,
+   which adds ``T_wq`` once for the reads ahead of it and its own. With every
+   read slot in flight, the oldest read returns within ``L_r`` of its AR handshake
+   and the stage takes it within ``T_stage``, so a slot frees within
+   ``max(T_stage, L_r) + 1`` cycles. After its AR handshake a read waits at the
+   stage behind at most ``READ_SLOTS - 1`` (31) reads and the line already
+   there, each within ``T_stage``. HostRdData is on d2h RSP within 9 cycles of
+   the read's R handshake.
+
+.. code-block:: text
+
+   T_wq = 17 * (L_w + 2)
+   T_rd = T_look + T_wq + (HOST_SLOTS * (BANKS + 2) + 16) * (max(T_stage, L_r) + 1)
+        + L_r + READ_SLOTS * T_stage + 16
+   T_wr = T_look + (HOST_SLOTS * (BANKS + 2) + 17) * (L_w + 2) + 16
+
+With ``L_r = L_w = 40`` the default build gives ``T_rd = 112 + 714 + 64 * 75 + 40
++ 32 * 74 + 16 = 8,050`` and ``T_wr = 112 + 65 * 42 + 16 = 2,858`` cycles, and the
+smallest corner ``T_rd = 88 + 714 + 40 * 41 + 40 + 32 * 26 + 16 = 3,330`` and
+``T_wr = 88 + 41 * 42 + 16 = 1,826`` cycles. A request that waits for a flip is
+bounded by ``T_host`` instead. The bounds count every read slot and queue entry as
+taken by another line, so they are far above the times of ordinary traffic.

@@ -584,6 +584,21 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
   bit          flipping;
   int unsigned flips;
 
+  // read and write queues of the device memory path (interface specification, Bounds)
+  localparam int unsigned READ_QUEUE_DEPTH = 16;
+  localparam int unsigned WRITE_QUEUE_DEPTH = 16;
+
+  // bounded phase: lines streamed into one bank and the read data stage as the master sees it
+  int unsigned stream_lines = 400;
+  int unsigned stream_bank = 0;
+  bit stage_watching;
+  longint unsigned stage_wait_max;
+  int unsigned stage_held;
+  int unsigned stage_late;
+  int unsigned phase_fills;
+  int unsigned phase_host_reads;
+  int unsigned phase_host_writes;
+
   function new(sea_tb_env env);
     super.new(env);
     budget = 1000000;
@@ -692,7 +707,7 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
     while (flipping) begin
       env.wait_cycles(1);
     end
-    finish();
+    env.quiesce();
     figure("rnd_bias_host_read_worst", real'(device.host_read_max), "cycles");
     figure("rnd_bias_host_read_bound", real'(device.host_read_bound), "cycles");
     figure("rnd_bias_host_write_worst", real'(device.host_write_max), "cycles");
@@ -703,6 +718,8 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
         $sformatf(
             "%0d host requests past their bound", device.late_host_requests)
     ));
+    bounded_phase();
+    finish();
     void'(sea_tb_report::check(
         flips > 3 && device.bias_grants > 0 && device.host_reads > 100 &&
                                env.model.loads_checked > operations / 4,
@@ -713,6 +730,193 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
             device.bias_grants,
             device.host_reads,
             env.model.loads_checked)
+    ));
+  endtask
+
+  // the service bounds of a host request to a host-bias page that waits for no flip, from the
+  // interface specification (Bounds), for a master that is always ready and answers reads in
+  // order
+  function longint unsigned spec_host_read_service(int unsigned read_latency,
+                                                   int unsigned write_latency);
+    longint unsigned stage;
+    longint unsigned gap;
+    longint unsigned ahead;
+    longint unsigned writes;
+    stage = spec_stage_bound();
+    gap = (stage > read_latency ? stage : read_latency) + 1;
+    ahead = HOST_REQUEST_SLOTS * (longint'(sea_tb_cfg::banks) + 2) + READ_QUEUE_DEPTH;
+    writes = (WRITE_QUEUE_DEPTH + 1) * longint'(write_latency + 2);
+    return spec_look_bound(read_latency) + writes + ahead * gap + read_latency +
+        READ_STAGE_SLOTS * stage + 16;
+  endfunction
+
+  function longint unsigned spec_host_write_service(int unsigned read_latency,
+                                                    int unsigned write_latency);
+    longint unsigned ahead;
+    ahead = HOST_REQUEST_SLOTS * (longint'(sea_tb_cfg::banks) + 2) + WRITE_QUEUE_DEPTH + 1;
+    return spec_look_bound(read_latency) + ahead * longint'(write_latency + 2) + 16;
+  endfunction
+
+  // every line that waited at the read data stage is taken within T_stage of the line before
+  task watch_stage();
+    virtual sea_devmem_tb_if vif;
+    longint unsigned last_take;
+    bit waited;
+    bit seen;
+    vif = devmem.vif;
+    while (stage_watching) begin
+      @(negedge env.ctrl.clk);
+      if (vif.rvalid !== 1'b1) begin
+        continue;
+      end
+      if (vif.rready !== 1'b1) begin
+        waited = 1'b1;
+        continue;
+      end
+      if (waited && seen) begin
+        longint unsigned wait_cycles;
+        wait_cycles = longint'(sea_tb_report::cycle) - last_take;
+        stage_held++;
+        stage_wait_max = wait_cycles > stage_wait_max ? wait_cycles : stage_wait_max;
+        if (wait_cycles > spec_stage_bound()) begin
+          stage_late++;
+          sea_tb_report::error("read_stage", $sformatf(
+                               "R of id %0d taken %0d cycles after the previous line, T_stage %0d",
+                               vif.rid,
+                               wait_cycles,
+                               spec_stage_bound()));
+        end
+      end
+      last_take = longint'(sea_tb_report::cycle);
+      waited = 1'b0;
+      seen = 1'b1;
+    end
+  endtask
+
+  // host memory lines of one bank, one line a load, until stopped
+  task stream(int unsigned port, ref bit running);
+    int unsigned index;
+    index = 4096 + port * 100000;
+    while (running) begin
+      sea_axi_item item;
+      logic [LINE_ADDR_W-1:0] line;
+      line = fresh_line(index, stream_bank);
+      env.model.init_line(line);
+      item = env.load_item({line, 6'd0}, 2);
+      env.masters[port].post(item);
+      index++;
+    end
+  endtask
+
+  // link data streams into one bank while device-bias lines of that bank fill from device memory
+  // and the second agent's loads and stores make HostRd and HostWr of host-bias pages. The
+  // master meets the assumptions of the bounds here: always ready, fixed latencies and reads in
+  // order, no flip, and no write to a line that a read waits behind
+  task bounded_phase();
+    bit streaming;
+    logic [LINE_ADDR_W-1:0] host_lines[$];
+    logic [LINE_ADDR_W-1:0] fill_lines[$];
+    sea_axi_item fills[$];
+    int unsigned reads_before;
+    int unsigned writes_before;
+    int unsigned fill_port;
+
+    devmem.ready_percent = '{100, 100, 100};
+    devmem.extra_percent = 0;
+    devmem.reorder = 1'b0;
+    device.host_read_bound = spec_host_read_service(devmem.read_latency, devmem.write_latency);
+    device.host_write_bound = spec_host_write_service(devmem.read_latency, devmem.write_latency);
+    foreach (env.masters[p]) begin
+      env.masters[p].rready_pct = 100;
+    end
+
+    // pages 5 and 7 are in host bias and pages 4 and 6 in device bias, and no flip touches them
+    for (int unsigned i = 0; i < 16; i++) begin
+      host_lines.push_back(device_line(5, i * 4));
+      host_lines.push_back(device_line(7, i * 4 + 1));
+    end
+    foreach (host_lines[i]) begin
+      env.model.init_line(host_lines[i]);
+      touch(host_lines[i]);
+    end
+    for (int unsigned i = stream_bank; i < 64; i += sea_tb_cfg::banks) begin
+      fill_lines.push_back(device_line(4, i));
+      fill_lines.push_back(device_line(6, i));
+    end
+    foreach (fill_lines[i]) begin
+      env.model.init_line(fill_lines[i]);
+      touch(fill_lines[i]);
+    end
+
+    reads_before = device.host_reads;
+    writes_before = device.host_writes;
+    device.host_read_max = 0;
+    device.host_write_max = 0;
+    device.late_host_requests = 0;
+    env.host.peer.set_pool(host_lines);
+    env.host.peer.issue_percent = 20;
+    env.host.peer.enabled = 1'b1;
+    stage_watching = 1'b1;
+    streaming = 1'b1;
+    fork
+      watch_stage();
+    join_none
+    for (int unsigned p = 0; p < env.ports; p++) begin
+      automatic int unsigned port = p;
+      fork
+        stream(port, streaming);
+      join_none
+    end
+
+    // device fills of the streamed bank, four at a time so that their reads meet at the stage,
+    // while the stream runs
+    fill_port = env.ports - 1;
+    env.wait_cycles(200);
+    foreach (fill_lines[i]) begin
+      sea_axi_item item;
+      item = env.load_item({fill_lines[i], 6'd0}, 2);
+      env.masters[fill_port].post(item);
+      fills.push_back(item);
+      if (i % 4 == 3) begin
+        env.wait_cycles($urandom_range(60, 20));
+      end
+    end
+    env.wait_cycles(stream_lines);
+    streaming = 1'b0;
+    foreach (fills[i]) begin
+      fills[i].wait_done();
+    end
+    env.quiesce();
+    stage_watching = 1'b0;
+    env.wait_cycles(2);
+
+    phase_fills = fills.size();
+    phase_host_reads = device.host_reads - reads_before;
+    phase_host_writes = device.host_writes - writes_before;
+    figure("stage_wait_worst", real'(stage_wait_max), "cycles");
+    figure("stage_wait_bound", real'(spec_stage_bound()), "cycles");
+    figure("stage_lines_held", real'(stage_held), "lines");
+    figure("stage_device_fills", real'(phase_fills), "lines");
+    figure("stage_host_reads", real'(phase_host_reads), "requests");
+    figure("stage_host_writes", real'(phase_host_writes), "requests");
+    figure("stage_host_read_worst", real'(device.host_read_max), "cycles");
+    figure("stage_host_read_bound", real'(device.host_read_bound), "cycles");
+    figure("stage_host_write_worst", real'(device.host_write_max), "cycles");
+    figure("stage_host_write_bound", real'(device.host_write_bound), "cycles");
+    void'(sea_tb_report::check(
+        device.late_host_requests == 0,
+        "read_stage",
+        $sformatf(
+            "%0d host requests past their service bound", device.late_host_requests)
+    ));
+    void'(sea_tb_report::check(
+        stage_late == 0, "read_stage", $sformatf(
+        "%0d lines waited past T_stage at the read data stage", stage_late)));
+    void'(sea_tb_report::check(
+        stage_held > 0 && phase_host_reads > 0,
+        "read_stage",
+        $sformatf(
+            "thin phase: %0d lines held at the stage, %0d HostRd", stage_held, phase_host_reads)
     ));
   endtask
 endclass
