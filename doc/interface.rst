@@ -2514,9 +2514,10 @@ stage, and the stage takes the next R beat, within
    T_stage = 3 * MSHRS / BANKS + 2
 
 cycles of the line's R handshake (74 cycles in the default build, 26 at the
-smallest corner). A held bank sends a waiting request at the latest in the cycle
-after the line's second beat is in, so each line that holds the bank delays its
-requests by at most ``T_stage + 1`` cycles. A host read line leaves the stage
+smallest corner). A hold ends in the cycle after the line's second beat is in,
+so each line delays the bank's requests by at most ``T_stage + 1`` cycles. Holds
+can follow one another only while answers to requests sent before them arrive,
+and the entries bound those answers. A host read line leaves the stage
 within 4 cycles when d2h DATA credits are available and no snoop data waits,
 because snoop data goes first and each of its beats waits for at most one
 writeback beat. A table line leaves in the cycle after its R handshake. A line
@@ -2544,7 +2545,8 @@ the request's own page. The bound is the sum of the following terms.
 3. Writes. The write queue issues one write a cycle while a write slot is free.
    A full set of slots frees one within ``L_w + 2`` cycles, and a write to a line
    with a write in flight waits as long, so every write that the device memory
-   path holds is answered within ``T_wq = 17 * (L_w + 2)``. A HostWr is answered
+   path holds is answered within ``T_wq = 17 * (L_w + 2)`` cycles of entering the
+   write queue. A HostWr is answered
    4 cycles after its write response.
 4. Reads. A read issues when a read slot is free and no earlier write to its line
    is pending. Those writes were all accepted before the read entered the queue,

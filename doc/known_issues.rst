@@ -378,13 +378,18 @@ Known weaknesses
      - Host write data tag bits above [5:0] are not checked, and the H build
        ignores an h2d REQ instead of logging it.
    * - device memory fills
-     - A bank takes one fill beat a cycle, and a device memory beat enters only
-       in a cycle without a link response or grant data beat for that bank, so
-       the read data stage of ``sea_devmem``, shared by every bank and by host
-       reads, waits for the link traffic of the bank its line goes to. The
-       interface specification bounds that wait by ``T_stage`` for a home
-       whose latency is at least ``T_stage``. A faster home can hold the stage
-       without a bound, and no test checks ``T_stage``.
+     - A bank that refuses a device memory beat holds its new MSHR requests
+       until the line is in, which bounds the read data stage by ``T_stage``
+       for any home latency. Host memory misses of that bank therefore pause
+       for up to ``T_stage + 1`` cycles for each of its device memory lines.
+       The streaming target is measured in the H build, where nothing is
+       held, and the cost of the pause to host streaming in a D build is not
+       measured. A line whose read has an error response also waits for the
+       error log, which ``T_stage`` does not count. The longest wait of a line
+       at the master's R channel was 12 cycles against 26 at ``d_small``
+       (``dv/run_top.sh d_small dir_stage:1``, and rnd_bias on seeds 1 to 3)
+       and 39 against 74 at ``d_default`` (dir_stage on seed 1, rnd_bias on
+       seeds 1 and 2).
    * - device-bias snoops in buffers
      - A snoop to a device-bias line found in a fill or victim entry is
        answered as a protocol error, as one found in the cache is. The faulty
@@ -411,18 +416,18 @@ Known weaknesses
        behaves the same way. Reads return at most a line every two cycles. A
        bias-cache miss stalls all lookups for a table read.
    * - host flip wait bound
-     - rnd_bias checks every HostRd and HostWr from h2d REQ to its answer on
-       d2h RSP against ``T_host`` plus an allowance of the test's own for the
-       request's service (lookup, master latency and the read data stage),
-       which the specification does not state apart. rnd_bias runs outside
-       the assumptions of ``T_flip`` and ``T_stage`` (a master ready 70% of
-       the time, engine traffic on the master, a home faster than
-       ``T_stage``), so this is a progress check and not a measurement of
-       the specification's figure. Worst seen: 574 cycles for a HostRd
-       against 33,600 at ``d_small`` (seeds 1 to 4), 423 against 17,592 at
-       ``d_default`` (seeds 1 and 2). ``sea_bias_checker`` asserts in every
-       D-build run that at most ``HOST_SLOTS - 1`` other host-triggered flips
-       start while a host request waits for the host context.
+     - ``T_host`` is measured by no test. The random phase of rnd_bias checks
+       every HostRd and HostWr from h2d REQ to its answer on d2h RSP against
+       ``T_host`` plus an allowance of the test's own for the request's
+       service. That phase runs outside the assumptions of ``T_flip`` (a
+       master ready 70% of the time, random extra latency, engine traffic on
+       the master), so it is a progress check. Worst seen for a HostRd: 574
+       cycles against 33,600 at ``d_small`` (``dv/run_top.sh d_small
+       rnd_bias:1 rnd_bias:2 rnd_bias:3``), 365 against 17,592 at
+       ``d_default`` (seeds 1 and 2). ``sea_bias_checker``
+       asserts in every D-build run that at most ``HOST_SLOTS - 1`` other
+       host-triggered flips start while a host request waits for the host
+       context.
    * - failed bias pages
      - The block holds four pages whose table read failed, as the interface
        specification states. A fifth failed read stalls every bias lookup, and
@@ -605,11 +610,17 @@ Known weaknesses
        link is sent only by the bank unit testbench's home
        (dir_stray_unsent).
    * - host request bound
-     - The interface specification bounds a HostRd or HostWr only through
-       ``T_host``, for a request that waits for the host flip context while
-       flips run alone, up to its HostRdData or HostWrAck. No bound is stated
-       for the service of a host request apart from that (see host flip wait
-       bound).
+     - ``T_rd`` and ``T_wr`` hold only for a master that is always ready and
+       returns reads in order, with no bias cache miss but the request's own.
+       A slave that reorders reads can keep one read waiting without a bound.
+       The bounds count every queue entry and read slot as taken by another
+       line, and no test builds that case. The final phase of rnd_bias and
+       dir_stage check every HostRd and HostWr of a phase that meets the
+       assumptions against them. Worst seen at ``d_small`` (``dv/run_top.sh
+       d_small rnd_bias:1 rnd_bias:2 rnd_bias:3 dir_stage:1``): 226 cycles
+       for a HostRd against 3,330 and 201 for a HostWr against 1,826. At
+       ``d_default`` (rnd_bias on seeds 1 and 2, dir_stage on seed 1): 229
+       against 8,050 and 202 against 2,858.
    * - coverage figures
      - Verilator's line coverage counts the statements of procedural blocks
        and the decision arms, not continuous assignments or the terms of a
