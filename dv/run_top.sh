@@ -134,7 +134,7 @@ case "$corner" in
     # perf_hit_rate, perf_stream_* and perf_prefetch carry the h build's targets, so they run
     # at the h corners only
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 rnd_coherence_pf:1 rnd_dmix:1
-      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $holes $maint_one $stray $dclosure"
+      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $holes $maint_one $stray $dclosure dir_stage:1"
     more="smoke:2 rnd_stress:2 rnd_coherence_pf:2 $(seeds rnd_dmix 2 3) rnd_bias:3"
     case "$corner" in
       d_small)

@@ -282,6 +282,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_rnd_bias t = new(env);
       test = t;
     end
+    "dir_stage": begin
+      sea_test_dir_stage t = new(env);
+      test = t;
+    end
     "rnd_dmix": begin
       sea_test_rnd_dmix t = new(env);
       test = t;
