@@ -746,8 +746,9 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
     gap = (stage > read_latency ? stage : read_latency) + 1;
     ahead = HOST_REQUEST_SLOTS * (longint'(sea_tb_cfg::banks) + 2) + READ_QUEUE_DEPTH;
     writes = (WRITE_QUEUE_DEPTH + 1) * longint'(write_latency + 2);
-    return spec_look_bound(read_latency) + writes + ahead * gap + read_latency +
-        READ_STAGE_SLOTS * stage + 16;
+    return spec_look_bound(
+        read_latency
+    ) + writes + ahead * gap + read_latency + READ_STAGE_SLOTS * stage + 16;
   endfunction
 
   function longint unsigned spec_host_write_service(int unsigned read_latency,
@@ -784,7 +785,8 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
                                "R of id %0d taken %0d cycles after the previous line, T_stage %0d",
                                vif.rid,
                                wait_cycles,
-                               spec_stage_bound()));
+                               spec_stage_bound()
+                               ));
         end
       end
       last_take = longint'(sea_tb_report::cycle);
@@ -910,8 +912,11 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
             "%0d host requests past their service bound", device.late_host_requests)
     ));
     void'(sea_tb_report::check(
-        stage_late == 0, "read_stage", $sformatf(
-        "%0d lines waited past T_stage at the read data stage", stage_late)));
+        stage_late == 0,
+        "read_stage",
+        $sformatf(
+            "%0d lines waited past T_stage at the read data stage", stage_late)
+    ));
     void'(sea_tb_report::check(
         stage_held > 0 && phase_host_reads > 0,
         "read_stage",
