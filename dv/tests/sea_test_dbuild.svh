@@ -810,10 +810,9 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
     end
   endtask
 
-  // link data streams into one bank while device-bias lines of that bank fill from device memory
-  // and the second agent's loads and stores make HostRd and HostWr of host-bias pages. The
-  // master meets the assumptions of the bounds here: always ready, fixed latencies and reads in
-  // order, no flip, and no write to a line that a read waits behind
+  // link data streams into one bank while device-bias lines of that bank fill and the second
+  // agent's loads and stores make HostRd and HostWr of host-bias pages. the master is always
+  // ready with fixed latencies and returns reads in order, and no flip touches these pages
   task bounded_phase();
     bit streaming;
     logic [LINE_ADDR_W-1:0] host_lines[$];
