@@ -2503,8 +2503,8 @@ Device memory read data enters the banks one 32-byte beat a cycle, and a bank
 takes a device memory beat only in a cycle in which it takes no link response
 or grant data beat that matches one of its requests. A bank that refuses a device
 memory beat sends no new request from its MSHRs on d2h REQ until the line's
-second beat is in. Writebacks still leave, because a WbAck does not refuse the
-beat. The line therefore waits only for the answers to requests that the bank
+second beat is in. Requests already in its two-entry link request queue still
+leave, and so do writebacks, because a WbAck does not refuse the beat. The line therefore waits only for the answers to requests that the bank
 sent before the hold, and each of its ``MSHRS / BANKS`` entries brings at most a
 response and two data beats, whatever the home's latency. A fill line leaves the
 stage, and the stage takes the next R beat, within
