@@ -795,7 +795,8 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
     end
   endtask
 
-  // host memory lines of one bank, one line a load, until stopped
+  // host memory lines of one bank, one beat of each line, until stopped. a single-beat load
+  // takes the port one cycle, so the port can ask for lines faster than the link brings them
   task stream(int unsigned port, ref bit running);
     int unsigned index;
     index = 4096 + port * 100000;
@@ -804,7 +805,7 @@ class sea_test_rnd_bias extends sea_test_dbuild_base;
       logic [LINE_ADDR_W-1:0] line;
       line = fresh_line(index, stream_bank);
       env.model.init_line(line);
-      item = env.load_item({line, 6'd0}, 2);
+      item = env.load_item({line, 6'd0}, 1);
       env.masters[port].post(item);
       index++;
     end

@@ -4,7 +4,7 @@
 // service bound
 class sea_test_dir_stage extends sea_test_rnd_bias;
 
-  localparam int unsigned HOME_LATENCY = 4;
+  localparam int unsigned HOME_LATENCY = 2;
 
   function new(sea_tb_env env);
     super.new(env);
