@@ -388,7 +388,7 @@ Known weaknesses
        error log, which ``T_stage`` does not count. The longest wait of a line
        at the master's R channel was 12 cycles against 26 at ``d_small``
        (``dv/run_top.sh d_small dir_stage:1``, and rnd_bias on seeds 1 to 3)
-       and 39 against 74 at ``d_default`` (dir_stage on seed 1, rnd_bias on
+       and 40 against 74 at ``d_default`` (dir_stage on seed 1, rnd_bias on
        seeds 1 and 2).
    * - device-bias snoops in buffers
      - A snoop to a device-bias line found in a fill or victim entry is
@@ -617,7 +617,7 @@ Known weaknesses
        line, and no test builds that case. The final phase of rnd_bias and
        dir_stage check every HostRd and HostWr of a phase that meets the
        assumptions against them. Worst seen at ``d_small`` (``dv/run_top.sh
-       d_small rnd_bias:1 rnd_bias:2 rnd_bias:3 dir_stage:1``): 226 cycles
+       d_small rnd_bias:1 rnd_bias:2 rnd_bias:3 dir_stage:1``): 228 cycles
        for a HostRd against 3,330 and 201 for a HostWr against 1,826. At
        ``d_default`` (rnd_bias on seeds 1 and 2, dir_stage on seed 1): 229
        against 8,050 and 202 against 2,858.
