@@ -251,18 +251,6 @@ Failing tests
        ``h_large``), with accuracy met. The entry "prefetch coverage at
        ``h_small`` and ``h_large``" under Targets missed gives the figures.
        ``h_small`` runs in ``make test`` and ``h_large`` in ``make regress``.
-   * - ``dir_flip_errors``, d_small, d_default and d_large seed 1
-     - Every failed bias table read during a software flip to device bias
-       raises ERR_UE_COUNT by 17 and ERR_CE_COUNT by 7, where the interface
-       specification (Errors, Handling and Error log) logs it as one
-       uncorrectable ERR_BIAS_TABLE event. The first record is
-       ERR_BIAS_TABLE as stated. The other outcomes of both phases, FLIP_STATUS,
-       the table word, BiasGrantAck, the page's misses and the home's host
-       requests, are as the specification gives. A probe at d_small found the
-       same 17 and 7 for one failed read of an engine miss's lookup and of a
-       HostRd's lookup outside any flip. dir_devmem_errors,
-       dir_bias_error_page and dir_flip_table_error check the first record
-       only, not the counts.
 
 Planned tests not written
 -------------------------
@@ -591,11 +579,9 @@ Known weaknesses
        accepts either. perf_flip_bound polls FLIP_STATUS.DONE or
        STATUS.FLIP_BUSY, so a flip time it measures can count up to one
        register read beyond the rise of DONE.
-       The record of an ERR_BIAS_TABLE event (ERR_ADDR, ERR_LOC) is not
-       stated, and neither is the number of table reads a flip makes when one
-       fails (whether a failed read fills the bias cache, and whether the
-       flip's second lookup reads the table again). dir_flip_errors therefore
-       checks neither, and counts the failed reads at the memory model.
+       dir_flip_errors counts the failed table reads at the memory model,
+       because how many lookups a flip makes of a page whose table line keeps
+       failing is left to the design.
    * - wait entries kept for line operations
      - While line operations run at a bank, and for 16 cycles after the last
        one was offered, a port request or prefetch is taken only while more

@@ -28,6 +28,31 @@ class sea_test_dir_flip_errors extends sea_test_holes_base;
     env.wait_cycles(50);
   endtask
 
+  // the record names the table line read, with no cache location or syndrome
+  task check_table_record(string phase);
+    logic [31:0] address_low;
+    logic [31:0] address_high;
+    logic [31:0] location;
+    logic [31:0] syndrome;
+    longint unsigned line;
+    env.apb.read_ok(REG_ERR_ADDR_LO, address_low);
+    env.apb.read_ok(REG_ERR_ADDR_HI, address_high);
+    env.apb.read_ok(REG_ERR_LOC, location);
+    env.apb.read_ok(REG_ERR_SYNDROME, syndrome);
+    line = longint'({address_high[15:0], address_low[31:6]});
+    void'(sea_tb_report::check(
+        line == longint'(table_line()) && location == '0 && syndrome == '0,
+        test_name,
+        $sformatf(
+            "%s: ERR_ADDR line 0x%0h (table line 0x%0h), ERR_LOC 0x%0h, ERR_SYNDROME 0x%0h",
+            phase,
+            line,
+            table_line(),
+            location,
+            syndrome)
+    ));
+  endtask
+
   // table word, error log, counts and interrupt after a software flip to device bias
   task check_flip(int unsigned page, bit table_fails, logic [31:0] status,
                   int unsigned failed_reads, logic [31:0] ce_before, logic [31:0] ue_before,
@@ -72,6 +97,7 @@ class sea_test_dir_flip_errors extends sea_test_holes_base;
             "%s: no table read was answered with an error", phase)
     ));
     expect_logged(ERR_BIAS_TABLE, phase);
+    check_table_record(phase);
     error_counts(ce_after, ue_after);
     env.apb.read_ok(REG_IRQ_STATUS, irq);
     void'(sea_tb_report::check(
