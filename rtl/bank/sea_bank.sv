@@ -253,6 +253,9 @@ module sea_bank
   logic                                                        s6_tag_write;
   logic         [                  SET_W-1:0]                  s6_tag_set;
   logic         [                  WAY_W-1:0]                  s6_tag_way;
+  logic                                                        s6_unused;
+  tag_entry_t                                                  s6_unused_entry;
+  logic         [            LINE_ADDR_W-1:0]                  s6_unused_line;
   logic                                                        s6_free;
   logic         [             WAIT_IDX_W-1:0]                  s6_free_index;
   logic                                                        s6_replay;
@@ -1265,6 +1268,9 @@ module sea_bank
       .tag_write_valid       (s6_tag_write),
       .tag_write_set         (s6_tag_set),
       .tag_write_way         (s6_tag_way),
+      .unused_valid          (s6_unused),
+      .unused_entry          (s6_unused_entry),
+      .unused_line           (s6_unused_line),
       .free_valid            (s6_free),
       .free_index            (s6_free_index),
       .replay_valid          (s6_replay),
@@ -1705,8 +1711,13 @@ module sea_bank
       .event_unused(event_unused),
       .install_fire(install_fire),
       .install_owner({1'b0, install_index}),
+      .fill_perform(pop_a && peek_a_req.op inside {REQ_LOAD, REQ_STORE, REQ_AMO}),
+      .fill_perform_owner(peek_a_owner),
       .event_entry(event_entry),
       .event_line(event_line),
+      .s6_unused(s6_unused),
+      .s6_unused_entry(s6_unused_entry),
+      .s6_unused_line(s6_unused_line),
       .done_fills(done_fills),
       .fill_settled(fill_settled),
       .fill_pf_open(fill_pf_open),

@@ -62,6 +62,9 @@ module sea_bank_data
     output logic                                                tag_write_valid,
     output logic        [           SET_W-1:0]                  tag_write_set,
     output logic        [           WAY_W-1:0]                  tag_write_way,
+    output logic                                                unused_valid,
+    output tag_entry_t                                          unused_entry,
+    output logic        [     LINE_ADDR_W-1:0]                  unused_line,
     output logic                                                free_valid,
     output logic        [      WAIT_IDX_W-1:0]                  free_index,
     output logic                                                replay_valid,
@@ -402,6 +405,15 @@ module sea_bank_data
   assign tag_write_valid = ue_replay || victim_alloc_valid || ue_clean_op;
   assign tag_write_set = s6_q.set[SET_W-1:0];
   assign tag_write_way = s6_q.way[WAY_W-1:0];
+
+  // a dropped way still flagged prefetched was never used
+  always_comb begin
+    unused_entry           = '0;
+    unused_entry.pf_src    = s6_q.pf_src;
+    unused_entry.pf_stream = s6_q.pf_stream;
+  end
+  assign unused_valid = tag_write_valid && s6_q.prefetched;
+  assign unused_line = s6_q.op.req.line;
 
   assign replay_valid = ue_replay;
   assign replay_index = s6_q.op.wait_index;

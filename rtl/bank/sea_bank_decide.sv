@@ -612,6 +612,10 @@ module sea_bank_decide
       end
       want_tag_entry.prefetched = 1'b0;
     end
+
+    want_cmd_fields.prefetched = hit && hit_entry.prefetched && !want_use;
+    want_cmd_fields.pf_src     = hit_entry.pf_src;
+    want_cmd_fields.pf_stream  = hit_entry.pf_stream;
   end
 
   // hold s3 for same-line work ahead, a forced array write, another tag writer or its own

@@ -50,8 +50,15 @@ module sea_bank_pf
     input logic                         event_unused,
     input logic                         install_fire,
     input logic       [   FILL_IDX_W:0] install_owner,
+    input logic                         fill_perform,
+    input logic       [   FILL_IDX_W:0] fill_perform_owner,
     input tag_entry_t                   event_entry,
     input logic       [LINE_ADDR_W-1:0] event_line,
+
+    // a flagged line dropped by s6
+    input logic                         s6_unused,
+    input tag_entry_t                   s6_unused_entry,
+    input logic       [LINE_ADDR_W-1:0] s6_unused_line,
 
     // fill entries
     input  logic [FILLS-1:0]                  done_fills,
@@ -301,14 +308,23 @@ module sea_bank_pf
   assign pf_room = 32'(mshr_free_q) > 32'(reserve_q) + 32'(mshr_alloc_q);
 
   // fill entries: who allocated them, when, and whether a demand joined a prefetch one
-  logic [FILLS-1:0]                  prefetch_q;
-  logic [FILLS-1:0]                  merged_q;
-  logic [FILLS-1:0]                  source_q;
-  logic [FILLS-1:0][STREAM_ID_W-1:0] stream_q;
-  logic [FILLS-1:0][    CYCLE_W-1:0] start_q;
-  logic                              alloc_prefetch;
-  logic                              late;
-  logic [FILLS-1:0]                  late_fill;
+  logic [  FILLS-1:0]                  prefetch_q;
+  logic [  FILLS-1:0]                  merged_q;
+  logic [  FILLS-1:0]                  source_q;
+  logic [  FILLS-1:0][STREAM_ID_W-1:0] stream_q;
+  logic [  FILLS-1:0][    CYCLE_W-1:0] start_q;
+  logic                                alloc_prefetch;
+  logic                                late;
+  logic [  FILLS-1:0]                  late_fill;
+  logic [  FILLS-1:0]                  late_pending_q;
+  logic [  FILLS-1:0][    CYCLE_W-1:0] late_hidden_q;
+  logic [  FILLS-1:0]                  served_q;
+  logic [  FILLS-1:0]                  settled_q;
+  logic [  FILLS-1:0]                  settling;
+  logic [  FILLS-1:0]                  late_done;
+  logic [  FILLS-1:0]                  served_now;
+  logic                                late_count;
+  logic [CYCLE_W-1:0]                  late_cycles;
 
   // the install takes the entry's flag from the cycle before, so a demand joining in the cycle
   // of the install is left to count as a use when it re-enters and hits the flagged line, and
@@ -341,6 +357,56 @@ module sea_bank_pf
     end
   end
 
+  // a late demand is counted once its entry settles, and only if the line reached a demand
+  // waiter or the cache first. an entry whose copy a snoop took settles unserved, and the demand
+  // counts again as it misses on re-entry
+  always_comb begin
+    served_now = '0;
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      if (fill_perform && !fill_perform_owner[FILL_IDX_W]
+          && fill_perform_owner[FILL_W-1:0] == FILL_W'(f)) begin
+        served_now[f] = 1'b1;
+      end
+      if (install_fire && !install_owner[FILL_IDX_W]
+          && install_owner[FILL_W-1:0] == FILL_W'(f)) begin
+        served_now[f] = 1'b1;
+      end
+    end
+  end
+
+  assign settling  = fill_settled & ~settled_q;
+  assign late_done = settling & late_pending_q & served_q;
+
+  always_comb begin
+    late_count  = late_done != '0;
+    late_cycles = '0;
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      if (late_done[f]) late_cycles = late_hidden_q[f];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_pending_q <= '0;
+      served_q       <= '0;
+      settled_q      <= '0;
+    end else begin
+      settled_q      <= fill_settled;
+      late_pending_q <= (late_pending_q & ~settling) | late_fill;
+      served_q       <= served_q | served_now;
+      if (fill_alloc) begin
+        late_pending_q[fill_alloc_index[FILL_W-1:0]] <= 1'b0;
+        served_q[fill_alloc_index[FILL_W-1:0]]       <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned f = 0; f < FILLS; f++) begin
+      if (late_fill[f]) late_hidden_q[f] <= cycle_q - start_q[f];
+    end
+  end
+
   assign fill_pf_open    = prefetch_q & ~merged_q & ~fill_settled;
   assign entry_prefetch  = prefetch_q & ~merged_q & ~late_fill;
   assign entry_pf_src    = source_q;
@@ -356,7 +422,6 @@ module sea_bank_pf
   logic [CYCLE_W-1:0] done_cycles;
   logic               pf_average_valid_q;
   logic [CYCLE_W+2:0] pf_average_q;
-  logic [CYCLE_W-1:0] merge_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) done_fills_q <= '0;
@@ -377,10 +442,6 @@ module sea_bank_pf
       end
     end
     done_cycles = done_cycle_q - start_q[done_index];
-    merge_start = '0;
-    for (int unsigned f = 0; f < FILLS; f++) begin
-      if (event_merge_fill[f]) merge_start = start_q[f];
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -402,17 +463,34 @@ module sea_bank_pf
     end
   end
 
-  // training events: at most two a cycle (a demand miss that evicts an unused prefetched line)
-  // into a four-entry queue that sends one a cycle; what finds no room is dropped
-  train_t [1:0] event_in;
-  logic [1:0] event_valid;
-  logic [1:0] event_push;
+  // s6's unused report enters through a register
+  logic                         s6_unused_q;
+  tag_entry_t                   s6_unused_entry_q;
+  logic       [LINE_ADDR_W-1:0] s6_unused_line_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) s6_unused_q <= 1'b0;
+    else s6_unused_q <= s6_unused;
+  end
+
+  always_ff @(posedge clk) begin
+    s6_unused_entry_q <= s6_unused_entry;
+    s6_unused_line_q  <= s6_unused_line;
+  end
+
+  // training events: at most three a cycle (a demand miss that evicts an unused prefetched line,
+  // and a line s6 dropped) into a four-entry queue that sends one a cycle; what finds no room is
+  // dropped
+  train_t [2:0] event_in;
+  logic [2:0] event_valid;
+  logic [2:0] event_push;
   logic [TRAIN_COUNT_W-1:0] train_count;
-  logic [1:0] event_lost;
+  logic [2:0] event_lost;
   logic event_out_valid;
   train_t event_out;
 
   always_comb begin
+    int unsigned pushed;
     event_in = '0;
     event_in[0].line = s3_op.req.line;
     event_in[0].stream = s3_op.req.stream;
@@ -435,15 +513,24 @@ module sea_bank_pf
     event_in[1].source = event_entry.pf_src;
     event_in[1].stream = event_entry.pf_stream;
     event_in[1].line = event_line;
-    event_valid = {event_unused, event_demand_miss || late || event_use};
+    event_in[2].kind = TRAIN_UNUSED;
+    event_in[2].source = s6_unused_entry_q.pf_src;
+    event_in[2].stream = s6_unused_entry_q.pf_stream;
+    event_in[2].line = s6_unused_line_q;
+    event_valid = {s6_unused_q, event_unused, event_demand_miss || late || event_use};
 
     // the queue sends its head every cycle, so a slot frees in each cycle it holds anything
     event_push = '0;
     event_lost = '0;
-    for (int unsigned i = 0; i < 2; i++) begin
+    pushed = 0;
+    for (int unsigned i = 0; i < 3; i++) begin
       if (event_valid[i]) begin
-        if (32'(train_count) + 32'(event_push[0]) + 1 <= TRAIN_DEPTH) event_push[i] = 1'b1;
-        else event_lost[i] = 1'b1;
+        if (32'(train_count) + pushed + 1 <= TRAIN_DEPTH) begin
+          event_push[i] = 1'b1;
+          pushed++;
+        end else begin
+          event_lost[i] = 1'b1;
+        end
       end
     end
   end
@@ -451,7 +538,7 @@ module sea_bank_pf
   sea_bank_merge_fifo #(
       .T     (train_t),
       .DEPTH (TRAIN_DEPTH),
-      .INPUTS(2)
+      .INPUTS(3)
   ) u_events (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -473,7 +560,21 @@ module sea_bank_pf
     train.train <= event_out;
   end
 
-  // counter pulses and hidden cycles of s3, registered
+  // the unused pulse carries one report over to the next cycle when two meet. a report from the
+  // s6 register comes in the cycle after s6 held s3, so at most two meet and one is carried
+  logic [1:0] unused_reports;
+  logic       unused_carry_q;
+
+  assign unused_reports = 2'(event_unused) + 2'(s6_unused_q) + 2'(unused_carry_q);
+
+  // a late count and a first use in one cycle report the sum of their hidden cycles, held at
+  // the largest value the pulse carries
+  logic [CYCLE_W:0] hidden_sum;
+
+  assign hidden_sum = (CYCLE_W + 1)'(late_count ? late_cycles : '0)
+                      + (CYCLE_W + 1)'(event_use ? pf_average_q[CYCLE_W+2:3] : '0);
+
+  // counter pulses and hidden cycles, registered
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       train.issued        <= 1'b0;
@@ -484,15 +585,17 @@ module sea_bank_pf
       train.hidden_valid  <= 1'b0;
       train.hidden_cycles <= '0;
       train.dropped       <= '0;
+      unused_carry_q      <= 1'b0;
     end else begin
       train.issued        <= pf_issue;
       train.demand_miss   <= event_demand_miss;
-      train.late          <= late;
+      train.late          <= late_count;
       train.used          <= event_use;
-      train.unused        <= event_unused;
-      train.hidden_valid  <= late || event_use;
-      train.hidden_cycles <= late ? cycle_q - merge_start : pf_average_q[CYCLE_W+2:3];
-      train.dropped       <= 3'(pf_drop) + 3'(intake_drop) + 3'(event_lost[0]) + 3'(event_lost[1]);
+      train.unused        <= unused_reports != '0;
+      train.hidden_valid  <= late_count || event_use;
+      train.hidden_cycles <= hidden_sum[CYCLE_W] ? '1 : hidden_sum[CYCLE_W-1:0];
+      train.dropped       <= 3'(pf_drop) + 3'(intake_drop) + 3'($countones(event_lost));
+      unused_carry_q      <= unused_reports > 2'd1;
     end
   end
 

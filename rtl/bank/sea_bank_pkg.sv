@@ -154,6 +154,10 @@ package sea_bank_pkg;
     logic [FILL_IDX_W-1:0]     fill_index;
     // the line is under device bias, for a victim entry s6 makes
     logic                      device_bias;
+    // the hit way stays flagged prefetched after s3, for an unused report if s6 drops it
+    logic                      prefetched;
+    pf_src_e                   pf_src;
+    logic [STREAM_ID_W-1:0]    pf_stream;
     pipe_op_t                  op;
   } data_cmd_t;
 

@@ -236,23 +236,28 @@ bind sea_victim_buf sea_victim_device_checker #(
 );
 
 bind sea_bank sea_bank_pf_checker #(
-    .MSHRS(MSHRS_PER_BANK)
+    .MSHRS(MSHRS_PER_BANK),
+    .FILLS(FILLS)
 ) u_bank_pf_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .reserve      (u_pf.reserve_q),
-    .mshr_valid   (mshr_valid),
-    .mshr_alloc   (mshr_alloc),
-    .mshr_alloc_op(mshr_alloc_op),
-    .pf_issue     (pf_issue),
-    .probe_valid  (probe.valid),
-    .probe_ready  (probe.ready),
-    .probe        (probe.probe),
-    .answer_valid (answer.valid),
-    .answer_ready (answer.ready),
-    .answer       (answer.answer),
-    .answer_push  (u_pf.answer_push),
-    .answer_count (u_pf.answer_count)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .reserve       (u_pf.reserve_q),
+    .mshr_valid    (mshr_valid),
+    .mshr_alloc    (mshr_alloc),
+    .mshr_alloc_op (mshr_alloc_op),
+    .pf_issue      (pf_issue),
+    .probe_valid   (probe.valid),
+    .probe_ready   (probe.ready),
+    .probe         (probe.probe),
+    .answer_valid  (answer.valid),
+    .answer_ready  (answer.ready),
+    .answer        (answer.answer),
+    .answer_push   (u_pf.answer_push),
+    .answer_count  (u_pf.answer_count),
+    .prefetch      (u_pf.prefetch_q),
+    .late_pending  (u_pf.late_pending_q),
+    .late_done     (u_pf.late_done),
+    .unused_reports(u_pf.unused_reports)
 );
 
 // the input registers are a two-entry queue

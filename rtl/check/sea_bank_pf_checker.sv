@@ -3,7 +3,8 @@ module sea_bank_pf_checker
   import sea_pf_pkg::*;
   import sea_bank_pkg::*;
 #(
-    parameter int unsigned MSHRS = 8
+    parameter int unsigned MSHRS = 8,
+    parameter int unsigned FILLS = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +22,12 @@ module sea_bank_pf_checker
     input logic                                       answer_ready,
     input answer_t                                    answer,
     input logic    [                             1:0] answer_push,
-    input logic    [$clog2(PROBE_ANSWER_DEPTH+1)-1:0] answer_count
+    input logic    [$clog2(PROBE_ANSWER_DEPTH+1)-1:0] answer_count,
+
+    input logic [FILLS-1:0] prefetch,
+    input logic [FILLS-1:0] late_pending,
+    input logic [FILLS-1:0] late_done,
+    input logic [      1:0] unused_reports
 );
 
   localparam int unsigned TAGS = 1 << $bits(probe_tag_t);
@@ -81,5 +87,15 @@ module sea_bank_pf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(answer_count) + 32'(answer_push[0]) + 32'(answer_push[1]) <= ANSWER_DEPTH
                                                                        + 32'(answer_take));
+
+  // late counts: only prefetch entries wait for one, and one entry settles a cycle
+  assert_late_prefetch :
+  assert property (@(posedge clk) disable iff (!rst_n) (late_pending & ~prefetch) == '0);
+  assert_late_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(late_done));
+
+  // no unused report is lost: at most one waits for the next cycle
+  assert_unused_carry :
+  assert property (@(posedge clk) disable iff (!rst_n) unused_reports <= 2'd2);
 
 endmodule

@@ -35,7 +35,7 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   dir_parked_snoop_order dir_op_line dir_op_owner dir_op_setway dir_op_clean_snoop
   dir_op_setway_atomic dir_op_poison rnd_op_flood dir_victim_forward_once
   dir_pf_miss_use dir_pf_hit_drop dir_pf_reserve dir_pf_merge_load dir_pf_merge_store dir_probe
-  dir_pf_unused rnd_bank_pf:31 rnd_bank_pf:32:1 rnd_bank_pf:33:2:snoops=20+grant_delay=100
+  dir_pf_unused dir_pf_late_lost dir_pf_unused_ecc rnd_bank_pf:31 rnd_bank_pf:32:1 rnd_bank_pf:33:2:snoops=20+grant_delay=100
   dir_stray_idle dir_stray_live dir_stray_victim
   rnd_bank:11 rnd_bank:12 rnd_bank:13:1 rnd_bank:14:1 rnd_bank:15:2 rnd_bank:53:3
   rnd_bank:216:1:grant_delay=20+no_retry

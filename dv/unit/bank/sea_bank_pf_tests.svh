@@ -245,7 +245,8 @@ class sea_bank_pf_tests;
   function bit known(string name);
     case (name)
       "dir_pf_miss_use", "dir_pf_hit_drop", "dir_pf_reserve", "dir_pf_merge_load",
-      "dir_pf_merge_store", "dir_probe", "dir_pf_unused", "rnd_bank_pf":
+      "dir_pf_merge_store", "dir_probe", "dir_pf_unused", "dir_pf_late_lost", "dir_pf_unused_ecc",
+      "rnd_bank_pf":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -268,6 +269,8 @@ class sea_bank_pf_tests;
       "dir_pf_merge_store": dir_pf_merge_store();
       "dir_probe": dir_probe();
       "dir_pf_unused": dir_pf_unused();
+      "dir_pf_late_lost": dir_pf_late_lost();
+      "dir_pf_unused_ecc": dir_pf_unused_ecc();
       "rnd_bank_pf": rnd_bank_pf();
       default: sea_bank_log::error($sformatf("test %s has no body", name));
     endcase
@@ -689,6 +692,106 @@ class sea_bank_pf_tests;
     settle();
     expect_count("unused reports of the snooped line", agent.count_events(TRAIN_UNUSED, line), 1);
     expect_event(TRAIN_UNUSED, line, PF_SRC_WALKER, 33, "snooped away");
+  endtask
+
+  // a held snoop takes a prefetch's copy right after its grant, and a demand load of the line
+  // arrives a few cycles later, once for each delay. the load is counted exactly once: late when
+  // the fill performs it, a demand miss when it misses again, and never both. at least one delay
+  // must put the load on the entry after the snoop and before the entry settles
+  task dir_pf_late_lost();
+    int unsigned spread;
+    int unsigned lost_joins;
+    spread = home.beat_spread;
+    home.beat_spread = 0;
+    lost_joins = 0;
+    for (int unsigned delay = 0; delay < 16; delay++) begin
+      line_addr_t line;
+      link_request_t request;
+      snoop_answer_t answer;
+      longint granted;
+      int unsigned late_before;
+      int unsigned used_before;
+      int unsigned misses_before;
+      int unsigned unused_before;
+      int unsigned late_seen;
+      int unsigned misses_seen;
+      int unsigned reads;
+      int unsigned serial;
+      line = fresh_line();
+      late_before = agent.late;
+      used_before = agent.used;
+      misses_before = agent.demand_misses;
+      unused_before = agent.unused;
+      home.hold_line[line] = 1'b1;
+      home.force_choice(line, CHOICE_S);
+      agent.stride(line, 3);
+      env.wait_sent(line, DREQ_RD_SHARED, 0, request);
+      home.forced_delay[line] = 20;
+      home.hold_line[line] = 1'b0;
+      env.wait_cycles(2);
+      snooper.submit(SNP_INV, line);
+      while (!home.find_delivery(request.tag, HRSP_GRANT_S, granted) && !env.stopped) begin
+        env.wait_cycles(1);
+      end
+      env.wait_cycles(delay);
+      serial = load_stream(line, 8);
+      env.wait_answer(line, 0, answer);
+      env.wait_done(serial);
+      settle();
+      check(answer.snp.grant_pending && answer.held, $sformatf(
+            "delay %0d: the snoop was not held for the prefetch's grant", delay));
+      late_seen = agent.late - late_before;
+      misses_seen = agent.demand_misses - misses_before;
+      reads = home.count_sent(line, DREQ_RD_SHARED);
+      if (reads == 2 && agent.count_events(TRAIN_MERGE, line) == 1) lost_joins++;
+      check(late_seen + misses_seen + (agent.used - used_before) == 1, $sformatf(
+            "delay %0d: the load counted %0d late, %0d used, %0d demand misses (%0d RdShared)",
+            delay,
+            late_seen,
+            agent.used - used_before,
+            misses_seen,
+            reads
+            ));
+      check(reads == 1 + misses_seen, $sformatf(
+            "delay %0d: %0d RdShared with %0d demand misses counted", delay, reads, misses_seen));
+      expect_count($sformatf("delay %0d: unused reports", delay), agent.unused - unused_before, 0);
+    end
+    home.beat_spread = spread;
+    check(lost_joins > 0, "no delay joined the load to an entry whose copy the snoop had taken");
+    sea_bank_log::info($sformatf("%0d of 16 delays joined an entry that had lost its copy",
+                                 lost_joins));
+  endtask
+
+  // a prefetched line installed with a double-bit data error is dropped by s6 when a probe reads
+  // it, and is reported unused once, with the prefetch's stream and source
+  task dir_pf_unused_ecc();
+    line_addr_t line;
+    probe_tag_t tag;
+    error_event_t report;
+    line = fresh_line();
+    env.inject(INJ_DATA, 3, 20, 1'b1, 1'b0, 6);
+    agent.stride(line, 12);
+    env.wait_injected();
+    settle();
+    expect_count("prefetches issued", agent.issued, 1);
+    expect_count("unused reports before the probe", agent.unused, 0);
+
+    tag = agent.probe(line, 1, 5);
+    expect_answer(tag, ANSWER_OK, line, 1, "probe of a line with a double-bit error");
+    env.take_error_report(ERR_DATA_UE, line, 1'b1, 200, report);
+    settle();
+    expect_count("RdShared of the line", home.count_sent(line, DREQ_RD_SHARED), 2);
+    expect_count("unused pulses", agent.unused, 1);
+    expect_count("unused events of the line", agent.count_events(TRAIN_UNUSED, line), 1);
+    expect_event(TRAIN_UNUSED, line, PF_SRC_STRIDE, 12, "line dropped by s6");
+    expect_count("uses", agent.used, 0);
+
+    // the probe's own miss installed the line again, flagged for the walker
+    env.wait_done(load_stream(line, 2));
+    settle();
+    expect_count("uses of the line the probe brought back", agent.used, 1);
+    expect_event(TRAIN_USE, line, PF_SRC_WALKER, 5, "use after the refetch");
+    expect_count("demand misses", agent.demand_misses, 0);
   endtask
 
   // the random bank test with prefetches and probes of its own lines mixed in: every load still
