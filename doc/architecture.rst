@@ -699,7 +699,8 @@ with the prefetched flag, source and stream ID in the tag entry (six bits more
 per way than without the stream ID). A demand hit on a flagged line clears the
 flag with a tag write in S3.
 
-Training events and counter pulses come from S3:
+Training events and counter pulses come from S3, except the late count and
+an unused line that S6 drops:
 
 .. list-table::
    :header-rows: 1
@@ -713,22 +714,35 @@ Training events and counter pulses come from S3:
        demand-allocated entry.
    * - demand merge
      - a load, store or atomic joins a prefetch fill entry that no demand joined
-       before and that has not installed. Hidden cycles are those from the
+       before and that has not installed. The training event leaves at once.
+       The entry keeps a late-pending flag and the hidden cycles, those from the
        prefetch's allocation to the demand's S3.
+   * - late count
+     - a fill entry with the late-pending flag settles after the fill path
+       performed a demand waiter of it or installed its line. An entry that
+       settles without either (a parked snoop took its copy) drops the flag,
+       and its demand waiters miss again on re-entry.
    * - first use
      - a load, store or atomic hits a flagged line. Hidden cycles are the bank's
        average fill latency of prefetch entries (average of eight), not the
        line's own.
    * - unused
-     - S3 invalidates a flagged line, as a victim or under SnpInv.
+     - S3 invalidates a flagged line, as a victim, under SnpInv or by a line
+       operation, or S6 drops one for an uncorrectable data error (a walker
+       probe's read). S3 passes the hit way's flag, source and stream to the
+       data stages for this.
 
 ``issued`` pulses when a prefetch or probe allocates an MSHR. The pulses and
-hidden cycles of S3 go to the registers through one register stage, while the
+hidden cycles go to the registers through one register stage, while the
 events pass a four-entry queue that sends one a cycle through an output
 register. Fill completions come from the link response, so they are registered
-before the latency sample and the prefetch fill average are formed. At most two events arise in one cycle
-(a demand miss that evicts a flagged line), and an event that finds the queue
-full is dropped and counted with the bank's drops.
+before the latency sample and the prefetch fill average are formed. S6's unused
+report enters through a register. At most three events arise in one cycle (a
+demand miss that evicts a flagged line, and S6's report), and an event that
+finds the queue full is dropped and counted with the bank's drops. S6 holds S3
+in the cycle of its tag write, so at most two unused reports meet, and the
+unused pulse carries one of them to the next cycle. A late count and a first
+use in one cycle add their hidden cycles, held at 16 bits.
 
 Responses and link data
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1116,7 +1130,7 @@ Interfaces
        probe allocates an MSHR. ``hidden_valid`` and ``hidden_cycles`` give the
        latency hidden by a used or late line. ``latency_valid`` and
        ``latency_cycles`` give the latency of a completed demand miss.
-       ``used``, ``late``, ``unused`` and ``demand_miss`` pulse for each event
+       ``used``, ``late``, ``unused`` and ``demand_miss`` pulse for each count
        before the bank's event queue, and ``dropped`` counts the bank's drops
        of the cycle. No ready: the unit queues or drops.
    * - ``sea_pf_req_if``

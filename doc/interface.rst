@@ -1697,6 +1697,18 @@ the share of the memory latency that a used prefetch hides. From the counters:
 ``PF_DISTANCE.LATENCY`` averages demand misses only and reads 0 until the first,
 so timeliness from the counters has no value when every miss was prefetched.
 
+A prefetched line counts as used or late at its first demand access, and then
+no more. A demand access that joins a prefetch MSHR in the cycle the fill
+installs the line re-enters and counts as a use. When a snoop takes the
+prefetched copy before the fill has served the joined access or installed the
+line, the access is not late. It misses again and counts in CNT_DEMAND_MISS
+alone. A store or atomic that joins a prefetch MSHR granted shared counts as
+late, and its Upgrade counts in CNT_DEMAND_MISS. A prefetched line counts as
+unused once, when it leaves the cache unused, except a way invalidated for an
+uncorrectable tag error, whose flag cannot be trusted. A bank adds at most
+65,535 cycles to CNT_LAT_HIDDEN in one cycle, and a use and a late count of
+the same cycle add their sum up to that value.
+
 Maintenance
 -----------
 
@@ -2260,9 +2272,11 @@ Retry two cycles after it is on h2d RSP. A DirtyEvict or WbClean is taken when
 it enters its bank's link request queue, at least two cycles before it is on d2h
 REQ, and a dirty line written to device memory when the device memory path takes
 its last beat from the bank. Hits, misses and the prefetch events are taken in
-the tag pipeline and have no fixed time at the ports. An event taken in the
-cycle before the access phase of a CNT_CTRL.CLEAR write, or later, is counted
-after the clear, and an earlier one is cleared.
+the tag pipeline, except that a late prefetch is taken in the cycle after its
+fill finishes and a line dropped for an uncorrectable data error is taken one
+or two cycles after its data check. None of them has a fixed time at the
+ports. An event taken in the cycle before the access phase of a CNT_CTRL.CLEAR
+write, or later, is counted after the clear, and an earlier one is cleared.
 
 .. list-table::
    :header-rows: 1
@@ -2296,17 +2310,21 @@ after the clear, and an earlier one is cleared.
      - first demand accesses to a prefetched line present in the cache
    * - 0x228
      - CNT_PF_LATE
-     - first demand accesses that joined a prefetch MSHR
+     - first demand accesses that joined a prefetch MSHR, each counted when
+       its fill finishes, and only if the fill performed a demand access or
+       installed the line before a snoop took the copy
    * - 0x22C
      - CNT_PF_UNUSED
-     - prefetched lines evicted or invalidated before any demand use
+     - prefetched lines evicted, invalidated by a snoop or a line operation,
+       or dropped for an uncorrectable data error, before any demand use
    * - 0x230
      - CNT_DEMAND_MISS
-     - port line requests that allocated an MSHR
+     - port line requests that allocated an MSHR, for a miss or an Upgrade
    * - 0x234
      - CNT_LAT_HIDDEN
      - cycles of miss latency hidden: for a used line its fill latency, for a
-       late one the cycles from the prefetch request to the demand's arrival
+       late one the cycles from the prefetch request to the demand's arrival,
+       added with its CNT_PF_LATE count
    * - 0x238
      - CNT_PF_DROPPED
      - prefetches, walker pointers, hints and training events dropped

@@ -516,16 +516,16 @@ Known weaknesses
        prefetch entries rather than the fill latency of that line, because the
        tag entry keeps no latency. Timeliness from the counters is therefore an
        estimate.
-   * - unused prefetched lines
-     - A flagged line is reported unused when S3 evicts it or a snoop
-       invalidates it. One dropped by an uncorrectable data error in S6 is not
-       reported.
-   * - late count of a lost prefetch
-     - A demand request that joins a prefetch fill entry is counted late when
-       it joins. If a snoop then takes the entry's copy before the install, the
-       request misses again on re-entry and is counted as a demand miss too,
-       where the scoreboard counts only the miss. Found by reasoning, not seen
-       in a test.
+   * - first use of a line with an uncorrectable data error
+     - A demand access that hits a prefetched line is counted as a use in S3.
+       If S6 then finds an uncorrectable error in the clean line, the line is
+       dropped and the access misses again, so it is also counted in
+       CNT_DEMAND_MISS, where the scoreboard counts only the miss. Found by
+       reasoning, not seen in a test.
+   * - late count registers
+     - Each fill entry keeps the hidden cycles of its late demand access in 16
+       flops until its fill finishes. They have not been through ``make
+       synth``.
    * - long lists
      - A walker stays at most the hint's depth (15 at most) nodes ahead of the
        last used node of a list, and it learns each next node a fill latency
