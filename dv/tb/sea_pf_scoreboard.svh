@@ -13,7 +13,9 @@ typedef struct {
 
 // prefetch counts from what the ports and the link show: a RdShared that no outstanding demand
 // access to its line explains is a prefetch, the first later demand access to its line a use,
-// and a use accepted before the grant arrived a late one
+// and a use accepted before the grant arrived a late one. a demand read or Upgrade is a demand
+// miss. a first access that sent a read of its own found the prefetched copy gone, and is
+// neither used nor late
 class sea_pf_scoreboard;
   sea_link_watch watch;
   pf_demand_t    demands       [$];
@@ -78,13 +80,13 @@ class sea_pf_scoreboard;
     prefetches.delete();
     foreach (demands[i]) by_line[demands[i].line].push_back(i);
 
-    // link reads: demand misses and prefetches
+    // link reads and upgrades: demand misses and prefetches
     foreach (watch.requests[r]) begin
       watch_request_t request = watch.requests[r];
       bit explained = 1'b0;
       longint closest = -1;
       if (request.cycle < start_cycle) continue;
-      if (!(request.op inside {DREQ_RD_SHARED, DREQ_RD_OWN})) continue;
+      if (!(request.op inside {DREQ_RD_SHARED, DREQ_RD_OWN, DREQ_UPGRADE})) continue;
       // a re-issue after Retry belongs to the first send
       if (retried.exists(request.tag) && retried[request.tag]) begin
         retried[request.tag] = (request.answered >= 0 && request.answer == HRSP_RETRY);
@@ -117,7 +119,8 @@ class sea_pf_scoreboard;
         prefetches.push_back(read);
       end else begin
         sea_tb_report::error("pf_scoreboard", $sformatf(
-                             "RdOwn for line 0x%0h at %0d with no store or atomic outstanding",
+                             "%s for line 0x%0h at %0d with no store or atomic outstanding",
+                             request.op == DREQ_RD_OWN ? "RdOwn" : "Upgrade",
                              request.line,
                              request.cycle
                              ));
