@@ -246,6 +246,15 @@ Failing tests
        ``h_large``), with accuracy met. The entry "prefetch coverage at
        ``h_small`` and ``h_large``" under Targets missed gives the figures.
        ``h_small`` runs in ``make test`` and ``h_large`` in ``make regress``.
+   * - bank unit ``dir_tag_errors_all_ways:95`` and
+       ``dir_interleaved_pair_reuse:94``, ``m8`` build
+     - Both fail at the bank unit's ``m8`` build, which runs in ``make
+       regress`` only (``dv/unit/bank/run.sh m8``). In
+       ``dir_tag_errors_all_ways`` the requests after the tag errors send no
+       link request within 2,000 cycles, and in ``dir_interleaved_pair_reuse``
+       one MSHR is reused 16 cycles after it freed, over the bound of 12. The
+       tree before the present late-count change fails both with the same
+       errors. The cause has not been looked into.
 
 Planned tests not written
 -------------------------
