@@ -100,7 +100,8 @@ d_large_tests="smoke:1 rnd_coherence:1 rnd_stress:1 rnd_bias:1 perf_flip_bound:1
 case "$corner" in
   h_small)
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $one_port_directed $maint_one
-      rnd_flush_atomics:2 $mutant_kills rnd_coherence_pf:1 perf_prefetch:1 perf_stream_m8:1 $cover
+      rnd_flush_atomics:2 $mutant_kills rnd_coherence_pf:1 perf_prefetch:1 dir_pf_counts:1
+      perf_stream_m8:1 $cover
       $stray $closure"
     more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 6) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2"
     ;;

@@ -47,6 +47,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_prefetch_store_snoop t = new(env);
       test = t;
     end
+    "dir_pf_counts": begin
+      sea_test_dir_pf_counts t = new(env);
+      test = t;
+    end
     "dir_prefetch_yield": begin
       sea_test_dir_prefetch_yield t = new(env);
       test = t;

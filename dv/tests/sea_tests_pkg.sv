@@ -22,6 +22,7 @@ package sea_tests_pkg;
   `include "sea_test_errburst.svh"
   `include "sea_test_dbuild.svh"
   `include "sea_test_prefetch.svh"
+  `include "sea_test_pf_counts.svh"
   `include "sea_test_mutant_kills.svh"
   `include "sea_test_dmaint.svh"
   `include "sea_test_holes.svh"
