@@ -251,6 +251,15 @@ Failing tests
        ``h_large``), with accuracy met. The entry "prefetch coverage at
        ``h_small`` and ``h_large``" under Targets missed gives the figures.
        ``h_small`` runs in ``make test`` and ``h_large`` in ``make regress``.
+   * - bank unit ``dir_tag_errors_all_ways:95`` and
+       ``dir_interleaved_pair_reuse:94``, ``m8`` build
+     - Both fail at the bank unit's ``m8`` build, which runs in ``make
+       regress`` only (``dv/unit/bank/run.sh m8``). In
+       ``dir_tag_errors_all_ways`` the requests after the tag errors send no
+       link request within 2,000 cycles, and in ``dir_interleaved_pair_reuse``
+       one MSHR is reused 16 cycles after it freed, over the bound of 12. The
+       tree before the present late-count change fails both with the same
+       errors. The cause has not been looked into.
 
 Planned tests not written
 -------------------------
@@ -526,16 +535,16 @@ Known weaknesses
        prefetch entries rather than the fill latency of that line, because the
        tag entry keeps no latency. Timeliness from the counters is therefore an
        estimate.
-   * - unused prefetched lines
-     - A flagged line is reported unused when S3 evicts it or a snoop
-       invalidates it. One dropped by an uncorrectable data error in S6 is not
-       reported.
-   * - late count of a lost prefetch
-     - A demand request that joins a prefetch fill entry is counted late when
-       it joins. If a snoop then takes the entry's copy before the install, the
-       request misses again on re-entry and is counted as a demand miss too,
-       where the scoreboard counts only the miss. Found by reasoning, not seen
-       in a test.
+   * - first use of a line with an uncorrectable data error
+     - A demand access that hits a prefetched line is counted as a use in S3.
+       If S6 then finds an uncorrectable error in the clean line, the line is
+       dropped and the access misses again, so it is also counted in
+       CNT_DEMAND_MISS, where the scoreboard counts only the miss. Found by
+       reasoning, not seen in a test.
+   * - late count registers
+     - Each fill entry keeps the hidden cycles of its late demand access in 16
+       flops until its fill finishes. They have not been through ``make
+       synth``.
    * - long lists
      - A walker stays at most the hint's depth (15 at most) nodes ahead of the
        last used node of a list, and it learns each next node a fill latency
