@@ -412,6 +412,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_reset_devmem_host t = new(env);
       test = t;
     end
+    "rnd_reset_dev": begin
+      sea_test_rnd_reset_dev t = new(env);
+      test = t;
+    end
     "dir_maint_flip_bound": begin
       sea_test_dir_maint_flip_bound t = new(env);
       test = t;

@@ -30,6 +30,7 @@ package sea_tests_pkg;
   `include "sea_test_cover_points.svh"
   `include "sea_test_perf_stores.svh"
   `include "sea_test_dreset.svh"
+  `include "sea_test_reset_dev.svh"
   `include "sea_test_flip_closure.svh"
   `include "sea_test_ops_closure.svh"
   `include "sea_test_hclosure.svh"
