@@ -496,16 +496,17 @@ Known weaknesses
      - At the D corners the reset tests of the H suite (dir_reset_first_access,
        dir_reset_midtraffic, dir_reset_link_reset, rnd_reset) and every H
        directed test run with the device window closed, so they exercise
-       host memory only. dir_reset_devmem and dir_reset_devmem_host reset the
-       block with the window open, device memory reads and writes outstanding
-       and a flip running, and dir_reset_devmem_host also with engine traffic
-       to both device-bias pages and the second agent's loads waiting on
-       HostRd. The second agent only loads there, because a modified copy it
-       kept across the device's reset would be newer than device memory,
-       which the model restarts from. No reset test runs random traffic with
-       the window open. In the mixed random suite the second agent flips
-       page 2 to host bias once, and no flip to device bias runs (rnd_bias
-       and rnd_maint have both directions).
+       host memory only. Three tests reset the block with the window open.
+       dir_reset_devmem and dir_reset_devmem_host reset it with device memory
+       reads and writes outstanding and a flip running, and
+       dir_reset_devmem_host also with engine traffic to both device-bias
+       pages and the second agent's loads waiting on HostRd. rnd_reset_dev
+       adds random engine traffic, the second agent's stores and atomics,
+       flips in both directions and host-triggered flips. No test writes
+       FLIP_CMD during the sweep or the link reset, and no reset test injects
+       device memory errors or poison. In the mixed random suite the second
+       agent flips page 2 to host bias once, and no flip to device bias runs
+       (rnd_bias, rnd_maint and rnd_reset_dev have both directions).
    * - rnd_stress
      - It leaves out the slow snoop channel, where the home decides
        GrantPending as it generates a snoop. Only the directed test

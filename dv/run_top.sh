@@ -93,7 +93,7 @@ dir_grant_pending_retry:1 dir_snoop_dirty_burst:1 dir_parked_snoop_wait_list:1
 dir_reset_first_access:1 dir_axi_bursts:1 rnd_reset:1 dir_link_credits:1 dir_full_bank_fairness:1
 dir_stride_engine:1 dir_home_stray:1"
 d_large_tests="smoke:1 rnd_coherence:1 rnd_stress:1 rnd_bias:1 perf_flip_bound:1
-  dir_snoop_dirty_burst:1"
+  dir_snoop_dirty_burst:1 rnd_reset_dev:1"
 
 # the acceptance suites (rnd_coherence, rnd_flush_atomics, rnd_bias) keep two seeds in make test
 # below the largest corners
@@ -134,19 +134,19 @@ case "$corner" in
     # perf_hit_rate, perf_stream_* and perf_prefetch carry the h build's targets, so they run
     # at the h corners only
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 rnd_coherence_pf:1 rnd_dmix:1
-      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $holes $maint_one $stray $dclosure"
+      $(seeds rnd_bias 1 2) $all_dbuild $dmaint $holes $maint_one $stray $dclosure rnd_reset_dev:1"
     more="smoke:2 rnd_stress:2 rnd_coherence_pf:2 $(seeds rnd_dmix 2 3) rnd_bias:3"
     case "$corner" in
       d_small)
         # the acceptance test gets more seeds where runs are short; rnd_maint takes device memory
         # lines and flips here
         tests="$tests $one_port_directed rnd_maint:2 rnd_maint:3"
-        more="$more $(seeds rnd_bias 4 8)"
+        more="$more $(seeds rnd_bias 4 8) $(seeds rnd_reset_dev 2 3)"
         ;;
       d_default)
         # h_default runs these at the same size and d_small in the same build
         tests="$tests dir_store_stream_one_bank:1 dir_tag_ce_all_ways:1"
-        more="$more $all_directed"
+        more="$more $all_directed rnd_reset_dev:2"
         ;;
       d_large)
         more="$more $(without "$tests $all_directed" "$d_large_tests")"

@@ -16,15 +16,17 @@ class sea_reset_dev_source extends sea_mem_source;
 endclass
 
 // The device memory master's rules around a reset. While rst_n is low BREADY and RREADY stay
-// low. After it the master issues transfers only for work that arrived after the reset, so a
-// line write needs the line's own master read, link request or HostWr since the reset, and a
-// table write needs a flip command or a host request since the reset.
+// low. After it the master issues transfers only for work that arrived after the reset. No
+// work can arrive before LinkResetAck when software sends no flip command meanwhile, so the
+// master stays quiet until then. Later a line write needs the line's own master read, link
+// request or HostWr since the reset, and a table write a flip command or a host request.
 class sea_reset_dev_master_check;
   virtual sea_devmem_tb_if vif;
   virtual sea_link_tb_if link;
   sea_home_device device;
   bit since_reset[logic [LINE_ADDR_W-1:0]];
   bit flip_since_reset;
+  bit link_up = 1'b1;
   int unsigned low_samples;
   int unsigned violations;
   int unsigned writes_checked;
@@ -59,6 +61,7 @@ class sea_reset_dev_master_check;
       low_samples++;
       since_reset.delete();
       flip_since_reset = 1'b0;
+      link_up = 1'b0;
       if (low_samples > 1 && (vif.bready !== 1'b0 || vif.rready !== 1'b0)) begin
         violation($sformatf(
                   "m_axi_bready %b and m_axi_rready %b in reset", vif.bready, vif.rready));
@@ -66,6 +69,16 @@ class sea_reset_dev_master_check;
       return;
     end
     low_samples = 0;
+    if (!link_up && (vif.awvalid !== 1'b0 || vif.wvalid !== 1'b0 || vif.arvalid !== 1'b0)) begin
+      violation($sformatf(
+                "master valid before LinkResetAck: awvalid %b wvalid %b arvalid %b",
+                vif.awvalid,
+                vif.wvalid,
+                vif.arvalid));
+    end
+    if (link.h2d_rsp_valid === 1'b1 && link.h2d_rsp_opcode == 4'(HRSP_LINK_RESET_ACK)) begin
+      link_up = 1'b1;
+    end
 
     // work that arrived since the reset
     if (link.d2h_req_valid === 1'b1 && link.d2h_req_opcode != 4'(DREQ_LINK_RESET)) begin
