@@ -246,6 +246,12 @@ Failing tests
        ``h_large``), with accuracy met. The entry "prefetch coverage at
        ``h_small`` and ``h_large``" under Targets missed gives the figures.
        ``h_small`` runs in ``make test`` and ``h_large`` in ``make regress``.
+   * - ``rnd_bias``, d_large seed 3
+     - The bound assertion ``held_miss_not_hit`` of bank 7 fails about 11,190
+       cycles into the run (``dv/run_top.sh d_large rnd_bias:3``). The
+       interface specification (Flips) states that a miss held by a flip's
+       mark never hits in the tag array. The cause is not known. The seed
+       runs in ``make regress`` only, and seeds 1 and 2 pass there.
 
 Planned tests not written
 -------------------------
