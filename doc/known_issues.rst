@@ -252,6 +252,18 @@ Failing tests
        interface specification (Flips) states that a miss held by a flip's
        mark never hits in the tag array. The cause is not known. The seed
        runs in ``make regress`` only, and seeds 1 and 2 pass there.
+   * - ``rnd_reset_dev``, d_default seed 1
+     - Thin run. No software flip to host bias runs, because host requests
+       flip the pool's device-bias pages to host bias before a software flip
+       finds one in device bias. Every load and check of the run passes.
+   * - ``rnd_reset_dev``, d_default seed 2
+     - A load of device memory line ``0x80000cd`` (a host-bias page), issued
+       at cycle 1787 after the first reset and answered at 2273, returns
+       bytes that neither the line's value after the reset nor a later engine
+       write explains (byte ``0x41`` reads ``0x65`` where ``0x70`` is
+       expected). A RdShared of the line and HostWr data for it were
+       outstanding at the reset. It is not yet decided whether the model's
+       value after the reset or the design is wrong.
 
 Planned tests not written
 -------------------------
@@ -510,7 +522,14 @@ Known weaknesses
        adds random engine traffic, the second agent's stores and atomics,
        flips in both directions and host-triggered flips. No test writes
        FLIP_CMD during the sweep or the link reset, and no reset test injects
-       device memory errors or poison. In the mixed random suite the second
+       device memory errors or poison. At LinkReset the home model records a
+       device memory line that the device held in E or M as poisoned in its
+       own memory, where the specification keeps device memory's value. The
+       home reads such a line with HostRd before it grants it or hands it to
+       the second agent, but the reference model takes the poison mark too.
+       rnd_reset_dev clears that mark after LinkReset, while
+       dir_reset_devmem and dir_reset_devmem_host keep it and so would accept
+       SLVERR on such a line. In the mixed random suite the second
        agent flips page 2 to host bias once, and no flip to device bias runs
        (rnd_bias, rnd_maint and rnd_reset_dev have both directions).
    * - rnd_stress

@@ -18,14 +18,16 @@ endclass
 // The device memory master's rules around a reset. While rst_n is low BREADY and RREADY stay
 // low. After it the master issues transfers only for work that arrived after the reset. No
 // work can arrive before LinkResetAck when software sends no flip command meanwhile, so the
-// master stays quiet until then. Later a line write needs the line's own master read, link
-// request or HostWr since the reset, and a table write a flip command or a host request.
+// master stays quiet until then. The bias cache is empty, so a table read comes before any
+// other read. A line write needs the line's own master read, link request or HostWr since the
+// reset, and a table write a flip command or a host request.
 class sea_reset_dev_master_check;
   virtual sea_devmem_tb_if vif;
   virtual sea_link_tb_if link;
   sea_home_device device;
   bit since_reset[logic [LINE_ADDR_W-1:0]];
   bit flip_since_reset;
+  bit table_read;
   bit link_up = 1'b1;
   int unsigned low_samples;
   int unsigned violations;
@@ -50,21 +52,22 @@ class sea_reset_dev_master_check;
   task run();
     forever begin
       @(negedge vif.clk);
-      sample();
+      observe();
     end
   endtask
 
-  function void sample();
+  function void observe();
     logic [LINE_ADDR_W-1:0] line;
     // the check starts one clock edge into the reset
     if (vif.rst_n !== 1'b1) begin
       low_samples++;
       since_reset.delete();
       flip_since_reset = 1'b0;
+      table_read = 1'b0;
       link_up = 1'b0;
       if (low_samples > 1 && (vif.bready !== 1'b0 || vif.rready !== 1'b0)) begin
-        violation($sformatf(
-                  "m_axi_bready %b and m_axi_rready %b in reset", vif.bready, vif.rready));
+        violation($sformatf("m_axi_bready %b and m_axi_rready %b in reset", vif.bready, vif.rready
+                  ));
       end
       return;
     end
@@ -74,7 +77,8 @@ class sea_reset_dev_master_check;
                 "master valid before LinkResetAck: awvalid %b wvalid %b arvalid %b",
                 vif.awvalid,
                 vif.wvalid,
-                vif.arvalid));
+                vif.arvalid
+                ));
     end
     if (link.h2d_rsp_valid === 1'b1 && link.h2d_rsp_opcode == 4'(HRSP_LINK_RESET_ACK)) begin
       link_up = 1'b1;
@@ -88,8 +92,17 @@ class sea_reset_dev_master_check;
       since_reset[link.h2d_req_line] = 1'b1;
       flip_since_reset = 1'b1;
     end
-    if (vif.arvalid === 1'b1 && vif.arready === 1'b1 && !device.table_line(longint'(vif.araddr))) begin
-      since_reset[device.line_of_offset(longint'(vif.araddr))] = 1'b1;
+    if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
+      if (device.table_line(longint'(vif.araddr))) begin
+        table_read = 1'b1;
+      end else begin
+        line = device.line_of_offset(longint'(vif.araddr));
+        since_reset[line] = 1'b1;
+        if (!table_read) begin
+          violation($sformatf("read of line 0x%0h before any bias table read since the reset", line
+                    ));
+        end
+      end
     end
 
     // a write for a line or a flip from before the reset
@@ -99,7 +112,8 @@ class sea_reset_dev_master_check;
         if (!flip_since_reset) begin
           violation($sformatf(
                     "table write at offset 0x%0h with no flip command or host request since the reset",
-                    vif.awaddr));
+                    vif.awaddr
+                    ));
         end
       end else begin
         line = device.line_of_offset(longint'(vif.awaddr));
@@ -107,7 +121,8 @@ class sea_reset_dev_master_check;
         if (!since_reset.exists(line)) begin
           violation($sformatf(
                     "write of line 0x%0h, which the device has not read, requested or been written since the reset",
-                    line));
+                    line
+                    ));
         end
       end
     end
@@ -149,7 +164,7 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
   virtual function void configure();
     super.configure();
     env.ctrl.check_reset_outputs = 1'b1;
-    env.host.peer.issue_percent = 10;
+    env.host.peer.issue_percent  = 10;
   endfunction
 
   task traffic_loop(int unsigned port);
@@ -172,7 +187,11 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
   task flip_step(bit force_start = 1'b0);
     logic [31:0] status;
     longint started;
+    longint gap;
     int unsigned page;
+    int unsigned first;
+    int unsigned candidate;
+    bit want_device;
     bit to_device;
     if (flip_running) begin
       env.apb.read_ok(REG_FLIP_STATUS, status);
@@ -190,12 +209,22 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
       end
       return;
     end
-    if (!force_start && longint'(sea_tb_report::cycle) - last_flip < longint'($urandom_range(500, 200))) begin
+    gap = longint'($urandom_range(500, 200));
+    if (!force_start && longint'(sea_tb_report::cycle) - last_flip < gap) begin
       return;
     end
-    page = $urandom_range(3);
-    for (int unsigned tries = 0; tries < 4 && host_busy(page); tries++) begin
-      page = (page + 1) % 4;
+
+    // host requests flip pages to host bias often, so software flips take turns in direction
+    // where a page allows it
+    want_device = flips_to_device <= flips_to_host;
+    first = $urandom_range(3);
+    page = first;
+    for (int unsigned tries = 0; tries < 8; tries++) begin
+      candidate = (first + tries) % 4;
+      if (!host_busy(candidate) && (tries >= 4 || table_bit(candidate) != want_device)) begin
+        page = candidate;
+        break;
+      end
     end
     to_device = !table_bit(page);
     master_check.note_flip();
@@ -309,14 +338,20 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
   function sea_axi_item first_access(int unsigned round, int unsigned port);
     logic [LINE_ADDR_W-1:0] line;
     int unsigned kind;
+    int unsigned wanted;
+
+    // kind 0 a host line, 1 a host-bias line, 2 a device-bias line
     kind = (round + port) % 3;
-    line = traffic.pick_line();
     for (int unsigned tries = 0; tries < 64; tries++) begin
-      if (kind == 0 ? !device.owns(line) :
-          device.owns(line) && table_bit(int'(device.page_of(line) - line_t'(DEV_BASE))) == (kind == 2)) begin
+      line = traffic.pick_line();
+      if (!device.owns(line)) begin
+        wanted = 0;
+      end else begin
+        wanted = table_bit(int'(device.page_of(line) - line_t'(DEV_BASE))) ? 2 : 1;
+      end
+      if (wanted == kind) begin
         break;
       end
-      line = traffic.pick_line();
     end
     case ((round + 2 * port + round / 3) % 3)
       0: return env.load_item({line, 6'd0}, 2);
@@ -369,7 +404,7 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
       in_flip = status[0];
     end
     with_master = master_busy();
-    with_host = host_request_out();
+    with_host   = host_request_out();
     resets_in_flip += in_flip;
     resets_with_master += with_master;
     resets_with_host += with_host;
@@ -407,7 +442,7 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
       doubled++;
     end
     flip_running = 1'b0;
-    link_resets = env.host.home.link_resets;
+    link_resets  = env.host.home.link_resets;
 
     // the cache and a running flip are lost; device memory and the table stay
     restart_device_lines(peer_owned, pending);
@@ -436,13 +471,19 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
 
     // the home records device-owned lines as poisoned on LinkReset; device memory lines are
     // not, because device memory keeps their value
-    for (int unsigned i = 0; i < env.link_up_timeout && env.host.home.link_resets == link_resets;
-         i++) begin
+    repeat (env.link_up_timeout) begin
+      if (env.host.home.link_resets != link_resets) begin
+        break;
+      end
       env.wait_cycles(1);
     end
     foreach (touched[i]) begin
-      if (device.owns(touched[i]) && !peer_owned.exists(touched[i]) &&
-          !devmem.line_poisoned(devmem_line_t'(device.offset_of(touched[i]) >> 6))) begin
+      devmem_line_t offset_line;
+      if (!device.owns(touched[i]) || peer_owned.exists(touched[i])) begin
+        continue;
+      end
+      offset_line = devmem_line_t'(device.offset_of(touched[i]) >> 6);
+      if (!devmem.line_poisoned(offset_line)) begin
         env.model.line_poisoned.delete(touched[i]);
       end
     end

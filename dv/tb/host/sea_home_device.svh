@@ -84,6 +84,7 @@ class sea_home_device;
   bit failing[line_t];
   bit direct[line_t];
   int unsigned direct_max;
+  bit requests_abandoned;
 
   // statistics
   int unsigned host_reads;
@@ -253,7 +254,9 @@ class sea_home_device;
     home_host_request_t item;
     line_data_t old_data;
     bit [63:0] mask;
-    if (!owns(line) || home.phase != LINK_UP) begin
+    // the home's own poisoning at LinkReset writes nothing to device memory, but a writeback
+    // of the peer in that cycle, after the host requests were abandoned, goes out at link up
+    if (!owns(line) || (home.phase != LINK_UP && !requests_abandoned)) begin
       return;
     end
     mask = '1;
@@ -443,6 +446,7 @@ class sea_home_device;
     grant_tags.delete();
     waiting = peer_held;
     peer_held.delete();
+    requests_abandoned = 1'b1;
     foreach (waiting[index]) begin
       home.peer_acquire(waiting[index].address, waiting[index].exclusive, waiting[index].race);
     end
@@ -680,6 +684,9 @@ class sea_home_device;
   // each cycle, after the home has acted
   function void step();
     line_t pages[$];
+    if (home.phase == LINK_UP) begin
+      requests_abandoned = 1'b0;
+    end
     drain_backlog();
     foreach (acquire_state[page]) begin
       if (acquire_state[page] == PAGE_ACQUIRING) begin
