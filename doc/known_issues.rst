@@ -252,10 +252,19 @@ Failing tests
        interface specification (Flips) states that a miss held by a flip's
        mark never hits in the tag array. The cause is not known. The seed
        runs in ``make regress`` only, and seeds 1 and 2 pass there.
-   * - ``rnd_reset_dev``, d_default seed 1
+   * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seed 1
      - Thin run. No software flip to host bias runs, because host requests
        flip the pool's device-bias pages to host bias before a software flip
-       finds one in device bias. Every load and check of the run passes.
+       finds one in device bias. Every load and check of the runs passes.
+   * - ``rnd_reset_dev``, d_small seed 1
+     - A hang after the last of six resets. After link up a software flip of
+       page 0 to device bias ends (BiasAcquire at cycle 8,730, BiasGrant at
+       9,002). From about cycle 9,560 port 0's loads and atomics of page 1
+       get no response, the device sends no link request after about cycle
+       11,700 while it still answers host requests and snoops, and a later
+       software flip never sets FLIP_STATUS.DONE. The watchdog stops the run
+       at cycle 29,357. The interface specification (Bounds) requires every
+       request and flip to finish. The cause is not known.
    * - ``rnd_reset_dev``, d_default seed 2
      - A load of device memory line ``0x80000cd`` (a host-bias page), issued
        at cycle 1787 after the first reset and answered at 2273, returns
