@@ -260,6 +260,33 @@ Failing tests
        one MSHR is reused 16 cycles after it freed, over the bound of 12. The
        tree before the present late-count change fails both with the same
        errors. The cause has not been looked into.
+   * - ``rnd_bias``, d_large seed 3
+     - The bound assertion ``held_miss_not_hit`` of bank 7 fails about 11,190
+       cycles into the run (``dv/run_top.sh d_large rnd_bias:3``). The
+       interface specification (Flips) states that a miss held by a flip's
+       mark never hits in the tag array. The cause is not known. The seed
+       runs in ``make regress`` only, and seeds 1 and 2 pass there.
+   * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seed 1
+     - Thin run. No software flip to host bias runs, because host requests
+       flip the pool's device-bias pages to host bias before a software flip
+       finds one in device bias. Every load and check of the runs passes.
+   * - ``rnd_reset_dev``, d_small seed 1
+     - A hang after the last of six resets. After link up a software flip of
+       page 0 to device bias ends (BiasAcquire at cycle 8,730, BiasGrant at
+       9,002). From about cycle 9,560 port 0's loads and atomics of page 1
+       get no response, the device sends no link request after about cycle
+       11,700 while it still answers host requests and snoops, and a later
+       software flip never sets FLIP_STATUS.DONE. The watchdog stops the run
+       at cycle 29,357. The interface specification (Bounds) requires every
+       request and flip to finish. The cause is not known.
+   * - ``rnd_reset_dev``, d_default seed 2
+     - A load of device memory line ``0x80000cd`` (a host-bias page), issued
+       at cycle 1787 after the first reset and answered at 2273, returns
+       bytes that neither the line's value after the reset nor a later engine
+       write explains (byte ``0x41`` reads ``0x65`` where ``0x70`` is
+       expected). A RdShared of the line and HostWr data for it were
+       outstanding at the reset. It is not yet decided whether the model's
+       value after the reset or the design is wrong.
 
 Planned tests not written
 -------------------------
@@ -515,16 +542,24 @@ Known weaknesses
      - At the D corners the reset tests of the H suite (dir_reset_first_access,
        dir_reset_midtraffic, dir_reset_link_reset, rnd_reset) and every H
        directed test run with the device window closed, so they exercise
-       host memory only. dir_reset_devmem and dir_reset_devmem_host reset the
-       block with the window open, device memory reads and writes outstanding
-       and a flip running, and dir_reset_devmem_host also with engine traffic
-       to both device-bias pages and the second agent's loads waiting on
-       HostRd. The second agent only loads there, because a modified copy it
-       kept across the device's reset would be newer than device memory,
-       which the model restarts from. No reset test runs random traffic with
-       the window open. In the mixed random suite the second agent flips
-       page 2 to host bias once, and no flip to device bias runs (rnd_bias
-       and rnd_maint have both directions).
+       host memory only. Three tests reset the block with the window open.
+       dir_reset_devmem and dir_reset_devmem_host reset it with device memory
+       reads and writes outstanding and a flip running, and
+       dir_reset_devmem_host also with engine traffic to both device-bias
+       pages and the second agent's loads waiting on HostRd. rnd_reset_dev
+       adds random engine traffic, the second agent's stores and atomics,
+       flips in both directions and host-triggered flips. No test writes
+       FLIP_CMD during the sweep or the link reset, and no reset test injects
+       device memory errors or poison. At LinkReset the home model records a
+       device memory line that the device held in E or M as poisoned in its
+       own memory, where the specification keeps device memory's value. The
+       home reads such a line with HostRd before it grants it or hands it to
+       the second agent, but the reference model takes the poison mark too.
+       rnd_reset_dev clears that mark after LinkReset, while
+       dir_reset_devmem and dir_reset_devmem_host keep it and so would accept
+       SLVERR on such a line. In the mixed random suite the second
+       agent flips page 2 to host bias once, and no flip to device bias runs
+       (rnd_bias, rnd_maint and rnd_reset_dev have both directions).
    * - rnd_stress
      - It leaves out the slow snoop channel, where the home decides
        GrantPending as it generates a snoop. Only the directed test
