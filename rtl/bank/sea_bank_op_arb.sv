@@ -1,8 +1,11 @@
 module sea_bank_op_arb
   import sea_pkg::*;
 #(
-    parameter  int unsigned INPUTS  = 3,
-    localparam int unsigned INDEX_W = (INPUTS > 1) ? $clog2(INPUTS) : 1
+    parameter  int unsigned INPUTS    = 3,
+    // flip offers that go ahead of a maintenance offer with room before its turn
+    parameter  int unsigned FLIP_RUN  = 4,
+    localparam int unsigned INDEX_W   = (INPUTS > 1) ? $clog2(INPUTS) : 1,
+    localparam int unsigned FLIP_RUN_W = $clog2(FLIP_RUN + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,20 +16,24 @@ module sea_bank_op_arb
 
   localparam logic [INPUTS-1:0] MAINT_INPUT = INPUTS'(1) << OP_SRC_MAINT;
 
-  logic     [ INPUTS-1:0] request;
-  logic     [ INPUTS-1:0] flip_request;
-  logic     [ INPUTS-1:0] maint_request;
-  logic     [ INPUTS-1:0] candidates;
-  logic     [ INPUTS-1:0] grant;
-  logic     [ INPUTS-1:0] seq_ready;
-  logic                   held_q;
-  logic     [ INPUTS-1:0] held_grant_q;
+  logic     [    INPUTS-1:0] request;
+  logic     [    INPUTS-1:0] flip_request;
+  logic     [    INPUTS-1:0] maint_request;
+  logic     [    INPUTS-1:0] candidates;
+  logic     [    INPUTS-1:0] grant;
+  logic     [    INPUTS-1:0] seq_ready;
+  logic                      held_q;
+  logic     [    INPUTS-1:0] held_grant_q;
+  logic     [FLIP_RUN_W-1:0] flip_run_q;
+  logic                      maint_turn;
+  logic                      flip_granted;
+  logic                      maint_taken;
   // verilator lint_off UNUSEDSIGNAL
   // the one-hot grant selects the offer
-  logic     [INDEX_W-1:0] grant_index;
-  logic                   grant_valid;
+  logic     [   INDEX_W-1:0] grant_index;
+  logic                      grant_valid;
   // verilator lint_on UNUSEDSIGNAL
-  line_op_t [ INPUTS-1:0] offer;
+  line_op_t [    INPUTS-1:0] offer;
 
   for (genvar i = 0; i < INPUTS; i++) begin : g_input
     assign request[i]         = seq[i].valid;
@@ -45,10 +52,14 @@ module sea_bank_op_arb
 
   // flip operations come first, and maintenance is offered only while the bank has room for
   // it, so that a maintenance offer never stands in front of a flip's for longer than the bank
-  // takes to accept it. an offer stays until the bank takes it
+  // takes to accept it. once FLIP_RUN flip offers have gone ahead of a waiting maintenance
+  // offer, the next turn is maintenance's, so that flips back to back do not stop a command.
+  // an offer stays until the bank takes it
   assign flip_request = request & ~MAINT_INPUT;
   assign maint_request = request & MAINT_INPUT & {INPUTS{bank.maint_room}};
-  assign candidates    = held_q ? (held_grant_q & request) : (flip_request != '0) ? flip_request
+  assign maint_turn = flip_run_q == FLIP_RUN_W'(FLIP_RUN) && maint_request != '0;
+  assign candidates    = held_q ? (held_grant_q & request)
+                       : (flip_request != '0 && !maint_turn) ? flip_request
                        : maint_request;
 
   sea_rr_arb #(
@@ -72,7 +83,26 @@ module sea_bank_op_arb
   end
 
   always_ff @(posedge clk) begin
-    held_grant_q <= grant;
+    if (!rst_n) begin
+      held_grant_q <= '0;
+    end else begin
+      held_grant_q <= grant;
+    end
+  end
+
+  // flip offers made while maintenance waits with room, since its last operation was taken. a
+  // flip offer made while the room was down and held past its return is not one of them
+  assign flip_granted = !held_q && (grant & ~MAINT_INPUT) != '0 && maint_request != '0;
+  assign maint_taken  = bank.valid && bank.ready && (grant & MAINT_INPUT) != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flip_run_q <= '0;
+    end else if (maint_taken) begin
+      flip_run_q <= '0;
+    end else if (flip_granted) begin
+      flip_run_q <= flip_run_q + 1'b1;
+    end
   end
 
   always_comb begin

@@ -14,7 +14,8 @@ bind sea_bank_ops sea_maint_ops_checker #(
 );
 
 bind sea_bank_op_arb sea_maint_arb_checker #(
-    .INPUTS(INPUTS)
+    .INPUTS  (INPUTS),
+    .FLIP_RUN(FLIP_RUN)
 ) u_maint_arb_checker (
     .clk       (clk),
     .rst_n     (rst_n),

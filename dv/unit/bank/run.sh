@@ -252,6 +252,7 @@ if [ -n "$only_corner" ]; then
 elif scripts/mem_gate.sh 2 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
   "${coverage[@]}" --top-module sea_bank_op_arb_tb --Mdir "$dir" -o sea_bank_op_arb_tb rtl/pkg/sea_pkg.sv \
   rtl/if/sea_bank_op_if.sv rtl/common/sea_rr_arb.sv rtl/bank/sea_bank_op_arb.sv \
+  rtl/check/sea_handshake_checker.sv rtl/check/sea_maint_arb_checker.sv \
   "$bench/sea_bank_op_arb_tb.sv" > "$build/build_op_arb.log" 2>&1; then
   for seed in 1 2 3; do
     log=$build/op_arb_$seed.log

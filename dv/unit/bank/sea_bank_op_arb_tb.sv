@@ -2,12 +2,17 @@
 // operations of its own source and holds each until taken; the bank takes them at random, states
 // its room for maintenance at random, and answers each with a done pulse of its source some
 // cycles later. every offer at the bank is held until taken, a new offer is a flip's while one
-// waits, maintenance is offered only with room, and the two flip contexts take turns
+// waits unless FLIP_RUN new flip offers have passed a maintenance offer with room, maintenance
+// is offered only with room and never passed by more than FLIP_RUN new offers, and the two flip
+// contexts take turns. in every other window of 2,000 cycles the flip contexts offer back to
+// back
 module sea_bank_op_arb_tb;
   import sea_pkg::*;
 
   localparam int unsigned INPUTS = 3;
-  localparam int unsigned OPS_EACH = 400;
+  localparam int unsigned OPS_EACH = 1200;
+  localparam int unsigned FLIP_RUN = 4;
+  localparam int unsigned WINDOW = 2000;
 
   logic clk;
   logic rst_n;
@@ -18,7 +23,8 @@ module sea_bank_op_arb_tb;
   sea_bank_op_if bank_if ();
 
   sea_bank_op_arb #(
-      .INPUTS(INPUTS)
+      .INPUTS  (INPUTS),
+      .FLIP_RUN(FLIP_RUN)
   ) dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -39,6 +45,12 @@ module sea_bank_op_arb_tb;
   int unsigned worst_wait;
   logic bank_held;
   line_op_t bank_held_op;
+  logic back_to_back;
+  logic maint_waiting;
+  logic flip_offered;
+  int unsigned passed;
+  int unsigned worst_passed;
+  int unsigned maint_turns;
 
   for (genvar i = 0; i < INPUTS; i++) begin : g_seq
     assign seq_if[i].valid = offer_valid[i];
@@ -98,17 +110,24 @@ module sea_bank_op_arb_tb;
       waited[i] = 0;
     end
     worst_wait = 0;
+    passed = 0;
+    worst_passed = 0;
+    maint_turns = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    while (cycle < 100000) begin
+    while (cycle < 200000) begin
       @(negedge clk);
       cycle++;
 
       // an offer taken at the last edge goes; new offers are held until taken
       offer_valid &= ~taken_now;
+      back_to_back = (cycle / WINDOW) % 2 == 1;
       for (int i = 0; i < INPUTS; i++) begin
-        if (!offer_valid[i] && issued[i] < OPS_EACH && $urandom_range(99) < 70) begin
+        if (!offer_valid[i] && issued[i] < OPS_EACH
+            && (back_to_back && i != OP_SRC_MAINT || $urandom_range(
+                99
+            ) < 70)) begin
           offer_valid[i] = 1'b1;
           offer[i] = make_op(i, issued[i]);
           issued[i]++;
@@ -119,7 +138,7 @@ module sea_bank_op_arb_tb;
       // the room is the bank's state; a maintenance offer can only be taken, so the room that
       // allowed it stays until then
       if (!(bank_held && bank_held_op.source == OP_SRC_MAINT)) begin
-        bank_if.maint_room = $urandom_range(99) < 50;
+        bank_if.maint_room = $urandom_range(99) < (back_to_back ? 90 : 50);
       end
 
       // one done a cycle, the earliest due
@@ -161,9 +180,25 @@ module sea_bank_op_arb_tb;
       if (bank_held && bank_if.valid && bank_if.op != bank_held_op) begin
         error("bank offer changed before it was taken");
       end
-      if (!bank_held && bank_if.valid && bank_if.op.source == OP_SRC_MAINT
-          && (offer_valid & ~(INPUTS'(1) << OP_SRC_MAINT)) != '0) begin
-        error("maintenance offered while a flip operation was offered");
+      // flips first, until FLIP_RUN of them have passed a maintenance offer with room
+      flip_offered  = (offer_valid & ~(INPUTS'(1) << OP_SRC_MAINT)) != '0;
+      maint_waiting = offer_valid[OP_SRC_MAINT] && bank_if.maint_room;
+      if (!bank_held && bank_if.valid && bank_if.op.source == OP_SRC_MAINT && flip_offered
+          && passed < FLIP_RUN) begin
+        error($sformatf("maintenance offered while a flip operation was offered, after %0d", passed
+              ));
+      end
+      if (!bank_held && bank_if.valid && bank_if.op.source != OP_SRC_MAINT && maint_waiting
+          && passed >= FLIP_RUN) begin
+        error($sformatf("flip offered after %0d flips passed maintenance", passed));
+      end
+      if (!bank_held && bank_if.valid && bank_if.op.source != OP_SRC_MAINT && maint_waiting) begin
+        passed++;
+        if (passed > worst_passed) worst_passed = passed;
+      end
+      if (bank_if.valid && bank_if.ready && bank_if.op.source == OP_SRC_MAINT) begin
+        if (flip_offered && !bank_held) maint_turns++;
+        passed = 0;
       end
       if (bank_if.valid && bank_if.op.source == OP_SRC_MAINT && !bank_if.maint_room) begin
         error("maintenance offered without room at the bank");
@@ -181,7 +216,7 @@ module sea_bank_op_arb_tb;
           taken_now[i] = 1'b1;
         end else if (offer_valid[i] && bank_if.ready && i != OP_SRC_MAINT) begin
           // round robin: a flip offer passed over while the bank takes waits at most for the
-          // other flip context and a maintenance offer made before it
+          // other flip context, a maintenance offer made before it and a maintenance turn
           waited[i]++;
           if (waited[i] > worst_wait) worst_wait = waited[i];
 
@@ -201,12 +236,35 @@ module sea_bank_op_arb_tb;
         error($sformatf("input %0d: %0d of %0d taken, %0d done", i, taken[i], OPS_EACH, dones[i]));
       end
     end
-    if (worst_wait > INPUTS - 1) begin
+    if (worst_wait > INPUTS) begin
       error($sformatf("an offer was passed over %0d times while the bank took others", worst_wait));
     end
-    $display("INFO %0d cycles, worst wait %0d takes", cycle, worst_wait);
+    if (worst_passed > FLIP_RUN) begin
+      error($sformatf("maintenance with room was passed by %0d flip offers", worst_passed));
+    end
+    if (maint_turns == 0) error("maintenance never took its turn against waiting flips");
+    $display(
+        "INFO %0d cycles, worst wait %0d takes, maintenance passed by at most %0d flips, %0d turns",
+        cycle, worst_wait, worst_passed, maint_turns);
     if (errors == 0) $display("RESULT op_arb PASS");
     else $display("RESULT op_arb FAIL (%0d errors)", errors);
     $finish;
   end
 endmodule
+
+bind sea_bank_op_arb sea_maint_arb_checker #(
+    .INPUTS  (INPUTS),
+    .FLIP_RUN(FLIP_RUN)
+) u_maint_arb_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .request   (request),
+    .grant     (grant),
+    .held      (held_q),
+    .seq_ready (seq_ready),
+    .offer     (offer),
+    .bank_valid(bank.valid),
+    .bank_ready(bank.ready),
+    .bank_op   (bank.op),
+    .maint_room(bank.maint_room)
+);
