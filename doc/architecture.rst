@@ -545,7 +545,12 @@ own offer to the bank until it is taken as well. Flip operations go first among
 new offers, and a maintenance operation is offered only while the bank signals
 ``maint_room``, which only the taking of that offer can clear, so a
 maintenance offer never stands in front of a flip's operations for longer than
-the bank takes to accept it.
+the bank takes to accept it. The arbiter counts the flip offers it makes while a
+maintenance operation waits with room (``flip_run_q``). At ``FLIP_RUN`` (4) the
+maintenance operation is offered next, and its taking clears the count, so flips
+back to back cannot hold a maintenance command. A flip offer made while the room
+was down and still held when it returns is not counted, because the offer must
+stay until the bank takes it.
 
 The bank takes operations in ``sea_bank_ops``. An operation enters through a
 two-entry input register, whose ready is a flop, so it is offered to the wait
@@ -953,8 +958,9 @@ device bias whose update cannot read the table word ends without writing it.
 
 A flip to host bias of a page with all 64 lines dirty, at 40-cycle device memory
 latency, takes 491, 226 and 211 cycles at one, four and eight banks in the unit
-testbench (``make test``, test ``flip_time``), against ``T_flip`` of 952, 424 and
-376. Its bank stand-ins take a line operation every cycle, so the arbitration
+testbench (``make test``, test ``flip_time``), against ``T_flip`` without its
+maintenance operations, 952, 424 and 376 cycles, because no maintenance runs
+there. Its bank stand-ins take a line operation every cycle, so the arbitration
 share is not part of that figure.
 
 Interfaces
@@ -1519,11 +1525,12 @@ Budgets
        DirtyEvict beat in flight, 16 snoop beats and 1 egress register. The
        interface specification gives the sum.
    * - flip
-     - ``T_flip`` of the interface specification, 424 cycles in the default
+     - ``T_flip`` of the interface specification, 440 cycles in the default
        build at 40-cycle device memory latency
-     - One table read, the arbitration share for 16 flushes in each bank, three
-       rounds of eight victim entries per bank at one line a cycle on the master,
-       and the table write: ``56 + 80 + 3 * 80 + 48``.
+     - One table read, the arbitration share for 16 flushes in each bank and
+       the 4 maintenance operations that can come between them, three rounds of
+       eight victim entries per bank at one line a cycle on the master, and the
+       table write: ``56 + 96 + 3 * 80 + 48``.
    * - prefetch
      - coverage at least 50%, accuracy at least 70%, default build
      - Hints are queued three structures ahead. Walkers stay ``depth`` levels

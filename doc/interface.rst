@@ -1786,9 +1786,21 @@ command is done once the last writeback is acknowledged.
 ``N`` is the number of lines of the range and ``n`` the number of them that have
 such an entry or replay, or need a victim entry, when their operation arrives.
 The time runs from the APB write of GO to the setting of ``MAINT_STATUS.DONE``.
-In the D build a flip's operations go ahead of maintenance, which adds
-``T_line`` for each line of the flip's page in the bank, and an operation that
-meets a miss held by a flip's mark waits for the end of that flip.
+
+In the D build a bank takes a flip's operations ahead of maintenance, but not
+without limit. Once four flip operations have been offered to the bank while a
+maintenance operation waited for it, with the bank holding no other maintenance
+operation, the maintenance operation is offered next. Each line of the range
+therefore waits behind at most four flip operations at its bank, each taking at
+most ``T_line``. While flips run, back to back or not, the bound is
+
+.. code-block:: text
+
+   T_range_flip = 5 * T_line * ceil(N / BANKS) + (n + 1) * T_wait + L
+
+A single flip adds at most ``T_line`` for each line of its page in the bank to
+``T_range`` instead, which is less for a long range. An operation that meets a
+miss held by a flip's mark waits for the end of that flip.
 
 Invalidate of a modified line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2362,7 +2374,9 @@ Bounds
    * - arbitration share
      - In any four consecutive cycles in which a request other than a snoop or a
        replay is waiting at a bank's arbiter, at least one cycle grants such a
-       request. Among those, flip operations come first, then maintenance.
+       request. Among those, flip operations come first, then maintenance. A
+       waiting maintenance operation goes next once four flip operations have
+       been offered to the bank ahead of it.
    * - flip to host bias
      - ``T_flip`` below, for a page with no misses in flight.
    * - maintenance range
@@ -2431,9 +2445,11 @@ determines. The bound is the sum of four terms.
    once more before it flushes. The read takes ``L_r`` and the queues and the two
    lookups 16 cycles.
 2. Flush. The 64 clean-invalidates are issued one a cycle to every bank at once,
-   so the bank with the most lines of the page gets ``ceil(64 / BANKS)``. The
-   arbitration share lets each of them in within four cycles. The bank pipeline,
-   the victim read and the return of the done add 16 cycles.
+   so the bank with the most lines of the page gets ``ceil(64 / BANKS)``. A
+   maintenance command can place one operation after every four of them, which
+   adds ``ceil(64 / (4 * BANKS))`` operations. The arbitration share lets each
+   operation in within four cycles. The bank pipeline, the victim read and the
+   return of the done add 16 cycles.
 3. Writebacks. A dirty line leaves through one of the eight victim entries of its
    bank. Each round writes at most ``8 * BANKS`` lines and waits one write
    latency. The master takes one line a cycle, and a bank sends one line every two
@@ -2448,16 +2464,16 @@ determines. The bound is the sum of four terms.
 .. code-block:: text
 
    T_flip = (L_r + 16)
-          + 4 * ceil(64 / BANKS) + 16
+          + 4 * (ceil(64 / BANKS) + ceil(64 / (4 * BANKS))) + 16
           + ceil(64 / (8 * BANKS)) * (L_w + max(8 * BANKS, 16) + 8)
           + (L_held + max(8 * BANKS, 16) + 8)
           + (L_w + 8)
 
 The figures below take ``L_wb <= L_w``, so ``L_held = L_w``. With ``L_r = L_w =
-40`` the default build (``BANKS = 4``) gives ``56 + 80 + 3 * 80 + 48 = 424``
-cycles. The smallest corner (``BANKS = 1``) gives ``56 + 272 + 9 * 64 + 48 =
-952`` cycles, two banks ``56 + 144 + 5 * 64 + 48 = 568`` cycles and the largest
-corner (``BANKS = 8``) ``56 + 48 + 2 * 112 + 48 = 376`` cycles. For a software
+40`` the default build (``BANKS = 4``) gives ``56 + 96 + 3 * 80 + 48 = 440``
+cycles. The smallest corner (``BANKS = 1``) gives ``56 + 336 + 9 * 64 + 48 =
+1,016`` cycles, two banks ``56 + 176 + 5 * 64 + 48 = 600`` cycles and the largest
+corner (``BANKS = 8``) ``56 + 56 + 2 * 112 + 48 = 384`` cycles. For a software
 flip the time runs from the access phase of the FLIP_CMD write to the first
 cycle from which a read of FLIP_STATUS returns DONE set, the cycle in which the
 page's mark clears. A host-triggered flip runs from the arrival of its host

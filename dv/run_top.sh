@@ -53,7 +53,7 @@ all_dbuild=$(for t in $dbuild; do echo "$t:1"; done)
 holes="dir_bias_error_page:1 dir_flip_table_error:1 dir_host_data_stray:1
 dir_flip_held_upgrade:1 dir_reset_devmem:1"
 dmaint="dir_maint_devmem:1 dir_maint_flip:1 dir_walker_host_bias:1 dir_dev_window_end:1 dir_bias_base:1
-dir_dev_window_host:1"
+dir_dev_window_host:1 dir_maint_flips:1"
 mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 dir_upgrade_no_mshr:1
 dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
 # one port leaves no other port for the fairness case to compete with

@@ -53,6 +53,8 @@ virtual class sea_test_dbuild_base extends sea_test_base;
   // HOST_SLOTS and READ_SLOTS of the interface specification
   localparam int unsigned HOST_REQUEST_SLOTS = 8;
   localparam int unsigned READ_STAGE_SLOTS = 32;
+  // flip operations a bank takes before a waiting maintenance operation
+  localparam int unsigned FLIP_RUN = 4;
 
   sea_devmem_model devmem;
   sea_home_device device;
@@ -162,7 +164,7 @@ virtual class sea_test_dbuild_base extends sea_test_base;
     longint unsigned writebacks;
     banks = sea_tb_cfg::banks;
     round = 8 * banks > 16 ? 8 * banks : 16;
-    flush = 4 * ((64 + banks - 1) / banks) + 16;
+    flush = 4 * ((64 + banks - 1) / banks + (64 + FLIP_RUN * banks - 1) / (FLIP_RUN * banks)) + 16;
     writebacks = ((64 + 8 * banks - 1) / (8 * banks)) * (write_latency + round + 8) +
         (held_latency + round + 8);
     if (second) begin
@@ -808,9 +810,8 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
     int unsigned round;
     banks = sea_tb_cfg::banks;
     round = 8 * banks > 16 ? 8 * banks : 16;
-    return longint'(LATENCY + 16) + 4 * ceil_div(
-        64, banks
-    ) + 16 + ceil_div(
+    return longint'(LATENCY + 16) + 4 * (ceil_div(64, banks) + ceil_div(64, FLIP_RUN * banks)) +
+        16 + ceil_div(
         64, 8 * banks
     ) * (LATENCY + round + 8) + (held + round + 8) + (LATENCY + 8);
   endfunction

@@ -420,6 +420,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_ops_closure t = new(env);
       test = t;
     end
+    "dir_maint_flips": begin
+      sea_test_dir_maint_flips t = new(env);
+      test = t;
+    end
     "perf_hit_rate_stores": begin
       sea_test_perf_hit_rate_stores t = new(env);
       test = t;
