@@ -448,9 +448,17 @@ Known weaknesses
        WbClean requests at the link would mend the test. The home model's
        watchdog prints its open tags by the same walk.
    * - maintenance completion
-     - Done pulses carry no identity, so a bank that sent a maintenance done
-       for an operation it never took would miscount the command. Only the
-       checker would catch it.
+     - A done pulse carries only its source. ``sea_maint`` counts the
+       operations its banks took against the done pulses they return, so a
+       done for an operation never taken would end the command one operation
+       early, before that operation's writeback is acknowledged, or, with none
+       outstanding, wrap the count so that the command never ends. Rejecting
+       such a pulse needs an identity carried with every operation through the
+       bank's input register, operation queue, wait entry, victim entry and
+       done queue, and a table of open identities in ``sea_maint``, which is
+       more than a local change. In simulation ``sea_maint_checker`` flags a
+       done pulse from a bank with no maintenance operation open
+       (``a_bank_done_owed``), but not one from a bank with others open.
    * - line operations and port requests
      - A bank allocates an operation's wait entry only while its arrival queue
        is empty and holds port requests back meanwhile, so a maintenance range
@@ -585,10 +593,17 @@ Known weaknesses
        seed 1 elsewhere) ran by hand on the present bank and passed; in
        ``make regress`` they are not yet run as one list.
    * - maintenance behind flips
-     - A flip's operations go ahead of maintenance at every bank, so flips
-       that follow one another without a gap keep a maintenance command from
-       progressing, and ``T_range`` holds only between flips. Found by
-       reasoning.
+     - The operation arbiter offers a waiting maintenance operation after at
+       most four flip offers, and the bound of a range while flips run rests
+       on that. It does not bound the wait of a maintenance operation in the
+       bank's input register for more than two free wait entries, which flip
+       operations pass. No case has been found in which flips keep that many
+       entries taken, and dir_maint_flips shows only that the range ends
+       within its bound at d_small and d_default. Without the test's snoop
+       flood an arbiter that lets maintenance in only between flip operations
+       still finishes the range in time, because both flip contexts are
+       seldom between flushes at once, so the test shows the old fault only
+       with the flood.
    * - flip bound and wait entries
      - The flush term of ``T_flip`` lets each of the flip's operations in
        within four cycles. When engine requests hold every wait entry but the
