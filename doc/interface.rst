@@ -2374,13 +2374,14 @@ Bounds
    * - arbitration share
      - In any four consecutive cycles in which a request other than a snoop or a
        replay is waiting at a bank's arbiter, at least one cycle grants such a
-       request. Among those, flip operations come first, then maintenance. A
-       waiting maintenance operation goes next once four flip operations have
-       been offered to the bank ahead of it.
+       request. Among those, flip operations come first, then maintenance,
+       except for the turn that maintenance gets behind four flip operations
+       (Maintenance, progress under traffic).
    * - flip to host bias
      - ``T_flip`` below, for a page with no misses in flight.
    * - maintenance range
-     - ``T_range`` under Maintenance, progress under traffic.
+     - ``T_range``, or ``T_range_flip`` while flips run, under Maintenance,
+       progress under traffic.
    * - host request waiting for the host flip context
      - ``T_host`` below.
    * - device memory read data stage
