@@ -3,9 +3,8 @@
 // bias, two waiting in the device at a time, and software flips return them to device bias. Every
 // port loads and stores host memory lines, and the home keeps SnpInv to absent lines coming, so
 // that each line operation waits its full arbitration share and one flip context flushes while
-// the other finishes. The range must set MAINT_STATUS.DONE within T_range with the flips' terms,
-// every software flip must end within T_flip for two flips at once, and every HostRd within
-// T_host.
+// the other finishes. Every range must set MAINT_STATUS.DONE within T_range_flip, every software
+// flip must end within T_flip for two flips at once, and every HostRd within T_host.
 class sea_test_dir_maint_flips extends sea_test_dmaint_base;
   localparam int unsigned FLIP_PAGES = 6;
   localparam int unsigned RANGE_PAGE = 6;
@@ -14,6 +13,8 @@ class sea_test_dir_maint_flips extends sea_test_dmaint_base;
   localparam int unsigned DIRTY_LINES = 16;
   localparam int unsigned ENGINE_LINES = 32;
   localparam int unsigned SNOOP_LINES = 64;
+  localparam int unsigned MIN_FLIPS = 8;
+  localparam int unsigned MAX_COMMANDS = 8;
   // T_line of the interface specification (Maintenance)
   localparam int unsigned T_LINE = 24;
   localparam int unsigned MEMORY_LATENCY = 8;
@@ -250,12 +251,19 @@ class sea_test_dir_maint_flips extends sea_test_dmaint_base;
     threads--;
   endtask
 
-  virtual task body();
+  // dirty lines of the range, so that its clean-invalidate writes them to device memory
+  task dirty_range();
     sea_axi_item item;
-    logic [LINE_ADDR_W-1:0] line;
+    for (int unsigned i = 0; i < DIRTY_LINES; i++) begin
+      store_line(port_of(i), device_line(RANGE_PAGE, i * 13 % RANGE_LINES), random_line(), item);
+    end
+  endtask
+
+  virtual task body();
     longint unsigned range_time;
     longint unsigned limit;
     longint unsigned latency;
+    int unsigned commands;
     bit done;
     open_device_window();
     maint.start();
@@ -269,9 +277,7 @@ class sea_test_dir_maint_flips extends sea_test_dmaint_base;
     for (int unsigned i = 0; i < RANGE_LINES; i++) begin
       touch(device_line(RANGE_PAGE, i));
     end
-    for (int unsigned i = 0; i < DIRTY_LINES; i++) begin
-      store_line(port_of(i), device_line(RANGE_PAGE, i * 13 % RANGE_LINES), random_line(), item);
-    end
+    dirty_range();
 
     running = 1'b1;
     threads = 3 + env.ports;
@@ -291,13 +297,24 @@ class sea_test_dir_maint_flips extends sea_test_dmaint_base;
     end
     env.wait_cycles(WARM_UP);
 
-    // the range under the flips; the limit uses the home's latency up to now, and the check
-    // below its latency over the whole range
-    limit = range_limit(latency_seen());
-    maint.program_range(device_line(RANGE_PAGE, 0), RANGE_LINES);
-    maint.start_checked(MAINT_CLEAN_INV, 1'b0, "range under back-to-back flips");
-    maint.wait_done("range under back-to-back flips", 2 * limit, done);
-    range_time = longint'(maint.done_cycle - maint.go_cycle);
+    // the range under the flips, again until enough flips have run beside it, since with more
+    // banks one command ends within a few flips. the limit uses the home's latency up to now,
+    // and the check below its latency over the whole run
+    range_time = 0;
+    done = 1'b1;
+    while (done && commands < MAX_COMMANDS && (commands == 0 || flips_in_range < MIN_FLIPS)) begin
+      if (commands != 0) begin
+        dirty_range();
+      end
+      limit = range_limit(latency_seen());
+      maint.program_range(device_line(RANGE_PAGE, 0), RANGE_LINES);
+      maint.start_checked(MAINT_CLEAN_INV, 1'b0, "range under back-to-back flips");
+      maint.wait_done("range under back-to-back flips", 2 * limit, done);
+      if (longint'(maint.done_cycle - maint.go_cycle) > range_time) begin
+        range_time = longint'(maint.done_cycle - maint.go_cycle);
+      end
+      commands++;
+    end
     running = 1'b0;
     while (threads != 0) begin
       env.wait_cycles(1);
@@ -310,7 +327,8 @@ class sea_test_dir_maint_flips extends sea_test_dmaint_base;
     end
     latency = latency_seen();
     limit   = range_limit(latency);
-    figure("range under back-to-back flips", real'(range_time), "cycles");
+    figure("longest range under back-to-back flips", real'(range_time), "cycles");
+    figure("range commands", real'(commands), "commands");
     figure("range bound", real'(limit), "cycles");
     figure("flips during the range", real'(flips_in_range), "flips");
     figure("worst software flip", real'(worst_flip), "cycles");
@@ -321,7 +339,8 @@ class sea_test_dir_maint_flips extends sea_test_dmaint_base;
         done && range_time <= limit,
         "dir_maint_flips",
         $sformatf(
-            "range of %0d lines took %0d cycles (done %0d), T_range %0d with home latency %0d, %0d flips meanwhile",
+            "longest of %0d ranges of %0d lines took %0d cycles (done %0d), T_range %0d with home latency %0d, %0d flips meanwhile",
+            commands,
             RANGE_LINES,
             range_time,
             done,
@@ -338,7 +357,7 @@ class sea_test_dir_maint_flips extends sea_test_dmaint_base;
             device.late_host_requests)
     ));
     void'(sea_tb_report::check(
-        flips_in_range >= 8 && software_flips > 0 && host_flips > 0 && engine_requests > 1000,
+        flips_in_range >= MIN_FLIPS && software_flips > 0 && host_flips > 0 && engine_requests > 1000,
         "dir_maint_flips",
         $sformatf(
             "thin run: %0d flips during the range, %0d software, %0d host, %0d engine requests",
