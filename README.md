@@ -173,7 +173,7 @@ latest bank changes, and are rerun by every `make test`.
 | port share during a snoop flood | at least 1 in 4 cycles | 0.34 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 1,016 cycles | 555 cycles (567 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
 | flip with 8 DirtyEvicts held for their WbAck, smallest D build | at most T_flip with the writeback latency, 1,207 cycles | 717 cycles | `make test`, `perf_flip_bound` at d_small |
-| maintenance range of 128 lines while flips run back to back under a snoop flood, smallest D build | at most T_range_flip, 27,633 cycles | 5,409 cycles | `make test`, `dir_maint_flips` at d_small |
+| maintenance range of 128 lines while flips run back to back under a snoop flood, smallest D build | at most T_range_flip, 27,633 cycles | 5,400 cycles | `make test`, `dir_maint_flips` at d_small |
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 74.5% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
 | prefetch coverage and accuracy, same workload, smallest H build | at least 50% and 70% | 25.0% (missed, listed failure) and 99.1% | `make test`, `perf_prefetch` at h_small |
