@@ -2535,7 +2535,7 @@ is on d2h RSP 4 cycles after the write response.
 HostWrAck on d2h RSP, for flips that run alone under the assumptions of
 ``T_flip``, with d2h RSP and DATA credits available and no snoop data waiting
 for d2h DATA. The default build with ``L_r = L_w = 40`` gives ``T_look = 112``
-and ``T_host = 424 + 8 * 536 + 112 + 48 = 4,872`` cycles. A software flip of the
+and ``T_host = 440 + 8 * 552 + 112 + 48 = 5,016`` cycles. A software flip of the
 same page parks the request behind its own mark instead, which adds one
 ``T_flip``.
 
