@@ -1344,7 +1344,9 @@ again at once, because the flush may already wait for its fill.
 Software flips and host-triggered flips have separate contexts, and one of each
 can run at once, on different pages. A software flip of a page that the host
 context has marked waits until that flip ends and then looks the page up. A host
-request never starts a flip of a page that the software context has marked. A
+request to a page that the software context has marked never starts a flip of
+its own. Under a flip to host bias it is parked until the flip ends, and under
+a flip to device bias it is parked or served as host bias as described above. A
 flip to the bias the page already has completes at once. A host request that
 waits for a flip is parked. Requests to other pages proceed, and requests to one
 line are served in arrival order.

@@ -160,21 +160,15 @@ Targets missed or not measured
      - Runs in CI after ``make test`` and reads the data files of its runs,
        so it builds nothing. It fails below 90% of lines or branches in any
        unit, on a runner that leaves no data, and on a missed cover point that
-       ``dv/coverage/known_misses.txt`` does not list. Three points are listed
+       ``dv/coverage/known_misses.txt`` does not list. Two points are listed
        there and reported as known misses, because no test of ``make test``
        reaches them: c_handed_off_install_cancelled (see cancelled fill
-       install below), c_flip_host_page_held_by_sw_flip (a host-triggered flip starting on a
-       page the software context has marked) and c_snoop_entry_stale (a snoop
-       whose fill or victim entry changed between S2 and S3; no entry frees
-       now while an op in S1 to S3 names it, and snoops swept one cycle at a
-       time against WbAck, grants and installs did not reach it). The first
-       is unreachable as built, because a host request never starts a flip of
-       a page that the software context has marked and ``sea_bias`` ties the
-       host context's ``other_marks_page`` to 0. The bias checker's
-       ``host_flip_page_free`` asserts that rule in every D-build run. The second has not been shown
-       unreachable, so it stays in the plan. dir_flip_same_page,
-       dir_walker_devmem_probe and dir_snoop_device_victim hit the other three
-       points that the earlier whole run missed. The planned points that are
+       install below) and c_snoop_entry_stale (a snoop whose fill or victim
+       entry changed between S2 and S3). dir_flip_same_page,
+       dir_walker_devmem_probe and dir_snoop_device_victim hit three points
+       that an earlier whole run missed. A host-triggered flip on a page that
+       the software context has marked cannot happen, so it has no point (the
+       verification plan, section Cover points). The planned points that are
        not yet written as cover properties (the verification plan, section
        Cover points) are not checked.
    * - ``make formal``

@@ -26,10 +26,9 @@ module sea_bias_flip_cover
     c_flip_sw_page_held_by_host_flip :
     cover property (@(posedge clk) disable iff (!rst_n) begin_flip && other_marks_page);
   end else begin : g_host
+    // no host flip starts on a page that a software flip marks, so that case has no point
     c_flip_host_triggered :
     cover property (@(posedge clk) disable iff (!rst_n) begin_flip);
-    c_flip_host_page_held_by_sw_flip :
-    cover property (@(posedge clk) disable iff (!rst_n) begin_flip && other_marks_page);
   end
   c_flip_table_read_error :
   cover property (@(posedge clk) disable iff (!rst_n) busy && answer_error);
