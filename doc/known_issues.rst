@@ -160,17 +160,25 @@ Targets missed or not measured
      - Runs in CI after ``make test`` and reads the data files of its runs,
        so it builds nothing. It fails below 90% of lines or branches in any
        unit, on a runner that leaves no data, and on a missed cover point that
-       ``dv/coverage/known_misses.txt`` does not list. Two points are listed
-       there and reported as known misses, because no test of ``make test``
-       reaches them: c_handed_off_install_cancelled (see cancelled fill
-       install below) and c_snoop_entry_stale (a snoop whose fill or victim
-       entry changed between S2 and S3). dir_flip_same_page,
-       dir_walker_devmem_probe and dir_snoop_device_victim hit three points
-       that an earlier whole run missed. A host-triggered flip on a page that
-       the software context has marked cannot happen, so it has no point (the
-       verification plan, section Cover points). The planned points that are
-       not yet written as cover properties (the verification plan, section
-       Cover points) are not checked.
+       ``dv/coverage/known_misses.txt`` does not list. That file lists no
+       point now. dir_snoop_install_cancel and dir_snoop_victim_reuse reach
+       ``c_handed_off_install_cancelled`` and ``c_snoop_entry_stale`` at
+       ``h_small``, which was read from the data files of their own runs, not
+       from a ``make coverage`` report, because that needs a whole ``make
+       test``. ``c_snoop_entry_stale`` is hit once, at one offset of the sweep,
+       so a change of the bank's timing can move it out of reach. That test
+       reaches the point through a victim entry taken over by a re-entered
+       waiter. The other way the point counts, a snoop held in S3 while S6
+       allocates a victim entry for its line after an uncorrectable error, is
+       set up by no directed test.
+       dir_flip_same_page, dir_walker_devmem_probe and dir_snoop_device_victim
+       hit three points that an earlier whole run missed. A host-triggered
+       flip on a page that the software context has marked cannot happen, so
+       it has no point (the verification plan, section Cover points). The bank
+       unit testbench does not bind the cover points, so the bank's points
+       count only in top-level runs. The planned points that are not yet
+       written as cover properties (the verification plan, section Cover
+       points) are not checked.
    * - ``make formal``
      - Proves, besides the common cells, per-ID order of R and B and the atomic
        R and B rules in the port's reorder buffers, same-line order in the
@@ -272,14 +280,12 @@ Known weaknesses
        500 of them logic. ``sea_bank.sv`` is mostly declarations and port
        maps.
    * - cancelled fill install
-     - A snoop that parks in a fill entry after the entry has handed the fill
-       path on, or the loss of its copy then, cancels its install, and the line
-       is written back to the fill buffer. No directed test sets this up. The
-       cover point ``c_handed_off_install_cancelled`` was reached by chance
-       timing in ``dir_snoop_burst`` and ``rnd_coherence`` seed 1 at
-       ``h_small`` on an earlier tree, and the ``make test`` runs of this tree
-       do not reach it, so it is listed as a known miss of ``make coverage``.
-       The bank unit testbench does not bind the cover points.
+     - An install offered after its entry handed the fill engine on is
+       cancelled by a snoop that parks in the entry or by the loss of the
+       entry's shared copy, and the line goes back to the fill buffer.
+       dir_snoop_install_cancel sets up the first cause only. No directed test
+       has a SnpInv take an Upgrade's shared copy in that window, and
+       ``c_handed_off_install_cancelled`` counts both causes together.
    * - D build test gaps
      - The bank unit testbench builds the H bank only, so the bank's device
        paths are tested only at the top. rnd_bias runs seeds 1 to 8 at

@@ -58,7 +58,8 @@ mutant_kills="dir_snoop_poison:1 dir_tag_syndrome:1 dir_atomic_decerr_stall:1 di
 dir_fill_store_stream:1 dir_store_stream_reuse:1 dir_snoop_answer_hold:1"
 # one port leaves no other port for the fairness case to compete with
 one_port_directed=$(echo "$all_directed" | grep -v dir_full_bank_fairness)
-cover="dir_upgrade_shared:1 dir_clean_victim_dbe:1 dir_walker_poison:1 dir_reset_link_reset:1"
+cover="dir_upgrade_shared:1 dir_clean_victim_dbe:1 dir_walker_poison:1 dir_reset_link_reset:1
+dir_snoop_install_cancel:1 dir_snoop_victim_reuse:1"
 # stray link messages of a faulty home, the error log's overflow and the cover points that the
 # other lists miss; the d corners add their device memory cases
 stray="dir_home_stray:1 dir_err_overflow:1 dir_snoop_entry_stale:1"

@@ -485,6 +485,14 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_snoop_device_fill t = new(env);
       test = t;
     end
+    "dir_snoop_install_cancel": begin
+      sea_test_dir_snoop_install_cancel t = new(env);
+      test = t;
+    end
+    "dir_snoop_victim_reuse": begin
+      sea_test_dir_snoop_victim_reuse t = new(env);
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;
