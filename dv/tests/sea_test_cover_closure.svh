@@ -94,6 +94,8 @@ class sea_test_dir_snoop_install_cancel extends sea_test_base;
     sea_axi_item reload;
     bit store_first;
     bit after_grant;
+    bit refetched;
+    bit store_taken;
     bit gone;
     int offset;
     int request_a;
@@ -174,9 +176,14 @@ class sea_test_dir_snoop_install_cancel extends sea_test_base;
 
     // A snoop that left the home after the grant takes A in its final state, with the store's
     // data or clean without, and the next load misses and reads what the snoop left at the
-    // home. One that left before the grant is ordered first, finds nothing, and A stays
+    // home. One that left before the grant is ordered first, finds nothing, and A stays. With
+    // several ports a load can reach the bank before the store, and the snoop then takes A
+    // clean and the store misses again
+    env.quiesce();
     after_grant = env.watch.snoops[snoop_index].grant_pending ||
         env.watch.snoops[snoop_index].arrival > env.watch.requests[request_a].answered;
+    refetched = env.watch.count_requests(line_a, env.watch.snoops[snoop_index].answered) != 0;
+    store_taken = after_grant && store_first && !refetched;
     sea_tb_report::info("dir_snoop_install_cancel", $sformatf(
                         "%s: snoop arrived %0d cycles after the grant, GrantPending %0d, %s",
                         name,
@@ -185,7 +192,8 @@ class sea_test_dir_snoop_install_cancel extends sea_test_base;
                         env.watch.snoops[snoop_index].grant_pending,
                         env.watch.snoops[snoop_index].answer.name()));
     void'(sea_tb_report::check(
-        env.watch.snoops[snoop_index].answer == (after_grant && store_first ? SRSP_I_FWD_M : SRSP_I),
+        (env.watch.snoops[snoop_index].answer == SRSP_I && !store_taken) ||
+            (env.watch.snoops[snoop_index].answer == SRSP_I_FWD_M && after_grant && store_first),
         "dir_snoop_install_cancel",
         $sformatf(
             "%s: SnpInv answered %s", name, env.watch.snoops[snoop_index].answer.name())
@@ -195,9 +203,7 @@ class sea_test_dir_snoop_install_cancel extends sea_test_base;
     end
 
     // waiters of A that the snoop overtook miss again and may bring A back
-    env.quiesce();
-    gone = after_grant &&
-        env.watch.count_requests(line_a, env.watch.snoops[snoop_index].answered) == 0;
+    gone = after_grant && !refetched;
     since = longint'(sea_tb_report::cycle);
     load_line(port_of(index), line_a, reload);
     void'(sea_tb_report::check(
