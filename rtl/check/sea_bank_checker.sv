@@ -634,6 +634,12 @@ module sea_bank_checker
   assert_join_live_owner :
   assert property (append_valid |-> join_live);
 
+  // a fill entry is allocated free, or again to a waiter of the line it holds, so no op that
+  // matched it in s2 finds it holding another line
+  assert_fill_alloc_own_line :
+  assert property (fill_alloc_index_valid |-> !fill_valid[fill_alloc_index[FILL_W-1:0]]
+                   || fill_line[fill_alloc_index[FILL_W-1:0]] == s3_op.req.line);
+
   // same-line requests are performed in acceptance order by s3 and by the fill path. when one
   // is performed, every older request to its line is done or has passed s3 to be performed
   logic [      WAITS-1:0] pending_q;
