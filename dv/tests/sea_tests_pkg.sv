@@ -41,6 +41,7 @@ package sea_tests_pkg;
   `include "sea_test_devwin.svh"
   `include "sea_test_stage.svh"
   `include "sea_test_maint_flips.svh"
+  `include "sea_test_cover_closure.svh"
   `include "sea_test_list.svh"
 
 endpackage
