@@ -55,7 +55,7 @@ bind sea_bank sea_bank_checker #(
     .s3_owner              (s3_owner),
     .s3_fill_seen          (s3_fill_seen),
     .s3_victim_seen        (s3_victim_seen),
-    .victim_s3_room        (victim_s3_room),
+    .victim_s3_room        (s3_victim_room),
     .s3_entry_stale        (s3_entry_stale),
     .mshr_valid            (mshr_valid),
     .mshr_fill             (mshr_fill),
@@ -76,9 +76,9 @@ bind sea_bank sea_bank_checker #(
     .fill_alloc_upgrade    (fill_alloc_upgrade),
     .fill_alloc_way        (fill_alloc_way),
     .mshr_alloc            (mshr_alloc),
-    .mshr_available        (mshr_available),
+    .mshr_available        (s3_mshr_available),
     .fill_alloc            (fill_alloc),
-    .fill_available        (fill_available),
+    .fill_available        (s3_fill_available),
     .fill_pick             (fill_index),
     .mshr_pick             (FILL_IDX_W'(u_mshr.alloc_index)),
     .fill_reuse            (fill_reuse),
@@ -329,4 +329,34 @@ bind sea_fill_buf sea_fill_buf_checker #(
     .install_state(install_entry.state),
     .detached     (detached_q),
     .restore      (restore_q)
+);
+
+bind sea_bank sea_bank_reentry_checker #(
+    .FILLS (FILLS),
+    .OWNERS(OWNERS)
+) u_bank_reentry_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .draining         (u_reentry.draining),
+    .owner_nonempty   (owner_nonempty),
+    .owner_wait       (u_reentry.owner_wait_q),
+    .reentry_take     (reentry_take),
+    .taken            (u_reentry.taken),
+    .reentry_busy     (reentry_busy_q),
+    .list_reentry_done(list_reentry_done),
+    .ring_valid       (ring_valid),
+    .ring_blocked     (ring_blocked),
+    .ring_take        (ring_take),
+    .ring_keep        (ring_keep),
+    .s3_valid         (s3_valid),
+    .s3_stall         (s3_stall),
+    .s3_op            (s3_op),
+    .kill_resource    (kill_resource),
+    .mshr_alloc       (mshr_alloc),
+    .fill_alloc       (fill_alloc),
+    .fill_reuse       (fill_reuse),
+    .victim_alloc     (victim_alloc_s3),
+    .victim_reuse     (victim_reuse),
+    .victim_valid     (victim_valid),
+    .victim_closed    (victim_closed)
 );
