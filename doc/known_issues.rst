@@ -315,32 +315,26 @@ Known weaknesses
        without prefetching except the prefetch tests
        (``dv/tests/sea_test_prefetch.svh``) and ``dir_walker_host_bias``,
        which set it.
-   * - re-entry order
-     - Draining wait lists re-enter in a fixed order, fill entries by index and
-       then victim entries. A head that waits for an MSHR, a way or a victim
-       entry is retried about every four cycles and holds back every other
-       draining list, and each killed retry also replays the port requests
-       behind it in S1 and S2. Found by reasoning and never seen: a fill
-       entry's head whose miss evicts a dirty line, while every victim entry
-       drains a list that waits for a fill entry, would wait for ever. Seen in
-       the bank unit testbench at the m8 corner, in rnd_ops with two sets of
-       lines, 30% line operations and 15% snoops, on seeds outside the listed
-       ones: a victim entry's head waits for a fill entry while the draining
-       fill lists that would free one wait behind it, and the test stops on its
-       watchdog. Seeds 1 to 2000 with two sets hang on seeds 8, 567, 933,
-       1303, 1772 and 1944, seeds 1 to 1000 with three sets on seed 828, and
-       seeds 1 to 1000 with one set and the default mix (15% line operations,
-       5% snoops) 27 times, the first on seeds 13, 63 and 228. A trace of seed
-       13 with one set shows the victim-first re-entry order holding back the
-       fill lists whose draining would free the fill entry that the victim
-       entry's head waits for. Found by reasoning and not yet shown in a run:
-       a fill list whose head needs a victim entry while every victim list's
-       head needs a fill entry, with no entry of either kind free, is a
-       deadlock that no change of the re-entry order alone breaks.
-   * - replay ring and new requests
-     - Re-entries and new requests are not held back while the replay ring
-       waits for a resource, so they can take a freed MSHR ahead of it. Found
-       by reasoning, never seen beyond the bound.
+   * - resource waits
+     - A way is not kept for the replay ring, because it belongs to one set,
+       so a request at the ring's head that waits for a way can lose the way
+       its set frees to a later request of that set. A kept MSHR, fill entry
+       or victim entry is kept for at most 32 cycles, and a ring head held out
+       of S3 for longer (snoop slots, S3 holds) can lose it. A draining list's
+       head woken by a release is not kept anything and can lose the resource
+       to a fresh request. None of these has been seen, and no bound on the
+       number of such losses is derived. The progress bounds that the bank
+       checker asserts (64 cycles for each owner of the bank for a draining
+       list's head, 256 cycles for the ring's head) are allowances for S3's
+       holds and the higher S0 sources, not derived cycle by cycle. No
+       directed test builds the case of a draining fill list's head that
+       needs a victim entry while every victim list's head needs a fill
+       entry. The rule that keeps a victim entry spare is exercised by the
+       random tests alone, and with it rnd_ops at the m8 corner of the bank
+       unit testbench (the binary that ``dv/unit/bank/run.sh m8`` builds, run
+       with ``+test``, ``+seed`` and ``+sets``) passed on seeds 1 to 2000 with two sets, 30% line
+       operations and 15% snoops, seeds 1 to 1000 with three sets, and seeds
+       1 to 1000 with one set and the default mix.
    * - bank response write port
      - S6 and the fill path share one write port into the response and
        snoop-answer queues. S6 wins, and a blocked fill answer stops S0

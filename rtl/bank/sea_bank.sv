@@ -1607,6 +1607,7 @@ module sea_bank
       .ack_valid           (victim_ack),
       .ack_index           (victim_ack_index),
       .list_nonempty       (owner_busy[OWNERS-1:FILLS]),
+      .entry_closed        (victim_closed),
       .reentry_busy        (reentry_busy_q),
       .reentry_origin      (reentry_origin_q),
       .fill_draining       (fill_draining),
