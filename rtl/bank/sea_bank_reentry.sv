@@ -2,12 +2,12 @@ module sea_bank_reentry
   import sea_pkg::*;
   import sea_bank_pkg::*;
 #(
-    parameter  int unsigned FILLS        = 26,
-    parameter  int unsigned WAITS        = 32,
-    parameter  bit          DEVICE_MEM   = 1'b1,
+    parameter  int unsigned FILLS       = 26,
+    parameter  int unsigned WAITS       = 32,
+    parameter  bit          DEVICE_MEM  = 1'b1,
     // cycles a released resource stays kept for the replay ring
-    parameter  int unsigned KEEP_CYCLES  = 32,
-    localparam int unsigned OWNERS       = FILLS + VICTIMS_PER_BANK
+    parameter  int unsigned KEEP_CYCLES = 32,
+    localparam int unsigned OWNERS      = FILLS + VICTIMS_PER_BANK
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,20 +26,20 @@ module sea_bank_reentry
     output owner_t                        reentry_busy_origin,
 
     // resource waits
-    input  resource_t                 kill_resource,
+    input  resource_t                  kill_resource,
     // verilator lint_off UNUSEDSIGNAL
     // only the kind, source, origin and wait entry are read
-    input  pipe_op_t                  s3_op,
+    input  pipe_op_t                   s3_op,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                      s3_replay_done,
-    input  logic                      done_valid,
-    input  logic                      fill_released,
-    input  logic      [    FILLS-1:0] fill_settled,
-    input  logic                      victim_released,
-    input  logic                      ring_valid,
+    input  logic                       s3_replay_done,
+    input  logic                       done_valid,
+    input  logic                       fill_released,
+    input  logic      [     FILLS-1:0] fill_settled,
+    input  logic                       victim_released,
+    input  logic                       ring_valid,
     input  logic      [WAIT_IDX_W-1:0] ring_index,
-    output logic                      ring_blocked,
-    output resource_t                 ring_keep,
+    output logic                       ring_blocked,
+    output resource_t                  ring_keep,
 
     // wait entries of flip operations
     input  logic                     wait_alloc,
@@ -58,16 +58,16 @@ module sea_bank_reentry
   // a way is not kept, since it belongs to one set
   localparam resource_t KEPT = '{way: 1'b0, victim: 1'b1, fill: 1'b1, mshr: 1'b1};
 
-  logic      [FILLS-1:0] settled_q;
-  resource_t             released;
-  resource_t             released_q;
-  resource_t             ring_wait_q;
-  logic      [  KEEP_W-1:0] keep_count_q;
-  logic                  keep_end;
-  logic                  flip_killed;
-  logic                  flip_kill;
-  logic                  op_wait_q;
-  logic      [WAITS-1:0] flip_entry_q;
+  logic      [ FILLS-1:0] settled_q;
+  resource_t              released;
+  resource_t              released_q;
+  resource_t              ring_wait_q;
+  logic      [KEEP_W-1:0] keep_count_q;
+  logic                   keep_end;
+  logic                   flip_killed;
+  logic                   flip_kill;
+  logic                   op_wait_q;
+  logic      [ WAITS-1:0] flip_entry_q;
 
   function automatic logic [FILL_IDX_W:0] owner_number(owner_t origin);
     return origin.victim ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(origin.index)
@@ -98,12 +98,12 @@ module sea_bank_reentry
   // draining heads killed for want of a resource sit out until a resource of that kind is
   // released, or their owner stops draining. a kill in the cycle that sees the release does
   // not wait, since its resource may be the one released
-  resource_t [OWNERS-1:0] owner_wait_q;
-  logic      [OWNERS-1:0] owner_waiting;
-  logic      [OWNERS-1:0] draining;
-  logic      [OWNERS-1:0] candidates;
-  logic                   reentry_kill;
-  logic      [ OWNER_W-1:0] killed_owner;
+  resource_t [ OWNERS-1:0] owner_wait_q;
+  logic      [ OWNERS-1:0] owner_waiting;
+  logic      [ OWNERS-1:0] draining;
+  logic      [ OWNERS-1:0] candidates;
+  logic                    reentry_kill;
+  logic      [OWNER_W-1:0] killed_owner;
 
   assign draining = {victim_draining, fill_draining};
   assign reentry_kill = s3_op.kind == OP_PORT && s3_op.source == SRC_REENTRY
@@ -131,14 +131,15 @@ module sea_bank_reentry
   // round robin over the draining owners from a registered pointer; the choice is registered
   // too, so the owner tables stay off the s0 pick. it is taken only while its owner still
   // drains and its list holds a waiter
-  logic   [OWNERS-1:0] turn_q;
-  logic   [OWNERS-1:0] turn_candidates;
-  logic   [OWNERS-1:0] pick;
-  logic   [OWNERS-1:0] taken;
-  logic                reentry_found;
-  owner_t              reentry_choice;
-  logic                reentry_pick_q;
-  logic                reentry_draining;
+  logic   [ OWNERS-1:0] turn_q;
+  logic   [ OWNERS-1:0] turn_candidates;
+  logic   [ OWNERS-1:0] pick;
+  logic   [ OWNERS-1:0] taken;
+  logic   [OWNER_W-1:0] origin_owner;
+  logic                 reentry_found;
+  owner_t               reentry_choice;
+  logic                 reentry_pick_q;
+  logic                 reentry_draining;
 
   assign turn_candidates = candidates & turn_q;
   assign pick = turn_candidates != '0 ? turn_candidates & (~turn_candidates + 1'b1)
@@ -165,7 +166,8 @@ module sea_bank_reentry
     end
   end
 
-  assign taken = OWNERS'(1) << owner_number(reentry_origin);
+  assign origin_owner = OWNER_W'(owner_number(reentry_origin));
+  assign taken = OWNERS'(1) << origin_owner;
 
   always_ff @(posedge clk) begin
     if (!rst_n) turn_q <= '1;
@@ -178,7 +180,7 @@ module sea_bank_reentry
       FILLS
   )-1:0]];
   assign reentry_valid = reentry_pick_q && reentry_draining && !reentry_busy && peek_b_valid
-                         && !owner_waiting[owner_number(reentry_origin)];
+                         && !owner_waiting[origin_owner];
 
   assign peek_b_owner = owner_number(reentry_origin);
 
@@ -247,9 +249,10 @@ module sea_bank_reentry
   // a flip's operation at the ring's head passes the wait of the requests behind it, which may
   // wait for an mshr that only the end of the flip frees. it waits only after its own kill for
   // a resource
-  assign flip_killed = s3_op.kind == OP_PORT && s3_op.source != SRC_REENTRY
-                       && flip_entry(s3_op.wait_index);
-  assign flip_kill   = ring_kill && flip_killed;
+  assign flip_killed = s3_op.kind == OP_PORT && s3_op.source != SRC_REENTRY && flip_entry(
+      s3_op.wait_index
+  );
+  assign flip_kill = ring_kill && flip_killed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) op_wait_q <= 1'b0;

@@ -14,33 +14,33 @@ module sea_bank_reentry_checker
     input logic clk,
     input logic rst_n,
 
-    input logic        [OWNERS-1:0] draining,
-    input logic        [OWNERS-1:0] owner_nonempty,
-    input resource_t   [OWNERS-1:0] owner_wait,
-    input logic                     reentry_take,
-    input logic        [OWNERS-1:0] taken,
-    input logic                     reentry_busy,
-    input logic                     list_reentry_done,
-    input logic                     ring_valid,
-    input logic                     ring_blocked,
-    input logic                     ring_take,
-    input resource_t                ring_keep,
-    input logic                     s3_valid,
-    input logic                     s3_stall,
-    input pipe_op_t                 s3_op,
-    input resource_t                kill_resource,
-    input logic                     mshr_alloc,
-    input logic                     fill_alloc,
-    input logic                     fill_reuse,
-    input logic                     victim_alloc,
-    input logic                     victim_reuse,
-    input logic        [VICTIMS_PER_BANK-1:0] victim_valid,
-    input logic        [VICTIMS_PER_BANK-1:0] victim_closed
+    input logic      [          OWNERS-1:0] draining,
+    input logic      [          OWNERS-1:0] owner_nonempty,
+    input resource_t [          OWNERS-1:0] owner_wait,
+    input logic                             reentry_take,
+    input logic      [          OWNERS-1:0] taken,
+    input logic                             reentry_busy,
+    input logic                             list_reentry_done,
+    input logic                             ring_valid,
+    input logic                             ring_blocked,
+    input logic                             ring_take,
+    input resource_t                        ring_keep,
+    input logic                             s3_valid,
+    input logic                             s3_stall,
+    input pipe_op_t                         s3_op,
+    input resource_t                        kill_resource,
+    input logic                             mshr_alloc,
+    input logic                             fill_alloc,
+    input logic                             fill_reuse,
+    input logic                             victim_alloc,
+    input logic                             victim_reuse,
+    input logic      [VICTIMS_PER_BANK-1:0] victim_valid,
+    input logic      [VICTIMS_PER_BANK-1:0] victim_closed
 );
 
   localparam int unsigned COUNT_W = $clog2(REENTRY_WAIT + RING_WAIT + 1);
 
-  logic [COUNT_W-1:0] owner_age_q[OWNERS];
+  logic [COUNT_W-1:0] owner_age_q [OWNERS];
   logic [COUNT_W-1:0] ring_age_q;
   logic [ OWNERS-1:0] owner_ready;
 
@@ -68,8 +68,7 @@ module sea_bank_reentry_checker
 
   for (genvar o = 0; o < OWNERS; o++) begin : g_owner
     assert_reentry_progress :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        32'(owner_age_q[o]) < REENTRY_WAIT);
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(owner_age_q[o]) < REENTRY_WAIT);
   end
 
   assert_ring_progress :
@@ -128,7 +127,6 @@ module sea_bank_reentry_checker
 
   // the re-entry in flight finishes
   assert_reentry_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      list_reentry_done |-> reentry_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) list_reentry_done |-> reentry_busy);
 
 endmodule
