@@ -515,10 +515,13 @@ Three rules keep the draining lists from waiting on one another:
   the rest of that list moves behind it to the new fill entry of the same line.
 - One victim entry is always spare, that is, free or closed. A request takes a
   victim entry only while two are spare, except the head of a draining fill
-  list, which may take the last one and then closes it. A closed entry takes
+  list and a flip's operation (D build), which may take the last one and then
+  close it. A flip's operation may because the misses to its page stay in
+  their MSHRs until the flip ends. A closed entry takes
   no waiters. A request to its line is killed and waits for a victim entry
   release, so the entry frees at its WbAck or write response whatever the wait
-  lists do. S6 closes the entry it takes while two or fewer are spare, because
+  lists do. It frees then even while another owner of its line drains, which
+  holds an open entry back. S6 closes the entry it takes while two or fewer are spare, because
   S3 can take one in the same cycle.
 
 With these rules no cycle of waits remains. MSHRs and ways free on the home's

@@ -387,7 +387,7 @@ module sea_bank
   logic                                                        victim_spare_two;
   logic                                                        victim_s3_closes;
   logic                                                        victim_s6_closes;
-  logic                                                        s3_fill_head;
+  logic                                                        s3_may_close;
   logic                                                        owner_closed;
   logic         [                  FILLS-1:0]                  fill_retried;
   logic         [           VICTIM_IDX_W-1:0]                  victim_s3_index;
@@ -616,9 +616,10 @@ module sea_bank
   end
 
   // one victim entry is always free or closed. a request takes the last such entry only from
-  // the head of a draining fill list, and the entry is then closed: it takes no waiters, so it
-  // frees at its writeback's acknowledgement whatever the wait lists do. s6 closes the entry
-  // it takes while two or fewer are spare, since s3 may take one in the same cycle
+  // the head of a draining fill list, or as a flip's operation, whose page keeps its misses in
+  // their mshrs until the flip ends. the entry is then closed: it takes no waiters, so it frees
+  // at its writeback's acknowledgement whatever the wait lists do. s6 closes the entry it takes
+  // while two or fewer are spare, since s3 may take one in the same cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       victim_closed <= '0;
@@ -630,7 +631,9 @@ module sea_bank
     end
   end
 
-  assign s3_fill_head = s3_op.source == SRC_REENTRY && !s3_op.origin.victim;
+  assign s3_may_close = (s3_op.source == SRC_REENTRY && !s3_op.origin.victim)
+                        || (DEVICE_MEM && s3_op.kind == OP_PORT
+                            && flip_entries[s3_op.wait_index[$clog2(WAITS)-1:0]]);
   assign owner_closed = s3_owner.victim && victim_closed[s3_owner.index[VICTIM_IDX_W-1:0]];
 
   sea_bank_sweep #(
@@ -1125,9 +1128,9 @@ module sea_bank
   assign s3_outside_ring = s3_op.source != SRC_REPLAY;
   assign s3_mshr_available = mshr_available && !(s3_outside_ring && ring_keep.mshr);
   assign s3_fill_available = fill_available && !(s3_outside_ring && ring_keep.fill);
-  assign s3_victim_room = victim_s3_room && (victim_spare_two || s3_fill_head)
+  assign s3_victim_room = victim_s3_room && (victim_spare_two || s3_may_close)
                           && !(s3_outside_ring && ring_keep.victim);
-  assign s3_victim_free = victim_free && (victim_spare_two || s3_fill_head)
+  assign s3_victim_free = victim_free && (victim_spare_two || s3_may_close)
                           && !(s3_outside_ring && ring_keep.victim);
   assign s3_replay_done = s3_valid && !s3_stall && s3_op.kind == OP_PORT
                           && s3_op.source == SRC_REPLAY && (!s3_kill || kill_resource != '0);
