@@ -492,11 +492,7 @@ set, and records which of these it lacks. The resource waits are:
        lists re-enter meanwhile.
    * - fresh or replayed request
      - It goes to the replay ring, and the ring stops until a resource of a
-       kind it lacks is released. The MSHR, fill entry or victim entry released
-       is then kept for the ring. Requests from the ports and the draining
-       lists see that kind taken until a request from the ring passes S3, the
-       ring empties or 32 cycles pass, so fresh requests cannot take it ahead
-       of the ring's head. A way is not kept, because it belongs to one set.
+       kind it lacks is released.
 
 An MSHR is released by its last data beat, a fill or victim entry by its free,
 and a way by a fill of the bank that settles or gives its line up. A release
@@ -538,8 +534,7 @@ within 64 cycles for each owner of the bank, and that a replay ring that has not
 stopped issues its head within 256 cycles. The first allows one pass from S0 to
 S3 with S3's holds, and the S0 slots that snoops, the ring and the port's turn
 take first, for each owner ahead in the round robin. It also asserts that one
-victim entry is spare, that a closed entry has no waiters, and that no request
-outside the ring takes a kept resource.
+victim entry is spare and that a closed entry has no waiters.
 
 Device memory lines (D build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -324,32 +324,36 @@ Known weaknesses
        without prefetching except the prefetch tests
        (``dv/tests/sea_test_prefetch.svh``) and ``dir_walker_host_bias``,
        which set it.
+   * - replay ring and new requests
+     - Re-entries and new requests are not held back while the replay ring
+       waits for a resource, so they can take a released MSHR, fill entry,
+       victim entry or way ahead of the ring's head. Found by reasoning, never
+       seen beyond the bound. Keeping the first released resource of the kind
+       the ring waits for from every request outside the ring (for up to 32
+       cycles, or until a ring request passed S3) hung rnd_bias seed 2 at
+       ``d_small`` (``dv/run_top.sh d_small rnd_bias:2``), with a port read
+       of a device memory line never answered, so this tree does not keep
+       anything. Why the keep hung the D build has not been found.
    * - resource waits
-     - A way is not kept for the replay ring, because it belongs to one set,
-       so a request at the ring's head that waits for a way can lose the way
-       its set frees to a later request of that set. A kept MSHR, fill entry
-       or victim entry is kept for at most 32 cycles, and a ring head held out
-       of S3 for longer (snoop slots, S3 holds) can lose it. A draining list's
-       head woken by a release is kept nothing and can lose the resource to a
-       fresh request. None of these has been seen, and no bound on the number
-       of such losses is derived. The progress bounds that the bank checker
-       asserts (64 cycles for each owner of the bank for a draining list's
-       head, 256 cycles for the ring's head) are allowances for S3's holds and
-       the higher S0 sources, not derived cycle by cycle. No directed test
-       builds the case of a draining fill list's head that needs a victim
-       entry while every victim list's head needs a fill entry. The rule that
-       keeps a victim entry spare is exercised by the random tests alone (a
-       request met a closed entry 16 times in one run of
-       ``TOP_LIST=regress dv/unit/bank/run.sh``, by its line coverage). With
-       it rnd_ops at the m8 corner of the bank unit testbench (the binary that
-       ``dv/unit/bank/run.sh m8`` builds, run with ``+test``, ``+seed`` and
-       ``+sets``) passed on seeds 1 to 2000 with two sets, 30% line operations
-       and 15% snoops, seeds 1 to 1000 with three sets, and seeds 1 to 1000
-       with one set and the default mix. A flip's operation may take the last
-       spare victim entry by reasoning about the D build, and the bank unit
-       testbench builds the H bank, so that case has run only in the D-build
-       top-level tests. The spare count feeds S3's victim availability and
-       has not been through synthesis.
+     - A draining list's head woken by a release can lose the resource to a
+       fresh request, and no bound on the number of such losses is derived.
+       The progress bounds that the bank checker asserts (64 cycles for each
+       owner of the bank for a draining list's head, 256 cycles for the
+       ring's head) are allowances for S3's holds and the higher S0 sources,
+       not derived cycle by cycle. No directed test builds the case of a
+       draining fill list's head that needs a victim entry while every victim
+       list's head needs a fill entry. The rule that keeps a victim entry
+       spare is exercised by the random tests alone (a request met a closed
+       entry 16 times in one run of ``TOP_LIST=regress dv/unit/bank/run.sh``,
+       by its line coverage). With it rnd_ops at the m8 corner of the bank
+       unit testbench (the binary that ``dv/unit/bank/run.sh m8`` builds, run
+       with ``+test``, ``+seed`` and ``+sets``) passed on seeds 1 to 2000 with
+       two sets, 30% line operations and 15% snoops, seeds 1 to 1000 with
+       three sets, and seeds 1 to 1000 with one set and the default mix. A
+       flip's operation may take the last spare victim entry by reasoning
+       about the D build, and the bank unit testbench builds the H bank, so
+       that case has run only in the D-build top-level tests. The spare count
+       feeds S3's victim availability and has not been through synthesis.
    * - bank response write port
      - S6 and the fill path share one write port into the response and
        snoop-answer queues. S6 wins, and a blocked fill answer stops S0

@@ -152,11 +152,6 @@ module sea_bank
   logic                                                        s3_stall;
   logic                                                        s3_kill;
   resource_t                                                   kill_resource;
-  resource_t                                                   ring_keep;
-  logic                                                        s3_replay_done;
-  logic                                                        s3_outside_ring;
-  logic                                                        s3_mshr_available;
-  logic                                                        s3_fill_available;
   logic                                                        s3_victim_room;
   logic                                                        s3_victim_free;
   logic                                                        cmd_valid;
@@ -667,15 +662,12 @@ module sea_bank
       .reentry_busy_origin(reentry_origin_q),
       .kill_resource      (kill_resource),
       .s3_op              (s3_op),
-      .s3_replay_done     (s3_replay_done),
       .done_valid         (done_valid),
       .fill_released      (fill_released),
       .fill_settled       (fill_settled),
       .victim_released    (victim_released),
-      .ring_valid         (ring_valid),
       .ring_index         (ring_index),
       .ring_blocked       (ring_blocked),
-      .ring_keep          (ring_keep),
       .wait_alloc         (wait_alloc),
       .wait_index         (wait_index),
       .op_alloc           (op_alloc),
@@ -1124,16 +1116,9 @@ module sea_bank
       .upgrade_busy           (upgrade_busy)
   );
 
-  // a resource kept for the replay ring is taken only by an op from the ring
-  assign s3_outside_ring = s3_op.source != SRC_REPLAY;
-  assign s3_mshr_available = mshr_available && !(s3_outside_ring && ring_keep.mshr);
-  assign s3_fill_available = fill_available && !(s3_outside_ring && ring_keep.fill);
-  assign s3_victim_room = victim_s3_room && (victim_spare_two || s3_may_close)
-                          && !(s3_outside_ring && ring_keep.victim);
-  assign s3_victim_free = victim_free && (victim_spare_two || s3_may_close)
-                          && !(s3_outside_ring && ring_keep.victim);
-  assign s3_replay_done = s3_valid && !s3_stall && s3_op.kind == OP_PORT
-                          && s3_op.source == SRC_REPLAY && (!s3_kill || kill_resource != '0);
+  // the last spare victim entry
+  assign s3_victim_room = victim_s3_room && (victim_spare_two || s3_may_close);
+  assign s3_victim_free = victim_free && (victim_spare_two || s3_may_close);
 
   sea_bank_decide #(
       .BANK_INDEX(BANK_INDEX),
@@ -1181,13 +1166,13 @@ module sea_bank
       .fill_granted          (fill_granted),
       .fill_upgrade          (fill_upgrade),
       .fill_copy_lost        (fill_copy_lost),
-      .fill_available        (s3_fill_available),
+      .fill_available        (fill_available),
       .fill_index            (fill_index),
       .victim_snooped        (victim_snooped),
       .victim_available        (s3_victim_room),
       .victim_free             (s3_victim_free),
       .victim_index          (victim_s3_index),
-      .mshr_available        (s3_mshr_available),
+      .mshr_available        (mshr_available),
       .force_slot            (force_slot),
       .install_fire          (install_fire),
       .line_busy             (s3_line_busy),

@@ -2,12 +2,10 @@ module sea_bank_reentry
   import sea_pkg::*;
   import sea_bank_pkg::*;
 #(
-    parameter  int unsigned FILLS       = 26,
-    parameter  int unsigned WAITS       = 32,
-    parameter  bit          DEVICE_MEM  = 1'b1,
-    // cycles a released resource stays kept for the replay ring
-    parameter  int unsigned KEEP_CYCLES = 32,
-    localparam int unsigned OWNERS      = FILLS + VICTIMS_PER_BANK
+    parameter  int unsigned FILLS      = 26,
+    parameter  int unsigned WAITS      = 32,
+    parameter  bit          DEVICE_MEM = 1'b1,
+    localparam int unsigned OWNERS     = FILLS + VICTIMS_PER_BANK
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,15 +29,12 @@ module sea_bank_reentry
     // only the kind, source, origin and wait entry are read
     input  pipe_op_t                   s3_op,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                       s3_replay_done,
     input  logic                       done_valid,
     input  logic                       fill_released,
     input  logic      [     FILLS-1:0] fill_settled,
     input  logic                       victim_released,
-    input  logic                       ring_valid,
     input  logic      [WAIT_IDX_W-1:0] ring_index,
     output logic                       ring_blocked,
-    output resource_t                  ring_keep,
 
     // wait entries of flip operations
     input  logic                     wait_alloc,
@@ -54,20 +49,15 @@ module sea_bank_reentry
 
   localparam int unsigned WAIT_W = $clog2(WAITS);
   localparam int unsigned OWNER_W = $clog2(OWNERS);
-  localparam int unsigned KEEP_W = $clog2(KEEP_CYCLES + 1);
-  // a way is not kept, since it belongs to one set
-  localparam resource_t KEPT = '{way: 1'b0, victim: 1'b1, fill: 1'b1, mshr: 1'b1};
 
-  logic      [ FILLS-1:0] settled_q;
-  resource_t              released;
-  resource_t              released_q;
-  resource_t              ring_wait_q;
-  logic      [KEEP_W-1:0] keep_count_q;
-  logic                   keep_end;
-  logic                   flip_killed;
-  logic                   flip_kill;
-  logic                   op_wait_q;
-  logic      [ WAITS-1:0] flip_entry_q;
+  logic      [FILLS-1:0] settled_q;
+  resource_t             released;
+  resource_t             released_q;
+  resource_t             ring_wait_q;
+  logic                  flip_killed;
+  logic                  flip_kill;
+  logic                  op_wait_q;
+  logic      [WAITS-1:0] flip_entry_q;
 
   function automatic logic [FILL_IDX_W:0] owner_number(owner_t origin);
     return origin.victim ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(origin.index)
@@ -75,14 +65,12 @@ module sea_bank_reentry
   endfunction
 
   // releases by kind, seen a cycle late like the free mshr and fill picks. a way of a set
-  // frees when a fill of that set settles or gives up, and a kept resource counts as released
-  // when the keep ends
+  // frees when a fill of that set settles or gives up
   always_comb begin
     released.mshr   = done_valid;
     released.fill   = fill_released;
     released.victim = victim_released;
     released.way    = fill_released || (fill_settled & ~settled_q) != '0;
-    if (keep_end) released = resource_t'(released | ring_keep);
   end
 
   always_ff @(posedge clk) begin
@@ -196,36 +184,19 @@ module sea_bank_reentry
     end
   end
 
-  // the replay ring stops while an op from the port or the ring waits for a resource. the
-  // resource released first is then kept for the ring: ops from the port and the draining
-  // lists see it taken until an op from the ring passes s3, the ring empties or the keep
-  // runs out
+  // the replay ring stops while an op from the port or the ring waits for a resource, until a
+  // resource of a kind it lacks is released
   logic      ring_kill;
   resource_t ring_released;
 
   assign ring_kill = s3_op.kind == OP_PORT && s3_op.source != SRC_REENTRY
-                     && kill_resource != '0 && (kill_resource & ~released_q) == kill_resource
-                     && (ring_keep == '0 || s3_op.source == SRC_REPLAY);
+                     && kill_resource != '0 && (kill_resource & ~released_q) == kill_resource;
   assign ring_released = ring_wait_q & released_q;
-  assign keep_end = ring_keep != '0
-                    && (s3_replay_done || !ring_valid || keep_count_q == KEEP_W'(1));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ring_wait_q  <= '0;
-      ring_keep    <= '0;
-      keep_count_q <= '0;
-    end else begin
-      if (ring_released != '0) begin
-        ring_wait_q  <= '0;
-        ring_keep    <= resource_t'(ring_released & KEPT);
-        keep_count_q <= KEEP_W'(KEEP_CYCLES);
-      end else begin
-        if (ring_kill) ring_wait_q <= ring_wait_q | kill_resource;
-        if (keep_end) ring_keep <= '0;
-        else if (ring_keep != '0) keep_count_q <= keep_count_q - 1'b1;
-      end
-    end
+    if (!rst_n) ring_wait_q <= '0;
+    else if (ring_released != '0) ring_wait_q <= '0;
+    else if (ring_kill) ring_wait_q <= ring_wait_q | kill_resource;
   end
 
   // wait entries that hold a flip's line operation

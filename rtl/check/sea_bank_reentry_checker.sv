@@ -24,16 +24,10 @@ module sea_bank_reentry_checker
     input logic                             ring_valid,
     input logic                             ring_blocked,
     input logic                             ring_take,
-    input resource_t                        ring_keep,
     input logic                             s3_valid,
     input logic                             s3_stall,
     input pipe_op_t                         s3_op,
     input resource_t                        kill_resource,
-    input logic                             mshr_alloc,
-    input logic                             fill_alloc,
-    input logic                             fill_reuse,
-    input logic                             victim_alloc,
-    input logic                             victim_reuse,
     input logic      [VICTIMS_PER_BANK-1:0] victim_valid,
     input logic      [VICTIMS_PER_BANK-1:0] victim_closed
 );
@@ -88,20 +82,6 @@ module sea_bank_reentry_checker
 
   assert_reentry_held :
   assert property (@(posedge clk) disable iff (!rst_n) reentry_take |-> !taken_held);
-
-  // a kept resource goes to no op from the port or a draining list
-  logic outside_ring;
-  assign outside_ring = s3_valid && !s3_stall && s3_op.source != SRC_REPLAY;
-
-  assert_keep_mshr :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ring_keep.mshr && outside_ring |-> !mshr_alloc);
-  assert_keep_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ring_keep.fill && outside_ring |-> !fill_alloc || fill_reuse);
-  assert_keep_victim :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ring_keep.victim && outside_ring |-> !victim_alloc || victim_reuse);
 
   // one victim entry is always free or closed, and a closed entry has no waiters
   logic [VICTIMS_PER_BANK-1:0] victim_open;
