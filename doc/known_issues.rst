@@ -342,18 +342,20 @@ Known weaknesses
        ring's head) are allowances for S3's holds and the higher S0 sources,
        not derived cycle by cycle. No directed test builds the case of a
        draining fill list's head that needs a victim entry while every victim
-       list's head needs a fill entry. The rule that keeps a victim entry
-       spare is exercised by the random tests alone (a request met a closed
-       entry 16 times in one run of ``TOP_LIST=regress dv/unit/bank/run.sh``,
-       by its line coverage). With it rnd_ops at the m8 corner of the bank
-       unit testbench (the binary that ``dv/unit/bank/run.sh m8`` builds, run
-       with ``+test``, ``+seed`` and ``+sets``) passed on seeds 1 to 2000 with
-       two sets, 30% line operations and 15% snoops, seeds 1 to 1000 with
-       three sets, and seeds 1 to 1000 with one set and the default mix. A
-       flip's operation may take the last spare victim entry by reasoning
-       about the D build, and the bank unit testbench builds the H bank, so
-       that case has run only in the D-build top-level tests. The spare count
-       feeds S3's victim availability and has not been through synthesis.
+       list's head needs a fill entry. The runs below were made on the tree
+       that still kept a released resource for the ring, and this tree has not
+       been swept. The rule that keeps a victim entry spare is exercised by the
+       random tests alone (a request met a closed entry 16 times in one run of
+       ``TOP_LIST=regress dv/unit/bank/run.sh``, by its line coverage). With
+       it rnd_ops at the m8 corner of the bank unit testbench (the binary that
+       ``dv/unit/bank/run.sh m8`` builds, run with ``+test``, ``+seed`` and
+       ``+sets``) passed on seeds 1 to 2000 with two sets, 30% line operations
+       and 15% snoops, seeds 1 to 1000 with three sets, and seeds 1 to 1000
+       with one set and the default mix. A flip's operation may take the last
+       spare victim entry by reasoning about the D build, and the bank unit
+       testbench builds the H bank, so that case has run only in the D-build
+       top-level tests. The spare count feeds S3's victim availability and has
+       not been through synthesis.
    * - bank response write port
      - S6 and the fill path share one write port into the response and
        snoop-answer queues. S6 wins, and a blocked fill answer stops S0
