@@ -250,7 +250,7 @@ Failing tests
        m8 corner
      - At the two-MSHR corner, which ``make regress`` runs, link requests of
        ``dir_tag_errors_all_ways`` are not sent within 2,000 cycles and its
-       tag errors are logged once for eight injections, and
+       tag errors are logged once or twice for eight injections, and
        ``dir_interleaved_pair_reuse`` measures an MSHR reuse of 16 cycles
        against the bound of 12 (``TOP_LIST=regress dv/unit/bank/run.sh``).
        Both pass at the small and default corners. The cause has not been
