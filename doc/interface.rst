@@ -1319,11 +1319,14 @@ before BiasGrant and sends none until BiasGrantAck, so none meets the table
 write.
 
 A flush passes an MSHR held by the flip's mark only when the line misses in the
-tag array, and a held miss never hits there. A held Upgrade has invalidated its
-way in the pass that moved its shared copy to the fill buffer, and an operation
-that entered S3 behind that tag write waits for it. The flush therefore passes
-the Upgrade instead of waiting for a fill that the flip holds. The shared copy
-stays in the fill buffer, and the Upgrade is sent when the mark is cleared.
+tag array, and a held miss never hits there in the cycle that S3 performs the
+flush's operation. A held Upgrade has invalidated its way in the pass that moved
+its shared copy to the fill buffer. An operation that entered S3 right behind
+the Upgrade was read before that tag write and still shows the old hit, so it
+holds in S3 until the write has reached it and then decides on the miss. The
+flush therefore passes the Upgrade instead of waiting for a fill that the flip
+holds. The shared copy stays in the fill buffer, and the Upgrade is sent when
+the mark is cleared.
 
 A flip's table update reads the table word first when the bias cache does not
 hold it. If that read fails, the flip ends without a table write: the page stays
