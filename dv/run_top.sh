@@ -79,7 +79,8 @@ dir_tag_ce_all_ways:1"
 # flips of failed pages and of pages already in device bias, a held upgrade under a flush, snoops
 # of filling device-bias lines, and a maintenance range against a flip
 dclosure="dir_flip_failed_home:1 dir_flip_waiter_same_bias:1 dir_flip_held_upgrade_sweep:1
-dir_flip_failed_miss:1 dir_flip_same_bias_wait:1 dir_snoop_device_fill:1 dir_ops_closure:1"
+dir_flip_held_hit:1 dir_flip_failed_miss:1 dir_flip_same_bias_wait:1 dir_snoop_device_fill:1
+dir_ops_closure:1"
 
 # a run of the largest corners takes minutes, so make test runs there the random suites and the
 # directed tests whose checks depend on the number of banks, ports or mshrs, and make regress the

@@ -436,6 +436,10 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_flip_held_upgrade_sweep t = new(env);
       test = t;
     end
+    "dir_flip_held_hit": begin
+      sea_test_dir_flip_held_hit t = new(env);
+      test = t;
+    end
     "dir_wrap_line_once": begin
       sea_test_dir_wrap_line_once t = new(env);
       test = t;

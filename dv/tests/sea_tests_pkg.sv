@@ -35,6 +35,7 @@ package sea_tests_pkg;
   `include "sea_test_hclosure.svh"
   `include "sea_test_dclosure.svh"
   `include "sea_test_devwin.svh"
+  `include "sea_test_held_hit.svh"
   `include "sea_test_list.svh"
 
 endpackage
