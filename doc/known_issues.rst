@@ -262,12 +262,6 @@ Failing tests
        against the bound of 12 (``TOP_LIST=regress dv/unit/bank/run.sh``).
        Both pass at the small and default corners. The cause has not been
        looked for.
-   * - ``rnd_bias``, d_large seed 3
-     - The bound assertion ``held_miss_not_hit`` of bank 7 fails about 11,190
-       cycles into the run (``dv/run_top.sh d_large rnd_bias:3``). The
-       interface specification (Flips) states that a miss held by a flip's
-       mark never hits in the tag array. The cause is not known. The seed
-       runs in ``make regress`` only, and seeds 1 and 2 pass there.
    * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seed 1
      - Thin run. No software flip to host bias runs, because host requests
        flip the pool's device-bias pages to host bias before a software flip
