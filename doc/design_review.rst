@@ -428,3 +428,52 @@ rnd_ecc passes at ``h_small`` (``dv/run_top.sh h_small``).
        rewrote.
      - bank unit dir_tag_error_twice, rnd_ecc's exact count of injected
        against logged errors
+
+Review of the resource waits, the stage hold and the maintenance turn
+---------------------------------------------------------------------
+
+The round-robin re-entry with waits by resource kind and the spare victim entry,
+the device memory read stage hold and the maintenance turn of the bank's
+operation arbiter were reviewed by a reviewer who had no part in them, from the
+requirements, the architecture and the interface specification, with the RTL
+where the text did not decide a case. The faults below were shown. Neither is
+fixed yet, and both are in the known-issues list. The cases worked through that
+held are not listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 35 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RR-01
+     - high
+     - D build, eight MSHRs in one bank. Line X of page P sits in a victim
+       entry with a load waiting on its list. A flip of P marks the page, and
+       eight engine misses to other lines of P take every MSHR and are held
+       by the mark. The victim entry drains, and the load is killed for want
+       of an MSHR, so the list sits out until one is released. The flip's
+       clean-invalidate of X joins that list behind the load. No MSHR is
+       released before the flip ends, so the flip never ends. A store behind
+       GrantS on a fill entry of P that needs an Upgrade gives the same case
+       for a flip to device bias.
+     - Not built. Proposed: a flip's operation passes the waiters of a
+       draining owner of its line as it passes the replay ring, acts on the
+       line if it is cached, and leaves the waiters to run under the new
+       bias after the flip.
+     - No test yet. A directed D-build test at eight MSHRs a bank for each
+       form is planned.
+   * - RR-02
+     - low
+     - The maintenance turn counts only flip offers made while a maintenance
+       operation waits with room. A flip operation already in the bank's
+       input registers, or held at the arbiter when the room returns, is not
+       counted, so up to six flip operations can pass between two maintenance
+       operations, where ``T_range_flip`` assumes four.
+     - Not built. Either count flips taken while a maintenance operation is
+       in the input registers, or state the bound for six.
+     - No test yet. A unit test of the arbiter with the bank's operation
+       intake is planned.

@@ -494,6 +494,21 @@ Known weaknesses
        those WbAcks arrive, so it is still running, though issuing nothing,
        while the flip runs. No test starts a flip while DirtyEvicts of
        evicted lines hold the victim entries.
+   * - flip operation on a wait list
+     - Found by review (design review, RR-01), not yet seen in a run. A
+       flip's line operation joins the wait list of a draining fill or victim
+       entry of its line. When the head of that list waits for an MSHR and
+       the flip's mark holds every MSHR of the bank (eight MSHRs a bank and
+       one flip, or two flips at once at the default build), the flip never
+       ends. ``rnd_bias`` and the flip tests have not produced the case. The
+       proposed fix lets a flip's operation pass such waiters.
+   * - maintenance turn count
+     - Found by review (design review, RR-02). The operation arbiter counts
+       only flip offers made while a maintenance operation waits with room,
+       so up to six flip operations, not four, can pass between two
+       maintenance operations at a bank, and ``T_range_flip`` undercounts the
+       flips a line can wait behind. ``dir_maint_flips`` passes well inside
+       the bound.
    * - maintenance completion
      - A done pulse carries only its source. ``sea_maint`` counts the
        operations its banks took against the done pulses they return, so a
