@@ -257,14 +257,21 @@ Failing tests
        flip the pool's device-bias pages to host bias before a software flip
        finds one in device bias. Every load and check of the runs passes.
    * - ``rnd_reset_dev``, d_small seed 1
-     - A hang after the last of six resets. After link up a software flip of
-       page 0 to device bias ends (BiasAcquire at cycle 8,730, BiasGrant at
-       9,002). From about cycle 9,560 port 0's loads and atomics of page 1
-       get no response, the device sends no link request after about cycle
-       11,700 while it still answers host requests and snoops, and a later
-       software flip never sets FLIP_STATUS.DONE. The watchdog stops the run
-       at cycle 29,357. The interface specification (Bounds) requires every
-       request and flip to finish. The cause is not known.
+     - A hang after the last of six resets
+       (``dv/run_top.sh d_small rnd_reset_dev:1``). After link up a software
+       flip of page 0 to device bias ends (BiasAcquire at cycle 8,730,
+       BiasGrant at 9,002). The software flip of page 1 to device bias starts
+       at cycle 9,349, and its table lookup gives host bias, so it flushes the
+       page. Bank 0 takes all 64 clean-invalidates and completes 63 of them,
+       the last at cycle 9,590. The remaining one never completes, so the
+       flip stays in its flush, sends no BiasAcquire and never sets
+       FLIP_STATUS.DONE. Its mark holds port 0's misses to page 1 unsent
+       (five MSHRs of bank 0 from about cycle 11,000), so they get no
+       response, and the device sends no link request after cycle 11,038
+       while it still answers host requests and snoops. The watchdog stops
+       the run at cycle 29,357. The interface specification (Bounds) requires
+       every request and flip to finish. Which line's clean-invalidate stays
+       in the bank, and what it waits for, is not known.
    * - ``rnd_reset_dev``, d_default seed 2
      - A load of device memory line ``0x80000cd`` (a host-bias page), issued
        at cycle 1787 after the first reset and answered at 2273, returns
