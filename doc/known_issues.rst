@@ -252,7 +252,7 @@ Failing tests
        interface specification (Flips) states that a miss held by a flip's
        mark never hits in the tag array. The cause is not known. The seed
        runs in ``make regress`` only, and seeds 1 and 2 pass there.
-   * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seed 1
+   * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seeds 1 and 2
      - Thin run. No software flip to host bias runs, because host requests
        flip the pool's device-bias pages to host bias before a software flip
        finds one in device bias. Every load and check of the runs passes.
@@ -272,14 +272,6 @@ Failing tests
        the run at cycle 29,357. The interface specification (Bounds) requires
        every request and flip to finish. Which line's clean-invalidate stays
        in the bank, and what it waits for, is not known.
-   * - ``rnd_reset_dev``, d_default seed 2
-     - A load of device memory line ``0x80000cd`` (a host-bias page), issued
-       at cycle 1787 after the first reset and answered at 2273, returns
-       bytes that neither the line's value after the reset nor a later engine
-       write explains (byte ``0x41`` reads ``0x65`` where ``0x70`` is
-       expected). A RdShared of the line and HostWr data for it were
-       outstanding at the reset. It is not yet decided whether the model's
-       value after the reset or the design is wrong.
 
 Planned tests not written
 -------------------------

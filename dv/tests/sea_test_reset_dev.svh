@@ -408,14 +408,6 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
     resets_in_flip += in_flip;
     resets_with_master += with_master;
     resets_with_host += with_host;
-    foreach (touched[i]) begin
-      if (device.owns(touched[i]) && env.host.peer.state_of(touched[i]) == MESI_M) begin
-        peer_owned[touched[i]] = 1'b1;
-      end
-    end
-    pending_writes(pending);
-    lines_kept += peer_owned.size();
-    lines_pending += pending.size();
     length = 1 + $urandom % 20;
     sea_tb_report::info("rnd_reset_dev", $sformatf(
                         "reset %0d (mode %0d) of %0d cycles: flip %0d, %0d reads and %0d writes on the master, %0d host requests, %0d device requests",
@@ -443,6 +435,18 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
     end
     flip_running = 1'b0;
     link_resets  = env.host.home.link_resets;
+
+    // The second agent keeps taking lines from the home's copy while the device is in reset,
+    // so its modified lines and the HostWr it queues are read here, after the reset, and not
+    // when the reset began. Device memory takes no write until the link is up again.
+    foreach (touched[i]) begin
+      if (device.owns(touched[i]) && env.host.peer.state_of(touched[i]) == MESI_M) begin
+        peer_owned[touched[i]] = 1'b1;
+      end
+    end
+    pending_writes(pending);
+    lines_kept += peer_owned.size();
+    lines_pending += pending.size();
 
     // the cache and a running flip are lost; device memory and the table stay
     restart_device_lines(peer_owned, pending);
