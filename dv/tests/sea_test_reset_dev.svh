@@ -436,9 +436,9 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
     flip_running = 1'b0;
     link_resets  = env.host.home.link_resets;
 
-    // The second agent keeps taking lines from the home's copy while the device is in reset,
-    // so its modified lines and the HostWr it queues are read here, after the reset, and not
-    // when the reset began. Device memory takes no write until the link is up again.
+    // The home keeps serving the second agent from its own copy while the device is in reset,
+    // so the agent's modified lines and the home's HostWr data are read here, after the reset,
+    // and not when it began. Device memory takes no write until the link is up again.
     foreach (touched[i]) begin
       if (device.owns(touched[i]) && env.host.peer.state_of(touched[i]) == MESI_M) begin
         peer_owned[touched[i]] = 1'b1;
