@@ -262,27 +262,28 @@ Failing tests
        against the bound of 12 (``TOP_LIST=regress dv/unit/bank/run.sh``).
        Both pass at the small and default corners. The cause has not been
        looked for.
-   * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seed 1
+   * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seeds 1 and 2
      - Thin run. No software flip to host bias runs, because host requests
        flip the pool's device-bias pages to host bias before a software flip
        finds one in device bias. Every load and check of the runs passes.
    * - ``rnd_reset_dev``, d_small seed 1
-     - A hang after the last of six resets. After link up a software flip of
-       page 0 to device bias ends (BiasAcquire at cycle 8,730, BiasGrant at
-       9,002). From about cycle 9,560 port 0's loads and atomics of page 1
-       get no response, the device sends no link request after about cycle
-       11,700 while it still answers host requests and snoops, and a later
-       software flip never sets FLIP_STATUS.DONE. The watchdog stops the run
-       at cycle 29,357. The interface specification (Bounds) requires every
-       request and flip to finish. The cause is not known.
-   * - ``rnd_reset_dev``, d_default seed 2
-     - A load of device memory line ``0x80000cd`` (a host-bias page), issued
-       at cycle 1787 after the first reset and answered at 2273, returns
-       bytes that neither the line's value after the reset nor a later engine
-       write explains (byte ``0x41`` reads ``0x65`` where ``0x70`` is
-       expected). A RdShared of the line and HostWr data for it were
-       outstanding at the reset. It is not yet decided whether the model's
-       value after the reset or the design is wrong.
+     - A hang after the last of six resets
+       (``dv/run_top.sh d_small rnd_reset_dev:1``). After link up a software
+       flip of page 0 to device bias ends (BiasAcquire at cycle 8,730,
+       BiasGrant at 9,002). The software flip of page 1 to device bias starts
+       at cycle 9,349, and its table lookup gives host bias, so it flushes the
+       page. Bank 0 takes all 64 clean-invalidates and completes 63 of them,
+       the last at cycle 9,590. The remaining one never completes, so the
+       flip stays in its flush, sends no BiasAcquire and never sets
+       FLIP_STATUS.DONE. Its mark holds port 0's misses to page 1 unsent
+       (five MSHRs of bank 0 from about cycle 11,000), so they get no
+       response, and the device sends no link request after cycle 11,038
+       while it still answers host requests and snoops. The watchdog stops
+       the run at cycle 29,357. The interface specification (Bounds) requires
+       every request and flip to finish. Which line's clean-invalidate stays
+       in the bank, and what it waits for, is not known. The case fits the
+       flip operation on a wait list under Known weaknesses (design review,
+       RR-01), which has not been shown to be its cause.
 
 Planned tests not written
 -------------------------
