@@ -146,11 +146,11 @@ Targets missed or not measured
    * - CI time
      - Missed against the half-hour aim on two cores. One whole ``.ci/run`` of
        this tree on a clean clone with an empty home folder, on this machine
-       (eight cores, 23 GB) with little else running, passed in 994 s (16.6
-       minutes) and 94 CPU minutes: ``make test`` 3,866 CPU seconds (770
-       runs), ``make mutants`` 1,307, ``make formal`` 207, ``make lint`` 181,
-       ``make elab`` 80 and ``make coverage`` 6. On two cores the same CPU
-       time would take about 47 minutes. The run before, of nearly the same
+       (eight cores, 23 GB) with little else running, passed in 1,056 s (17.6
+       minutes) and 103 CPU minutes: ``make test`` 4,166 CPU seconds (790
+       runs), ``make mutants`` 1,366, ``make formal`` 356, ``make lint`` 173,
+       ``make elab`` 87 and ``make coverage`` 6. On two cores the same CPU
+       time would take about 52 minutes. The run before, of nearly the same
        lists, took 191 CPU minutes, so the figure depends on the machine's
        state by about a factor of two. It was 291 CPU minutes before the lists were cut:
        ``h_m8`` and ``h_b8m8`` and the further unit testbench builds run in
