@@ -69,13 +69,13 @@ Targets missed or not measured
        with its engine, is a third of the workload.
    * - 533 MHz at the slow corner
      - Missed. ``make synth`` of the whole default H build with every unit
-       gave a worst setup slack of −474.9 ps with 2,541 of 184,576 endpoints
-       failing, 2,523 in the banks and 18 in the ports. The bank's worst
+       gave a worst setup slack of −472.1 ps with 2,532 of 187,045 endpoints
+       failing, 2,514 in the banks and 18 in the ports. The bank's worst
        paths run from S0's held op through the S0 pick into the wait list
-       pointers (−474.9 ps), from the fill path's active entry into the wait
-       buffer's read address (−255.8 ps), and from the victim and fill entry
-       flags into registered choices (−216.9 and −108.6 ps). The ports fail
-       (−131.1 ps) on the path from a bank's wait buffer allocation register
+       pointers (−472.1 ps), from the fill path's active entry into the wait
+       buffer's read address (−235.6 ps), and from the victim and fill entry
+       flags into registered choices (−196.8 and −64.8 ps). The ports fail
+       (−139.2 ps) on the path from a bank's wait buffer allocation register
        through the crossbar into the port's store offer register, which no
        unit run times. Every other unit meets the clock in the whole tree.
        ``make synth-bank`` on an earlier tree gave −249.5 ps for the bank
@@ -84,17 +84,17 @@ Targets missed or not measured
        paths.
    * - cell budgets
      - Missed for the bank, the port and the registers. ``make synth`` at
-       ``h_default`` (same tree) gives about 207,800 standard cells a bank
-       (budget 80,000), about 45,800 a port (budget 40,000), with 32 write
+       ``h_default`` (same tree) gives about 211,700 standard cells a bank
+       (budget 80,000), about 45,700 a port (budget 40,000), with 32 write
        bursts a port so that a one-port build keeps new lines queued behind
        its busy MSHRs, and 6,781 for the registers (budget 6,000), which grew
        with the error log's counts of further errors and the device window's
-       end. The crossbar (17,851) and the host agent (13,087) are within
+       end. The crossbar (17,851) and the host agent (12,938) are within
        theirs. Most of the bank's cells are the fill and wait buffers'
        per-entry fields and lists in flops (``doc/synthesis.rst`` gives the
        breakdown by submodule), and the tag repair of every way adds a tag
        write entry, a bypass register and an encoder a way. The walker has
-       122,767 cells, and no budget is given for it. The device memory path
+       122,994 cells, and no budget is given for it. The device memory path
        has 126,454 cells at the 64 KiB two-bank D build (``scripts/synth.sh
        --unit devmem d_pnr``), no budget given, most of them its write path's
        victim data RAMs in flops.
@@ -732,8 +732,8 @@ Known weaknesses
    * - port timing and area after the wrap mend
      - ``make synth-port`` (the port alone) has not been run since the wrap
        mend and the 32 write bursts. In the whole tree (``make synth``) the
-       port fails by 131.1 ps on the path from a bank's wait buffer
-       allocation register into its store offer, and has about 45,800 cells.
+       port fails by 139.2 ps on the path from a bank's wait buffer
+       allocation register into its store offer, and has about 45,700 cells.
    * - dir_ops_closure
      - The test has not been run on an arbiter that moves its offer, and no
        cover point shows that it produces a maintenance offer held while a

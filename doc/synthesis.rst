@@ -199,12 +199,10 @@ Results
 unchanged, with every unit in the tree: the banks with their line operations,
 prefetch intake and device memory paths, the stride engines, the walkers and
 the maintenance sequencer. The figures below come from one ``make synth`` run on a copy of the tree with
-the tag repair of every way of a set in one pass, the device window's end held
-in the registers and 32 write bursts a port, before the device memory stage
-hold, the per-entry late prefetch count and the maintenance turn of the
-operation arbiter. The run took 41 minutes on a
-machine with seven other builds running, and its synthesis step took 36 minutes
-and peaked at 3.4 GB.
+the device memory stage hold, the per-entry late prefetch count and the
+maintenance turn of the operation arbiter, before the wrap return mend of the
+port and the wait-list and flip changes of the bank that followed. The run took
+42 minutes on a machine with seven other builds running.
 The default D build has not been through ``make synth``.
 
 Cells and area
@@ -225,16 +223,16 @@ counted under top level.
      - Cell area, all (um²)
    * - ``sea_bank``
      - 4
-     - 831,027 (about 207,800 each)
+     - 846,918 (about 211,700 each)
      - 80,000
      - 376
-     - 103,248.1
+     - 105,716.5
    * - ``sea_port``
      - 4
-     - 183,233 (about 45,800 each)
+     - 182,909 (about 45,700 each)
      - 40,000
      - 64
-     - 24,379.1
+     - 24,368.7
    * - ``sea_xbar``
      - 1
      - 17,851
@@ -243,10 +241,10 @@ counted under top level.
      - 1,896.6
    * - ``sea_host_agent``
      - 1
-     - 13,087
+     - 12,938
      - 30,000
      - 0
-     - 1,801.7
+     - 1,782.4
    * - ``sea_regs``
      - 1
      - 6,781
@@ -267,22 +265,22 @@ counted under top level.
      - 5,669.3
    * - ``sea_pf_walker``
      - 1
-     - 122,767
+     - 122,994
      - none given
      - 0
-     - 17,223.6
+     - 17,265.3
    * - top level
      -
-     - 7,375
+     - 7,379
      -
      -
-     - 953.9
+     - 954.3
    * - total
      -
-     - 1,229,698
+     - 1,245,347
      -
      - 440
-     - 156,650.8
+     - 159,131.7
 
 The netlist holds 64 ``fakeram7_2048x39``, 136 ``fakeregfile_128x64``,
 16 ``fakeregfile_32x46`` and 224 ``fakeregfile_64x64`` (304,759.6 um² of macro
@@ -353,11 +351,11 @@ Timing
    * - Figure
      - ``make synth``
    * - Worst setup slack
-     - −474.9 ps
+     - −472.1 ps
    * - Total negative setup slack
-     - −499,830.3 ps
+     - −609,675.3 ps
    * - Failing endpoints
-     - 2,541 of 184,576
+     - 2,532 of 187,045
    * - Worst hold slack (ideal clock, before hold repair)
      - −38.2 ps
 
@@ -370,27 +368,27 @@ Timing
      - Start
      - End
    * - ``sea_bank``
-     - −474.9
-     - 48
+     - −472.1
+     - 47
      - S0's held op (``u_arb.held_valid``)
-     - ``u_wait/next_q``, ``tail_q``, ``ring_q``, ``owner_nonempty``
+     - ``u_wait/next_q``, ``tail_q``, ``ring_q``, ``owner_nonempty``, ``head_q``
    * - ``sea_bank``
-     - −255.8
-     - 40
+     - −235.6
+     - 39
      - fill path's active entry (``u_fill/active_index_q``)
      - wait buffer RAM read address
    * - ``sea_bank``
-     - −216.9
+     - −196.8
      - 46
      - victim entry valid (``u_victim/entry_valid``)
      - victim drain choice (``u_victim/drain_q``)
    * - ``sea_bank``
-     - −108.6
+     - −64.8
      - 38
      - fill entry valid
-     - fill install set (``u_fill/install_set``)
+     - replay ring's same-line order register (``u_replay/s3_ring_match_q``)
    * - ``sea_port``
-     - −131.1
+     - −139.2
      - 30
      - bank ``u_wait/alloc_q``
      - ``u_enq`` store offer (``offer_txn``, ``offer_bank``)
@@ -410,7 +408,7 @@ Timing
      - ``t2_index``
      - issue line
    * - ``sea_xbar``
-     - +509.7
+     - +501.5
      - 24
      - bank ``u_wait/alloc_q``
      - bank arbiter priority mask
@@ -420,7 +418,7 @@ Timing
      - ``apb_paddr``
      - prefetch reserve register
    * - ``sea_host_agent``
-     - +875.8
+     - +901.8
      - 19
      - bank snoop queue count
      - snoop buffer
@@ -430,15 +428,15 @@ Timing
      - ``rst_n``
      - ``s_axi_awready``
 
-Of the 2,541 failing endpoints, 2,523 are in the banks and 18 in the ports.
+Of the 2,532 failing endpoints, 2,514 are in the banks and 18 in the ports.
 The bank's worst paths run from S0's held op through the S0 pick into the
 wait-list pointer update, from the fill path's active entry into the wait
 buffer's read address, and from the victim and fill entry flags into registered
 choices. The ports fail on the path from a bank's wait buffer allocation
 register through the crossbar's grant into the port's store offer register,
-which passed with +66.6 ps on the tree before and is a cross-unit path that no
-unit run times. The stride unit, the walker, the maintenance sequencer, the
-registers, the crossbar and the host agent meet the clock in the whole tree.
+a cross-unit path that no unit run times. The stride unit, the walker, the
+maintenance sequencer, the registers, the crossbar and the host agent meet the
+clock in the whole tree.
 The five worst hold endpoints, against an ideal clock before any hold repair,
 are the reset synchronizer's first two flops fed by ``rst_n`` (−38.2 and
 −10.9 ps) and flops that an input port reaches through little logic

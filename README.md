@@ -180,15 +180,15 @@ latest bank changes, and are rerun by every `make test`.
 | prefetch coverage and accuracy, same workload, largest H build | at least 50% and 70% | 39.0% (missed, listed failure) and 100% | `make regress`, `perf_prefetch` at h_large |
 | RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.7% and 98.8% (every unit at least 94.9%), 133 of 133 points | `make coverage` over one whole `.ci/run` |
 | CI time, eight cores | at most 25 minutes | 17.6 minutes, 103 CPU minutes (about 52 minutes on two cores), on a machine with little else running | one whole `.ci/run` |
-| worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | −474.9 ps (2,541 of 184,576 endpoints failing, 2,523 in the banks and 18 in the ports) | `make synth` |
-| standard cells a bank, default H build | at most 80,000 | about 207,800 (831,027 for four), same tree | `make synth` |
+| worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | −472.1 ps (2,532 of 187,045 endpoints failing, 2,514 in the banks and 18 in the ports) | `make synth` |
+| standard cells a bank, default H build | at most 80,000 | about 211,700 (846,918 for four), same tree | `make synth` |
 | worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | −249.5 ps (553 of 27,818 endpoints failing), tree with S3's output register and registered free-entry picks, before the new fill path | `make synth-bank` |
 | standard cells, one bank with its hooks, default H build | at most 80,000 | 190,467, same tree | `make synth-bank` |
-| standard cells a port, default H build | at most 40,000 | about 45,800 (183,233 for four), same tree, with 32 write bursts a port | `make synth` |
-| worst setup slack at 533 MHz, port in the whole default H build | at least 0 ps | −131.1 ps (bank wait-buffer allocation register through the crossbar into the port's store offer register), same tree | `make synth` |
+| standard cells a port, default H build | at most 40,000 | about 45,700 (182,909 for four), same tree, with 32 write bursts a port | `make synth` |
+| worst setup slack at 533 MHz, port in the whole default H build | at least 0 ps | −139.2 ps (bank wait-buffer allocation register through the crossbar into the port's store offer register), same tree | `make synth` |
 | standard cells a port, port alone, default H build | at most 40,000 | 41,566 | `make synth-port` |
 | worst setup slack at 533 MHz, slow corner, port alone, default H build | at least 0 ps | +185.0 ps | `make synth-port` |
-| standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,851, 13,087, 6,781 (registers missed), same tree | `make synth` |
+| standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,851, 12,938, 6,781 (registers missed), same tree | `make synth` |
 | worst setup slack at 533 MHz, stride unit alone at 32 engines, flow's memory limit unchanged | at least 0 ps | +176.1 ps, TNS 0, 0 of 12,148 endpoints failing (79,869 cells) | `make synth-stride` |
 | standard cells, 64 KiB two-bank H build at the reduced layout sizes | none given | 400,800, an earlier tree | `scripts/synth.sh h_pnr` |
 | place and route of the 64 KiB two-bank D build at the reduced layout sizes, every unit routed, no DRC, no negative slack at WC and BC, and no negative setup slack in the whole build's netlist | pass | not reached: only the registers were started, and they met setup and hold after clock tree synthesis (59 hold buffers) and global routing, and were stopped in detailed routing; the device memory write path is past 40,000 cells and the wait buffer and bank lookup fail the reset check; the whole build has no netlist yet, so its timing step has not run | `scripts/pnr.sh regs`, `scripts/synth.sh --unit <module> d_pnr` |
