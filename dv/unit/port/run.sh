@@ -18,6 +18,7 @@ known=0
 
 tests=(dir_bursts dir_narrow dir_merge dir_id_order dir_atomics dir_hints dir_errors
   dir_read_pass dir_long_burst dir_device_cap dir_closed dir_reset dir_wrap_write dir_wrap_read
+  dir_wrap_slots dir_wrap_map
   perf_store_rate rnd_mix:1 rnd_mix:2 rnd_mix:3 rnd_mix:4 rnd_mix:5)
 
 sources=(rtl/pkg/sea_pkg.sv rtl/if/sea_req_if.sv rtl/if/sea_rsp_if.sv rtl/pf/sea_pf_pkg.sv

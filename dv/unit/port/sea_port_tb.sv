@@ -718,6 +718,106 @@ module sea_port_tb;
     end
   endtask
 
+  // a read of 31 lines holds 31 of the 32 read slots, and a wrap read from the upper half of a
+  // line L that comes back to L takes the last one. The wrap read's lines answer at once, the
+  // long read's late: all of them, or only its first. Both reads must complete. The write form
+  // holds the store slots with a 31-line write whose stores are answered late, and reads both
+  // writes back afterwards
+  task automatic test_wrap_slots();
+    for (int variant = 0; variant < 3; variant++) begin
+      burst long_burst;
+      burst wrap;
+      burst item;
+      logic [ADDR_W-1:0] long_base;
+      logic [ADDR_W-1:0] wrap_line;
+      logic [LINE_ADDR_W-1:0] index;
+      long_base = env.region(0) + ADDR_W'((1 + 2 * variant) * 'h1000);
+      wrap_line = env.region(0) + ADDR_W'((2 + 2 * variant) * 'h1000 + 'ha00);
+      env.masters[0].valid_percent = 100;
+      env.masters[0].ready_percent = 100;
+      foreach (env.banks[b]) begin
+        env.banks[b].ready_percent = 100;
+        env.banks[b].line_delay.delete();
+      end
+      for (int n = 0; n < 31; n++) begin
+        index = long_base[ADDR_W-1:LINE_OFF_W] + LINE_ADDR_W'(n);
+        env.banks[index[0]].line_delay[index] = (variant == 1 && n != 0) ? 2 : 600;
+      end
+      for (int n = 0; n < 2; n++) begin
+        index = wrap_line[ADDR_W-1:LINE_OFF_W] + LINE_ADDR_W'(n);
+        env.banks[index[0]].line_delay[index] = 2;
+      end
+      if (variant < 2) begin
+        long_burst = make_read(6'd1, long_base, 8'd61, 3'd5, 2'b01);
+        wrap = make_read(6'd2, wrap_line + ADDR_W'(32), 8'd3, 3'd5, 2'b10);
+        env.masters[0].add(long_burst);
+        env.wait_cycles(1);
+        env.masters[0].add(wrap);
+      end else begin
+        long_burst = make_write(env.models[0], 6'd1, long_base, 8'd61, 3'd5, 2'b01, 1'b0);
+        wrap = make_write(env.models[0], 6'd2, wrap_line + ADDR_W'(32), 8'd3, 3'd5, 2'b10, 1'b0);
+        env.masters[0].add(long_burst);
+        env.masters[0].add(wrap);
+        item = make_read(6'd3, long_base, 8'd61, 3'd5, 2'b01);
+        item.after = wrap;
+        env.masters[0].add(item);
+        item = make_read(6'd3, wrap_line, 8'd1, 3'd5, 2'b01);
+        env.masters[0].add(item);
+      end
+      env.wait_idle(20000);
+      report::check(long_burst.done_cycle != 0 && wrap.done_cycle != 0, $sformatf(
+                    "wrap slots, case %0d: the long burst %0s, the wrap burst %0s", variant,
+                    (long_burst.done_cycle != 0) ? "completed" : "did not complete",
+                    (wrap.done_cycle != 0) ? "completed" : "did not complete"));
+    end
+  endtask
+
+  // the wrap read's entry in the handshake order table must stay its own until its return to
+  // its first line L has been handled. A read of L and a read of 30 late lines come first, so
+  // the wrap read's second line waits for a slot and its return waits for the second line's
+  // beats; a read outside both windows arrives meanwhile. The wrap read must see OKAY and its
+  // data on every beat, and the outside read DECERR on every beat with no line at a bank
+  task automatic test_wrap_map();
+    burst wrap;
+    burst outside;
+    logic [ADDR_W-1:0] wrap_line;
+    logic [ADDR_W-1:0] long_base;
+    logic [ADDR_W-1:0] outside_addr;
+    logic [LINE_ADDR_W-1:0] index;
+    wrap_line = env.region(0) + ADDR_W'('h8700);
+    long_base = env.region(0) + ADDR_W'('h9000);
+    outside_addr = {HOST_LIMIT + PAGE_W'(8), 12'h700};
+    env.masters[0].valid_percent = 100;
+    env.masters[0].ready_percent = 100;
+    foreach (env.banks[b]) begin
+      env.banks[b].ready_percent = 100;
+    end
+    for (int n = 0; n < 30; n++) begin
+      index = long_base[ADDR_W-1:LINE_OFF_W] + LINE_ADDR_W'(n);
+      env.banks[index[0]].line_delay[index] = 600;
+    end
+    index = wrap_line[ADDR_W-1:LINE_OFF_W];
+    env.banks[index[0]].line_delay[index] = 2;
+    index = index + 1'b1;
+    env.banks[index[0]].line_delay[index] = 200;
+    env.masters[0].add(make_read(6'd4, wrap_line, 8'd1, 3'd5, 2'b01));
+    env.wait_cycles(1);
+    env.masters[0].add(make_read(6'd1, long_base, 8'd59, 3'd5, 2'b01));
+    env.wait_cycles(7);
+    wrap = make_read(6'd2, wrap_line + ADDR_W'(32), 8'd3, 3'd5, 2'b10);
+    env.masters[0].add(wrap);
+    env.wait_cycles(29);
+    outside = make_read(6'd3, outside_addr, 8'd1, 3'd5, 2'b01);
+    env.masters[0].add(outside);
+    env.wait_idle(20000);
+    index = outside_addr[ADDR_W-1:LINE_OFF_W];
+    report::check(!env.banks[index[0]].first_load.exists(index), $sformatf(
+                  "wrap map: line %h outside both windows reached its bank", index));
+    report::check(wrap.r_seen == 4 && outside.r_seen == 2, $sformatf(
+                  "wrap map: %0d of 4 wrap beats and %0d of 2 outside beats seen", wrap.r_seen,
+                  outside.r_seen));
+  endtask
+
   initial begin
     int total;
     if (!$value$plusargs("test=%s", test_name)) begin
@@ -766,6 +866,8 @@ module sea_port_tb;
       "dir_reset":       test_reset();
       "dir_wrap_write":  test_wrap_line(1'b0);
       "dir_wrap_read":   test_wrap_line(1'b1);
+      "dir_wrap_slots":  test_wrap_slots();
+      "dir_wrap_map":    test_wrap_map();
       "rnd_mix":         test_random(600);
       default:           report::check(1'b0, {"unknown test ", test_name});
     endcase

@@ -604,6 +604,8 @@ package sea_port_tb_pkg;
     bit                    error_lines[logic      [LINE_ADDR_W-1:0]];
     int                    ready_percent                              = 70;
     int                    delay_max                                  = 20;
+    // lines answered a fixed number of cycles after they are taken, as a miss would be
+    int                    line_delay[logic       [LINE_ADDR_W-1:0]];
     bit                    stall;
     int                    stores;
     int                    loads;
@@ -639,11 +641,12 @@ package sea_port_tb_pkg;
       rsp_vif.valid <= 1'b0;
     endfunction
 
-    function void schedule(bank_rsp_t rsp, bit two = 1'b0, bank_rsp_t next = '0);
+    function void schedule(bank_rsp_t rsp, bit two = 1'b0, bank_rsp_t next = '0,
+                           int delay = -1);
       pending.push_back(rsp);
       pending_second.push_back(next);
       pending_two.push_back(two);
-      due.push_back(report::cycle + longint'($urandom_range(delay_max)));
+      due.push_back(report::cycle + longint'((delay >= 0) ? delay : $urandom_range(delay_max)));
     endfunction
 
     function void perform(bank_req_t req);
@@ -655,6 +658,8 @@ package sea_port_tb_pkg;
       logic [63:0] operand;
       logic [63:0] new_value;
       int bytes;
+      int delay;
+      delay = line_delay.exists(req.line) ? line_delay[req.line] : -1;
       rsp = '0;
       rsp.port = req.port;
       rsp.txn = req.txn;
@@ -675,7 +680,7 @@ package sea_port_tb_pkg;
           end
           rsp.kind = RSP_KIND_READ;
           if (rsp.resp != RESP_OKAY) begin
-            schedule(rsp);
+            schedule(rsp, 1'b0, '0, delay);
           end else if (req.beats == 2'b11) begin
             second = rsp;
             second.beat = 1'b1;
@@ -683,11 +688,11 @@ package sea_port_tb_pkg;
             rsp.beat = 1'b0;
             rsp.last = 1'b0;
             rsp.data = value[BEAT_W-1:0];
-            schedule(rsp, 1'b1, second);
+            schedule(rsp, 1'b1, second, delay);
           end else begin
             rsp.beat = req.beats[1];
             rsp.data = req.beats[1] ? value[LINE_W-1:BEAT_W] : value[BEAT_W-1:0];
-            schedule(rsp);
+            schedule(rsp, 1'b0, '0, delay);
           end
         end
         REQ_STORE: begin
@@ -705,7 +710,7 @@ package sea_port_tb_pkg;
             end
             mem.lines[req.line] = value;
           end
-          schedule(rsp);
+          schedule(rsp, 1'b0, '0, delay);
         end
         REQ_AMO: begin
           stores++;
@@ -733,7 +738,7 @@ package sea_port_tb_pkg;
             mem.lines[req.line] = value;
             rsp.data = rsp.beat ? old_line[LINE_W-1:BEAT_W] : old_line[BEAT_W-1:0];
           end
-          schedule(rsp);
+          schedule(rsp, 1'b0, '0, delay);
         end
         default: report::check(1'b0, $sformatf("bank %0d: unexpected op %0d", index, req.op));
       endcase
