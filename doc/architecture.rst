@@ -141,6 +141,21 @@ that a read burst waits for is worked out once, when the burst is captured, and
 shrinks as they reach the queues. A write burst still waits at its first line
 for every earlier read burst that may touch any of its lines.
 
+A wrap burst that comes back to its first line sends that line to its bank once,
+whole, from its first line record. Its read keeps the first line's reorder slot
+after the first beats have left, and the return record takes a slot of its own
+that reads its beats from the kept one. So that an open burst never waits for a
+slot that only a later burst can free, such a burst starts its R beats only
+once its second line holds a slot too. That slot leaves at the end of the second
+line's beats and is the one the next record takes, and so on up to the return.
+The burst's handshake order entry stays taken until the later of two events,
+its last bank line reaching the queues and its return record taking its slot,
+so the return reads its own burst's window verdict and the entry ends exactly
+once. The read splitter registers which entries still wait for a return, and
+the push of a last bank line ends only an entry that does not. A write keeps the
+first line's early bytes in a hold register and sends the line with its last
+beat, which is also its last line, so its entry needs no such rule.
+
 The reorder slot of a line was taken before the request left, so every response
 beat on the crossbar's first lane is taken at once and goes straight through. A
 beat on the second lane is taken while the one-beat answer register is empty,

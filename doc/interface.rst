@@ -615,7 +615,11 @@ A wrap burst whose wrap boundary is wider than a line and which starts inside a
 line comes back to its first line, and that line has one line request. A read
 takes all its beats of that line from the request made at the start of the
 burst. A write sends that line's request, with the bytes of its first and last
-beats, after the requests of the burst's other lines.
+beats, after the requests of the burst's other lines. The beats of the return
+to the first line take the burst's own map verdict, like every other beat of
+the burst, whatever bursts the port accepts meanwhile. Such a read completes
+with any mix of other reads outstanding on its port, the case in which they
+hold every read reorder slot but one included.
 
 The W beats of a write burst that fall in one line are merged into one line
 request with a byte mask. A line request whose mask is empty is completed in the

@@ -730,8 +730,10 @@ Known weaknesses
        of its paths is among the bank's worst. ``make synth-bank`` has not
        been run on it.
    * - port timing and area after the wrap mend
-     - ``make synth-port`` (the port alone) has not been run since the wrap
-       mend and the 32 write bursts. In the whole tree (``make synth``) the
+     - ``make synth-port`` (the port alone) has not been run on the port with
+       its wrap return (kept and return slots, the start rule of a burst with
+       a kept slot, the return's hold on its order entry) and 32 write bursts.
+       In the whole tree (``make synth``) the
        port fails by 131.1 ps on the path from a bank's wait buffer
        allocation register into its store offer, and has about 45,800 cells.
    * - dir_ops_closure

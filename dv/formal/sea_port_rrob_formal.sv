@@ -89,7 +89,7 @@ module sea_port_rrob_formal
       // leaves that case to simulation
       .alloc_keep        (1'b0),
       .alloc_reuse       (1'b0),
-      .alloc_reuse_slot  ('0),
+      .alloc_first_slot  ('0),
       .alloc_resp        (alloc_resp),
       .issued_valid      (issued_valid),
       .issued_slot       (issued_slot),

@@ -82,7 +82,22 @@ bind sea_port sea_port_checker #(
     .write_pass_line      (write_line.line),
     .write_pass_order     (write_line.order),
     .write_pass_last      (write_line.last),
-    .write_pass_local     (write_line.kind == WLINE_LOCAL)
+    .write_pass_local     (write_line.kind == WLINE_LOCAL),
+    .write_pass_resp      (write_line.resp),
+    .read_alloc_ready     (read_alloc_ready),
+    .read_alloc_first     (read_alloc_first),
+    .read_alloc_last      (read_alloc_last),
+    .read_alloc_order     (read_alloc_order),
+    .read_alloc_local     (read_alloc_local),
+    .read_alloc_resp      (read_alloc_resp),
+    .read_alloc_keep      (read_alloc_keep),
+    .read_alloc_reuse     (read_alloc_reuse),
+    .read_alloc_first_slot(read_alloc_first_slot),
+    .read_order_done      (u_order.read_done),
+    .read_split_valid     (u_ar.split_valid),
+    .read_burst_open      (u_rrob.burst_open),
+    .read_pick_load       (u_rrob.pick_load),
+    .read_pick_slot       (u_rrob.grant_index)
 );
 
 bind sea_xbar sea_xbar_checker #(

@@ -99,7 +99,26 @@ module sea_port_checker
     input logic [LINE_ADDR_W-1:0] write_pass_line,
     input logic [    ORDER_W-1:0] write_pass_order,
     input logic                   write_pass_last,
-    input logic                   write_pass_local
+    input logic                   write_pass_local,
+    input logic [            1:0] write_pass_resp,
+
+    // read line records as they take their slots, and the entries the port ends
+    input logic                     read_alloc_ready,
+    input logic                     read_alloc_first,
+    input logic                     read_alloc_last,
+    input logic [      ORDER_W-1:0] read_alloc_order,
+    input logic                     read_alloc_local,
+    input logic [              1:0] read_alloc_resp,
+    input logic                     read_alloc_keep,
+    input logic                     read_alloc_reuse,
+    input logic [       SLOT_W-1:0] read_alloc_first_slot,
+    input logic [ORDER_ENTRIES-1:0] read_order_done,
+
+    // record waiting at the split, and the burst open on r
+    input logic              read_split_valid,
+    input logic              read_burst_open,
+    input logic              read_pick_load,
+    input logic [SLOT_W-1:0] read_pick_slot
 );
 
   localparam int unsigned ID_COUNT = 1 << AXI_ID_W;
@@ -485,12 +504,7 @@ module sea_port_checker
       write_pending   <= '0;
     end else begin
       handshake_count <= handshake_count + 32'(aw_take) + 32'(ar_take);
-      if (read_pass_valid && read_pass_last) begin
-        read_pending[read_pass_order] <= 1'b0;
-      end
-      if (read_local_done_valid) begin
-        read_pending[read_local_done_order] <= 1'b0;
-      end
+      read_pending <= read_pending & ~read_ends;
       if (write_pass_valid && write_pass_last) begin
         write_pending[write_pass_order] <= 1'b0;
       end
@@ -552,5 +566,133 @@ module sea_port_checker
   write_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     aw_take |-> !write_pending[write_order_index]);
+
+  // a read burst's entry ends once its last line is handled: the last line sent to a bank has
+  // reached the queues, a burst kept local has taken its last slot, and a wrap burst that comes
+  // back to its first line has also taken the slot of that return
+  logic [ORDER_ENTRIES-1:0] read_return_due;
+  logic [ORDER_ENTRIES-1:0] read_bank_done;
+  logic [ORDER_ENTRIES-1:0] read_pass_end;
+  logic [ORDER_ENTRIES-1:0] read_local_end;
+  logic [ORDER_ENTRIES-1:0] read_return_end;
+  logic [ORDER_ENTRIES-1:0] read_ends;
+
+  assign read_pass_end = (read_pass_valid && read_pass_last) ? ORDER_ENTRIES'(1) << read_pass_order
+                                                             : '0;
+  assign read_local_end = (read_alloc_valid && read_alloc_local && read_alloc_last)
+                        ? ORDER_ENTRIES'(1) << read_alloc_order : '0;
+  assign read_return_end = (read_alloc_valid && read_alloc_reuse)
+                         ? ORDER_ENTRIES'(1) << read_alloc_order : '0;
+  assign read_ends = read_local_end | (read_pass_end & ~read_return_due)
+                   | (read_return_end & (read_bank_done | read_pass_end));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_return_due <= '0;
+      read_bank_done  <= '0;
+    end else begin
+      read_return_due <= (read_return_due & ~read_return_end)
+                       | ((read_alloc_valid && read_alloc_keep) ? ORDER_ENTRIES'(1) << read_alloc_order
+                                                               : '0);
+      read_bank_done <= (read_bank_done | (read_pass_end & read_return_due)) & ~read_ends;
+    end
+  end
+
+  read_entry_ends_with_last_line :
+  assert property (@(posedge clk) disable iff (!rst_n) read_order_done == read_ends);
+
+  read_entry_end_is_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (read_ends & ~read_pending) == '0);
+
+  read_local_done_ends_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_local_done_valid |-> read_ends[read_local_done_order]);
+
+  // every line record of a read burst carries the burst's own entry, still held by that burst,
+  // and the burst's own map verdict
+  logic [ORDER_W-1:0] read_burst_order;
+  logic [       31:0] read_burst_rank;
+  logic               read_burst_local;
+  logic [        1:0] read_burst_resp;
+
+  always_ff @(posedge clk) begin
+    if (read_alloc_valid && read_alloc_first) begin
+      read_burst_order <= read_alloc_order;
+      read_burst_rank  <= read_rank[read_alloc_order];
+      read_burst_local <= read_alloc_local;
+      read_burst_resp  <= read_alloc_resp;
+    end
+  end
+
+  read_first_line_entry_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_alloc_valid && read_alloc_first |-> read_pending[read_alloc_order]);
+
+  read_line_of_own_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_alloc_valid && !read_alloc_first |-> read_alloc_order == read_burst_order
+      && read_pending[read_alloc_order] && read_rank[read_alloc_order] == read_burst_rank);
+
+  read_line_of_own_map_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_alloc_valid && !read_alloc_first |-> read_alloc_local == read_burst_local
+      && read_alloc_resp == read_burst_resp);
+
+  // the same for write lines, which reach the queues in burst order
+  logic               write_in_burst;
+  logic [ORDER_W-1:0] write_burst_order;
+  logic [       31:0] write_burst_rank;
+  logic [        1:0] write_burst_resp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_in_burst <= 1'b0;
+    end else if (write_pass_valid) begin
+      write_in_burst <= !write_pass_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_pass_valid && !write_in_burst) begin
+      write_burst_order <= write_pass_order;
+      write_burst_rank  <= write_rank[write_pass_order];
+      write_burst_resp  <= write_pass_resp;
+    end
+  end
+
+  write_line_of_own_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_pass_valid && write_in_burst |-> write_pass_order == write_burst_order
+      && write_rank[write_pass_order] == write_burst_rank && write_pass_resp == write_burst_resp);
+
+  // an open burst must never wait for a slot that only a later burst can free: while a burst is
+  // open on r and its next line record waits for a slot, some slot of that burst other than
+  // one it keeps must still be on its way out
+  logic [READ_SLOTS-1:0][SLOT_W-1:0] read_slot_burst;
+  logic [    SLOT_W-1:0]             read_open_burst;
+  logic [READ_SLOTS-1:0]             read_open_slots;
+  logic                              read_open_starved;
+
+  always_ff @(posedge clk) begin
+    if (read_alloc_valid) begin
+      read_slot_burst[read_alloc_slot] <= read_alloc_first_slot;
+    end
+    if (read_pick_load) begin
+      read_open_burst <= read_slot_burst[read_pick_slot];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      read_open_slots[s] = read_busy[s] && read_slot_burst[s] == read_open_burst;
+    end
+  end
+
+  assign read_open_starved = read_burst_open && read_split_valid && !read_alloc_first
+                          && read_alloc_first_slot == read_open_burst && !read_alloc_ready
+                          && read_open_slots == '0;
+
+  read_open_burst_has_a_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_open_starved);
 
 endmodule

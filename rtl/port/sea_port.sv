@@ -92,6 +92,7 @@ module sea_port
   logic                            read_done_valid;
   logic                            read_local_done_valid;
   logic        [      ORDER_W-1:0] read_local_done_order;
+  logic        [ORDER_ENTRIES-1:0] read_return_open;
   logic                            write_done_valid;
 
   // read side
@@ -108,7 +109,7 @@ module sea_port
   logic                            read_alloc_local;
   logic                            read_alloc_keep;
   logic                            read_alloc_reuse;
-  logic        [       SLOT_W-1:0] read_alloc_reuse_slot;
+  logic        [       SLOT_W-1:0] read_alloc_first_slot;
   axi_resp_e                       read_alloc_resp;
   logic                            read_line_valid;
   logic                            read_line_ready;
@@ -190,7 +191,7 @@ module sea_port
   // the order of address handshakes is the order of the lines at the bank queues
   assign read_take = s_axi_arvalid && s_axi_arready;
   assign write_take = s_axi_awvalid && s_axi_awready;
-  assign read_done_valid = read_push_valid && read_push.last;
+  assign read_done_valid = read_push_valid && read_push.last && !read_return_open[read_push.order];
   assign write_done_valid = write_line_valid && write_line_ready && write_line.last;
 
   sea_port_order u_order (
@@ -240,6 +241,9 @@ module sea_port
       .order_in_window   (read_in_window),
       .local_done_valid  (read_local_done_valid),
       .local_done_order  (read_local_done_order),
+      .queued_valid      (read_push_valid && read_push.last),
+      .queued_order      (read_push.order),
+      .return_open       (read_return_open),
       .s_axi_arvalid     (s_axi_arvalid),
       .s_axi_arready     (s_axi_arready),
       .s_axi_arid        (s_axi_arid),
@@ -262,7 +266,7 @@ module sea_port
       .alloc_local       (read_alloc_local),
       .alloc_keep        (read_alloc_keep),
       .alloc_reuse       (read_alloc_reuse),
-      .alloc_reuse_slot  (read_alloc_reuse_slot),
+      .alloc_first_slot  (read_alloc_first_slot),
       .alloc_resp        (read_alloc_resp),
       .local_issued_valid(local_issued_valid),
       .local_issued_first(local_issued_first),
@@ -432,7 +436,7 @@ module sea_port
       .alloc_local       (read_alloc_local),
       .alloc_keep        (read_alloc_keep),
       .alloc_reuse       (read_alloc_reuse),
-      .alloc_reuse_slot  (read_alloc_reuse_slot),
+      .alloc_first_slot  (read_alloc_first_slot),
       .alloc_resp        (read_alloc_resp),
       .issued_valid      (read_push_valid && read_push.last),
       .issued_slot       (SLOT_W'(read_push.first)),

@@ -24,6 +24,12 @@ module sea_port_ar
     output logic                     local_done_valid,
     output logic [      ORDER_W-1:0] local_done_order,
 
+    // last line of a burst sent to a bank has reached the queues, and the entries whose burst
+    // still has its return to the first line ahead
+    input  logic                     queued_valid,
+    input  logic [      ORDER_W-1:0] queued_order,
+    output logic [ORDER_ENTRIES-1:0] return_open,
+
     // read reorder slot
     input  logic                         alloc_ready,
     input  logic      [      SLOT_W-1:0] alloc_slot,
@@ -39,7 +45,7 @@ module sea_port_ar
     output logic                         alloc_local,
     output logic                         alloc_keep,
     output logic                         alloc_reuse,
-    output logic      [      SLOT_W-1:0] alloc_reuse_slot,
+    output logic      [      SLOT_W-1:0] alloc_first_slot,
     output axi_resp_e                    alloc_resp,
 
     // last line of a local burst handled, named by the burst's first slot
@@ -69,35 +75,38 @@ module sea_port_ar
     logic                   bad;
   } info_t;
 
-  address_t                in_address;
-  address_t                address;
-  logic                    address_valid;
-  logic                    address_ready;
-  logic                    fifo_ready;
-  logic                    bad;
-  logic                    wrap_len_ok;
-  logic                    aligned;
-  logic        [      2:0] size;
+  address_t                        in_address;
+  address_t                        address;
+  logic                            address_valid;
+  logic                            address_ready;
+  logic                            fifo_ready;
+  logic                            bad;
+  logic                            wrap_len_ok;
+  logic                            aligned;
+  logic        [              2:0] size;
 
-  logic                    split_valid;
-  logic                    split_ready;
-  split_line_t             split_line;
-  info_t                   split_info;
-  info_t                   address_info;
+  logic                            split_valid;
+  logic                            split_ready;
+  split_line_t                     split_line;
+  info_t                           split_info;
+  info_t                           address_info;
 
-  logic                    fire;
-  logic                    in_window;
-  logic                    is_local;
-  logic                    reuse;
-  logic                    line_fifo_ready;
-  read_line_t              line_in;
-  logic                    started;
-  logic        [TXN_W-1:0] first_slot;
-  logic        [TXN_W-1:0] first;
+  logic                            fire;
+  logic                            in_window;
+  logic                            is_local;
+  logic                            reuse;
+  logic                            return_done;
+  logic                            queued_now;
+  logic        [ORDER_ENTRIES-1:0] return_queued;
+  logic                            line_fifo_ready;
+  read_line_t                      line_in;
+  logic                            started;
+  logic        [        TXN_W-1:0] first_slot;
+  logic        [        TXN_W-1:0] first;
 
   // verilator lint_off UNUSEDSIGNAL
   // fifo occupancy not needed
-  logic        [      1:0] address_count;
+  logic        [              1:0] address_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // acceptance
@@ -181,12 +190,38 @@ module sea_port_ar
   // a wrap burst back in its first line reads the beats its first slot holds
   assign alloc_keep = split_line.whole && !is_local;
   assign alloc_reuse = reuse;
-  assign alloc_reuse_slot = SLOT_W'(first);
+  assign alloc_first_slot = SLOT_W'(first);
   assign alloc_resp = split_info.bad ? RESP_SLVERR : in_window ? RESP_OKAY : RESP_DECERR;
-  assign local_done_valid = fire && is_local && split_line.last;
-  assign local_done_order = split_info.order;
-  assign local_issued_valid = local_done_valid;
+  assign local_issued_valid = fire && is_local && split_line.last;
   assign local_issued_first = first;
+
+  // the order entry of a wrap burst that comes back to its first line stays taken until both
+  // its last bank line has reached the queues and its return has a slot, so the return reads
+  // its own burst's window verdict, and only the later of the two ends the entry
+  assign queued_now = queued_valid && queued_order == split_info.order;
+  assign return_done = fire && reuse && (return_queued[split_info.order] || queued_now);
+  assign local_done_valid = local_issued_valid || return_done;
+  assign local_done_order = split_info.order;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      return_open   <= '0;
+      return_queued <= '0;
+    end else begin
+      for (int i = 0; i < ORDER_ENTRIES; i++) begin
+        if (fire && split_line.whole && !is_local && split_info.order == ORDER_W'(i)) begin
+          return_open[i] <= 1'b1;
+        end else if (fire && reuse && split_info.order == ORDER_W'(i)) begin
+          return_open[i] <= 1'b0;
+        end
+        if (fire && reuse && split_info.order == ORDER_W'(i)) begin
+          return_queued[i] <= 1'b0;
+        end else if (queued_valid && queued_order == ORDER_W'(i) && return_open[i]) begin
+          return_queued[i] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // slot of the first line of the burst in flight
   assign alloc_first = !started;

@@ -24,7 +24,7 @@ module sea_port_rrob
     input  logic                         alloc_local,
     input  logic                         alloc_keep,
     input  logic                         alloc_reuse,
-    input  logic      [      SLOT_W-1:0] alloc_reuse_slot,
+    input  logic      [      SLOT_W-1:0] alloc_first_slot,
     input  axi_resp_e                    alloc_resp,
 
     // every line of a burst is in a bank queue or handled locally, named by its first slot
@@ -103,6 +103,8 @@ module sea_port_rrob
   logic         [              SLOTS-1:0]               slot_first;
   logic         [              SLOTS-1:0][ ORDER_W-1:0] slot_order;
   logic         [              SLOTS-1:0]               issued;
+  logic         [              SLOTS-1:0]               kept;
+  logic         [              SLOTS-1:0]               followed;
   axi_resp_e    [              SLOTS-1:0]               slot_resp;
 
   // youngest slot of every id
@@ -205,6 +207,9 @@ module sea_port_rrob
   // last chosen line leaves its burst open only that burst's id may follow. A burst starts
   // once no earlier write can hold any of its lines, or once all its lines are queued, so
   // that an open burst never waits on a write stuck behind an atomic that waits for r room.
+  // A burst whose first slot is kept for its return starts only once its second line has a
+  // slot too, because that slot is the one its later lines and its return take in turn; with
+  // only the kept slot, an open burst could wait for a slot that no other burst may free.
   assign tail_valid_line = pick_valid || seq_valid;
   assign tail_slot = pick_valid ? pick_slot : seq_slot;
 
@@ -212,6 +217,7 @@ module sea_port_rrob
     for (int s = 0; s < SLOTS; s++) begin
       candidate[s] = valid[s] && done[s]
                   && (!slot_first[s] || issued[s] || burst_clear[slot_order[s]])
+                  && (!kept[s] || followed[s])
                   && (!has_prev[s] || (tail_valid_line && prev[s] == tail_slot))
                   && !(pick_valid && pick_slot == SLOT_W'(s))
                   && !(seq_valid && seq_slot == SLOT_W'(s))
@@ -281,7 +287,7 @@ module sea_port_rrob
   assign alloc_fields.zero = alloc_local;
   assign alloc_fields.keep = alloc_keep;
   assign alloc_fields.reuse = alloc_reuse;
-  assign alloc_fields.reuse_slot = alloc_reuse_slot;
+  assign alloc_fields.reuse_slot = alloc_first_slot;
 
   sea_ram_1r1w #(
       .DEPTH    (SLOTS),
@@ -345,6 +351,8 @@ module sea_port_rrob
       has_prev <= '0;
       youngest <= '0;
       issued   <= '0;
+      kept     <= '0;
+      followed <= '0;
     end else begin
       // a kept slot stays until the burst's last line has read its beats
       if (line_end && seq_keep) begin
@@ -377,6 +385,11 @@ module sea_port_rrob
         end
         youngest[alloc_slot] <= 1'b1;
         issued[alloc_slot]   <= 1'b0;
+        kept[alloc_slot]     <= alloc_keep;
+        followed[alloc_slot] <= 1'b0;
+      end
+      if (alloc_valid && !alloc_first) begin
+        followed[alloc_first_slot] <= 1'b1;
       end
       if (issued_valid) begin
         issued[issued_slot] <= 1'b1;
