@@ -497,6 +497,47 @@ module sea_port_checker
   logic                            read_passes_write;
   logic                            write_passes_read;
 
+  // a read burst's entry ends once its last line is handled: the last line sent to a bank has
+  // reached the queues, a burst kept local has taken its last slot, and a wrap burst that comes
+  // back to its first line has also taken the slot of that return
+  logic  [ORDER_ENTRIES-1:0]       read_return_due;
+  logic  [ORDER_ENTRIES-1:0]       read_bank_done;
+  logic  [ORDER_ENTRIES-1:0]       read_pass_end;
+  logic  [ORDER_ENTRIES-1:0]       read_local_end;
+  logic  [ORDER_ENTRIES-1:0]       read_return_end;
+  logic  [ORDER_ENTRIES-1:0]       read_ends;
+
+  assign read_pass_end = (read_pass_valid && read_pass_last) ? ORDER_ENTRIES'(1) << read_pass_order
+                                                             : '0;
+  assign read_local_end = (read_alloc_valid && read_alloc_local && read_alloc_last)
+                        ? ORDER_ENTRIES'(1) << read_alloc_order : '0;
+  assign read_return_end = (read_alloc_valid && read_alloc_reuse)
+                         ? ORDER_ENTRIES'(1) << read_alloc_order : '0;
+  assign read_ends = read_local_end | (read_pass_end & ~read_return_due)
+                   | (read_return_end & (read_bank_done | read_pass_end));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_return_due <= '0;
+      read_bank_done  <= '0;
+    end else begin
+      read_return_due <= (read_return_due & ~read_return_end)
+                       | ((read_alloc_valid && read_alloc_keep) ? ORDER_ENTRIES'(1) << read_alloc_order
+                                                               : '0);
+      read_bank_done <= (read_bank_done | (read_pass_end & read_return_due)) & ~read_ends;
+    end
+  end
+
+  read_entry_ends_with_last_line :
+  assert property (@(posedge clk) disable iff (!rst_n) read_order_done == read_ends);
+
+  read_entry_end_is_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (read_ends & ~read_pending) == '0);
+
+  read_local_done_ends_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_local_done_valid |-> read_ends[read_local_done_order]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       handshake_count <= '0;
@@ -566,47 +607,6 @@ module sea_port_checker
   write_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     aw_take |-> !write_pending[write_order_index]);
-
-  // a read burst's entry ends once its last line is handled: the last line sent to a bank has
-  // reached the queues, a burst kept local has taken its last slot, and a wrap burst that comes
-  // back to its first line has also taken the slot of that return
-  logic [ORDER_ENTRIES-1:0] read_return_due;
-  logic [ORDER_ENTRIES-1:0] read_bank_done;
-  logic [ORDER_ENTRIES-1:0] read_pass_end;
-  logic [ORDER_ENTRIES-1:0] read_local_end;
-  logic [ORDER_ENTRIES-1:0] read_return_end;
-  logic [ORDER_ENTRIES-1:0] read_ends;
-
-  assign read_pass_end = (read_pass_valid && read_pass_last) ? ORDER_ENTRIES'(1) << read_pass_order
-                                                             : '0;
-  assign read_local_end = (read_alloc_valid && read_alloc_local && read_alloc_last)
-                        ? ORDER_ENTRIES'(1) << read_alloc_order : '0;
-  assign read_return_end = (read_alloc_valid && read_alloc_reuse)
-                         ? ORDER_ENTRIES'(1) << read_alloc_order : '0;
-  assign read_ends = read_local_end | (read_pass_end & ~read_return_due)
-                   | (read_return_end & (read_bank_done | read_pass_end));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_return_due <= '0;
-      read_bank_done  <= '0;
-    end else begin
-      read_return_due <= (read_return_due & ~read_return_end)
-                       | ((read_alloc_valid && read_alloc_keep) ? ORDER_ENTRIES'(1) << read_alloc_order
-                                                               : '0);
-      read_bank_done <= (read_bank_done | (read_pass_end & read_return_due)) & ~read_ends;
-    end
-  end
-
-  read_entry_ends_with_last_line :
-  assert property (@(posedge clk) disable iff (!rst_n) read_order_done == read_ends);
-
-  read_entry_end_is_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) (read_ends & ~read_pending) == '0);
-
-  read_local_done_ends_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    read_local_done_valid |-> read_ends[read_local_done_order]);
 
   // every line record of a read burst carries the burst's own entry, still held by that burst,
   // and the burst's own map verdict
