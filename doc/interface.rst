@@ -618,8 +618,8 @@ burst. A write sends that line's request, with the bytes of its first and last
 beats, after the requests of the burst's other lines. The beats of the return
 to the first line take the burst's own map verdict, like every other beat of
 the burst, whatever bursts the port accepts meanwhile. Such a read completes
-with any mix of other reads outstanding on its port, the case in which they
-hold every read reorder slot but one included.
+whatever other reads its port holds, for example a read of 31 missing lines
+accepted just before it.
 
 The W beats of a write burst that fall in one line are merged into one line
 request with a byte mask. A line request whose mask is empty is completed in the
