@@ -79,6 +79,10 @@ closure="dir_wrap_line_once:1 dir_upgrade_count:1 dir_prefetch_e_store:1 dir_inj
 dir_tag_ce_pair:1 dir_tag_ce_fill:1 dir_store_stream_one_bank:1 dir_tag_ce_all_ways:1"
 closure_default="dir_wrap_line_once:1 dir_inject_rewrite_bank:1 dir_store_stream_one_bank:1
 dir_tag_ce_all_ways:1"
+# WRAP bursts that come back to their first line, behind bursts that fill the port's read slots
+# or store slots, and against a burst outside the map; the map cases need the default four ports
+wrap_slots="dir_wrap_slots_full:1 dir_wrap_write_slots_full:1"
+wrap_default="$wrap_slots dir_wrap_return_map:1 dir_wrap_write_return_map:1"
 # flips of failed pages and of pages already in device bias, a held upgrade under a flush, snoops
 # of filling device-bias lines, and a maintenance range against a flip
 dclosure="dir_flip_failed_home:1 dir_flip_waiter_same_bias:1 dir_flip_held_upgrade_sweep:1
@@ -106,8 +110,9 @@ case "$corner" in
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $one_port_directed $maint_one
       rnd_flush_atomics:2 $mutant_kills rnd_coherence_pf:1 perf_prefetch:1 dir_pf_counts:1
       perf_stream_m8:1 $cover
-      $stray $closure"
-    more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 6) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2"
+      $stray $closure $wrap_slots rnd_wrap:1"
+    more="$(seeds smoke 2 3) $(seeds rnd_coherence 3 6) rnd_stress:2 rnd_maint:2 rnd_coherence_pf:2
+      $(seeds rnd_wrap 2 3)"
     ;;
   h_default)
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 $default_directed perf_hit_rate:1
@@ -146,13 +151,13 @@ case "$corner" in
       d_small)
         # the acceptance test gets more seeds where runs are short; rnd_maint takes device memory
         # lines and flips here
-        tests="$tests $one_port_directed rnd_maint:2 rnd_maint:3"
-        more="$more $(seeds rnd_bias 4 8) $(seeds rnd_reset_dev 2 3)"
+        tests="$tests $one_port_directed rnd_maint:2 rnd_maint:3 rnd_wrap:1"
+        more="$more $(seeds rnd_bias 4 8) $(seeds rnd_reset_dev 2 3) $(seeds rnd_wrap 2 3)"
         ;;
       d_default)
         # h_default runs these at the same size and d_small in the same build
-        tests="$tests dir_store_stream_one_bank:1 dir_tag_ce_all_ways:1"
-        more="$more $all_directed rnd_reset_dev:2"
+        tests="$tests dir_store_stream_one_bank:1 dir_tag_ce_all_ways:1 $wrap_default rnd_wrap:1"
+        more="$more $all_directed rnd_reset_dev:2 $(seeds rnd_wrap 2 3)"
         ;;
       d_large)
         more="$more $(without "$tests $all_directed" "$d_large_tests")"

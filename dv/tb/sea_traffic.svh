@@ -155,7 +155,7 @@ class sea_traffic;
     return item;
   endfunction
 
-  function sea_axi_item make_random();
+  virtual function sea_axi_item make_random();
     int unsigned roll;
     roll = $urandom % 100;
     if (roll < load_pct) begin

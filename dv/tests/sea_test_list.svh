@@ -525,6 +525,26 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_snoop_victim_reuse t = new(env);
       test = t;
     end
+    "dir_wrap_slots_full": begin
+      sea_test_dir_wrap_slots_full t = new(env);
+      test = t;
+    end
+    "dir_wrap_return_map": begin
+      sea_test_dir_wrap_return_map t = new(env);
+      test = t;
+    end
+    "dir_wrap_write_slots_full": begin
+      sea_test_dir_wrap_write_slots_full t = new(env);
+      test = t;
+    end
+    "dir_wrap_write_return_map": begin
+      sea_test_dir_wrap_write_return_map t = new(env);
+      test = t;
+    end
+    "rnd_wrap": begin
+      sea_test_rnd_wrap t = new(env);
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;
