@@ -199,7 +199,10 @@ Targets missed or not measured
        line operation rules are bounded at 18 cycles. Per-ID order is proved
        at 2 and 3 read slots and 2 write bursts only, because larger sizes did
        not finish, and the bank buffers, the order tables and the flip
-       contexts are proved at the small sizes of that section only. The port
+       contexts are proved at the small sizes of that section only. The read
+       reorder buffer's proof ties off the kept and return slots of a wrap
+       burst that comes back to its first line, so their rules are checked
+       in simulation only, by the port checker. The port
        order and flip context proofs use invariants over internal signals of
        ``sea_port_order`` and ``sea_bias_flip``, so a rename there breaks the
        bind and harness. The host agent's credit counts run in the proof
