@@ -199,7 +199,10 @@ Targets missed or not measured
        line operation rules are bounded at 18 cycles. Per-ID order is proved
        at 2 and 3 read slots and 2 write bursts only, because larger sizes did
        not finish, and the bank buffers, the order tables and the flip
-       contexts are proved at the small sizes of that section only. The port
+       contexts are proved at the small sizes of that section only. The read
+       reorder buffer's proof ties off the kept and return slots of a wrap
+       burst that comes back to its first line, so their rules are checked
+       in simulation only, by the port checker. The port
        order and flip context proofs use invariants over internal signals of
        ``sea_port_order`` and ``sea_bias_flip``, so a rename there breaks the
        bind and harness. The host agent's credit counts run in the proof
@@ -730,8 +733,10 @@ Known weaknesses
        of its paths is among the bank's worst. ``make synth-bank`` has not
        been run on it.
    * - port timing and area after the wrap mend
-     - ``make synth-port`` (the port alone) has not been run since the wrap
-       mend and the 32 write bursts. In the whole tree (``make synth``) the
+     - ``make synth-port`` (the port alone) has not been run on the port with
+       its wrap return (kept and return slots, the start rule of a burst with
+       a kept slot, the return's hold on its order entry) and 32 write bursts.
+       In the whole tree before the wrap return mend (``make synth``) the
        port fails by 139.2 ps on the path from a bank's wait buffer
        allocation register into its store offer, and has about 45,700 cells.
    * - dir_ops_closure
