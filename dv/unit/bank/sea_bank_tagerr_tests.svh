@@ -183,7 +183,9 @@ class sea_bank_tagerr_tests extends sea_bank_review_tests;
   // every way of a set carries a single-bit tag error in its first copy, a different code bit
   // in each, and the highest way holds a dirty line. a snoop of each line in turn, each after
   // the set is filled again, must be answered within the snoop bound, and every error logged
-  // exactly once
+  // exactly once. the errors are installed by misses that all read the set before the first
+  // install, so a bank with fewer mshrs than ways carries them in as many ways as it has mshrs,
+  // and its other ways hold clean lines brought in first
   task dir_tag_errors_all_ways();
     for (int unsigned target = 0; target < settings.ways && !env.stopped; target++) begin
       all_ways_case(target, target % 2 == 0 ? SNP_SHARED : SNP_INV);
@@ -199,14 +201,24 @@ class sea_bank_tagerr_tests extends sea_bank_review_tests;
     line_data_t value;
     int unsigned reports;
     int unsigned dirty;
+    int unsigned flagged;
+    int unsigned first;
     string where;
-    where = $sformatf("tag errors in all %0d ways, snoop %0d of way %0d", settings.ways, op,
-                      target);
+    flagged = settings.mshrs_per_bank < settings.ways ? settings.mshrs_per_bank : settings.ways;
+    first = settings.ways - flagged;
+    where = $sformatf("tag errors in %0d of %0d ways, snoop %0d of way %0d", flagged,
+                      settings.ways, op, target);
     settings.lines_of_set(unused_set(), settings.ways, lines);
     dirty = settings.ways - 1;
 
+    // clean lines without errors in the ways the misses cannot cover
+    for (int unsigned w = 0; w < first; w++) begin
+      bring_in(lines[w], MESI_E);
+    end
+    env.wait_idle();
+
     // every miss reads the set clean and reserves its own way before any install
-    foreach (lines[w]) begin
+    for (int unsigned w = first; w < settings.ways; w++) begin
       home.hold_line[lines[w]] = 1'b1;
       home.force_choice(lines[w], w == dirty ? CHOICE_M : CHOICE_E);
       if (w == dirty) serials.push_back(env.store(lines[w], random_line(), some_words(), 0, 0));
@@ -216,11 +228,11 @@ class sea_bank_tagerr_tests extends sea_bank_review_tests;
     wait_accepted();
 
     // each install takes one injection, and the arm is seen clear between two
-    foreach (lines[w]) begin
+    for (int unsigned w = first; w < settings.ways; w++) begin
       env.inject(INJ_TAG, TAG_CODE_BIT + w, 0, 1'b0, 1'b0, 0);
       home.hold_line[lines[w]] = 1'b0;
       env.wait_injected();
-      env.wait_done(serials[w]);
+      env.wait_done(serials[w-first]);
       env.wait_cycles(4);
     end
     env.wait_idle();
@@ -243,8 +255,8 @@ class sea_bank_tagerr_tests extends sea_bank_review_tests;
 
     // one report for the lowest way, counting the others, and nothing left in the set
     reports = take_tag_reports();
-    check(reports == settings.ways, $sformatf(
-          "%s: %0d tag errors logged for %0d injections", where, reports, settings.ways));
+    check(reports == flagged, $sformatf(
+          "%s: %0d tag errors logged for %0d injections", where, reports, flagged));
     serials.delete();
     foreach (lines[w]) begin
       if (w != target || op != SNP_INV) serials.push_back(env.load(lines[w], 0, 1));
