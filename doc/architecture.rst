@@ -545,12 +545,17 @@ own offer to the bank until it is taken as well. Flip operations go first among
 new offers, and a maintenance operation is offered only while the bank signals
 ``maint_room``, which only the taking of that offer can clear, so a
 maintenance offer never stands in front of a flip's operations for longer than
-the bank takes to accept it. The arbiter counts the flip offers it makes while a
-maintenance operation waits with room (``flip_run_q``). At ``FLIP_RUN`` (4) the
-maintenance operation is offered next, and its taking clears the count, so flips
-back to back cannot hold a maintenance command. A flip offer made while the room
-was down and still held when it returns is not counted, because the offer must
-stay until the bank takes it.
+the bank takes to accept it. The arbiter counts every flip operation the bank
+takes after a maintenance operation (``flip_run_q``), because each of them can
+stand ahead of the next one: a flip taken while that one waits at the arbiter,
+while the one before still sits in the bank's input register with
+``maint_room`` low, as an offer held past the return of the room, or before the
+sequencer offers again. At ``FLIP_RUN`` (4) a waiting maintenance operation is
+offered next, and its taking clears the count, so flips back to back cannot hold
+a maintenance command. The count stops at ``FLIP_RUN``, and flips are still
+offered while the room stays down, because a maintenance operation that waits in
+the input register for wait entries can depend on a flip's operations to free
+them.
 
 The bank takes operations in ``sea_bank_ops``. An operation enters through a
 two-entry input register, whose ready is a flop, so it is offered to the wait

@@ -439,8 +439,8 @@ in them, from the requirements, the architecture and the interface
 specification, with the RTL where the text did not decide a case. The faults
 below were shown. The wait list redesign is not in the tree (known issues,
 re-entry order). RR-01 does not depend on it, because a flip's operation joins
-a draining owner's list in the present bank too. Neither fault is fixed yet,
-and both are in the known-issues list. The cases worked through that held are
+a draining owner's list in the present bank too. RR-01 is not fixed yet and is
+in the known-issues list. The cases worked through that held are
 not listed here.
 
 .. list-table::
@@ -476,7 +476,11 @@ not listed here.
        input registers, or held at the arbiter when the room returns, is not
        counted, so up to six flip operations can pass between two maintenance
        operations, where ``T_range_flip`` assumes four.
-     - Not built. Either count flips taken while a maintenance operation is
-       in the input registers, or state the bound for six.
-     - No test yet. A unit test of the arbiter with the bank's operation
-       intake is planned.
+     - The arbiter counts every flip operation the bank takes after a
+       maintenance operation, up to four, so one taken while the previous
+       maintenance operation is in the input registers, held past the return
+       of the room, or taken before the sequencer offers again counts as
+       well. A waiting maintenance operation is offered at four.
+     - Bank unit op_intake (the arbiter in front of ``sea_bank_ops``, seeds 1
+       to 3), which measures six on the old count, and
+       ``sea_maint_arb_checker``. dir_maint_flips at d_small and d_default.

@@ -1810,9 +1810,8 @@ such an entry or replay, or need a victim entry, when their operation arrives.
 The time runs from the APB write of GO to the setting of ``MAINT_STATUS.DONE``.
 
 In the D build a bank takes a flip's operations ahead of maintenance, but not
-without limit. Once four flip operations have been offered to the bank while a
-maintenance operation waited for it, with the bank holding no other maintenance
-operation, the maintenance operation is offered next. Each line of the range
+without limit. Once the bank has taken four flip operations since it last took
+a maintenance operation, a waiting maintenance operation is offered next. Each line of the range
 therefore waits behind at most four flip operations at its bank, each taking at
 most ``T_line``. While flips run, back to back or not, the bound is
 

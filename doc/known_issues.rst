@@ -500,13 +500,6 @@ Known weaknesses
        one flip, or two flips at once at the default build), the flip never
        ends. ``rnd_bias`` and the flip tests have not produced the case. The
        proposed fix lets a flip's operation pass such waiters.
-   * - maintenance turn count
-     - Found by review (design review, RR-02). The operation arbiter counts
-       only flip offers made while a maintenance operation waits with room,
-       so up to six flip operations, not four, can pass between two
-       maintenance operations at a bank, and ``T_range_flip`` undercounts the
-       flips a line can wait behind. ``dir_maint_flips`` passes well inside
-       the bound.
    * - maintenance completion
      - A done pulse carries only its source. ``sea_maint`` counts the
        operations its banks took against the done pulses they return, so a
@@ -664,17 +657,17 @@ Known weaknesses
        seed 1 elsewhere) ran by hand on the present bank and passed; in
        ``make regress`` they are not yet run as one list.
    * - maintenance behind flips
-     - The operation arbiter offers a waiting maintenance operation after at
-       most four flip offers, and the bound of a range while flips run rests
-       on that. It does not bound the wait of a maintenance operation in the
-       bank's input register for more than two free wait entries, which flip
-       operations pass. No case has been found in which flips keep that many
-       entries taken, and dir_maint_flips shows only that the range ends
-       within its bound at d_small and d_default. Without the test's snoop
-       flood an arbiter that lets maintenance in only between flip operations
-       still finishes the range in time, because both flip contexts are
-       seldom between flushes at once, so the test shows the old fault only
-       with the flood.
+     - The operation arbiter offers a waiting maintenance operation once the
+       bank has taken four flip operations since the last one, and the bound
+       of a range while flips run rests on that. It does not bound the wait of
+       a maintenance operation in the bank's input register for more than two
+       free wait entries, which flip operations pass. No case has been found
+       in which flips keep that many entries taken, and dir_maint_flips shows
+       only that the range ends within its bound at d_small and d_default.
+       Without the test's snoop flood an arbiter that lets maintenance in only
+       between flip operations still finishes the range in time, because both
+       flip contexts are seldom between flushes at once, so the test shows the
+       old fault only with the flood.
    * - flip bound and wait entries
      - The flush term of ``T_flip`` lets each of the flip's operations in
        within four cycles. When engine requests hold every wait entry but the

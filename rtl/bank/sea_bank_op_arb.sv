@@ -2,7 +2,7 @@ module sea_bank_op_arb
   import sea_pkg::*;
 #(
     parameter  int unsigned INPUTS    = 3,
-    // flip offers that go ahead of a maintenance offer with room before its turn
+    // flip operations taken after a maintenance operation before the next one's turn
     parameter  int unsigned FLIP_RUN  = 4,
     localparam int unsigned INDEX_W   = (INPUTS > 1) ? $clog2(INPUTS) : 1,
     localparam int unsigned FLIP_RUN_W = $clog2(FLIP_RUN + 1)
@@ -26,7 +26,7 @@ module sea_bank_op_arb
   logic     [    INPUTS-1:0] held_grant_q;
   logic     [FLIP_RUN_W-1:0] flip_run_q;
   logic                      maint_turn;
-  logic                      flip_granted;
+  logic                      flip_taken;
   logic                      maint_taken;
   // verilator lint_off UNUSEDSIGNAL
   // the one-hot grant selects the offer
@@ -52,9 +52,9 @@ module sea_bank_op_arb
 
   // flip operations come first, and maintenance is offered only while the bank has room for
   // it, so that a maintenance offer never stands in front of a flip's for longer than the bank
-  // takes to accept it. once FLIP_RUN flip offers have gone ahead of a waiting maintenance
-  // offer, the next turn is maintenance's, so that flips back to back do not stop a command.
-  // an offer stays until the bank takes it
+  // takes to accept it. once FLIP_RUN flip operations have been taken since the last
+  // maintenance operation, the next turn is maintenance's, so that flips back to back do not
+  // stop a command. an offer stays until the bank takes it
   assign flip_request = request & ~MAINT_INPUT;
   assign maint_request = request & MAINT_INPUT & {INPUTS{bank.maint_room}};
   assign maint_turn = flip_run_q == FLIP_RUN_W'(FLIP_RUN) && maint_request != '0;
@@ -90,17 +90,20 @@ module sea_bank_op_arb
     end
   end
 
-  // flip offers made while maintenance waits with room, since its last operation was taken. a
-  // flip offer made while the room was down and held past its return is not one of them
-  assign flip_granted = !held_q && (grant & ~MAINT_INPUT) != '0 && maint_request != '0;
-  assign maint_taken  = bank.valid && bank.ready && (grant & MAINT_INPUT) != '0;
+  // every flip taken since the last maintenance operation counts, because each can stand ahead
+  // of the next one: taken while it waits here, while the one before sits in the bank's input
+  // registers with the room down, held past the room's return, or taken before the sequencer
+  // offers again. the count stops at FLIP_RUN, because flips still pass while the room stays
+  // down
+  assign flip_taken  = bank.valid && bank.ready && (grant & ~MAINT_INPUT) != '0;
+  assign maint_taken = bank.valid && bank.ready && (grant & MAINT_INPUT) != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flip_run_q <= '0;
     end else if (maint_taken) begin
       flip_run_q <= '0;
-    end else if (flip_granted) begin
+    end else if (flip_taken && flip_run_q != FLIP_RUN_W'(FLIP_RUN)) begin
       flip_run_q <= flip_run_q + 1'b1;
     end
   end

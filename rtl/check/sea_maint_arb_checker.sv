@@ -19,16 +19,16 @@ module sea_maint_arb_checker
 
   localparam logic [INPUTS-1:0] MAINT_INPUT = INPUTS'(1) << OP_SRC_MAINT;
 
-  localparam int unsigned PASSED_W = $clog2(FLIP_RUN + 2);
+  localparam int unsigned PASSED_W = $clog2(FLIP_RUN + 1);
 
   logic                maint_offer;
-  logic                flip_offer;
+  logic                flip_take;
   logic                maint_take;
   logic [PASSED_W-1:0] passed_q;
 
-  // new flip offers to the bank that went ahead of a maintenance offer with room
+  // flips taken since the last maintenance take
   assign maint_offer = (request & MAINT_INPUT) != '0 && maint_room;
-  assign flip_offer  = bank_valid && !held && (grant & ~MAINT_INPUT) != '0;
+  assign flip_take   = bank_valid && bank_ready && (grant & ~MAINT_INPUT) != '0;
   assign maint_take  = bank_valid && bank_ready && (grant & MAINT_INPUT) != '0;
 
   always_ff @(posedge clk) begin
@@ -36,26 +36,23 @@ module sea_maint_arb_checker
       passed_q <= '0;
     end else if (maint_take) begin
       passed_q <= '0;
-    end else if (flip_offer && maint_offer && passed_q <= PASSED_W'(FLIP_RUN)) begin
+    end else if (flip_take && passed_q != PASSED_W'(FLIP_RUN)) begin
       passed_q <= passed_q + 1'b1;
     end
   end
 
   // flip operations go ahead of maintenance, except a maintenance offer already made or one
-  // that FLIP_RUN flip offers have passed
+  // that FLIP_RUN flips have passed
   a_flip_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       (request & ~MAINT_INPUT) != '0 && !held && passed_q < PASSED_W'(FLIP_RUN)
       |-> (grant & MAINT_INPUT) == '0);
 
-  // a maintenance offer with room is offered to the bank once FLIP_RUN flip offers have passed
-  // it, so it waits for at most FLIP_RUN flip operations and the one held when it came
+  // a maintenance offer with room is offered to the bank once FLIP_RUN flips have passed it,
+  // so it waits for at most FLIP_RUN flip operations
   a_maint_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
       maint_offer && !held && passed_q == PASSED_W'(FLIP_RUN) |-> (grant & MAINT_INPUT) != '0);
-
-  a_maint_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) passed_q <= PASSED_W'(FLIP_RUN));
 
   // maintenance is offered only while the bank has room for it, and the room stays
   a_maint_room :

@@ -271,6 +271,32 @@ else
   grep -E '%Error' "$build/build_op_arb.log" | head -10
 fi
 
+# the operation arbiter in front of the bank's operation intake
+dir=$build/op_intake
+if [ -n "$only_corner" ]; then
+  :
+elif scripts/mem_gate.sh 2 --cores "$build_jobs" verilator --binary --timing --assert -j 2 --build-jobs "$build_jobs" -Wno-fatal -Wno-lint -Wno-style \
+  "${coverage[@]}" --top-module sea_bank_op_intake_tb --Mdir "$dir" -o sea_bank_op_intake_tb rtl/pkg/sea_pkg.sv \
+  rtl/bank/sea_bank_pkg.sv rtl/if/sea_bank_op_if.sv rtl/common/sea_rr_arb.sv rtl/bank/sea_bank_op_arb.sv \
+  rtl/bank/sea_bank_merge_fifo.sv rtl/bank/sea_bank_ops.sv rtl/check/sea_handshake_checker.sv \
+  rtl/check/sea_maint_arb_checker.sv "$bench/sea_bank_op_intake_tb.sv" > "$build/build_op_intake.log" 2>&1; then
+  for seed in 1 2 3; do
+    log=$build/op_intake_$seed.log
+    scripts/mem_gate.sh 0 --cores 1 timeout 300 "$dir/sea_bank_op_intake_tb" +seed="$seed" \
+      +verilator+coverage+file+"$build/coverage/op_intake_$seed.dat" > "$log" 2>&1
+    if grep -q "^RESULT op_intake PASS" "$log"; then
+      record PASS arb "op_intake:$seed" "$seed"
+    else
+      record FAIL arb "op_intake:$seed" "$seed" "$(grep -m1 -E '^ERROR|%Error' "$log" | cut -c1-160)" "$log"
+      grep -E '^ERROR|%Error|RESULT' "$log" | head -6 | sed 's/^/    /'
+    fi
+  done
+else
+  failed=$((failed + 1))
+  echo "FAIL intake build"
+  grep -E '%Error' "$build/build_op_intake.log" | head -10
+fi
+
 # an entry asked for that is not in the list fails
 for only in "${only_entries[@]}"; do
   if [ -z "${matched[$only]:-}" ]; then

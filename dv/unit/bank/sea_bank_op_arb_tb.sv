@@ -2,10 +2,10 @@
 // operations of its own source and holds each until taken; the bank takes them at random, states
 // its room for maintenance at random, and answers each with a done pulse of its source some
 // cycles later. every offer at the bank is held until taken, a new offer is a flip's while one
-// waits unless FLIP_RUN new flip offers have passed a maintenance offer with room, maintenance
-// is offered only with room and never passed by more than FLIP_RUN new offers, and the two flip
-// contexts take turns. in every other window of 2,000 cycles the flip contexts offer back to
-// back
+// waits unless FLIP_RUN flips have been taken since the last maintenance operation, maintenance
+// is offered only with room and never passed by more than FLIP_RUN new flip offers while it had
+// room, and the two flip contexts take turns. in every other window of 2,000 cycles the flip
+// contexts offer back to back
 module sea_bank_op_arb_tb;
   import sea_pkg::*;
 
@@ -48,6 +48,7 @@ module sea_bank_op_arb_tb;
   logic back_to_back;
   logic maint_waiting;
   logic flip_offered;
+  int unsigned counted;
   int unsigned passed;
   int unsigned worst_passed;
   int unsigned maint_turns;
@@ -110,6 +111,7 @@ module sea_bank_op_arb_tb;
       waited[i] = 0;
     end
     worst_wait = 0;
+    counted = 0;
     passed = 0;
     worst_passed = 0;
     maint_turns = 0;
@@ -180,25 +182,33 @@ module sea_bank_op_arb_tb;
       if (bank_held && bank_if.valid && bank_if.op != bank_held_op) begin
         error("bank offer changed before it was taken");
       end
-      // flips first, until FLIP_RUN of them have passed a maintenance offer with room
+      // flips first, until FLIP_RUN of them have been taken since the last maintenance
+      // operation
       flip_offered  = (offer_valid & ~(INPUTS'(1) << OP_SRC_MAINT)) != '0;
       maint_waiting = offer_valid[OP_SRC_MAINT] && bank_if.maint_room;
       if (!bank_held && bank_if.valid && bank_if.op.source == OP_SRC_MAINT && flip_offered
-          && passed < FLIP_RUN) begin
-        error($sformatf("maintenance offered while a flip operation was offered, after %0d", passed
+          && counted < FLIP_RUN) begin
+        error($sformatf("maintenance offered while a flip operation was offered, after %0d", counted
               ));
       end
       if (!bank_held && bank_if.valid && bank_if.op.source != OP_SRC_MAINT && maint_waiting
-          && passed >= FLIP_RUN) begin
-        error($sformatf("flip offered after %0d flips passed maintenance", passed));
+          && counted >= FLIP_RUN) begin
+        error($sformatf("flip offered after %0d flips were taken ahead of maintenance", counted));
       end
+      if (bank_if.valid && bank_if.ready && bank_if.op.source != OP_SRC_MAINT
+          && counted < FLIP_RUN) begin
+        counted++;
+      end
+      // the room here changes at random, so a flip offer made without it and held past its
+      // return can be taken at a full count; only new offers are bounded
       if (!bank_held && bank_if.valid && bank_if.op.source != OP_SRC_MAINT && maint_waiting) begin
         passed++;
         if (passed > worst_passed) worst_passed = passed;
       end
       if (bank_if.valid && bank_if.ready && bank_if.op.source == OP_SRC_MAINT) begin
         if (flip_offered && !bank_held) maint_turns++;
-        passed = 0;
+        counted = 0;
+        passed  = 0;
       end
       if (bank_if.valid && bank_if.op.source == OP_SRC_MAINT && !bank_if.maint_room) begin
         error("maintenance offered without room at the bank");
