@@ -253,15 +253,23 @@ Failing tests
        ``h_large``), with accuracy met. The entry "prefetch coverage at
        ``h_small`` and ``h_large``" under Targets missed gives the figures.
        ``h_small`` runs in ``make test`` and ``h_large`` in ``make regress``.
-   * - bank unit ``dir_tag_errors_all_ways:95`` and
-       ``dir_interleaved_pair_reuse:94``, ``m8`` build
-     - Both fail at the bank unit's ``m8`` build, which runs in ``make
-       regress`` only (``dv/unit/bank/run.sh m8``). In
-       ``dir_tag_errors_all_ways`` the requests after the tag errors send no
-       link request within 2,000 cycles, and in ``dir_interleaved_pair_reuse``
-       one MSHR is reused 16 cycles after it freed, over the bound of 12. The
-       tree before the present late-count change fails both with the same
-       errors. The cause has not been looked into.
+   * - bank unit ``dir_interleaved_pair_reuse:94``, ``m8`` build
+     - MSHR reuse over the bound at two MSHRs a bank, in the bank's replay and
+       S0 arbitration (``dv/unit/bank/run.sh m8 dir_interleaved_pair_reuse``,
+       which runs in ``make regress`` only). MSHR 1 takes its last data beat
+       at cycle 435, and its next request leaves at 451, 16 cycles later
+       against the bound of 12. Misses of three older lines wait in the replay
+       ring for an MSHR. At 439 the ring's replay of a store to MSHR 1's own
+       line is killed in S3 because the fill entry it matched in S2 changed
+       state before S3, and the kill takes the ring's next miss back from S2.
+       S0 then takes a fresh port store, which is killed at 444 for the line
+       order against a ring entry of its line and takes the same miss back
+       again. A fresh miss of a newer line, taken by S0 at 446, gets MSHR 1 at
+       449, and the older miss is killed for want of an MSHR at 451. The other
+       637 reuses of the run are within the bound. A freed MSHR is not kept
+       for the oldest replay that waits for one, and S0 takes port requests
+       between the ring's replays, so the fix belongs to the replay ring's
+       resource waits.
    * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seeds 1 and 2
      - Thin run. No software flip to host bias runs, because host requests
        flip the pool's device-bias pages to host bias before a software flip
