@@ -1811,9 +1811,10 @@ The time runs from the APB write of GO to the setting of ``MAINT_STATUS.DONE``.
 
 In the D build a bank takes a flip's operations ahead of maintenance, but not
 without limit. Once the bank has taken four flip operations since it last took
-a maintenance operation, a waiting maintenance operation is offered next. Each line of the range
-therefore waits behind at most four flip operations at its bank, each taking at
-most ``T_line``. While flips run, back to back or not, the bound is
+a maintenance operation, a waiting maintenance operation is offered next. Each
+line of the range therefore waits behind at most four flip operations at its
+bank, each taking at most ``T_line``. While flips run, back to back or not, the
+bound is
 
 .. code-block:: text
 

@@ -675,7 +675,14 @@ Known weaknesses
        Without the test's snoop flood an arbiter that lets maintenance in only
        between flip operations still finishes the range in time, because both
        flip contexts are seldom between flushes at once, so the test shows the
-       old fault only with the flood.
+       old fault only with the flood. The count stops at four. When the bank
+       takes four flips after a maintenance operation before the sequencer
+       offers the next one (sea_maint loads one bank's slot a cycle, so at the
+       default build the offer can come three cycles after the take), a
+       further flip taken before that offer is not held back by the full
+       count, and the next maintenance operation can find more than four flip
+       operations ahead of it in the bank. Found by reasoning, not seen in a
+       run.
    * - flip bound and wait entries
      - The flush term of ``T_flip`` lets each of the flip's operations in
        within four cycles. When engine requests hold every wait entry but the
