@@ -256,15 +256,23 @@ Failing tests
        ``h_large``), with accuracy met. The entry "prefetch coverage at
        ``h_small`` and ``h_large``" under Targets missed gives the figures.
        ``h_small`` runs in ``make test`` and ``h_large`` in ``make regress``.
-   * - bank unit ``dir_tag_errors_all_ways:95`` and
-       ``dir_interleaved_pair_reuse:94``, ``m8`` build
-     - Both fail at the bank unit's ``m8`` build, which runs in ``make
-       regress`` only (``dv/unit/bank/run.sh m8``). In
-       ``dir_tag_errors_all_ways`` the requests after the tag errors send no
-       link request within 2,000 cycles, and in ``dir_interleaved_pair_reuse``
-       one MSHR is reused 16 cycles after it freed, over the bound of 12. The
-       tree before the present late-count change fails both with the same
-       errors. The cause has not been looked into.
+   * - bank unit ``dir_interleaved_pair_reuse:94``, ``m8`` build
+     - MSHR reuse over the bound at two MSHRs a bank, in the bank's replay and
+       S0 arbitration (``dv/unit/bank/run.sh m8 dir_interleaved_pair_reuse``,
+       which runs in ``make regress`` only). MSHR 1 takes its last data beat
+       at cycle 435, and its next request leaves at 451, 16 cycles later
+       against the bound of 12. Misses of three older lines wait in the replay
+       ring for an MSHR. At 439 the ring's replay of a store to MSHR 1's own
+       line is killed in S3 because the fill entry it matched in S2 changed
+       state before S3, and the kill takes the ring's next miss back from S2.
+       S0 then takes a fresh port store, which is killed at 444 for the line
+       order against a ring entry of its line and takes the same miss back
+       again. A fresh miss of a newer line, taken by S0 at 446, gets MSHR 1 at
+       449, and the older miss is killed for want of an MSHR at 451. The other
+       637 reuses of the run are within the bound. A freed MSHR is not kept
+       for the oldest replay that waits for one, and S0 takes port requests
+       between the ring's replays, so the fix belongs to the replay ring's
+       resource waits.
    * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seeds 1 and 2
      - Thin run. No software flip to host bias runs, because host requests
        flip the pool's device-bias pages to host bias before a software flip
@@ -503,13 +511,6 @@ Known weaknesses
        one flip, or two flips at once at the default build), the flip never
        ends. ``rnd_bias`` and the flip tests have not produced the case. The
        proposed fix lets a flip's operation pass such waiters.
-   * - maintenance turn count
-     - Found by review (design review, RR-02). The operation arbiter counts
-       only flip offers made while a maintenance operation waits with room,
-       so up to six flip operations, not four, can pass between two
-       maintenance operations at a bank, and ``T_range_flip`` undercounts the
-       flips a line can wait behind. ``dir_maint_flips`` passes well inside
-       the bound.
    * - maintenance completion
      - A done pulse carries only its source. ``sea_maint`` counts the
        operations its banks took against the done pulses they return, so a
@@ -667,17 +668,24 @@ Known weaknesses
        seed 1 elsewhere) ran by hand on the present bank and passed; in
        ``make regress`` they are not yet run as one list.
    * - maintenance behind flips
-     - The operation arbiter offers a waiting maintenance operation after at
-       most four flip offers, and the bound of a range while flips run rests
-       on that. It does not bound the wait of a maintenance operation in the
-       bank's input register for more than two free wait entries, which flip
-       operations pass. No case has been found in which flips keep that many
-       entries taken, and dir_maint_flips shows only that the range ends
-       within its bound at d_small and d_default. Without the test's snoop
-       flood an arbiter that lets maintenance in only between flip operations
-       still finishes the range in time, because both flip contexts are
-       seldom between flushes at once, so the test shows the old fault only
-       with the flood.
+     - The operation arbiter offers a waiting maintenance operation once the
+       bank has taken four flip operations since the last one, and the bound
+       of a range while flips run rests on that. It does not bound the wait of
+       a maintenance operation in the bank's input register for more than two
+       free wait entries, which flip operations pass. No case has been found
+       in which flips keep that many entries taken, and dir_maint_flips shows
+       only that the range ends within its bound at d_small and d_default.
+       Without the test's snoop flood an arbiter that lets maintenance in only
+       between flip operations still finishes the range in time, because both
+       flip contexts are seldom between flushes at once, so the test shows the
+       old fault only with the flood. The count stops at four. When the bank
+       takes four flips after a maintenance operation before the sequencer
+       offers the next one (sea_maint loads one bank's slot a cycle, so at the
+       default build the offer can come three cycles after the take), a
+       further flip taken before that offer is not held back by the full
+       count, and the next maintenance operation can find more than four flip
+       operations ahead of it in the bank. Found by reasoning, not seen in a
+       run.
    * - flip bound and wait entries
      - The flush term of ``T_flip`` lets each of the flip's operations in
        within four cycles. When engine requests hold every wait entry but the
