@@ -740,13 +740,14 @@ Known weaknesses
        the whole default H build includes it (``doc/synthesis.rst``), and none
        of its paths is among the bank's worst. ``make synth-bank`` has not
        been run on it.
-   * - port timing and area after the wrap mend
-     - ``make synth-port`` (the port alone) has not been run on the port with
-       its wrap return (kept and return slots, the start rule of a burst with
-       a kept slot, the return's hold on its order entry) and 32 write bursts.
-       In the whole tree before the wrap return mend (``make synth``) the
-       port fails by 139.2 ps on the path from a bank's wait buffer
-       allocation register into its store offer, and has about 45,700 cells.
+   * - port timing alone
+     - ``make synth-port`` on the present port gives −324.6 ps with 330 of
+       11,984 endpoints failing and 46,544 cells (budget 40,000). Every
+       failing endpoint starts or ends at a crossbar port, which the unit run
+       times with 70% of the cycle outside: the response valid into the write
+       reorder buffer's atomic value, a bank queue's line RAM into
+       ``bank_req`` and ``bank_ready`` into that RAM's read enable. The whole
+       tree's ``make synth`` has not been run on the present port.
    * - dir_ops_closure
      - The test has not been run on an arbiter that moves its offer, and no
        cover point shows that it produces a maintenance offer held while a

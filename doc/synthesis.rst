@@ -1022,27 +1022,47 @@ cells that the wrapper alone has.
    * - Figure
      - Before the rework
      - After the rework
+     - Present port
    * - Standard cells, port
      - 54,665
      - 41,566 (budget 40,000)
+     - 46,544 (budget 40,000)
    * - Macros
      - 14 ``fakeregfile_64x64``
+     - 14 ``fakeregfile_64x64``, 2 ``fakeregfile_32x46``
      - 14 ``fakeregfile_64x64``, 2 ``fakeregfile_32x46``
    * - Worst setup slack
      - −728.1 ps, 4,453 of 12,804 endpoints failing
      - +185.0 ps, 0 of 10,868 endpoints failing
+     - −324.6 ps, 330 of 11,984 endpoints failing
    * - Worst path
      - bank queue 3 head to the AW splitter's line register, 47 levels,
        2,442.8 ps
      - ``rsp_valid`` input to ``u_wrob/amo_value``, 19 levels, 1,069.2 ps
        after the 562.8 ps input delay
+     - ``rsp_valid`` input to ``u_wrob/amo_value``, 14 levels, 817.0 ps
+       after the crossbar port's input delay of 70% of the cycle
    * - Worst register-to-register path
      - the same
      - AW build register ``line_out`` to the AW splitter's offset register,
        38 levels, 1,519.9 ps, +194.2 ps
+     - not among the ten worst endpoints, all of which start or end at a
+       unit port
    * - Worst hold slack (ideal clock, before hold repair)
      - −38.2 ps
      - −40.2 ps
+     - −40.2 ps
+
+The first two columns gave every unit port 30% of the cycle outside. The
+present port has 32 write bursts and the wrap return, and its crossbar ports
+have 70% of the cycle outside, so its failing endpoints all start or end at a
+crossbar port: the response valid into the write reorder buffer's atomic value
+(−324.6 ps), a queue's line RAM read data to ``bank_req`` (−135.0 ps) and
+``bank_ready`` to that RAM's read enable (−69.7 ps). In the whole tree (``make
+synth``) those paths pass, and the port's worst is the store offer path of
+Results. The same run on the tree just before the wrap return gave −466.7 ps on
+the same response path and 45,633 cells, so the wrap return adds about 900
+cells and no failing path.
 
 Before the rework the worst paths ran from a bank queue head through the store
 read-ahead arbiter into the merge search, the enqueue decision, the line

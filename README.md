@@ -186,19 +186,18 @@ latest bank changes, and are rerun by every `make test`.
 | standard cells, one bank with its hooks, default H build | at most 80,000 | 190,467, same tree | `make synth-bank` |
 | standard cells a port, default H build | at most 40,000 | about 45,700 (182,909 for four), same tree, with 32 write bursts a port | `make synth` |
 | worst setup slack at 533 MHz, port in the whole default H build | at least 0 ps | −139.2 ps (bank wait-buffer allocation register through the crossbar into the port's store offer register), same tree | `make synth` |
-| standard cells a port, port alone, default H build | at most 40,000 | 41,566 | `make synth-port` |
-| worst setup slack at 533 MHz, slow corner, port alone, default H build | at least 0 ps | +185.0 ps | `make synth-port` |
+| standard cells a port, port alone, default H build | at most 40,000 | 46,544 | `make synth-port` |
+| worst setup slack at 533 MHz, slow corner, port alone, default H build | at least 0 ps | −324.6 ps (330 of 11,984 endpoints failing, every one at a crossbar port timed with 70% of the cycle outside) | `make synth-port` |
 | standard cells, crossbar, host agent, registers, default H build | at most 20,000, 30,000, 6,000 | 17,851, 12,938, 6,781 (registers missed), same tree | `make synth` |
 | worst setup slack at 533 MHz, stride unit alone at 32 engines, flow's memory limit unchanged | at least 0 ps | +176.1 ps, TNS 0, 0 of 12,148 endpoints failing (79,869 cells) | `make synth-stride` |
 | standard cells, 64 KiB two-bank H build at the reduced layout sizes | none given | 400,800, an earlier tree | `scripts/synth.sh h_pnr` |
 | place and route of the 64 KiB two-bank D build at the reduced layout sizes, every unit routed, no DRC, no negative slack at WC and BC, and no negative setup slack in the whole build's netlist | pass | not reached: only the registers were started, and they met setup and hold after clock tree synthesis (59 hold buffers) and global routing, and were stopped in detailed routing; the device memory write path is past 40,000 cells and the wait buffer and bank lookup fail the reset check; the whole build has no netlist yet, so its timing step has not run | `scripts/pnr.sh regs`, `scripts/synth.sh --unit <module> d_pnr` |
 
 The clock is missed, and the bank, port and register cell budgets are
-exceeded. The `make synth` figures come from the tree before the stage hold,
-the late prefetch count and the maintenance turn, the
+exceeded. The `make synth` figures come from the tree before the port's wrap return
+mend and the bank's wait-list and flip changes that followed, and the
 `make synth-bank` figures from a tree before the fill path offered its install
-with the last waiter, and the `make synth-port` figures from a tree before the
-32 write bursts.
+with the last waiter.
 `doc/synthesis.rst` gives the per-unit figures and worst paths, and
 `doc/known_issues.rst` lists these with every unfinished feature, every failing
 test and every known weakness.
