@@ -26,14 +26,14 @@ virtual class sea_test_wrap_base extends sea_test_base;
     env.host.home.fixed_latency = 1'b1;
     env.host.home.latency = HOME_LATENCY;
     foreach (env.masters[p]) begin
-      env.masters[p].ar_gap_pct = 0;
-      env.masters[p].aw_gap_pct = 0;
-      env.masters[p].w_gap_pct = 0;
-      env.masters[p].rready_pct = 100;
-      env.masters[p].bready_pct = 100;
+      env.masters[p].ar_gap_pct  = 0;
+      env.masters[p].aw_gap_pct  = 0;
+      env.masters[p].w_gap_pct   = 0;
+      env.masters[p].rready_pct  = 100;
+      env.masters[p].bready_pct  = 100;
       env.masters[p].queue_limit = 16;
-      env.masters[p].max_reads = 64;
-      env.masters[p].max_writes = 64;
+      env.masters[p].max_reads   = 64;
+      env.masters[p].max_writes  = 64;
       env.masters[p].hang_cycles = HANG_CYCLES;
     end
   endfunction
@@ -280,7 +280,7 @@ class sea_test_dir_wrap_slots_full extends sea_test_wrap_base;
   endtask
 
   virtual task body();
-    sea_axi_item none[$];
+    sea_axi_item none  [$];
     sea_axi_item others[$];
     port = default_port(2);
 
@@ -295,8 +295,9 @@ class sea_test_dir_wrap_slots_full extends sea_test_wrap_base;
     // the random case: a 28-line read of 8-byte beats and three short reads hold 31 slots, then
     // a 16-beat WRAP read of 16-byte beats from the upper half of a line
     for (int unsigned i = 0; i < 3; i++) begin
-      others.push_back(read_item(6'(3 + i), 2'(AXI_BURST_INCR), 3'd5, 8'd1,
-                                 48'h0000_8469_8000 + AXI_ADDR_W'(i) * 64));
+      others.push_back(
+          read_item(
+          6'(3 + i), 2'(AXI_BURST_INCR), 3'd5, 8'd1, 48'h0000_8469_8000 + AXI_ADDR_W'(i) * 64));
     end
     read_case(48'h0000_8469_4000, 3'd3, 8'd223, 48'h0000_bc02_a790, 3'd4, 8'd15, 28, others,
               "28 lines of 8-byte beats and three short reads");
@@ -425,8 +426,8 @@ class sea_test_dir_wrap_return_map extends sea_test_wrap_base;
       logic [LINE_ADDR_W-1:0] first_line;
       first_line = 42'h209_c01c + LINE_ADDR_W'(offset) * 42'h400;
       map_case(first_line, 48'h0000_8268_e000 + AXI_ADDR_W'(offset) * 48'h1_0000,
-               48'h0000_c800_0700 + AXI_ADDR_W'(offset) * 48'h1000, offset, 1'b1,
-               $sformatf("outside read at t+%0d", offset));
+               48'h0000_c800_0700 + AXI_ADDR_W'(offset) * 48'h1000, offset, 1'b1, $sformatf(
+               "outside read at t+%0d", offset));
     end
 
     // the random case: a WRAP read at 0xa80000e0, a read at 0xe8000000, an in-map read at
@@ -436,9 +437,11 @@ class sea_test_dir_wrap_return_map extends sea_test_wrap_base;
         logic [AXI_ADDR_W-1:0] shift;
         shift = AXI_ADDR_W'(gap * 2 + cached) * 48'h10_0000;
         random_case(48'h0000_a800_00e0 + shift, 48'h0000_e800_0000 + shift,
-                    48'h0000_a800_00c4 + shift, cached[0], gap,
-                    $sformatf("WRAP, outside, in-map reads %0d cycles apart, %s", gap,
-                              cached ? "cached" : "missing"));
+                    48'h0000_a800_00c4 + shift, cached[0], gap, $sformatf(
+                    "WRAP, outside, in-map reads %0d cycles apart, %s",
+                    gap,
+                    cached ? string'("cached") : string'("not cached")
+                    ));
       end
     end
 
@@ -497,8 +500,11 @@ class sea_test_dir_wrap_write_slots_full extends sea_test_wrap_base;
         logic [AXI_ADDR_W-1:0] shift;
         shift = AXI_ADDR_W'(i * 2 + cached) * 48'h10_0000;
         write_case(48'h0000_8269_4000 + shift, counts[i], 48'h0000_8270_0a20 + shift, cached[0],
-                   $sformatf("%0d-line INCR write, WRAP line %s", counts[i],
-                             cached ? "cached" : "missing"));
+                   $sformatf(
+                   "%0d-line INCR write, WRAP line %s",
+                   counts[i],
+                   cached ? string'("cached") : string'("not cached")
+                   ));
       end
     end
     env.final_readback(touched);
@@ -586,11 +592,14 @@ class sea_test_dir_wrap_write_return_map extends sea_test_wrap_base;
   virtual task body();
     port = default_port(3);
     open_device_window();
-    for (int unsigned offset = 9; offset <= 100; offset++) begin
+    // every cycle around the arrival of the WRAP write's last W beats, after the 62 beats ahead
+    for (
+        int unsigned offset = 9; offset <= 100; offset += (offset >= 57 && offset < 80) ? 1 : 4
+    ) begin
       map_case(42'h209_c01c + LINE_ADDR_W'(offset) * 42'h400,
                48'h0000_8268_e000 + AXI_ADDR_W'(offset) * 48'h1_0000,
-               48'h0000_c800_0700 + AXI_ADDR_W'(offset) * 48'h1000, offset,
-               $sformatf("outside write at t+%0d", offset));
+               48'h0000_c800_0700 + AXI_ADDR_W'(offset) * 48'h1000, offset, $sformatf(
+               "outside write at t+%0d", offset));
     end
     env.final_readback(touched);
   endtask
@@ -641,7 +650,7 @@ class sea_wrap_traffic extends sea_traffic;
     room = (4096 - offset) / bytes;
     if (beats > room) beats = room;
     if (beats > 256) beats = 256;
-    item.len = 8'(beats - 1);
+    item.len  = 8'(beats - 1);
     item.addr = pages[$urandom%pages.size()] + AXI_ADDR_W'(offset);
     if (item.kind == AXI_WRITE) begin
       fill_write(item);
@@ -715,13 +724,13 @@ class sea_test_rnd_wrap extends sea_test_base;
     env.host.home.fixed_latency = 1'b0;
     env.host.home.delay_max = '{400, 60, 400, 60};
     foreach (env.masters[p]) begin
-      env.masters[p].ar_gap_pct = 10;
-      env.masters[p].aw_gap_pct = 10;
-      env.masters[p].rready_pct = 85;
-      env.masters[p].bready_pct = 85;
+      env.masters[p].ar_gap_pct  = 10;
+      env.masters[p].aw_gap_pct  = 10;
+      env.masters[p].rready_pct  = 85;
+      env.masters[p].bready_pct  = 85;
       env.masters[p].queue_limit = 8;
-      env.masters[p].max_reads = 48;
-      env.masters[p].max_writes = 48;
+      env.masters[p].max_reads   = 48;
+      env.masters[p].max_writes  = 48;
     end
   endfunction
 
@@ -747,6 +756,12 @@ class sea_test_rnd_wrap extends sea_test_base;
     end
     traffic.run(operations / env.ports);
     env.wait_ports_idle();
+    sea_tb_report::info("rnd_wrap", $sformatf(
+                        "%0d long bursts, %0d WRAP bursts back to their first line, %0d outside the map",
+                        traffic.long_count,
+                        traffic.wrap_back_count,
+                        traffic.outside_count
+                        ));
     void'(sea_tb_report::check(
         env.model.loads_checked > operations / 8 && traffic.long_count > 0 &&
                                traffic.wrap_back_count > 0 && traffic.outside_count > 0,
