@@ -753,3 +753,13 @@ Known weaknesses
        five-minute limit. They were not cut, because link_d's verifier took
        291 s under a lighter load, and no run has been timed on an idle
        machine.
+   * - port slot counts in the interface specification
+     - The interface specification does not give the number of read slots
+       or store slots of a port, so a test cannot be shown from it alone to
+       fill them. The architecture gives 32 of each (the read slot fields and
+       the line buffer). dir_wrap_slots_full applies reads of 31 lines ahead
+       of the WRAP read, and dir_wrap_write_slots_full writes of 16, 30 to
+       33, 48 and 64 lines ahead of the WRAP write. At 31, 32 and 64 lines the
+       WRAP write's B comes about 560 cycles after the long write's, one home
+       latency, which shows the store slots full
+       (``dv/run_top.sh d_default dir_wrap_write_slots_full:1``).
