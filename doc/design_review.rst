@@ -467,8 +467,8 @@ not listed here.
        draining owner of its line as it passes the replay ring, acts on the
        line if it is cached, and leaves the waiters to run under the new
        bias after the flip.
-     - No test yet. A directed D-build test at eight MSHRs a bank for each
-       form is planned.
+     - dir_flip_drain_victim and dir_flip_drain_upgrade at ``d_small``, one
+       for each form. Both hang on the present tree.
    * - RR-02
      - low
      - The maintenance turn counts only flip offers made while a maintenance

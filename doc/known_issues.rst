@@ -262,28 +262,16 @@ Failing tests
        one MSHR is reused 16 cycles after it freed, over the bound of 12. The
        tree before the present late-count change fails both with the same
        errors. The cause has not been looked into.
-   * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seeds 1 and 2
-     - Thin run. No software flip to host bias runs, because host requests
-       flip the pool's device-bias pages to host bias before a software flip
-       finds one in device bias. Every load and check of the runs passes.
-   * - ``rnd_reset_dev``, d_small seed 1
-     - A hang after the last of six resets
-       (``dv/run_top.sh d_small rnd_reset_dev:1``). After link up a software
-       flip of page 0 to device bias ends (BiasAcquire at cycle 8,730,
-       BiasGrant at 9,002). The software flip of page 1 to device bias starts
-       at cycle 9,349, and its table lookup gives host bias, so it flushes the
-       page. Bank 0 takes all 64 clean-invalidates and completes 63 of them,
-       the last at cycle 9,590. The remaining one never completes, so the
-       flip stays in its flush, sends no BiasAcquire and never sets
-       FLIP_STATUS.DONE. Its mark holds port 0's misses to page 1 unsent
-       (five MSHRs of bank 0 from about cycle 11,000), so they get no
-       response, and the device sends no link request after cycle 11,038
-       while it still answers host requests and snoops. The watchdog stops
-       the run at cycle 29,357. The interface specification (Bounds) requires
-       every request and flip to finish. Which line's clean-invalidate stays
-       in the bank, and what it waits for, is not known. The case fits the
-       flip operation on a wait list under Known weaknesses (design review,
-       RR-01), which has not been shown to be its cause.
+   * - ``dir_flip_drain_victim`` and ``dir_flip_drain_upgrade``, d_small seed 1
+     - Both hang (``dv/run_top.sh d_small dir_flip_drain_victim:1
+       dir_flip_drain_upgrade:1``), as the flip operation on a wait list
+       under Known weaknesses states. In the victim form the software flip to
+       host bias does not set FLIP_STATUS.DONE within 9,647 cycles of the
+       victim write's response (``T_flip`` is 1,016), and the eight held
+       loads and the load of the victim's line never complete. In the
+       Upgrade form the first round, with seven held loads, passes (the flip
+       ends 80 cycles after the grant), and the second round, with an eighth
+       held load that takes the MSHR the fill frees, hangs the same way.
 
 Planned tests not written
 -------------------------
@@ -492,14 +480,33 @@ Known weaknesses
        those WbAcks arrive, so it is still running, though issuing nothing,
        while the flip runs. No test starts a flip while DirtyEvicts of
        evicted lines hold the victim entries.
+   * - flip hang after a reset
+     - ``rnd_reset_dev`` at ``d_small`` seed 1 once hung after the last of six
+       resets, when its software flips used the four pool pages only. A
+       software flip of page 1 to device bias found host bias in the table
+       and issued its 64 clean-invalidates to bank 0, which completed 63 of
+       them. The flip stayed in its flush, its mark held port 0's misses to
+       page 1 in five MSHRs of bank 0, and no link request followed, while
+       host requests and snoops were still answered. The test now also flips
+       page 4, which only the engines use, so its random stream changed, and
+       ``dv/run_top.sh d_small rnd_reset_dev:1 rnd_reset_dev:2
+       rnd_reset_dev:3`` passes. Which line's operation stayed in the bank,
+       and what it waited for, is not known, and no test reproduces the case
+       now. It fits the flip operation on a wait list below, which has not
+       been shown to be its cause.
    * - flip operation on a wait list
-     - Found by review (design review, RR-01), not yet seen in a run. A
-       flip's line operation joins the wait list of a draining fill or victim
-       entry of its line. When the head of that list waits for an MSHR and
-       the flip's mark holds every MSHR of the bank (eight MSHRs a bank and
-       one flip, or two flips at once at the default build), the flip never
-       ends. ``rnd_bias`` and the flip tests have not produced the case. The
-       proposed fix lets a flip's operation pass such waiters.
+     - Found by review (design review, RR-01) and seen in the directed tests
+       ``dir_flip_drain_victim`` and ``dir_flip_drain_upgrade`` at
+       ``d_small`` (Failing tests). A flip's line operation joins the wait
+       list of a draining fill or victim entry of its line. When the head of
+       that list waits for an MSHR and the flip's mark holds every MSHR of the
+       bank (eight MSHRs a bank and one flip, or two flips at once at the
+       default build), the flip never ends. ``rnd_bias`` and the other flip
+       tests have not produced the case. The proposed fix lets a flip's
+       operation pass such waiters. At ``d_default`` and ``d_large`` one page
+       has fewer lines in a bank than the bank has MSHRs, so the two tests
+       cannot hold every MSHR there and check only that the flip and the
+       accesses end.
    * - maintenance turn count
      - Found by review (design review, RR-02). The operation arbiter counts
        only flip offers made while a maintenance operation waits with room,

@@ -84,6 +84,8 @@ dir_tag_ce_all_ways:1"
 dclosure="dir_flip_failed_home:1 dir_flip_waiter_same_bias:1 dir_flip_held_upgrade_sweep:1
 dir_flip_held_hit:1 dir_flip_failed_miss:1 dir_flip_same_bias_wait:1 dir_snoop_device_fill:1
 dir_ops_closure:1"
+# flip operations on the wait list of a draining entry, and the host flip context's wait bound
+flip_waits="dir_flip_drain_victim:1 dir_flip_drain_upgrade:1 dir_host_flip_wait:1"
 
 # a run of the largest corners takes minutes, so make test runs there the random suites and the
 # directed tests whose checks depend on the number of banks, ports or mshrs, and make regress the
@@ -140,7 +142,7 @@ case "$corner" in
     # at the h corners only
     tests="smoke:1 $(seeds rnd_coherence 1 2) rnd_stress:1 rnd_coherence_pf:1 rnd_dmix:1
       $(seeds rnd_bias 1 2) $all_dbuild $msg_cex $dmaint $holes $maint_one $stray $dclosure dir_stage:1
-      rnd_reset_dev:1"
+      rnd_reset_dev:1 $flip_waits"
     more="smoke:2 rnd_stress:2 rnd_coherence_pf:2 $(seeds rnd_dmix 2 3) rnd_bias:3"
     case "$corner" in
       d_small)

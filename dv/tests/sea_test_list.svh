@@ -525,6 +525,18 @@ task automatic run_test(string name, longint unsigned seed);
       sea_test_dir_snoop_victim_reuse t = new(env);
       test = t;
     end
+    "dir_flip_drain_victim": begin
+      sea_test_dir_flip_drain_victim t = new(env);
+      test = t;
+    end
+    "dir_flip_drain_upgrade": begin
+      sea_test_dir_flip_drain_upgrade t = new(env);
+      test = t;
+    end
+    "dir_host_flip_wait": begin
+      sea_test_dir_host_flip_wait t = new(env);
+      test = t;
+    end
     default: begin
       sea_tb_report::error("top", $sformatf("unknown test %s", name));
       return;

@@ -135,6 +135,9 @@ endclass
 // reset is followed by an access on every port for the first cycle of link up.
 class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
   int unsigned resets = 6;
+  // pages 0 to 3 take engine and second-agent traffic, page 4 engine traffic only
+  localparam int unsigned FLIP_PAGES = 5;
+  localparam int unsigned ENGINE_PAGE = 4;
   sea_reset_dev_source reset_source;
   sea_reset_dev_master_check master_check;
   bit stop;
@@ -149,13 +152,19 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
   int unsigned doubled;
   int unsigned flips_to_device;
   int unsigned flips_to_host;
+  // software flips that ended with the table changed to the bias they asked for
+  int unsigned changed_to_device;
+  int unsigned changed_to_host;
+  int unsigned flip_page;
+  bit flip_to_device;
+  bit flip_from_device;
   int unsigned lines_kept;
   int unsigned lines_pending;
 
   function new(sea_tb_env env);
     super.new(env);
     budget = 600000;
-    initial_bias = 8'b0000_0101;
+    initial_bias = 8'b0001_0101;
     reset_source = new(dbuild_source);
     env.model.source = reset_source;
     master_check = new(sea_devmem_vifs::devmem, env.link, device);
@@ -203,6 +212,13 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
         flip_running = 1'b0;
         flips++;
         last_flip = longint'(sea_tb_report::cycle);
+        if (table_bit(flip_page) == flip_to_device && flip_from_device != flip_to_device) begin
+          if (flip_to_device) begin
+            changed_to_device++;
+          end else begin
+            changed_to_host++;
+          end
+        end
       end else if (longint'(sea_tb_report::cycle) - flip_started > 20000) begin
         sea_tb_report::error("rnd_reset_dev", "software flip did not finish");
         flip_running = 1'b0;
@@ -214,19 +230,25 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
       return;
     end
 
-    // host requests flip pages to host bias often, so software flips take turns in direction
-    // where a page allows it
+    // host requests flip the pool's pages to host bias often, so software flips take turns in
+    // direction where a page allows it; the second agent never touches the last page, so it
+    // leaves host bias only by a software flip and offers one to host bias after every one
+    // that took it to device bias
     want_device = flips_to_device <= flips_to_host;
-    first = $urandom_range(3);
+    first = $urandom_range(FLIP_PAGES - 1);
     page = first;
-    for (int unsigned tries = 0; tries < 8; tries++) begin
-      candidate = (first + tries) % 4;
-      if (!host_busy(candidate) && (tries >= 4 || table_bit(candidate) != want_device)) begin
+    for (int unsigned tries = 0; tries < 2 * FLIP_PAGES; tries++) begin
+      candidate = (first + tries) % FLIP_PAGES;
+      if (!host_busy(candidate) &&
+          (tries >= FLIP_PAGES || table_bit(candidate) != want_device)) begin
         page = candidate;
         break;
       end
     end
     to_device = !table_bit(page);
+    flip_page = page;
+    flip_to_device = to_device;
+    flip_from_device = table_bit(page);
     master_check.note_flip();
     flip(page, to_device, started);
     flip_started = started;
@@ -499,6 +521,7 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
 
   virtual task body();
     int unsigned modes[$];
+    logic [LINE_ADDR_W-1:0] peer_lines[$];
     open_device_window();
     fork
       master_check.run();
@@ -516,11 +539,15 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
     for (int unsigned i = 0; i < sea_tb_cfg::ways + 1; i++) begin
       traffic.lines.push_back(host_conflict(device_line(0, 0), i));
     end
+    peer_lines = traffic.lines;
+    for (int unsigned i = 0; i < 5; i++) begin
+      traffic.lines.push_back(device_line(ENGINE_PAGE, i * 13 % 64));
+    end
     foreach (traffic.lines[i]) begin
       env.model.init_line(traffic.lines[i]);
       touch(traffic.lines[i]);
     end
-    env.host.peer.set_pool(traffic.lines);
+    env.host.peer.set_pool(peer_lines);
 
     // every circumstance at least once, in random order
     for (int unsigned round = 0; round < resets; round++) begin
@@ -561,29 +588,31 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
             master_check.writes_checked)
     ));
     sea_tb_report::info("rnd_reset_dev", $sformatf(
-                        "resets: %0d in a flip, %0d with master reads and writes out, %0d with host requests out, %0d doubled; flips %0d to device, %0d to host; %0d lines kept by the second agent, %0d with HostWr data pending",
+                        "resets: %0d in a flip, %0d with master reads and writes out, %0d with host requests out, %0d doubled; software flips %0d to device (%0d changed the table), %0d to host (%0d changed the table); %0d lines kept by the second agent, %0d with HostWr data pending",
                         resets_in_flip,
                         resets_with_master,
                         resets_with_host,
                         doubled,
                         flips_to_device,
+                        changed_to_device,
                         flips_to_host,
+                        changed_to_host,
                         lines_kept,
                         lines_pending
                         ));
     void'(sea_tb_report::check(
         resets_in_flip > 0 && resets_with_master > 0 && resets_with_host > 0 &&
-                               flips_to_device > 0 && flips_to_host > 0 &&
+                               changed_to_device > 0 && changed_to_host > 0 &&
                                device.host_reads > 0 && device.host_writes > 0 &&
                                env.model.loads_checked > 200,
         "rnd_reset_dev",
         $sformatf(
-            "thin run: resets in a flip %0d, with the master busy %0d, with host requests %0d, flips %0d and %0d, %0d HostRd, %0d HostWr, %0d loads checked",
+            "thin run: resets in a flip %0d, with the master busy %0d, with host requests %0d, software flips that changed the table %0d to device and %0d to host, %0d HostRd, %0d HostWr, %0d loads checked",
             resets_in_flip,
             resets_with_master,
             resets_with_host,
-            flips_to_device,
-            flips_to_host,
+            changed_to_device,
+            changed_to_host,
             device.host_reads,
             device.host_writes,
             env.model.loads_checked)

@@ -43,6 +43,8 @@ package sea_tests_pkg;
   `include "sea_test_maint_flips.svh"
   `include "sea_test_cover_closure.svh"
   `include "sea_test_held_hit.svh"
+  `include "sea_test_flip_drain.svh"
+  `include "sea_test_host_wait.svh"
   `include "sea_test_list.svh"
 
 endpackage

@@ -77,6 +77,8 @@ class sea_devmem_model;
   int unsigned ready_percent[3] = '{100, 100, 100};
   bit reorder = 1'b1;
   bit apply_failed_writes = 1'b0;
+  // writes to these lines get no response until release_writes
+  bit write_hold[devmem_line_t];
   longint unsigned memory_bytes = 64'h10_0000_0000;
 
   // deliberate fault: responses of one ID leave out of order
@@ -399,6 +401,25 @@ class sea_devmem_model;
     w_waiting.push_back(item);
   endfunction
 
+  // held writes of a line answer from the next cycle on
+  function void release_writes(devmem_line_t line);
+    write_hold.delete(line);
+    foreach (writes[index]) begin
+      if (writes[index].line == line && writes[index].ready > cycle) begin
+        writes[index].ready = cycle + 1;
+      end
+    end
+  endfunction
+
+  function bit write_waiting(devmem_line_t line);
+    foreach (writes[index]) begin
+      if (writes[index].line == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // W beats pair with AW in order; the response clock starts at the later handshake
   local function void pair_writes();
     devmem_address_t address;
@@ -414,6 +435,9 @@ class sea_devmem_model;
       write.line = address.address[47:6];
       write.accepted = start;
       write.ready = start + write_latency - 1 + extra_delay();
+      if (write_hold.exists(write.line)) begin
+        write.ready = '1;
+      end
       write.data = beat.data;
       write.strobes = beat.strobes;
       write.poison = beat.poison;
