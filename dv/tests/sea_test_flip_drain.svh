@@ -231,7 +231,8 @@ endclass
 // MSHR frees before the flip ends. The home answers late so that the flip's start and the held
 // loads come between the request and its grant; each round posts the held loads a different
 // number of cycles after the FLIP_CMD write. BiasAcquire to BiasGrant is the home's time, which
-// the bound adds.
+// the bound adds. With no extra load the store takes the MSHR that its fill frees and the flush
+// passes its held Upgrade, so only the rounds with an extra load reach the case.
 class sea_test_dir_flip_drain_upgrade extends sea_test_flip_drain_base;
   localparam int unsigned ROUNDS = 4;
   localparam int unsigned GRANT_LATENCY = 1200;
@@ -344,8 +345,7 @@ class sea_test_dir_flip_drain_upgrade extends sea_test_flip_drain_base;
                                                   line));
         return;
       end
-      if (outstanding(held) == others.size() && others.size() >= bank_mshrs() - 1 && !store.done)
-          begin
+      if (outstanding(held) == others.size() && others.size() >= bank_mshrs() && !store.done) begin
         reached++;
       end
       sea_tb_report::info(test_name, $sformatf(
@@ -393,11 +393,11 @@ class sea_test_dir_flip_drain_upgrade extends sea_test_flip_drain_base;
       ));
     end
     sea_tb_report::info(test_name, $sformatf(
-                        "%0d of %0d rounds held every other MSHR of the bank at the grant",
+                        "%0d of %0d rounds had more held loads than free MSHRs at the grant",
                         reached, ROUNDS));
     if (bank_mshrs() <= 63 / sea_tb_cfg::banks) begin
       void'(sea_tb_report::check(
-          reached != 0, test_name, "no round held every other MSHR of the bank at the grant"
+          reached != 0, test_name, "no round had more held loads than free MSHRs at the grant"
       ));
     end
     env.host.home.latency = 160;
