@@ -138,6 +138,7 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
   // pages 0 to 3 take engine and second-agent traffic, page 4 engine traffic only
   localparam int unsigned FLIP_PAGES = 5;
   localparam int unsigned ENGINE_PAGE = 4;
+  localparam int unsigned LOADS_WANTED = 300;
   sea_reset_dev_source reset_source;
   sea_reset_dev_master_check master_check;
   bit stop;
@@ -560,8 +561,12 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
       reach(modes[round]);
       reset_round(round, modes[round]);
     end
+    // resets abandon the loads in flight, so traffic goes on until the checked loads make a run
     start_traffic();
     run_for(1500);
+    for (int unsigned step = 0; step < 8 && env.model.loads_checked <= LOADS_WANTED; step++) begin
+      run_for(500);
+    end
     stop = 1'b1;
     while (flip_running) begin
       flip_step();
