@@ -450,18 +450,26 @@ Known weaknesses
        behaves the same way. Reads return at most a line every two cycles. A
        bias-cache miss stalls all lookups for a table read.
    * - host flip wait bound
-     - ``T_host`` is measured by no test. The random phase of rnd_bias checks
-       every HostRd and HostWr from h2d REQ to its answer on d2h RSP against
-       ``T_host`` plus an allowance of the test's own for the request's
-       service. That phase runs outside the assumptions of ``T_flip`` (a
+     - ``dir_host_flip_wait`` measures ``T_host`` in the worst case its
+       derivation names: eight HostRds to eight device-bias pages whose 64
+       lines are all dirty, with the bound's assumptions. Worst HostRd wait
+       4,522 cycles against 11,064 at ``d_small`` and 1,762 against 6,096 at
+       ``d_default`` (``dv/run_top.sh d_small dir_host_flip_wait:1``, likewise
+       ``d_default``). The bound takes ``L_wb`` as the home model's 160-cycle
+       latency, so ``L_held`` is 160, not the 40 of the specification's
+       figures. Its HostWrs find the pages in host bias and wait for no flip
+       (58 cycles at most), because the home holds dirty data only of lines
+       the second agent took under host bias. No test builds a HostWr that
+       waits for the host context. The random phase of rnd_bias checks every
+       HostRd and HostWr against ``T_host`` plus an allowance of the test's own
+       for the request's service, outside the assumptions of ``T_flip`` (a
        master ready 70% of the time, random extra latency, engine traffic on
-       the master), so it is a progress check. Worst seen for a HostRd: 574
-       cycles against 33,600 at ``d_small`` (``dv/run_top.sh d_small
+       the master), so it is a progress check. Worst seen there for a HostRd:
+       574 cycles against 33,600 at ``d_small`` (``dv/run_top.sh d_small
        rnd_bias:1 rnd_bias:2 rnd_bias:3``), 365 against 17,592 at
-       ``d_default`` (seeds 1 and 2). ``sea_bias_checker``
-       asserts in every D-build run that at most ``HOST_SLOTS - 1`` other
-       host-triggered flips start while a host request waits for the host
-       context.
+       ``d_default`` (seeds 1 and 2). ``sea_bias_checker`` asserts in every
+       D-build run that at most ``HOST_SLOTS - 1`` other host-triggered flips
+       start while a host request waits for the host context.
    * - failed bias pages
      - The block holds four pages whose table read failed, as the interface
        specification states. A fifth failed read stalls every bias lookup, and
