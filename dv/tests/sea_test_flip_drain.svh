@@ -122,10 +122,9 @@ endclass
 // load. Engine loads to other lines of the page in X's bank then take every MSHR of the bank
 // and are held by the mark. Releasing the write response drains the entry: the load needs an
 // MSHR and none will free before the flip ends. Each round posts the held loads a different
-// number of cycles after the FLIP_CMD write; the flush cannot end before the release, so every
-// round past the mark's setting reaches the case where the bank has no more MSHRs than the
-// page has lines there (one bank and eight MSHRs). At the larger corners the bank keeps MSHRs
-// free and the rounds check the flip and the data only.
+// number of cycles after the FLIP_CMD write. The flush cannot end before the release, so every
+// round reaches the case at the smallest corner. At the larger corners a page has fewer lines
+// in a bank than the bank has MSHRs, and the rounds check the flip and the data only.
 class sea_test_dir_flip_drain_victim extends sea_test_flip_drain_base;
   localparam int unsigned ROUNDS = 4;
   localparam int unsigned POST_DELAY[ROUNDS] = '{120, 200, 320, 480};
