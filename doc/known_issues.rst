@@ -453,9 +453,10 @@ Known weaknesses
      - ``dir_host_flip_wait`` measures ``T_host`` in the worst case its
        derivation names: eight HostRds to eight device-bias pages whose 64
        lines are all dirty, with the bound's assumptions. Worst HostRd wait
-       4,522 cycles against 11,064 at ``d_small`` and 1,762 against 6,096 at
-       ``d_default`` (``dv/run_top.sh d_small dir_host_flip_wait:1``, likewise
-       ``d_default``). The bound takes ``L_wb`` as the home model's 160-cycle
+       4,522 cycles against 11,064 at ``d_small``, 1,762 against 6,096 at
+       ``d_default`` and 1,498 against 5,880 at ``d_large``
+       (``dv/run_top.sh d_small dir_host_flip_wait:1``, likewise the other two
+       corners). The bound takes ``L_wb`` as the home model's 160-cycle
        latency, so ``L_held`` is 160, not the 40 of the specification's
        figures. Its HostWrs find the pages in host bias and wait for no flip
        (58 cycles at most), because the home holds dirty data only of lines
