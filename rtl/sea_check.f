@@ -31,6 +31,7 @@ rtl/check/sea_bias_flip_checker.sv
 rtl/check/sea_bias_flip_formal_checker.sv
 rtl/check/sea_devmem_binds.sv
 rtl/check/sea_bias_held_checker.sv
+rtl/check/sea_bank_flip_wait_checker.sv
 rtl/check/sea_bias_bank_binds.sv
 rtl/check/sea_top_cover.sv
 rtl/check/sea_bank_cover.sv

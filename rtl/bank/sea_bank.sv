@@ -187,6 +187,8 @@ module sea_bank
   logic                                                        append_valid;
   logic         [               FILL_IDX_W:0]                  append_owner;
   logic         [             WAIT_IDX_W-1:0]                  append_index;
+  logic                                                        front_join_valid;
+  logic                                                        s2_flip_op;
   logic         [                        1:0]                  kill_front_count;
   logic         [                        2:0][ WAIT_IDX_W-1:0] kill_front_items;
   logic         [                        1:0]                  kill_tail_count;
@@ -927,6 +929,10 @@ module sea_bank
   assign inject_data = ctrl.inj.arm && ctrl.inj.bank == BANK_IDX_W'(BANK_INDEX)
                        && ctrl.inj.target == INJ_DATA;
 
+  // flip operations are known in s2 by their wait entry, before the request fields arrive
+  assign s2_flip_op = DEVICE_MEM && s2_valid && s2_op.kind == OP_PORT
+                      && flip_entries[s2_op.wait_index[$clog2(WAITS)-1:0]];
+
   sea_bank_lookup #(
       .SETS (SETS),
       .WAYS (WAYS),
@@ -939,6 +945,7 @@ module sea_bank
       .s0_valid              (s0_valid),
       .s0_op                 (s0_op),
       .s2_header             (s2_header),
+      .s2_flip_op            (s2_flip_op),
       .s1_free               (s1_free),
       .s3_stall              (s3_stall),
       .s3_kill               (s3_kill),
@@ -1167,6 +1174,7 @@ module sea_bank
       .append_valid          (append_valid),
       .append_owner          (append_owner),
       .append_index          (append_index),
+      .front_join_valid      (front_join_valid),
       .park_valid            (park_valid),
       .park_index            (park_index),
       .lost_valid            (lost_valid),
@@ -1213,6 +1221,8 @@ module sea_bank
       .s3_stall         (s3_stall),
       .kill             (s3_kill),
       .fill_reuse_valid (fill_reuse),
+      .front_join_valid (front_join_valid),
+      .front_join_owner (append_owner),
       .front_count      (kill_front_count),
       .front_items      (kill_front_items),
       .tail_count       (kill_tail_count),

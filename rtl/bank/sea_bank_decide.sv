@@ -109,6 +109,8 @@ module sea_bank_decide
     output logic                  append_valid,
     output logic [  FILL_IDX_W:0] append_owner,
     output logic [WAIT_IDX_W-1:0] append_index,
+    // a flip's operation joins at the front of the list, with the same owner and entry
+    output logic                  front_join_valid,
 
     output logic                    park_valid,
     output logic [  FILL_IDX_W-1:0] park_index,
@@ -212,6 +214,7 @@ module sea_bank_decide
   logic                           want_miss_event;
   logic                           want_protocol_error;
   logic                           line_op;
+  logic                           flip_op;
   logic                           install_hold;
   logic                           want_victim_clean;
   logic                           want_setway_found;
@@ -255,6 +258,8 @@ module sea_bank_decide
     setway_way   = s3_op.scrub_way[WAY_W-1:0];
     setway_entry = s3_entries[setway_way];
   end
+
+  assign flip_op = DEVICE_MEM && line_op && op_src_e'(s3_op.req.port[1:0]) != OP_SRC_MAINT;
 
   assign owner_found = s3_owner_found;
   assign owner = s3_owner;
@@ -695,7 +700,11 @@ module sea_bank_decide
   assign splice_valid = victim_reuse_valid && !line_op;
   assign splice_owner = (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(s3_op.origin.index);
 
-  assign append_valid = act && want_join && !fill_reuse_valid;
+  // a flip's operation goes ahead of the waiters of the owner it waits for. when the owner
+  // settles it re-enters first and passes them, because they may wait for an mshr that only
+  // the end of the flip frees
+  assign append_valid = act && want_join && !fill_reuse_valid && !flip_op;
+  assign front_join_valid = act && want_join && flip_op;
   assign append_owner = want_join_owner.victim
                         ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(want_join_owner.index)
                         : (FILL_IDX_W + 1)'(want_join_owner.index);

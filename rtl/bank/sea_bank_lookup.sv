@@ -22,6 +22,8 @@ module sea_bank_lookup
     input  pipe_op_t     s0_op,
     // the request fields of the s2 op, read from the wait buffer in s1
     input  wait_header_t s2_header,
+    // the s2 op is a flip's line operation
+    input  logic         s2_flip_op,
     output logic         s1_free,
 
     input logic s3_stall,
@@ -466,6 +468,7 @@ module sea_bank_lookup
   ) u_match (
       .s2_valid               (s2_valid),
       .s2_op                  (s2_op),
+      .s2_flip_op             (s2_flip_op),
       .fill_valid             (fill_valid),
       .fill_settled           (fill_settled),
       .fill_draining          (fill_draining),

@@ -18,6 +18,8 @@ module sea_bank_match
     // only the line, the source and a snoop's grant tag are read
     input pipe_op_t s2_op,
     // verilator lint_on UNUSEDSIGNAL
+    // the op is a flip's line operation, from the registered flag of its wait entry
+    input logic     s2_flip_op,
 
     // registered owner tables
     input logic [           FILLS-1:0]                  fill_valid,
@@ -105,14 +107,19 @@ module sea_bank_match
   assign victim_pin = s2_valid ? s2_victim_match : '0;
 
   // owner in the tables: a re-entered op skips draining owners, others join a draining owner
-  // first, fills before victims and the lowest index first
+  // first, fills before victims and the lowest index first. a flip's operation skips every
+  // fill entry that has settled and every victim entry whose writeback is acknowledged, and so
+  // passes their waiters, which may need an mshr that only the end of the flip frees
   always_comb begin
     logic [           FILLS-1:0] fill_candidates;
     logic [VICTIMS_PER_BANK-1:0] victim_candidates;
-    s2_draining_first = s2_op.source != SRC_REENTRY
+    s2_draining_first = s2_op.source != SRC_REENTRY && !s2_flip_op
                         && ((s2_fill_match & fill_draining) != '0
                             || (s2_victim_match & victim_draining) != '0);
-    if (s2_op.source == SRC_REENTRY) begin
+    if (s2_flip_op) begin
+      fill_candidates   = s2_fill_match & ~fill_settled;
+      victim_candidates = s2_victim_match & ~victim_acked;
+    end else if (s2_op.source == SRC_REENTRY) begin
       fill_candidates   = s2_fill_match & ~fill_draining;
       victim_candidates = s2_victim_match & ~victim_draining;
     end else if (s2_draining_first) begin

@@ -17,6 +17,9 @@ module sea_bank_return
     input logic     kill,
     // the s3 op takes the draining fill entry it came from and goes back to the front of its list
     input logic     fill_reuse_valid,
+    // a flip's operation joins the front of the list of the owner it waits for
+    input logic                  front_join_valid,
+    input logic [FILL_IDX_W:0]   front_join_owner,
 
     // killed ops: replays to the ring front, fresh ops to its tail, re-entries to their owner
     output logic [           1:0]                 front_count,
@@ -68,6 +71,11 @@ module sea_bank_return
     if (fill_reuse_valid) begin
       owner_front_valid = 1'b1;
       owner_front_owner = (FILL_IDX_W + 1)'(s3_op.origin.index);
+      owner_front_index = s3_op.wait_index;
+    end
+    if (front_join_valid) begin
+      owner_front_valid = 1'b1;
+      owner_front_owner = front_join_owner;
       owner_front_index = s3_op.wait_index;
     end
   end

@@ -141,6 +141,7 @@ bind sea_bank sea_bank_checker #(
     .op_done               (op.done),
     .fill_draining         (fill_draining),
     .victim_draining       (victim_draining),
+    .victim_acked          (victim_acked),
     .victim_alloc_op       (victim_alloc_op),
     .victim_alloc_index    (victim_alloc_s3_index),
     .victim_ack            (victim_ack),

@@ -153,6 +153,7 @@ module sea_bank_checker
     input logic                                    op_done,
     input logic      [                  FILLS-1:0] fill_draining,
     input logic      [       VICTIMS_PER_BANK-1:0] victim_draining,
+    input logic      [       VICTIMS_PER_BANK-1:0] victim_acked,
     input logic                                    victim_alloc_op,
     input logic      [           VICTIM_IDX_W-1:0] victim_alloc_index,
     input logic                                    victim_ack,
@@ -785,37 +786,45 @@ module sea_bank_checker
   assert property ((owed_q & ~victim_valid) == '0);
 
   // an operation is performed only with no older entry of its line: a fresh or replayed one
-  // meets no fill or victim entry of the line, a re-entered one only draining ones
+  // meets no fill or victim entry of the line, a re-entered one only draining ones. a flip's
+  // operation meets only fill entries that have settled and victim entries whose writeback is
+  // acknowledged
   logic op_performs;
   logic owner_of_line;
   logic live_owner_of_line;
+  logic open_owner_of_line;
 
   assign op_performs = cmd_valid && s3_op.kind == OP_PORT && is_line_op(s3_op.req.op);
 
   always_comb begin
     owner_of_line      = 1'b0;
     live_owner_of_line = 1'b0;
+    open_owner_of_line = 1'b0;
     for (int unsigned f = 0; f < FILLS; f++) begin
       if (fill_valid[f] && fill_line[f] == s3_op.req.line) begin
         owner_of_line = 1'b1;
         if (!fill_draining[f]) live_owner_of_line = 1'b1;
+        if (!fill_settled[f]) open_owner_of_line = 1'b1;
       end
     end
     for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
       if (victim_valid[v] && victim_line[v] == s3_op.req.line) begin
         owner_of_line = 1'b1;
         if (!victim_draining[v]) live_owner_of_line = 1'b1;
+        if (!victim_acked[v]) open_owner_of_line = 1'b1;
       end
     end
   end
 
   // except that a flip's operation passes a miss of its line that the flip's mark holds
   assert_op_no_older_owner :
-  assert property (op_performs && s3_op.source != SRC_REENTRY |-> !owner_of_line
-                   || flip_pass_of_line);
+  assert property (op_performs && !flip_op_in_s3 && s3_op.source != SRC_REENTRY
+                   |-> !owner_of_line);
   assert_op_reentry_owner :
-  assert property (op_performs && s3_op.source == SRC_REENTRY |-> !live_owner_of_line
-                   || flip_pass_of_line);
+  assert property (op_performs && !flip_op_in_s3 && s3_op.source == SRC_REENTRY
+                   |-> !live_owner_of_line);
+  assert_flip_op_open_owner :
+  assert property (op_performs && flip_op_in_s3 |-> !open_owner_of_line || flip_pass_of_line);
 
   // a way holds an error where its stored check bits differ from those of its stored data
   logic [1:0][WAYS-1:0][TAG_CODE_W-1:0] s2_recoded;
