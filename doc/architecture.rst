@@ -512,10 +512,19 @@ read on offer keeps its device bias and counts as sent, so a flip's flush of its
 line waits for its fill. A flip's clean-invalidate that meets a miss of its line
 which the mark holds unsent completes at once without touching it, since that
 miss would otherwise wait for the flip. One that meets a miss already sent to
-either memory waits for its fill, as maintenance does. A flip's operation is also
-not held behind requests of its line that wait in the replay ring, because they
-may wait for an MSHR that only the end of the flip frees. Those requests are
-performed after the flip, under the new bias. For the same reason a killed or
+either memory waits for its fill, as maintenance does. A flip's operation never
+waits behind another request of its line, because that request may wait for an
+MSHR that only the end of the flip frees. S2 knows a flip's operation by the
+flag that its wait entry registered at allocation, and its owner match skips
+fill entries that have settled and victim entries that are acknowledged, so the
+operation acts on the cached line ahead of their waiters. Where it must wait, S3
+puts it at the front of the owner's list through the path that returns killed
+re-entries, so it re-enters first when the entry completes, and a fill path that
+meets it at the head treats it as a waiter the grant does not satisfy. It is not
+held behind requests of its line that wait in the replay ring either. The
+requests it passes are performed after it, a miss among them under the new bias
+once the flip ends. ``sea_bank_flip_wait_checker`` asserts that no list holds a
+flip's operation behind another waiter. For the same reason a killed or
 squashed flip operation returns to the front of the ring, ahead of the other
 requests of its kill, and one at the head of the ring is issued while the ring
 waits for a resource. It waits only after it was itself killed for a victim
@@ -572,12 +581,14 @@ one every four cycles.
 At S0 an operation is a request of the class that snoops and replays leave one
 slot in four to, and it goes ahead of a port request there. From S0 on it is a
 port request without data. It is killed and replayed with the requests around
-it, joins the wait list of a fill or victim entry of its line in arrival order,
+it, joins the wait list of a fill or victim entry of its line in arrival order
+(a flip's operation at the front, as described above for device memory lines),
 and re-enters from that list after the fill or the WbAck. The fill path never
 performs an operation. It treats one as a waiter the grant does not satisfy, so
 the line is installed and the operation and everything behind it re-enter. An
 operation is performed in S3 only when no MSHR, fill or victim entry holds its
-line, and then acts on the line as the table gives. It takes no array slot
+line (a flip's operation also when those entries have completed or hold a miss
+that it passes), and then acts on the line as the table gives. It takes no array slot
 except for a writeback, and its completion travels through S4 to S6 as a data
 command that frees its wait entry at S6.
 
@@ -647,7 +658,9 @@ the 14,077 of the default build's bank (counted from the RTL, not synthesized).
 The bank checker stamps every wait entry at allocation, operations included, and
 checks that an operation is performed in S3 only when every older request to its
 line has been performed, and only when no fill or victim entry holds its line
-(or, for one that re-enters from a wait list, only draining ones). It counts
+(or, for one that re-enters from a wait list, only draining ones, and for a
+flip's operation only settled fill entries, acknowledged victim entries and the
+misses it passes). It counts
 accepted operations against ``done`` pulses, checks that a writeback's
 completion comes with the WbAck of a victim entry that an operation made and
 that every such WbAck gives one, and that the completion queue never overflows.

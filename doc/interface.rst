@@ -1331,6 +1331,22 @@ flush therefore passes the Upgrade instead of waiting for a fill that the flip
 holds. The shared copy stays in the fill buffer, and the Upgrade is sent when
 the mark is cleared.
 
+A flip's operation never waits behind another request of its line, because such
+a request can wait for an MSHR, and while the flip's mark holds every MSHR of the
+bank only the end of the flip frees one. A fill entry whose line has been
+installed or given up, and a victim entry whose WbAck or write response has
+arrived, no longer hold the operation. It acts on the line as the cache holds it,
+ahead of the requests still waiting on such an entry, and those requests are
+performed after it, so a miss among them is held by the mark until the flip ends.
+Where the operation waits for a fill or a write response as stated above, it
+waits ahead of the requests already waiting for the same entry and is performed
+first when the entry completes. A request that waited behind it for a fill is
+then not completed by the fill but performed after the operation. Requests of
+the line that wait to replay do not hold the operation either. A request that is
+re-entering from a list as the operation arrives is performed on whichever side
+of it the bank pipeline puts it, and sees the line as the operation leaves it
+when it comes second.
+
 A flip's table update reads the table word first when the bias cache does not
 hold it. If that read fails, the flip ends without a table write: the page stays
 in the bias its table word holds, and becomes a failed page that is flushed, so
@@ -1747,7 +1763,8 @@ Progress under traffic
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A line operation takes a wait entry of its bank before it enters the pipeline,
-and its place in the line's order is the order of allocation. Port requests and
+and its place in the line's order is the order of allocation, except that a
+flip's operation goes ahead of waiting requests as section Flips states. Port requests and
 prefetches leave entries to line operations. While a line operation has been
 offered to the bank in the last 16 cycles, a bank accepts a port request or
 prefetch only while more than two entries (H build) or three entries (D build)
