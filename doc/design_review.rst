@@ -438,10 +438,10 @@ turn of the bank's operation arbiter were reviewed by a reviewer who had no part
 in them, from the requirements, the architecture and the interface
 specification, with the RTL where the text did not decide a case. The faults
 below were shown. The wait list redesign is not in the tree (known issues,
-re-entry order). RR-01 does not depend on it, because a flip's operation joins
-a draining owner's list in the present bank too. Neither fault is fixed yet,
-and both are in the known-issues list. The cases worked through that held are
-not listed here.
+re-entry order). RR-01 does not depend on it, because a flip's operation joined
+a draining owner's list in the present bank too. RR-01 is fixed as its row
+states, and RR-02 is in the known-issues list. The cases worked through that
+held are not listed here.
 
 .. list-table::
    :header-rows: 1
@@ -463,12 +463,16 @@ not listed here.
        released before the flip ends, so the flip never ends. A store behind
        GrantS on a fill entry of P that needs an Upgrade gives the same case
        for a flip to device bias.
-     - Not built. Proposed: a flip's operation passes the waiters of a
-       draining owner of its line as it passes the replay ring, acts on the
-       line if it is cached, and leaves the waiters to run under the new
-       bias after the flip.
+     - A flip's operation never waits behind another request of its line.
+       It passes the waiters of a settled fill entry or an acknowledged
+       victim entry and acts on the line as the cache holds it, and the
+       waiters run after it. Where it still waits for a fill or a write
+       response it waits at the front of the entry's list and re-enters
+       first. The same fix covers a third form, a store behind GrantS that
+       misses again and takes its fill entry back for a miss that the mark
+       holds, with the flip's operation behind it.
      - dir_flip_drain_victim and dir_flip_drain_upgrade at ``d_small``, one
-       for each form. Both hang on the present tree.
+       for each form, and ``sea_bank_flip_wait_checker`` in every run
    * - RR-02
      - low
      - The maintenance turn counts only flip offers made while a maintenance

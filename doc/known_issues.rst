@@ -262,16 +262,6 @@ Failing tests
        one MSHR is reused 16 cycles after it freed, over the bound of 12. The
        tree before the present late-count change fails both with the same
        errors. The cause has not been looked into.
-   * - ``dir_flip_drain_victim`` and ``dir_flip_drain_upgrade``, d_small seed 1
-     - Both hang (``dv/run_top.sh d_small dir_flip_drain_victim:1
-       dir_flip_drain_upgrade:1``), as the flip operation on a wait list
-       under Known weaknesses states. In the victim form the software flip to
-       host bias does not set FLIP_STATUS.DONE within 9,647 cycles of the
-       victim write's response (``T_flip`` is 1,016), and the eight held
-       loads and the load of the victim's line never complete. In the
-       Upgrade form the first round, with seven held loads, passes (the flip
-       ends 80 cycles after the grant), and the second round, with an eighth
-       held load that takes the MSHR the fill frees, hangs the same way.
 
 Planned tests not written
 -------------------------
@@ -488,33 +478,17 @@ Known weaknesses
        those WbAcks arrive, so it is still running, though issuing nothing,
        while the flip runs. No test starts a flip while DirtyEvicts of
        evicted lines hold the victim entries.
-   * - flip hang after a reset
-     - ``rnd_reset_dev`` at ``d_small`` seed 1 once hung after the last of six
-       resets, when its software flips used the four pool pages only. A
-       software flip of page 1 to device bias found host bias in the table
-       and issued its 64 clean-invalidates to bank 0, which completed 63 of
-       them. The flip stayed in its flush, its mark held port 0's misses to
-       page 1 in five MSHRs of bank 0, and no link request followed, while
-       host requests and snoops were still answered. The test now also flips
-       page 4, which only the engines use, so its random stream changed, and
-       ``dv/run_top.sh d_small rnd_reset_dev:1 rnd_reset_dev:2
-       rnd_reset_dev:3`` passes. Which line's operation stayed in the bank,
-       and what it waited for, is not known, and no test reproduces the case
-       now. It fits the flip operation on a wait list below, which has not
-       been shown to be its cause.
-   * - flip operation on a wait list
-     - Found by review (design review, RR-01) and seen in the directed tests
-       ``dir_flip_drain_victim`` and ``dir_flip_drain_upgrade`` at
-       ``d_small`` (Failing tests). A flip's line operation joins the wait
-       list of a draining fill or victim entry of its line. When the head of
-       that list waits for an MSHR and the flip's mark holds every MSHR of the
-       bank (eight MSHRs a bank and one flip, or two flips at once at the
-       default build), the flip never ends. ``rnd_bias`` and the other flip
-       tests have not produced the case. The proposed fix lets a flip's
-       operation pass such waiters. At ``d_default`` and ``d_large`` one page
-       has fewer lines in a bank than the bank has MSHRs, so the two tests
-       cannot hold every MSHR there and check only that the flip and the
-       accesses end.
+   * - review of the flip operation order
+     - A flip's line operation passes the waiters of a settled fill entry or an
+       acknowledged victim entry, and waits at the front of a list where it
+       still waits (design review, RR-01). This changes the per-line order of
+       the bank and has not been reviewed by a reviewer outside its design. It
+       has been run in the tests that RR-01 names and in the flip, bias and
+       reset tests of ``d_small`` and ``d_default``, not in ``make test`` or at
+       ``d_large``. At ``d_default`` and ``d_large`` one page has fewer lines
+       in a bank than the bank has MSHRs, so dir_flip_drain_victim and
+       dir_flip_drain_upgrade cannot hold every MSHR there and check only that
+       the flip and the accesses end.
    * - maintenance turn count
      - Found by review (design review, RR-02). The operation arbiter counts
        only flip offers made while a maintenance operation waits with room,

@@ -6,20 +6,20 @@ module sea_bank_return
 ) (
     // verilator lint_off UNUSEDSIGNAL
     // only the kind, source, origin and wait entry of an op are read
-    input logic     s3_valid,
-    input pipe_op_t s3_op,
-    input logic     s2_valid,
-    input pipe_op_t s2_op,
-    input logic     s1_valid,
-    input pipe_op_t s1_op,
+    input logic                    s3_valid,
+    input pipe_op_t                s3_op,
+    input logic                    s2_valid,
+    input pipe_op_t                s2_op,
+    input logic                    s1_valid,
+    input pipe_op_t                s1_op,
     // verilator lint_on UNUSEDSIGNAL
-    input logic     s3_stall,
-    input logic     kill,
+    input logic                    s3_stall,
+    input logic                    kill,
     // the s3 op takes the draining fill entry it came from and goes back to the front of its list
-    input logic     fill_reuse_valid,
+    input logic                    fill_reuse_valid,
     // a flip's operation joins the front of the list of the owner it waits for
-    input logic                  front_join_valid,
-    input logic [FILL_IDX_W:0]   front_join_owner,
+    input logic                    front_join_valid,
+    input logic     [FILL_IDX_W:0] front_join_owner,
 
     // killed ops: replays to the ring front, fresh ops to its tail, re-entries to their owner
     output logic [           1:0]                 front_count,

@@ -818,8 +818,7 @@ module sea_bank_checker
 
   // except that a flip's operation passes a miss of its line that the flip's mark holds
   assert_op_no_older_owner :
-  assert property (op_performs && !flip_op_in_s3 && s3_op.source != SRC_REENTRY
-                   |-> !owner_of_line);
+  assert property (op_performs && !flip_op_in_s3 && s3_op.source != SRC_REENTRY |-> !owner_of_line);
   assert_op_reentry_owner :
   assert property (op_performs && !flip_op_in_s3 && s3_op.source == SRC_REENTRY
                    |-> !live_owner_of_line);

@@ -12,27 +12,27 @@ module sea_bank_flip_wait_checker
     input logic rst_n,
 
     // wait lists
-    input logic [ WAITS-1:0]            flip_entries,
-    input logic [OWNERS-1:0]            list_nonempty,
-    input logic [ IDX_W-1:0]            list_head    [OWNERS],
-    input logic [ IDX_W-1:0]            list_tail    [OWNERS],
-    input logic [ IDX_W-1:0]            list_next    [ WAITS],
+    input logic [ WAITS-1:0] flip_entries,
+    input logic [OWNERS-1:0] list_nonempty,
+    input logic [ IDX_W-1:0] list_head    [OWNERS],
+    input logic [ IDX_W-1:0] list_tail    [OWNERS],
+    input logic [ IDX_W-1:0] list_next    [ WAITS],
 
     // a flip operation's join at the front of a list
-    input logic                                        front_join_valid,
-    input logic [                  FILL_IDX_W:0]       front_join_owner,
-    input logic [                 LINE_ADDR_W-1:0]     line,
-    input logic [                      FILLS-1:0]      fill_valid,
-    input logic [                      FILLS-1:0]      fill_settled,
-    input logic [FILLS-1:0][LINE_ADDR_W-1:0]           fill_line,
-    input logic [           VICTIMS_PER_BANK-1:0]      victim_valid,
-    input logic [           VICTIMS_PER_BANK-1:0]      victim_acked,
+    input logic                                         front_join_valid,
+    input logic [        FILL_IDX_W:0]                  front_join_owner,
+    input logic [     LINE_ADDR_W-1:0]                  line,
+    input logic [           FILLS-1:0]                  fill_valid,
+    input logic [           FILLS-1:0]                  fill_settled,
+    input logic [           FILLS-1:0][LINE_ADDR_W-1:0] fill_line,
+    input logic [VICTIMS_PER_BANK-1:0]                  victim_valid,
+    input logic [VICTIMS_PER_BANK-1:0]                  victim_acked,
     input logic [VICTIMS_PER_BANK-1:0][LINE_ADDR_W-1:0] victim_line
 );
 
-  // A list whose head waits for an mshr cannot move while a flip's mark holds every mshr of
-  // the bank, and only the end of the flip releases them. A flip's operation behind any other
-  // waiter could therefore hold its own flip for ever, so no list holds one there.
+  // a list whose head waits for an mshr cannot move while a flip's mark holds every mshr of the
+  // bank, and only the end of the flip frees one. a flip's operation behind any other waiter
+  // could therefore hold its own flip for ever, so no list holds one there
   logic behind_waiter;
 
   always_comb begin
