@@ -374,24 +374,6 @@ line are held out of S1 to S6 until the write. A scrub holds its line the same
 way from its read to its write. A way with a read-modify-write or a scrub in
 flight is barred from victim choice.
 
-When S3 can count on no free victim entry and the request at the head of a
-draining victim entry's wait list needs a victim entry for its own dirty
-eviction, it takes the entry it drains from, and the rest of that wait list
-moves behind it. This
-avoids a livelock with all eight entries waiting for one another.
-
-Fill entries follow the same rule. When no fill entry is free and the request at
-the head of a draining fill entry's wait list needs one of its own (a store
-behind GrantS that needs an Upgrade, or a request whose line a snoop took after
-the fill), it takes the entry it drains from and stays at the head of that list.
-Draining lists re-enter lowest entry first, so without the rule that head would
-be retried for ever while the other lists waited behind it. The choice of the
-list is registered, and it is taken only while its owner still drains and its
-list holds a waiter. A replay waiting for a resource sees a release a cycle
-late. The free MSHR and fill picks see it a cycle late as well, so a request
-killed for a resource in the cycle that sees a release does not wait for the
-next one.
-
 Each tag entry is stored twice, and each copy has SECDED bits. A correctable
 error in the first copy rewrites both and replays. An uncorrectable first copy is
 repaired from the second, keeping the line and its state. Only when both copies
@@ -482,6 +464,77 @@ Misses, fills, waits and victims
        answered from a victim entry reads it in S5, and a line written by S6 in
        that cycle is taken from S6 instead. DirtyEvict data streams from the RAM
        in the cycles the snoop reads leave free.
+
+Wait lists and resource waits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fill entry drains once it has installed its line, and a victim entry once it
+has its WbAck or write response. The head of a draining entry's wait list then
+re-enters at S0, and the entry frees when its list is empty. One re-entry is in
+flight at a time. The next owner is chosen round robin over the draining fill
+and victim entries alike, from a registered pointer that moves past each owner
+taken. The choice is registered as well, so the owner tables stay off the S0
+pick, and it is taken only while its owner still drains and its list holds a
+waiter.
+
+S3 kills a request that finds no MSHR, fill entry, victim entry or way of its
+set, and records which of these it lacks. The resource waits are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Request killed
+     - Wait
+   * - head of a draining list
+     - It returns to the front of its list, and its owner sits out the choice
+       until a resource of a kind it lacks is released. The other draining
+       lists re-enter meanwhile.
+   * - fresh or replayed request
+     - It goes to the replay ring, and the ring stops until a resource of a
+       kind it lacks is released.
+
+An MSHR is released by its last data beat, a fill or victim entry by its free,
+and a way by a fill of the bank that settles or gives its line up. A release
+reaches the wait flags a cycle late, as it reaches the free MSHR and fill
+picks, so a request killed in the cycle that sees a release of a kind it lacks
+does not wait.
+
+Three rules keep the draining lists from waiting on one another:
+
+- When no fill entry is free for it, the head of a draining fill list that
+  needs one (a store behind GrantS that needs an Upgrade, or a request whose
+  line a snoop took after the fill) takes the entry it drains from and stays at
+  the head of that list.
+- When S3 can count on no free victim entry, the head of a draining victim list
+  that needs one for its own dirty eviction takes the entry it drains from, and
+  the rest of that list moves behind it to the new fill entry of the same line.
+- One victim entry is always spare, that is, free or closed. A request takes a
+  victim entry only while two are spare, except the head of a draining fill
+  list and a flip's operation (D build), which may take the last one and then
+  close it. A flip's operation may because the misses to its page stay in
+  their MSHRs until the flip ends. A closed entry takes
+  no waiters. A request to its line is killed and waits for a victim entry
+  release, so the entry frees at its WbAck or write response whatever the wait
+  lists do. It frees then even while another owner of its line drains, which
+  holds an open entry back. S6 closes the entry it takes while two or fewer are spare, because
+  S3 can take one in the same cycle.
+
+With these rules no cycle of waits remains. MSHRs and ways free on the home's
+answers and the fill path alone, without waiting on a wait list. The head of a
+draining fill list never waits for a fill entry, and that of a draining victim
+list never waits for a victim entry. A fill list's head that lacks a victim
+entry finds a free one, or a closed one that frees on its acknowledgement, so
+the draining fill lists always empty and their entries free. The heads of
+draining victim lists and the replay ring then wait only for resources that
+free on their own or with the fill lists.
+
+The bank checker asserts that a draining owner that does not sit out re-enters
+within 64 cycles for each owner of the bank, and that a replay ring that has not
+stopped issues its head within 256 cycles. The first allows one pass from S0 to
+S3 with S3's holds, and the S0 slots that snoops, the ring and the port's turn
+take first, for each owner ahead in the round robin. It also asserts that one
+victim entry is spare and that a closed entry has no waiters.
 
 Device memory lines (D build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -610,14 +663,12 @@ command that frees its wait entry at S6.
      - the line is copied into a new victim entry (DirtyEvict) and the way is
        written invalid, done at the entry's WbAck
 
-A writeback takes a victim entry. Without a free one the operation is killed and
-replayed like a miss, and the head of a draining victim entry's list takes the
-entry it drains from. An operation at the head of a fill entry's list has no such
-entry to take, so while a replay waits for a resource the draining victim lists
-re-enter ahead of the fill lists, and an acknowledged victim entry is chosen to
-start draining round robin, past one whose line another owner still drains.
-Without both rules a fill list's operation re-entered for ever while the victim
-entries waited behind a blocked one. The copy reads the data array in S4 like an eviction. An
+A writeback takes a victim entry. Without one the operation is killed and
+waits as a miss does. The head of a draining victim entry's list takes the
+entry it drains from, and one at the head of a fill entry's list may take the
+last spare entry. An acknowledged victim entry is chosen to start draining
+round robin, past one whose line another owner still drains. The copy reads
+the data array in S4 like an eviction. An
 uncorrectable error found there poisons the entry's data, is logged as
 ERR_DATA_UE, and a clean then writes the way invalid in S6, so the line is
 dropped as the error handling asks. The entry's poison at the WbAck gives

@@ -432,16 +432,13 @@ rnd_ecc passes at ``h_small`` (``dv/run_top.sh h_small``).
 Review of the resource waits, the stage hold and the maintenance turn
 ---------------------------------------------------------------------
 
-A redesign of the wait lists (round-robin re-entry, waits by resource kind and
-a spare victim entry), the device memory read stage hold and the maintenance
-turn of the bank's operation arbiter were reviewed by a reviewer who had no part
-in them, from the requirements, the architecture and the interface
-specification, with the RTL where the text did not decide a case. The faults
-below were shown. The wait list redesign is not in the tree (known issues,
-re-entry order). RR-01 does not depend on it, because a flip's operation joins
-a draining owner's list in the present bank too. Neither fault is fixed yet,
-and both are in the known-issues list. The cases worked through that held are
-not listed here.
+The round-robin re-entry with waits by resource kind and the spare victim entry,
+the device memory read stage hold and the maintenance turn of the bank's
+operation arbiter were reviewed by a reviewer who had no part in them, from the
+requirements, the architecture and the interface specification, with the RTL
+where the text did not decide a case. The faults below were shown. Neither is
+fixed yet, and both are in the known-issues list. The cases worked through that
+held are not listed here.
 
 .. list-table::
    :header-rows: 1

@@ -253,15 +253,15 @@ Failing tests
        ``h_large``), with accuracy met. The entry "prefetch coverage at
        ``h_small`` and ``h_large``" under Targets missed gives the figures.
        ``h_small`` runs in ``make test`` and ``h_large`` in ``make regress``.
-   * - bank unit ``dir_tag_errors_all_ways:95`` and
-       ``dir_interleaved_pair_reuse:94``, ``m8`` build
-     - Both fail at the bank unit's ``m8`` build, which runs in ``make
-       regress`` only (``dv/unit/bank/run.sh m8``). In
-       ``dir_tag_errors_all_ways`` the requests after the tag errors send no
-       link request within 2,000 cycles, and in ``dir_interleaved_pair_reuse``
-       one MSHR is reused 16 cycles after it freed, over the bound of 12. The
-       tree before the present late-count change fails both with the same
-       errors. The cause has not been looked into.
+   * - bank unit ``dir_tag_errors_all_ways`` and ``dir_interleaved_pair_reuse``,
+       m8 corner
+     - At the two-MSHR corner, which ``make regress`` runs, link requests of
+       ``dir_tag_errors_all_ways`` are not sent within 2,000 cycles and its
+       tag errors are logged once or twice for eight injections, and
+       ``dir_interleaved_pair_reuse`` measures an MSHR reuse of 16 cycles
+       against the bound of 12 (``TOP_LIST=regress dv/unit/bank/run.sh``).
+       Both pass at the small and default corners. The cause has not been
+       looked for.
    * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seeds 1 and 2
      - Thin run. No software flip to host bias runs, because host requests
        flip the pool's device-bias pages to host bias before a software flip
@@ -357,36 +357,38 @@ Known weaknesses
        without prefetching except the prefetch tests
        (``dv/tests/sea_test_prefetch.svh``) and ``dir_walker_host_bias``,
        which set it.
-   * - re-entry order
-     - Draining wait lists re-enter in a fixed order, fill entries by index and
-       then victim entries. A head that waits for an MSHR, a way or a victim
-       entry is retried about every four cycles and holds back every other
-       draining list, and each killed retry also replays the port requests
-       behind it in S1 and S2. Found by reasoning and never seen: a fill
-       entry's head whose miss evicts a dirty line, while every victim entry
-       drains a list that waits for a fill entry, would wait for ever. Seen in
-       the bank unit testbench at the m8 corner, in rnd_ops with two sets of
-       lines, 30% line operations and 15% snoops, on seeds outside the listed
-       ones: a victim entry's head waits for a fill entry while the draining
-       fill lists that would free one wait behind it, and the test stops on its
-       watchdog. Seeds 1 to 2000 with two sets hang on seeds 8, 567, 933,
-       1303, 1772 and 1944, seeds 1 to 1000 with three sets on seed 828, and
-       seeds 1 to 1000 with one set and the default mix (15% line operations,
-       5% snoops) 27 times, the first on seeds 13, 63 and 228. A trace of seed
-       13 with one set shows the victim-first re-entry order holding back the
-       fill lists whose draining would free the fill entry that the victim
-       entry's head waits for. Found by reasoning and not yet shown in a run:
-       a fill list whose head needs a victim entry while every victim list's
-       head needs a fill entry, with no entry of either kind free, is a
-       deadlock that no change of the re-entry order alone breaks. A redesign
-       with round-robin re-entry, waits by resource kind and one victim entry
-       always kept spare passed these seeds and sweeps of 4,000 more at m8,
-       but ``dv/run_top.sh d_default rnd_stress:1`` then stopped with port 3
-       unanswered for 20,000 cycles, so it is not in the tree.
    * - replay ring and new requests
      - Re-entries and new requests are not held back while the replay ring
-       waits for a resource, so they can take a freed MSHR ahead of it. Found
-       by reasoning, never seen beyond the bound.
+       waits for a resource, so they can take a released MSHR, fill entry,
+       victim entry or way ahead of the ring's head. Found by reasoning, never
+       seen beyond the bound. Keeping the first released resource of the kind
+       the ring waits for from every request outside the ring (for up to 32
+       cycles, or until a ring request passed S3) hung rnd_bias seed 2 at
+       ``d_small`` (``dv/run_top.sh d_small rnd_bias:2``), with a port read
+       of a device memory line never answered, so this tree does not keep
+       anything. Why the keep hung the D build has not been found.
+   * - resource waits
+     - A draining list's head woken by a release can lose the resource to a
+       fresh request, and no bound on the number of such losses is derived.
+       The progress bounds that the bank checker asserts (64 cycles for each
+       owner of the bank for a draining list's head, 256 cycles for the
+       ring's head) are allowances for S3's holds and the higher S0 sources,
+       not derived cycle by cycle. No directed test builds the case of a
+       draining fill list's head that needs a victim entry while every victim
+       list's head needs a fill entry. The runs below were made on the tree
+       that still kept a released resource for the ring, and this tree has not
+       been swept. The rule that keeps a victim entry spare is exercised by the
+       random tests alone (a request met a closed entry 16 times in one run of
+       ``TOP_LIST=regress dv/unit/bank/run.sh``, by its line coverage). With
+       it rnd_ops at the m8 corner of the bank unit testbench (the binary that
+       ``dv/unit/bank/run.sh m8`` builds, run with ``+test``, ``+seed`` and
+       ``+sets``) passed on seeds 1 to 2000 with two sets, 30% line operations
+       and 15% snoops, seeds 1 to 1000 with three sets, and seeds 1 to 1000
+       with one set and the default mix. A flip's operation may take the last
+       spare victim entry by reasoning about the D build, and the bank unit
+       testbench builds the H bank, so that case has run only in the D-build
+       top-level tests. The spare count feeds S3's victim availability and has
+       not been through synthesis.
    * - bank response write port
      - S6 and the fill path share one write port into the response and
        snoop-answer queues. S6 wins, and a blocked fill answer stops S0

@@ -200,9 +200,9 @@ unchanged, with every unit in the tree: the banks with their line operations,
 prefetch intake and device memory paths, the stride engines, the walkers and
 the maintenance sequencer. The figures below come from one ``make synth`` run on a copy of the tree with
 the tag repair of every way of a set in one pass, the device window's end held
-in the registers and 32 write bursts a port, before the device memory stage
-hold, the per-entry late prefetch count and the maintenance turn of the
-operation arbiter. The run took 41 minutes on a
+in the registers and 32 write bursts a port, before the round-robin re-entry,
+the spare victim entry, the device memory stage hold, the per-entry late
+prefetch count and the maintenance turn of the operation arbiter. The run took 41 minutes on a
 machine with seven other builds running, and its synthesis step took 36 minutes
 and peaked at 3.4 GB.
 The default D build has not been through ``make synth``.

@@ -10,6 +10,7 @@ rtl/check/sea_maint_binds.sv
 rtl/check/sea_host_binds.sv
 rtl/check/sea_bank_checker.sv
 rtl/check/sea_bank_pf_checker.sv
+rtl/check/sea_bank_reentry_checker.sv
 rtl/check/sea_fill_buf_checker.sv
 rtl/check/sea_mshr_bias_checker.sv
 rtl/check/sea_mshr_link_checker.sv

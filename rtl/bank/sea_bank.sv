@@ -151,7 +151,9 @@ module sea_bank
   logic                                                        upgrade_busy;
   logic                                                        s3_stall;
   logic                                                        s3_kill;
-  logic                                                        kill_for_resource;
+  resource_t                                                   kill_resource;
+  logic                                                        s3_victim_room;
+  logic                                                        s3_victim_free;
   logic                                                        cmd_valid;
   data_cmd_t                                                   cmd;
   logic                                                        s3_tag_write;
@@ -379,6 +381,12 @@ module sea_bank
   logic                                                        victim_s3_available;
   logic                                                        victim_s3_room;
   logic                                                        victim_free;
+  logic         [       VICTIMS_PER_BANK-1:0]                  victim_closed;
+  logic                                                        victim_spare_two;
+  logic                                                        victim_s3_closes;
+  logic                                                        victim_s6_closes;
+  logic                                                        s3_may_close;
+  logic                                                        owner_closed;
   logic         [                  FILLS-1:0]                  fill_retried;
   logic         [           VICTIM_IDX_W-1:0]                  victim_s3_index;
   logic                                                        victim_send_valid;
@@ -588,16 +596,43 @@ module sea_bank
   // or s6 reads no dirty line
   always_comb begin
     logic [$clog2(VICTIMS_PER_BANK+1)-1:0] free;
+    logic [$clog2(VICTIMS_PER_BANK+1)-1:0] spare;
     logic                                  s6_may_take;
-    free = '0;
+    free  = '0;
+    spare = '0;
     for (int unsigned v = 0; v < VICTIMS_PER_BANK; v++) begin
-      free = free + ($clog2(VICTIMS_PER_BANK + 1))'(!victim_valid[v]);
+      free  = free + ($clog2(VICTIMS_PER_BANK + 1))'(!victim_valid[v]);
+      spare = spare + ($clog2(VICTIMS_PER_BANK + 1))'(!victim_valid[v] || victim_closed[v]);
     end
     s6_may_take = stage_valid[2] && stage_cmd[2].dirty
                   && stage_cmd[2].dop inside {DOP_LOAD, DOP_RMW};
     victim_s3_room = free >= 2 || (free == 1 && !s6_may_take);
     victim_free = free != 0;
+    victim_spare_two = spare >= 2;
+    victim_s3_closes = spare <= 1;
+    victim_s6_closes = spare <= 2;
   end
+
+  // one victim entry is always free or closed. a request takes the last such entry only from
+  // the head of a draining fill list, or as a flip's operation, whose page keeps its misses in
+  // their mshrs until the flip ends. the entry is then closed: it takes no waiters, so it frees
+  // at its writeback's acknowledgement whatever the wait lists do. s6 closes the entry it takes
+  // while two or fewer are spare, since s3 may take one in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      victim_closed <= '0;
+    end else begin
+      if (victim_alloc_s6) victim_closed[victim_s6_index] <= victim_s6_closes;
+      if (victim_alloc_s3) begin
+        victim_closed[victim_alloc_s3_index] <= !victim_reuse && victim_s3_closes;
+      end
+    end
+  end
+
+  assign s3_may_close = (s3_op.source == SRC_REENTRY && !s3_op.origin.victim)
+                        || (DEVICE_MEM && s3_op.kind == OP_PORT
+                            && flip_entries[s3_op.wait_index[$clog2(WAITS)-1:0]]);
+  assign owner_closed = s3_owner.victim && victim_closed[s3_owner.index[VICTIM_IDX_W-1:0]];
 
   sea_bank_sweep #(
       .SETS(SETS)
@@ -628,10 +663,11 @@ module sea_bank
       .list_reentry_done  (list_reentry_done),
       .reentry_busy       (reentry_busy_q),
       .reentry_busy_origin(reentry_origin_q),
-      .kill_for_resource  (kill_for_resource),
+      .kill_resource      (kill_resource),
       .s3_op              (s3_op),
       .done_valid         (done_valid),
       .fill_released      (fill_released),
+      .fill_settled       (fill_settled),
       .victim_released    (victim_released),
       .ring_index         (ring_index),
       .ring_blocked       (ring_blocked),
@@ -1083,6 +1119,10 @@ module sea_bank
       .upgrade_busy           (upgrade_busy)
   );
 
+  // the last spare victim entry
+  assign s3_victim_room = victim_s3_room && (victim_spare_two || s3_may_close);
+  assign s3_victim_free = victim_free && (victim_spare_two || s3_may_close);
+
   sea_bank_decide #(
       .BANK_INDEX(BANK_INDEX),
       .SETS      (SETS),
@@ -1122,6 +1162,7 @@ module sea_bank
       .held                    (snoop_held),
       .held_fill               (snoop_held_fill),
       .order_blocked           (order_blocked),
+      .owner_closed            (owner_closed),
       .flip_passes             (flip_passes),
       .rmw_room                (rmw_room),
       .upgrade_busy            (upgrade_busy),
@@ -1131,8 +1172,8 @@ module sea_bank
       .fill_available        (fill_available),
       .fill_index            (fill_index),
       .victim_snooped        (victim_snooped),
-      .victim_available        (victim_s3_room),
-      .victim_free             (victim_free),
+      .victim_available        (s3_victim_room),
+      .victim_free             (s3_victim_free),
       .victim_index          (victim_s3_index),
       .mshr_available        (mshr_available),
       .force_slot            (force_slot),
@@ -1143,7 +1184,7 @@ module sea_bank
       .write_pending           (s3_write_pending),
       .stall                 (s3_stall),
       .kill                  (s3_kill),
-      .kill_for_resource     (kill_for_resource),
+      .kill_resource         (kill_resource),
       .cmd_valid             (cmd_valid),
       .cmd                   (cmd),
       .tag_write_valid       (s3_tag_write),
@@ -1560,6 +1601,7 @@ module sea_bank
       .ack_valid           (victim_ack),
       .ack_index           (victim_ack_index),
       .list_nonempty       (owner_busy[OWNERS-1:FILLS]),
+      .entry_closed        (victim_closed),
       .reentry_busy        (reentry_busy_q),
       .reentry_origin      (reentry_origin_q),
       .fill_draining       (fill_draining),

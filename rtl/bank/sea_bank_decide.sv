@@ -51,6 +51,8 @@ module sea_bank_decide
     input logic                  held,
     input logic [FILL_IDX_W-1:0] held_fill,
     input logic                  order_blocked,
+    // the owner found is a closed victim entry, which takes no waiters
+    input logic                  owner_closed,
     input logic                  flip_passes,
     input logic                  rmw_room,
     input logic                  upgrade_busy,
@@ -81,7 +83,7 @@ module sea_bank_decide
 
     output logic stall,
     output logic kill,
-    output logic kill_for_resource,
+    output resource_t kill_resource,
 
     output logic      cmd_valid,
     output data_cmd_t cmd,
@@ -187,7 +189,7 @@ module sea_bank_decide
 
   // decision before the stall gate
   logic                           want_kill;
-  logic                           want_resource;
+  resource_t                      want_resource;
   logic                           want_rmw_slot;
   logic                           want_cmd;
   data_cmd_t                      want_cmd_fields;
@@ -285,7 +287,7 @@ module sea_bank_decide
 
   always_comb begin
     want_kill                   = 1'b0;
-    want_resource               = 1'b0;
+    want_resource               = '0;
     want_rmw_slot               = 1'b0;
     want_cmd                    = 1'b0;
     want_cmd_fields             = '0;
@@ -336,6 +338,9 @@ module sea_bank_decide
           want_cmd             = 1'b1;
           want_cmd_fields.dop  = DOP_RESPOND;
           want_cmd_fields.resp = RESP_OKAY;
+        end else if (owner_found && !flip_passes && owner_closed) begin
+          want_kill            = 1'b1;
+          want_resource.victim = 1'b1;
         end else if (owner_found && !flip_passes) begin
           want_join       = 1'b1;
           want_miss_event = is_demand && !reentry;
@@ -352,7 +357,7 @@ module sea_bank_decide
             if (!victim_available && !reuse_origin) begin
               want_cmd      = 1'b0;
               want_kill     = 1'b1;
-              want_resource = !victim_free;
+              want_resource.victim = !victim_free;
             end else begin
               want_victim                  = 1'b1;
               want_victim_clean            = s3_op.req.op == REQ_CLEAN;
@@ -431,8 +436,9 @@ module sea_bank_decide
               want_cmd_fields.array_read = 1'b1;
               want_cmd_fields.fill_index = fill_target;
             end else begin
-              want_kill      = 1'b1;
-              want_resource  = 1'b1;
+              want_kill            = 1'b1;
+              want_resource.mshr   = !mshr_available;
+              want_resource.fill   = !fill_room;
               want_hit_event = 1'b0;
               want_use       = 1'b0;
             end
@@ -449,9 +455,11 @@ module sea_bank_decide
             // frees without a release, so the op replays at once
             if (is_demand) begin
               want_kill = 1'b1;
-              want_resource = !mshr_available || !fill_room || (!way_available && !s3_victim_busy)
-                              || (victim_entry.state == MESI_M && !victim_available
-                                  && !reuse_origin && !victim_free);
+              want_resource.mshr = !mshr_available;
+              want_resource.fill = !fill_room;
+              want_resource.way = !way_available && !s3_victim_busy;
+              want_resource.victim = victim_entry.state == MESI_M && !victim_available
+                                     && !reuse_origin && !victim_free;
             end else begin
               // a prefetch or probe finding no mshr beyond the reserve is dropped, and a
               // probe answers so
@@ -632,7 +640,7 @@ module sea_bank_decide
   assign act = s3_valid && !stall;
 
   assign kill = act && want_kill && s3_op.kind == OP_PORT;
-  assign kill_for_resource = kill && want_resource;
+  assign kill_resource = kill ? want_resource : '0;
   assign snoop_retry_valid = act && want_snoop_retry;
 
   assign cmd_valid = act && want_cmd;

@@ -101,6 +101,14 @@ package sea_bank_pkg;
     logic [FILL_IDX_W-1:0] index;
   } owner_t;
 
+  // resources an op killed at s3 waits for
+  typedef struct packed {
+    logic way;
+    logic victim;
+    logic fill;
+    logic mshr;
+  } resource_t;
+
   typedef struct packed {
     logic [TAG_MAX_W-1:0]   tag;
     logic [STREAM_ID_W-1:0] pf_stream;

@@ -24,16 +24,17 @@ module sea_bank_reentry
     output owner_t                        reentry_busy_origin,
 
     // resource waits
-    input  logic                      kill_for_resource,
+    input  resource_t                  kill_resource,
     // verilator lint_off UNUSEDSIGNAL
-    // only the kind and the wait entry are read
-    input  pipe_op_t                  s3_op,
+    // only the kind, source, origin and wait entry are read
+    input  pipe_op_t                   s3_op,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                      done_valid,
-    input  logic                      fill_released,
-    input  logic                      victim_released,
-    input  logic     [WAIT_IDX_W-1:0] ring_index,
-    output logic                      ring_blocked,
+    input  logic                       done_valid,
+    input  logic                       fill_released,
+    input  logic      [     FILLS-1:0] fill_settled,
+    input  logic                       victim_released,
+    input  logic      [WAIT_IDX_W-1:0] ring_index,
+    output logic                       ring_blocked,
 
     // wait entries of flip operations
     input  logic                     wait_alloc,
@@ -47,46 +48,102 @@ module sea_bank_reentry
 );
 
   localparam int unsigned WAIT_W = $clog2(WAITS);
+  localparam int unsigned OWNER_W = $clog2(OWNERS);
 
-  logic               replay_wait_q;
-  logic               released_q;
-  logic               flip_killed;
-  logic               flip_kill;
-  logic               op_wait_q;
-  logic   [WAITS-1:0] flip_entry_q;
+  logic      [FILLS-1:0] settled_q;
+  resource_t             released;
+  resource_t             released_q;
+  resource_t             ring_wait_q;
+  logic                  flip_killed;
+  logic                  flip_kill;
+  logic                  op_wait_q;
+  logic      [WAITS-1:0] flip_entry_q;
 
-  // the draining owner whose head re-enters next, one at a time. fill lists go first, but
-  // while a replay waits for a resource the victim lists do: a fill list's head that needs a
-  // victim entry (a line operation's writeback) would otherwise re-enter for ever while the
-  // victim entries wait for their own lists to drain
-  logic               reentry_found;
-  logic               victim_first;
-  owner_t             reentry_choice;
-  logic               reentry_pick_q;
-  logic               reentry_draining;
+  function automatic logic [FILL_IDX_W:0] owner_number(owner_t origin);
+    return origin.victim ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(origin.index)
+                         : (FILL_IDX_W + 1)'(origin.index);
+  endfunction
+
+  // releases by kind, seen a cycle late like the free mshr and fill picks. a way of a set
+  // frees when a fill of that set settles or gives up
+  always_comb begin
+    released.mshr   = done_valid;
+    released.fill   = fill_released;
+    released.victim = victim_released;
+    released.way    = fill_released || (fill_settled & ~settled_q) != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled_q  <= '0;
+      released_q <= '0;
+    end else begin
+      settled_q  <= fill_settled;
+      released_q <= released;
+    end
+  end
+
+  // draining heads killed for want of a resource sit out until a resource of that kind is
+  // released, or their owner stops draining. a kill in the cycle that sees the release does
+  // not wait, since its resource may be the one released
+  resource_t [ OWNERS-1:0] owner_wait_q;
+  logic      [ OWNERS-1:0] owner_waiting;
+  logic      [ OWNERS-1:0] draining;
+  logic      [ OWNERS-1:0] candidates;
+  logic                    reentry_kill;
+  logic      [OWNER_W-1:0] killed_owner;
+
+  assign draining = {victim_draining, fill_draining};
+  assign reentry_kill = s3_op.kind == OP_PORT && s3_op.source == SRC_REENTRY
+                        && (kill_resource & ~released_q) == kill_resource;
+  assign killed_owner = OWNER_W'(owner_number(s3_op.origin));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) owner_wait_q <= '0;
+    else begin
+      for (int unsigned o = 0; o < OWNERS; o++) begin
+        if (!draining[o] || (owner_wait_q[o] & released_q) != '0) begin
+          owner_wait_q[o] <= '0;
+        end
+      end
+      if (reentry_kill && kill_resource != '0) owner_wait_q[killed_owner] <= kill_resource;
+    end
+  end
 
   always_comb begin
-    reentry_found  = 1'b0;
+    for (int unsigned o = 0; o < OWNERS; o++) owner_waiting[o] = owner_wait_q[o] != '0;
+  end
+
+  assign candidates = draining & owner_nonempty & ~owner_waiting;
+
+  // round robin over the draining owners from a registered pointer; the choice is registered
+  // too, so the owner tables stay off the s0 pick. it is taken only while its owner still
+  // drains and its list holds a waiter
+  logic   [ OWNERS-1:0] turn_q;
+  logic   [ OWNERS-1:0] turn_candidates;
+  logic   [ OWNERS-1:0] pick;
+  logic   [ OWNERS-1:0] taken;
+  logic   [OWNER_W-1:0] origin_owner;
+  logic                 reentry_found;
+  owner_t               reentry_choice;
+  logic                 reentry_pick_q;
+  logic                 reentry_draining;
+
+  assign turn_candidates = candidates & turn_q;
+  assign pick = turn_candidates != '0 ? turn_candidates & (~turn_candidates + 1'b1)
+                                      : candidates & (~candidates + 1'b1);
+  assign reentry_found = candidates != '0;
+
+  always_comb begin
     reentry_choice = '0;
-    for (int v = VICTIMS_PER_BANK - 1; v >= 0; v--) begin
-      if (victim_draining[v] && owner_nonempty[FILLS+v]) begin
-        reentry_found         = 1'b1;
-        reentry_choice.victim = 1'b1;
-        reentry_choice.index  = FILL_IDX_W'(v);
-      end
-    end
-    victim_first = reentry_found && replay_wait_q;
-    for (int f = int'(FILLS) - 1; f >= 0; f--) begin
-      if (fill_draining[f] && owner_nonempty[f] && !victim_first) begin
-        reentry_found         = 1'b1;
-        reentry_choice.victim = 1'b0;
-        reentry_choice.index  = FILL_IDX_W'(f);
+    for (int unsigned o = 0; o < OWNERS; o++) begin
+      if (pick[o]) begin
+        reentry_choice.victim = o >= FILLS;
+        reentry_choice.index  = o >= FILLS ? FILL_IDX_W'(o - FILLS) : FILL_IDX_W'(o);
       end
     end
   end
 
-  // the choice is registered, so the owner tables stay off the s0 pick. it is taken only
-  // while its owner still drains and its list holds a waiter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reentry_pick_q <= 1'b0;
@@ -97,19 +154,23 @@ module sea_bank_reentry
     end
   end
 
+  assign origin_owner = OWNER_W'(owner_number(reentry_origin));
+  assign taken = OWNERS'(1) << origin_owner;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) turn_q <= '1;
+    else if (reentry_take) turn_q <= ~(taken | (taken - 1'b1));
+  end
+
   assign reentry_draining = reentry_origin.victim
                             ? victim_draining[reentry_origin.index[VICTIM_IDX_W-1:0]]
                             : fill_draining[reentry_origin.index[$clog2(
       FILLS
   )-1:0]];
-  assign reentry_valid = reentry_pick_q && reentry_draining && !reentry_busy && peek_b_valid;
+  assign reentry_valid = reentry_pick_q && reentry_draining && !reentry_busy && peek_b_valid
+                         && !owner_waiting[origin_owner];
 
-  function automatic logic [FILL_IDX_W:0] peek_b_owner_of(owner_t origin);
-    return origin.victim ? (FILL_IDX_W + 1)'(FILLS) + (FILL_IDX_W + 1)'(origin.index)
-                         : (FILL_IDX_W + 1)'(origin.index);
-  endfunction
-
-  assign peek_b_owner = peek_b_owner_of(reentry_origin);
+  assign peek_b_owner = owner_number(reentry_origin);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -123,19 +184,19 @@ module sea_bank_reentry
     end
   end
 
-  // replays killed for want of an mshr, fill entry, way or victim entry wait for one to free.
-  // a release is seen here a cycle late, and the free mshr and fill picks see it a cycle late
-  // as well, so a kill in the cycle that sees a release does not wait: its resource may be the
-  // one released
+  // the replay ring stops while an op from the port or the ring waits for a resource, until a
+  // resource of a kind it lacks is released
+  logic      ring_kill;
+  resource_t ring_released;
+
+  assign ring_kill = s3_op.kind == OP_PORT && s3_op.source != SRC_REENTRY
+                     && kill_resource != '0 && (kill_resource & ~released_q) == kill_resource;
+  assign ring_released = ring_wait_q & released_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      replay_wait_q <= 1'b0;
-      released_q    <= 1'b0;
-    end else begin
-      released_q <= done_valid || fill_released || victim_released;
-      if (kill_for_resource && !released_q) replay_wait_q <= 1'b1;
-      else if (released_q) replay_wait_q <= 1'b0;
-    end
+    if (!rst_n) ring_wait_q <= '0;
+    else if (ring_released != '0) ring_wait_q <= '0;
+    else if (ring_kill) ring_wait_q <= ring_wait_q | kill_resource;
   end
 
   // wait entries that hold a flip's line operation
@@ -159,15 +220,17 @@ module sea_bank_reentry
   // a flip's operation at the ring's head passes the wait of the requests behind it, which may
   // wait for an mshr that only the end of the flip frees. it waits only after its own kill for
   // a resource
-  assign flip_killed = s3_op.kind == OP_PORT && flip_entry(s3_op.wait_index);
-  assign flip_kill   = kill_for_resource && !released_q && flip_killed;
+  assign flip_killed = s3_op.kind == OP_PORT && s3_op.source != SRC_REENTRY && flip_entry(
+      s3_op.wait_index
+  );
+  assign flip_kill = ring_kill && flip_killed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) op_wait_q <= 1'b0;
     else if (flip_kill) op_wait_q <= 1'b1;
-    else if (released_q) op_wait_q <= 1'b0;
+    else if (ring_released != '0) op_wait_q <= 1'b0;
   end
 
-  assign ring_blocked = replay_wait_q && !(flip_entry(ring_index) && !op_wait_q);
+  assign ring_blocked = ring_wait_q != '0 && !(flip_entry(ring_index) && !op_wait_q);
 
 endmodule

@@ -49,6 +49,8 @@ module sea_victim_buf
 
     // draining and release
     input logic   [VICTIMS_PER_BANK-1:0]                  list_nonempty,
+    // entries that take no waiters
+    input logic   [VICTIMS_PER_BANK-1:0]                  entry_closed,
     input logic                                           reentry_busy,
     input owner_t                                         reentry_origin,
     input logic   [           FILLS-1:0]                  fill_draining,
@@ -270,7 +272,8 @@ module sea_victim_buf
 
   // an acknowledged entry drains its waiters only while no other owner of the line drains.
   // the candidate is looked for from a pointer that moves past each one tried, so an entry
-  // blocked by its line does not keep the other entries from draining
+  // blocked by its line does not keep the other entries from draining. a closed entry has no
+  // waiters, so its line never blocks it
   always_comb begin
     drain_candidate_valid = 1'b0;
     drain_candidate       = '0;
@@ -289,6 +292,7 @@ module sea_victim_buf
     for (int unsigned v = 0; v < V; v++) begin
       if (valid_q[v] && drain_q[v] && line_q[v] == line_q[drain_candidate]) drain_blocked = 1'b1;
     end
+    if (entry_closed[drain_candidate]) drain_blocked = 1'b0;
   end
 
   always_comb begin

@@ -55,7 +55,7 @@ bind sea_bank sea_bank_checker #(
     .s3_owner              (s3_owner),
     .s3_fill_seen          (s3_fill_seen),
     .s3_victim_seen        (s3_victim_seen),
-    .victim_s3_room        (victim_s3_room),
+    .victim_s3_room        (s3_victim_room),
     .s3_entry_stale        (s3_entry_stale),
     .mshr_valid            (mshr_valid),
     .mshr_fill             (mshr_fill),
@@ -347,4 +347,28 @@ bind sea_fill_buf sea_fill_buf_checker #(
     .install_state(install_entry.state),
     .detached     (detached_q),
     .restore      (restore_q)
+);
+
+bind sea_bank sea_bank_reentry_checker #(
+    .FILLS (FILLS),
+    .OWNERS(OWNERS)
+) u_bank_reentry_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .draining         (u_reentry.draining),
+    .owner_nonempty   (owner_nonempty),
+    .owner_wait       (u_reentry.owner_wait_q),
+    .reentry_take     (reentry_take),
+    .taken            (u_reentry.taken),
+    .reentry_busy     (reentry_busy_q),
+    .list_reentry_done(list_reentry_done),
+    .ring_valid       (ring_valid),
+    .ring_blocked     (ring_blocked),
+    .ring_take        (ring_take),
+    .s3_valid         (s3_valid),
+    .s3_stall         (s3_stall),
+    .s3_op            (s3_op),
+    .kill_resource    (kill_resource),
+    .victim_valid     (victim_valid),
+    .victim_closed    (victim_closed)
 );

@@ -54,8 +54,13 @@ tests=(sweep dir_basic dir_atomics dir_same_line_misses dir_secondary_miss
   dir_grant_s_count:92 dir_pf_grant_e:93 dir_interleaved_pair_reuse:94)
 
 # cases that only fit the wait buffer of a bank with few mshrs; dir_fill_livelock builds its case
-# only with the request timing of some seeds, so it keeps the seed it was written with
-few_mshr_tests=(dir_fill_livelock:47)
+# only with the request timing of some seeds, so it keeps the seed it was written with. the
+# rnd_ops seeds are ones on which draining lists once waited on each other for ever
+few_mshr_tests=(dir_fill_livelock:47
+  rnd_ops:13:1 rnd_ops:63:1 rnd_ops:228:1
+  rnd_ops:8:2:ops=30+snoops=15 rnd_ops:567:2:ops=30+snoops=15 rnd_ops:933:2:ops=30+snoops=15
+  rnd_ops:1303:2:ops=30+snoops=15 rnd_ops:1772:2:ops=30+snoops=15 rnd_ops:1944:2:ops=30+snoops=15
+  rnd_ops:828:3:ops=30+snoops=15)
 
 declare -A corners=(
   [small]="-GBANK_INDEX=0 -GCAPACITY=65536 -GWAYS=4 -GBANKS=1 -GMSHRS=8"

@@ -194,8 +194,9 @@ latest bank changes, and are rerun by every `make test`.
 | place and route of the 64 KiB two-bank D build at the reduced layout sizes, every unit routed, no DRC, no negative slack at WC and BC, and no negative setup slack in the whole build's netlist | pass | not reached: only the registers were started, and they met setup and hold after clock tree synthesis (59 hold buffers) and global routing, and were stopped in detailed routing; the device memory write path is past 40,000 cells and the wait buffer and bank lookup fail the reset check; the whole build has no netlist yet, so its timing step has not run | `scripts/pnr.sh regs`, `scripts/synth.sh --unit <module> d_pnr` |
 
 The clock is missed, and the bank, port and register cell budgets are
-exceeded. The `make synth` figures come from the tree before the stage hold,
-the late prefetch count and the maintenance turn, the
+exceeded. The `make synth` figures come from the tree before the re-entry
+order, the spare victim entry, the stage hold, the late prefetch count and
+the maintenance turn, the
 `make synth-bank` figures from a tree before the fill path offered its install
 with the last waiter, and the `make synth-port` figures from a tree before the
 32 write bursts.
