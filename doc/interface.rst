@@ -2470,7 +2470,9 @@ carries no other traffic than the flip's and the victim writes of other lines, a
 no eviction of another line that takes a victim entry while the flip runs. A
 victim entry that another line holds when the flip starts is released by the
 write response of a device memory line, or by the WbAck of a host memory line's
-DirtyEvict or WbClean. ``L_wb`` is the home's writeback latency, from the
+DirtyEvict or WbClean. Such writebacks hold at most seven of a bank's eight
+victim entries, because a bank keeps one for the heads of its draining fill
+lists and a flip's operations. ``L_wb`` is the home's writeback latency, from the
 writeback request leaving the device to its WbAck arriving, which the home
 determines. The bound is the sum of four terms.
 

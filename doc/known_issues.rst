@@ -484,8 +484,9 @@ Known weaknesses
        stops device memory traffic. The devmem unit test
        ``failed_pages_full`` covers the stall and its end.
    * - flip bound with writebacks outstanding
-     - The writeback phase of perf_flip_bound fills the eight victim entries
-       of every bank with DirtyEvicts whose WbAck the home holds back 200
+     - The writeback phase of perf_flip_bound fills every victim entry but
+       the spare one (seven of eight) in every bank with DirtyEvicts whose
+       WbAck the home holds back 200
        cycles, and starts a flip while they wait. The DirtyEvicts come from a
        range clean-invalidate of dirty host lines, not from evictions, because
        the interface specification does not state the replacement order and

@@ -978,6 +978,8 @@ endclass
 class sea_test_perf_flip_bound extends sea_test_dbuild_base;
   // victim entries of a bank (interface specification, Bounds)
   localparam int unsigned VICTIM_ENTRIES = 8;
+  // other lines' writebacks can hold every victim entry of a bank but the spare one
+  localparam int unsigned HELD_VICTIM_ENTRIES = VICTIM_ENTRIES - 1;
   int unsigned alone_flips = 3;
   int unsigned flood_flips = 3;
   int unsigned host_flips = 2;
@@ -1261,8 +1263,8 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       worst_host = cycles > worst_host ? cycles : worst_host;
     end
 
-    // the home holds WbAck back while writebacks hold every victim entry of every bank, and
-    // the flip starts while they wait
+    // the home holds WbAck back while writebacks hold every victim entry but the spare one in
+    // every bank, and the flip starts while they wait
     for (int unsigned round = 0; round < evict_flips; round++) begin
       int unsigned page;
       int unsigned held_before;
@@ -1286,7 +1288,7 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
 
       // a held writeback stays open for writeback_latency cycles, so none is missed here
       repeat (writeback_latency) begin
-        if (writebacks_open_least(first) >= VICTIM_ENTRIES) begin
+        if (writebacks_open_least(first) >= HELD_VICTIM_ENTRIES) begin
           break;
         end
         env.wait_cycles(1);
@@ -1313,7 +1315,7 @@ class sea_test_perf_flip_bound extends sea_test_dbuild_base;
       figure({test_name, "_writeback_latency"}, real'(writeback_worst), "cycles");
       figure({test_name, "_writebacks_bound"}, real'(bound), "cycles");
       void'(sea_tb_report::check(
-          evicts_held_least >= VICTIM_ENTRIES && writeback_worst >= writeback_latency,
+          evicts_held_least >= HELD_VICTIM_ENTRIES && writeback_worst >= writeback_latency,
           test_name,
           $sformatf(
               "%0d writebacks open at the flip's start, %0d in one bank, writeback latency %0d",

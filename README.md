@@ -172,7 +172,7 @@ latest bank changes, and are rerun by every `make test`.
 | MSHR reuse, two stores to each of 640 lines of one bank from every port | at most 12 cycles | 7 cycles (10 at the link) at h_default, d_default and d_large; 9 cycles (12 at the link) at h_large | `make test`, `dir_store_stream_one_bank` at h_default and d_default; at h_large and d_large once, by `dv/run_top.sh` |
 | port share during a snoop flood | at least 1 in 4 cycles | 0.34 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 1,016 cycles | 555 cycles (567 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
-| flip with every victim entry held by a DirtyEvict awaiting its WbAck | at most T_flip with the writeback latency: 1,207 cycles at d_small, 631 at d_default, 575 at d_large | 747, 390 and 318 cycles | `make test`, `perf_flip_bound` at d_small, d_default and d_large |
+| flip with every victim entry but the spare one held by a DirtyEvict awaiting its WbAck | at most T_flip with the writeback latency: 1,207 cycles at d_small, 631 at d_default, 575 at d_large | 747, 390 and 318 cycles | `make test`, `perf_flip_bound` at d_small, d_default and d_large |
 | maintenance range of 128 lines while flips run back to back under a snoop flood, smallest D build | at most T_range_flip, 27,633 cycles | 5,400 cycles | `make test`, `dir_maint_flips` at d_small |
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 74.5% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
