@@ -284,6 +284,25 @@ Failing tests
        in the bank, and what it waits for, is not known. The case fits the
        flip operation on a wait list under Known weaknesses (design review,
        RR-01), which has not been shown to be its cause.
+   * - ``rnd_stress``, d_default seed 1
+     - Port 3 returns no read data after about cycle 16,850, and the AXI
+       watchdog stops the run at cycle 35,840 with 19 reads and 7 writes of
+       port 3 unanswered (``dv/run_top.sh d_default rnd_stress:1``). The
+       banks answer every request that port 3 hands them, and from cycle
+       31,000 every bank is idle, with no wait entry in use, no draining
+       owner and an empty replay ring. The hang is in the port's read
+       reorder buffer. A WRAP read of ID 10 at 0x1000_00A0 (four beats of 32
+       bytes over two lines) takes the last free slot for its first line,
+       which is kept for the wrap back, and starts its return once that line
+       is answered. Its second line then needs a slot, but every other slot
+       holds a line of an earlier read of another ID, and those
+       are not returned while the WRAP read is open, so no slot frees. The
+       port's write burst behind the WRAP read waits on it as well. The
+       buffer fills because bank 0 answers port 3's read of line 0x400000
+       730 cycles after taking it, behind the draining lists of that line.
+       A kept first slot must not start its return before a later line of
+       its burst holds a slot. A copy of this tree with the port's read path
+       changed that way passes the run.
 
 Planned tests not written
 -------------------------
