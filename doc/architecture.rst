@@ -533,8 +533,11 @@ The bank checker asserts that a draining owner that does not sit out re-enters
 within 64 cycles for each owner of the bank, and that a replay ring that has not
 stopped issues its head within 256 cycles. The first allows one pass from S0 to
 S3 with S3's holds, and the S0 slots that snoops, the ring and the port's turn
-take first, for each owner ahead in the round robin. It also asserts that one
-victim entry is spare and that a closed entry has no waiters.
+take first, for each owner ahead in the round robin. These counts stop while an
+owner sits out or the ring waits, so the checker also asserts that no owner or
+ring waits for an MSHR or a fill entry while the free pick of that kind has
+shown one for three cycles, which a lost wakeup would cause. It also asserts
+that one victim entry is spare and that a closed entry has no waiters.
 
 Device memory lines (D build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -370,5 +370,8 @@ bind sea_bank sea_bank_reentry_checker #(
     .s3_op            (s3_op),
     .kill_resource    (kill_resource),
     .victim_valid     (victim_valid),
-    .victim_closed    (victim_closed)
+    .victim_closed    (victim_closed),
+    .ring_wait        (u_reentry.ring_wait_q),
+    .mshr_available   (mshr_available),
+    .fill_available   (fill_available)
 );

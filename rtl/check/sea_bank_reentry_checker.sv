@@ -9,6 +9,9 @@ module sea_bank_reentry_checker
     parameter  int unsigned TAKE_WAIT    = 64,
     // cycles the unblocked ring may wait for s0 behind snoops and the port's turn
     parameter  int unsigned RING_WAIT    = 256,
+    // cycles a free mshr or fill entry may stand beside a wait for one: the release reaches
+    // the wait flags a cycle late and the free pick a cycle after that
+    parameter  int unsigned WAKE_WAIT    = 3,
     localparam int unsigned REENTRY_WAIT = OWNERS * TAKE_WAIT
 ) (
     input logic clk,
@@ -29,7 +32,10 @@ module sea_bank_reentry_checker
     input pipe_op_t                         s3_op,
     input resource_t                        kill_resource,
     input logic      [VICTIMS_PER_BANK-1:0] victim_valid,
-    input logic      [VICTIMS_PER_BANK-1:0] victim_closed
+    input logic      [VICTIMS_PER_BANK-1:0] victim_closed,
+    input resource_t                        ring_wait,
+    input logic                             mshr_available,
+    input logic                             fill_available
 );
 
   localparam int unsigned COUNT_W = $clog2(REENTRY_WAIT + RING_WAIT + 1);
@@ -67,6 +73,41 @@ module sea_bank_reentry_checker
 
   assert_ring_progress :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ring_age_q) < RING_WAIT);
+
+  // a wait the progress counts leave out must not outlive a free resource of its kind, or
+  // a lost wakeup would hold its owner or the ring for good
+  localparam int unsigned WAKE_W = $clog2(WAKE_WAIT + 1);
+
+  logic              mshr_waited;
+  logic              fill_waited;
+  logic [WAKE_W-1:0] mshr_stale_q;
+  logic [WAKE_W-1:0] fill_stale_q;
+
+  always_comb begin
+    mshr_waited = ring_wait.mshr;
+    fill_waited = ring_wait.fill;
+    for (int unsigned o = 0; o < OWNERS; o++) begin
+      if (draining[o] && owner_wait[o].mshr) mshr_waited = 1'b1;
+      if (draining[o] && owner_wait[o].fill) fill_waited = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_stale_q <= '0;
+      fill_stale_q <= '0;
+    end else begin
+      if (!(mshr_waited && mshr_available)) mshr_stale_q <= '0;
+      else if (32'(mshr_stale_q) < WAKE_WAIT) mshr_stale_q <= mshr_stale_q + 1'b1;
+      if (!(fill_waited && fill_available)) fill_stale_q <= '0;
+      else if (32'(fill_stale_q) < WAKE_WAIT) fill_stale_q <= fill_stale_q + 1'b1;
+    end
+  end
+
+  assert_mshr_wakeup :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(mshr_stale_q) < WAKE_WAIT);
+  assert_fill_wakeup :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(fill_stale_q) < WAKE_WAIT);
 
   // one re-entry in flight, and a held head is never taken
   assert_reentry_one :
