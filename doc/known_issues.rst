@@ -385,29 +385,36 @@ Known weaknesses
        cycles, or until a ring request passed S3) hung rnd_bias seed 2 at
        ``d_small`` (``dv/run_top.sh d_small rnd_bias:2``), with a port read
        of a device memory line never answered, so this tree does not keep
-       anything. Why the keep hung the D build has not been found.
+       anything. A copy of this tree with that keep put back hangs the same
+       way at cycle 23,552 whether or not the port's read path has the
+       kept-slot change that the rnd_stress failure above needs, so the hang
+       is the keep's own. On the same copy ``rnd_bias:1`` at ``d_small``
+       stops on the bank checker's fill reuse assertion, because the keep
+       hides a free fill entry from a draining fill list's head, which then
+       takes its own entry back. A keep would have to leave the heads of
+       draining lists out, and one for fresh requests alone has not been
+       tried.
    * - resource waits
      - A draining list's head woken by a release can lose the resource to a
        fresh request, and no bound on the number of such losses is derived.
        The progress bounds that the bank checker asserts (64 cycles for each
        owner of the bank for a draining list's head, 256 cycles for the
        ring's head) are allowances for S3's holds and the higher S0 sources,
-       not derived cycle by cycle. No directed test builds the case of a
-       draining fill list's head that needs a victim entry while every victim
-       list's head needs a fill entry. The runs below were made on the tree
-       that still kept a released resource for the ring, and this tree has not
-       been swept. The rule that keeps a victim entry spare is exercised by the
-       random tests alone (a request met a closed entry 16 times in one run of
-       ``TOP_LIST=regress dv/unit/bank/run.sh``, by its line coverage). With
-       it rnd_ops at the m8 corner of the bank unit testbench (the binary that
-       ``dv/unit/bank/run.sh m8`` builds, run with ``+test``, ``+seed`` and
-       ``+sets``) passed on seeds 1 to 2000 with two sets, 30% line operations
-       and 15% snoops, seeds 1 to 1000 with three sets, and seeds 1 to 1000
-       with one set and the default mix. A flip's operation may take the last
-       spare victim entry by reasoning about the D build, and the bank unit
-       testbench builds the H bank, so that case has run only in the D-build
-       top-level tests. The spare count feeds S3's victim availability and has
-       not been through synthesis.
+       not derived cycle by cycle. Its wakeup assertions cover waits for an
+       MSHR or a fill entry only, so a lost wakeup of a wait for a victim
+       entry or a way is caught by the test watchdogs alone. No directed test
+       builds the case of a draining fill list's head that needs a victim
+       entry while every victim list's head needs a fill entry. The rule that
+       keeps a victim entry spare is exercised by the random tests alone. On
+       this tree rnd_ops at the m8 corner of the bank unit testbench (the
+       binary that ``dv/unit/bank/run.sh m8`` builds, run with ``+test``,
+       ``+seed`` and ``+sets``) passed on seeds 1 to 500 with one set and the
+       default mix, and on seeds 1 to 500 with two sets and with three sets,
+       30% line operations and 15% snoops (``+ops=30 +snoops=15``). A flip's
+       operation may take the last spare victim entry by reasoning about the
+       D build, and the bank unit testbench builds the H bank, so that case
+       has run only in the D-build top-level tests. The spare count feeds
+       S3's victim availability and has not been through synthesis.
    * - bank response write port
      - S6 and the fill path share one write port into the response and
        snoop-answer queues. S6 wins, and a blocked fill answer stops S0
