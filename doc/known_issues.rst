@@ -346,36 +346,44 @@ Known weaknesses
        without prefetching except the prefetch tests
        (``dv/tests/sea_test_prefetch.svh``) and ``dir_walker_host_bias``,
        which set it.
-   * - re-entry order
-     - Draining wait lists re-enter in a fixed order, fill entries by index and
-       then victim entries. A head that waits for an MSHR, a way or a victim
-       entry is retried about every four cycles and holds back every other
-       draining list, and each killed retry also replays the port requests
-       behind it in S1 and S2. Found by reasoning and never seen: a fill
-       entry's head whose miss evicts a dirty line, while every victim entry
-       drains a list that waits for a fill entry, would wait for ever. Seen in
-       the bank unit testbench at the m8 corner, in rnd_ops with two sets of
-       lines, 30% line operations and 15% snoops, on seeds outside the listed
-       ones: a victim entry's head waits for a fill entry while the draining
-       fill lists that would free one wait behind it, and the test stops on its
-       watchdog. Seeds 1 to 2000 with two sets hang on seeds 8, 567, 933,
-       1303, 1772 and 1944, seeds 1 to 1000 with three sets on seed 828, and
-       seeds 1 to 1000 with one set and the default mix (15% line operations,
-       5% snoops) 27 times, the first on seeds 13, 63 and 228. A trace of seed
-       13 with one set shows the victim-first re-entry order holding back the
-       fill lists whose draining would free the fill entry that the victim
-       entry's head waits for. Found by reasoning and not yet shown in a run:
-       a fill list whose head needs a victim entry while every victim list's
-       head needs a fill entry, with no entry of either kind free, is a
-       deadlock that no change of the re-entry order alone breaks. A redesign
-       with round-robin re-entry, waits by resource kind and one victim entry
-       always kept spare passed these seeds and sweeps of 4,000 more at m8,
-       but ``dv/run_top.sh d_default rnd_stress:1`` then stopped with port 3
-       unanswered for 20,000 cycles, so it is not in the tree.
    * - replay ring and new requests
      - Re-entries and new requests are not held back while the replay ring
-       waits for a resource, so they can take a freed MSHR ahead of it. Found
-       by reasoning, never seen beyond the bound.
+       waits for a resource, so they can take a released MSHR, fill entry,
+       victim entry or way ahead of the ring's head. Found by reasoning, never
+       seen beyond the bound. Keeping the first released resource of the kind
+       the ring waits for from every request outside the ring (for up to 32
+       cycles, or until a ring request passed S3) hung rnd_bias seed 2 at
+       ``d_small`` (``dv/run_top.sh d_small rnd_bias:2``), with a port read
+       of a device memory line never answered, so this tree does not keep
+       anything. A copy of this tree with that keep put back hangs the same
+       way at cycle 23,552 whether or not the port's read path has the
+       start rule of a burst with a kept slot, so the hang is the keep's own. On the same copy ``rnd_bias:1`` at ``d_small``
+       stops on the bank checker's fill reuse assertion, because the keep
+       hides a free fill entry from a draining fill list's head, which then
+       takes its own entry back. A keep would have to leave the heads of
+       draining lists out, and one for fresh requests alone has not been
+       tried.
+   * - resource waits
+     - A draining list's head woken by a release can lose the resource to a
+       fresh request, and no bound on the number of such losses is derived.
+       The progress bounds that the bank checker asserts (64 cycles for each
+       owner of the bank for a draining list's head, 256 cycles for the
+       ring's head) are allowances for S3's holds and the higher S0 sources,
+       not derived cycle by cycle. Its wakeup assertions cover waits for an
+       MSHR or a fill entry only, so a lost wakeup of a wait for a victim
+       entry or a way is caught by the test watchdogs alone. No directed test
+       builds the case of a draining fill list's head that needs a victim
+       entry while every victim list's head needs a fill entry. The rule that
+       keeps a victim entry spare is exercised by the random tests alone. On
+       this tree rnd_ops at the m8 corner of the bank unit testbench (the
+       binary that ``dv/unit/bank/run.sh m8`` builds, run with ``+test``,
+       ``+seed`` and ``+sets``) passed on seeds 1 to 500 with one set and the
+       default mix, and on seeds 1 to 500 with two sets and with three sets,
+       30% line operations and 15% snoops (``+ops=30 +snoops=15``). A flip's
+       operation may take the last spare victim entry by reasoning about the
+       D build, and the bank unit testbench builds the H bank, so that case
+       has run only in the D-build top-level tests. The spare count feeds
+       S3's victim availability and has not been through synthesis.
    * - bank response write port
      - S6 and the fill path share one write port into the response and
        snoop-answer queues. S6 wins, and a blocked fill answer stops S0
@@ -480,8 +488,9 @@ Known weaknesses
        stops device memory traffic. The devmem unit test
        ``failed_pages_full`` covers the stall and its end.
    * - flip bound with writebacks outstanding
-     - The writeback phase of perf_flip_bound fills the eight victim entries
-       of every bank with DirtyEvicts whose WbAck the home holds back 200
+     - The writeback phase of perf_flip_bound fills every victim entry but
+       the spare one (seven of eight) in every bank with DirtyEvicts whose
+       WbAck the home holds back 200
        cycles, and starts a flip while they wait. The DirtyEvicts come from a
        range clean-invalidate of dirty host lines, not from evictions, because
        the interface specification does not state the replacement order and
