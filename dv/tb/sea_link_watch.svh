@@ -100,6 +100,17 @@ class sea_link_watch;
         end
         open_snoop[snoop.id] = snoops.size() - 1;
       end
+      if (trace && vif.h2d_req_valid === 1'b1) begin
+        h2d_req_op_e host_op;
+        host_op = h2d_req_op_e'(vif.h2d_req_opcode);
+        $display("link %0d: h2d req %s tag 0x%0h line 0x%0h", cycle, host_op.name(),
+                 vif.h2d_req_tag, vif.h2d_req_line);
+      end
+      if (trace && vif.d2h_rsp_valid === 1'b1) begin
+        d2h_rsp_op_e device_op;
+        device_op = d2h_rsp_op_e'(vif.d2h_rsp_opcode);
+        $display("link %0d: d2h rsp %s tag 0x%0h", cycle, device_op.name(), vif.d2h_rsp_tag);
+      end
       if (trace && vif.d2h_snprsp_valid === 1'b1) begin
         $display("link %0d: d2h snprsp %s id %0d", cycle, snoop_response_name(vif.d2h_snprsp_opcode
                  ), vif.d2h_snprsp_id);

@@ -125,9 +125,12 @@ class sea_devmem_model;
   int unsigned overtakes;
   int unsigned outstanding_max;
 
+  bit trace;
+
   function new(virtual sea_devmem_tb_if vif, longint unsigned seed);
     this.vif = vif;
     this.seed = seed;
+    trace = $test$plusargs("DEVMEM_TRACE");
     random = new(seed ^ 64'h6465_766d);
   endfunction
 
@@ -520,6 +523,10 @@ class sea_devmem_model;
     item.poison = b_current.poison;
     item.response = b_current.response;
     item.applied = b_current.response == RESP_OKAY || apply_failed_writes;
+    if (trace) begin
+      $display("devmem %0d: write line 0x%0h strobes 0x%0h response %0d bytes 0-7 %h", sea_tb_report::
+               cycle, b_current.line, b_current.strobes, b_current.response, b_current.data[63:0]);
+    end
     if (item.applied) begin
       write_line(b_current.line, b_current.data, b_current.strobes, b_current.poison);
     end else begin
@@ -565,6 +572,10 @@ class sea_devmem_model;
     end
     if (r_current.poison) begin
       poisoned_reads++;
+    end
+    if (trace) begin
+      $display("devmem %0d: read line 0x%0h response %0d bytes 0-7 %h", sea_tb_report::cycle,
+               r_current.line, r_current.response, r_current.data[63:0]);
     end
     item = make_event(DEVMEM_READ_DONE, r_current.id, r_current.line);
     item.data = r_current.data;
