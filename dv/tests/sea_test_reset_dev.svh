@@ -310,8 +310,10 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
   // HostWr data that the home holds for device memory, applied in the order it sends it again
   function void pending_writes(ref logic [LINE_W-1:0] pending[logic [LINE_ADDR_W-1:0]]);
     home_host_request_t queued[$];
-    foreach (device.requests[tag]) begin
-      queued.push_back(device.requests[tag]);
+    int unsigned tags[$];
+    device.replay_order(tags);
+    foreach (tags[i]) begin
+      queued.push_back(device.requests[tags[i]]);
     end
     foreach (device.backlog[i]) begin
       queued.push_back(device.backlog[i]);

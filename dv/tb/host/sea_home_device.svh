@@ -451,14 +451,46 @@ class sea_home_device;
     end
   endfunction
 
-  // the home abandons grants and acquisitions; its own reads and writes start again
+  // outstanding host requests in the order they went out, then those still to go in the order
+  // they would have gone
+  function void replay_order(ref int unsigned tags[$]);
+    int unsigned later[$];
+    bit listed[int unsigned];
+    tags.delete();
+    foreach (requests[tag]) begin
+      int index;
+      if (!requests[tag].sent) begin
+        continue;
+      end
+      index = tags.size();
+      while (index > 0 && requests[tags[index-1]].issued > requests[tag].issued) begin
+        index--;
+      end
+      tags.insert(index, tag);
+    end
+    foreach (send_queue[index]) begin
+      if (requests.exists(send_queue[index]) && !requests[send_queue[index]].sent) begin
+        later.push_back(send_queue[index]);
+        listed[send_queue[index]] = 1'b1;
+      end
+    end
+    foreach (requests[tag]) begin
+      if (!requests[tag].sent && !listed.exists(tag)) begin
+        later.push_back(tag);
+      end
+    end
+    foreach (later[index]) begin
+      tags.push_back(later[index]);
+    end
+  endfunction
+
+  // the home abandons grants and acquisitions; its own reads and writes start again in the
+  // order they first went out, so a read behind a write to its line stays behind it
   function void link_reset();
     int unsigned tags[$];
     sea_home_line line;
     home_peer_wait_t waiting[$];
-    foreach (requests[tag]) begin
-      tags.push_back(tag);
-    end
+    replay_order(tags);
     send_queue.delete();
     for (int index = backlog.size() - 1; index >= 0; index--) begin
       if (backlog[index].purpose == HOST_FOR_GRANT) begin
