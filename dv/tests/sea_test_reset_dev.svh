@@ -140,6 +140,8 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
   bit stop;
   bit flip_running;
   longint flip_started;
+  int unsigned flip_page;
+  bit flip_to_device;
   longint last_flip;
 
   // reset circumstances met
@@ -204,7 +206,12 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
         flips++;
         last_flip = longint'(sea_tb_report::cycle);
       end else if (longint'(sea_tb_report::cycle) - flip_started > 20000) begin
-        sea_tb_report::error("rnd_reset_dev", "software flip did not finish");
+        sea_tb_report::error("rnd_reset_dev", $sformatf(
+                             "software flip did not finish: page %0d to %s bias, started at cycle %0d",
+                             flip_page,
+                             flip_to_device ? "device" : "host",
+                             flip_started
+                             ));
         flip_running = 1'b0;
       end
       return;
@@ -230,6 +237,8 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
     master_check.note_flip();
     flip(page, to_device, started);
     flip_started = started;
+    flip_page = page;
+    flip_to_device = to_device;
     flip_running = 1'b1;
     if (to_device) begin
       flips_to_device++;
