@@ -262,28 +262,49 @@ Failing tests
        one MSHR is reused 16 cycles after it freed, over the bound of 12. The
        tree before the present late-count change fails both with the same
        errors. The cause has not been looked into.
-   * - ``rnd_reset_dev``, d_small seeds 2 and 3, d_default seeds 1 and 2
+   * - ``rnd_reset_dev``, d_small seeds 3, 4, 5, 7, 12, 13, 16, 17 and 20
      - Thin run. No software flip to host bias runs, because host requests
        flip the pool's device-bias pages to host bias before a software flip
        finds one in device bias. Every load and check of the runs passes.
-   * - ``rnd_reset_dev``, d_small seed 1
+   * - ``rnd_reset_dev``, d_small seeds 15 and 18
+     - Thin run. One software flip to host bias runs, but the runs check 193
+       and 183 loads, and the test asks for more than 200. Every load and
+       check of the runs passes.
+   * - ``rnd_reset_dev``, d_small seed 6
      - A hang after the last of six resets
-       (``dv/run_top.sh d_small rnd_reset_dev:1``). After link up a software
-       flip of page 0 to device bias ends (BiasAcquire at cycle 8,730,
-       BiasGrant at 9,002). The software flip of page 1 to device bias starts
-       at cycle 9,349, and its table lookup gives host bias, so it flushes the
-       page. Bank 0 takes all 64 clean-invalidates and completes 63 of them,
-       the last at cycle 9,590. The remaining one never completes, so the
-       flip stays in its flush, sends no BiasAcquire and never sets
-       FLIP_STATUS.DONE. Its mark holds port 0's misses to page 1 unsent
-       (five MSHRs of bank 0 from about cycle 11,000), so they get no
-       response, and the device sends no link request after cycle 11,038
-       while it still answers host requests and snoops. The watchdog stops
-       the run at cycle 29,357. The interface specification (Bounds) requires
-       every request and flip to finish. Which line's clean-invalidate stays
-       in the bank, and what it waits for, is not known. The case fits the
-       flip operation on a wait list under Known weaknesses (design review,
-       RR-01), which has not been shown to be its cause.
+       (``dv/run_top.sh d_small rnd_reset_dev:6``). The last reset comes at
+       cycle 8,816, with a second one at 8,917. After link up the software
+       flip of page 3 to device bias ends (BiasAcquire at cycle 10,376,
+       BiasGrant at 10,665). The software flip of page 0 to device bias
+       starts at cycle 10,980 and sends no BiasAcquire. Port 0's reads of
+       0x200000340 (page 0) and 0x200002000 (page 2), issued at cycles
+       10,813 and 10,837, get no data. The device sends no link request
+       after cycle 11,354, and every link request before it has its grant
+       by 11,445. Until the end of the run it answers every snoop, HostRd
+       and HostWr. The test reports the flip as not finished at cycle 30,989
+       and the watchdog stops the run at 31,744. The interface specification
+       (Bounds) requires every request and flip to finish. What the flip
+       and the reads wait for inside the device is not known, because the
+       ports and the link do not show it. The case fits the flip operation
+       on a wait list under Known weaknesses (design review, RR-01), which
+       has not been shown to be its cause.
+   * - ``rnd_stress``, d_default seed 6
+     - A hang of port 3 (``dv/run_top.sh d_default rnd_stress:6``). Port 3
+       completes no read or write after about cycle 10,300, while the other
+       ports and the link go on: the device sends link requests until cycle
+       27,175, among them requests for the very line of port 3's oldest read.
+       At cycle 30,720 the watchdog stops the run with 20 reads and 7 writes
+       of port 3 open. The oldest is an ID 0 read of one line at
+       0x200003c40 (device memory page 3, in host bias), issued at cycle
+       11,403, with no beat back. Behind it in ID 0 order is a 16-beat read
+       from 0x10000000 (issued at 11,855). An ID 1 wrapping burst of 8 beats
+       at 0x100000e0 (issued at 13,627) has returned its first beat. Its
+       next beat is of line 0x10000000, which the earlier ID 0 burst also
+       reads. The interface specification returns R bursts of one ID in AR
+       order and keeps a port's line request from passing an earlier one to
+       the same line, so the R channel may hold that burst while its line
+       waits behind the ID 0 read that cannot return. That has not been
+       confirmed, and the cause is not known. No reset or flip is involved.
 
 Planned tests not written
 -------------------------
@@ -320,8 +341,10 @@ Known weaknesses
    * - D build test gaps
      - The bank unit testbench builds the H bank only, so the bank's device
        paths are tested only at the top. rnd_bias runs seeds 1 to 8 at
-       d_small and 1 to 3 at d_default and d_large, and only its seed 7 at
-       d_small reproduced the hang that sending a flip's operations to the
+       d_small and 1 to 3 at d_default and d_large in ``make regress``.
+       Seeds 9 to 40 at d_small
+       (``dv/run_top.sh d_small $(seq -f rnd_bias:%g 9 40)``) and 3 to 8 at
+       d_default pass as well. Only its seed 7 at d_small reproduced the hang that sending a flip's operations to the
        front of the replay ring fixed; no directed test does. No bias cache
        hit or miss counter has a register, and ``flip_refused`` is not used
        because the registers refuse a busy or outside command themselves.

@@ -147,12 +147,13 @@ case "$corner" in
         # the acceptance test gets more seeds where runs are short; rnd_maint takes device memory
         # lines and flips here
         tests="$tests $one_port_directed rnd_maint:2 rnd_maint:3"
-        more="$more $(seeds rnd_bias 4 8) $(seeds rnd_reset_dev 2 3)"
+        more="$more $(seeds rnd_bias 4 8) $(seeds rnd_reset_dev 2 7) rnd_reset_dev:9
+          rnd_reset_dev:12 rnd_reset_dev:13 $(seeds rnd_reset_dev 15 18) rnd_reset_dev:20"
         ;;
       d_default)
         # h_default runs these at the same size and d_small in the same build
         tests="$tests dir_store_stream_one_bank:1 dir_tag_ce_all_ways:1"
-        more="$more $all_directed rnd_reset_dev:2"
+        more="$more $all_directed rnd_reset_dev:2 rnd_stress:6"
         ;;
       d_large)
         more="$more $(without "$tests $all_directed" "$d_large_tests")"
