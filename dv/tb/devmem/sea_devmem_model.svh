@@ -524,8 +524,9 @@ class sea_devmem_model;
     item.response = b_current.response;
     item.applied = b_current.response == RESP_OKAY || apply_failed_writes;
     if (trace) begin
-      $display("devmem %0d: write line 0x%0h strobes 0x%0h response %0d bytes 0-7 %h", sea_tb_report::
-               cycle, b_current.line, b_current.strobes, b_current.response, b_current.data[63:0]);
+      $display("devmem %0d: write line 0x%0h strobes 0x%0h response %0d bytes 0-7 %h",
+               sea_tb_report::cycle, b_current.line, b_current.strobes, b_current.response,
+               b_current.data[63:0]);
     end
     if (item.applied) begin
       write_line(b_current.line, b_current.data, b_current.strobes, b_current.poison);
