@@ -262,7 +262,8 @@ Failing tests
        one MSHR is reused 16 cycles after it freed, over the bound of 12. The
        tree before the present late-count change fails both with the same
        errors. The cause has not been looked into.
-   * - ``rnd_reset_dev``, d_small seeds 3, 4, 5, 7, 12, 13, 16, 17 and 20
+   * - ``rnd_reset_dev``, d_small seeds 3, 4, 5, 7, 12, 13, 16, 17 and 20,
+       d_default seeds 6 and 9
      - Thin run. No software flip to host bias runs, because host requests
        flip the pool's device-bias pages to host bias before a software flip
        finds one in device bias. Every load and check of the runs passes.
