@@ -289,8 +289,9 @@ Failing tests
        ports and the link do not show it. The case fits the flip operation
        on a wait list under Known weaknesses (design review, RR-01), which
        has not been shown to be its cause.
-   * - ``rnd_stress``, d_default seed 6
-     - A hang of port 3 (``dv/run_top.sh d_default rnd_stress:6``). Port 3
+   * - ``rnd_stress``, d_default seeds 6, 13, 16 and 19
+     - A hang of one port while the other ports and the link go on. Seed 6
+       is described here (``dv/run_top.sh d_default rnd_stress:6``). Port 3
        completes no read or write after about cycle 10,300, while the other
        ports and the link go on: the device sends link requests until cycle
        27,175, among them requests for the very line of port 3's oldest read.
@@ -306,6 +307,33 @@ Failing tests
        the same line, so the R channel may hold that burst while its line
        waits behind the ID 0 read that cannot return. That has not been
        confirmed, and the cause is not known. No reset or flip is involved.
+       The other seeds have not been traced. At seed 13 port 0 stops (the
+       watchdog fires at cycle 20,480), and its oldest open transactions
+       are atomics to 0x20000114c and 0x200001588 with their B but no R
+       and two-beat reads of host lines, issued between cycles 1,019 and
+       1,230. At seed 16 port 3 stops (cycle 30,720) with reads of
+       0x200003080, 0x2000033fc and 0x200003820 open since cycles 12,204
+       to 15,199. At seed 19 port 2 stops (cycle 25,600) with ID 0 reads
+       of host lines at 0x10050300 to 0x10050368 and of 0x200003838, issued
+       from cycle 5,022. Seeds 3 to 5, 7 to 12, 14, 15, 17, 18 and 20 pass.
+   * - ``rnd_maint``, d_default seed 5
+     - A testbench fault (``dv/run_top.sh d_default rnd_maint:5``). The
+       second agent's load of 0x200001168 at cycle 5,976 reads 0xf3, which
+       port 2's store wrote before port 0's store of 0x93 (done at cycle
+       5,711). The link and device memory traces show the cause. The device
+       took the host-bias line 0x8000045 in M with an Upgrade (GrantM
+       without data at cycle 5,516) and cleaned it to device memory at
+       5,578, as the interface specification allows for host-bias lines,
+       with 0xf3 in byte 40. Port 0's store then made the line dirty again.
+       A SnpShared at 5,727 forwarded the line with 0x93 in byte 40, and the
+       home model wrote it back with HostWr under a mask of the bytes that
+       differ from its own copy of device memory. That copy still held 0x93
+       from the second agent's earlier store, so byte 40 was left out, and
+       the HostRd at 5,741 read 0xf3. The home forgets its copy for a grant
+       with data in E or M, but not for an Upgrade. The fix is to forget it
+       for every E or M grant of a device memory line. It has not been made
+       here because it moves the random stream of every D run, and with it
+       the listed failing seeds.
 
 Planned tests not written
 -------------------------

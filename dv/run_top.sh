@@ -153,7 +153,8 @@ case "$corner" in
       d_default)
         # h_default runs these at the same size and d_small in the same build
         tests="$tests dir_store_stream_one_bank:1 dir_tag_ce_all_ways:1"
-        more="$more $all_directed rnd_reset_dev:2 rnd_reset_dev:6 rnd_reset_dev:9 rnd_stress:6"
+        more="$more $all_directed rnd_reset_dev:2 rnd_reset_dev:6 rnd_reset_dev:9 rnd_stress:6
+          rnd_stress:13 rnd_stress:16 rnd_stress:19 rnd_maint:5"
         ;;
       d_large)
         more="$more $(without "$tests $all_directed" "$d_large_tests")"
