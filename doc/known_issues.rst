@@ -316,24 +316,6 @@ Failing tests
        to 15,199. At seed 19 port 2 stops (cycle 25,600) with ID 0 reads
        of host lines at 0x10050300 to 0x10050368 and of 0x200003838, issued
        from cycle 5,022. Seeds 3 to 5, 7 to 12, 14, 15, 17, 18 and 20 pass.
-   * - ``rnd_maint``, d_default seed 5
-     - A testbench fault (``dv/run_top.sh d_default rnd_maint:5``). The
-       second agent's load of 0x200001168 at cycle 5,976 reads 0xf3, which
-       port 2's store wrote before port 0's store of 0x93 (done at cycle
-       5,711). The link and device memory traces show the cause. The device
-       took the host-bias line 0x8000045 in M with an Upgrade (GrantM
-       without data at cycle 5,516) and cleaned it to device memory at
-       5,578, as the interface specification allows for host-bias lines,
-       with 0xf3 in byte 40. Port 0's store then made the line dirty again.
-       A SnpShared at 5,727 forwarded the line with 0x93 in byte 40, and the
-       home model wrote it back with HostWr under a mask of the bytes that
-       differ from its own copy of device memory. That copy still held 0x93
-       from the second agent's earlier store, so byte 40 was left out, and
-       the HostRd at 5,741 read 0xf3. The home forgets its copy for a grant
-       with data in E or M, but not for an Upgrade. The fix is to forget it
-       for every E or M grant of a device memory line. It has not been made
-       here because it moves the random stream of every D run, and with it
-       the listed failing seeds.
 
 Planned tests not written
 -------------------------

@@ -79,6 +79,9 @@ class sea_home_device;
   int unsigned send_queue[$];
   home_host_request_t backlog[$];
   bit known[line_t];
+  // granted E or M without data since the home last read or wrote them, so the device may have
+  // cleaned them to device memory directly and the home's copy no longer shows what changed
+  bit stale[line_t];
   home_peer_wait_t peer_held[$];
   line_t acquire_held[$];
   line_t acks_held[$];
@@ -223,6 +226,9 @@ class sea_home_device;
   function bit defer_grant(d2h_req_t request, longint unsigned arrival, mesi_e granted,
                            bit with_data);
     home_host_request_t item;
+    if (owns(request.line) && !with_data && granted != MESI_S) begin
+      stale[request.line] = 1'b1;
+    end
     if (!owns(request.line) || !with_data) begin
       return 1'b0;
     end
@@ -303,6 +309,11 @@ class sea_home_device;
           mask[index] = 1'b1;
         end
       end
+    end
+    // the mask draws stay the same either way, so that the runs keep their random stream
+    if (stale.exists(line)) begin
+      mask = '1;
+      stale.delete(line);
     end
     item.op = HREQ_WR;
     item.purpose = HOST_WRITE;
@@ -647,6 +658,7 @@ class sea_home_device;
     end
     home.memory[item.line] = item.data;
     home.memory_poison[item.line] = item.poison;
+    stale.delete(item.line);
     if (item.purpose == HOST_FOR_GRANT) begin
       if (item.granted != MESI_S) begin
         known.delete(item.line);
