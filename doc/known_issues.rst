@@ -309,8 +309,10 @@ Known weaknesses
    * - D build test gaps
      - The bank unit testbench builds the H bank only, so the bank's device
        paths are tested only at the top. rnd_bias runs seeds 1 to 8 at
-       d_small and 1 to 3 at d_default and d_large, and only its seed 7 at
-       d_small reproduced the hang that sending a flip's operations to the
+       d_small and 1 to 3 at d_default and d_large in ``make regress``.
+       Seeds 9 to 40 at d_small
+       (``dv/run_top.sh d_small $(seq -f rnd_bias:%g 9 40)``) and 3 to 8 at
+       d_default pass as well. Only its seed 7 at d_small reproduced the hang that sending a flip's operations to the
        front of the replay ring fixed; no directed test does. No bias cache
        hit or miss counter has a register, and ``flip_refused`` is not used
        because the registers refuse a busy or outside command themselves.

@@ -144,6 +144,8 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
   bit stop;
   bit flip_running;
   longint flip_started;
+  int unsigned flip_page;
+  bit flip_to_device;
   longint last_flip;
 
   // reset circumstances met
@@ -221,7 +223,12 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
           end
         end
       end else if (longint'(sea_tb_report::cycle) - flip_started > 20000) begin
-        sea_tb_report::error("rnd_reset_dev", "software flip did not finish");
+        sea_tb_report::error("rnd_reset_dev", $sformatf(
+                             "software flip did not finish: page %0d to %s bias, started at cycle %0d",
+                             flip_page,
+                             flip_to_device ? "device" : "host",
+                             flip_started
+                             ));
         flip_running = 1'b0;
       end
       return;
@@ -253,6 +260,8 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
     master_check.note_flip();
     flip(page, to_device, started);
     flip_started = started;
+    flip_page = page;
+    flip_to_device = to_device;
     flip_running = 1'b1;
     if (to_device) begin
       flips_to_device++;
@@ -333,8 +342,10 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
   // HostWr data that the home holds for device memory, applied in the order it sends it again
   function void pending_writes(ref logic [LINE_W-1:0] pending[logic [LINE_ADDR_W-1:0]]);
     home_host_request_t queued[$];
-    foreach (device.requests[tag]) begin
-      queued.push_back(device.requests[tag]);
+    int unsigned tags[$];
+    device.replay_order(tags);
+    foreach (tags[i]) begin
+      queued.push_back(device.requests[tags[i]]);
     end
     foreach (device.backlog[i]) begin
       queued.push_back(device.backlog[i]);
