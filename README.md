@@ -158,12 +158,12 @@ latest bank changes, and are rerun by every `make test`.
 | figure | target | measured | measured by |
 |---|---|---|---|
 | random single-beat hits, 4 ports, default build | at least 2.6 a cycle | 3.31 a cycle | `make test`, `perf_hit_rate` at h_default |
-| random single-beat hits with one access in three a whole-word store, 4 ports, default build | at least 2.6 a cycle | 3.11 a cycle | `make test`, `perf_hit_rate_stores` at h_default |
+| random single-beat hits with one access in three a whole-word store, 4 ports, default build | at least 2.6 a cycle | 3.16 a cycle | `make test`, `perf_hit_rate_stores` at h_default |
 | host read-data channel busy, 4-port streaming misses, 160-cycle latency, default build | at least 90% | 100.0% | `make test`, `perf_stream_miss` at h_default |
 | streaming read data with 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_m8` at h_small |
 | streaming read data with 8 banks and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle, an earlier tree | `make regress`, `perf_stream_b8m8` at h_b8m8 |
 | streaming read data with 8 banks, 8 ports and 8 MSHRs | at least 2.88 bytes a cycle | 3.07 bytes a cycle | `make test`, `perf_stream_b8p8m8` at h_b8p8m8 |
-| snoop answer, random suite, default build | at most 40 cycles | 19 cycles (1,041 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
+| snoop answer, random suite, default build | at most 40 cycles | 20 cycles (1,000 snoops, seed 1) | `make test`, `rnd_coherence` at h_default |
 | snoop answer, 8 snoops forwarding dirty lines of one bank, largest build | at most 40 cycles | 19 cycles | `make test`, `dir_snoop_dirty_burst` at h_large |
 | MSHR reuse beyond the host latency, 8 MSHRs | at most 12 cycles | 10 cycles | `make test`, `perf_stream_m8` at h_small |
 | MSHR reuse beyond the host latency, 4-port streaming misses, default build | at most 12 cycles | 11 cycles | `make test`, `perf_stream_miss` at h_default |
@@ -172,7 +172,7 @@ latest bank changes, and are rerun by every `make test`.
 | MSHR reuse, two stores to each of 640 lines of one bank from every port | at most 12 cycles | 7 cycles (10 at the link) at h_default, d_default and d_large; 9 cycles (12 at the link) at h_large | `make test`, `dir_store_stream_one_bank` at h_default and d_default; at h_large and d_large once, by `dv/run_top.sh` |
 | port share during a snoop flood | at least 1 in 4 cycles | 0.34 accesses a cycle | `make test`, `dir_snoop_flood` at h_default |
 | flip of a page with no misses in flight, smallest D build | at most T_flip, 1,016 cycles | 555 cycles (567 under a snoop flood) | `make test`, `perf_flip_bound` at d_small |
-| flip with every victim entry but the spare one held by a DirtyEvict awaiting its WbAck | at most T_flip with the writeback latency: 1,207 cycles at d_small, 631 at d_default, 575 at d_large | 747, 390 and 318 cycles | `make test`, `perf_flip_bound` at d_small, d_default and d_large |
+| flip with every victim entry but the spare one held by a DirtyEvict awaiting its WbAck | at most T_flip with the writeback latency: 1,203 cycles at d_small, 631 at d_default, 575 at d_large | 726, 369 and 297 cycles | `make test`, `perf_flip_bound` at d_small, d_default and d_large |
 | maintenance range of 128 lines while flips run back to back under a snoop flood, smallest D build | at most T_range_flip, 27,633 cycles | 3,852 cycles | `make test`, `dir_maint_flips` at d_small (`dv/run_top.sh d_small dir_maint_flips:1`) |
 | prefetch coverage, hinted lists and trees, default H build | at least 50% | 74.5% | `make test`, `perf_prefetch` at h_default |
 | prefetch accuracy, same workload | at least 70% | 100% | `make test`, `perf_prefetch` at h_default |
