@@ -158,8 +158,6 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
   // software flips that ended with the table changed to the bias they asked for
   int unsigned changed_to_device;
   int unsigned changed_to_host;
-  int unsigned flip_page;
-  bit flip_to_device;
   bit flip_from_device;
   int unsigned lines_kept;
   int unsigned lines_pending;
@@ -260,8 +258,6 @@ class sea_test_rnd_reset_dev extends sea_test_rnd_bias;
     master_check.note_flip();
     flip(page, to_device, started);
     flip_started = started;
-    flip_page = page;
-    flip_to_device = to_device;
     flip_running = 1'b1;
     if (to_device) begin
       flips_to_device++;
