@@ -193,10 +193,13 @@ module sea_bank_reentry
                      && kill_resource != '0 && (kill_resource & ~released_q) == kill_resource;
   assign ring_released = ring_wait_q & released_q;
 
+  // a release ends the old wait before a kill of the same cycle starts a new one, so the new
+  // wait is never dropped and op_wait_q below never outlives the wait it belongs to
   always_ff @(posedge clk) begin
     if (!rst_n) ring_wait_q <= '0;
-    else if (ring_released != '0) ring_wait_q <= '0;
-    else if (ring_kill) ring_wait_q <= ring_wait_q | kill_resource;
+    else begin
+      ring_wait_q <= (ring_released != '0 ? '0 : ring_wait_q) | (ring_kill ? kill_resource : '0);
+    end
   end
 
   // wait entries that hold a flip's line operation
@@ -227,8 +230,7 @@ module sea_bank_reentry
 
   always_ff @(posedge clk) begin
     if (!rst_n) op_wait_q <= 1'b0;
-    else if (flip_kill) op_wait_q <= 1'b1;
-    else if (ring_released != '0) op_wait_q <= 1'b0;
+    else op_wait_q <= (ring_released == '0 && op_wait_q) || flip_kill;
   end
 
   assign ring_blocked = ring_wait_q != '0 && !(flip_entry(ring_index) && !op_wait_q);

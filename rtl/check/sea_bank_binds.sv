@@ -373,6 +373,7 @@ bind sea_bank sea_bank_reentry_checker #(
     .victim_valid     (victim_valid),
     .victim_closed    (victim_closed),
     .ring_wait        (u_reentry.ring_wait_q),
+    .op_wait          (u_reentry.op_wait_q),
     .mshr_available   (mshr_available),
     .fill_available   (fill_available)
 );

@@ -34,6 +34,7 @@ module sea_bank_reentry_checker
     input logic      [VICTIMS_PER_BANK-1:0] victim_valid,
     input logic      [VICTIMS_PER_BANK-1:0] victim_closed,
     input resource_t                        ring_wait,
+    input logic                             op_wait,
     input logic                             mshr_available,
     input logic                             fill_available
 );
@@ -145,6 +146,11 @@ module sea_bank_reentry_checker
   assert_kill_resource :
   assert property (@(posedge clk) disable iff (!rst_n)
       kill_resource != '0 |-> s3_valid && !s3_stall && s3_op.kind == OP_PORT);
+
+  // a flip's operation at the ring's head is held only while the ring waits for the resource
+  // that operation was killed for
+  assert_op_wait_in_ring_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) op_wait |-> ring_wait != '0);
 
   // the re-entry in flight finishes
   assert_reentry_done :
