@@ -485,3 +485,67 @@ listed here.
      - Bank unit op_intake (the arbiter in front of ``sea_bank_ops``, seeds 1
        to 3), which measures six on the old count, and
        ``sea_maint_arb_checker``. dir_maint_flips at d_small and d_default.
+
+Review of the flip pass, the wait list re-entry, the wrap return and the maintenance turn
+-----------------------------------------------------------------------------------------
+
+A reviewer who had no part in them read the flip operation's pass of a draining
+list (RR-01's fix), the wait list re-entry with its resource waits and spare
+victim entry, the port's wrap return mend and the maintenance turn count, from
+the requirements, the architecture, the interface specification and the RTL,
+and the merge of the bank changes. Nothing was run for the review. The wrap
+return held in every case worked through: one-line and two-line WRAP bursts of
+every size, WRAP bursts inside and outside the map, back-to-back WRAP reads of
+one ID and of several, full read slots and order entries, the write side's
+like cases and reset in mid-burst. The flip pass and the re-entry held for
+passed waiters re-entering in S1 to S3, both flip directions, two flips at
+once, the spare victim entry taken by a flip and a maintenance clean together,
+and every MSHR held by a flip's mark, except for the two faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 35 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RR-03
+     - high
+     - D build, one bank of eight MSHRs and eight victim entries. A port miss
+       is killed for want of an MSHR, so the replay ring waits for one. In the
+       cycle after an MSHR's last data beat, S3 kills a flip's
+       clean-invalidate of a modified line for want of a victim entry. The
+       release clears the ring's wait and drops the victim wait of that cycle,
+       while the flag that holds a flip's operation at the ring's head is set.
+       The operation's retry then completes, and nothing clears the flag.
+       Engine misses to the page take every MSHR and are held by the mark. A
+       port miss killed for an MSHR sends the flip's next operation to the
+       ring's head, where the stale flag holds it behind the ring's MSHR wait.
+       No MSHR is released before the flip ends, so the flip never ends.
+     - A release clears the ring's wait and the flip flag, and the kill of
+       the same cycle then sets them, so the flag is set only while the ring
+       waits for the resource the flip's operation lacked.
+     - ``assert_op_wait_in_ring_wait`` in ``sea_bank_reentry_checker`` (the
+       flag implies a ring wait), in every run. No directed test builds the
+       cycle, and the assertion has not been run against the old RTL.
+   * - RR-04
+     - medium
+     - Smallest D build with read and write latencies of 200 cycles, where
+       ``T_flip`` is 2,776 cycles. A device-bias page has 56 modified lines
+       cached and 8 uncached, and no miss in flight. During its flip to host
+       bias the port reads the 8 uncached lines, whose misses take every MSHR
+       and are held by the mark, and reads five flushed lines before their
+       write responses, each joining its line's victim entry. After each write
+       response the read re-enters, finds no MSHR and sits out, so five victim
+       entries stay taken until the flip ends. The other 48 dirty lines leave
+       through three entries, and the flip takes at least 3,824 cycles. The
+       writeback term of ``T_flip`` assumes every entry frees at its write
+       response.
+     - Not built. Proposed: close every victim entry a flip's operation takes,
+       as the spare entry is closed, so that a request to its line waits for a
+       victim entry release instead of joining, or state ``T_flip`` with the
+       entries that waiting port requests can keep taken.
+     - No test yet. A directed test at the smallest D build with this
+       traffic, checked against ``T_flip``, is planned.

@@ -501,17 +501,22 @@ Known weaknesses
        those WbAcks arrive, so it is still running, though issuing nothing,
        while the flip runs. No test starts a flip while DirtyEvicts of
        evicted lines hold the victim entries.
-   * - review of the flip operation order
-     - A flip's line operation passes the waiters of a settled fill entry or an
-       acknowledged victim entry, and waits at the front of a list where it
-       still waits (design review, RR-01). This changes the per-line order of
-       the bank and has not been reviewed by a reviewer outside its design. It
-       has been run in the tests that RR-01 names and in the flip, bias and
-       reset tests of ``d_small`` and ``d_default``, not in ``make test`` or at
-       ``d_large``. At ``d_default`` and ``d_large`` one page has fewer lines
-       in a bank than the bank has MSHRs, so dir_flip_drain_victim and
-       dir_flip_drain_upgrade cannot hold every MSHR there and check only that
+   * - flip bound and victim entries held by waiting reads
+     - Found by review (design review, RR-04), not yet seen in a run. A read
+       of a flushed line that joins its writeback victim entry during a flip,
+       and after the write response finds every MSHR held by the flip's mark,
+       keeps that entry until the flip ends. With five such reads at the
+       smallest D build and write latencies of 200 cycles, a flip of a page
+       with 56 dirty lines takes at least 3,824 cycles against ``T_flip`` of
+       2,776. No test builds the case. At ``d_default`` and ``d_large``
+       dir_flip_drain_victim and dir_flip_drain_upgrade cannot hold every
+       MSHR of a bank with one page's lines, so there they check only that
        the flip and the accesses end.
+   * - stale flip flag at the ring's head
+     - The fix of design review RR-03 (a release and a kill in one cycle) is
+       covered by the re-entry checker's ``assert_op_wait_in_ring_wait`` in
+       every run. No directed test builds the cycle, and the assertion has not
+       been run against the RTL before the fix.
    * - maintenance completion
      - A done pulse carries only its source. ``sea_maint`` counts the
        operations its banks took against the done pulses they return, so a
