@@ -146,12 +146,12 @@ Targets missed or not measured
    * - CI time
      - Missed against the half-hour aim on two cores. One whole ``.ci/run`` of
        this tree on a clean clone with an empty home folder, on this machine
-       (eight cores, 23 GB) with little else running, passed in 1,056 s (17.6
-       minutes) and 103 CPU minutes: ``make test`` 4,166 CPU seconds (790
-       runs), ``make mutants`` 1,366, ``make formal`` 356, ``make lint`` 173,
-       ``make elab`` 87 and ``make coverage`` 6. On two cores the same CPU
-       time would take about 52 minutes. The run before, of nearly the same
-       lists, took 191 CPU minutes, so the figure depends on the machine's
+       (eight cores, 23 GB) with little else running, passed in 1,240 s (20.7
+       minutes) and 118 CPU minutes: ``make test`` 5,187 CPU seconds (811
+       runs), ``make mutants`` 1,341, ``make formal`` 251, ``make lint`` 190,
+       ``make elab`` 97 and ``make coverage`` 6. On two cores the same CPU
+       time would take about 59 minutes. An earlier run of nearly the same
+       lists took 191 CPU minutes, so the figure depends on the machine's
        state by about a factor of two. It was 291 CPU minutes before the lists were cut:
        ``h_m8`` and ``h_b8m8`` and the further unit testbench builds run in
        ``make regress`` only, only the smallest corners and the unit

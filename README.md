@@ -179,7 +179,7 @@ latest bank changes, and are rerun by every `make test`.
 | prefetch coverage and accuracy, same workload, smallest H build | at least 50% and 70% | 25.0% (missed, listed failure) and 99.1% | `make test`, `perf_prefetch` at h_small |
 | prefetch coverage and accuracy, same workload, largest H build | at least 50% and 70% | 39.0% (missed, listed failure) and 100% | `make regress`, `perf_prefetch` at h_large |
 | RTL line and branch coverage, with every cover point hit | at least 90% each, every unit | 99.7% and 98.8% (every unit at least 94.9%), 133 of 133 points | `make coverage` over one whole `.ci/run` |
-| CI time, eight cores | at most 25 minutes | 17.6 minutes, 103 CPU minutes (about 52 minutes on two cores), on a machine with little else running | one whole `.ci/run` |
+| CI time, eight cores | at most 25 minutes | 20.7 minutes, 118 CPU minutes (about 59 minutes on two cores), on a machine with little else running | one whole `.ci/run` |
 | worst setup slack at 533 MHz, slow corner, default H build, every unit | at least 0 ps | −472.1 ps (2,532 of 187,045 endpoints failing, 2,514 in the banks and 18 in the ports) | `make synth` |
 | standard cells a bank, default H build | at most 80,000 | about 211,700 (846,918 for four), same tree | `make synth` |
 | worst setup slack at 533 MHz, one bank with its hooks, default H build | at least 0 ps | −249.5 ps (553 of 27,818 endpoints failing), tree with S3's output register and registered free-entry picks, before the new fill path | `make synth-bank` |
